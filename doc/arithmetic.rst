@@ -1,0 +1,262 @@
+Arithmetic
+==========
+
+Dunite-MMSE computes unbiased MMSE weights per granule and applies them per
+resource element (RE). Every operation below is exact integer arithmetic
+followed by one stated rounding and one stated saturation, so you can write a
+model that matches the RTL bit for bit. Where a value is given as
+"mantissa times a power of two", the mantissa is a two's complement integer.
+
+Notation
+--------
+
+The following helpers are used throughout.
+
+``bitlen(v)``
+   For an integer ``v >= 0``, the number of bits needed to write it. ``bitlen(0) = 0``
+   and ``bitlen(1) = 1``.
+
+``rhaz(x, k)``
+   ``x`` times ``2^-k``, rounded to the nearest integer with ties away from zero.
+   For ``k <= 0`` this is the exact product ``x * 2^-k``. For ``k > 0`` it is
+   ``sign(x) * floor((|x| + 2^(k-1)) / 2^k)``. Every rounding in the block is
+   this one. Because it is symmetric, ``rhaz(-x, k) = -rhaz(x, k)``, which keeps
+   conjugate pairs exact.
+
+``trunc(x, k)``
+   For ``x >= 0`` and ``k > 0``, ``floor(x / 2^k)``. For ``k <= 0``, ``x * 2^-k``.
+
+``sat(x, W)``
+   Symmetric saturation to ``W`` bits: ``x`` clamped to
+   ``[-(2^(W-1) - 1), 2^(W-1) - 1]``. The most negative code is never produced.
+
+``blocknorm(set, W)``
+   For a set of integers, ``mx`` is the largest ``|re|`` or ``|im|`` over the set
+   and ``sh = bitlen(mx) - (W - 1)``. Each member becomes ``sat(rhaz(x, sh), W)``
+   and the set's exponent grows by ``sh``. ``sh`` may be negative, which is an
+   exact left shift. A set with ``mx = 0`` is left at zero and its shift is 0
+   unless a section says otherwise.
+
+Complex values are packed with the real (I) part in the low half of a word and
+the imaginary (Q) part in the high half, everywhere in the block.
+
+Inputs
+------
+
+Samples and estimates are 16-bit two's complement I and Q. The estimate of
+antenna ``k`` and layer ``l`` of one granule is written ``H[k][l]``. Its units
+are those of the samples for a layer symbol of unit power, so that
+``y = H s + n``. The noise variance ``noise_var`` of an allocation is an
+unsigned 32-bit integer in units of one sample LSB squared.
+
+Estimate ingress (dn_hin)
+-------------------------
+
+Entries of antennas whose bit in the allocation's antenna mask is 0 are set to
+zero. Entries of layers at or above the allocation's layer count ``L`` are
+ignored and set to zero.
+
+The block exponent ``s`` is the left shift that brings the largest component
+to full scale without overflow. For a 16-bit value ``x``, ``rsb(x)`` is the
+number of bits below the sign bit that equal the sign bit (0 to 15, and 15 for
+0 and -1). ``s`` is the minimum of ``rsb`` over every I and Q component of the
+masked granule, so ``s = 15`` for an all-zero granule. The normalized estimate
+is ``Hn[k][l] = H[k][l] * 2^s``, which is exact and fits 16 bits.
+
+Gram matrix (dn_gram)
+---------------------
+
+For ``0 <= i <= j < L``
+
+.. code-block:: text
+
+   Aw[i][j] = sum over k of conj(Hn[k][i]) * Hn[k][j]
+   Aw[i][i] = Aw[i][i] + sigma_n,   sigma_n = noise_var * 2^(2 s)
+
+The sums are exact. ``Aw`` fits a 64-bit signed integer per component, because
+``sigma_n < 2^62`` and the Gram part stays below ``2^37``. Only ``i <= j`` is
+computed. The lower triangle is the conjugate of the upper one by definition,
+so A is exactly Hermitian.
+
+``Aw`` is scaled to 24 bits by ``blocknorm`` over the computed entries, with
+one change: the shift is ``t = bitlen(mx) - 23`` and ``t = 0`` when ``mx = 0``.
+Because A is positive semidefinite, ``mx`` is the largest diagonal entry, which
+therefore lands in ``[2^22, 2^23 - 1]``. The result is ``A24[i][j]``, and the
+granule's A exponent is ``aexp = t``, so that ``A_n = A24 * 2^aexp`` in the
+normalized domain.
+
+The matrix is padded to the padded size P (2 for 1 and 2 layers, 4 for 3 and 4,
+8 for 5 to 8). A padded diagonal entry is ``2^22``, and a padded off-diagonal
+entry is 0. The noise term in the same scale is
+``sigma_m = min(rhaz(sigma_n, t), 2^23 - 1)``, an unsigned 23-bit value.
+
+Inside the inverter every exponent is relative to ``A24``, which has exponent 0.
+
+Newton-Raphson reciprocal
+-------------------------
+
+``recip(x)`` takes a 24-bit unsigned ``x`` with ``x[23] = 1``, read as
+``X = x / 2^23`` in ``[1, 2)``, and returns a 25-bit unsigned ``y`` read as
+``y / 2^24``, close to ``1 / X``. The seed is taken from a 64-entry table
+indexed by ``x[22:17]``.
+
+.. code-block:: text
+
+   SEED[i] = floor(2^24 / (1 + (i + 0.5) / 64) + 0.5),   i = 0 .. 63
+   y = SEED[x[22:17]]
+   repeat 2 times:
+       p = trunc(x * y, 23)          25 bits
+       e = 2^25 - p                  26 bits, positive
+       y = trunc(y * e, 24)          25 bits, never above 2^24
+
+The INV2 unit and the filter use this function. Two iterations are fixed.
+
+Determinant floor
+-----------------
+
+The register ``DET_FLOOR`` holds ``F``, a 24-bit unsigned value between 1 and
+``2^23 - 1``. It sets the floor ``f = F / 2^23`` as a fraction of full scale in
+the granule's normalized domain: a pivot is floored at ``f`` times full scale
+and a determinant at ``f`` times full scale squared. A commit with ``F = 0`` or
+``F >= 2^23`` is rejected as an illegal field.
+
+INV2
+----
+
+INV2 inverts a Hermitian 2x2 block ``[[a, b], [conj(b), d]]`` with mantissas
+``a``, ``d`` (real) and ``b`` (complex), all 24 bits, and block exponent ``E``.
+
+.. code-block:: text
+
+   Fm  = min(rhaz(F, E), 2^23 - 1)          floor mantissa at this exponent
+   a'  = max(a, Fm),  d' = max(d, Fm)
+   det = a' * d' - (re(b)^2 + im(b)^2)      exact
+   if det < Fm * 2^23:  det = Fm * 2^23
+   k   = bitlen(det) - 24
+   dn  = trunc(det, k)                       in [2^23, 2^24)
+   r   = recip(dn)
+   pa  =  d' * r,  pd = a' * r,  pb = -b * r  exact
+   (oa, ob, od), Eo = blocknorm({pa, pb, pd}, 24),  Eo = -47 - k - E + sh
+
+The output block is ``[[oa, ob], [conj(ob), od]]`` with exponent ``Eo``. The
+granule is flagged near-singular if ``a < Fm``, ``d < Fm``, or the determinant
+was replaced. The value is ``inverse = o * 2^Eo``.
+
+MUL2 and ADD2
+-------------
+
+Blocks that leave MUL2 and ADD2 have 24-bit complex mantissas and a 10-bit
+signed exponent. A block whose mantissas are all zero has exponent ``-512``, so
+it never sets an alignment. Exponents are clamped to ``[-511, 511]``: a block
+below the range is flushed to zero with exponent ``-512``, and a block above it
+is saturated to full scale at 511.
+
+MUL2 forms ``Z = op(X) op(Y)``, where ``op`` is the identity, the conjugate
+transpose, or either with a negation, as the step program selects. Each entry
+is the exact sum of two complex products. ``Z`` is ``blocknorm`` of the four
+entries to 24 bits, with exponent ``Ex + Ey + sh``.
+
+ADD2 forms ``Z = sx X + sy Y + sz W`` with signs from ``{+1, -1, 0}``. Let
+``Em`` be the largest exponent among the used operands that are not all zero.
+Each used operand is aligned as ``rhaz(X * 2^24, Em - Ex)``. The aligned
+values are summed exactly, and the sum is ``blocknorm`` to 24 bits with
+exponent ``Em - 24 + sh``.
+
+Only INV2 is used for P = 2. The step programs for P = 4 and P = 8 combine the
+three units and are described with the inverter.
+
+Filter, gain and SINR (dn_filt)
+-------------------------------
+
+The inverse has mantissas ``Mi[i][j]`` and exponent ``Eo`` (one block at
+P = 2). Only ``i, j < L`` are used, and ``Mi[1][0] = conj(Mi[0][1])``.
+
+Filter rows, for each layer ``l < L`` and antenna ``k``
+
+.. code-block:: text
+
+   Gw[l][k] = sum over j < L of Mi[l][j] * conj(Hn[k][j])      exact
+   Gm[l][.], sg = blocknorm(Gw[l][.], 24)                         sg = 0 if all zero
+
+The row ``l`` of ``G_n = A_n^-1 Hn^H`` is ``Gm[l][k] * 2^(sg + Eo - aexp)``.
+
+Gain and its complement
+
+.. code-block:: text
+
+   Bw[l] = sum over k of (re(Gm) * re(Hn[k][l]) - im(Gm) * im(Hn[k][l]))
+   Ow[l] = sigma_m * Mi[l][l]
+
+``beta = Bw * 2^(sg + Eo - aexp)`` and ``1 - beta = Ow * 2^Eo``. The second is
+the identity ``1 - beta = sigma^2 [A^-1]_ll``, which keeps its relative accuracy
+when beta is close to 1.
+
+Each positive value ``V * 2^e`` is put in normalized form
+``(v, x) = (trunc(V, bitlen(V) - 24), e + bitlen(V) - 24 + 23)``, so that
+``V * 2^e`` is close to ``(v / 2^23) * 2^x`` with ``v`` in ``[2^23, 2^24)``.
+The clamps are applied in that form.
+
+* Gain: if ``Bw <= 0`` or ``x < -16``, the gain becomes ``(2^23, -16)`` and
+  the granule is flagged near-singular.
+* Complement: if ``Ow = 0`` or ``x < -24``, it becomes ``(2^23, -24)``. If
+  ``x >= 0``, it becomes ``(2^23, 0)``, which is 1.
+
+With ``(vb, xb)`` for the gain and ``(vo, xo)`` for the complement,
+``rb = recip(vb)`` and ``ro = recip(vo)``.
+
+SINR
+----
+
+``SINR = beta / (1 - beta)`` is formed as ``Ps = vb * ro`` with value
+``Ps * 2^(xb - xo - 47)``. It is encoded in 16 bits as ``{e[4:0], m[10:0]}``
+with value 0 when ``e = 0`` and ``(2048 + m) * 2^(e - 27)`` otherwise, which
+covers about -48 dB to 48 dB with 11 fraction bits.
+
+.. code-block:: text
+
+   q  = bitlen(Ps)
+   mm = rhaz(Ps, q - 12)                 in [2^11, 2^12]
+   if mm == 2^12:  mm = 2^11, q = q + 1
+   e  = q - 1 + xb - xo - 47 + 16
+   SINR16 = 0          if e <= 0
+            0xFFFF     if e >= 32
+            {e, mm - 2^11}   otherwise
+
+Layers at or above ``L`` report SINR 0.
+
+Unbiased weights
+----------------
+
+.. code-block:: text
+
+   Wp[l][k]      = Gm[l][k] * rb                                 exact
+   Wm[l][.], sw  = blocknorm(Wp[l][.], 18)
+   wexp[l]       = sw + sg + Eo - aexp - 24 - xb + s
+
+``W[l][k] = Wm[l][k] * 2^wexp[l]`` is the unbiased weight ``G_l / beta_l`` in
+sample units, including the block exponent ``s`` of the estimate. ``wexp`` is
+an 8-bit signed value clamped to ``[-128, 127]`` without changing the
+mantissas. A layer whose ``Wp`` is all zero gets ``wexp = 0``. Layers at or
+above ``L`` have zero weights and ``wexp = 0``.
+
+Equalization (dn_eq)
+--------------------
+
+For each RE with samples ``y[k]`` and each layer ``l < L``
+
+.. code-block:: text
+
+   acc[l] = sum over k of Wm[l][k] * y[k]                          exact
+   out[l] = sat(rhaz(acc[l], -(wexp[l] + OUT_SHIFT)), 16)
+
+for I and Q separately. ``OUT_SHIFT`` is the slot's output scale register, so
+an unbiased symbol of value 1.0 leaves as ``2^OUT_SHIFT``. Layers at or above
+``L`` are 0. A zeroed RE has every layer and every SINR at 0.
+
+Accuracy targets
+----------------
+
+Against a double-precision unbiased MMSE detector on the same estimates,
+samples and noise variance, the equalized error is at least 40 dB below layer
+power at 30 dB input SNR for Gram condition numbers up to 30 dB, and the
+reported SINR is within 0.3 dB of ``beta / (1 - beta)`` up to 30 dB.

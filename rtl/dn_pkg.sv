@@ -1,0 +1,291 @@
+// Dunite-MMSE shared definitions
+
+package dn_pkg;
+
+  // Build limits
+  localparam int NANT_LIMIT = 32;
+  localparam int NLAYER_LIMIT = 8;
+  localparam int NRB_LIMIT = 273;
+  localparam int NALLOC = 16;
+  localparam int GRAN_BLOCK = 32;
+
+  // Stream geometry
+  localparam int AXIS_IN_W = 512;
+  localparam int AXIS_OUT_W = 256;
+  localparam int BEAT_LANES = 16;
+  localparam int SMP_W = 16;
+  localparam int CPLX_W = 2 * SMP_W;
+  localparam int SC_PER_PRB = 12;
+
+  // Field widths
+  localparam int SLOT_W = 8;
+  localparam int SYM_W = 4;
+  localparam int EPOCH_W = 4;
+  localparam int ALLOC_W = 4;
+  localparam int PRB_W = 9;
+  localparam int GIDX_W = 9;
+  localparam int SC_W = 12;
+  localparam int LAYER_W = 4;
+  localparam int BUDGET_W = 16;
+  localparam int NOISE_W = 32;
+  localparam int MASK_W = 32;
+  localparam int FLOOR_W = 24;
+  localparam int OSHIFT_W = 5;
+  localparam int LEAD_W = 16;
+
+  // Arithmetic formats
+  localparam int MANT_W = 24;
+  localparam int BEXP_W = 10;
+  localparam int HEXP_W = 4;
+  localparam int AEXP_W = 8;
+  localparam int WGT_W = 18;
+  localparam int WEXP_W = 8;
+  localparam int SINR_W = 16;
+  localparam int OUT_W = 16;
+  localparam int RECIP_W = 25;
+
+  // Block exponent of an all-zero 2x2 block, so it never wins an alignment
+  localparam logic signed [BEXP_W-1:0] BEXP_MIN = -(2 ** (BEXP_W - 1));
+  localparam logic signed [BEXP_W-1:0] BEXP_MAX = 2 ** (BEXP_W - 1) - 1;
+
+  // Commit validation takes exactly this many cycles after the commit write
+  localparam int VAL_CYCLES = 40;
+
+  // Reset values of the slot configuration
+  localparam logic [BUDGET_W-1:0] BUDGET_RESET = 16'd11880;
+  localparam logic [FLOOR_W-1:0] FLOOR_RESET = 24'd16;
+  localparam logic [OSHIFT_W-1:0] OSHIFT_RESET = 5'd12;
+  localparam logic [LEAD_W-1:0] LEAD_RESET = 16'd2048;
+
+  // Stream sideband widths
+  localparam int SMP_TUSER_W = 16;
+  localparam int EST_TUSER_W = 32;
+  localparam int OUT_TUSER_W = 160;
+
+  // Granularity codes
+  typedef enum logic [1:0] {
+    GRAN_1PRB = 2'd0,
+    GRAN_2PRB = 2'd1,
+    GRAN_4PRB = 2'd2,
+    GRAN_ILLEGAL = 2'd3
+  } dn_gran_e;
+
+  // Padded matrix size codes
+  typedef enum logic [1:0] {
+    PSIZE_NONE = 2'd0,
+    PSIZE_2 = 2'd1,
+    PSIZE_4 = 2'd2,
+    PSIZE_8 = 2'd3
+  } dn_psize_e;
+
+  // Commit validation result codes
+  typedef enum logic [3:0] {
+    VAL_OK = 4'd0,
+    VAL_ILLEGAL_FIELD = 4'd1,
+    VAL_PRB_RANGE = 4'd2,
+    VAL_LAYERS_ANT = 4'd3,
+    VAL_OVERLAP = 4'd4,
+    VAL_OVER_BUDGET = 4'd5
+  } dn_val_code_e;
+
+  // Commit state as seen in COMMIT_STATUS
+  typedef enum logic [1:0] {
+    COMMIT_IDLE = 2'd0,
+    COMMIT_VALIDATING = 2'd1,
+    COMMIT_PENDING = 2'd2
+  } dn_commit_state_e;
+
+  // Bank states
+  typedef enum logic [1:0] {
+    BANK_FREE = 2'd0,
+    BANK_WRITE = 2'd1,
+    BANK_READY = 2'd2,
+    BANK_READ = 2'd3
+  } dn_bank_state_e;
+
+  // RE and granule flag bits
+  localparam int FLAG_W = 8;
+  localparam int FLAG_NEAR_SINGULAR = 0;
+  localparam int FLAG_EST_MISSING = 1;
+  localparam int FLAG_EPOCH_MISMATCH = 2;
+  localparam int FLAG_LATE = 3;
+  localparam int FLAG_UNKNOWN_SLOT = 4;
+  localparam int FLAG_ABORTED = 5;
+
+  // Interrupt status bits
+  localparam int IRQ_W = 8;
+  localparam int IRQ_COMMIT_APPLIED = 0;
+  localparam int IRQ_COMMIT_REJECTED = 1;
+  localparam int IRQ_LATE = 2;
+  localparam int IRQ_NEAR_SINGULAR = 3;
+  localparam int IRQ_EST_ERROR = 4;
+  localparam int IRQ_EPOCH_MISMATCH = 5;
+  localparam int IRQ_SHADOW_LOCKED = 6;
+  localparam int IRQ_UNKNOWN_SLOT = 7;
+
+  // Counter indices
+  localparam int CTR_RE_OUT = 0;
+  localparam int CTR_RE_UNCOVERED = 1;
+  localparam int CTR_RE_LATE = 2;
+  localparam int CTR_RE_EPOCH = 3;
+  localparam int CTR_RE_UNKNOWN = 4;
+  localparam int CTR_RE_MISSING = 5;
+  localparam int CTR_GRAN_ACCEPTED = 6;
+  localparam int CTR_GRAN_OLD = 7;
+  localparam int CTR_GRAN_ORDER = 8;
+  localparam int CTR_GRAN_MISSING = 9;
+  localparam int CTR_GRAN_EPOCH = 10;
+  localparam int CTR_GRAN_SINGULAR = 11;
+  localparam int CTR_SHADOW_LOCKED = 12;
+  localparam int CTR_COMMIT_APPLIED = 13;
+  localparam int CTR_COMMIT_REJECTED = 14;
+  localparam int CTR_BANK_EXPIRED = 15;
+  localparam int NCTR = 16;
+  localparam int CTR_W = 32;
+  localparam int CTR_INC_W = GIDX_W + 1;
+
+  // Register map (byte addresses)
+  localparam int AXIL_ADDR_W = 12;
+  localparam logic [AXIL_ADDR_W-1:0] REG_ID = 12'h000;
+  localparam logic [AXIL_ADDR_W-1:0] REG_PARAM = 12'h004;
+  localparam logic [AXIL_ADDR_W-1:0] REG_COMMIT = 12'h010;
+  localparam logic [AXIL_ADDR_W-1:0] REG_COMMIT_STATUS = 12'h014;
+  localparam logic [AXIL_ADDR_W-1:0] REG_SLOT_STATUS = 12'h018;
+  localparam logic [AXIL_ADDR_W-1:0] REG_IRQ_STATUS = 12'h020;
+  localparam logic [AXIL_ADDR_W-1:0] REG_IRQ_ENABLE = 12'h024;
+  localparam logic [AXIL_ADDR_W-1:0] REG_CTR_CLEAR = 12'h028;
+  localparam logic [AXIL_ADDR_W-1:0] REG_INTAKE_LEAD = 12'h030;
+  localparam logic [AXIL_ADDR_W-1:0] REG_SH_NRB = 12'h040;
+  localparam logic [AXIL_ADDR_W-1:0] REG_SH_BUDGET = 12'h044;
+  localparam logic [AXIL_ADDR_W-1:0] REG_SH_DET_FLOOR = 12'h048;
+  localparam logic [AXIL_ADDR_W-1:0] REG_SH_OUT_SHIFT = 12'h04C;
+  localparam logic [AXIL_ADDR_W-1:0] REG_ACT_NRB = 12'h050;
+  localparam logic [AXIL_ADDR_W-1:0] REG_ACT_BUDGET = 12'h054;
+  localparam logic [AXIL_ADDR_W-1:0] REG_ACT_DET_FLOOR = 12'h058;
+  localparam logic [AXIL_ADDR_W-1:0] REG_ACT_OUT_SHIFT = 12'h05C;
+  localparam logic [AXIL_ADDR_W-1:0] REG_CTR_BASE = 12'h080;
+  localparam logic [AXIL_ADDR_W-1:0] REG_SH_DESC_BASE = 12'h100;
+  localparam logic [AXIL_ADDR_W-1:0] REG_ACT_DESC_BASE = 12'h200;
+  localparam logic [31:0] ID_VALUE = 32'h444E_4D31;
+
+  // Descriptor word offsets within a 16-byte descriptor
+  localparam int DESC_WORD_CTRL = 0;
+  localparam int DESC_WORD_COUNT = 1;
+  localparam int DESC_WORD_NOISE = 2;
+  localparam int DESC_WORD_MASK = 3;
+
+  // AXI response codes
+  localparam logic [1:0] AXI_OKAY = 2'b00;
+  localparam logic [1:0] AXI_SLVERR = 2'b10;
+
+  // One allocation descriptor
+  typedef struct packed {
+    logic enable;
+    logic [LAYER_W-1:0] layers;
+    logic [1:0] gran;
+    logic [PRB_W-1:0] prb_start;
+    logic [PRB_W-1:0] prb_count;
+    logic [NOISE_W-1:0] noise_var;
+    logic [MASK_W-1:0] ant_mask;
+  } dn_alloc_t;
+
+  // One slot configuration (shadow, active or previous copy)
+  typedef struct packed {
+    logic [PRB_W-1:0] nrb;
+    logic [BUDGET_W-1:0] budget;
+    logic [FLOOR_W-1:0] det_floor;
+    logic [OSHIFT_W-1:0] out_shift;
+    dn_alloc_t [NALLOC-1:0] alloc;
+  } dn_slot_cfg_t;
+
+  // Values derived by validation, kept beside each table copy
+  typedef struct packed {
+    logic [GIDX_W-1:0] gran_count;
+    logic [GIDX_W-1:0] gran_base;
+    logic [1:0] psize;
+  } dn_alloc_drv_t;
+
+  typedef struct packed {
+    logic [GIDX_W:0] gran_total;
+    dn_alloc_drv_t [NALLOC-1:0] alloc;
+    logic [NRB_LIMIT-1:0] block_last;
+  } dn_slot_drv_t;
+
+  // Slot context: which slot number runs under which epoch
+  typedef struct packed {
+    logic valid;
+    logic [SLOT_W-1:0] slot;
+    logic [EPOCH_W-1:0] epoch;
+  } dn_slot_ctx_t;
+
+  // Granule header, carried from ingress to the weight bank
+  typedef struct packed {
+    logic [SLOT_W-1:0] slot;
+    logic [EPOCH_W-1:0] epoch;
+    logic [ALLOC_W-1:0] alloc;
+    logic [GIDX_W-1:0] gidx;
+    logic [LAYER_W-1:0] layers;
+    logic [1:0] psize;
+    logic block_last;
+    logic [HEXP_W-1:0] hexp;
+    logic [NOISE_W-1:0] noise_var;
+    logic [FLOOR_W-1:0] det_floor;
+  } dn_gran_hdr_t;
+
+  // Sideband that dn_gram adds for the inverter and the filter
+  typedef struct packed {
+    logic signed [AEXP_W-1:0] aexp;
+    logic [MANT_W-1:0] sigma_m;
+    logic near_singular;
+  } dn_gram_info_t;
+
+  // Sample stream TUSER
+  typedef struct packed {
+    logic [EPOCH_W-1:0] epoch;
+    logic [SYM_W-1:0] sym;
+    logic [SLOT_W-1:0] slot;
+  } dn_smp_user_t;
+
+  // Estimate stream TUSER
+  typedef struct packed {
+    logic [6:0] reserved;
+    logic [GIDX_W-1:0] gran;
+    logic [ALLOC_W-1:0] alloc;
+    logic [EPOCH_W-1:0] epoch;
+    logic [SLOT_W-1:0] slot;
+  } dn_est_user_t;
+
+  // Output stream TUSER
+  typedef struct packed {
+    logic [LAYER_W-1:0] layers;
+    logic [SLOT_W-1:0] slot;
+    logic [SYM_W-1:0] sym;
+    logic [ALLOC_W-1:0] alloc;
+    logic [FLAG_W-1:0] flags;
+    logic [EPOCH_W-1:0] epoch;
+    logic [NLAYER_LIMIT-1:0][SINR_W-1:0] sinr;
+  } dn_out_user_t;
+
+  // Counter increments, one field per counter
+  typedef logic [NCTR-1:0][CTR_INC_W-1:0] dn_ctr_inc_t;
+
+  // Beats of one RE and one granule
+  function automatic int smp_beats(int nant);
+    return (nant + BEAT_LANES - 1) / BEAT_LANES;
+  endfunction
+
+  function automatic int est_beats(int nant, int nlayer);
+    return (nant * nlayer) / BEAT_LANES;
+  endfunction
+
+  // Padded size for a layer count
+  function automatic logic [1:0] psize_of(logic [LAYER_W-1:0] layers);
+    if (layers <= 4'd2) begin
+      return PSIZE_2;
+    end else if (layers <= 4'd4) begin
+      return PSIZE_4;
+    end
+    return PSIZE_8;
+  endfunction
+
+endpackage
