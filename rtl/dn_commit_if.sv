@@ -17,6 +17,7 @@ interface dn_commit_if;
   // Apply at the boundary
   logic pending;
   logic apply;
+  logic boundary;
 
   modport cfg(
       output start,
@@ -27,7 +28,8 @@ interface dn_commit_if;
       input code,
       input alloc_idx,
       input derived,
-      input apply
+      input apply,
+      input boundary
   );
 
   modport seq(
@@ -40,5 +42,5 @@ interface dn_commit_if;
       output derived
   );
 
-  modport slot(input pending, output apply);
+  modport slot(input pending, output apply, output boundary);
 endinterface

@@ -1,0 +1,31 @@
+// Register port and commit lock checks
+
+bind dn_cfg dn_cfg_chk u_dn_cfg_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .s_axil_awvalid(s_axil_awvalid),
+    .s_axil_awready(s_axil_awready),
+    .s_axil_wvalid(s_axil_wvalid),
+    .s_axil_wready(s_axil_wready),
+    .s_axil_bvalid(s_axil_bvalid),
+    .s_axil_bready(s_axil_bready),
+    .s_axil_bresp(s_axil_bresp),
+    .s_axil_arvalid(s_axil_arvalid),
+    .s_axil_arready(s_axil_arready),
+    .s_axil_rvalid(s_axil_rvalid),
+    .s_axil_rready(s_axil_rready),
+    .s_axil_rdata(s_axil_rdata),
+    .s_axil_rresp(s_axil_rresp),
+    .state_q(state_q),
+    .shadow_q(shadow_q),
+    .active_q(active_q),
+    .previous_q(previous_q),
+    .wr_en(wr_en),
+    .wr_shadow(wr_shadow),
+    .wr_error(wr_error),
+    .start(commit_bus.start),
+    .done(commit_bus.done),
+    .pending(commit_bus.pending),
+    .apply(commit_bus.apply),
+    .boundary(commit_bus.boundary)
+);

@@ -1,0 +1,11 @@
+// Commit validation timing checks
+
+bind dn_seq dn_seq_chk u_dn_seq_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .start(commit_bus.start),
+    .busy(busy_q),
+    .done(commit_bus.done),
+    .derived(commit_bus.derived),
+    .shadow(commit_bus.shadow)
+);

@@ -1,0 +1,37 @@
+// Commit validation timing checks
+
+module dn_seq_chk
+  import dn_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic start,
+    input logic busy,
+    input logic done,
+    input dn_slot_drv_t derived,
+    input dn_slot_cfg_t shadow
+);
+
+  // A request while busy would be lost
+  a_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> !busy);
+
+  // Exactly VAL_CYCLES from the request to pending
+  a_done_time :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> ##(VAL_CYCLES-1) done);
+
+  a_done_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) done |-> busy);
+
+  a_done_once :
+  assert property (@(posedge clk) disable iff (!rst_n) done |=> !busy);
+
+  // The shadow copy holds while it is read, and the result holds until the next request
+  a_shadow_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) busy |=> $stable(shadow));
+
+  a_derived_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !busy && !start |=> $stable(derived));
+
+endmodule
