@@ -1,0 +1,786 @@
+// Dunite-MMSE reference arithmetic
+
+#include "dn_arith.h"
+
+#include <math.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#define FULL_SCALE_24 ((1 << 23) - 1)
+
+// Values in this model stay far below this bound, so larger shifts saturate.
+#define WIDE_LIMIT_BITS 120
+
+static dn_wide_t wide_abs(dn_wide_t x) { return x < 0 ? -x : x; }
+
+int dn_bitlen(dn_wide_t v) {
+  __extension__ typedef unsigned __int128 wide_bits_t;
+  wide_bits_t u = (wide_bits_t)v;
+  uint64_t high = (uint64_t)(u >> 64);
+  uint64_t low = (uint64_t)u;
+
+  if (high) {
+    return 128 - __builtin_clzll(high);
+  }
+  if (low) {
+    return 64 - __builtin_clzll(low);
+  }
+  return 0;
+}
+
+dn_wide_t dn_rhaz(dn_wide_t x, int k) {
+  dn_wide_t magnitude = wide_abs(x);
+
+  if (magnitude >> WIDE_LIMIT_BITS) {
+    fprintf(stderr, "dn_rhaz: operand out of range\n");
+    abort();
+  }
+
+  // Left shift, saturating far above every format
+  if (k <= 0) {
+    if (magnitude == 0) {
+      return 0;
+    }
+    if (dn_bitlen(magnitude) - k > WIDE_LIMIT_BITS) {
+      magnitude = (dn_wide_t)1 << WIDE_LIMIT_BITS;
+    } else {
+      magnitude <<= -k;
+    }
+    return x < 0 ? -magnitude : magnitude;
+  }
+
+  // Round half away from zero
+  if (k > WIDE_LIMIT_BITS + 1) {
+    return 0;
+  }
+  magnitude = (magnitude + ((dn_wide_t)1 << (k - 1))) >> k;
+  return x < 0 ? -magnitude : magnitude;
+}
+
+dn_wide_t dn_trunc(dn_wide_t x, int k) {
+  if (k <= 0) {
+    return dn_rhaz(x, k);
+  }
+  if (k > WIDE_LIMIT_BITS) {
+    return 0;
+  }
+  return x >> k;
+}
+
+dn_wide_t dn_sat(dn_wide_t x, int width) {
+  dn_wide_t limit = ((dn_wide_t)1 << (width - 1)) - 1;
+
+  if (x > limit) {
+    return limit;
+  }
+  if (x < -limit) {
+    return -limit;
+  }
+  return x;
+}
+
+int dn_sext(int64_t x, int width) {
+  uint64_t mask = (1ull << width) - 1;
+  uint64_t sign = 1ull << (width - 1);
+  uint64_t field = (uint64_t)x & mask;
+
+  return (int)(int64_t)((field ^ sign) - sign);
+}
+
+int dn_rsb16(int x) {
+  int value = dn_sext(x, 16);
+
+  if (value < 0) {
+    value = ~value;
+  }
+  return 15 - dn_bitlen(value);
+}
+
+int dn_blocknorm(dn_wide_t *values, int count, int width) {
+  dn_wide_t largest = 0;
+  int shift;
+
+  for (int i = 0; i < count; i++) {
+    if (wide_abs(values[i]) > largest) {
+      largest = wide_abs(values[i]);
+    }
+  }
+  if (largest == 0) {
+    return 0;
+  }
+
+  shift = dn_bitlen(largest) - (width - 1);
+  for (int i = 0; i < count; i++) {
+    values[i] = dn_sat(dn_rhaz(values[i], shift), width);
+  }
+  return shift;
+}
+
+// Reciprocal
+
+uint32_t dn_recip_seed(int index) {
+  // floor(2^24 / (1 + (i + 0.5) / 64) + 0.5) in integers: 2^31 / (129 + 2i), rounded
+  uint64_t divisor = 129 + 2 * (uint64_t)(index & (DN_RECIP_SEEDS - 1));
+
+  return (uint32_t)(((1ull << 32) + divisor) / (2 * divisor));
+}
+
+uint32_t dn_recip(uint32_t x) {
+  uint64_t mantissa = x & 0xFFFFFFu;
+  uint64_t y = dn_recip_seed((int)((mantissa >> 17) & 63));
+
+  for (int iteration = 0; iteration < 2; iteration++) {
+    uint64_t p = (mantissa * y) >> 23;
+    uint64_t e = (1ull << 25) - p;
+    y = (y * e) >> 24;
+  }
+  return (uint32_t)y;
+}
+
+// INV2
+
+int dn_inv2(int32_t a, int32_t b_re, int32_t b_im, int32_t d, int exponent,
+            uint32_t floor_reg, int32_t out[4], int *out_exponent) {
+  dn_wide_t floor_mant = dn_rhaz(floor_reg, exponent);
+  dn_wide_t a_floored;
+  dn_wide_t d_floored;
+  dn_wide_t det;
+  dn_wide_t det_norm;
+  dn_wide_t products[4];
+  uint32_t r;
+  int flag = 0;
+  int k;
+  int shift;
+
+  // Floor the pivots
+  if (floor_mant > FULL_SCALE_24) {
+    floor_mant = FULL_SCALE_24;
+  }
+  a_floored = a < floor_mant ? floor_mant : a;
+  d_floored = d < floor_mant ? floor_mant : d;
+  if (a < floor_mant || d < floor_mant) {
+    flag = 1;
+  }
+
+  // Floor the determinant
+  det = a_floored * d_floored - ((dn_wide_t)b_re * b_re + (dn_wide_t)b_im * b_im);
+  if (det < floor_mant << 23) {
+    det = floor_mant << 23;
+    flag = 1;
+  }
+
+  // A floor that rounds to zero at this exponent leaves nothing to invert.
+  if (det <= 0) {
+    memset(out, 0, 4 * sizeof(out[0]));
+    *out_exponent = DN_BEXP_MIN;
+    return flag | 2;
+  }
+
+  // Normalize and take the reciprocal
+  k = dn_bitlen(det) - 24;
+  det_norm = dn_trunc(det, k);
+  r = dn_recip((uint32_t)det_norm);
+
+  // Scale the adjugate
+  products[0] = d_floored * r;
+  products[1] = -(dn_wide_t)b_re * r;
+  products[2] = -(dn_wide_t)b_im * r;
+  products[3] = a_floored * r;
+  shift = dn_blocknorm(products, 4, DN_MANT_W);
+
+  for (int i = 0; i < 4; i++) {
+    out[i] = (int32_t)products[i];
+  }
+  *out_exponent = -47 - k - exponent + shift;
+  return flag;
+}
+
+// MUL2 and ADD2
+
+static void block_finish(dn_wide_t wide[8], int base_exponent, int32_t z[8], int *z_exp) {
+  int shift = dn_blocknorm(wide, 8, DN_MANT_W);
+  int any = 0;
+  int exponent;
+
+  for (int i = 0; i < 8; i++) {
+    z[i] = (int32_t)wide[i];
+    any |= z[i] != 0;
+  }
+  if (!any) {
+    *z_exp = DN_BEXP_MIN;
+    return;
+  }
+
+  exponent = base_exponent + shift;
+  if (exponent < DN_BEXP_MIN + 1) {
+    memset(z, 0, 8 * sizeof(z[0]));
+    *z_exp = DN_BEXP_MIN;
+    return;
+  }
+
+  // Saturate to full scale, keeping the sign of every nonzero component
+  if (exponent > DN_BEXP_MAX) {
+    for (int i = 0; i < 8; i++) {
+      z[i] = z[i] > 0 ? FULL_SCALE_24 : (z[i] < 0 ? -FULL_SCALE_24 : 0);
+    }
+    exponent = DN_BEXP_MAX;
+  }
+  *z_exp = exponent;
+}
+
+static void block_entry(const int32_t m[8], int op, int i, int j, dn_wide_t *re, dn_wide_t *im) {
+  if (op & 1) {
+    *re = m[2 * (j * 2 + i)];
+    *im = -(dn_wide_t)m[2 * (j * 2 + i) + 1];
+  } else {
+    *re = m[2 * (i * 2 + j)];
+    *im = m[2 * (i * 2 + j) + 1];
+  }
+  if (op & 2) {
+    *re = -*re;
+    *im = -*im;
+  }
+}
+
+void dn_mul2(const int32_t x[8], int x_exp, int x_op, const int32_t y[8], int y_exp,
+             int y_op, int32_t z[8], int *z_exp) {
+  dn_wide_t wide[8];
+
+  for (int i = 0; i < 2; i++) {
+    for (int j = 0; j < 2; j++) {
+      dn_wide_t sum_re = 0;
+      dn_wide_t sum_im = 0;
+
+      for (int m = 0; m < 2; m++) {
+        dn_wide_t xr, xi, yr, yi;
+        block_entry(x, x_op, i, m, &xr, &xi);
+        block_entry(y, y_op, m, j, &yr, &yi);
+        sum_re += xr * yr - xi * yi;
+        sum_im += xr * yi + xi * yr;
+      }
+      wide[2 * (i * 2 + j)] = sum_re;
+      wide[2 * (i * 2 + j) + 1] = sum_im;
+    }
+  }
+  block_finish(wide, x_exp + y_exp, z, z_exp);
+}
+
+static int block_is_zero(const int32_t m[8]) {
+  for (int i = 0; i < 8; i++) {
+    if (m[i]) {
+      return 0;
+    }
+  }
+  return 1;
+}
+
+void dn_add2(const int32_t x[8], int x_exp, int x_sign, const int32_t y[8], int y_exp,
+             int y_sign, const int32_t w[8], int w_exp, int w_sign, int32_t z[8],
+             int *z_exp) {
+  const int32_t *operand[3] = {x, y, w};
+  int exponent[3] = {x_exp, y_exp, w_exp};
+  int sign[3] = {x_sign, y_sign, w_sign};
+  dn_wide_t wide[8] = {0};
+  int largest = 0;
+  int used = 0;
+
+  // Pick the alignment exponent
+  for (int n = 0; n < 3; n++) {
+    sign[n] = sign[n] > 0 ? 1 : (sign[n] < 0 ? -1 : 0);
+    if (sign[n] && !block_is_zero(operand[n])) {
+      if (!used || exponent[n] > largest) {
+        largest = exponent[n];
+      }
+      used = 1;
+    }
+  }
+  if (!used) {
+    memset(z, 0, 8 * sizeof(z[0]));
+    *z_exp = DN_BEXP_MIN;
+    return;
+  }
+
+  // Align and sum
+  for (int n = 0; n < 3; n++) {
+    if (!sign[n] || block_is_zero(operand[n])) {
+      continue;
+    }
+    for (int i = 0; i < 8; i++) {
+      dn_wide_t aligned = dn_rhaz((dn_wide_t)operand[n][i] << 24, largest - exponent[n]);
+      wide[i] += sign[n] * aligned;
+    }
+  }
+  block_finish(wide, largest - 24, z, z_exp);
+}
+
+// Granule
+
+static int psize_of(int layers) {
+  if (layers <= 2) {
+    return 2;
+  }
+  return layers <= 4 ? 4 : 8;
+}
+
+static int granule_args_ok(int nant, int nlayer, int layers) {
+  return nant >= 1 && nant <= DN_NANT_LIMIT && nlayer >= 1 && nlayer <= DN_NLAYER_LIMIT &&
+         layers >= 1 && layers <= nlayer;
+}
+
+static void normalize_positive(dn_wide_t value, int exponent, uint32_t *mantissa, int *scale) {
+  int length = dn_bitlen(value);
+
+  *mantissa = (uint32_t)dn_trunc(value, length - 24);
+  *scale = exponent + length - 24 + 23;
+}
+
+static uint32_t sinr_encode(uint32_t gain, int gain_scale, uint32_t complement_recip,
+                            int complement_scale) {
+  dn_wide_t ps = (dn_wide_t)gain * complement_recip;
+  int q = dn_bitlen(ps);
+  dn_wide_t mm = dn_rhaz(ps, q - 12);
+  int e;
+
+  if (mm == (1 << 12)) {
+    mm = 1 << 11;
+    q++;
+  }
+  e = q - 1 + gain_scale - complement_scale - 47 + 16;
+  if (e <= 0) {
+    return 0;
+  }
+  if (e >= 32) {
+    return 0xFFFF;
+  }
+  return ((uint32_t)e << 11) | (uint32_t)(mm - (1 << 11));
+}
+
+static uint32_t granule_filter(int nant, int layers, int hn_exp, dn_granule_t *g) {
+  uint32_t flags = 0;
+
+  for (int l = 0; l < layers; l++) {
+    dn_wide_t row[2 * DN_NANT_LIMIT];
+    dn_wide_t weights[2 * DN_NANT_LIMIT];
+    dn_wide_t gain_wide = 0;
+    dn_wide_t complement_wide;
+    uint32_t gain, complement;
+    int gain_scale, complement_scale;
+    int row_shift, weight_shift;
+    uint32_t gain_recip, complement_recip;
+    int any = 0;
+
+    // Filter row
+    for (int k = 0; k < nant; k++) {
+      dn_wide_t re = 0;
+      dn_wide_t im = 0;
+      for (int j = 0; j < layers; j++) {
+        dn_wide_t mr = g->inv[l][j][0];
+        dn_wide_t mi = g->inv[l][j][1];
+        dn_wide_t hr = g->hn[k][j][0];
+        dn_wide_t hi = g->hn[k][j][1];
+        re += mr * hr + mi * hi;
+        im += mi * hr - mr * hi;
+      }
+      row[2 * k] = re;
+      row[2 * k + 1] = im;
+    }
+    row_shift = dn_blocknorm(row, 2 * nant, DN_MANT_W);
+
+    // Gain and complement
+    for (int k = 0; k < nant; k++) {
+      gain_wide += row[2 * k] * g->hn[k][l][0] - row[2 * k + 1] * g->hn[k][l][1];
+    }
+    complement_wide = (dn_wide_t)g->sigma_m * g->inv[l][l][0];
+
+    if (gain_wide <= 0) {
+      gain = 1u << 23;
+      gain_scale = -16;
+      flags |= DN_GFLAG_NEAR_SINGULAR;
+    } else {
+      normalize_positive(gain_wide, row_shift + g->inv_exp - g->aexp, &gain, &gain_scale);
+      if (gain_scale < -16) {
+        gain = 1u << 23;
+        gain_scale = -16;
+        flags |= DN_GFLAG_NEAR_SINGULAR;
+      }
+    }
+
+    if (complement_wide <= 0) {
+      complement = 1u << 23;
+      complement_scale = -24;
+    } else {
+      normalize_positive(complement_wide, g->inv_exp, &complement, &complement_scale);
+      if (complement_scale < -24) {
+        complement = 1u << 23;
+        complement_scale = -24;
+      } else if (complement_scale >= 0) {
+        complement = 1u << 23;
+        complement_scale = 0;
+      }
+    }
+
+    gain_recip = dn_recip(gain);
+    complement_recip = dn_recip(complement);
+    g->sinr[l] = sinr_encode(gain, gain_scale, complement_recip, complement_scale);
+
+    // Unbiased weights
+    for (int k = 0; k < 2 * nant; k++) {
+      weights[k] = row[k] * gain_recip;
+      any |= weights[k] != 0;
+    }
+    weight_shift = dn_blocknorm(weights, 2 * nant, DN_WGT_W);
+    for (int k = 0; k < nant; k++) {
+      g->w[l][k][0] = (int32_t)weights[2 * k];
+      g->w[l][k][1] = (int32_t)weights[2 * k + 1];
+    }
+    if (any) {
+      int wexp = weight_shift + row_shift + g->inv_exp - g->aexp - 24 - gain_scale + hn_exp;
+      g->wexp[l] = wexp < DN_WEXP_MIN ? DN_WEXP_MIN : (wexp > DN_WEXP_MAX ? DN_WEXP_MAX : wexp);
+    } else {
+      g->wexp[l] = 0;
+    }
+  }
+  return flags;
+}
+
+uint32_t dn_granule(int nant, int nlayer, int layers, uint32_t ant_mask, uint32_t noise_var,
+                    uint32_t det_floor, const int32_t *h, dn_granule_t *out) {
+  dn_wide_t gram[DN_NLAYER_LIMIT][DN_NLAYER_LIMIT][2];
+  dn_wide_t sigma_n;
+  dn_wide_t largest = 0;
+  int shift;
+  int psize;
+  int s = 15;
+  int32_t inv_out[4];
+  int flag;
+
+  memset(out, 0, sizeof(*out));
+  if (!granule_args_ok(nant, nlayer, layers)) {
+    out->flags = DN_GFLAG_BAD_ARGS;
+    return out->flags;
+  }
+  psize = psize_of(layers);
+  out->psize = psize;
+
+  // Mask and find the block exponent
+  for (int k = 0; k < nant; k++) {
+    for (int l = 0; l < layers; l++) {
+      int e = k * nlayer + l;
+      int enabled = (ant_mask >> k) & 1;
+      int re = enabled ? dn_sext(h[2 * e], 16) : 0;
+      int im = enabled ? dn_sext(h[2 * e + 1], 16) : 0;
+      out->hn[k][l][0] = re;
+      out->hn[k][l][1] = im;
+      if (dn_rsb16(re) < s) {
+        s = dn_rsb16(re);
+      }
+      if (dn_rsb16(im) < s) {
+        s = dn_rsb16(im);
+      }
+    }
+  }
+  out->hexp = s;
+  for (int k = 0; k < nant; k++) {
+    for (int l = 0; l < layers; l++) {
+      out->hn[k][l][0] *= 1 << s;
+      out->hn[k][l][1] *= 1 << s;
+    }
+  }
+
+  // Upper triangle of the Gram matrix plus noise
+  sigma_n = (dn_wide_t)noise_var << (2 * s);
+  for (int i = 0; i < layers; i++) {
+    for (int j = i; j < layers; j++) {
+      dn_wide_t re = 0;
+      dn_wide_t im = 0;
+      for (int k = 0; k < nant; k++) {
+        dn_wide_t ar = out->hn[k][i][0];
+        dn_wide_t ai = out->hn[k][i][1];
+        dn_wide_t br = out->hn[k][j][0];
+        dn_wide_t bi = out->hn[k][j][1];
+        re += ar * br + ai * bi;
+        im += ar * bi - ai * br;
+      }
+      if (i == j) {
+        re += sigma_n;
+      }
+      gram[i][j][0] = re;
+      gram[i][j][1] = im;
+      if (wide_abs(re) > largest) {
+        largest = wide_abs(re);
+      }
+      if (wide_abs(im) > largest) {
+        largest = wide_abs(im);
+      }
+    }
+  }
+
+  // Scale to 24 bits and pad
+  shift = largest ? dn_bitlen(largest) - 23 : 0;
+  for (int i = 0; i < layers; i++) {
+    for (int j = i; j < layers; j++) {
+      int32_t re = (int32_t)dn_sat(dn_rhaz(gram[i][j][0], shift), DN_MANT_W);
+      int32_t im = (int32_t)dn_sat(dn_rhaz(gram[i][j][1], shift), DN_MANT_W);
+      out->a24[i][j][0] = re;
+      out->a24[i][j][1] = im;
+      out->a24[j][i][0] = re;
+      out->a24[j][i][1] = -im;
+    }
+  }
+  for (int i = layers; i < psize; i++) {
+    out->a24[i][i][0] = 1 << 22;
+  }
+  out->aexp = shift;
+  {
+    dn_wide_t sigma_m = dn_rhaz(sigma_n, shift);
+    out->sigma_m = (uint32_t)(sigma_m > FULL_SCALE_24 ? FULL_SCALE_24 : sigma_m);
+  }
+
+  // Invert
+  if (psize != 2) {
+    out->flags = DN_GFLAG_UNSUPPORTED;
+    return out->flags;
+  }
+  flag = dn_inv2(out->a24[0][0][0], out->a24[0][1][0], out->a24[0][1][1], out->a24[1][1][0], 0,
+                 det_floor, inv_out, &out->inv_exp);
+  out->inv[0][0][0] = inv_out[0];
+  out->inv[0][1][0] = inv_out[1];
+  out->inv[0][1][1] = inv_out[2];
+  out->inv[1][0][0] = inv_out[1];
+  out->inv[1][0][1] = -inv_out[2];
+  out->inv[1][1][0] = inv_out[3];
+  out->flags = flag ? DN_GFLAG_NEAR_SINGULAR : 0;
+
+  // Filter, gain, SINR and weights
+  out->flags |= granule_filter(nant, layers, s, out);
+  return out->flags;
+}
+
+// Equalization
+
+void dn_equalize(int nant, int layers, const int32_t *w, const int *wexp, int out_shift,
+                 const int32_t *y, int32_t *out) {
+  memset(out, 0, DN_NLAYER_LIMIT * 2 * sizeof(out[0]));
+  if (nant < 1 || nant > DN_NANT_LIMIT || layers < 0) {
+    return;
+  }
+  if (layers > DN_NLAYER_LIMIT) {
+    layers = DN_NLAYER_LIMIT;
+  }
+
+  for (int l = 0; l < layers; l++) {
+    dn_wide_t re = 0;
+    dn_wide_t im = 0;
+    int scale = wexp[l] + out_shift;
+
+    for (int k = 0; k < nant; k++) {
+      dn_wide_t wr = dn_sext(w[2 * (l * DN_NANT_LIMIT + k)], DN_WGT_W);
+      dn_wide_t wi = dn_sext(w[2 * (l * DN_NANT_LIMIT + k) + 1], DN_WGT_W);
+      dn_wide_t yr = dn_sext(y[2 * k], 16);
+      dn_wide_t yi = dn_sext(y[2 * k + 1], 16);
+      re += wr * yr - wi * yi;
+      im += wr * yi + wi * yr;
+    }
+    out[2 * l] = (int32_t)dn_sat(dn_rhaz(re, -scale), DN_OUT_W);
+    out[2 * l + 1] = (int32_t)dn_sat(dn_rhaz(im, -scale), DN_OUT_W);
+  }
+}
+
+// Double-precision path
+
+typedef struct {
+  double re;
+  double im;
+} cplx_t;
+
+static cplx_t cplx(double re, double im) {
+  cplx_t z = {re, im};
+  return z;
+}
+
+static cplx_t cplx_add(cplx_t a, cplx_t b) { return cplx(a.re + b.re, a.im + b.im); }
+
+static cplx_t cplx_sub(cplx_t a, cplx_t b) { return cplx(a.re - b.re, a.im - b.im); }
+
+static cplx_t cplx_mul(cplx_t a, cplx_t b) {
+  return cplx(a.re * b.re - a.im * b.im, a.re * b.im + a.im * b.re);
+}
+
+static cplx_t cplx_conj(cplx_t a) { return cplx(a.re, -a.im); }
+
+static cplx_t cplx_div(cplx_t a, cplx_t b) {
+  double scale = b.re * b.re + b.im * b.im;
+  cplx_t n = cplx_mul(a, cplx_conj(b));
+  return cplx(n.re / scale, n.im / scale);
+}
+
+static double cplx_abs(cplx_t a) { return hypot(a.re, a.im); }
+
+static int invert_matrix(int n, cplx_t a[DN_NLAYER_LIMIT][DN_NLAYER_LIMIT],
+                         cplx_t inv[DN_NLAYER_LIMIT][DN_NLAYER_LIMIT]) {
+  cplx_t work[DN_NLAYER_LIMIT][2 * DN_NLAYER_LIMIT];
+  double scale = 0;
+
+  for (int i = 0; i < n; i++) {
+    if (cplx_abs(a[i][i]) > scale) {
+      scale = cplx_abs(a[i][i]);
+    }
+    for (int j = 0; j < n; j++) {
+      work[i][j] = a[i][j];
+      work[i][n + j] = cplx(i == j ? 1 : 0, 0);
+    }
+  }
+  if (scale == 0) {
+    return 0;
+  }
+
+  // Gauss-Jordan with partial pivoting
+  for (int c = 0; c < n; c++) {
+    int pivot = c;
+    cplx_t p;
+
+    for (int r = c + 1; r < n; r++) {
+      if (cplx_abs(work[r][c]) > cplx_abs(work[pivot][c])) {
+        pivot = r;
+      }
+    }
+    if (cplx_abs(work[pivot][c]) <= 1e-12 * scale) {
+      return 0;
+    }
+    for (int j = 0; j < 2 * n; j++) {
+      cplx_t t = work[c][j];
+      work[c][j] = work[pivot][j];
+      work[pivot][j] = t;
+    }
+
+    p = work[c][c];
+    for (int j = 0; j < 2 * n; j++) {
+      work[c][j] = cplx_div(work[c][j], p);
+    }
+    for (int r = 0; r < n; r++) {
+      cplx_t f = work[r][c];
+      if (r == c) {
+        continue;
+      }
+      for (int j = 0; j < 2 * n; j++) {
+        work[r][j] = cplx_sub(work[r][j], cplx_mul(f, work[c][j]));
+      }
+    }
+  }
+
+  for (int i = 0; i < n; i++) {
+    for (int j = 0; j < n; j++) {
+      inv[i][j] = work[i][n + j];
+    }
+  }
+  return 1;
+}
+
+uint32_t dn_dgranule(int nant, int nlayer, int layers, uint32_t ant_mask, uint32_t noise_var,
+                     const int32_t *h, dn_dgranule_t *out) {
+  static const cplx_t zero = {0, 0};
+  cplx_t hd[DN_NANT_LIMIT][DN_NLAYER_LIMIT];
+  cplx_t a[DN_NLAYER_LIMIT][DN_NLAYER_LIMIT];
+  cplx_t inv[DN_NLAYER_LIMIT][DN_NLAYER_LIMIT];
+  cplx_t g[DN_NLAYER_LIMIT][DN_NANT_LIMIT];
+
+  memset(out, 0, sizeof(*out));
+  if (!granule_args_ok(nant, nlayer, layers)) {
+    out->flags = DN_DFLAG_SINGULAR;
+    return out->flags;
+  }
+
+  // Masked estimates in sample units
+  for (int k = 0; k < nant; k++) {
+    int enabled = (ant_mask >> k) & 1;
+    for (int l = 0; l < layers; l++) {
+      int e = k * nlayer + l;
+      hd[k][l] = enabled ? cplx(dn_sext(h[2 * e], 16), dn_sext(h[2 * e + 1], 16)) : zero;
+    }
+  }
+
+  // A = H^H H + sigma^2 I
+  for (int i = 0; i < layers; i++) {
+    for (int j = 0; j < layers; j++) {
+      cplx_t sum = zero;
+      for (int k = 0; k < nant; k++) {
+        sum = cplx_add(sum, cplx_mul(cplx_conj(hd[k][i]), hd[k][j]));
+      }
+      if (i == j) {
+        sum.re += (double)noise_var;
+      }
+      a[i][j] = sum;
+    }
+  }
+  if (!invert_matrix(layers, a, inv)) {
+    out->flags = DN_DFLAG_SINGULAR;
+    return out->flags;
+  }
+  if (noise_var == 0) {
+    out->flags |= DN_DFLAG_NOISELESS;
+  }
+
+  // G = A^-1 H^H, beta = diag(G H), W = G / beta
+  for (int l = 0; l < layers; l++) {
+    double beta = 0;
+
+    for (int k = 0; k < nant; k++) {
+      cplx_t sum = zero;
+      for (int j = 0; j < layers; j++) {
+        sum = cplx_add(sum, cplx_mul(inv[l][j], cplx_conj(hd[k][j])));
+      }
+      g[l][k] = sum;
+      beta += cplx_mul(sum, hd[k][l]).re;
+    }
+    out->beta[l] = beta;
+    if (beta <= 1e-12) {
+      out->flags |= DN_DFLAG_ZERO_GAIN;
+      continue;
+    }
+
+    for (int k = 0; k < nant; k++) {
+      out->w[l][k][0] = g[l][k].re / beta;
+      out->w[l][k][1] = g[l][k].im / beta;
+    }
+    out->sinr[l] = 1.0 - beta > 0 ? beta / (1.0 - beta) : INFINITY;
+  }
+  return out->flags;
+}
+
+void dn_dequalize(int nant, int layers, const dn_dgranule_t *granule, const int32_t *y,
+                  double out[DN_NLAYER_LIMIT][2]) {
+  memset(out, 0, DN_NLAYER_LIMIT * 2 * sizeof(out[0][0]));
+  if (layers > DN_NLAYER_LIMIT) {
+    layers = DN_NLAYER_LIMIT;
+  }
+  for (int l = 0; l < layers; l++) {
+    cplx_t sum = {0, 0};
+    for (int k = 0; k < nant && k < DN_NANT_LIMIT; k++) {
+      cplx_t weight = cplx(granule->w[l][k][0], granule->w[l][k][1]);
+      cplx_t sample = cplx(dn_sext(y[2 * k], 16), dn_sext(y[2 * k + 1], 16));
+      sum = cplx_add(sum, cplx_mul(weight, sample));
+    }
+    out[l][0] = sum.re;
+    out[l][1] = sum.im;
+  }
+}
+
+uint32_t dn_d_granule(int nant, int nlayer, int layers, uint32_t ant_mask, uint32_t noise_var,
+                      const int32_t *h, double *w, double *beta, double *sinr) {
+  dn_dgranule_t granule;
+  uint32_t flags = dn_dgranule(nant, nlayer, layers, ant_mask, noise_var, h, &granule);
+
+  memcpy(w, granule.w, sizeof(granule.w));
+  memcpy(beta, granule.beta, sizeof(granule.beta));
+  memcpy(sinr, granule.sinr, sizeof(granule.sinr));
+  return flags;
+}
+
+void dn_d_equalize(int nant, int layers, const double *w, const int32_t *y, double *out) {
+  dn_dgranule_t granule;
+
+  memset(&granule, 0, sizeof(granule));
+  memcpy(granule.w, w, sizeof(granule.w));
+  dn_dequalize(nant, layers, &granule, y, (double(*)[2])out);
+}

@@ -1,0 +1,106 @@
+// Dunite-MMSE reference arithmetic
+
+#ifndef DN_ARITH_H
+#define DN_ARITH_H
+
+#include <stdint.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+__extension__ typedef __int128 dn_wide_t;
+
+// Formats
+#define DN_NANT_LIMIT 32
+#define DN_NLAYER_LIMIT 8
+#define DN_MANT_W 24
+#define DN_WGT_W 18
+#define DN_OUT_W 16
+#define DN_BEXP_MIN (-512)
+#define DN_BEXP_MAX 511
+#define DN_WEXP_MIN (-128)
+#define DN_WEXP_MAX 127
+#define DN_RECIP_SEEDS 64
+
+// Granule flags
+#define DN_GFLAG_NEAR_SINGULAR 0x1u
+#define DN_GFLAG_BAD_ARGS 0x40000000u
+#define DN_GFLAG_UNSUPPORTED 0x80000000u
+
+// Helpers
+int dn_bitlen(dn_wide_t v);
+dn_wide_t dn_rhaz(dn_wide_t x, int k);
+dn_wide_t dn_trunc(dn_wide_t x, int k);
+dn_wide_t dn_sat(dn_wide_t x, int width);
+int dn_rsb16(int x);
+int dn_sext(int64_t x, int width);
+int dn_blocknorm(dn_wide_t *values, int count, int width);
+
+// Reciprocal
+uint32_t dn_recip_seed(int index);
+uint32_t dn_recip(uint32_t x);
+
+// Inverter units, 2x2 blocks as {re00, im00, re01, im01, re10, im10, re11, im11}
+int dn_inv2(int32_t a, int32_t b_re, int32_t b_im, int32_t d, int exponent,
+            uint32_t floor_reg, int32_t out[4], int *out_exponent);
+void dn_mul2(const int32_t x[8], int x_exp, int x_op, const int32_t y[8], int y_exp,
+             int y_op, int32_t z[8], int *z_exp);
+void dn_add2(const int32_t x[8], int x_exp, int x_sign, const int32_t y[8], int y_exp,
+             int y_sign, const int32_t w[8], int w_exp, int w_sign, int32_t z[8],
+             int *z_exp);
+
+// One granule through ingress, gram, inverter and filter
+typedef struct {
+  int hexp;
+  int32_t hn[DN_NANT_LIMIT][DN_NLAYER_LIMIT][2];
+  int32_t a24[DN_NLAYER_LIMIT][DN_NLAYER_LIMIT][2];
+  int aexp;
+  uint32_t sigma_m;
+  int psize;
+  int32_t inv[DN_NLAYER_LIMIT][DN_NLAYER_LIMIT][2];
+  int inv_exp;
+  int32_t w[DN_NLAYER_LIMIT][DN_NANT_LIMIT][2];
+  int wexp[DN_NLAYER_LIMIT];
+  uint32_t sinr[DN_NLAYER_LIMIT];
+  uint32_t flags;
+} dn_granule_t;
+
+uint32_t dn_granule(int nant, int nlayer, int layers, uint32_t ant_mask, uint32_t noise_var,
+                    uint32_t det_floor, const int32_t *h, dn_granule_t *out);
+
+// Weights at [2 * (l * 32 + k)], outputs at [2 * l], real part first
+void dn_equalize(int nant, int layers, const int32_t *w, const int *wexp, int out_shift,
+                 const int32_t *y, int32_t *out);
+
+// Double-precision unbiased MMSE on the same masked estimates. A singular A
+// (noise_var 0 with a rank-deficient H) leaves every output at zero. A layer
+// with a gain at or below 1e-12 gets zero weights and SINR. SINR is +inf when
+// noise_var is 0 or the gain is not below 1.
+#define DN_DFLAG_SINGULAR 0x1u
+#define DN_DFLAG_ZERO_GAIN 0x2u
+#define DN_DFLAG_NOISELESS 0x4u
+
+typedef struct {
+  double w[DN_NLAYER_LIMIT][DN_NANT_LIMIT][2];
+  double beta[DN_NLAYER_LIMIT];
+  double sinr[DN_NLAYER_LIMIT];
+  uint32_t flags;
+} dn_dgranule_t;
+
+uint32_t dn_dgranule(int nant, int nlayer, int layers, uint32_t ant_mask, uint32_t noise_var,
+                     const int32_t *h, dn_dgranule_t *out);
+
+void dn_dequalize(int nant, int layers, const dn_dgranule_t *granule, const int32_t *y,
+                  double out[DN_NLAYER_LIMIT][2]);
+
+// Flat entry points for ctypes and DPI-C, weights at [2 * (l * 32 + k)]
+uint32_t dn_d_granule(int nant, int nlayer, int layers, uint32_t ant_mask, uint32_t noise_var,
+                      const int32_t *h, double *w, double *beta, double *sinr);
+void dn_d_equalize(int nant, int layers, const double *w, const int32_t *y, double *out);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

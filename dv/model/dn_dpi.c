@@ -1,0 +1,91 @@
+// Dunite-MMSE arithmetic DPI-C functions
+
+#include <string.h>
+
+#include "dn_arith.h"
+#include "svdpi.h"
+
+// Verilator compiles this file as C++ without its generated DPI header.
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+unsigned int dn_c_recip(unsigned int x) { return dn_recip(x); }
+
+void dn_c_inv2(int a, int br, int bi, int d, int e, unsigned int floor_reg, int *oa, int *obr,
+               int *obi, int *od, int *eo, int *flag) {
+  int32_t out[4];
+
+  *flag = dn_inv2(dn_sext(a, DN_MANT_W), dn_sext(br, DN_MANT_W), dn_sext(bi, DN_MANT_W),
+                  dn_sext(d, DN_MANT_W), e, floor_reg & 0xFFFFFFu, out, eo);
+  *oa = out[0];
+  *obr = out[1];
+  *obi = out[2];
+  *od = out[3];
+}
+
+static void block_in(const int *source, int32_t block[8]) {
+  for (int i = 0; i < 8; i++) {
+    block[i] = dn_sext(source[i], DN_MANT_W);
+  }
+}
+
+void dn_c_mul2(const int *x, int xe, int opx, const int *y, int ye, int opy, int *z, int *ze) {
+  int32_t xb[8], yb[8], zb[8];
+
+  block_in(x, xb);
+  block_in(y, yb);
+  dn_mul2(xb, xe, opx, yb, ye, opy, zb, ze);
+  memcpy(z, zb, sizeof(zb));
+}
+
+void dn_c_add2(const int *x, int xe, int sx, const int *y, int ye, int sy, const int *w, int we,
+               int sw, int *z, int *ze) {
+  int32_t xb[8], yb[8], wb[8], zb[8];
+
+  block_in(x, xb);
+  block_in(y, yb);
+  block_in(w, wb);
+  dn_add2(xb, xe, sx, yb, ye, sy, wb, we, sw, zb, ze);
+  memcpy(z, zb, sizeof(zb));
+}
+
+void dn_c_granule(int nant, int nlayer, int layers, unsigned int mask, unsigned int noise_var,
+                  unsigned int det_floor, const int *h, int *hexp, int *a24, int *aexp,
+                  int *sigma_m, int *inv, int *inv_exp, int *w, int *wexp, int *sinr,
+                  int *flags) {
+  dn_granule_t g;
+
+  dn_granule(nant, nlayer, layers, mask, noise_var, det_floor & 0xFFFFFFu, h, &g);
+
+  *hexp = g.hexp;
+  *aexp = g.aexp;
+  *sigma_m = (int)g.sigma_m;
+  *inv_exp = g.inv_exp;
+  *flags = (int)g.flags;
+  for (int i = 0; i < DN_NLAYER_LIMIT; i++) {
+    for (int j = 0; j < DN_NLAYER_LIMIT; j++) {
+      a24[2 * (i * 8 + j)] = g.a24[i][j][0];
+      a24[2 * (i * 8 + j) + 1] = g.a24[i][j][1];
+      inv[2 * (i * 8 + j)] = g.inv[i][j][0];
+      inv[2 * (i * 8 + j) + 1] = g.inv[i][j][1];
+    }
+  }
+  for (int l = 0; l < DN_NLAYER_LIMIT; l++) {
+    wexp[l] = g.wexp[l];
+    sinr[l] = (int)g.sinr[l];
+    for (int k = 0; k < DN_NANT_LIMIT; k++) {
+      w[2 * (l * 32 + k)] = g.w[l][k][0];
+      w[2 * (l * 32 + k) + 1] = g.w[l][k][1];
+    }
+  }
+}
+
+void dn_c_equalize(int nant, int layers, const int *w, const int *wexp, int out_shift,
+                   const int *y, int *out) {
+  dn_equalize(nant, layers, w, wexp, out_shift, y, out);
+}
+
+#ifdef __cplusplus
+}
+#endif

@@ -1,0 +1,1266 @@
+// Dunite-MMSE transaction model
+
+#include "dn_model.h"
+
+#include <stdarg.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "dn_arith.h"
+
+// Package constants
+#define NALLOC 16
+#define NCTR 16
+#define NRB_LIMIT 273
+#define LIST_LIMIT 512
+#define VAL_CYCLES 40
+#define BEAT_LANES 16
+#define SC_PER_PRB 12
+#define ID_VALUE 0x444E4D31u
+#define BUDGET_RESET 11880
+#define FLOOR_RESET 16
+#define OSHIFT_RESET 12
+#define LEAD_RESET 2048
+#define AXI_OKAY 0
+#define AXI_SLVERR 2
+
+// Register addresses
+#define REG_ID 0x000
+#define REG_PARAM 0x004
+#define REG_COMMIT 0x010
+#define REG_COMMIT_STATUS 0x014
+#define REG_SLOT_STATUS 0x018
+#define REG_IRQ_STATUS 0x020
+#define REG_IRQ_ENABLE 0x024
+#define REG_CTR_CLEAR 0x028
+#define REG_INTAKE_LEAD 0x030
+#define REG_SH_NRB 0x040
+#define REG_ACT_NRB 0x050
+#define REG_CTR_BASE 0x080
+#define REG_SH_DESC_BASE 0x100
+#define REG_ACT_DESC_BASE 0x200
+
+// Validation codes
+#define VAL_OK 0
+#define VAL_ILLEGAL_FIELD 1
+#define VAL_PRB_RANGE 2
+#define VAL_LAYERS_ANT 3
+#define VAL_OVERLAP 4
+
+// Commit states
+#define COMMIT_IDLE 0
+#define COMMIT_VALIDATING 1
+#define COMMIT_PENDING 2
+
+// RE flags
+#define FLAG_NEAR_SINGULAR 0x01
+#define FLAG_EST_MISSING 0x02
+#define FLAG_EPOCH_MISMATCH 0x04
+#define FLAG_LATE 0x08
+#define FLAG_UNKNOWN_SLOT 0x10
+
+// Interrupt bits
+#define IRQ_COMMIT_APPLIED 0
+#define IRQ_COMMIT_REJECTED 1
+#define IRQ_LATE 2
+#define IRQ_NEAR_SINGULAR 3
+#define IRQ_EST_ERROR 4
+#define IRQ_EPOCH_MISMATCH 5
+#define IRQ_SHADOW_LOCKED 6
+#define IRQ_UNKNOWN_SLOT 7
+#define IRQ_CONTROL_MASK 0x43
+
+// Counters
+#define CTR_RE_OUT 0
+#define CTR_RE_UNCOVERED 1
+#define CTR_RE_LATE 2
+#define CTR_RE_EPOCH 3
+#define CTR_RE_UNKNOWN 4
+#define CTR_RE_MISSING 5
+#define CTR_GRAN_ACCEPTED 6
+#define CTR_GRAN_OLD 7
+#define CTR_GRAN_ORDER 8
+#define CTR_GRAN_MISSING 9
+#define CTR_GRAN_EPOCH 10
+#define CTR_GRAN_SINGULAR 11
+#define CTR_SHADOW_LOCKED 12
+#define CTR_COMMIT_APPLIED 13
+#define CTR_COMMIT_REJECTED 14
+#define CTR_BANK_EXPIRED 15
+
+#define NEVER (1LL << 62)
+#define SLOT_RING 8
+#define RE_QUEUE 8192
+
+// Granule states within a slot's list
+#define GRAN_PENDING 0
+#define GRAN_ACCEPTED 1
+#define GRAN_MISSING 2
+#define GRAN_UNSURE 3
+
+// Intake states
+#define INTAKE_WAITING 0
+#define INTAKE_OPEN 1
+#define INTAKE_CLOSED 2
+
+// RE kinds in the output queue
+#define RE_UNKNOWN 0
+#define RE_MISMATCH 1
+#define RE_WAITING 2
+
+typedef struct {
+  int enable;
+  int layers;
+  int gran;
+  int prb_start;
+  int prb_count;
+  uint32_t noise_var;
+  uint32_t ant_mask;
+} alloc_t;
+
+typedef struct {
+  int nrb;
+  int budget;
+  uint32_t det_floor;
+  int out_shift;
+  alloc_t alloc[NALLOC];
+} table_t;
+
+typedef struct {
+  int used;
+  long long serial;
+  int slot;
+  int epoch;
+  table_t table;
+  long long start_cycle;
+  long long expire_cycle;
+
+  // Granule list
+  int gran_total;
+  int gran_base[NALLOC];
+  int gran_count[NALLOC];
+  int gran_size[NALLOC];
+
+  // Intake
+  int intake;
+  long long open_cycle;
+  long long close_cycle;
+  int timed_close;
+  int close_unsure;
+  int stall_unsure;
+  int last_pos;
+  long long last_beat_cycle;
+  long long oldest_wait_c0;
+  unsigned char state[LIST_LIMIT];
+  dn_granule_t *weights[LIST_LIMIT];
+
+  // Data path
+  int res_waiting;
+  int res_seen;
+  long long last_re_serial;
+} slot_rec_t;
+
+typedef struct {
+  int kind;
+  long long slot_serial;
+  int pos;
+  int alloc;
+  int layers;
+  int tlast;
+  int slot_tag;
+  int sym;
+  int epoch;
+  long long deadline;
+  long long serial;
+  int32_t y[2 * DN_NANT_LIMIT];
+} re_t;
+
+typedef struct {
+  int valid;
+  int slot;
+  int epoch;
+  long long serial;
+} context_t;
+
+static struct {
+  int nant;
+  int nlayer;
+  int nrb_max;
+  int weight_latency;
+  int guard;
+
+  // Registers
+  table_t shadow;
+  table_t active;
+  uint32_t irq_status;
+  long long irq_set_cycle[8];
+  uint32_t irq_enable;
+  int intake_lead;
+  uint32_t counter[NCTR];
+  int data_unsure;
+  int settled;
+
+  // Commit
+  int commit_state;
+  long long commit_cycle;
+  int commit_code;
+  int commit_result;
+  int commit_alloc;
+  int result_alloc;
+  int result_exists;
+
+  // Slot timing
+  int epoch;
+  int boundary_seen;
+  long long boundary_cycle;
+  int epoch_before;
+  context_t current;
+  context_t previous;
+  long long boundary_serial;
+  slot_rec_t *slots[SLOT_RING];
+
+  // Estimate assembly
+  int est_beats;
+  long long est_first_cycle;
+  int est_tuser;
+  int32_t est_h[2 * DN_NANT_LIMIT * DN_NLAYER_LIMIT];
+
+  // Sample assembly
+  int smp_beat;
+  int smp_re_index;
+  int smp_tuser;
+  long long smp_symbol_c0;
+  int32_t smp_y[2 * DN_NANT_LIMIT];
+
+  // Output queue
+  re_t *queue;
+  int queue_head;
+  int queue_count;
+  long long re_serial;
+
+  int errors;
+  char message[256];
+} m;
+
+// Bookkeeping
+
+static void model_error(const char *format, ...) {
+  va_list args;
+
+  va_start(args, format);
+  vsnprintf(m.message, sizeof(m.message), format, args);
+  va_end(args);
+  m.errors++;
+}
+
+static void count(int index, uint32_t amount) {
+  uint64_t value = (uint64_t)m.counter[index] + amount;
+  m.counter[index] = value > 0xFFFFFFFFu ? 0xFFFFFFFFu : (uint32_t)value;
+}
+
+static void raise_irq(int bit, long long cycle) {
+  m.irq_status |= 1u << bit;
+  m.irq_set_cycle[bit] = cycle;
+}
+
+static int popcount32(uint32_t v) {
+  int n = 0;
+  while (v) {
+    n += v & 1;
+    v >>= 1;
+  }
+  return n;
+}
+
+static uint32_t enabled_antennas(uint32_t mask) {
+  return m.nant >= 32 ? mask : mask & ((1u << m.nant) - 1);
+}
+
+static void table_reset(table_t *t) {
+  memset(t, 0, sizeof(*t));
+  t->nrb = m.nrb_max;
+  t->budget = BUDGET_RESET;
+  t->det_floor = FLOOR_RESET;
+  t->out_shift = OSHIFT_RESET;
+}
+
+static slot_rec_t *slot_by_serial(long long serial) {
+  slot_rec_t *rec;
+
+  if (serial < 0) {
+    return NULL;
+  }
+  rec = m.slots[serial % SLOT_RING];
+  return rec && rec->used && rec->serial == serial ? rec : NULL;
+}
+
+static void slot_free(slot_rec_t *rec) {
+  for (int i = 0; i < LIST_LIMIT; i++) {
+    free(rec->weights[i]);
+    rec->weights[i] = NULL;
+  }
+  rec->used = 0;
+}
+
+// Descriptor words
+
+static uint32_t desc_word(const alloc_t *a, int word) {
+  switch (word) {
+    case 0:
+      return (uint32_t)a->enable | (uint32_t)a->layers << 4 | (uint32_t)a->gran << 8 |
+             (uint32_t)a->prb_start << 16;
+    case 1:
+      return (uint32_t)a->prb_count;
+    case 2:
+      return a->noise_var;
+    default:
+      return a->ant_mask;
+  }
+}
+
+static void desc_write(alloc_t *a, int word, uint32_t value) {
+  switch (word) {
+    case 0:
+      a->enable = value & 1;
+      a->layers = (value >> 4) & 0xF;
+      a->gran = (value >> 8) & 0x3;
+      a->prb_start = (value >> 16) & 0x1FF;
+      break;
+    case 1:
+      a->prb_count = value & 0x1FF;
+      break;
+    case 2:
+      a->noise_var = value;
+      break;
+    default:
+      a->ant_mask = value;
+      break;
+  }
+}
+
+static uint32_t global_word(const table_t *t, int index) {
+  switch (index) {
+    case 0:
+      return (uint32_t)t->nrb;
+    case 1:
+      return (uint32_t)t->budget;
+    case 2:
+      return t->det_floor;
+    default:
+      return (uint32_t)t->out_shift;
+  }
+}
+
+static void global_write(table_t *t, int index, uint32_t value) {
+  switch (index) {
+    case 0:
+      t->nrb = value & 0x1FF;
+      break;
+    case 1:
+      t->budget = value & 0xFFFF;
+      break;
+    case 2:
+      t->det_floor = value & 0xFFFFFF;
+      break;
+    default:
+      t->out_shift = value & 0x1F;
+      break;
+  }
+}
+
+// Commit validation
+
+static int gran_prbs(int code) { return 1 << code; }
+
+static void validate(const table_t *t, int *code, int *alloc_index) {
+  *code = VAL_OK;
+  *alloc_index = 0;
+
+  // Global fields
+  if (t->nrb == 0 || t->nrb > m.nrb_max || t->budget == 0 || t->det_floor == 0 ||
+      t->det_floor >= (1u << 23)) {
+    *code = VAL_ILLEGAL_FIELD;
+    return;
+  }
+
+  // Allocations in index order
+  for (int a = 0; a < NALLOC; a++) {
+    const alloc_t *d = &t->alloc[a];
+    if (!d->enable) {
+      continue;
+    }
+    *alloc_index = a;
+    if (d->layers == 0 || d->layers > m.nlayer || d->gran == 3 || d->prb_count == 0) {
+      *code = VAL_ILLEGAL_FIELD;
+      return;
+    }
+    if (d->prb_start + d->prb_count > t->nrb) {
+      *code = VAL_PRB_RANGE;
+      return;
+    }
+    if (d->layers > popcount32(enabled_antennas(d->ant_mask))) {
+      *code = VAL_LAYERS_ANT;
+      return;
+    }
+    for (int b = 0; b < a; b++) {
+      const alloc_t *o = &t->alloc[b];
+      if (o->enable && d->prb_start < o->prb_start + o->prb_count &&
+          o->prb_start < d->prb_start + d->prb_count) {
+        *code = VAL_OVERLAP;
+        return;
+      }
+    }
+  }
+  *alloc_index = 0;
+}
+
+// Commit state at a cycle, after the validation result has landed
+static void commit_advance(long long cycle) {
+  if (m.commit_state != COMMIT_VALIDATING || cycle < m.commit_cycle + VAL_CYCLES) {
+    return;
+  }
+  m.result_exists = 1;
+  m.commit_code = m.commit_result;
+  if (m.commit_result == VAL_OK) {
+    m.commit_state = COMMIT_PENDING;
+    return;
+  }
+  m.commit_state = COMMIT_IDLE;
+  m.commit_alloc = m.result_alloc;
+  count(CTR_COMMIT_REJECTED, 1);
+  raise_irq(IRQ_COMMIT_REJECTED, m.commit_cycle + VAL_CYCLES);
+}
+
+// The shadow copy is locked from the commit write through the cycle that applies or rejects it.
+static int shadow_locked(long long cycle) {
+  if (m.commit_state == COMMIT_PENDING) {
+    return 1;
+  }
+  if (m.commit_state == COMMIT_IDLE && m.result_exists && m.commit_result != VAL_OK &&
+      cycle == m.commit_cycle + VAL_CYCLES) {
+    return 1;
+  }
+  return m.commit_state == COMMIT_VALIDATING;
+}
+
+// Slot records and intake
+
+static void build_list(slot_rec_t *rec) {
+  int position = 0;
+
+  for (int a = 0; a < NALLOC; a++) {
+    const alloc_t *d = &rec->table.alloc[a];
+    rec->gran_base[a] = position;
+    rec->gran_count[a] = 0;
+    rec->gran_size[a] = gran_prbs(d->gran);
+    if (!d->enable) {
+      continue;
+    }
+    rec->gran_count[a] = (d->prb_count + rec->gran_size[a] - 1) / rec->gran_size[a];
+    position += rec->gran_count[a];
+  }
+  rec->gran_total = position < LIST_LIMIT ? position : LIST_LIMIT;
+}
+
+static void intake_open(slot_rec_t *rec, long long cycle);
+
+static void intake_close(slot_rec_t *rec, long long cycle) {
+  int missing = 0;
+  slot_rec_t *next;
+
+  if (rec->intake != INTAKE_OPEN) {
+    return;
+  }
+  for (int pos = rec->last_pos + 1; pos < rec->gran_total; pos++) {
+    rec->state[pos] = GRAN_MISSING;
+    missing++;
+  }
+  if (missing) {
+    count(CTR_GRAN_MISSING, (uint32_t)missing);
+    raise_irq(IRQ_EST_ERROR, cycle);
+  }
+  rec->intake = INTAKE_CLOSED;
+  rec->close_cycle = cycle;
+
+  next = slot_by_serial(rec->serial + 1);
+  if (next && next->intake == INTAKE_WAITING) {
+    intake_open(next, cycle);
+  }
+}
+
+static void intake_open(slot_rec_t *rec, long long cycle) {
+  rec->intake = INTAKE_OPEN;
+  rec->open_cycle = cycle;
+  if (rec->gran_total == 0) {
+    intake_close(rec, cycle);
+  }
+}
+
+static slot_rec_t *open_intake(void) {
+  for (long long serial = m.boundary_serial - 2; serial <= m.boundary_serial; serial++) {
+    slot_rec_t *rec = slot_by_serial(serial);
+    if (rec && rec->intake == INTAKE_OPEN) {
+      return rec;
+    }
+  }
+  return NULL;
+}
+
+// Earliest timed close of the open intake
+static long long intake_deadline(const slot_rec_t *rec) {
+  long long deadline = NEVER;
+
+  if (rec->last_beat_cycle >= 0) {
+    deadline = rec->last_beat_cycle + rec->table.budget;
+  }
+  if (rec->oldest_wait_c0 >= 0) {
+    long long lead = rec->oldest_wait_c0 + rec->table.budget - m.intake_lead;
+    if (lead < deadline) {
+      deadline = lead;
+    }
+  }
+  return deadline != NEVER && deadline < rec->open_cycle ? rec->open_cycle : deadline;
+}
+
+static void advance(long long cycle) {
+  slot_rec_t *rec;
+
+  commit_advance(cycle);
+  while ((rec = open_intake()) != NULL) {
+    long long deadline = intake_deadline(rec);
+    if (deadline > cycle) {
+      break;
+    }
+    intake_close(rec, deadline);
+    rec->timed_close = 1;
+  }
+}
+
+// Register port
+
+int dn_m_axil_write(long long cycle, int addr, int data, int strb) {
+  uint32_t value = (uint32_t)data;
+  uint32_t bytes = 0;
+  int shadow_global = addr >= REG_SH_NRB && addr < REG_ACT_NRB;
+  int shadow_desc = addr >= REG_SH_DESC_BASE && addr < REG_SH_DESC_BASE + 16 * NALLOC;
+
+  advance(cycle);
+  for (int i = 0; i < 4; i++) {
+    if ((strb >> i) & 1) {
+      bytes |= 0xFFu << (8 * i);
+    }
+  }
+  if (addr & 3) {
+    return AXI_SLVERR;
+  }
+
+  // Shadow copy
+  if (shadow_global || shadow_desc) {
+    if (shadow_locked(cycle)) {
+      count(CTR_SHADOW_LOCKED, 1);
+      raise_irq(IRQ_SHADOW_LOCKED, cycle);
+      return AXI_SLVERR;
+    }
+    if (shadow_global) {
+      int index = (addr - REG_SH_NRB) / 4;
+      uint32_t old = global_word(&m.shadow, index);
+      global_write(&m.shadow, index, (old & ~bytes) | (value & bytes));
+    } else {
+      int offset = addr - REG_SH_DESC_BASE;
+      alloc_t *a = &m.shadow.alloc[offset / 16];
+      uint32_t old = desc_word(a, (offset % 16) / 4);
+      desc_write(a, (offset % 16) / 4, (old & ~bytes) | (value & bytes));
+    }
+    return AXI_OKAY;
+  }
+
+  switch (addr) {
+    case REG_COMMIT:
+      if (m.commit_state != COMMIT_IDLE || shadow_locked(cycle)) {
+        return AXI_SLVERR;
+      }
+      if (value & 1) {
+        m.commit_state = COMMIT_VALIDATING;
+        m.commit_cycle = cycle;
+        validate(&m.shadow, &m.commit_result, &m.result_alloc);
+      }
+      return AXI_OKAY;
+    case REG_IRQ_STATUS:
+      for (int bit = 0; bit < 8; bit++) {
+        if (((value & bytes) >> bit) & 1 && m.irq_set_cycle[bit] != cycle) {
+          m.irq_status &= ~(1u << bit);
+        }
+      }
+      return AXI_OKAY;
+    case REG_IRQ_ENABLE:
+      m.irq_enable = ((m.irq_enable & ~bytes) | (value & bytes)) & 0xFF;
+      return AXI_OKAY;
+    case REG_CTR_CLEAR:
+      if (value & 1) {
+        memset(m.counter, 0, sizeof(m.counter));
+        m.data_unsure = m.queue_count > 0;
+      }
+      return AXI_OKAY;
+    case REG_INTAKE_LEAD:
+      m.intake_lead = (int)(((uint32_t)m.intake_lead & ~bytes) | (value & bytes)) & 0xFFFF;
+      return AXI_OKAY;
+    default:
+      return AXI_SLVERR;
+  }
+}
+
+int dn_m_axil_read(long long cycle, int addr, int *data, int *known) {
+  uint32_t value = 0;
+  uint32_t mask = 0xFFFFFFFFu;
+
+  advance(cycle);
+  *data = 0;
+  *known = 0;
+  if (addr & 3) {
+    return AXI_SLVERR;
+  }
+
+  if (addr >= REG_SH_DESC_BASE && addr < REG_SH_DESC_BASE + 16 * NALLOC) {
+    int offset = addr - REG_SH_DESC_BASE;
+    value = desc_word(&m.shadow.alloc[offset / 16], (offset % 16) / 4);
+  } else if (addr >= REG_ACT_DESC_BASE && addr < REG_ACT_DESC_BASE + 16 * NALLOC) {
+    int offset = addr - REG_ACT_DESC_BASE;
+    value = desc_word(&m.active.alloc[offset / 16], (offset % 16) / 4);
+  } else if (addr >= REG_SH_NRB && addr < REG_ACT_NRB) {
+    value = global_word(&m.shadow, (addr - REG_SH_NRB) / 4);
+  } else if (addr >= REG_ACT_NRB && addr < REG_ACT_NRB + 16) {
+    value = global_word(&m.active, (addr - REG_ACT_NRB) / 4);
+  } else if (addr >= REG_CTR_BASE && addr < REG_CTR_BASE + 4 * NCTR) {
+    int index = (addr - REG_CTR_BASE) / 4;
+    int bits;
+    value = m.counter[index];
+    dn_m_counter(index, &bits);
+    mask = (uint32_t)bits;
+  } else {
+    switch (addr) {
+      case REG_ID:
+        value = ID_VALUE;
+        break;
+      case REG_PARAM:
+        value = (uint32_t)m.nant | (uint32_t)m.nlayer << 8 | (uint32_t)m.nrb_max << 16;
+        break;
+      case REG_COMMIT:
+      case REG_CTR_CLEAR:
+        value = 0;
+        break;
+      case REG_COMMIT_STATUS:
+        value = (uint32_t)m.commit_state | (uint32_t)m.commit_code << 4 |
+                (uint32_t)m.commit_alloc << 8 | (uint32_t)m.result_exists << 16;
+        break;
+      case REG_SLOT_STATUS:
+        value = (uint32_t)m.epoch | (uint32_t)(m.current.valid ? m.current.slot : 0) << 8 |
+                (uint32_t)m.boundary_seen << 16;
+        break;
+      case REG_IRQ_STATUS: {
+        int bits;
+        value = m.irq_status;
+        dn_m_irq_status(&bits);
+        mask = (uint32_t)bits;
+        break;
+      }
+      case REG_IRQ_ENABLE:
+        value = m.irq_enable;
+        break;
+      case REG_INTAKE_LEAD:
+        value = (uint32_t)m.intake_lead;
+        break;
+      default:
+        return AXI_SLVERR;
+    }
+  }
+  *data = (int)value;
+  *known = (int)mask;
+  return AXI_OKAY;
+}
+
+// Slot timing
+
+void dn_m_strobe(long long cycle, int sym_index, int slot_num) {
+  slot_rec_t *rec;
+  slot_rec_t *expired;
+  slot_rec_t *before;
+
+  advance(cycle);
+  if ((sym_index & 0xF) != 0) {
+    return;
+  }
+
+  // Apply a pending commit
+  m.epoch_before = m.epoch;
+  if (m.commit_state == COMMIT_PENDING) {
+    m.active = m.shadow;
+    m.epoch = (m.epoch + 1) & 0xF;
+    m.commit_state = COMMIT_IDLE;
+    count(CTR_COMMIT_APPLIED, 1);
+    raise_irq(IRQ_COMMIT_APPLIED, cycle);
+  }
+  m.boundary_seen = 1;
+  m.boundary_cycle = cycle;
+
+  // Contexts
+  m.boundary_serial++;
+  m.previous = m.current;
+  m.current.valid = 1;
+  m.current.slot = slot_num & 0xFF;
+  m.current.epoch = m.epoch;
+  m.current.serial = m.boundary_serial;
+
+  // New slot record, replacing the oldest
+  rec = m.slots[m.boundary_serial % SLOT_RING];
+  if (!rec) {
+    rec = (slot_rec_t *)calloc(1, sizeof(slot_rec_t));
+    m.slots[m.boundary_serial % SLOT_RING] = rec;
+  } else {
+    slot_free(rec);
+  }
+  memset(rec, 0, sizeof(*rec));
+  rec->used = 1;
+  rec->serial = m.boundary_serial;
+  rec->slot = m.current.slot;
+  rec->epoch = m.epoch;
+  rec->table = m.active;
+  rec->start_cycle = cycle;
+  rec->expire_cycle = NEVER;
+  rec->last_pos = -1;
+  rec->last_beat_cycle = -1;
+  rec->oldest_wait_c0 = -1;
+  rec->last_re_serial = -1;
+  build_list(rec);
+
+  // Boundary s + 2 closes and expires slot s
+  expired = slot_by_serial(m.boundary_serial - 2);
+  if (expired) {
+    int was_open = expired->intake == INTAKE_OPEN;
+    intake_close(expired, cycle);
+    expired->expire_cycle = cycle;
+    if (expired->last_pos >= 0 && (was_open || expired->res_seen > 0)) {
+      m.data_unsure = 1;
+    } else if (expired->last_pos >= 0) {
+      count(CTR_BANK_EXPIRED, 1);
+    }
+  }
+
+  // A bank still held by slot s - 2 may stall the producer of this slot
+  before = slot_by_serial(m.boundary_serial - 2);
+  if (before && before->res_waiting > 0) {
+    rec->stall_unsure = 1;
+  }
+
+  before = slot_by_serial(m.boundary_serial - 1);
+  if (!before || before->intake == INTAKE_CLOSED) {
+    intake_open(rec, cycle);
+  }
+}
+
+int dn_m_active_epoch(long long cycle) {
+  if (m.boundary_seen && cycle <= m.boundary_cycle) {
+    return m.epoch_before;
+  }
+  return m.epoch;
+}
+
+// Estimates
+
+// A granule just after a timed close of its slot may have been taken by the block.
+static void late_granule(int slot_tag, int alloc, int index, long long first_cycle) {
+  for (long long serial = m.boundary_serial - 2; serial <= m.boundary_serial; serial++) {
+    slot_rec_t *rec = slot_by_serial(serial);
+    int pos;
+    if (!rec || rec->slot != slot_tag || !rec->timed_close ||
+        first_cycle > rec->close_cycle + m.guard || !rec->table.alloc[alloc].enable ||
+        index >= rec->gran_count[alloc]) {
+      continue;
+    }
+    pos = rec->gran_base[alloc] + index;
+    if (rec->state[pos] == GRAN_MISSING) {
+      rec->state[pos] = GRAN_UNSURE;
+    }
+    rec->close_unsure = 1;
+    m.data_unsure = 1;
+  }
+}
+
+static void granule_done(long long first_cycle, long long last_cycle, int tuser) {
+  int slot_tag = tuser & 0xFF;
+  int epoch = (tuser >> 8) & 0xF;
+  int alloc = (tuser >> 12) & 0xF;
+  int index = (tuser >> 16) & 0x1FF;
+  slot_rec_t *rec = open_intake();
+  slot_rec_t *current = slot_by_serial(m.current.serial);
+  const alloc_t *d;
+  int pos;
+  int unsure = 0;
+
+  // Match the slot tag
+  if (current && slot_tag == current->slot && rec != current &&
+      (!rec || rec->slot != slot_tag)) {
+    if (rec) {
+      intake_close(rec, first_cycle);
+    }
+    rec = open_intake();
+  }
+  if (!rec || slot_tag != rec->slot) {
+    late_granule(slot_tag, alloc, index, first_cycle);
+    count(CTR_GRAN_OLD, 1);
+    raise_irq(IRQ_EST_ERROR, first_cycle);
+    return;
+  }
+  if (epoch != rec->epoch) {
+    count(CTR_GRAN_EPOCH, 1);
+    raise_irq(IRQ_EST_ERROR, first_cycle);
+    return;
+  }
+
+  // Place by list position
+  d = &rec->table.alloc[alloc];
+  if (!d->enable || index >= rec->gran_count[alloc]) {
+    count(CTR_GRAN_ORDER, 1);
+    raise_irq(IRQ_EST_ERROR, first_cycle);
+    return;
+  }
+  pos = rec->gran_base[alloc] + index;
+  if (pos <= rec->last_pos) {
+    count(CTR_GRAN_ORDER, 1);
+    raise_irq(IRQ_EST_ERROR, first_cycle);
+    return;
+  }
+
+  // A granule near a timed close may or may not have made it
+  {
+    long long deadline = intake_deadline(rec);
+    if (deadline != NEVER && first_cycle + m.guard >= deadline) {
+      unsure = 1;
+      rec->close_unsure = 1;
+      m.data_unsure = 1;
+    }
+  }
+
+  if (pos > rec->last_pos + 1) {
+    count(CTR_GRAN_MISSING, (uint32_t)(pos - rec->last_pos - 1));
+    raise_irq(IRQ_EST_ERROR, first_cycle);
+    for (int p = rec->last_pos + 1; p < pos; p++) {
+      rec->state[p] = GRAN_MISSING;
+    }
+  }
+  rec->last_pos = pos;
+  rec->last_beat_cycle = last_cycle;
+  count(CTR_GRAN_ACCEPTED, 1);
+
+  // Weights through the bit-accurate path
+  rec->weights[pos] = (dn_granule_t *)malloc(sizeof(dn_granule_t));
+  dn_granule(m.nant, m.nlayer, d->layers, d->ant_mask, d->noise_var, rec->table.det_floor,
+             m.est_h, rec->weights[pos]);
+  if (rec->weights[pos]->flags & (DN_GFLAG_UNSUPPORTED | DN_GFLAG_BAD_ARGS)) {
+    model_error("granule %d of slot %d: %d layers are not inverted by the model", pos, rec->slot,
+                d->layers);
+    unsure = 1;
+    m.data_unsure = 1;
+  } else if (rec->weights[pos]->flags & DN_GFLAG_NEAR_SINGULAR) {
+    count(CTR_GRAN_SINGULAR, 1);
+    raise_irq(IRQ_NEAR_SINGULAR, last_cycle);
+  }
+  rec->state[pos] = unsure ? GRAN_UNSURE : GRAN_ACCEPTED;
+
+  if (pos == rec->gran_total - 1) {
+    intake_close(rec, last_cycle);
+  }
+}
+
+int dn_m_est_beat(long long cycle, const int *tdata, int tlast, int tuser) {
+  int beats = m.nant * m.nlayer / BEAT_LANES;
+  int status = DN_M_OK;
+
+  advance(cycle);
+  m.settled = 0;
+
+  // First beat: a granule of a later slot must wait for its boundary
+  if (m.est_beats == 0) {
+    int slot_tag = tuser & 0xFF;
+    int ahead = m.current.valid ? ((slot_tag - m.current.slot) & 0xFF) : 1;
+    m.est_first_cycle = cycle;
+    m.est_tuser = tuser;
+    if (ahead >= 1 && ahead <= 127) {
+      model_error("estimate for slot %d accepted in cycle %lld before its slot began", slot_tag,
+                  cycle);
+      status = DN_M_EARLY;
+    }
+  }
+
+  // Collect the entries
+  if (m.est_beats < beats) {
+    for (int lane = 0; lane < BEAT_LANES; lane++) {
+      int e = m.est_beats * BEAT_LANES + lane;
+      m.est_h[2 * e] = dn_sext(tdata[lane], 16);
+      m.est_h[2 * e + 1] = dn_sext((uint32_t)tdata[lane] >> 16, 16);
+    }
+  }
+  m.est_beats++;
+
+  if (!tlast) {
+    return status;
+  }
+
+  // A granule framed wrong is dropped
+  if (m.est_beats != beats) {
+    count(CTR_GRAN_ORDER, 1);
+    raise_irq(IRQ_EST_ERROR, cycle);
+  } else if (status == DN_M_OK) {
+    granule_done(m.est_first_cycle, cycle, m.est_tuser);
+  }
+  m.est_beats = 0;
+  return status;
+}
+
+// Samples
+
+static void queue_push(const re_t *re) {
+  if (m.queue_count == RE_QUEUE) {
+    model_error("more than %d REs expected and not yet output", RE_QUEUE);
+    return;
+  }
+  m.queue[(m.queue_head + m.queue_count) % RE_QUEUE] = *re;
+  m.queue_count++;
+}
+
+static void re_done(int tlast) {
+  int slot_tag = m.smp_tuser & 0xFF;
+  int sym = (m.smp_tuser >> 8) & 0xF;
+  int epoch = (m.smp_tuser >> 12) & 0xF;
+  context_t *ctx = NULL;
+  slot_rec_t *rec;
+  re_t re;
+  int prb;
+  int alloc = -1;
+
+  memset(&re, 0, sizeof(re));
+  re.slot_tag = slot_tag;
+  re.sym = sym;
+  re.serial = m.re_serial++;
+  memcpy(re.y, m.smp_y, sizeof(re.y));
+
+  // Match a slot context
+  if (m.current.valid && m.current.slot == slot_tag) {
+    ctx = &m.current;
+  } else if (m.previous.valid && m.previous.slot == slot_tag) {
+    ctx = &m.previous;
+  }
+  rec = ctx ? slot_by_serial(ctx->serial) : NULL;
+  if (!rec) {
+    re.kind = RE_UNKNOWN;
+    re.tlast = -1;
+    queue_push(&re);
+    return;
+  }
+
+  // Find the allocation that covers the RE
+  prb = m.smp_re_index / SC_PER_PRB;
+  if (prb >= rec->table.nrb) {
+    model_error("slot %d symbol %d holds more than %d REs", slot_tag, sym,
+                rec->table.nrb * SC_PER_PRB);
+    return;
+  }
+  if (tlast && m.smp_re_index != rec->table.nrb * SC_PER_PRB - 1) {
+    model_error("slot %d symbol %d ends after %d of %d REs", slot_tag, sym, m.smp_re_index + 1,
+                rec->table.nrb * SC_PER_PRB);
+  }
+  for (int a = 0; a < NALLOC; a++) {
+    const alloc_t *d = &rec->table.alloc[a];
+    if (d->enable && prb >= d->prb_start && prb < d->prb_start + d->prb_count) {
+      alloc = a;
+      break;
+    }
+  }
+  if (alloc < 0) {
+    count(CTR_RE_UNCOVERED, 1);
+    return;
+  }
+
+  {
+    const alloc_t *d = &rec->table.alloc[alloc];
+    re.alloc = alloc;
+    re.layers = d->layers;
+    re.pos = rec->gran_base[alloc] + (prb - d->prb_start) / rec->gran_size[alloc];
+    re.tlast = m.smp_re_index == (d->prb_start + d->prb_count) * SC_PER_PRB - 1;
+  }
+  re.slot_serial = rec->serial;
+  re.epoch = rec->epoch;
+  re.deadline = m.smp_symbol_c0 + rec->table.budget;
+
+  if (epoch != rec->epoch) {
+    re.kind = RE_MISMATCH;
+  } else {
+    re.kind = RE_WAITING;
+    rec->res_waiting++;
+    if (rec->oldest_wait_c0 < 0) {
+      rec->oldest_wait_c0 = m.smp_symbol_c0;
+    }
+  }
+  rec->res_seen++;
+  rec->last_re_serial = re.serial;
+  queue_push(&re);
+}
+
+int dn_m_smp_beat(long long cycle, const int *tdata, int tlast, int tuser) {
+  int beats = (m.nant + BEAT_LANES - 1) / BEAT_LANES;
+  int status = DN_M_OK;
+
+  advance(cycle);
+  m.settled = 0;
+
+  if (m.smp_beat == 0) {
+    m.smp_tuser = tuser & 0xFFFF;
+    if (m.smp_re_index == 0) {
+      m.smp_symbol_c0 = cycle;
+    }
+  } else if ((tuser & 0xFFFF) != m.smp_tuser) {
+    model_error("sample TUSER changed within an RE in cycle %lld", cycle);
+    status = DN_M_ERROR;
+  }
+
+  for (int lane = 0; lane < BEAT_LANES; lane++) {
+    int antenna = m.smp_beat * BEAT_LANES + lane;
+    if (antenna < m.nant) {
+      m.smp_y[2 * antenna] = dn_sext(tdata[lane], 16);
+      m.smp_y[2 * antenna + 1] = dn_sext((uint32_t)tdata[lane] >> 16, 16);
+    }
+  }
+  m.smp_beat++;
+
+  if (m.smp_beat < beats) {
+    if (tlast) {
+      model_error("sample TLAST inside an RE in cycle %lld", cycle);
+      status = DN_M_ERROR;
+    }
+    return status;
+  }
+
+  re_done(tlast);
+  m.smp_beat = 0;
+  m.smp_re_index = tlast ? 0 : m.smp_re_index + 1;
+  return status;
+}
+
+// Output
+
+static void pack_user(int *tuser, const uint32_t *sinr, int epoch, int flags, int alloc, int sym,
+                      int slot, int layers) {
+  for (int i = 0; i < 4; i++) {
+    tuser[i] = (int)((sinr[2 * i] & 0xFFFF) | (sinr[2 * i + 1] & 0xFFFF) << 16);
+  }
+  tuser[4] = (int)((uint32_t)(epoch & 0xF) | (uint32_t)(flags & 0xFF) << 4 |
+                   (uint32_t)(alloc & 0xF) << 12 | (uint32_t)(sym & 0xF) << 16 |
+                   (uint32_t)(slot & 0xFF) << 20 | (uint32_t)(layers & 0xF) << 28);
+}
+
+// Decide whether the weights of an RE's slot were usable at its deadline: 1 late, 0 not, -1 unsure.
+static int re_late(const re_t *re, const slot_rec_t *rec, long long out_cycle) {
+  long long limit = re->deadline < rec->expire_cycle ? re->deadline : rec->expire_cycle;
+
+  if (out_cycle < re->deadline) {
+    return 0;
+  }
+  if (rec->intake != INTAKE_CLOSED || rec->close_cycle >= limit) {
+    return 1;
+  }
+  if (rec->close_unsure || rec->stall_unsure) {
+    return -1;
+  }
+  return rec->close_cycle + m.weight_latency < limit ? 0 : -1;
+}
+
+int dn_m_out_next(long long cycle, int *tdata, int *tlast, int *tuser, int *tuser_known) {
+  static const uint32_t no_sinr[DN_NLAYER_LIMIT] = {0};
+  re_t re;
+  slot_rec_t *rec;
+  int late;
+  int state;
+  int flags = 0;
+
+  advance(cycle);
+  memset(tdata, 0, 8 * sizeof(int));
+  memset(tuser, 0, 5 * sizeof(int));
+  memset(tuser_known, 0, 5 * sizeof(int));
+  *tlast = -1;
+  if (m.queue_count == 0) {
+    model_error("output beat in cycle %lld with no RE expected", cycle);
+    return DN_M_OUT_NONE;
+  }
+  re = m.queue[m.queue_head];
+  m.queue_head = (m.queue_head + 1) % RE_QUEUE;
+  m.queue_count--;
+  count(CTR_RE_OUT, 1);
+
+  // Unknown slot: only the sample's own fields are decided
+  if (re.kind == RE_UNKNOWN) {
+    count(CTR_RE_UNKNOWN, 1);
+    raise_irq(IRQ_UNKNOWN_SLOT, cycle);
+    pack_user(tuser, no_sinr, 0, FLAG_UNKNOWN_SLOT, 0, re.sym, re.slot_tag, 0);
+    for (int i = 0; i < 4; i++) {
+      tuser_known[i] = -1;
+    }
+    tuser_known[4] = 0x0FFF0FF0;
+    return DN_M_OUT_EXACT;
+  }
+
+  rec = slot_by_serial(re.slot_serial);
+  for (int i = 0; i < 5; i++) {
+    tuser_known[i] = -1;
+  }
+  *tlast = re.tlast;
+
+  if (re.kind == RE_MISMATCH) {
+    count(CTR_RE_EPOCH, 1);
+    raise_irq(IRQ_EPOCH_MISMATCH, cycle);
+    pack_user(tuser, no_sinr, re.epoch, FLAG_EPOCH_MISMATCH, re.alloc, re.sym, re.slot_tag,
+              re.layers);
+    return DN_M_OUT_EXACT;
+  }
+
+  if (rec) {
+    rec->res_waiting--;
+  }
+  late = rec ? re_late(&re, rec, cycle) : -1;
+  state = rec && late == 0 ? rec->state[re.pos] : GRAN_UNSURE;
+
+  // Late, missing or equalized
+  if (late == 1) {
+    count(CTR_RE_LATE, 1);
+    raise_irq(IRQ_LATE, cycle);
+    pack_user(tuser, no_sinr, re.epoch, FLAG_LATE, re.alloc, re.sym, re.slot_tag, re.layers);
+    return DN_M_OUT_EXACT;
+  }
+  if (late == 0 && state == GRAN_MISSING) {
+    count(CTR_RE_MISSING, 1);
+    pack_user(tuser, no_sinr, re.epoch, FLAG_EST_MISSING, re.alloc, re.sym, re.slot_tag,
+              re.layers);
+    return DN_M_OUT_EXACT;
+  }
+  if (late == 0 && state == GRAN_ACCEPTED) {
+    const dn_granule_t *g = rec->weights[re.pos];
+    int32_t out[2 * DN_NLAYER_LIMIT];
+    dn_equalize(m.nant, re.layers, &g->w[0][0][0], g->wexp, rec->table.out_shift, re.y, out);
+    for (int l = 0; l < DN_NLAYER_LIMIT; l++) {
+      tdata[l] = (int)(((uint32_t)out[2 * l] & 0xFFFF) | ((uint32_t)out[2 * l + 1] << 16));
+    }
+    if (g->flags & DN_GFLAG_NEAR_SINGULAR) {
+      flags |= FLAG_NEAR_SINGULAR;
+    }
+    pack_user(tuser, g->sinr, re.epoch, flags, re.alloc, re.sym, re.slot_tag, re.layers);
+    return DN_M_OUT_EXACT;
+  }
+
+  // Outcome depends on a latency the interface leaves open
+  m.data_unsure = 1;
+  pack_user(tuser, no_sinr, re.epoch, 0, re.alloc, re.sym, re.slot_tag, re.layers);
+  for (int i = 0; i < 4; i++) {
+    tuser_known[i] = 0;
+  }
+  tuser_known[4] = (int)0xFFFFF00Fu;
+  return DN_M_OUT_AMBIGUOUS;
+}
+
+int dn_m_out_pending(void) { return m.queue_count; }
+
+// Counters and interrupts
+
+void dn_m_settle(long long cycle) {
+  advance(cycle);
+  m.settled = 1;
+}
+
+static int data_known(void) { return m.settled && !m.data_unsure && m.queue_count == 0; }
+
+int dn_m_counter(int index, int *known) {
+  if (index < 0 || index >= NCTR) {
+    *known = 0;
+    return 0;
+  }
+  *known = index >= CTR_SHADOW_LOCKED && index <= CTR_COMMIT_REJECTED ? -1 : 0;
+  if (data_known()) {
+    *known = -1;
+  }
+  return (int)m.counter[index];
+}
+
+int dn_m_irq_status(int *known) {
+  *known = data_known() ? 0xFF : IRQ_CONTROL_MASK;
+  return (int)m.irq_status;
+}
+
+int dn_m_errors(void) { return m.errors; }
+
+const char *dn_m_message(void) { return m.message; }
+
+// Setup
+
+void dn_m_set_latency(int weight_latency, int guard) {
+  m.weight_latency = weight_latency;
+  m.guard = guard;
+}
+
+void dn_m_reset(void) {
+  for (int i = 0; i < SLOT_RING; i++) {
+    if (m.slots[i]) {
+      slot_free(m.slots[i]);
+    }
+  }
+  table_reset(&m.shadow);
+  table_reset(&m.active);
+  m.irq_status = 0;
+  m.irq_enable = 0;
+  for (int bit = 0; bit < 8; bit++) {
+    m.irq_set_cycle[bit] = -1;
+  }
+  m.intake_lead = LEAD_RESET;
+  memset(m.counter, 0, sizeof(m.counter));
+  m.data_unsure = 0;
+  m.settled = 0;
+  m.commit_state = COMMIT_IDLE;
+  m.commit_cycle = 0;
+  m.commit_code = 0;
+  m.commit_result = 0;
+  m.commit_alloc = 0;
+  m.result_alloc = 0;
+  m.result_exists = 0;
+  m.epoch = 0;
+  m.epoch_before = 0;
+  m.boundary_seen = 0;
+  m.boundary_cycle = -1;
+  memset(&m.current, 0, sizeof(m.current));
+  memset(&m.previous, 0, sizeof(m.previous));
+  m.current.serial = -1;
+  m.previous.serial = -1;
+  m.boundary_serial = 0;
+  m.est_beats = 0;
+  m.smp_beat = 0;
+  m.smp_re_index = 0;
+  m.queue_head = 0;
+  m.queue_count = 0;
+  m.re_serial = 0;
+}
+
+int dn_m_init(int nant, int nlayer, int nrb_max) {
+  if (nant < 1 || nant > DN_NANT_LIMIT || nlayer < 1 || nlayer > DN_NLAYER_LIMIT ||
+      nant * nlayer % BEAT_LANES != 0 || nrb_max < 1 || nrb_max > NRB_LIMIT) {
+    model_error("unsupported build: %d antennas, %d layers, %d PRBs", nant, nlayer, nrb_max);
+    return -1;
+  }
+  m.nant = nant;
+  m.nlayer = nlayer;
+  m.nrb_max = nrb_max;
+  m.weight_latency = 4096;
+  m.guard = 16;
+  m.errors = 0;
+  m.message[0] = 0;
+  if (!m.queue) {
+    m.queue = (re_t *)calloc(RE_QUEUE, sizeof(re_t));
+  }
+  dn_m_reset();
+  return 0;
+}

@@ -1,0 +1,102 @@
+// Dunite-MMSE transaction model
+
+#ifndef DN_MODEL_H
+#define DN_MODEL_H
+
+#include <stdint.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+// SystemVerilog imports, to be copied into the top-level testbench:
+//
+//   import "DPI-C" function int dn_m_init(input int nant, input int nlayer, input int nrb_max);
+//   import "DPI-C" function void dn_m_reset();
+//   import "DPI-C" function void dn_m_set_latency(input int weight_latency, input int guard);
+//   import "DPI-C" function void dn_m_strobe(input longint cycle, input int sym_index, input int slot_num);
+//   import "DPI-C" function int dn_m_active_epoch(input longint cycle);
+//   import "DPI-C" function int dn_m_axil_write(input longint cycle, input int addr, input int data, input int strb);
+//   import "DPI-C" function int dn_m_axil_read(input longint cycle, input int addr, output int data, output int known);
+//   import "DPI-C" function int dn_m_est_beat(input longint cycle, input int tdata[16], input int tlast, input int tuser);
+//   import "DPI-C" function int dn_m_smp_beat(input longint cycle, input int tdata[16], input int tlast, input int tuser);
+//   import "DPI-C" function int dn_m_out_next(input longint cycle, output int tdata[8], output int tlast, output int tuser[5], output int tuser_known[5]);
+//   import "DPI-C" function int dn_m_out_pending();
+//   import "DPI-C" function void dn_m_settle(input longint cycle);
+//   import "DPI-C" function int dn_m_counter(input int index, output int known);
+//   import "DPI-C" function int dn_m_irq_status(output int known);
+//   import "DPI-C" function int dn_m_errors();
+//   import "DPI-C" function string dn_m_message();
+//
+// Call order. Every call carries the cycle in which the event happens at the
+// ports, counted from any fixed origin, and calls must come in cycle order.
+// Within one cycle, make the calls in this order: dn_m_axil_read,
+// dn_m_axil_write, dn_m_est_beat, dn_m_smp_beat, dn_m_strobe, dn_m_out_next.
+// This gives a read the value before a same-cycle write, and a boundary the
+// registers as written in its own cycle.
+//
+// dn_m_init sets the build parameters and resets the model. dn_m_reset is
+// called for every cycle range with rst_n low (once is enough).
+//
+// dn_m_set_latency gives the bounds that the interface does not fix.
+// weight_latency is the most cycles from the close of a slot's intake to its
+// weights being usable. guard is the tolerance in cycles around the intake
+// close events, which the interface states to the cycle but which the ports
+// see through pipeline delays. An RE whose outcome depends on a latency
+// inside these bounds is reported as ambiguous. Defaults: 4096 and 16.
+//
+// dn_m_axil_write takes the cycle both address and data were accepted and
+// returns BRESP. dn_m_axil_read takes the cycle the address was accepted,
+// returns RRESP and gives the data and a mask of the bits whose value the
+// model decides. Counters and interrupt bits driven by the data path are only
+// decided after dn_m_settle.
+//
+// dn_m_est_beat and dn_m_smp_beat take each accepted beat. tdata[i] is bits
+// 32i+31:32i. They return DN_M_OK, or DN_M_EARLY when the beat belongs to an
+// estimate granule that had to wait with tready low.
+//
+// dn_m_out_next is called for every output beat accepted (tvalid and tready),
+// with its cycle. It returns the expected beat: tdata[i] is bits 32i+31:32i,
+// tuser[i] likewise, tlast is 0 or 1, or -1 when not decided. tuser_known
+// masks the TUSER bits that must match. The return value is DN_M_OUT_NONE
+// when no output beat is expected, DN_M_OUT_EXACT when data, tlast and the
+// masked TUSER must match, and DN_M_OUT_AMBIGUOUS when only the RE's identity
+// (slot, symbol, allocation, layers) is decided.
+//
+// dn_m_settle declares that no sample, estimate or output beat is in flight
+// since the given cycle. Counters and interrupt bits are then decided.
+//
+// dn_m_errors counts inconsistencies between the calls and the interface
+// rules (a beat that had to wait, a sample symbol of the wrong length), and
+// dn_m_message returns the latest one.
+
+#define DN_M_OK 0
+#define DN_M_EARLY 1
+#define DN_M_ERROR 2
+
+#define DN_M_OUT_NONE 0
+#define DN_M_OUT_EXACT 1
+#define DN_M_OUT_AMBIGUOUS 2
+
+int dn_m_init(int nant, int nlayer, int nrb_max);
+void dn_m_reset(void);
+void dn_m_set_latency(int weight_latency, int guard);
+void dn_m_strobe(long long cycle, int sym_index, int slot_num);
+int dn_m_active_epoch(long long cycle);
+int dn_m_axil_write(long long cycle, int addr, int data, int strb);
+int dn_m_axil_read(long long cycle, int addr, int *data, int *known);
+int dn_m_est_beat(long long cycle, const int *tdata, int tlast, int tuser);
+int dn_m_smp_beat(long long cycle, const int *tdata, int tlast, int tuser);
+int dn_m_out_next(long long cycle, int *tdata, int *tlast, int *tuser, int *tuser_known);
+int dn_m_out_pending(void);
+void dn_m_settle(long long cycle);
+int dn_m_counter(int index, int *known);
+int dn_m_irq_status(int *known);
+int dn_m_errors(void);
+const char *dn_m_message(void);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

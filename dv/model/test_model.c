@@ -1,0 +1,423 @@
+// Transaction model self-test
+
+// Testbench builds link every C file of this folder, so the program is only
+// compiled when DN_TEST_MAIN is defined.
+#ifdef DN_TEST_MAIN
+
+#include <stdio.h>
+#include <string.h>
+
+#include "dn_arith.h"
+#include "dn_model.h"
+
+#define NANT 8
+#define NLAYER 2
+#define NRB 25
+#define BUDGET 11880
+
+static int passed;
+static int failed;
+static long long now;
+
+static void check(const char *name, long long got, long long expected) {
+  if (got == expected) {
+    passed++;
+  } else {
+    failed++;
+    printf("FAIL %s: got %lld (0x%llx), expected %lld (0x%llx)\n", name, got,
+           (unsigned long long)got, expected, (unsigned long long)expected);
+  }
+}
+
+static int reg_read(int addr, int *known) {
+  int data;
+  int mask;
+  int resp = dn_m_axil_read(now, addr, &data, &mask);
+
+  check("read response", resp, 0);
+  if (known) {
+    *known = mask;
+  }
+  return data;
+}
+
+static int reg_write(int addr, int data) { return dn_m_axil_write(now, addr, data, 0xF); }
+
+static void boundary(int slot) { dn_m_strobe(now, 0, slot); }
+
+// Register file
+
+static void test_registers(void) {
+  int data;
+  int known;
+
+  printf("registers\n");
+  check("init", dn_m_init(NANT, NLAYER, NRB), 0);
+  now = 10;
+
+  // Reset values
+  check("ID", reg_read(0x000, NULL), 0x444E4D31);
+  check("PARAM", reg_read(0x004, NULL), NANT | NLAYER << 8 | NRB << 16);
+  check("SH_NRB", reg_read(0x040, NULL), NRB);
+  check("SH_BUDGET", reg_read(0x044, NULL), BUDGET);
+  check("SH_DET_FLOOR", reg_read(0x048, NULL), 16);
+  check("SH_OUT_SHIFT", reg_read(0x04C, NULL), 12);
+  check("ACT_NRB", reg_read(0x050, NULL), NRB);
+  check("INTAKE_LEAD", reg_read(0x030, NULL), 2048);
+  check("COMMIT_STATUS", reg_read(0x014, NULL), 0);
+  check("SLOT_STATUS", reg_read(0x018, NULL), 0);
+  check("COMMIT reads 0", reg_read(0x010, NULL), 0);
+  check("SH_DESC", reg_read(0x100, NULL), 0);
+
+  // Error responses
+  check("unmapped read", dn_m_axil_read(now, 0x034, &data, &known), 2);
+  check("unmapped write", dn_m_axil_write(now, 0x300, 1, 0xF), 2);
+  check("ID write", reg_write(0x000, 1), 2);
+  check("ACT write", reg_write(0x050, 1), 2);
+  check("CTR write", reg_write(0x080, 1), 2);
+
+  // Byte strobes and reserved bits
+  check("strobe write", dn_m_axil_write(now, 0x044, 0x12345678, 0x1), 0);
+  check("strobe result", reg_read(0x044, NULL), 0x2E78);
+  reg_write(0x100, -1);
+  check("desc word 0 fields", reg_read(0x100, NULL), 0x01FF03F1);
+  reg_write(0x104, -1);
+  check("desc word 1 fields", reg_read(0x104, NULL), 0x1FF);
+  reg_write(0x024, 0x1FF);
+  check("IRQ_ENABLE", reg_read(0x024, NULL), 0xFF);
+}
+
+// Commit validation, lock and apply
+
+static void shadow_config(int alloc, int layers, int gran, int start, int count, int noise,
+                          int mask) {
+  int base = 0x100 + 16 * alloc;
+  reg_write(base, 1 | layers << 4 | gran << 8 | start << 16);
+  reg_write(base + 4, count);
+  reg_write(base + 8, noise);
+  reg_write(base + 12, mask);
+}
+
+static void expect_reject(const char *name, int code, int alloc) {
+  long long start = now;
+  char label[80];
+
+  check(name, reg_write(0x010, 1), 0);
+  now = start + 39;
+  snprintf(label, sizeof(label), "%s validating", name);
+  check(label, reg_read(0x014, NULL) & 3, 1);
+  now = start + 40;
+  snprintf(label, sizeof(label), "%s status", name);
+  check(label, reg_read(0x014, NULL), code << 4 | alloc << 8 | 1 << 16);
+  now = start + 50;
+}
+
+static void test_commit(void) {
+  int known;
+  int data;
+
+  printf("commit\n");
+  dn_m_init(NANT, NLAYER, NRB);
+  now = 100;
+  reg_write(0x044, BUDGET);
+
+  // Global and per-allocation faults in index order
+  reg_write(0x040, 0);
+  expect_reject("nrb zero", 1, 0);
+  reg_write(0x040, NRB);
+  reg_write(0x048, 1 << 23);
+  expect_reject("floor too big", 1, 0);
+  reg_write(0x048, 16);
+  shadow_config(0, 1, 0, 0, 2, 100, 0xFF);
+  shadow_config(3, 3, 0, 4, 2, 100, 0xFF);
+  expect_reject("layers above NLAYER", 1, 3);
+  shadow_config(3, 2, 3, 4, 2, 100, 0xFF);
+  expect_reject("gran 3", 1, 3);
+  shadow_config(3, 2, 1, 20, 6, 100, 0xFF);
+  expect_reject("prb range", 2, 3);
+  shadow_config(3, 2, 1, 4, 2, 100, 0x01);
+  expect_reject("layers over antennas", 3, 3);
+  shadow_config(3, 2, 1, 1, 2, 100, 0x300);
+  expect_reject("masked antennas above NANT", 3, 3);
+  shadow_config(3, 2, 1, 1, 2, 100, 0xFF);
+  expect_reject("overlap", 4, 3);
+  check("rejections counted", dn_m_counter(14, &known), 8);
+  check("rejection counter known", known, -1);
+  check("reject irq", dn_m_irq_status(&known) & 2, 2);
+
+  // Clean commit: lock, pending and apply
+  shadow_config(3, 2, 1, 4, 2, 100, 0xFF);
+  now = 1000;
+  check("commit", reg_write(0x010, 1), 0);
+  now = 1001;
+  check("shadow write locked", reg_write(0x040, 20), 2);
+  check("commit while validating", reg_write(0x010, 1), 2);
+  check("locked writes counted", dn_m_counter(12, &known), 1);
+  now = 1039;
+  boundary(7);
+  check("early boundary keeps epoch", dn_m_active_epoch(1040), 0);
+  check("still validating", reg_read(0x014, NULL) & 3, 1);
+  now = 1040;
+  check("pending", reg_read(0x014, NULL), 2 | 0 << 4 | 3 << 8 | 1 << 16);
+  check("shadow write while pending", reg_write(0x100, 0), 2);
+  check("shadow unchanged", reg_read(0x100, NULL), 1 | 1 << 4 | 0 << 16);
+  now = 5000;
+  check("write in apply cycle", reg_write(0x040, 20), 2);
+  check("ACT read in apply cycle", reg_read(0x250 - 0x20, NULL), 0);
+  boundary(8);
+  check("epoch in boundary cycle", dn_m_active_epoch(5000), 0);
+  check("epoch after boundary", dn_m_active_epoch(5001), 1);
+  now = 5001;
+  check("ACT_DESC after apply", reg_read(0x230, NULL), 1 | 2 << 4 | 1 << 8 | 4 << 16);
+  check("ACT_NRB", reg_read(0x050, NULL), NRB);
+  check("SLOT_STATUS", reg_read(0x018, NULL), 1 | 8 << 8 | 1 << 16);
+  check("COMMIT_STATUS idle", reg_read(0x014, NULL) & 3, 0);
+  check("shadow write after apply", reg_write(0x040, NRB), 0);
+  check("applied counted", dn_m_counter(13, &known), 1);
+  check("locked writes", dn_m_counter(12, &known), 3);
+
+  // Interrupt status is write-one-to-clear
+  check("irq status", reg_read(0x020, &known) & 0x43, 0x43);
+  reg_write(0x020, 0x41);
+  check("irq cleared", reg_read(0x020, &known) & 0x43, 0x02);
+  check("control irq bits known", known & 0x43, 0x43);
+
+  // Rejection unlocks the shadow copy from the next cycle
+  reg_write(0x040, 0);
+  now = 6000;
+  reg_write(0x010, 1);
+  now = 6040;
+  check("write in reject cycle", reg_write(0x040, NRB), 2);
+  now = 6041;
+  check("write after reject", reg_write(0x040, NRB), 0);
+  check("read data", dn_m_axil_read(now, 0x040, &data, &known), 0);
+}
+
+// Data path
+
+static void pack_beat(int *tdata, const int32_t *values, int count) {
+  memset(tdata, 0, 16 * sizeof(int));
+  for (int lane = 0; lane < count && lane < 16; lane++) {
+    tdata[lane] = (int)(((uint32_t)values[2 * lane] & 0xFFFF) |
+                        ((uint32_t)values[2 * lane + 1] << 16));
+  }
+}
+
+// Estimate of one granule for NANT x NLAYER, 16 entries in one beat
+static void make_estimate(int32_t *h, int seed) {
+  for (int e = 0; e < NANT * NLAYER; e++) {
+    h[2 * e] = (int32_t)((e * 977 + seed * 313) % 4001) - 2000;
+    h[2 * e + 1] = (int32_t)((e * 541 + seed * 719) % 3001) - 1500;
+  }
+}
+
+static void send_granule(int slot, int epoch, int alloc, int index, int seed) {
+  int32_t h[2 * NANT * NLAYER];
+  int tdata[16];
+
+  make_estimate(h, seed);
+  pack_beat(tdata, h, 16);
+  check("estimate accepted", dn_m_est_beat(now, tdata, 1, slot | epoch << 8 | alloc << 12 |
+                                                             index << 16),
+        0);
+  now++;
+}
+
+static void make_sample(int32_t *y, int re) {
+  for (int k = 0; k < NANT; k++) {
+    y[2 * k] = (int32_t)((re * 37 + k * 1013) % 6001) - 3000;
+    y[2 * k + 1] = (int32_t)((re * 53 + k * 331) % 5001) - 2500;
+  }
+}
+
+static void send_symbol(int slot, int sym, int epoch) {
+  int32_t y[2 * NANT];
+  int tdata[16];
+
+  for (int re = 0; re < NRB * 12; re++) {
+    make_sample(y, re);
+    pack_beat(tdata, y, NANT);
+    dn_m_smp_beat(now, tdata, re == NRB * 12 - 1, slot | sym << 8 | epoch << 12);
+    now++;
+  }
+}
+
+typedef struct {
+  int alloc;
+  int layers;
+  int noise;
+  int mask;
+  int seed;
+  int missing;
+} expect_t;
+
+// Check the output of one symbol: allocation 0 on PRBs 0-1 (two granules) and 1 on PRBs 4-5
+static void check_symbol(const char *name, int slot, int sym, int epoch, const expect_t *gran,
+                         int flags_all) {
+  int tdata[8], tuser[5], known[5], tlast;
+  int32_t h[512];
+  char label[96];
+
+  for (int re = 0; re < NRB * 12; re++) {
+    int prb = re / 12;
+    int pos = prb < 2 ? prb : 2;
+    const expect_t *g = &gran[pos];
+    int32_t y[64] = {0};
+    int32_t out[16];
+    int status;
+    dn_granule_t w;
+    uint32_t user4;
+    int flags = flags_all;
+
+    if (!(prb < 2 || (prb >= 4 && prb < 6))) {
+      continue;
+    }
+    status = dn_m_out_next(now, tdata, &tlast, tuser, known);
+    snprintf(label, sizeof(label), "%s RE %d status", name, re);
+    check(label, status, DN_M_OUT_EXACT);
+
+    // Expected from the arithmetic directly
+    memset(h, 0, sizeof(h));
+    make_estimate(h, g->seed);
+    make_sample(y, re);
+    dn_granule(NANT, NLAYER, g->layers, (uint32_t)g->mask, (uint32_t)g->noise, 16, h, &w);
+    dn_equalize(NANT, g->layers, &w.w[0][0][0], w.wexp, 12, y, out);
+    if (w.flags & DN_GFLAG_NEAR_SINGULAR) {
+      flags |= 1;
+    }
+    if (g->missing) {
+      flags |= 2;
+    }
+    if (flags & 0x1E) {
+      memset(out, 0, sizeof(out));
+      memset(w.sinr, 0, sizeof(w.sinr));
+    }
+
+    snprintf(label, sizeof(label), "%s RE %d layer 0", name, re);
+    check(label, tdata[0], (int)(((uint32_t)out[0] & 0xFFFF) | ((uint32_t)out[1] << 16)));
+    snprintf(label, sizeof(label), "%s RE %d layer 1", name, re);
+    check(label, tdata[1], (int)(((uint32_t)out[2] & 0xFFFF) | ((uint32_t)out[3] << 16)));
+    snprintf(label, sizeof(label), "%s RE %d sinr", name, re);
+    check(label, tuser[0], (int)(w.sinr[0] | w.sinr[1] << 16));
+    user4 = (uint32_t)epoch | (uint32_t)flags << 4 | (uint32_t)g->alloc << 12 |
+            (uint32_t)sym << 16 | (uint32_t)slot << 20 | (uint32_t)g->layers << 28;
+    snprintf(label, sizeof(label), "%s RE %d user", name, re);
+    check(label, tuser[4], (int)user4);
+    snprintf(label, sizeof(label), "%s RE %d last", name, re);
+    check(label, tlast, re == 23 || re == 71);
+    now++;
+  }
+}
+
+static void configure_slot_table(void) {
+  reg_write(0x044, BUDGET);
+  shadow_config(0, 1, 0, 0, 2, 5000, 0xFF);
+  shadow_config(1, 2, 1, 4, 2, 3000, 0x0F);
+  reg_write(0x010, 1);
+}
+
+static void test_datapath(void) {
+  const expect_t normal[3] = {
+      {0, 1, 5000, 0xFF, 1, 0}, {0, 1, 5000, 0xFF, 2, 0}, {1, 2, 3000, 0x0F, 3, 0}};
+  expect_t missing[3];
+  int tdata[8], tuser[5], known[5], tlast;
+  int value;
+
+  printf("data path\n");
+  dn_m_init(NANT, NLAYER, NRB);
+  dn_m_set_latency(1000, 16);
+  now = 100;
+  configure_slot_table();
+  now = 200;
+  boundary(5);
+  check("epoch 1", dn_m_active_epoch(201), 1);
+
+  // Estimates then samples, every granule present
+  now = 300;
+  send_granule(5, 1, 0, 0, 1);
+  send_granule(5, 1, 0, 1, 2);
+  send_granule(5, 1, 1, 0, 3);
+  send_symbol(5, 3, 1);
+  check_symbol("normal", 5, 3, 1, normal, 0);
+  check("nothing left", dn_m_out_pending(), 0);
+
+  // Samples of an unknown slot and of another epoch
+  send_symbol(9, 4, 1);
+  for (int re = 0; re < NRB * 12; re++) {
+    int status = dn_m_out_next(now++, tdata, &tlast, tuser, known);
+    check("unknown status", status, DN_M_OUT_EXACT);
+    check("unknown flags", (tuser[4] >> 4) & 0xFF, 0x10);
+    check("unknown data", tdata[0] | tdata[1], 0);
+    check("unknown slot field", (tuser[4] >> 20) & 0xFF, 9);
+    check("unknown tlast undecided", tlast, -1);
+  }
+  send_symbol(5, 4, 0);
+  for (int re = 0; re < 48; re++) {
+    dn_m_out_next(now++, tdata, &tlast, tuser, known);
+    check("mismatch flags", (tuser[4] >> 4) & 0xFF, 0x04);
+    check("mismatch data", tdata[0], 0);
+  }
+
+  // Counters once the traffic has drained
+  dn_m_settle(now);
+  check("RE out", dn_m_counter(0, &value), 48 + 300 + 48);
+  check("RE out known", value, -1);
+  check("uncovered", dn_m_counter(1, &value), 2 * 252);
+  check("unknown", dn_m_counter(4, &value), 300);
+  check("epoch", dn_m_counter(3, &value), 48);
+  check("granules accepted", dn_m_counter(6, &value), 3);
+
+  // Skipped granule is missing; next slot's estimate before its boundary must wait
+  now = 20000;
+  boundary(6);
+  now = 20100;
+  send_granule(6, 1, 0, 0, 4);
+  {
+    int32_t h[32] = {0};
+    int beat[16];
+    pack_beat(beat, h, 16);
+    check("early estimate", dn_m_est_beat(now++, beat, 1, 7 | 1 << 8), DN_M_EARLY);
+  }
+  send_granule(6, 1, 1, 0, 5);
+  send_symbol(6, 2, 1);
+  memcpy(missing, normal, sizeof(missing));
+  missing[0].seed = 4;
+  missing[1].missing = 1;
+  missing[2].seed = 5;
+  check_symbol("missing", 6, 2, 1, missing, 0);
+  dn_m_settle(now);
+  check("granule missing", dn_m_counter(9, &value), 1);
+  check("model errors", dn_m_errors(), 1);
+
+  // No estimates: the lead rule closes the intake and the REs are missing, not late
+  now = 40000;
+  boundary(7);
+  now = 40100;
+  send_symbol(7, 1, 1);
+  now = 40100 + BUDGET;
+  memcpy(missing, normal, sizeof(missing));
+  missing[0].missing = missing[1].missing = missing[2].missing = 1;
+  check_symbol("lead close", 7, 1, 1, missing, 0);
+
+  // With no intake lead the weights come too late
+  now = 60000;
+  reg_write(0x030, 0);
+  boundary(8);
+  now = 60100;
+  send_symbol(8, 1, 1);
+  now = 60100 + BUDGET + 10;
+  check_symbol("late", 8, 1, 1, normal, 0x08);
+  dn_m_settle(now);
+  check("late counted", dn_m_counter(2, &value), 48);
+  check("late irq", dn_m_irq_status(&value) & 0x04, 0x04);
+}
+
+int main(void) {
+  test_registers();
+  test_commit();
+  test_datapath();
+  printf("%d passed, %d failed\n", passed, failed);
+  return failed ? 1 : 0;
+}
+
+#endif
