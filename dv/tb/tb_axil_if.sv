@@ -1,0 +1,29 @@
+// Testbench AXI4-Lite bundle
+
+// Driven and read by testbench classes through virtual interfaces
+// verilator lint_off UNDRIVEN
+// verilator lint_off UNUSEDSIGNAL
+interface tb_axil_if (
+    input logic clk
+);
+  logic        awvalid;
+  logic        awready;
+  logic [11:0] awaddr;
+  logic        wvalid;
+  logic        wready;
+  logic [31:0] wdata;
+  logic [ 3:0] wstrb;
+  logic        bvalid;
+  logic        bready;
+  logic [ 1:0] bresp;
+  logic        arvalid;
+  logic        arready;
+  logic [11:0] araddr;
+  logic        rvalid;
+  logic        rready;
+  logic [31:0] rdata;
+  logic [ 1:0] rresp;
+endinterface
+
+// verilator lint_on UNDRIVEN
+// verilator lint_on UNUSEDSIGNAL

@@ -1,0 +1,13 @@
+// RE waiting for its output beat
+
+class tb_re_item;
+  tb_slot_rec rec;
+  int slot_tag;
+  int sym;
+  int src_epoch;
+  int sc;
+  int alloc;
+  int pos;
+  longint sym_start;
+  tb_re re;
+endclass

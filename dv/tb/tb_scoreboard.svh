@@ -1,0 +1,356 @@
+// Output scoreboard against the C model
+
+class tb_scoreboard;
+  tb_run_state state;
+  int nant;
+  int nlayer;
+  tb_slot_rec recs[$];
+  tb_re_item expected[$];
+
+  // Expected counter values, and the part of counter 9 still open
+  longint ctr[NCTR];
+
+  // Intake lead register as last written
+  int intake_lead;
+
+  // Test plans keyed by slot index
+  bit plan_late[longint][int];
+  bit plan_skip[longint][int];
+
+  // Statistics
+  longint outputs;
+  longint res_accepted;
+  longint peak_occupancy;
+  longint late_delay_min;
+  longint late_delay_max;
+  bit accuracy_on;
+  real err_power[NALLOC];
+  real ref_power[NALLOC];
+  real sinr_err_max_db[NALLOC];
+  int sinr_compared[NALLOC];
+
+  function new(tb_run_state state, int nant, int nlayer);
+    this.state  = state;
+    this.nant   = nant;
+    this.nlayer = nlayer;
+    clear();
+  endfunction
+
+  function void clear();
+    recs.delete();
+    expected.delete();
+    foreach (ctr[i]) ctr[i] = 0;
+    res_accepted = 0;
+    late_delay_min = -1;
+    late_delay_max = -1;
+    intake_lead = int'(LEAD_RESET);
+  endfunction
+
+  function void clear_counters();
+    foreach (ctr[i]) ctr[i] = 0;
+  endfunction
+
+  function tb_slot_rec current();
+    return (recs.size() > 0) ? recs[$] : null;
+  endfunction
+
+  function tb_slot_rec previous();
+    return (recs.size() > 1) ? recs[$-1] : null;
+  endfunction
+
+  // Match a slot tag to the current or previous context
+  function tb_slot_rec lookup(int slot_tag);
+    tb_slot_rec cur = current();
+    tb_slot_rec prev = previous();
+    if (cur != null && cur.slot_num == slot_tag) return cur;
+    if (prev != null && prev.slot_num == slot_tag) return prev;
+    return null;
+  endfunction
+
+  function tb_slot_rec rec_at(longint index);
+    foreach (recs[i]) if (recs[i].index == index) return recs[i];
+    return null;
+  endfunction
+
+  // Open a new slot context at a boundary
+  function void boundary(longint index, int slot_num, int epoch, longint cycle, tb_slot_cfg cfg);
+    tb_slot_rec rec = new(index, slot_num, epoch, cycle, cfg);
+    foreach (recs[i]) begin
+      if (recs[i].index <= index - 2) ctr[CTR_GRAN_MISSING] += recs[i].close_intake();
+    end
+    if (plan_skip.exists(index)) begin
+      foreach (plan_skip[index][p]) if (p < rec.nlist) rec.unplanned[p] = 1'b1;
+    end
+    if (plan_late.exists(index)) begin
+      foreach (plan_late[index][s]) rec.late_sym[s] = 1'b1;
+    end
+    recs.push_back(rec);
+    while (recs.size() > 4 && !in_use(recs[0])) void'(recs.pop_front());
+  endfunction
+
+  function bit in_use(tb_slot_rec rec);
+    foreach (expected[i]) if (expected[i].rec == rec) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Close intakes on their two timers
+  function void tick(longint cycle);
+    foreach (recs[i]) begin
+      tb_slot_rec rec = recs[i];
+      if (!rec.intake_closed && rec.last_beat >= 0 && cycle >= rec.last_beat + rec.cfg.budget)
+        ctr[CTR_GRAN_MISSING] += rec.close_intake();
+    end
+    if (expected.size() > 0 && expected[0].rec != null && !expected[0].rec.intake_closed
+        && cycle >= expected[0].sym_start + expected[0].rec.cfg.budget - intake_lead) begin
+      ctr[CTR_GRAN_MISSING] += expected[0].rec.close_intake();
+    end
+  endfunction
+
+  // Run one accepted granule through the intake rules and the model
+  function void granule(tb_granule g, int beats, longint cycle);
+    tb_slot_rec rec = lookup(g.slot_tag);
+    tb_slot_rec cur = current();
+    int pos;
+
+    if (beats != est_beats(nant, nlayer)) begin
+      ctr[CTR_GRAN_ORDER]++;
+      return;
+    end
+    if (rec == null) begin
+      int ahead = (cur == null) ? 0 : (g.slot_tag - cur.slot_num + 256) % 256;
+      state.check(!(ahead >= 1 && ahead <= 127), $sformatf(
+                  "estimate for slot %0d accepted before its slot began", g.slot_tag));
+      ctr[CTR_GRAN_OLD]++;
+      return;
+    end
+    if (rec.intake_closed) begin
+      ctr[CTR_GRAN_OLD]++;
+      return;
+    end
+
+    // A granule of the current slot closes the previous intake
+    if (rec == cur) begin
+      foreach (recs[i]) begin
+        if (recs[i] != cur) ctr[CTR_GRAN_MISSING] += recs[i].close_intake();
+      end
+    end
+
+    if (g.epoch != rec.epoch) begin
+      ctr[CTR_GRAN_EPOCH]++;
+      return;
+    end
+    if (g.alloc >= NALLOC || !rec.cfg.enable[g.alloc] || g.gidx >= rec.cfg.gran_count(
+            g.alloc
+        )) begin
+      ctr[CTR_GRAN_ORDER]++;
+      return;
+    end
+    pos = rec.pos_of(g.alloc, g.gidx);
+    if (pos <= rec.last_pos) begin
+      ctr[CTR_GRAN_ORDER]++;
+      return;
+    end
+
+    for (int p = rec.last_pos + 1; p < pos; p++) begin
+      rec.missing[p] = 1'b1;
+      ctr[CTR_GRAN_MISSING]++;
+    end
+    rec.result[pos] = compute(rec, g);
+    rec.last_pos = pos;
+    rec.last_beat = cycle;
+    ctr[CTR_GRAN_ACCEPTED]++;
+    if (rec.result[pos].flags[0]) ctr[CTR_GRAN_SINGULAR]++;
+    if (pos == rec.nlist - 1) rec.intake_closed = 1'b1;
+  endfunction
+
+  function tb_weights compute(tb_slot_rec rec, tb_granule g);
+    tb_weights res = new();
+    int a24[128];
+    int inv[128];
+    int sigma_m, inv_exp;
+    int a = g.alloc;
+    dn_c_granule(nant, nlayer, rec.cfg.layers[a], rec.cfg.ant_mask[a], rec.cfg.noise_var[a],
+                 rec.cfg.det_floor, g.h, res.hexp, a24, res.aexp, sigma_m, inv, inv_exp, res.w,
+                 res.wexp, res.sinr, res.flags);
+    if (accuracy_on) begin
+      res.dflags = dn_d_granule(
+          nant,
+          nlayer,
+          rec.cfg.layers[a],
+          rec.cfg.ant_mask[a],
+          rec.cfg.noise_var[a],
+          g.h,
+          res.dw,
+          res.dbeta,
+          res.dsinr
+      );
+    end
+    return res;
+  endfunction
+
+  // Queue one accepted RE, or count it when no allocation covers it
+  function void add_re(int slot_tag, int sym, int src_epoch, int sc, longint sym_start, tb_re re);
+    tb_re_item  item = new();
+    tb_slot_rec rec = lookup(slot_tag);
+    item.rec = rec;
+    item.slot_tag = slot_tag;
+    item.sym = sym;
+    item.src_epoch = src_epoch;
+    item.sc = sc;
+    item.sym_start = sym_start;
+    item.re = re;
+    item.alloc = -1;
+    item.pos = -1;
+    res_accepted++;
+    if (rec != null) begin
+      item.alloc = rec.cfg.alloc_of_prb(sc / SC_PER_PRB);
+      if (item.alloc < 0) begin
+        ctr[CTR_RE_UNCOVERED]++;
+        return;
+      end
+      item.pos = rec.pos_of(
+          item.alloc, (sc / SC_PER_PRB - rec.cfg.prb_start[item.alloc]) / rec.cfg.gran[item.alloc]);
+    end
+    expected.push_back(item);
+    if (longint'(expected.size()) > peak_occupancy) peak_occupancy = expected.size();
+  endfunction
+
+  // Compare one output beat with the head of the queue
+  function void check_out(logic [255:0] data, logic [159:0] user, logic last, longint cycle);
+    tb_re_item item;
+    dn_out_user_t got;
+    dn_out_user_t want;
+    logic [255:0] want_data = '0;
+    logic want_last;
+    string where;
+    int out[16];
+    int reason;
+
+    state.check(expected.size() > 0, "output beat with no RE outstanding");
+    item = expected.pop_front();
+    outputs++;
+    got   = dn_out_user_t'(user);
+    where = $sformatf("RE slot %0d sym %0d sc %0d", item.slot_tag, item.sym, item.sc);
+
+    // Unknown slot: only zeroing and the flag are defined
+    if (item.rec == null) begin
+      ctr[CTR_RE_OUT]++;
+      ctr[CTR_RE_UNKNOWN]++;
+      state.check(data == '0 && got.sinr == '0 && got.flags == 8'(1 << FLAG_UNKNOWN_SLOT),
+                  $sformatf(
+                  "%s: unknown slot, got flags 0x%02h data %0s",
+                  where,
+                  got.flags,
+                  data == '0 ? "zero" : "nonzero"
+                  ));
+      state.check(got.slot == 8'(item.slot_tag) && got.sym == 4'(item.sym), $sformatf(
+                  "%s: unknown slot, tuser slot %0d sym %0d", where, got.slot, got.sym));
+      return;
+    end
+
+    want = '0;
+    want.layers = 4'(item.rec.cfg.layers[item.alloc]);
+    want.slot = 8'(item.slot_tag);
+    want.sym = 4'(item.sym);
+    want.alloc = 4'(item.alloc);
+    want.epoch = 4'(item.rec.epoch);
+    want_last = (item.sc == item.rec.cfg.last_sc(item.alloc));
+    reason = expected_reason(item, where);
+    ctr[CTR_RE_OUT]++;
+
+    case (reason)
+      FLAG_EPOCH_MISMATCH: begin
+        want.flags[FLAG_EPOCH_MISMATCH] = 1'b1;
+        ctr[CTR_RE_EPOCH]++;
+      end
+      FLAG_LATE: begin
+        longint delay = cycle - item.sym_start;
+        want.flags[FLAG_LATE] = 1'b1;
+        ctr[CTR_RE_LATE]++;
+        state.check(delay >= item.rec.cfg.budget, $sformatf(
+                    "%s: late RE left %0d cycles after its symbol began, budget %0d",
+                    where,
+                    delay,
+                    item.rec.cfg.budget
+                    ));
+        if (late_delay_min < 0 || delay < late_delay_min) late_delay_min = delay;
+        if (delay > late_delay_max) late_delay_max = delay;
+      end
+      FLAG_EST_MISSING: begin
+        want.flags[FLAG_EST_MISSING] = 1'b1;
+        ctr[CTR_RE_MISSING]++;
+      end
+      default: begin
+        tb_weights res = item.rec.result[item.pos];
+        int layers = item.rec.cfg.layers[item.alloc];
+        dn_c_equalize(nant, layers, res.w, res.wexp, item.rec.cfg.out_shift, item.re.y, out);
+        for (int l = 0; l < 8; l++) begin
+          want_data[32*l+:16] = 16'(out[2*l]);
+          want_data[32*l+16+:16] = 16'(out[2*l+1]);
+          if (l < layers) want.sinr[l] = 16'(res.sinr[l]);
+        end
+        want.flags[FLAG_NEAR_SINGULAR] = res.flags[0];
+        if (accuracy_on) accumulate(item, res, layers, data, got);
+      end
+    endcase
+
+    state.check(user == 160'(want), $sformatf(
+                "%s alloc %0d granule %0d: tuser\n  got  %h\n  want %h",
+                where,
+                item.alloc,
+                item.pos,
+                user,
+                160'(want)
+                ));
+    state.check(data == want_data, $sformatf(
+                "%s alloc %0d granule %0d: data\n  got  %h\n  want %h",
+                where,
+                item.alloc,
+                item.pos,
+                data,
+                want_data
+                ));
+    state.check(last == want_last, $sformatf("%s: tlast %0d, expected %0d", where, last, want_last
+                ));
+  endfunction
+
+  // Decide how an RE must leave: 0 equalized, else the flag that zeroes it
+  function int expected_reason(tb_re_item item, string where);
+    tb_slot_rec rec = item.rec;
+    int p = item.pos;
+    if (item.src_epoch != rec.epoch) return FLAG_EPOCH_MISMATCH;
+    if (rec.late_sym[item.sym]) return FLAG_LATE;
+    if (rec.result[p] != null) return 0;
+    if (rec.missing[p] || rec.unplanned[p] || rec.intake_closed) return FLAG_EST_MISSING;
+    state.check(0, $sformatf("%s: RE left before its granule %0d was received", where, p));
+    return 0;
+  endfunction
+
+  // Error and SINR statistics against the double-precision path
+  function void accumulate(tb_re_item item, tb_weights res, int layers, logic [255:0] data,
+                           dn_out_user_t got);
+    real dout[16];
+    real scale = 2.0 ** item.rec.cfg.out_shift;
+    int a = item.alloc;
+    dn_d_equalize(nant, layers, res.dw, item.re.y, dout);
+    for (int l = 0; l < layers; l++) begin
+      real re_err = $itor($signed(data[32*l+:16])) / scale - dout[2*l];
+      real im_err = $itor($signed(data[32*l+16+:16])) / scale - dout[2*l+1];
+      err_power[a] += re_err * re_err + im_err * im_err;
+      ref_power[a] += dout[2*l] * dout[2*l] + dout[2*l+1] * dout[2*l+1];
+      if (res.dsinr[l] > 0.0 && res.dsinr[l] <= 1000.0) begin
+        real got_db = 10.0 * $log10(sinr_value(got.sinr[l]));
+        real want_db = 10.0 * $log10(res.dsinr[l]);
+        real diff = (got_db > want_db) ? got_db - want_db : want_db - got_db;
+        if (diff > sinr_err_max_db[a]) sinr_err_max_db[a] = diff;
+        sinr_compared[a]++;
+      end
+    end
+  endfunction
+
+  static function real sinr_value(logic [15:0] code);
+    int e = int'(code[15:11]);
+    if (e == 0) return 1.0e-30;
+    return $itor(2048 + code[10:0]) * (2.0 ** (e - 27));
+  endfunction
+endclass

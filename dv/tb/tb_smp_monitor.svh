@@ -1,0 +1,56 @@
+// Sample stream monitor
+
+class tb_smp_monitor;
+  virtual tb_axis_if vif;
+  tb_scoreboard sb;
+  int nant;
+  int beats_per_re;
+  int beat;
+  int sc;
+  int slot_tag;
+  int sym;
+  int src_epoch;
+  longint sym_start;
+  longint beats;
+  tb_re re;
+
+  function new(virtual tb_axis_if vif, tb_scoreboard sb, int nant);
+    this.vif = vif;
+    this.sb = sb;
+    this.nant = nant;
+    beats_per_re = smp_beats(nant);
+    restart();
+  endfunction
+
+  function void restart();
+    beat = 0;
+    sc = 0;
+    sym_start = -1;
+  endfunction
+
+  function void sample (longint cycle);
+    if (!(vif.tvalid && vif.tready)) return;
+    beats++;
+    if (beat == 0) begin
+      re = new();
+      slot_tag = int'(vif.tuser[7:0]);
+      sym = int'(vif.tuser[11:8]);
+      src_epoch = int'(vif.tuser[15:12]);
+      if (sc == 0) sym_start = cycle;
+    end
+    for (int lane = 0; lane < BEAT_LANES; lane++) begin
+      int ant = beat * BEAT_LANES + lane;
+      if (ant < nant) begin
+        re.y[2*ant]   = int'($signed(vif.tdata[32*lane+:16]));
+        re.y[2*ant+1] = int'($signed(vif.tdata[32*lane+16+:16]));
+      end
+    end
+    sb.state.check(!vif.tlast || beat == beats_per_re - 1, "sample tlast inside an RE");
+    beat++;
+    if (beat == beats_per_re) begin
+      sb.add_re(slot_tag, sym, src_epoch, sc, sym_start, re);
+      beat = 0;
+      sc   = vif.tlast ? 0 : sc + 1;
+    end
+  endfunction
+endclass

@@ -1,0 +1,18 @@
+// Sample symbol
+
+class tb_symbol;
+  int slot_tag;
+  int sym;
+  int epoch;
+  tb_re re[$];
+
+  function new(int slot_tag, int sym, int epoch);
+    this.slot_tag = slot_tag;
+    this.sym = sym;
+    this.epoch = epoch;
+  endfunction
+
+  function logic [15:0] user();
+    return {4'(epoch), 4'(sym), 8'(slot_tag)};
+  endfunction
+endclass

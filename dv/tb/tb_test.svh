@@ -1,0 +1,106 @@
+// Test base with the common traffic sequence
+
+class tb_test;
+  tb_env env;
+  tb_stimulus stim;
+  string name;
+  bit full_size;
+  int seed;
+  int sym_cycles;
+  int syms_per_slot;
+  int data_syms;
+  int slots;
+  int first_slot;
+  int layers;
+  real snr_db;
+  int intake_lead;
+
+  function new(tb_env env, string name);
+    this.env = env;
+    this.name = name;
+    stim = new(env.nant, env.nlayer);
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    full_size = (env.nrb_max * SC_PER_PRB * smp_beats(env.nant) > 4000);
+
+    // A full carrier needs the real symbol, a small one runs on short symbols
+    if (!$value$plusargs("sym_cycles=%d", sym_cycles)) sym_cycles = full_size ? 11880 : 3000;
+    if (!$value$plusargs("syms=%d", syms_per_slot)) syms_per_slot = 4;
+    if (!$value$plusargs("data_syms=%d", data_syms)) data_syms = full_size ? 1 : 2;
+    if (!$value$plusargs("slots=%d", slots)) slots = full_size ? 1 : 3;
+    if (!$value$plusargs("first_slot=%d", first_slot)) first_slot = 3;
+    if (!$value$plusargs("layers=%d", layers)) layers = 1;
+    if (!$value$plusargs("snr=%f", snr_db)) snr_db = 30.0;
+    if (!$value$plusargs("bp=%d", env.out_mon.ready_pct)) env.out_mon.ready_pct = 100;
+    else env.out_mon.ready_pct = 100 - env.out_mon.ready_pct;
+    if (!$value$plusargs("smp_gap=%d", env.smp.gap_pct)) env.smp.gap_pct = 0;
+    if (!$value$plusargs("est_gap=%d", env.est.gap_pct)) env.est.gap_pct = 0;
+    if (!$value$plusargs("lead=%d", intake_lead)) begin
+      intake_lead = (sym_cycles >= 4 * int'(LEAD_RESET)) ? int'(LEAD_RESET) : sym_cycles / 4;
+    end
+    void'($urandom(seed));
+    env.strobe.sym_cycles = sym_cycles;
+    env.strobe.syms_per_slot = syms_per_slot;
+  endfunction
+
+  virtual task run();
+  endtask
+
+  function int unsigned all_antennas();
+    return (env.nant >= 32) ? 32'hFFFF_FFFF : (32'd1 << env.nant) - 1;
+  endfunction
+
+  // Set the intake lead when short symbols need a shorter one
+  task setup();
+    env.sb.intake_lead = intake_lead;
+    if (intake_lead != int'(LEAD_RESET)) begin
+      env.axil.write_check(REG_INTAKE_LEAD, intake_lead);
+      $display("[%0d] intake lead %0d cycles", env.state.cycle(), intake_lead);
+    end
+  endtask
+
+  // A configuration with the budget of the test symbol
+  function tb_slot_cfg base_cfg();
+    tb_slot_cfg cfg = new(env.nrb_max);
+    cfg.budget = sym_cycles;
+    return cfg;
+  endfunction
+
+  task wait_symbol(int sym);
+    while (!(env.ctl.sym_strobe && env.ctl.sym_index == 4'(sym))) @(posedge env.ctl.clk);
+    @(posedge env.ctl.clk);
+  endtask
+
+  // Send one slot of estimates and data symbols, from the slot boundary on
+  task run_slot(tb_slot_cfg cfg, int first_data_sym, int nsyms, bit skip_est = 1'b0);
+    tb_granule list[$];
+    int tag = env.sb.current().slot_num;
+    int epoch = env.epoch;
+    stim.make_granules(cfg, tag, epoch, list);
+    if (!skip_est) foreach (list[i]) env.est.send(list[i]);
+    for (int s = first_data_sym; s < first_data_sym + nsyms; s++) begin
+      tb_symbol symbol = stim.make_symbol(cfg, list, tag, s, epoch);
+      if (s > 0) wait_symbol(s);
+      env.smp.send(symbol);
+      $display("[%0d] slot %0d symbol %0d: %0d REs queued", env.state.cycle(), tag, s,
+               symbol.re.size());
+    end
+  endtask
+
+  // Start the strobe and run slots with the same configuration
+  task run_slots(tb_slot_cfg cfg, int nslots, int nsyms);
+    env.strobe.start(first_slot, 20);
+    for (int n = 0; n < nslots; n++) begin
+      env.wait_boundary();
+      $display("[%0d] slot %0d begins (index %0d, epoch %0d, %0d granules)", env.state.cycle(),
+               env.sb.current().slot_num, env.slot_index, env.epoch, env.sb.current().nlist);
+      run_slot(cfg, 0, nsyms);
+    end
+  endtask
+
+  function void report();
+    $display("[%0d] %s: %0d REs in, %0d REs out, %0d granules, %0d checks", env.state.cycle(),
+             name, env.sb.res_accepted, env.sb.outputs, env.est_mon.granules, env.state.checks);
+    $display("[%0d] model: %0d beats matched exactly, %0d decided only by identity",
+             env.state.cycle(), env.model.exact, env.model.ambiguous);
+  endfunction
+endclass

@@ -1,0 +1,130 @@
+// Accuracy against the double-precision path
+
+class tb_test_accuracy extends tb_test;
+  string case_dir;
+  string names[$];
+  tb_channel_set sets[$];
+  real err_db[$];
+  real sinr_err_db[$];
+  int sinr_count[$];
+
+  function new(tb_env env, string name);
+    super.new(env, name);
+    if (!$value$plusargs("cases=%s", case_dir)) case_dir = "dv/tests/cases";
+  endfunction
+
+  function void pick_sets();
+    string a = $sformatf("a%0d", env.nant);
+    names = '{
+        {"rayleigh_", a, "_l1_s30"},
+        {"rayleigh_", a, "_l2_s30"},
+        {"rayleigh_", a, "_l2_s30_masked"},
+        {"correlated_", a, "_l2_c0_s30"},
+        {"correlated_", a, "_l2_c10_s30"},
+        {"correlated_", a, "_l2_c20_s30"},
+        {"correlated_", a, "_l2_c30_s30"}
+    };
+    if (env.nant == 32) begin
+      names.push_back({"rayleigh_", a, "_l2_s10"});
+      names.push_back({"rayleigh_", a, "_l2_s20"});
+    end
+  endfunction
+
+  // Run the sets from first up to the carrier size in one slot, and return the next one
+  task run_group(int first, output int next);
+    tb_slot_cfg cfg = base_cfg();
+    tb_granule list[$];
+    tb_symbol symbol;
+    int prb = 0;
+    int tag;
+    int a = 0;
+
+    next = first;
+    while (next < sets.size() && a < NALLOC && prb + sets[next].granules <= env.nrb_max) begin
+      cfg.set_alloc(a, sets[next].layers, 1, prb, sets[next].granules, sets[next].noise_var,
+                    sets[next].ant_mask);
+      prb += sets[next].granules + 1;
+      next++;
+      a++;
+    end
+    env.state.check(next > first, "a channel set does not fit the carrier");
+    foreach (env.sb.err_power[i]) begin
+      env.sb.err_power[i] = 0.0;
+      env.sb.ref_power[i] = 0.0;
+      env.sb.sinr_err_max_db[i] = 0.0;
+      env.sb.sinr_compared[i] = 0;
+    end
+
+    env.configure(cfg);
+    if (!env.strobe.running) env.strobe.start(first_slot, 20);
+    env.wait_boundary();
+    tag = env.sb.current().slot_num;
+    $display("[%0d] slot %0d: sets %0d to %0d", env.state.cycle(), tag, first, next - 1);
+
+    // Send the estimates of the sets
+    for (int s = first; s < next; s++) begin
+      for (int g = 0; g < sets[s].granules; g++) begin
+        tb_granule granule = new(tag, env.epoch, s - first, g);
+        foreach (sets[s].h[g][e]) granule.h[e] = sets[s].h[g][e];
+        list.push_back(granule);
+        env.est.send(granule);
+      end
+    end
+
+    // Use the stored REs first in every PRB and generated ones after them
+    symbol = stim.make_symbol(cfg, list, tag, 0, env.epoch);
+    for (int s = first; s < next; s++) begin
+      int per = sets[s].res_per_granule;
+      for (int g = 0; g < sets[s].granules; g++) begin
+        for (int r = 0; r < per && r < SC_PER_PRB; r++) begin
+          int sc = (cfg.prb_start[s-first] + g) * SC_PER_PRB + r;
+          foreach (sets[s].y[g*per+r][k]) symbol.re[sc].y[k] = sets[s].y[g*per+r][k];
+        end
+      end
+    end
+    env.smp.send(symbol);
+    env.drain();
+
+    // Keep the figures of each set
+    for (int s = first; s < next; s++) begin
+      int i = s - first;
+      err_db.push_back(10.0 * $log10(env.sb.err_power[i] / env.sb.ref_power[i]));
+      sinr_err_db.push_back(env.sb.sinr_err_max_db[i]);
+      sinr_count.push_back(env.sb.sinr_compared[i]);
+    end
+  endtask
+
+  virtual task run();
+    int next = 0;
+
+    // Load every set
+    pick_sets();
+    foreach (names[i]) begin
+      tb_channel_set set = new({case_dir, "/", names[i], ".txt"});
+      env.state.check(set.load(env.nlayer), {"cannot read channel set ", set.path});
+      env.state.check(set.nant == env.nant, {"channel set for another antenna count: ", names[i]});
+      sets.push_back(set);
+    end
+    env.sb.accuracy_on = 1'b1;
+    setup();
+    while (next < sets.size()) run_group(next, next);
+    env.check_counters();
+
+    // Report and judge the figures
+    $display("set                          layers  cond dB  SNR dB  error dB  SINR error dB");
+    foreach (names[i]) begin
+      $display("%-28s %6d %8d %7d %9.1f %14.3f", names[i], sets[i].layers, sets[i].cond_db,
+               sets[i].snr_db, err_db[i], sinr_err_db[i]);
+    end
+    foreach (names[i]) begin
+      env.state.check(sinr_count[i] > 0, {"no SINR compared for ", names[i]});
+      if (sets[i].snr_db == 30) begin
+        env.state.check(err_db[i] <= -40.0, $sformatf(
+                        "%s: equalized error %.1f dB, target -40 dB", names[i], err_db[i]));
+      end
+      env.state.check(sinr_err_db[i] <= 0.3, $sformatf(
+                      "%s: SINR error %.3f dB, target 0.3 dB", names[i], sinr_err_db[i]));
+    end
+    report();
+  endtask
+endclass

@@ -1,0 +1,44 @@
+// Whole-carrier and granularity traffic
+
+class tb_test_carrier extends tb_test;
+  string mode;
+
+  function new(tb_env env, string name);
+    super.new(env, name);
+    if (!$value$plusargs("mode=%s", mode)) mode = "carrier";
+  endfunction
+
+  // Allocations that leave a partial last granule at every granularity
+  function tb_slot_cfg gran_cfg();
+    tb_slot_cfg cfg = base_cfg();
+    int unsigned noise = stim.noise_for(snr_db);
+    int n = env.nrb_max;
+    cfg.set_alloc(0, layers, 1, 0, n / 5, noise, all_antennas());
+    cfg.set_alloc(2, layers, 2, n / 5 + 1, n / 4 | 1, noise, all_antennas());
+    cfg.set_alloc(5, (layers == 1) ? 2 : 1, 4, n / 5 + 1 + (n / 4 | 1),
+                  n - (n / 5 + 1 + (n / 4 | 1)) - 2, noise, all_antennas());
+    return cfg;
+  endfunction
+
+  virtual task run();
+    tb_slot_cfg cfg;
+    if (mode == "gran") begin
+      cfg = gran_cfg();
+    end else begin
+      cfg = base_cfg();
+      cfg.set_alloc(0, layers, 2, 0, env.nrb_max, stim.noise_for(snr_db), all_antennas());
+    end
+    for (int a = 0; a < NALLOC; a++) begin
+      if (cfg.enable[a]) begin
+        $display("allocation %0d: %0d layers, PRB %0d + %0d, granularity %0d, %0d granules", a,
+                 cfg.layers[a], cfg.prb_start[a], cfg.prb_count[a], cfg.gran[a], cfg.gran_count(a));
+      end
+    end
+    setup();
+    env.configure(cfg);
+    run_slots(cfg, slots, data_syms);
+    env.drain();
+    env.check_counters();
+    report();
+  endtask
+endclass

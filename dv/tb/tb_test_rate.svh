@@ -1,0 +1,43 @@
+// Sustained sample rate over continuous slots
+
+class tb_test_rate extends tb_test;
+  function new(tb_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  virtual task run();
+    tb_slot_cfg cfg = base_cfg();
+    int beats = smp_beats(env.nant);
+    cfg.set_alloc(0, layers, 2, 0, env.nrb_max, stim.noise_for(snr_db), all_antennas());
+    setup();
+    env.configure(cfg);
+    env.strobe.start(first_slot, 20);
+
+    // Send every symbol of every slot at full rate
+    for (int n = 0; n < slots; n++) begin
+      env.wait_boundary();
+      $display("[%0d] slot %0d begins", env.state.cycle(), env.sb.current().slot_num);
+      if (n == 0) begin
+        fork
+          begin
+            while (env.smp_mon.beats == 0) @(posedge env.ctl.clk);
+            env.watch_smp_ready = 1'b1;
+            $display("[%0d] watching s_axis_smp_tready", env.state.cycle());
+          end
+        join_none
+      end
+      run_slot(cfg, 0, syms_per_slot);
+    end
+    while (env.smp.busy > 0) @(posedge env.ctl.clk);
+    env.watch_smp_ready = 1'b0;
+    env.drain();
+    env.check_counters();
+
+    $display("peak occupancy %0d REs (%0d sample beats) of %0d REs", env.sb.peak_occupancy,
+             env.sb.peak_occupancy * beats, env.nrb_max * SC_PER_PRB);
+    $display("s_axis_smp_tready low in %0d cycles while traffic ran", env.smp_ready_low_cycles);
+    env.state.check(!env.smp_ready_dropped, $sformatf(
+                    "s_axis_smp_tready dropped in %0d cycles", env.smp_ready_low_cycles));
+    report();
+  endtask
+endclass

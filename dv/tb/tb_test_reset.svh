@@ -1,0 +1,69 @@
+// Reset in mid-traffic and accesses in the first cycle after it
+
+class tb_test_reset extends tb_test;
+  function new(tb_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  virtual task run();
+    tb_slot_cfg cfg = base_cfg();
+    tb_granule list[$];
+    logic [31:0] id;
+    logic [1:0] resp;
+    longint released;
+    int tag;
+
+    cfg.set_alloc(0, layers, 2, 0, env.nrb_max, stim.noise_for(snr_db), all_antennas());
+    setup();
+    env.configure(cfg);
+    env.strobe.start(first_slot, 20);
+    env.wait_boundary();
+    run_slot(cfg, 0, 1);
+
+    // Reset once output is flowing and samples are still arriving
+    while (env.out_mon.beats < 20) @(posedge env.ctl.clk);
+    $display("[%0d] reset with %0d REs in flight", env.state.cycle(), env.sb.expected.size());
+    env.reset(5);
+    released = env.state.cycle();
+
+    // First cycle: a register read, a register write and an unknown-slot sample symbol
+    stim.make_granules(cfg, 77, 0, list);
+    env.smp.send(stim.make_symbol(cfg, list, 77, 0, 0));
+    fork
+      env.axil.read(REG_ID, id, resp);
+      env.axil.write_check(REG_IRQ_ENABLE, 32'hFF);
+    join
+    env.state.check(resp == AXI_OKAY && id == ID_VALUE, $sformatf(
+                    "ID read 0x%08h resp %0d after reset", id, resp));
+    env.state.check(env.axil.last_read_cycle == released, $sformatf(
+                    "register read accepted in cycle %0d, first cycle after reset is %0d",
+                    env.axil.last_read_cycle,
+                    released
+                    ));
+    env.state.check(env.axil.last_write_cycle == released, $sformatf(
+                    "register write accepted in cycle %0d, first cycle after reset is %0d",
+                    env.axil.last_write_cycle,
+                    released
+                    ));
+    env.state.check(env.smp_mon.sym_start == released, $sformatf(
+                    "first sample beat accepted in cycle %0d, first cycle after reset is %0d",
+                    env.smp_mon.sym_start,
+                    released
+                    ));
+    env.drain();
+    $display("[%0d] unknown-slot symbol returned zeroed", env.state.cycle());
+
+    // Normal traffic after the reset
+    intake_lead = (sym_cycles >= 4 * int'(LEAD_RESET)) ? int'(LEAD_RESET) : sym_cycles / 4;
+    setup();
+    env.configure(cfg);
+    env.strobe.start(first_slot + 10, 20);
+    env.wait_boundary();
+    tag = env.sb.current().slot_num;
+    run_slot(cfg, 0, 1);
+    $display("[%0d] slot %0d sent after reset", env.state.cycle(), tag);
+    env.drain();
+    env.check_counters();
+    report();
+  endtask
+endclass

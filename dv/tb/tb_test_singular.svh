@@ -1,0 +1,68 @@
+// Near-singular granules at P = 2
+
+class tb_test_singular extends tb_test;
+  function new(tb_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  virtual task run();
+    tb_slot_cfg cfg = base_cfg();
+    tb_granule list[$];
+    tb_slot_rec rec;
+    int tag;
+
+    // Noise-free allocations, one per case, beside a regular one
+    cfg.set_alloc(0, 2, 1, 0, 4, 0, all_antennas());
+    cfg.set_alloc(1, 2, 1, 5, 4, 0, all_antennas());
+    cfg.set_alloc(2, 1, 1, 10, 4, 0, all_antennas());
+    cfg.set_alloc(3, 2, 2, 15, 6, stim.noise_for(snr_db), all_antennas());
+    setup();
+    env.configure(cfg);
+    env.strobe.start(first_slot, 20);
+    env.wait_boundary();
+    tag = env.sb.current().slot_num;
+    stim.make_granules(cfg, tag, env.epoch, list);
+
+    // Zero the second column, copy the first into the second, zero the whole matrix
+    foreach (list[p]) begin
+      for (int k = 0; k < env.nant; k++) begin
+        int e = k * env.nlayer;
+        case (list[p].alloc)
+          0: begin
+            list[p].h[2*(e+1)]   = 0;
+            list[p].h[2*(e+1)+1] = 0;
+          end
+          1: begin
+            list[p].h[2*(e+1)]   = list[p].h[2*e];
+            list[p].h[2*(e+1)+1] = list[p].h[2*e+1];
+          end
+          2: begin
+            for (int l = 0; l < env.nlayer; l++) begin
+              list[p].h[2*(e+l)]   = 0;
+              list[p].h[2*(e+l)+1] = 0;
+            end
+          end
+          default: ;
+        endcase
+      end
+      env.est.send(list[p]);
+    end
+    env.smp.send(stim.make_symbol(cfg, list, tag, 0, env.epoch));
+    env.drain();
+    env.check_counters();
+
+    // Every degenerate granule must have been flagged by the model and the design
+    rec = env.sb.current();
+    for (int p = 0; p < rec.nlist; p++) begin
+      tb_weights res = rec.result[p];
+      int a = rec.list_alloc[p];
+      env.state.check(res != null, $sformatf("granule %0d not received", p));
+      if (a < 3) begin
+        env.state.check(res.flags[0] == 1'b1, $sformatf(
+                        "allocation %0d granule %0d not near-singular in the model", a, p));
+      end
+    end
+    $display("%0d near-singular granules", env.sb.ctr[CTR_GRAN_SINGULAR]);
+    report();
+  endtask
+endclass

@@ -1,0 +1,14 @@
+// Weights of one granule from the model
+
+class tb_weights;
+  int w[512];
+  int wexp[8];
+  int sinr[8];
+  int flags;
+  int hexp;
+  int aexp;
+  real dw[512];
+  real dbeta[8];
+  real dsinr[8];
+  int dflags;
+endclass
