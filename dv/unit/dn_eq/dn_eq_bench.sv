@@ -1,0 +1,583 @@
+// Equalizer test bench
+
+// Bookkeeping integers index small arrays, so their upper bits go unread
+/* verilator lint_off UNUSEDSIGNAL */
+
+module dn_eq_bench
+  import dn_pkg::*;
+#(
+    parameter int NANT = 32,
+    parameter int NLAYER = 8,
+    parameter int E = 16
+);
+
+  import "DPI-C" function void dn_c_equalize(
+    input int nant,
+    input int layers,
+    input int w[512],
+    input int wexp[8],
+    input int out_shift,
+    input int y[64],
+    output int out[16]
+  );
+
+  localparam int BEATS = smp_beats(NANT);
+  localparam int WORDS = NANT / E;
+  localparam int NGRAN = 24;
+  localparam longint WATCHDOG = 200000;
+  localparam logic [FLAG_W-1:0] ZERO_FLAGS = FLAG_W'((1 << FLAG_EST_MISSING)
+      | (1 << FLAG_EPOCH_MISMATCH) | (1 << FLAG_LATE) | (1 << FLAG_UNKNOWN_SLOT)
+      | (1 << FLAG_ABORTED));
+
+  logic clk;
+  logic rst_n;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  dn_re_if #(.NANT(NANT)) re_bus ();
+  dn_eqo_if eqo_bus ();
+  dn_bank_if #(
+      .NANT(NANT),
+      .NLAYER(NLAYER),
+      .EQ_ANT_PER_CYCLE(E)
+  ) bank_bus ();
+
+  dn_eq #(
+      .NANT(NANT),
+      .NLAYER(NLAYER),
+      .EQ_ANT_PER_CYCLE(E)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .re_bus(re_bus.eq),
+      .bank_bus(bank_bus.eq),
+      .eqo_bus(eqo_bus.eq)
+  );
+
+  int passed;
+  int failed;
+  longint cycle;
+
+  task automatic check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL at cycle %0d: %s", cycle, what);
+    end
+  endtask
+
+  // Stop a hung test
+  initial begin
+    cycle = 0;
+    forever begin
+      @(posedge clk);
+      cycle++;
+      if (cycle > WATCHDOG) begin
+        $display("%0d passed, %0d failed", passed, failed + 1);
+        $fatal(1, "watchdog expired at cycle %0d", cycle);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Weight bank model
+
+  int w_re[2][NGRAN][NLAYER][NANT];
+  int w_im[2][NGRAN][NLAYER][NANT];
+  int g_wexp[2][NGRAN][NLAYER];
+  int g_sinr[2][NGRAN][NLAYER];
+  logic [FLAG_W-1:0] g_flags[2][NGRAN];
+  bit g_present[2][NGRAN];
+
+  logic [1:0][1:0] b_state;
+  logic [1:0][SLOT_W-1:0] b_slot;
+  logic [1:0][EPOCH_W-1:0] b_epoch;
+  logic [1:0] b_expired;
+  bit owned[2];
+  int reads;
+  int releases[2];
+  int acquires[2];
+
+  assign bank_bus.state = b_state;
+  assign bank_bus.slot = b_slot;
+  assign bank_bus.epoch = b_epoch;
+  assign bank_bus.expired = b_expired;
+  assign bank_bus.acq_gnt = bank_bus.acq_req && (b_state[bank_bus.acq_bank] == BANK_READY)
+      && !b_expired[bank_bus.acq_bank];
+
+  localparam int RD_LAT = bank_bus.RD_LAT;
+
+  logic [RD_LAT-1:0] rd_v;
+  int rd_b[RD_LAT];
+  int rd_g[RD_LAT];
+  int rd_w[RD_LAT];
+
+  // Check ownership and apply the handshake
+  initial begin
+    reads = 0;
+    forever begin
+      @(posedge clk);
+      for (int s = RD_LAT - 1; s > 0; s--) begin
+        rd_v[s] <= rd_v[s-1];
+        rd_b[s] <= rd_b[s-1];
+        rd_g[s] <= rd_g[s-1];
+        rd_w[s] <= rd_w[s-1];
+      end
+      rd_v[0] <= rst_n && bank_bus.rd_en;
+      rd_b[0] <= int'(bank_bus.rd_bank);
+      rd_g[0] <= int'(bank_bus.rd_gidx);
+      rd_w[0] <= int'(bank_bus.rd_word);
+      if (rst_n && bank_bus.rd_en) begin
+        reads++;
+        if (!(owned[bank_bus.rd_bank] || (bank_bus.acq_gnt && bank_bus.acq_bank == bank_bus.rd_bank)))
+          check(0, "weight read from a bank the equalizer does not hold");
+        if (int'(bank_bus.rd_gidx) >= NGRAN)
+          check(0, "weight read beyond the granules of the bank");
+      end
+      if (rst_n && bank_bus.rel) begin
+        if (!owned[bank_bus.rel_bank]) check(0, "release of a bank that is not held");
+        if (re_bus.valid && re_bus.slot == b_slot[bank_bus.rel_bank])
+          check(0, "release of a bank while an RE of its slot waits");
+        owned[bank_bus.rel_bank] = 0;
+        b_state[bank_bus.rel_bank]   <= BANK_FREE;
+        b_expired[bank_bus.rel_bank] <= 1'b0;
+        releases[bank_bus.rel_bank]++;
+      end
+      if (rst_n && bank_bus.acq_gnt) begin
+        owned[bank_bus.acq_bank] = 1;
+        b_state[bank_bus.acq_bank] <= BANK_READ;
+        acquires[bank_bus.acq_bank]++;
+      end
+    end
+  end
+
+  // Fail weights that return after their bank was released
+  always @(posedge clk) begin
+    if (rst_n && rd_v[RD_LAT-1] && !owned[rd_b[RD_LAT-1]]) begin
+      check(0, "weights returned from a bank released before its read completed");
+    end
+  end
+
+  // Return the addressed word RD_LAT cycles after the read
+  int rd_ant;
+  always_comb begin
+    rd_ant = 0;
+    bank_bus.rd_wgt = {$bits(bank_bus.rd_wgt) {1'b1}};
+    bank_bus.rd_wexp = '1;
+    bank_bus.rd_sinr = '1;
+    bank_bus.rd_flags = '1;
+    bank_bus.rd_present = 1'b0;
+    if (rd_v[RD_LAT-1]) begin
+      for (int l = 0; l < NLAYER; l++) begin
+        for (int k = 0; k < E; k++) begin
+          rd_ant = rd_w[RD_LAT-1] * E + k;
+          bank_bus.rd_wgt[l][k] = {
+            WGT_W'(w_im[rd_b[RD_LAT-1]][rd_g[RD_LAT-1]][l][rd_ant]),
+            WGT_W'(w_re[rd_b[RD_LAT-1]][rd_g[RD_LAT-1]][l][rd_ant])
+          };
+        end
+        bank_bus.rd_wexp[l] = WEXP_W'(g_wexp[rd_b[RD_LAT-1]][rd_g[RD_LAT-1]][l]);
+        bank_bus.rd_sinr[l] = SINR_W'(g_sinr[rd_b[RD_LAT-1]][rd_g[RD_LAT-1]][l]);
+      end
+      bank_bus.rd_flags   = g_flags[rd_b[RD_LAT-1]][rd_g[RD_LAT-1]];
+      bank_bus.rd_present = g_present[rd_b[RD_LAT-1]][rd_g[RD_LAT-1]];
+    end
+  end
+
+  // Fill one bank with random weights, drawing some at full scale
+  task automatic fill_bank(input int b, input int wexp_lo, input int wexp_hi);
+    for (int g = 0; g < NGRAN; g++) begin
+      int mode;
+      mode = $urandom_range(3);
+      for (int l = 0; l < NLAYER; l++) begin
+        for (int k = 0; k < NANT; k++) begin
+          if (mode == 0) begin
+            w_re[b][g][l][k] = ($urandom_range(1) != 0) ? 131071 : -131071;
+            w_im[b][g][l][k] = ($urandom_range(1) != 0) ? 131071 : -131071;
+          end else begin
+            w_re[b][g][l][k] = $urandom_range(262142) - 131071;
+            w_im[b][g][l][k] = $urandom_range(262142) - 131071;
+          end
+        end
+        g_wexp[b][g][l] = $urandom_range(wexp_hi - wexp_lo) + wexp_lo;
+        g_sinr[b][g][l] = $urandom_range(65535);
+      end
+      g_flags[b][g]   = '0;
+      g_present[b][g] = 1'b1;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // RE driver and expected results
+
+  typedef struct {
+    logic [SLOT_W-1:0] slot;
+    logic [EPOCH_W-1:0] epoch;
+    logic [SYM_W-1:0] sym;
+    logic [ALLOC_W-1:0] alloc;
+    logic [GIDX_W-1:0] gidx;
+    logic [LAYER_W-1:0] layers;
+    logic [OSHIFT_W-1:0] out_shift;
+    logic alloc_last;
+    logic [FLAG_W-1:0] flags;
+    logic bank;
+    int y[64];
+  } re_t;
+
+  typedef struct {
+    logic [AXIS_OUT_W-1:0] data;
+    dn_out_user_t user;
+    logic last;
+  } beat_t;
+
+  re_t send_q[$];
+  beat_t expect_q[$];
+  int valid_pct;
+  int ready_pct;
+  int sent;
+  int received;
+
+  // Compute the expected beat from the bank model as it stands at enqueue time
+  function automatic beat_t expected(input re_t re);
+    beat_t beat;
+    logic [FLAG_W-1:0] flags;
+    bit zero;
+    int b;
+    int g;
+    int w[512];
+    int wexp[8];
+    int out[16];
+
+    beat.data = '0;
+    beat.user = '0;
+    beat.last = re.alloc_last;
+    flags = re.flags;
+    b = int'(re.bank);
+    g = int'(re.gidx);
+    zero = 1'b0;
+    if (|(re.flags & ZERO_FLAGS)) begin
+      zero = 1'b1;
+    end else if (!((b_state[b] == BANK_READY || b_state[b] == BANK_READ) && !b_expired[b]
+                   && b_slot[b] == re.slot)) begin
+      zero = 1'b1;
+      flags[FLAG_LATE] = 1'b1;
+    end else if (b_epoch[b] != re.epoch) begin
+      zero = 1'b1;
+      flags[FLAG_EPOCH_MISMATCH] = 1'b1;
+    end else if (!g_present[b][g]) begin
+      zero = 1'b1;
+      flags[FLAG_EST_MISSING] = 1'b1;
+    end else begin
+      flags = flags | g_flags[b][g];
+      zero  = |(flags & ZERO_FLAGS);
+    end
+
+    if (!zero) begin
+      for (int i = 0; i < 512; i++) w[i] = 0;
+      for (int l = 0; l < NLAYER; l++) begin
+        for (int k = 0; k < NANT; k++) begin
+          w[2*(l*32+k)]   = w_re[b][g][l][k];
+          w[2*(l*32+k)+1] = w_im[b][g][l][k];
+        end
+        wexp[l] = g_wexp[b][g][l];
+      end
+      dn_c_equalize(NANT, int'(re.layers), w, wexp, int'(re.out_shift), re.y, out);
+      for (int l = 0; l < NLAYER; l++) begin
+        beat.data[l*32+:16] = 16'(out[2*l]);
+        beat.data[l*32+16+:16] = 16'(out[2*l+1]);
+        if (l < re.layers) beat.user.sinr[l] = SINR_W'(g_sinr[b][g][l]);
+      end
+    end
+    beat.user.layers = re.layers;
+    beat.user.slot = re.slot;
+    beat.user.sym = re.sym;
+    beat.user.alloc = re.alloc;
+    beat.user.flags = flags;
+    beat.user.epoch = re.epoch;
+    return beat;
+  endfunction
+
+  function automatic re_t random_re(input logic [SLOT_W-1:0] slot, input logic [EPOCH_W-1:0] epoch,
+                                    input logic bank, input int style);
+    re_t re;
+    re.slot = slot;
+    re.epoch = epoch;
+    re.sym = SYM_W'($urandom_range(13));
+    re.alloc = ALLOC_W'($urandom_range(15));
+    re.gidx = GIDX_W'($urandom_range(NGRAN - 1));
+    re.layers = LAYER_W'($urandom_range(NLAYER - 1) + 1);
+    re.out_shift = OSHIFT_W'($urandom_range(31));
+    re.alloc_last = 1'($urandom_range(1));
+    re.flags = '0;
+    re.bank = bank;
+    for (int i = 0; i < 64; i++) begin
+      if (style == 1) re.y[i] = ($urandom_range(1) != 0) ? 32767 : -32768;
+      else if (style == 2) re.y[i] = $urandom_range(64) - 32;
+      else re.y[i] = $urandom_range(65535) - 32768;
+    end
+    return re;
+  endfunction
+
+  task automatic send(input re_t re);
+    send_q.push_back(re);
+    expect_q.push_back(expected(re));
+    sent++;
+  endtask
+
+  // Drive REs beat by beat, with gaps only between REs as the symbol buffer does
+  re_t cur;
+  bit  cur_active;
+  int  cur_beat;
+
+  initial begin
+    re_bus.valid = 1'b0;
+    cur_active = 0;
+    cur_beat = 0;
+    forever begin
+      @(posedge clk);
+      if (re_bus.valid && re_bus.ready) begin
+        if (cur_beat == BEATS - 1) begin
+          cur_active = 0;
+          cur_beat   = 0;
+        end else begin
+          cur_beat++;
+        end
+      end
+      #1;
+      if (!cur_active && send_q.size() > 0 && rst_n && ($urandom_range(99) < valid_pct)) begin
+        cur = send_q.pop_front();
+        cur_active = 1;
+        cur_beat = 0;
+      end
+      re_bus.valid = cur_active;
+      re_bus.beat = 1'(cur_beat);
+      re_bus.re_last = (cur_beat == BEATS - 1);
+      re_bus.slot = cur.slot;
+      re_bus.epoch = cur.epoch;
+      re_bus.sym = cur.sym;
+      re_bus.alloc = cur.alloc;
+      re_bus.gidx = cur.gidx;
+      re_bus.layers = cur.layers;
+      re_bus.out_shift = cur.out_shift;
+      re_bus.alloc_last = cur.alloc_last;
+      re_bus.flags = cur.flags;
+      re_bus.bank = cur.bank;
+      re_bus.data = '0;
+      for (int j = 0; j < BEAT_LANES; j++) begin
+        int a;
+        a = cur_beat * BEAT_LANES + j;
+        if (a < NANT) re_bus.data[32*j+:32] = {16'(cur.y[2*a+1]), 16'(cur.y[2*a])};
+      end
+    end
+  end
+
+  // Take output beats under random backpressure and compare
+  initial begin
+    eqo_bus.ready = 1'b0;
+    forever begin
+      @(posedge clk);
+      if (rst_n && eqo_bus.valid && eqo_bus.ready) begin
+        beat_t want;
+        received++;
+        if (expect_q.size() == 0) begin
+          check(0, "output beat with none expected");
+        end else begin
+          want = expect_q.pop_front();
+          check(eqo_bus.data == want.data, $sformatf(
+                "RE %0d data %h, expected %h", received - 1, eqo_bus.data, want.data));
+          check(eqo_bus.user == want.user, $sformatf(
+                "RE %0d tuser %h, expected %h", received - 1, eqo_bus.user, want.user));
+          check(eqo_bus.last == want.last, $sformatf("RE %0d last", received - 1));
+        end
+      end
+      #1;
+      eqo_bus.ready = ($urandom_range(99) < ready_pct);
+    end
+  end
+
+  task automatic drain(input string what);
+    int guard;
+    guard = 0;
+    while ((expect_q.size() != 0 || send_q.size() != 0 || cur_active) && guard < 50000) begin
+      @(posedge clk);
+      guard++;
+    end
+    check(expect_q.size() == 0, {what, ": every RE came out"});
+    $display("[%0d] %s: %0d REs out, %0d passed, %0d failed", cycle, what, received, passed,
+             failed);
+  endtask
+
+  task automatic set_bank(input int b, input logic [1:0] state, input logic [SLOT_W-1:0] slot,
+                          input logic [EPOCH_W-1:0] epoch);
+    @(negedge clk);
+    b_state[b] = state;
+    b_slot[b] = slot;
+    b_epoch[b] = epoch;
+    b_expired[b] = 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Test sequence
+
+  initial begin
+    int reads_before;
+    re_t re;
+    re_t pending[10];
+
+    rst_n = 1'b0;
+    passed = 0;
+    failed = 0;
+    sent = 0;
+    received = 0;
+    valid_pct = 100;
+    ready_pct = 100;
+    b_state = '0;
+    b_slot = '0;
+    b_epoch = '0;
+    b_expired = '0;
+    owned[0] = 0;
+    owned[1] = 0;
+    releases[0] = 0;
+    releases[1] = 0;
+    acquires[0] = 0;
+    acquires[1] = 0;
+    $urandom(32'd12345);
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+
+    // Lane arithmetic against the model, with exponents that round, saturate and shift left
+    $display("[%0d] lane arithmetic", cycle);
+    fill_bank(0, -48, -14);
+    set_bank(0, BANK_READY, 8'd5, 4'd3);
+    for (int phase = 0; phase < 4; phase++) begin
+      valid_pct = (phase == 0) ? 100 : 30 + 20 * phase;
+      ready_pct = (phase == 0) ? 100 : 15 + 25 * phase;
+      for (int i = 0; i < 150; i++) send(random_re(8'd5, 4'd3, 1'b0, i % 3));
+      drain($sformatf("arithmetic phase %0d", phase));
+    end
+    check(acquires[0] == 1 && owned[0], "bank 0 acquired once and held");
+
+    $display("[%0d] extreme exponents", cycle);
+    for (int g = 0; g < NGRAN; g++) begin
+      for (int l = 0; l < NLAYER; l++) begin
+        g_wexp[0][g][l] = (g % 4 == 0) ? -128 : (g % 4 == 1) ? 127 : (g % 4 == 2) ? -31 : -60;
+      end
+    end
+    ready_pct = 60;
+    for (int i = 0; i < 120; i++) send(random_re(8'd5, 4'd3, 1'b0, i % 3));
+    drain("extreme exponents");
+
+    // Epoch mismatch, missing and near-singular granules
+    $display("[%0d] granule and epoch conditions", cycle);
+    fill_bank(0, -40, -20);
+    g_present[0][3] = 1'b0;
+    g_present[0][4] = 1'b0;
+    g_flags[0][5] = FLAG_W'(1 << FLAG_NEAR_SINGULAR);
+    g_flags[0][6] = FLAG_W'(1 << FLAG_EST_MISSING);
+    reads_before = reads;
+    for (int i = 0; i < 200; i++) begin
+      re = random_re(8'd5, 4'd3, 1'b0, 0);
+      re.gidx = GIDX_W'(i % 8);
+      if (i % 5 == 0) re.epoch = 4'd4;
+      send(re);
+    end
+    drain("epoch mismatch and missing granules");
+    check(reads - reads_before == 160 * WORDS, $sformatf(
+          "weights read only for REs of the bank epoch (%0d reads)", reads - reads_before));
+
+    // Zeroing flags from the symbol buffer pass without a weight read
+    $display("[%0d] flags from the symbol buffer", cycle);
+    reads_before = reads;
+    for (int i = 0; i < 60; i++) begin
+      re = random_re(8'd5, 4'd3, 1'b0, 0);
+      re.flags[(i%3==0)?FLAG_LATE : (i%3==1)?FLAG_UNKNOWN_SLOT : FLAG_EPOCH_MISMATCH] = 1'b1;
+      send(re);
+    end
+    drain("zeroed REs");
+    check(reads == reads_before, "no weight read for REs zeroed by the symbol buffer");
+
+    // Moving to the next slot acquires its bank and releases the old one
+    $display("[%0d] slot change", cycle);
+    valid_pct = 100;
+    ready_pct = 100;
+    fill_bank(1, -40, -20);
+    set_bank(1, BANK_READY, 8'd6, 4'd3);
+    for (int i = 0; i < 40; i++) send(random_re(8'd5, 4'd3, 1'b0, 0));
+    for (int i = 0; i < 40; i++) send(random_re(8'd6, 4'd3, 1'b1, 0));
+    drain("slot change");
+    check(releases[0] == 1 && !owned[0], "bank of slot 5 released after its REs");
+    check(acquires[1] == 1 && owned[1], "bank of slot 6 acquired");
+
+    // A held bank that expires is released once no RE of its slot waits
+    $display("[%0d] expired bank", cycle);
+    @(negedge clk);
+    b_expired[1] = 1'b1;
+    repeat (6) @(posedge clk);
+    check(releases[1] == 1 && !owned[1], "expired bank released with no RE waiting");
+
+    // A bank freed before its RE arrives zeroes the RE as late
+    reads_before = reads;
+    for (int i = 0; i < 10; i++) send(random_re(8'd6, 4'd3, 1'b1, 0));
+    drain("REs of a freed bank");
+    check(reads == reads_before, "no weight read from a freed bank");
+
+    // An expired bank still held is kept while REs of its slot wait, and never read for them
+    set_bank(0, BANK_READY, 8'd7, 4'd3);
+    fill_bank(0, -40, -20);
+    for (int i = 0; i < 10; i++) send(random_re(8'd7, 4'd3, 1'b0, 0));
+    drain("slot 7");
+    check(owned[0], "bank of slot 7 held");
+    reads_before = reads;
+    valid_pct = 100;
+    ready_pct = 100;
+    // Expect the REs as of the expiry, then expire the bank once the first RE is offered
+    b_expired[0] = 1'b1;
+    for (int i = 0; i < 10; i++) begin
+      pending[i] = random_re(8'd7, 4'd3, 1'b0, 0);
+      expect_q.push_back(expected(pending[i]));
+      sent++;
+    end
+    b_expired[0] = 1'b0;
+    for (int i = 0; i < 10; i++) send_q.push_back(pending[i]);
+    wait (re_bus.valid);
+    @(negedge clk);
+    b_expired[0] = 1'b1;
+    drain("REs of slot 7 after expiry");
+    check(reads == reads_before, "no weight read from an expired bank");
+    repeat (6) @(posedge clk);
+    check(!owned[0] && releases[0] == 2, "expired bank released after its waiting REs");
+
+    // Reset in mid-traffic, then an RE in the first cycle after reset
+    $display("[%0d] reset under traffic", cycle);
+    set_bank(0, BANK_READY, 8'd9, 4'd1);
+    fill_bank(0, -40, -20);
+    for (int i = 0; i < 30; i++) send(random_re(8'd9, 4'd1, 1'b0, 0));
+    repeat (20) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b0;
+    send_q.delete();
+    expect_q.delete();
+    cur_active = 0;
+    re_bus.valid = 1'b0;
+    owned[0] = 0;
+    owned[1] = 0;
+    b_state = '0;
+    repeat (3) @(posedge clk);
+    check(!eqo_bus.valid, "no output beat in reset");
+    check(!re_bus.ready, "no RE taken in reset");
+    set_bank(0, BANK_READY, 8'd9, 4'd1);
+    rst_n = 1'b1;
+    for (int i = 0; i < 20; i++) send(random_re(8'd9, 4'd1, 1'b0, 0));
+    drain("after reset");
+
+    $display("%0d REs sent, %0d received, %0d weight reads", sent, received, reads);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "dn_eq test failed");
+    $finish;
+  end
+
+endmodule

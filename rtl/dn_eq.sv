@@ -1,0 +1,519 @@
+// MMSE equalizer
+
+module dn_eq
+  import dn_pkg::*;
+#(
+    parameter int NANT = 32,
+    parameter int NLAYER = 8,
+    parameter int EQ_ANT_PER_CYCLE = 16
+) (
+    input logic clk,
+    input logic rst_n,
+
+    dn_re_if.eq   re_bus,
+    dn_bank_if.eq bank_bus,
+    dn_eqo_if.eq  eqo_bus
+);
+
+  localparam int E = EQ_ANT_PER_CYCLE;
+  localparam int BEATS = smp_beats(NANT);
+  localparam int WORDS = NANT / E;
+  localparam int WORD_IDX_W = (WORDS > 1) ? $clog2(WORDS) : 1;
+  localparam int FULL_GROUPS = BEAT_LANES / E;
+  localparam int LAST_GROUPS = (NANT - BEAT_LANES * (BEATS - 1)) / E;
+  localparam int GROUP_W = (FULL_GROUPS > 1) ? $clog2(FULL_GROUPS) : 1;
+  localparam int BEAT_IDX_W = (BEATS > 1) ? $clog2(BEATS) : 1;
+  localparam int RD_LAT = bank_bus.RD_LAT;
+  localparam int PROD_W = SMP_W + WGT_W;
+  localparam int CPROD_W = PROD_W + 1;
+  localparam int TREE_LEVELS = (E > 1) ? $clog2(E) : 0;
+  localparam int ACC_W = CPROD_W + $clog2(NANT_LIMIT);
+  localparam int SHIFT_W = WEXP_W + 2;
+  localparam int ROUND_LAT = 4;
+  localparam int FIFO_DEPTH = 32;
+  localparam int FIFO_PTR_W = $clog2(FIFO_DEPTH);
+  localparam int FIFO_CNT_W = FIFO_PTR_W + 1;
+  localparam int FIFO_W = 1 + OUT_TUSER_W + AXIS_OUT_W;
+
+  // Flags that zero an RE
+  localparam logic [FLAG_W-1:0] ZERO_FLAGS = FLAG_W'((1 << FLAG_EST_MISSING)
+      | (1 << FLAG_EPOCH_MISMATCH) | (1 << FLAG_LATE) | (1 << FLAG_UNKNOWN_SLOT)
+      | (1 << FLAG_ABORTED));
+
+  // Tags that travel with every group through the pipeline
+  typedef struct packed {
+    logic first;
+    logic last;
+    logic weighted;
+    logic bank;
+    logic [SLOT_W-1:0] slot;
+    logic [EPOCH_W-1:0] epoch;
+    logic [SYM_W-1:0] sym;
+    logic [ALLOC_W-1:0] alloc;
+    logic [LAYER_W-1:0] layers;
+    logic [OSHIFT_W-1:0] out_shift;
+    logic alloc_last;
+    logic [FLAG_W-1:0] flags;
+  } eq_tag_t;
+
+  // Granule fields read with the weights
+  typedef struct packed {
+    logic [NLAYER-1:0][WEXP_W-1:0] wexp;
+    logic [NLAYER-1:0][SINR_W-1:0] sinr;
+    logic [FLAG_W-1:0] flags;
+    logic present;
+  } eq_gran_t;
+
+  initial begin
+    assert ((BEAT_LANES % E == 0) && (NANT % E == 0))
+    else $fatal(1, "EQ_ANT_PER_CYCLE must divide 16 and NANT");
+  end
+
+  logic [GROUP_W-1:0] group_q;
+  logic [WORD_IDX_W-1:0] word_q;
+  logic [1:0] held_q;
+  logic re_weighted_q;
+  logic [FLAG_W-1:0] re_flags_q;
+  logic re_bank_q;
+  logic [FIFO_CNT_W-1:0] inflight_q;
+  logic [FIFO_CNT_W-1:0] fifo_count_q;
+
+  logic first_group;
+  logic last_group;
+  logic credit_ok;
+  logic bank_live;
+  logic bank_match;
+  logic epoch_match;
+  logic zero_in;
+  logic start_zero;
+  logic start_held;
+  logic start_acquire;
+  logic start_ok;
+  logic issue;
+  logic issue_weighted;
+  logic [FLAG_W-1:0] issue_flags;
+  logic issue_bank;
+  logic acquired;
+
+  // Walk the antenna groups of each beat
+  assign first_group = (re_bus.beat == '0) && (group_q == '0);
+  assign last_group = (re_bus.beat == BEAT_IDX_W'(BEATS - 1))
+      ? (group_q == GROUP_W'(LAST_GROUPS - 1)) : (group_q == GROUP_W'(FULL_GROUPS - 1));
+  assign credit_ok = (inflight_q + fifo_count_q) < FIFO_CNT_W'(FIFO_DEPTH);
+
+  // Check the bank named by the RE against its slot and epoch
+  assign zero_in = |(re_bus.flags & ZERO_FLAGS);
+  assign bank_live = ((bank_bus.state[re_bus.bank] == BANK_READY)
+                      || (bank_bus.state[re_bus.bank] == BANK_READ))
+      && !bank_bus.expired[re_bus.bank];
+  assign bank_match = bank_live && (bank_bus.slot[re_bus.bank] == re_bus.slot);
+  assign epoch_match = (bank_bus.epoch[re_bus.bank] == re_bus.epoch);
+
+  // The symbol buffer offers an RE only while its bank is usable, so a bank found gone here
+  // expired under a stalled offer. Zero such an RE as late instead of waiting for a bank
+  // that will not return.
+  assign start_zero = zero_in || !bank_match || !epoch_match;
+  assign start_held = !start_zero && held_q[re_bus.bank];
+  assign start_acquire = !start_zero && !held_q[re_bus.bank]
+      && (bank_bus.state[re_bus.bank] == BANK_READY);
+
+  // Acquire a ready bank with the first group of its first RE
+  assign bank_bus.acq_req = re_bus.valid && first_group && credit_ok && start_acquire;
+  assign bank_bus.acq_bank = re_bus.bank;
+  assign acquired = bank_bus.acq_req && bank_bus.acq_gnt;
+
+  // Issue a group once its RE may start
+  assign start_ok = credit_ok && (start_zero || start_held || acquired);
+  assign issue = re_bus.valid && (!first_group || start_ok);
+  assign re_bus.ready = issue && last_group;
+
+  // Decide at the first group whether the RE is equalized
+  always_comb begin
+    issue_weighted = re_weighted_q;
+    issue_flags = re_flags_q;
+    issue_bank = re_bank_q;
+    if (first_group) begin
+      issue_weighted = !start_zero;
+      issue_flags = re_bus.flags;
+      issue_bank = re_bus.bank;
+      if (!zero_in && !bank_match) begin
+        issue_flags[FLAG_LATE] = 1'b1;
+      end else if (!zero_in && !epoch_match) begin
+        issue_flags[FLAG_EPOCH_MISMATCH] = 1'b1;
+      end
+    end
+  end
+
+  // Read one antenna group of weights per issued group
+  assign bank_bus.rd_en   = issue && issue_weighted;
+  assign bank_bus.rd_bank = issue_bank;
+  assign bank_bus.rd_gidx = re_bus.gidx;
+  assign bank_bus.rd_word = word_q;
+
+  // Track reads that have not returned, so a bank is never released under them
+  logic [RD_LAT-1:0] rd_pend_q;
+  logic [RD_LAT-1:0] rd_pend_bank_q;
+  logic [1:0] bank_busy;
+  logic [1:0] release_ok;
+
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      bank_busy[b] = bank_bus.rd_en && (bank_bus.rd_bank == 1'(b));
+      for (int s = 0; s < RD_LAT; s++) begin
+        bank_busy[b] = bank_busy[b] || (rd_pend_q[s] && (rd_pend_bank_q[s] == 1'(b)));
+      end
+      release_ok[b] = held_q[b] && !bank_busy[b]
+          && ((re_bus.valid && (re_bus.slot != bank_bus.slot[b]))
+              || (bank_bus.expired[b] && !re_bus.valid));
+    end
+  end
+
+  // Release a bank once the REs have moved past its slot, or once it expired and none wait
+  assign bank_bus.rel = |release_ok;
+  assign bank_bus.rel_bank = !release_ok[0];
+
+  // Advance the group position and bank ownership
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      group_q <= '0;
+      word_q <= '0;
+      held_q <= '0;
+      re_weighted_q <= 1'b0;
+      re_flags_q <= '0;
+      re_bank_q <= 1'b0;
+      rd_pend_q <= '0;
+      rd_pend_bank_q <= '0;
+    end else begin
+      if (issue) begin
+        group_q <= last_group ? '0 : group_q + 1'b1;
+        word_q <= (last_group && re_bus.re_last) ? '0 : word_q + 1'b1;
+        re_weighted_q <= issue_weighted;
+        re_flags_q <= issue_flags;
+        re_bank_q <= issue_bank;
+      end
+      for (int b = 0; b < 2; b++) begin
+        if (bank_bus.rel && (bank_bus.rel_bank == 1'(b))) begin
+          held_q[b] <= 1'b0;
+        end
+        if (acquired && (bank_bus.acq_bank == 1'(b))) begin
+          held_q[b] <= 1'b1;
+        end
+      end
+      rd_pend_q <= {rd_pend_q[RD_LAT-2:0], bank_bus.rd_en};
+      rd_pend_bank_q <= {rd_pend_bank_q[RD_LAT-2:0], bank_bus.rd_bank};
+    end
+  end
+
+  // Delay the samples to meet their weights
+  localparam int MUL_STAGE = RD_LAT;
+  localparam int ACC_STAGE = RD_LAT + 2 + TREE_LEVELS;
+
+  eq_tag_t issue_tag;
+  logic [E-1:0][CPLX_W-1:0] issue_samples;
+
+  always_comb begin
+    issue_tag.first = first_group;
+    issue_tag.last = last_group && re_bus.re_last;
+    issue_tag.weighted = issue_weighted;
+    issue_tag.bank = issue_bank;
+    issue_tag.slot = re_bus.slot;
+    issue_tag.epoch = re_bus.epoch;
+    issue_tag.sym = re_bus.sym;
+    issue_tag.alloc = re_bus.alloc;
+    issue_tag.layers = re_bus.layers;
+    issue_tag.out_shift = re_bus.out_shift;
+    issue_tag.alloc_last = re_bus.alloc_last;
+    issue_tag.flags = issue_flags;
+    issue_samples = re_bus.data[group_q*E*CPLX_W+:E*CPLX_W];
+  end
+
+  logic [ACC_STAGE:1] pipe_valid_q;
+  eq_tag_t pipe_tag_q[ACC_STAGE:1];
+  logic [E-1:0][CPLX_W-1:0] smp_q[MUL_STAGE:1];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pipe_valid_q <= '0;
+    end else begin
+      pipe_valid_q <= {pipe_valid_q[ACC_STAGE-1:1], issue};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    pipe_tag_q[1] <= issue_tag;
+    smp_q[1] <= issue_samples;
+    for (int s = 2; s <= ACC_STAGE; s++) begin
+      pipe_tag_q[s] <= pipe_tag_q[s-1];
+    end
+    for (int s = 2; s <= MUL_STAGE; s++) begin
+      smp_q[s] <= smp_q[s-1];
+    end
+  end
+
+  eq_gran_t gran_rd;
+  eq_gran_t gran_q  [ACC_STAGE:MUL_STAGE+1];
+
+  assign gran_rd.wexp = bank_bus.rd_wexp;
+  assign gran_rd.sinr = bank_bus.rd_sinr;
+  assign gran_rd.flags = bank_bus.rd_flags;
+  assign gran_rd.present = bank_bus.rd_present;
+
+  always_ff @(posedge clk) begin
+    gran_q[MUL_STAGE+1] <= gran_rd;
+    for (int s = MUL_STAGE + 2; s <= ACC_STAGE; s++) begin
+      gran_q[s] <= gran_q[s-1];
+    end
+  end
+
+  // Multiply each weight by its antenna sample
+  logic signed [NLAYER-1:0][E-1:0][PROD_W-1:0] prod_rr_q;
+  logic signed [NLAYER-1:0][E-1:0][PROD_W-1:0] prod_ii_q;
+  logic signed [NLAYER-1:0][E-1:0][PROD_W-1:0] prod_ri_q;
+  logic signed [NLAYER-1:0][E-1:0][PROD_W-1:0] prod_ir_q;
+
+  logic signed [NLAYER-1:0][E-1:0][WGT_W-1:0] w_re;
+  logic signed [NLAYER-1:0][E-1:0][WGT_W-1:0] w_im;
+  logic signed [E-1:0][SMP_W-1:0] y_re;
+  logic signed [E-1:0][SMP_W-1:0] y_im;
+
+  always_comb begin
+    for (int k = 0; k < E; k++) begin
+      y_re[k] = smp_q[MUL_STAGE][k][SMP_W-1:0];
+      y_im[k] = smp_q[MUL_STAGE][k][CPLX_W-1:SMP_W];
+      for (int l = 0; l < NLAYER; l++) begin
+        w_re[l][k] = bank_bus.rd_wgt[l][k][WGT_W-1:0];
+        w_im[l][k] = bank_bus.rd_wgt[l][k][2*WGT_W-1:WGT_W];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int l = 0; l < NLAYER; l++) begin
+      for (int k = 0; k < E; k++) begin
+        prod_rr_q[l][k] <= PROD_W'($signed(w_re[l][k]) * $signed(y_re[k]));
+        prod_ii_q[l][k] <= PROD_W'($signed(w_im[l][k]) * $signed(y_im[k]));
+        prod_ri_q[l][k] <= PROD_W'($signed(w_re[l][k]) * $signed(y_im[k]));
+        prod_ir_q[l][k] <= PROD_W'($signed(w_im[l][k]) * $signed(y_re[k]));
+      end
+    end
+  end
+
+  // Combine the four products of each complex multiply
+  logic signed [NLAYER-1:0][E-1:0][ACC_W-1:0] lane_re_q;
+  logic signed [NLAYER-1:0][E-1:0][ACC_W-1:0] lane_im_q;
+
+  always_ff @(posedge clk) begin
+    for (int l = 0; l < NLAYER; l++) begin
+      for (int k = 0; k < E; k++) begin
+        lane_re_q[l][k] <= ACC_W'($signed(prod_rr_q[l][k])) - ACC_W'($signed(prod_ii_q[l][k]));
+        lane_im_q[l][k] <= ACC_W'($signed(prod_ri_q[l][k])) + ACC_W'($signed(prod_ir_q[l][k]));
+      end
+    end
+  end
+
+  // Sum the antennas of a group, one adder level per stage
+  logic signed [NLAYER-1:0][ACC_W-1:0] group_re;
+  logic signed [NLAYER-1:0][ACC_W-1:0] group_im;
+
+  dn_eq_tree #(
+      .NLAYER(NLAYER),
+      .TERMS (E),
+      .LEVELS(TREE_LEVELS),
+      .ACC_W (ACC_W)
+  ) u_tree (
+      .clk(clk),
+      .in_re(lane_re_q),
+      .in_im(lane_im_q),
+      .sum_re(group_re),
+      .sum_im(group_im)
+  );
+
+  // Accumulate the groups of one RE
+  eq_tag_t acc_tag;
+  logic acc_valid;
+  logic signed [NLAYER-1:0][ACC_W-1:0] acc_re_q;
+  logic signed [NLAYER-1:0][ACC_W-1:0] acc_im_q;
+  // Group framing bits are spent at the accumulator
+  /* verilator lint_off UNUSEDSIGNAL */
+  eq_tag_t acc_tag_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  eq_gran_t acc_gran_q;
+  logic acc_done_q;
+
+  assign acc_tag   = pipe_tag_q[ACC_STAGE];
+  assign acc_valid = pipe_valid_q[ACC_STAGE];
+
+  always_ff @(posedge clk) begin
+    if (acc_valid) begin
+      for (int l = 0; l < NLAYER; l++) begin
+        acc_re_q[l] <= acc_tag.first ? group_re[l] : acc_re_q[l] + group_re[l];
+        acc_im_q[l] <= acc_tag.first ? group_im[l] : acc_im_q[l] + group_im[l];
+      end
+      acc_tag_q  <= acc_tag;
+      acc_gran_q <= gran_q[ACC_STAGE];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      acc_done_q <= 1'b0;
+    end else begin
+      acc_done_q <= acc_valid && acc_tag.last;
+    end
+  end
+
+  // Round every layer
+  logic [NLAYER-1:0][OUT_W-1:0] round_re;
+  logic [NLAYER-1:0][OUT_W-1:0] round_im;
+
+  for (genvar l = 0; l < NLAYER; l++) begin : g_round
+    logic signed [SHIFT_W-1:0] shift;
+    assign shift = -(SHIFT_W'($signed(acc_gran_q.wexp[l])) + SHIFT_W'(acc_tag_q.out_shift));
+
+    dn_eq_round #(
+        .ACC_W  (ACC_W),
+        .SHIFT_W(SHIFT_W)
+    ) u_round_re (
+        .clk(clk),
+        .acc(acc_re_q[l]),
+        .shift(shift),
+        .result(round_re[l])
+    );
+
+    dn_eq_round #(
+        .ACC_W  (ACC_W),
+        .SHIFT_W(SHIFT_W)
+    ) u_round_im (
+        .clk(clk),
+        .acc(acc_im_q[l]),
+        .shift(shift),
+        .result(round_im[l])
+    );
+  end
+
+  // Decide zeroing and build TUSER beside the rounding stages
+  logic [FLAG_W-1:0] out_flags;
+  logic out_zero;
+  dn_out_user_t out_user;
+
+  always_comb begin
+    out_flags = acc_tag_q.flags;
+    if (acc_tag_q.weighted) begin
+      if (!acc_gran_q.present) begin
+        out_flags[FLAG_EST_MISSING] = 1'b1;
+      end else begin
+        out_flags = out_flags | acc_gran_q.flags;
+      end
+    end
+    out_zero = !acc_tag_q.weighted || |(out_flags & ZERO_FLAGS);
+
+    out_user = '0;
+    out_user.layers = acc_tag_q.layers;
+    out_user.slot = acc_tag_q.slot;
+    out_user.sym = acc_tag_q.sym;
+    out_user.alloc = acc_tag_q.alloc;
+    out_user.flags = out_flags;
+    out_user.epoch = acc_tag_q.epoch;
+    for (int l = 0; l < NLAYER; l++) begin
+      if (!out_zero && (LAYER_W'(l) < acc_tag_q.layers)) begin
+        out_user.sinr[l] = acc_gran_q.sinr[l];
+      end
+    end
+  end
+
+  logic [ROUND_LAT:1] round_valid_q;
+  logic [ROUND_LAT:1] round_zero_q;
+  logic [ROUND_LAT:1][LAYER_W-1:0] round_layers_q;
+  dn_out_user_t round_user_q[ROUND_LAT:1];
+  logic [ROUND_LAT:1] round_last_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      round_valid_q <= '0;
+    end else begin
+      round_valid_q <= {round_valid_q[ROUND_LAT-1:1], acc_done_q};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    round_zero_q <= {round_zero_q[ROUND_LAT-1:1], out_zero};
+    round_layers_q <= {round_layers_q[ROUND_LAT-1:1], acc_tag_q.layers};
+    round_last_q <= {round_last_q[ROUND_LAT-1:1], acc_tag_q.alloc_last};
+    round_user_q[1] <= out_user;
+    for (int s = 2; s <= ROUND_LAT; s++) begin
+      round_user_q[s] <= round_user_q[s-1];
+    end
+  end
+
+  logic [AXIS_OUT_W-1:0] out_data;
+
+  always_comb begin
+    out_data = '0;
+    for (int l = 0; l < NLAYER; l++) begin
+      if (!round_zero_q[ROUND_LAT] && (LAYER_W'(l) < round_layers_q[ROUND_LAT])) begin
+        out_data[l*CPLX_W+:CPLX_W] = {round_im[l], round_re[l]};
+      end
+    end
+  end
+
+  // Queue finished REs for the output
+  logic fifo_wr;
+  logic fifo_rd;
+  logic fifo_pop;
+  logic [FIFO_PTR_W-1:0] fifo_wptr_q;
+  logic [FIFO_PTR_W-1:0] fifo_rptr_q;
+  logic [FIFO_CNT_W-1:0] fifo_ram_count_q;
+  logic fifo_out_valid_q;
+  logic [FIFO_W-1:0] fifo_rdata;
+
+  assign fifo_wr  = round_valid_q[ROUND_LAT];
+  assign fifo_pop = eqo_bus.valid && eqo_bus.ready;
+  assign fifo_rd  = (fifo_ram_count_q != '0) && (!fifo_out_valid_q || fifo_pop);
+
+  dn_ram_1r1w #(
+      .WIDTH(FIFO_W),
+      .DEPTH(FIFO_DEPTH)
+  ) u_fifo (
+      .clk(clk),
+      .wr_en(fifo_wr),
+      .wr_addr(fifo_wptr_q),
+      .wr_data({round_last_q[ROUND_LAT], round_user_q[ROUND_LAT], out_data}),
+      .rd_en(fifo_rd),
+      .rd_addr(fifo_rptr_q),
+      .rd_data(fifo_rdata)
+  );
+
+  assign eqo_bus.valid = fifo_out_valid_q;
+  assign {eqo_bus.last, eqo_bus.user, eqo_bus.data} = fifo_rdata;
+
+  // Count REs from issue to output so that the FIFO never overflows
+  logic start_re;
+  assign start_re = issue && first_group;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fifo_wptr_q <= '0;
+      fifo_rptr_q <= '0;
+      fifo_ram_count_q <= '0;
+      fifo_out_valid_q <= 1'b0;
+      fifo_count_q <= '0;
+      inflight_q <= '0;
+    end else begin
+      if (fifo_wr) begin
+        fifo_wptr_q <= fifo_wptr_q + 1'b1;
+      end
+      if (fifo_rd) begin
+        fifo_rptr_q <= fifo_rptr_q + 1'b1;
+      end
+      fifo_ram_count_q <= fifo_ram_count_q + FIFO_CNT_W'(fifo_wr) - FIFO_CNT_W'(fifo_rd);
+      if (fifo_rd) begin
+        fifo_out_valid_q <= 1'b1;
+      end else if (fifo_pop) begin
+        fifo_out_valid_q <= 1'b0;
+      end
+      fifo_count_q <= fifo_count_q + FIFO_CNT_W'(fifo_wr) - FIFO_CNT_W'(fifo_pop);
+      inflight_q   <= inflight_q + FIFO_CNT_W'(start_re) - FIFO_CNT_W'(fifo_wr);
+    end
+  end
+
+endmodule
