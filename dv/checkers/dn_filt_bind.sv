@@ -1,0 +1,22 @@
+// Filter checker binding
+
+bind dn_filt dn_filt_chk u_filt_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .ring_avail(iring_bus.avail),
+    .ring_rd_en(iring_bus.rd_en),
+    .ring_rel(iring_bus.rel),
+    .ring_psize(iring_bus.hdr.psize),
+    .hstore_rel(hstore_bus.rel),
+    .hstore_empty(hfilled_q == '0),
+    .close_valid(close_bus.valid),
+    .close_full(close_level_q == 3'd4),
+    .close_pop(close_pop),
+    .held(held_q),
+    .acq_req(wbank_wr_bus.acq_req),
+    .acq_gnt(wbank_wr_bus.acq_gnt),
+    .lost(wbank_wr_bus.lost),
+    .bank_rel(wbank_wr_bus.rel),
+    .wr_en(wbank_wr_bus.wr_en),
+    .meta_en(wbank_wr_bus.meta_en)
+);
