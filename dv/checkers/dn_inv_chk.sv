@@ -1,0 +1,131 @@
+// Inverter step timing and ring checks
+
+module dn_inv_chk
+  import dn_pkg::*;
+  import dn_inv_pkg::*;
+#(
+    parameter int INV_II = 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Step timing
+    input logic             step_start,
+    input logic [GSLOT_W:0] step_count,
+    input logic             step_end,
+
+    // Feedback banks
+    input logic [NBANK-1:0] bank_rd,
+    input logic [NBANK-1:0] bank_we,
+
+    // Input ring
+    input logic               aring_commit,
+    input logic [RSLOT_W-1:0] aring_slot,
+    input logic               aring_rel,
+
+    // Output ring
+    input logic                     iring_avail,
+    input logic                     iring_rel,
+    input dn_gran_hdr_t             iring_hdr,
+    input logic         [RSLOT_W:0] out_reserved,
+    input logic         [RSLOT_W:0] out_ready
+);
+
+  localparam int MAX_OPEN = ALPHA + 2;
+
+  int cycle;
+  int due[$];
+  int ring_fill;
+  logic [RSLOT_W-1:0] next_slot;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cycle <= 0;
+    end else begin
+      cycle <= cycle + 1;
+    end
+  end
+
+  // Every step ends exactly n * INV_II + alpha cycles after it starts
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      due.delete();
+    end else begin
+      if (step_start) begin
+        assert (int'(step_count) >= 1 && int'(step_count) <= GRAN_BLOCK)
+        else $error("dn_inv_chk: step of %0d granules", step_count);
+        due.push_back(cycle + int'(step_count) * INV_II + ALPHA - 1);
+      end
+      if (step_end) begin
+        assert (due.size() != 0)
+        else $error("dn_inv_chk: step end without a start");
+        if (due.size() != 0) begin
+          assert (cycle == due[0])
+          else $error("dn_inv_chk: step ended at cycle %0d, expected %0d", cycle, due[0]);
+          due.pop_front();
+        end
+      end
+      assert (due.size() <= MAX_OPEN)
+      else $error("dn_inv_chk: %0d steps in flight", due.size());
+    end
+  end
+
+  // Input ring occupancy stays within the ring
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ring_fill <= 0;
+    end else begin
+      ring_fill <= ring_fill + int'(aring_commit) - int'(aring_rel);
+      assert (ring_fill + int'(aring_commit) - int'(aring_rel) >= 0)
+      else $error("dn_inv_chk: input ring released more granules than committed");
+      assert (ring_fill + int'(aring_commit) - int'(aring_rel) <= IRING_DEPTH)
+      else $error("dn_inv_chk: input ring over %0d granules", IRING_DEPTH);
+    end
+  end
+
+  // Granules are committed in ring order, which the inverter reads back by count
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      next_slot <= '0;
+    end else if (aring_commit) begin
+      next_slot <= next_slot + 1'b1;
+      assert (aring_slot == next_slot)
+      else $error("dn_inv_chk: commit to ring slot %0d, expected %0d", aring_slot, next_slot);
+    end
+  end
+
+  // A bank is read or written in one cycle, never both
+  property p_bank_one_port;
+    @(posedge clk) disable iff (!rst_n) (bank_rd & bank_we) == '0;
+  endproperty
+  assert property (p_bank_one_port)
+  else $error("dn_inv_chk: bank read and written in one cycle");
+
+  // Output ring head handshake
+  property p_rel_avail;
+    @(posedge clk) disable iff (!rst_n) iring_rel |-> iring_avail;
+  endproperty
+  assert property (p_rel_avail)
+  else $error("dn_inv_chk: release without an available granule");
+
+  property p_head_held;
+    @(posedge clk) disable iff (!rst_n) iring_avail && !iring_rel |=> iring_avail && $stable(
+        iring_hdr
+    );
+  endproperty
+  assert property (p_head_held)
+  else $error("dn_inv_chk: head granule changed before its release");
+
+  property p_out_space;
+    @(posedge clk) disable iff (!rst_n) out_ready <= out_reserved && int'(out_reserved) <= IRING_DEPTH;
+  endproperty
+  assert property (p_out_space)
+  else $error("dn_inv_chk: output ring holds %0d ready of %0d reserved", out_ready, out_reserved);
+
+  property p_reset_quiet;
+    @(posedge clk) !rst_n |=> !iring_avail;
+  endproperty
+  assert property (p_reset_quiet)
+  else $error("dn_inv_chk: output ring available during reset");
+
+endmodule

@@ -1,0 +1,380 @@
+// Inverter P = 2 environment, Gram and filter sides around one inverter
+
+module dn_inv_p2_env #(
+    parameter int II = 1,
+    parameter int NLAYER = 8
+) (
+    input  logic clk,
+    input  logic rst_n,
+    input  int   cycle,
+    output int   passed,
+    output int   failed,
+    output bit   done
+);
+  import dn_pkg::*;
+  import dn_inv_pkg::*;
+
+  import "DPI-C" function void dn_c_inv2(
+    input int a,
+    input int br,
+    input int bi,
+    input int d,
+    input int e,
+    input int unsigned floor_reg,
+    output int oa,
+    output int obr,
+    output int obi,
+    output int od,
+    output int eo,
+    output int flag
+  );
+  import "DPI-C" function void dn_c_granule(
+    input int nant,
+    input int nlayer,
+    input int layers,
+    input int unsigned mask,
+    input int unsigned noise_var,
+    input int unsigned det_floor,
+    input int h[512],
+    output int hexp,
+    output int a24[128],
+    output int aexp,
+    output int sigma_m,
+    output int inv[128],
+    output int inv_exp,
+    output int w[512],
+    output int wexp[8],
+    output int sinr[8],
+    output int flags
+  );
+
+  typedef struct {
+    dn_gran_hdr_t hdr;
+    dn_gram_info_t info;
+    logic [3:0][ENT_W-1:0] inv;
+    int inv_exp;
+  } gran_t;
+
+
+  dn_aring_if aring ();
+  dn_iring_if iring ();
+  dn_close_if close_bus ();
+
+  dn_inv #(
+      .NLAYER(8),
+      .INV_II(II)
+  ) u_dut (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .aring_bus(aring.inv),
+      .iring_bus(iring.filt),
+      .close_bus(close_bus.user)
+  );
+
+  gran_t expect_q[$];
+  int commits;
+  int releases;
+  int consumed;
+  int total;
+  int blocks_seen;
+  int step_cycles_min;
+  int step_cycles_max;
+  int start_cycle[$];
+  int start_count[$];
+  int ring_max;
+
+  function automatic void check(bit ok, string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed <= 20) begin
+        $display("FAIL NLAYER=%0d II=%0d: %s", NLAYER, II, what);
+      end
+    end
+  endfunction
+
+  // Gram side: write the three upper entries, then commit
+  // The model returns the whole granule, and only A and its inverse are compared here
+  /* verilator lint_off UNUSEDSIGNAL */
+  task automatic send(int slot, int gidx, bit block_last, int nant, int layers, bit noiseless,
+                      bit info_flag);
+    int h[512];
+    int hexp, aexp, sigma_m, inv_exp, flags;
+    int a24[128];
+    int inv[128];
+    int w[512];
+    int wexp[8];
+    int sinr[8];
+    int unsigned noise;
+    int unsigned mask;
+    logic [FLOOR_W-1:0] det_floor;
+    gran_t g;
+    int rslot;
+
+    // Random estimates, sometimes rank deficient
+    for (int i = 0; i < 512; i++) begin
+      h[i] = int'($urandom % 65536) - 32768;
+      if ($urandom % 3 == 0) begin
+        h[i] = h[i] / 64;
+      end
+    end
+    if (noiseless && layers == 2) begin
+      for (int k = 0; k < nant; k++) begin
+        h[2*(k*2+1)]   = h[2*(k*2)];
+        h[2*(k*2+1)+1] = h[2*(k*2)+1];
+      end
+    end
+    mask = ($urandom % 4 == 0) ? $urandom | 32'h1 : 32'hFFFF_FFFF;
+    noise = noiseless ? 0 : ($urandom % 8 == 0) ? $urandom : ($urandom % 65536);
+    det_floor = ($urandom % 4 == 0) ? FLOOR_W'(1 + $urandom % 8388607) : FLOOR_RESET;
+    dn_c_granule(nant, 2, layers, mask, noise, 32'(det_floor), h, hexp, a24, aexp, sigma_m, inv,
+                 inv_exp, w, wexp, sinr, flags);
+
+    g.hdr = '0;
+    g.hdr.slot = SLOT_W'(slot);
+    g.hdr.epoch = EPOCH_W'(slot);
+    g.hdr.alloc = ALLOC_W'(gidx % 3);
+    g.hdr.gidx = GIDX_W'(gidx);
+    g.hdr.layers = LAYER_W'(layers);
+    g.hdr.psize = PSIZE_2;
+    g.hdr.block_last = block_last;
+    g.hdr.hexp = HEXP_W'(hexp);
+    g.hdr.noise_var = noise;
+    g.hdr.det_floor = det_floor;
+    g.info.aexp = AEXP_W'(aexp);
+    g.info.sigma_m = MANT_W'(sigma_m);
+    g.info.near_singular = info_flag;
+    aring.info <= g.info;
+    for (int e = 0; e < 4; e++) begin
+      g.inv[e] = {MANT_W'(inv[2*((e/2)*8+(e%2))+1]), MANT_W'(inv[2*((e/2)*8+(e%2))])};
+    end
+    g.inv_exp = inv_exp;
+
+    // The granule flag also carries the filter's clamps, so take the inverter's own from INV2
+    begin
+      int oa, obr, obi, od, eo, flag;
+      dn_c_inv2(a24[0], a24[2], a24[3], a24[18], 0, 32'(det_floor), oa, obr, obi, od, eo, flag);
+      g.info.near_singular = (flag != 0);
+    end
+
+    // Wait for ring space
+    while (commits - releases >= IRING_DEPTH) begin
+      @(posedge clk);
+    end
+    rslot = commits % IRING_DEPTH;
+    for (int e = 0; e < 3; e++) begin
+      int i, j;
+      i = (e == 2) ? 1 : 0;
+      j = (e == 0) ? 0 : 1;
+      aring.wr_en <= 1'b1;
+      aring.wr_slot <= 6'(rslot);
+      aring.wr_entry <= {3'(i), 3'(j)};
+      aring.wr_data <= {MANT_W'(a24[2*(i*8+j)+1]), MANT_W'(a24[2*(i*8+j)])};
+      @(posedge clk);
+    end
+    aring.wr_en <= 1'b0;
+    aring.commit <= 1'b1;
+    aring.wr_slot <= 6'(rslot);
+    aring.hdr <= g.hdr;
+    g.info.near_singular = g.info.near_singular || info_flag;
+    expect_q.push_back(g);
+    commits++;
+    @(posedge clk);
+    aring.commit <= 1'b0;
+    repeat ($urandom % 3) @(posedge clk);
+  endtask
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  task automatic close(logic [SLOT_W-1:0] slot, logic [GIDX_W:0] count);
+    close_bus.valid <= 1'b1;
+    close_bus.slot  <= slot;
+    close_bus.epoch <= EPOCH_W'(slot);
+    close_bus.count <= count;
+    @(posedge clk);
+    close_bus.valid <= 1'b0;
+  endtask
+
+  // Stimulus
+  initial begin
+    int nant;
+    commits = 0;
+    releases = 0;
+    consumed = 0;
+    total = 0;
+    blocks_seen = 0;
+    step_cycles_min = 1 << 30;
+    step_cycles_max = 0;
+    ring_max = 0;
+    passed = 0;
+    failed = 0;
+    done = 1'b0;
+    aring.wr_en = 1'b0;
+    aring.commit = 1'b0;
+    close_bus.valid = 1'b0;
+    void'($urandom(32'd7100 + 32'(II) + 32'(NLAYER)));
+    @(posedge rst_n);
+    repeat (3) @(posedge clk);
+
+    // Blocks of 1 to 32 granules
+    $display("tb_dn_inv_p2 NLAYER=%0d II=%0d: blocks of 1 to 32 granules", NLAYER, II);
+    for (int n = 1; n <= GRAN_BLOCK; n++) begin
+      for (int g = 0; g < n; g++) begin
+        nant = 4 + int'($urandom % 29);
+        send(1, total % 512, g == n - 1, nant, 1 + int'($urandom % 2), $urandom % 16 == 0,
+             $urandom % 20 == 0);
+        total++;
+      end
+    end
+
+    // A run without block_last splits at 32
+    $display("tb_dn_inv_p2 NLAYER=%0d II=%0d: 70 granules split at 32", NLAYER, II);
+    for (int g = 0; g < 70; g++) begin
+      send(2, g, g == 69, 32, 2, 1'b0, 1'b0);
+      total++;
+    end
+
+    // A new slot closes the open block, then a close with every granule present
+    $display("tb_dn_inv_p2 NLAYER=%0d II=%0d: slot change and intake close", NLAYER, II);
+    for (int g = 0; g < 5; g++) begin
+      send(3, g, 1'b0, 16, 2, 1'b0, 1'b0);
+      total++;
+    end
+    for (int g = 0; g < 4; g++) begin
+      send(4, g, 1'b0, 16, 1, 1'b0, 1'b0);
+      total++;
+    end
+    repeat (20) @(posedge clk);
+    close(8'd4, 10'd4);
+
+    // A close announced before its last granules reach the ring
+    $display("tb_dn_inv_p2 NLAYER=%0d II=%0d: intake close ahead of its granules", NLAYER, II);
+    for (int g = 0; g < 3; g++) begin
+      send(5, g, 1'b0, 8, 2, 1'b0, 1'b0);
+      total++;
+    end
+    close(8'd5, 10'd6);
+    for (int g = 3; g < 6; g++) begin
+      send(5, g, 1'b0, 8, 2, 1'b0, 1'b0);
+      total++;
+    end
+
+    // Near-singular granules from zero noise and equal columns
+    $display("tb_dn_inv_p2 NLAYER=%0d II=%0d: near-singular granules", NLAYER, II);
+    for (int g = 0; g < 8; g++) begin
+      send(6, g, g == 7, 12, 2, 1'b1, 1'b0);
+      total++;
+    end
+
+    // Wait for the filter side to drain
+    while (consumed < total) begin
+      @(posedge clk);
+    end
+    repeat (10) @(posedge clk);
+    check(iring.avail == 1'b0, "ring empty at the end");
+    check(expect_q.size() == 0, "every granule consumed");
+    $display(
+        "tb_dn_inv_p2 NLAYER=%0d II=%0d: %0d granules, %0d steps, alpha %0d, step cycles from %0d to %0d",
+        NLAYER, II, total, blocks_seen, ALPHA, step_cycles_min, step_cycles_max);
+    $display("tb_dn_inv_p2 NLAYER=%0d II=%0d: most granules in the input ring %0d", NLAYER, II,
+             ring_max);
+    done = 1'b1;
+  end
+
+  // Count input ring releases
+  always @(posedge clk) begin
+    if (rst_n && aring.rel) begin
+      releases <= releases + 1;
+    end
+    if (commits - releases > ring_max) begin
+      ring_max <= commits - releases;
+    end
+  end
+
+  // Step time from the first issue slot to the last write, against n * INV_II + alpha
+  function automatic void step_done();
+    int s;
+    int n;
+    int took;
+    s = start_cycle.pop_front();
+    n = start_count.pop_front();
+    took = cycle + 1 - s;
+    check(took == n * II + ALPHA, $sformatf(
+          "step of %0d granules took %0d cycles, expected %0d", n, took, n * II + ALPHA));
+    if (n == GRAN_BLOCK || n == 1) begin
+      $display("tb_dn_inv_p2 NLAYER=%0d II=%0d: step of %0d granules took %0d cycles", NLAYER, II,
+               n, took);
+    end
+    blocks_seen++;
+    step_cycles_min = (took < step_cycles_min) ? took : step_cycles_min;
+    step_cycles_max = (took > step_cycles_max) ? took : step_cycles_max;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.step_start) begin
+      start_cycle.push_back(cycle);
+      start_count.push_back(int'(u_dut.step_count));
+    end
+    if (rst_n && u_dut.step_end) begin
+      step_done();
+    end
+  end
+
+  // Filter side: random delay, read block 0, compare, release
+  initial begin
+    iring.rd_en = 1'b0;
+    iring.rd_blk = '0;
+    iring.rel = 1'b0;
+    @(posedge rst_n);
+    forever begin
+      gran_t g;
+      @(posedge clk);
+      if (!iring.avail) begin
+        continue;
+      end
+      if ($urandom % 4 == 0) begin
+        repeat ($urandom % 60) @(posedge clk);
+      end else begin
+        repeat ($urandom % 4) @(posedge clk);
+      end
+      if (expect_q.size() == 0) begin
+        check(1'b0, "granule out with none expected");
+        continue;
+      end
+      g = expect_q.pop_front();
+      check(iring.avail == 1'b1, "avail held until release");
+      check(iring.hdr == g.hdr, $sformatf("header of slot %0d granule %0d", g.hdr.slot, g.hdr.gidx
+            ));
+      check(iring.info == g.info, $sformatf(
+            "info of slot %0d granule %0d: got %h expected %h",
+            g.hdr.slot,
+            g.hdr.gidx,
+            iring.info,
+            g.info
+            ));
+      iring.rd_en  <= 1'b1;
+      iring.rd_blk <= 4'b0000;
+      @(posedge clk);
+      iring.rd_en <= 1'b0;
+      @(negedge clk);
+      check(iring.rd_data == g.inv && int'(iring.rd_exp) == g.inv_exp, $sformatf(
+            "inverse of slot %0d granule %0d: got %h exp %0d, expected %h exp %0d",
+            g.hdr.slot,
+            g.hdr.gidx,
+            iring.rd_data,
+            iring.rd_exp,
+            g.inv,
+            g.inv_exp
+            ));
+      @(posedge clk);
+      iring.rel <= 1'b1;
+      @(posedge clk);
+      iring.rel <= 1'b0;
+      consumed++;
+      if (consumed % 100 == 0) begin
+        $display("tb_dn_inv_p2 NLAYER=%0d II=%0d: %0d granules checked, %0d checks failed", NLAYER,
+                 II, consumed, failed);
+      end
+    end
+  end
+endmodule

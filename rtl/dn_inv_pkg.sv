@@ -1,0 +1,432 @@
+// Inverter step programs and datapath timing
+
+package dn_inv_pkg;
+  import dn_pkg::*;
+
+  // 2x2 block of 24-bit complex mantissas, entries (0,0) (0,1) (1,0) (1,1)
+  localparam int ENT_W = 2 * MANT_W;
+
+  typedef struct packed {
+    logic signed [BEXP_W-1:0] exp;
+    logic [3:0][ENT_W-1:0] ent;
+  } dn_blk_t;
+
+  localparam int BLK_W = $bits(dn_blk_t);
+
+  // Wide exponent before the range clamp
+  localparam int XEXP_W = 13;
+  localparam logic [MANT_W-1:0] MANT_FS = 24'h7F_FFFF;
+
+  // Clamp a normalized block to the 10-bit exponent range. A block below the
+  // range, or all zero, becomes zero at BEXP_MIN. A block above it goes to full
+  // scale at BEXP_MAX and keeps the sign of each component.
+  function automatic dn_blk_t exp_clamp(input logic [3:0][ENT_W-1:0] ent,
+                                        input logic signed [XEXP_W-1:0] e, input logic zero);
+    dn_blk_t b;
+    b.ent = ent;
+    b.exp = BEXP_W'(e);
+    if (zero || int'(e) < int'(BEXP_MIN) + 1) begin
+      b.ent = '0;
+      b.exp = BEXP_MIN;
+    end else if (int'(e) > int'(BEXP_MAX)) begin
+      b.exp = BEXP_MAX;
+      for (int i = 0; i < 8; i++) begin
+        logic [MANT_W-1:0] m;
+        m = ent[i/2][(i%2)*MANT_W+:MANT_W];
+        if (m != '0) begin
+          b.ent[i/2][(i%2)*MANT_W+:MANT_W] = m[MANT_W-1] ? -MANT_FS : MANT_FS;
+        end
+      end
+    end
+    return b;
+  endfunction
+
+  // Unit latencies, input port to registered output
+  localparam int INV2_LAT = 18;
+  localparam int MUL2_LAT = 9;
+  localparam int ADD2_LAT = 10;
+
+  // Datapath slots in chain order
+  localparam int NUNIT = 8;
+  localparam int U_INV_A = 0;
+  localparam int U_MUL_A = 1;
+  localparam int U_MUL_B = 2;
+  localparam int U_ADD_A = 3;
+  localparam int U_INV_B = 4;
+  localparam int U_MUL_C = 5;
+  localparam int U_MUL_D = 6;
+  localparam int U_ADD_B = 7;
+
+  function automatic int unit_lat(int u);
+    case (u)
+      U_INV_A, U_INV_B: return INV2_LAT;
+      U_ADD_A, U_ADD_B: return ADD2_LAT;
+      default: return MUL2_LAT;
+    endcase
+  endfunction
+
+  // Fetch registers land two cycles after issue (RAM read, then operand select)
+  localparam int FETCH_LAT = 2;
+
+  // Cycle, counted from issue, at which each unit sees its operands
+  function automatic int unit_start(int u);
+    int t;
+    t = FETCH_LAT;
+    for (int v = 0; v < u; v++) begin
+      t += unit_lat(v);
+    end
+    return t;
+  endfunction
+
+  function automatic int unit_done(int u);
+    return unit_start(u) + unit_lat(u);
+  endfunction
+
+  // Every step writes its results this many cycles after issue
+  localparam int ALPHA = unit_done(U_ADD_B);
+
+  // Step program limits
+  localparam int NFETCH = 8;
+  localparam int NWRITE = 6;
+  localparam int NBANK = 5;
+  localparam int STEP_W = 4;
+  localparam int BANK_W = 3;
+  localparam int GSLOT_W = 5;
+  localparam int IRING_DEPTH = 64;
+  localparam int RSLOT_W = 6;
+
+  // Granule control, carried down the datapath beside its operands
+  typedef struct packed {
+    logic valid;
+    logic [STEP_W-1:0] step;
+    logic [GSLOT_W-1:0] gidx;
+    logic [RSLOT_W-1:0] in_slot;
+    logic [RSLOT_W-1:0] out_slot;
+    logic step_last;
+  } dn_ctrl_t;
+
+  // Upper-triangle block number of block (r, c), r <= c, for PB block rows
+  function automatic int upper_index(int pb, int r, int c);
+    return r * pb - (r * (r - 1)) / 2 + (c - r);
+  endfunction
+
+  // Feedback banks, one per intermediate matrix
+  localparam int BANK_C1 = 0;
+  localparam int BANK_C2 = 1;
+  localparam int BANK_C4 = 2;
+  localparam int BANK_C5 = 3;
+  localparam int BANK_C6 = 4;
+
+  // Lanes present in each bank, where Hermitian matrices keep the upper blocks only
+  localparam logic [NBANK-1:0][3:0] BANK_LANES = {4'b1111, 4'b1011, 4'b1011, 4'b1111, 4'b1011};
+
+  typedef enum logic [1:0] {
+    FETCH_NONE = 2'd0,
+    FETCH_RING = 2'd1,
+    FETCH_BANK = 2'd2
+  } dn_fetch_kind_e;
+
+  // Operand fetched at issue, a ring block or a bank lane, indexed {row, column}
+  typedef struct packed {
+    dn_fetch_kind_e kind;
+    logic [BANK_W-1:0] bank;
+    logic [3:0] blk;
+  } dn_fetch_t;
+
+  typedef enum logic [1:0] {
+    SRC_NONE  = 2'd0,
+    SRC_FETCH = 2'd1,
+    SRC_UNIT  = 2'd2
+  } dn_src_kind_e;
+
+  // Operand source, a fetch slot or the delay-matched result of an earlier unit
+  typedef struct packed {
+    dn_src_kind_e kind;
+    logic [2:0]   idx;
+  } dn_src_t;
+
+  // MUL2 operand ops, bit 0 conjugate transpose and bit 1 negate
+  localparam logic [1:0] OP_ID = 2'b00;
+  localparam logic [1:0] OP_CT = 2'b01;
+  localparam logic [1:0] OP_NEG = 2'b10;
+
+  // ADD2 operand signs, bit 0 used and bit 1 negate
+  localparam logic [1:0] SG_OFF = 2'b00;
+  localparam logic [1:0] SG_POS = 2'b01;
+  localparam logic [1:0] SG_NEG = 2'b11;
+
+  typedef enum logic [1:0] {
+    DEST_NONE = 2'd0,
+    DEST_BANK = 2'd1,
+    DEST_OUT  = 2'd2
+  } dn_dest_kind_e;
+
+  // Result write at ALPHA, from a unit to a bank lane or an output ring block
+  typedef struct packed {
+    dn_dest_kind_e kind;
+    logic [2:0] unit;
+    logic [BANK_W-1:0] bank;
+    logic [3:0] blk;
+  } dn_write_t;
+
+  typedef struct packed {
+    logic last;
+    dn_fetch_t [NFETCH-1:0] fetch;
+    dn_src_t [NUNIT-1:0][2:0] src;
+    logic [NUNIT-1:0][2:0][1:0] op;
+    dn_write_t [NWRITE-1:0] write;
+  } dn_step_t;
+
+  // Step numbers of each program
+  localparam logic [STEP_W-1:0] STEP_P2 = 4'd0;
+  localparam logic [STEP_W-1:0] STEP_P4 = 4'd1;
+  localparam logic [STEP_W-1:0] STEP_P8 = 4'd2;
+
+  function automatic logic [STEP_W-1:0] first_step(logic [1:0] psize);
+    case (psize)
+      PSIZE_4: return STEP_P4;
+      PSIZE_8: return STEP_P8;
+      default: return STEP_P2;
+    endcase
+  endfunction
+
+  // Table helpers take small integer constants and keep only their low bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic dn_fetch_t fring(int row, int col);
+    return '{kind: FETCH_RING, bank: '0, blk: 4'((row << 2) | col)};
+  endfunction
+
+  function automatic dn_fetch_t fbank(int bank, int row, int col);
+    return '{kind: FETCH_BANK, bank: BANK_W'(bank), blk: 4'((row << 2) | col)};
+  endfunction
+
+  function automatic dn_src_t sfetch(int k);
+    return '{kind: SRC_FETCH, idx: 3'(k)};
+  endfunction
+
+  function automatic dn_src_t sunit(int u);
+    return '{kind: SRC_UNIT, idx: 3'(u)};
+  endfunction
+
+  function automatic dn_write_t wbank(int u, int bank, int row, int col);
+    return '{kind: DEST_BANK, unit: 3'(u), bank: BANK_W'(bank), blk: 4'((row << 2) | col)};
+  endfunction
+
+  function automatic dn_write_t wout(int u, int row, int col);
+    return '{kind: DEST_OUT, unit: 3'(u), bank: '0, blk: 4'((row << 2) | col)};
+  endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Set one MUL2 slot to op(X) op(Y)
+  function automatic dn_step_t set_mul(input dn_step_t s, input int u, input dn_src_t x,
+                                       input logic [1:0] opx, input dn_src_t y,
+                                       input logic [1:0] opy);
+    s.src[u][0] = x;
+    s.src[u][1] = y;
+    s.op[u][0]  = opx;
+    s.op[u][1]  = opy;
+    return s;
+  endfunction
+
+  // Set one ADD2 slot to a signed sum of up to three operands
+  function automatic dn_step_t set_add(input dn_step_t s, input int u, input dn_src_t x,
+                                       input logic [1:0] sx, input dn_src_t y, input logic [1:0] sy,
+                                       input dn_src_t w, input logic [1:0] sw);
+    s.src[u][0] = x;
+    s.src[u][1] = y;
+    s.src[u][2] = w;
+    s.op[u][0]  = sx;
+    s.op[u][1]  = sy;
+    s.op[u][2]  = sw;
+    return s;
+  endfunction
+
+  // 4x4 Hermitian inversion chain on fetch slots 0 (w11), 1 (w12) and 2 (w22).
+  // ADD_B gives c8, MUL_C gives -c6 and INV_B gives c5.
+  function automatic dn_step_t set_chain(input dn_step_t s);
+    s.src[U_INV_A][0] = sfetch(0);
+    s = set_mul(s, U_MUL_A, sfetch(1), OP_CT, sunit(U_INV_A), OP_ID);
+    s = set_mul(s, U_MUL_B, sunit(U_MUL_A), OP_ID, sfetch(1), OP_ID);
+    s = set_add(s, U_ADD_A, sfetch(2), SG_POS, sunit(U_MUL_B), SG_NEG, '0, SG_OFF);
+    s.src[U_INV_B][0] = sunit(U_ADD_A);
+    s = set_mul(s, U_MUL_C, sunit(U_MUL_A), OP_CT, sunit(U_INV_B), OP_NEG);
+    s = set_mul(s, U_MUL_D, sunit(U_MUL_C), OP_ID, sunit(U_MUL_A), OP_ID);
+    s = set_add(s, U_ADD_B, sunit(U_INV_A), SG_POS, sunit(U_MUL_D), SG_NEG, '0, SG_OFF);
+    return s;
+  endfunction
+
+  // Two block products with three-operand sums, ADD_A = sw W + sp (MUL_A + MUL_B)
+  // and ADD_B likewise from MUL_C and MUL_D
+  function automatic dn_step_t set_products(input dn_step_t s, input logic [1:0] sp);
+    s = set_add(s, U_ADD_A, sunit(U_MUL_A), sp, sunit(U_MUL_B), sp, s.src[U_ADD_A][2],
+                s.op[U_ADD_A][2]);
+    s = set_add(s, U_ADD_B, sunit(U_MUL_C), sp, sunit(U_MUL_D), sp, s.src[U_ADD_B][2],
+                s.op[U_ADD_B][2]);
+    return s;
+  endfunction
+
+  // Constant step-program table
+  function automatic dn_step_t step_entry(logic [STEP_W-1:0] step);
+    dn_step_t s;
+    s = '0;
+    case (step)
+
+      // P = 2: direct 2x2 inverse
+      4'd0: begin
+        s.last = 1'b1;
+        s.fetch[0] = fring(0, 0);
+        s.src[U_INV_A][0] = sfetch(0);
+        s.write[0] = wout(U_INV_A, 0, 0);
+      end
+
+      // P = 4: one pass of the chain
+      4'd1: begin
+        s.last = 1'b1;
+        s.fetch[0] = fring(0, 0);
+        s.fetch[1] = fring(0, 1);
+        s.fetch[2] = fring(1, 1);
+        s = set_chain(s);
+        s.write[0] = wout(U_ADD_B, 0, 0);
+        s.write[1] = wout(U_MUL_C, 0, 1);
+        s.write[2] = wout(U_INV_B, 1, 1);
+      end
+
+      // P = 8, c1 = w11^-1
+      4'd2: begin
+        s.fetch[0] = fring(0, 0);
+        s.fetch[1] = fring(0, 1);
+        s.fetch[2] = fring(1, 1);
+        s = set_chain(s);
+        s.write[0] = wbank(U_ADD_B, BANK_C1, 0, 0);
+        s.write[1] = wbank(U_MUL_C, BANK_C1, 0, 1);
+        s.write[2] = wbank(U_INV_B, BANK_C1, 1, 1);
+      end
+
+      // P = 8, c2 = w12^H c1, block rows 0 and 1
+      4'd3, 4'd4: begin
+        int c;
+        c = (step == 4'd3) ? 2 : 3;
+        s.fetch[0] = fring(0, c);
+        s.fetch[1] = fring(1, c);
+        s.fetch[2] = fbank(BANK_C1, 0, 0);
+        s.fetch[3] = fbank(BANK_C1, 0, 1);
+        s.fetch[4] = fbank(BANK_C1, 1, 1);
+        s = set_mul(s, U_MUL_A, sfetch(0), OP_CT, sfetch(2), OP_ID);
+        s = set_mul(s, U_MUL_B, sfetch(1), OP_CT, sfetch(3), OP_CT);
+        s = set_mul(s, U_MUL_C, sfetch(0), OP_CT, sfetch(3), OP_ID);
+        s = set_mul(s, U_MUL_D, sfetch(1), OP_CT, sfetch(4), OP_ID);
+        s = set_products(s, SG_POS);
+        s.write[0] = wbank(U_ADD_A, BANK_C2, c - 2, 0);
+        s.write[1] = wbank(U_ADD_B, BANK_C2, c - 2, 1);
+      end
+
+      // P = 8, c4 = w22 - c2 w12, blocks (0,0) and (0,1), then (1,1)
+      4'd5: begin
+        s.fetch[0] = fbank(BANK_C2, 0, 0);
+        s.fetch[1] = fbank(BANK_C2, 0, 1);
+        s.fetch[2] = fring(0, 2);
+        s.fetch[3] = fring(1, 2);
+        s.fetch[4] = fring(0, 3);
+        s.fetch[5] = fring(1, 3);
+        s.fetch[6] = fring(2, 2);
+        s.fetch[7] = fring(2, 3);
+        s = set_mul(s, U_MUL_A, sfetch(0), OP_ID, sfetch(2), OP_ID);
+        s = set_mul(s, U_MUL_B, sfetch(1), OP_ID, sfetch(3), OP_ID);
+        s = set_mul(s, U_MUL_C, sfetch(0), OP_ID, sfetch(4), OP_ID);
+        s = set_mul(s, U_MUL_D, sfetch(1), OP_ID, sfetch(5), OP_ID);
+        s.src[U_ADD_A][2] = sfetch(6);
+        s.op[U_ADD_A][2] = SG_POS;
+        s.src[U_ADD_B][2] = sfetch(7);
+        s.op[U_ADD_B][2] = SG_POS;
+        s = set_products(s, SG_NEG);
+        s.write[0] = wbank(U_ADD_A, BANK_C4, 0, 0);
+        s.write[1] = wbank(U_ADD_B, BANK_C4, 0, 1);
+      end
+      4'd6: begin
+        s.fetch[0] = fbank(BANK_C2, 1, 0);
+        s.fetch[1] = fbank(BANK_C2, 1, 1);
+        s.fetch[2] = fring(0, 3);
+        s.fetch[3] = fring(1, 3);
+        s.fetch[4] = fring(3, 3);
+        s = set_mul(s, U_MUL_A, sfetch(0), OP_ID, sfetch(2), OP_ID);
+        s = set_mul(s, U_MUL_B, sfetch(1), OP_ID, sfetch(3), OP_ID);
+        s = set_add(s, U_ADD_A, sunit(U_MUL_A), SG_NEG, sunit(U_MUL_B), SG_NEG, sfetch(4), SG_POS);
+        s.write[0] = wbank(U_ADD_A, BANK_C4, 1, 1);
+      end
+
+      // P = 8, c5 = c4^-1, kept and written to the lower right of the inverse
+      4'd7: begin
+        s.fetch[0] = fbank(BANK_C4, 0, 0);
+        s.fetch[1] = fbank(BANK_C4, 0, 1);
+        s.fetch[2] = fbank(BANK_C4, 1, 1);
+        s = set_chain(s);
+        s.write[0] = wbank(U_ADD_B, BANK_C5, 0, 0);
+        s.write[1] = wbank(U_MUL_C, BANK_C5, 0, 1);
+        s.write[2] = wbank(U_INV_B, BANK_C5, 1, 1);
+        s.write[3] = wout(U_ADD_B, 2, 2);
+        s.write[4] = wout(U_MUL_C, 2, 3);
+        s.write[5] = wout(U_INV_B, 3, 3);
+      end
+
+      // P = 8, -c6 = -(c2^H c5), block rows 0 and 1, kept and written to the upper right
+      4'd8, 4'd9: begin
+        int r;
+        r = (step == 4'd8) ? 0 : 1;
+        s.fetch[0] = fbank(BANK_C2, 0, r);
+        s.fetch[1] = fbank(BANK_C2, 1, r);
+        s.fetch[2] = fbank(BANK_C5, 0, 0);
+        s.fetch[3] = fbank(BANK_C5, 0, 1);
+        s.fetch[4] = fbank(BANK_C5, 1, 1);
+        s = set_mul(s, U_MUL_A, sfetch(0), OP_CT, sfetch(2), OP_ID);
+        s = set_mul(s, U_MUL_B, sfetch(1), OP_CT, sfetch(3), OP_CT);
+        s = set_mul(s, U_MUL_C, sfetch(0), OP_CT, sfetch(3), OP_ID);
+        s = set_mul(s, U_MUL_D, sfetch(1), OP_CT, sfetch(4), OP_ID);
+        s = set_products(s, SG_NEG);
+        s.write[0] = wbank(U_ADD_A, BANK_C6, r, 0);
+        s.write[1] = wbank(U_ADD_B, BANK_C6, r, 1);
+        s.write[2] = wout(U_ADD_A, r, 2);
+        s.write[3] = wout(U_ADD_B, r, 3);
+      end
+
+      // P = 8, c8 = c1 - (-c6) c2, blocks (0,0) and (0,1), then (1,1)
+      4'd10: begin
+        s.fetch[0] = fbank(BANK_C6, 0, 0);
+        s.fetch[1] = fbank(BANK_C6, 0, 1);
+        s.fetch[2] = fbank(BANK_C2, 0, 0);
+        s.fetch[3] = fbank(BANK_C2, 1, 0);
+        s.fetch[4] = fbank(BANK_C2, 0, 1);
+        s.fetch[5] = fbank(BANK_C2, 1, 1);
+        s.fetch[6] = fbank(BANK_C1, 0, 0);
+        s.fetch[7] = fbank(BANK_C1, 0, 1);
+        s = set_mul(s, U_MUL_A, sfetch(0), OP_ID, sfetch(2), OP_ID);
+        s = set_mul(s, U_MUL_B, sfetch(1), OP_ID, sfetch(3), OP_ID);
+        s = set_mul(s, U_MUL_C, sfetch(0), OP_ID, sfetch(4), OP_ID);
+        s = set_mul(s, U_MUL_D, sfetch(1), OP_ID, sfetch(5), OP_ID);
+        s.src[U_ADD_A][2] = sfetch(6);
+        s.op[U_ADD_A][2] = SG_POS;
+        s.src[U_ADD_B][2] = sfetch(7);
+        s.op[U_ADD_B][2] = SG_POS;
+        s = set_products(s, SG_NEG);
+        s.write[0] = wout(U_ADD_A, 0, 0);
+        s.write[1] = wout(U_ADD_B, 0, 1);
+      end
+      4'd11: begin
+        s.last = 1'b1;
+        s.fetch[0] = fbank(BANK_C6, 1, 0);
+        s.fetch[1] = fbank(BANK_C6, 1, 1);
+        s.fetch[2] = fbank(BANK_C2, 0, 1);
+        s.fetch[3] = fbank(BANK_C2, 1, 1);
+        s.fetch[4] = fbank(BANK_C1, 1, 1);
+        s = set_mul(s, U_MUL_A, sfetch(0), OP_ID, sfetch(2), OP_ID);
+        s = set_mul(s, U_MUL_B, sfetch(1), OP_ID, sfetch(3), OP_ID);
+        s = set_add(s, U_ADD_A, sunit(U_MUL_A), SG_NEG, sunit(U_MUL_B), SG_NEG, sfetch(4), SG_POS);
+        s.write[0] = wout(U_ADD_A, 1, 1);
+      end
+
+      default: ;
+    endcase
+    return s;
+  endfunction
+
+endpackage
