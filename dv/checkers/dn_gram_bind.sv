@@ -1,0 +1,18 @@
+// Gram unit checker binding
+
+bind dn_gram dn_gram_chk u_gram_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .gs_valid(gstore_bus.valid),
+    .gs_take(gstore_bus.take),
+    .wr_en(aring_bus.wr_en),
+    .wr_slot(aring_bus.wr_slot),
+    .wr_entry(aring_bus.wr_entry),
+    .wr_data(aring_bus.wr_data),
+    .commit(aring_bus.commit),
+    .rel(aring_bus.rel),
+    .ring_used(ring_used),
+    .used_count(used_count),
+    .full_count(full_count),
+    .entry_overflow(ent_used > (ENT_W + 1)'(ENT_DEPTH))
+);

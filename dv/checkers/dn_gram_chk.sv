@@ -1,0 +1,86 @@
+// Gram unit checker
+
+module dn_gram_chk
+  import dn_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic gs_valid,
+    input logic gs_take,
+
+    input logic wr_en,
+    input logic [5:0] wr_slot,
+    input logic [5:0] wr_entry,
+    input logic [2*MANT_W-1:0] wr_data,
+    input logic commit,
+    input logic rel,
+    input logic [6:0] ring_used,
+    input logic [3:0] used_count,
+    input logic [3:0] full_count,
+    input logic entry_overflow
+);
+
+  localparam logic [MANT_W-1:0] MOST_NEGATIVE = {1'b1, {(MANT_W - 1) {1'b0}}};
+
+  logic [MANT_W-1:0] re;
+  logic [MANT_W-1:0] im;
+  logic diag;
+  logic [6:0] committed;
+
+  assign re   = wr_data[MANT_W-1:0];
+  assign im   = wr_data[2*MANT_W-1:MANT_W];
+  assign diag = (wr_entry[5:3] == wr_entry[2:0]);
+
+  // Slots committed and not yet released
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      committed <= '0;
+    end else begin
+      committed <= committed + 7'(commit) - 7'(rel);
+    end
+  end
+
+  // Granule store handshake
+  a_take_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) gs_take |-> gs_valid);
+
+  // Upper triangle only, Hermitian diagonal
+  a_upper :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_en |-> wr_entry[5:3] <= wr_entry[2:0]);
+
+  a_diag_real :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_en && diag |-> im == '0 && !re[MANT_W-1]);
+
+  a_symmetric_sat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_en |-> re != MOST_NEGATIVE && im != MOST_NEGATIVE);
+
+  // Commit goes with the last entry of the slot
+  a_commit_write :
+  assert property (@(posedge clk) disable iff (!rst_n) commit |-> wr_en && diag);
+
+  a_slot_steady :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_en && !commit |=> !wr_en || $stable(
+      wr_slot
+  ));
+
+  // Ring occupancy
+  a_ring_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) ring_used <= 7'd64);
+
+  a_ring_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n) committed <= ring_used);
+
+  a_rel_held :
+  assert property (@(posedge clk) disable iff (!rst_n) rel |-> committed != '0);
+
+  // Granule records and entry FIFO
+  a_buf_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      full_count <= used_count && used_count <= 4'd8);
+
+  a_entry_room :
+  assert property (@(posedge clk) disable iff (!rst_n) !entry_overflow);
+
+endmodule

@@ -1,0 +1,969 @@
+// Estimate ingress unit test
+
+`timescale 1ns / 1ps
+
+module tb_dn_hin;
+
+  localparam int WATCHDOG_CYCLES = 300_000;
+
+  logic clk = 1'b0;
+  int   cyc = 0;
+
+  always #5 clk = ~clk;
+
+  always @(posedge clk) begin
+    cyc <= cyc + 1;
+    if (cyc > WATCHDOG_CYCLES) begin
+      $display("watchdog expired at cycle %0d", cyc);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  // Two-beat granules run every scenario, the others a subset
+  logic [2:0] done;
+  int passed[3];
+  int failed[3];
+
+  tb_dn_hin_bench #(
+      .NANT(8),
+      .NLAYER(4),
+      .SEED(32'h2468_ACE1),
+      .FULL_PLAN(1)
+  ) u_small (
+      .clk(clk),
+      .done(done[0]),
+      .passed(passed[0]),
+      .failed(failed[0])
+  );
+
+  tb_dn_hin_bench #(
+      .NANT(8),
+      .NLAYER(2),
+      .SEED(32'h1357_9BDF),
+      .FULL_PLAN(0)
+  ) u_single (
+      .clk(clk),
+      .done(done[1]),
+      .passed(passed[1]),
+      .failed(failed[1])
+  );
+
+  tb_dn_hin_bench #(
+      .NANT(32),
+      .NLAYER(8),
+      .SEED(32'h0F0F_1234),
+      .FULL_PLAN(0)
+  ) u_full (
+      .clk(clk),
+      .done(done[2]),
+      .passed(passed[2]),
+      .failed(failed[2])
+  );
+
+  initial begin
+    @(posedge clk);
+    wait (&done);
+    repeat (2) @(posedge clk);
+    $display("%0d passed, %0d failed", passed[0] + passed[1] + passed[2],
+             failed[0] + failed[1] + failed[2]);
+    if (failed[0] + failed[1] + failed[2] != 0) begin
+      $fatal(1, "ingress test failed");
+    end
+    $finish;
+  end
+
+endmodule
+
+// The bench sits in the same file so that one test runs every build size
+/* verilator lint_off DECLFILENAME */
+module tb_dn_hin_bench
+  import dn_pkg::*;
+#(
+    parameter int NANT = 8,
+    parameter int NLAYER = 4,
+    parameter logic [31:0] SEED = 1,
+    parameter bit FULL_PLAN = 1
+) (
+    input  logic clk,
+    output logic done,
+    output int   passed,
+    output int   failed
+);
+  /* verilator lint_on DECLFILENAME */
+
+  // Helpers take whole ints and the model returns more than this test reads
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Bench processes keep blocking temporaries and share queues with the stimulus
+  /* verilator lint_off BLKSEQ */
+  /* verilator lint_off MULTIDRIVEN */
+
+  import "DPI-C" function void dn_c_granule(
+    input int nant,
+    input int nlayer,
+    input int layers,
+    input int unsigned mask,
+    input int unsigned noise_var,
+    input int unsigned det_floor,
+    input int h[512],
+    output int hexp,
+    output int a24[128],
+    output int aexp,
+    output int sigma_m,
+    output int inv[128],
+    output int inv_exp,
+    output int w[512],
+    output int wexp[8],
+    output int sinr[8],
+    output int flags
+  );
+
+  localparam int BEATS = NANT * NLAYER / BEAT_LANES;
+  localparam int LIDX_W = $clog2(NLAYER);
+  localparam int HS_DEPTH = 96;
+  localparam int NRB_MAX = 273;
+
+  typedef logic [AXIS_IN_W-1:0] beat_t;
+
+  // A granule expected at the granule store
+  typedef struct {
+    dn_gran_hdr_t hdr;
+    beat_t masked[BEATS];
+    string name;
+  } expect_t;
+
+  typedef struct {
+    logic [SLOT_W-1:0] slot;
+    logic [EPOCH_W-1:0] epoch;
+    int count;
+  } close_t;
+
+  logic rst_n = 1'b0;
+  logic s_axis_est_tvalid = 1'b0;
+  logic s_axis_est_tready;
+  beat_t s_axis_est_tdata = '0;
+  logic s_axis_est_tlast = 1'b0;
+  logic [EST_TUSER_W-1:0] s_axis_est_tuser = '0;
+
+  dn_cfg_if cfg_bus ();
+  dn_stat_if stat_bus ();
+  dn_deadline_if deadline_bus ();
+  dn_close_if close_bus ();
+  dn_gstore_if #(
+      .NANT  (NANT),
+      .NLAYER(NLAYER)
+  ) gstore_bus ();
+  dn_hstore_if #(
+      .NANT  (NANT),
+      .NLAYER(NLAYER)
+  ) hstore_bus ();
+
+  dn_hin #(
+      .NANT(NANT),
+      .NLAYER(NLAYER),
+      .NRB_MAX(NRB_MAX)
+  ) u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_axis_est_tvalid(s_axis_est_tvalid),
+      .s_axis_est_tready(s_axis_est_tready),
+      .s_axis_est_tdata(s_axis_est_tdata),
+      .s_axis_est_tlast(s_axis_est_tlast),
+      .s_axis_est_tuser(s_axis_est_tuser),
+      .cfg_bus(cfg_bus.user),
+      .gstore_bus(gstore_bus.hin),
+      .hstore_bus(hstore_bus.hin),
+      .close_bus(close_bus.hin),
+      .deadline_bus(deadline_bus.hin),
+      .stat_bus(stat_bus.hin)
+  );
+
+  logic [31:0] rng = SEED;
+
+  function automatic logic [31:0] rand32();
+    rng = rng ^ (rng << 13);
+    rng = rng ^ (rng >> 17);
+    rng = rng ^ (rng << 5);
+    return rng;
+  endfunction
+
+  function automatic int rand_range(int low, int high);
+    return low + int'(rand32() % 32'(high - low + 1));
+  endfunction
+
+  function automatic void check(bit ok, string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("[%0dx%0d] FAIL %s", NANT, NLAYER, what);
+    end
+  endfunction
+
+  function automatic void note(string what);
+    $display("[%0dx%0d] %s", NANT, NLAYER, what);
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Slot contexts and tables, as the slot unit presents them
+
+  dn_slot_cfg_t table_of[int];
+  dn_slot_drv_t drv_of  [int];
+
+  initial begin
+    cfg_bus.active = '0;
+    cfg_bus.previous = '0;
+    cfg_bus.active_drv = '0;
+    cfg_bus.previous_drv = '0;
+    cfg_bus.intake_lead = LEAD_RESET;
+    cfg_bus.cur = '0;
+    cfg_bus.prev = '0;
+    cfg_bus.boundary = 1'b0;
+    cfg_bus.sym_start = 1'b0;
+    cfg_bus.sym_index = '0;
+    deadline_bus.urgent = 1'b0;
+    deadline_bus.slot = '0;
+  end
+
+  // Derive granule counts, bases and sizes for a table
+  function automatic dn_slot_drv_t derive(dn_slot_cfg_t tbl);
+    dn_slot_drv_t drv;
+    int base;
+    drv  = '0;
+    base = 0;
+    for (int a = 0; a < NALLOC; a++) begin
+      if (tbl.alloc[a].enable) begin
+        int size;
+        int count;
+        size = 1 << int'(tbl.alloc[a].gran);
+        count = (int'(tbl.alloc[a].prb_count) + size - 1) / size;
+        drv.alloc[a].gran_count = GIDX_W'(count);
+        drv.alloc[a].gran_base = GIDX_W'(base);
+        drv.alloc[a].psize = psize_of(tbl.alloc[a].layers);
+        base += count;
+      end
+    end
+    drv.gran_total = (GIDX_W + 1)'(base);
+    for (int b = 0; b < NRB_LIMIT; b++) begin
+      drv.block_last[b] = rand32() % 3 == 0;
+    end
+    return drv;
+  endfunction
+
+  function automatic dn_alloc_t make_alloc(int layers, int gran, int prb_start, int prb_count,
+                                           logic [31:0] mask);
+    dn_alloc_t alloc;
+    alloc.enable = 1'b1;
+    alloc.layers = LAYER_W'(layers);
+    alloc.gran = 2'(gran);
+    alloc.prb_start = PRB_W'(prb_start);
+    alloc.prb_count = PRB_W'(prb_count);
+    alloc.noise_var = rand32();
+    alloc.ant_mask = mask;
+    return alloc;
+  endfunction
+
+  function automatic dn_slot_cfg_t empty_table(int budget);
+    dn_slot_cfg_t tbl;
+    tbl = '0;
+    tbl.nrb = PRB_W'(NRB_MAX);
+    tbl.budget = BUDGET_W'(budget);
+    tbl.det_floor = FLOOR_W'(rand_range(1, 5000));
+    tbl.out_shift = OSHIFT_RESET;
+    return tbl;
+  endfunction
+
+  // Tables of a slot, known to the source ahead of its boundary
+  function automatic void prepare(int slot, dn_slot_cfg_t tbl);
+    table_of[slot] = tbl;
+    drv_of[slot]   = derive(tbl);
+  endfunction
+
+  // Boundary of slot s: contexts and tables move on one edge, boundary follows
+  task automatic boundary(int slot, int epoch, dn_slot_cfg_t tbl);
+    @(posedge clk);
+    if (!table_of.exists(slot)) begin
+      prepare(slot, tbl);
+    end
+    cfg_bus.prev <= cfg_bus.cur;
+    cfg_bus.cur <= '{valid: 1'b1, slot: SLOT_W'(slot), epoch: EPOCH_W'(epoch)};
+    cfg_bus.previous <= cfg_bus.active;
+    cfg_bus.previous_drv <= cfg_bus.active_drv;
+    cfg_bus.active <= tbl;
+    cfg_bus.active_drv <= drv_of[slot];
+    cfg_bus.boundary <= 1'b1;
+    @(posedge clk);
+    cfg_bus.boundary <= 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Event and close monitors
+
+  int ev_accepted = 0;
+  int ev_old = 0;
+  int ev_order = 0;
+  int ev_epoch = 0;
+  int ev_missing = 0;
+  close_t closes[$];
+  int close_cycle[$];
+  int cycle = 0;
+  int last_accept_cycle = 0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (rst_n) begin
+      ev_accepted <= ev_accepted + int'(stat_bus.ev_gran_accepted);
+      ev_old <= ev_old + int'(stat_bus.ev_gran_old);
+      ev_order <= ev_order + int'(stat_bus.ev_gran_order);
+      ev_epoch <= ev_epoch + int'(stat_bus.ev_gran_epoch);
+      ev_missing <= ev_missing + int'(stat_bus.ev_gran_missing);
+      if (close_bus.valid) begin
+        closes.push_back('{slot: close_bus.slot, epoch: close_bus.epoch,
+                         count: int'(close_bus.count)});
+        close_cycle.push_back(cycle);
+      end
+      if (s_axis_est_tvalid && s_axis_est_tready) begin
+        last_accept_cycle <= cycle;
+      end
+    end
+  end
+
+  int mark_accepted;
+  int mark_old;
+  int mark_order;
+  int mark_epoch;
+  int mark_missing;
+
+  task automatic mark();
+    mark_accepted = ev_accepted;
+    mark_old = ev_old;
+    mark_order = ev_order;
+    mark_epoch = ev_epoch;
+    mark_missing = ev_missing;
+  endtask
+
+  task automatic expect_events(string what, int accepted, int old, int order, int epoch,
+                               int missing);
+    repeat (4) @(posedge clk);
+    check(ev_accepted - mark_accepted == accepted, $sformatf(
+          "%s: %0d accepted, expected %0d", what, ev_accepted - mark_accepted, accepted));
+    check(ev_old - mark_old == old, $sformatf(
+          "%s: %0d old, expected %0d", what, ev_old - mark_old, old));
+    check(ev_order - mark_order == order, $sformatf(
+          "%s: %0d order errors, expected %0d", what, ev_order - mark_order, order));
+    check(ev_epoch - mark_epoch == epoch, $sformatf(
+          "%s: %0d epoch errors, expected %0d", what, ev_epoch - mark_epoch, epoch));
+    check(ev_missing - mark_missing == missing, $sformatf(
+          "%s: %0d missing, expected %0d", what, ev_missing - mark_missing, missing));
+    mark();
+  endtask
+
+  task automatic expect_close(string what, int slot, int epoch, int count);
+    close_t entry;
+    if (closes.size() == 0) begin
+      check(0, $sformatf("%s: no intake close", what));
+      return;
+    end
+    entry = closes.pop_front();
+    void'(close_cycle.pop_front());
+    check(entry.slot == SLOT_W'(slot) && entry.epoch == EPOCH_W'(epoch) && entry.count == count,
+          $sformatf(
+          "%s: close slot %0d epoch %0d count %0d, expected %0d %0d %0d",
+          what,
+          entry.slot,
+          entry.epoch,
+          entry.count,
+          slot,
+          epoch,
+          count
+          ));
+  endtask
+
+  task automatic expect_no_close(string what);
+    check(closes.size() == 0, $sformatf(
+          "%s: unexpected intake close of slot %0d",
+          what,
+          (closes.size() != 0) ? int'(closes[0].slot) : -1
+          ));
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Granule store reader, as the Gram unit reads it
+
+  expect_t expect_q[$];
+  int consumed = 0;
+  int hs_seq = 0;
+  beat_t hs_mem[HS_DEPTH][BEATS];
+  int hs_release[$];
+  bit hs_hold = 1'b0;
+  bit reader_stop = 1'b0;
+
+  logic [LIDX_W-1:0] rd_layer;
+  logic rd_active;
+  logic [LIDX_W:0] rd_pipe;
+  logic rd_pipe_valid;
+  expect_t rd_expect;
+  bit rd_ok;
+
+  function automatic logic [CPLX_W-1:0] expect_entry(expect_t e, int ant, int layer);
+    int index;
+    logic [CPLX_W-1:0] raw;
+    index = ant * NLAYER + layer;
+    raw   = e.masked[index/BEAT_LANES][CPLX_W*(index%BEAT_LANES)+:CPLX_W];
+    return {raw[CPLX_W-1:SMP_W] << e.hdr.hexp, raw[SMP_W-1:0] << e.hdr.hexp};
+  endfunction
+
+  always_ff @(posedge clk) begin
+    gstore_bus.take <= 1'b0;
+    rd_pipe_valid   <= 1'b0;
+    if (!rst_n) begin
+      rd_active <= 1'b0;
+      rd_pipe_valid <= 1'b0;
+    end else begin
+      // Issue one column pair per cycle
+      if (!rd_active && gstore_bus.valid && !gstore_bus.take && !reader_stop) begin
+        rd_active <= 1'b1;
+        rd_layer  <= '0;
+        rd_ok = 1'b1;
+        if (expect_q.size() == 0) begin
+          check(0, "granule at the store with none expected");
+          rd_expect.name = "unexpected";
+          rd_expect.hdr  = gstore_bus.hdr;
+        end else begin
+          rd_expect = expect_q.pop_front();
+          check(gstore_bus.hdr == rd_expect.hdr, $sformatf(
+                "%s: header %p, expected %p", rd_expect.name, gstore_bus.hdr, rd_expect.hdr));
+        end
+      end
+      if (rd_active) begin
+        rd_pipe_valid <= 1'b1;
+        rd_pipe <= (LIDX_W + 1)'(rd_layer);
+        rd_layer <= rd_layer + 1'b1;
+        if (int'(rd_layer) == NLAYER - 1) begin
+          rd_active <= 1'b0;
+          gstore_bus.take <= 1'b1;
+        end
+      end
+
+      // Compare the columns that return
+      if (rd_pipe_valid) begin
+        int layer;
+        layer = int'(rd_pipe);
+        for (int ant = 0; ant < NANT; ant++) begin
+          if (gstore_bus.col_a[ant] != expect_entry(
+                  rd_expect, ant, layer
+              ) || gstore_bus.col_b[ant] != expect_entry(
+                  rd_expect, ant, NLAYER - 1 - layer
+              )) begin
+            rd_ok = 1'b0;
+          end
+        end
+        if (layer == NLAYER - 1) begin
+          check(rd_ok, $sformatf("%s: normalized columns differ", rd_expect.name));
+          for (int b = 0; b < BEATS; b++) begin
+            if (hs_mem[hs_seq%HS_DEPTH][b] != rd_expect.masked[b]) begin
+              rd_ok = 1'b0;
+            end
+          end
+          check(rd_ok, $sformatf("%s: H store slot %0d differs", rd_expect.name, hs_seq % HS_DEPTH
+                ));
+          hs_release.push_back(hs_seq);
+          hs_seq++;
+          consumed++;
+        end
+      end
+    end
+  end
+
+  assign gstore_bus.col_a_idx = rd_layer;
+  assign gstore_bus.col_b_idx = LIDX_W'(NLAYER - 1) - rd_layer;
+
+  // H store: capture writes, free slots after a delay
+  int hs_wait = 0;
+
+  always_ff @(posedge clk) begin
+    hstore_bus.rel <= 1'b0;
+    if (rst_n) begin
+      if (hstore_bus.wr_en) begin
+        hs_mem[hstore_bus.wr_slot][hstore_bus.wr_beat] <= hstore_bus.wr_data;
+      end
+      if (!hs_hold && hs_release.size() != 0) begin
+        if (hs_wait > 0) begin
+          hs_wait--;
+        end else begin
+          void'(hs_release.pop_front());
+          hstore_bus.rel <= 1'b1;
+          hs_wait = (rand32() % 4 == 0) ? rand_range(1, 8) : 0;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Estimate source
+
+  int gap_percent = 0;
+
+  // Drive on the falling edge, so the rising edge sees settled inputs
+  task automatic drive_beat(beat_t data, bit last, logic [EST_TUSER_W-1:0] user);
+    while (gap_percent != 0 && rand_range(
+        0, 99
+    ) < gap_percent) begin
+      s_axis_est_tvalid = 1'b0;
+      @(negedge clk);
+    end
+    s_axis_est_tvalid = 1'b1;
+    s_axis_est_tdata  = data;
+    s_axis_est_tlast  = last;
+    s_axis_est_tuser  = user;
+    // tready depends on tuser, so let it settle before sampling
+    #1;
+    while (!s_axis_est_tready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(negedge clk);
+  endtask
+
+  // Framing: 0 normal, 1 early TLAST, 2 TLAST one beat late
+  task automatic send(int slot, int epoch, int alloc, int gran, int framing, bit accept,
+                      string name, int kind = 0, int pause = 0);
+    int h[512];
+    beat_t beats[BEATS+1];
+    dn_est_user_t user;
+    int nbeats;
+    int amplitude;
+
+    amplitude = rand_range(0, 15);
+    for (int e = 0; e < NANT * NLAYER; e++) begin
+      h[2*e]   = int'($signed(16'(rand32()))) >>> amplitude;
+      h[2*e+1] = int'($signed(16'(rand32()))) >>> amplitude;
+      if (kind == 1) begin
+        h[2*e]   = 0;
+        h[2*e+1] = 0;
+      end else if (kind == 2) begin
+        h[2*e]   = (rand32() % 2 == 0) ? -32768 : 32767;
+        h[2*e+1] = -1;
+      end
+      beats[e/BEAT_LANES][CPLX_W*(e%BEAT_LANES)+:CPLX_W] = {16'(h[2*e+1]), 16'(h[2*e])};
+    end
+    beats[BEATS] = beats[0];
+
+    // Expected content from the slot's own table
+    if (accept) begin
+      expect_t e;
+      dn_alloc_t a;
+      dn_alloc_drv_t d;
+      int hexp;
+      int a24[128];
+      int aexp;
+      int sigma_m;
+      int inv[128];
+      int inv_exp;
+      int w[512];
+      int wexp[8];
+      int sinr[8];
+      int flags;
+      int gidx;
+      a = table_of[slot].alloc[alloc];
+      d = drv_of[slot].alloc[alloc];
+      gidx = int'(d.gran_base) + gran;
+      dn_c_granule(NANT, NLAYER, int'(a.layers), a.ant_mask, a.noise_var,
+                   32'(table_of[slot].det_floor), h, hexp, a24, aexp, sigma_m, inv, inv_exp, w,
+                   wexp, sinr, flags);
+      e.name = name;
+      e.hdr.slot = SLOT_W'(slot);
+      e.hdr.epoch = EPOCH_W'(epoch);
+      e.hdr.alloc = ALLOC_W'(alloc);
+      e.hdr.gidx = GIDX_W'(gidx);
+      e.hdr.layers = a.layers;
+      e.hdr.psize = d.psize;
+      e.hdr.block_last = drv_of[slot].block_last[gidx];
+      e.hdr.hexp = HEXP_W'(hexp);
+      e.hdr.noise_var = a.noise_var;
+      e.hdr.det_floor = table_of[slot].det_floor;
+      for (int b = 0; b < BEATS; b++) begin
+        for (int lane = 0; lane < BEAT_LANES; lane++) begin
+          int index;
+          bit keep;
+          index = b * BEAT_LANES + lane;
+          keep = a.ant_mask[index/NLAYER] && (index % NLAYER < int'(a.layers));
+          e.masked[b][CPLX_W*lane+:CPLX_W] = keep ? beats[b][CPLX_W*lane+:CPLX_W] : '0;
+        end
+      end
+      expect_q.push_back(e);
+    end
+
+    user = '0;
+    user.slot = SLOT_W'(slot);
+    user.epoch = EPOCH_W'(epoch);
+    user.alloc = ALLOC_W'(alloc);
+    user.gran = GIDX_W'(gran);
+    nbeats = (framing == 1) ? 1 : (framing == 2) ? BEATS + 1 : BEATS;
+    if (clk) begin
+      @(negedge clk);
+    end
+    for (int b = 0; b < nbeats; b++) begin
+      drive_beat(beats[b], b == nbeats - 1, user);
+      if (b == 0 && pause != 0) begin
+        s_axis_est_tvalid = 1'b0;
+        repeat (pause) @(negedge clk);
+      end
+    end
+    s_axis_est_tvalid = 1'b0;
+  endtask
+
+  task automatic wait_consumed();
+    int guard;
+    guard = 0;
+    while (expect_q.size() != 0 || rd_active || rd_pipe_valid) begin
+      @(posedge clk);
+      guard++;
+      if (guard > 20000) begin
+        check(0, $sformatf("%0d expected granules never reached the store", expect_q.size()));
+        expect_q.delete();
+        break;
+      end
+    end
+    repeat (4) @(posedge clk);
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Scenarios
+
+  dn_slot_cfg_t tbl_basic;
+  dn_slot_cfg_t tbl_long;
+  dn_slot_cfg_t tbl_short;
+
+  task automatic basic_slot();
+    tbl_basic = empty_table(3000);
+    tbl_basic.alloc[0] = make_alloc(2, 1, 0, 10, 32'hFFFF_FF5B);
+    tbl_basic.alloc[2] = make_alloc(NLAYER, 0, 10, 3, 32'hFFFF_FFFF);
+    tbl_basic.alloc[3] = make_alloc(1, 2, 13, 5, 32'h0000_0006);
+    tbl_basic.alloc[4] = make_alloc(2, 0, 30, 2, 32'hFFFF_FFFF);
+    tbl_basic.alloc[4].enable = 1'b0;
+    boundary(10, 1, tbl_basic);
+    mark();
+    gap_percent = 30;
+    for (int g = 0; g < 5; g++) begin
+      send(10, 1, 0, g, 0, 1'b1, $sformatf("basic a0 g%0d", g), (g == 1) ? 1 : (g == 2) ? 2 : 0);
+    end
+    for (int g = 0; g < 3; g++) begin
+      send(10, 1, 2, g, 0, 1'b1, $sformatf("basic a2 g%0d", g));
+    end
+    send(10, 1, 3, 0, 0, 1'b1, "basic a3 g0");
+    send(10, 1, 3, 1, 0, 1'b1, "basic a3 g1");
+    gap_percent = 0;
+    wait_consumed();
+    expect_events("basic slot", 10, 0, 0, 0, 0);
+    expect_close("basic slot, last listed granule", 10, 1, 10);
+    note("basic slot: 10 granules placed, masked and normalized");
+  endtask
+
+  task automatic rate_check();
+    int start;
+    int span;
+    boundary(11, 1, tbl_basic);
+    mark();
+    start = -1;
+    fork
+      begin
+        for (int g = 0; g < 5; g++) begin
+          send(11, 1, 0, g, 0, 1'b1, $sformatf("rate a0 g%0d", g));
+        end
+      end
+      begin
+        do begin
+          @(negedge clk);
+          #2;
+        end while (!(s_axis_est_tvalid && s_axis_est_tready));
+        start = cycle;
+      end
+    join
+    span = last_accept_cycle - start + 1;
+    note($sformatf("rate: 5 granules of %0d beats accepted in %0d cycles", BEATS, span));
+
+    // Only the full-size reader keeps up with one beat per cycle
+    if (BEATS >= NLAYER + 4) begin
+      check(span <= 5 * BEATS, $sformatf("rate: %0d cycles for %0d beats", span, 5 * BEATS));
+    end
+    for (int g = 0; g < 3; g++) begin
+      send(11, 1, 2, g, 0, 1'b1, $sformatf("rate a2 g%0d", g));
+    end
+    send(11, 1, 3, 0, 0, 1'b1, "rate a3 g0");
+    send(11, 1, 3, 1, 0, 1'b1, "rate a3 g1");
+    wait_consumed();
+    expect_events("rate", 10, 0, 0, 0, 0);
+    expect_close("rate slot", 11, 1, 10);
+  endtask
+
+  task automatic placement();
+    tbl_long = empty_table(11880);
+    tbl_long.alloc[1] = make_alloc(NLAYER, 1, 0, 273, 32'hFFFF_FFFF);
+    boundary(12, 2, tbl_long);
+    mark();
+
+    // Granule 60 lost, granule 30 repeated, H store held until it fills
+    hs_hold = 1'b1;
+    gap_percent = 15;
+    fork
+      begin
+        for (int g = 0; g < 137; g++) begin
+          if (g != 60) begin
+            send(12, 2, 1, g, 0, 1'b1, $sformatf("long g%0d", g));
+          end
+          if (g == 30) begin
+            send(12, 2, 1, 30, 0, 1'b0, "long g30 repeated");
+          end
+        end
+      end
+      begin
+        int moved;
+        wait (hs_release.size() == HS_DEPTH);
+        repeat (100) @(posedge clk);
+        moved = 0;
+        repeat (200) begin
+          @(negedge clk);
+          #2;
+          moved += int'(s_axis_est_tvalid && s_axis_est_tready);
+        end
+        check(moved == 0 && s_axis_est_tvalid, $sformatf(
+              "H store full: source moved %0d beats", moved));
+        note("H store full, source stalled");
+        hs_hold = 1'b0;
+      end
+    join
+    gap_percent = 0;
+    wait_consumed();
+    expect_events("granule 60 lost, 30 repeated", 136, 0, 1, 0, 1);
+    expect_close("long slot", 12, 2, 136);
+
+    // Last granule lost: the slot closes one budget after its last beat
+    tbl_short = tbl_long;
+    tbl_short.budget = 16'd400;
+    boundary(13, 2, tbl_short);
+    mark();
+    for (int g = 0; g < 136; g++) begin
+      send(13, 2, 1, g, 0, 1'b1, $sformatf("short g%0d", g));
+    end
+    wait_consumed();
+    repeat (450) @(posedge clk);
+    expect_events("last granule lost", 136, 0, 0, 0, 1);
+    if (close_cycle.size() != 0) begin
+      int delay;
+      delay = close_cycle[0] - last_accept_cycle;
+      check(delay >= 400 && delay <= 406, $sformatf(
+            "budget close %0d cycles after the last beat", delay));
+    end
+    expect_close("budget timeout", 13, 2, 136);
+    note("placement: lost, repeated and last granules handled");
+  endtask
+
+  task automatic errors();
+    // Epoch mismatch leaves the granule outstanding
+    boundary(14, 3, tbl_basic);
+    mark();
+    send(14, 2, 0, 0, 0, 1'b0, "epoch mismatch g0");
+    send(14, 3, 0, 1, 0, 1'b1, "after epoch mismatch g1");
+    wait_consumed();
+    expect_events("epoch mismatch", 1, 0, 0, 1, 1);
+
+    // Disabled allocation, index beyond the allocation, backwards index
+    send(14, 3, 4, 0, 0, 1'b0, "disabled allocation");
+    send(14, 3, 0, 5, 0, 1'b0, "index beyond allocation");
+    send(14, 3, 0, 0, 0, 1'b0, "backwards index");
+    expect_events("placement errors", 0, 0, 3, 0, 0);
+
+    // Framing errors, then resynchronize
+    if (BEATS > 1) begin
+      send(14, 3, 0, 2, 1, 1'b0, "early tlast");
+    end
+    send(14, 3, 0, 2, 2, 1'b0, "late tlast");
+    send(14, 3, 0, 2, 0, 1'b1, "after framing errors g2");
+    wait_consumed();
+    expect_events("framing", 1, 0, (BEATS > 1) ? 2 : 1, 0, 0);
+
+    // Deadline of another slot does nothing, its own slot closes
+    deadline_bus.slot   <= 8'd99;
+    deadline_bus.urgent <= 1'b1;
+    repeat (20) @(posedge clk);
+    expect_no_close("urgent for another slot");
+    if (BEATS > 1) begin
+      // The granule in flight when the intake closes is dropped
+      fork
+        send(14, 3, 0, 3, 0, 1'b0, "in flight at close", 0, 40);
+        begin
+          repeat (20) @(posedge clk);
+          deadline_bus.slot <= 8'd14;
+        end
+      join
+      deadline_bus.urgent <= 1'b0;
+      expect_events("deadline close in flight", 0, 1, 0, 0, 7);
+    end else begin
+      deadline_bus.slot <= 8'd14;
+      repeat (5) @(posedge clk);
+      deadline_bus.urgent <= 1'b0;
+      expect_events("deadline close", 0, 0, 0, 0, 7);
+    end
+    expect_close("deadline", 14, 3, 2);
+    note("errors: epoch, placement, framing and deadline handled");
+  endtask
+
+  task automatic slot_gate();
+    bit stalled;
+    // Intake of slot 15 open, an estimate of slot 16 waits for its boundary
+    boundary(15, 3, tbl_basic);
+    mark();
+    send(15, 3, 0, 0, 0, 1'b1, "gate s15 g0");
+    wait_consumed();
+    stalled = 1'b1;
+    prepare(16, tbl_basic);
+    fork
+      send(16, 4, 0, 0, 0, 1'b1, "gate s16 g0");
+      begin
+        repeat (200) begin
+          @(negedge clk);
+          #2;
+          if (s_axis_est_tready) begin
+            stalled = 1'b0;
+          end
+        end
+        check(stalled, "later slot: tready high before its boundary");
+        check(consumed == hs_seq && expect_q.size() == 1,
+              "later slot: granule accepted before its boundary");
+        expect_no_close("later slot waiting");
+        boundary(16, 4, tbl_basic);
+      end
+    join
+    wait_consumed();
+    expect_close("current-slot estimate closes the previous intake", 15, 3, 1);
+    expect_events("later slot", 2, 0, 0, 0, 9);
+
+    // Earlier slot and unknown tags are dropped
+    send(15, 3, 0, 1, 0, 1'b0, "earlier slot");
+    send(200, 4, 0, 1, 0, 1'b0, "unknown slot");
+    send(16, 4, 0, 1, 0, 1'b1, "gate s16 g1");
+    wait_consumed();
+    expect_events("earlier slot", 1, 2, 0, 0, 0);
+
+    // A slot with no allocation waits for the intake before it, then closes at once
+    boundary(17, 5, empty_table(1000));
+    repeat (100) @(posedge clk);
+    expect_no_close("slot 16 within its budget");
+    for (int n = 0; n < 4000 && closes.size() < 2; n++) begin
+      @(posedge clk);
+    end
+    expect_close("budget close of slot 16", 16, 4, 2);
+    expect_close("empty slot", 17, 5, 0);
+    expect_events("empty slot", 0, 0, 0, 0, 8);
+    note("slot gate: later slot held, earlier slot dropped, empty slot closed");
+  endtask
+
+  task automatic expiry();
+    dn_slot_cfg_t tbl_slow;
+    tbl_slow = tbl_basic;
+    tbl_slow.budget = 16'd11880;
+
+    // Intake of slot 18 stays open through the boundary of 19, closes at 20
+    boundary(18, 5, tbl_slow);
+    mark();
+    for (int g = 0; g < 3; g++) begin
+      send(18, 5, 0, g, 0, 1'b1, $sformatf("expiry g%0d", g));
+    end
+    wait_consumed();
+    boundary(19, 5, empty_table(1000));
+    repeat (50) @(posedge clk);
+    expect_no_close("slot 18 across the boundary of 19");
+    boundary(22, 5, empty_table(1000));
+    repeat (10) @(posedge clk);
+    expect_close("slot 18 at the boundary of slot s+2", 18, 5, 3);
+    expect_close("slot 19 after slot 18", 19, 5, 0);
+    expect_close("slot 22", 22, 5, 0);
+    expect_events("expiry", 3, 0, 0, 0, 7);
+    note("expiry: open intake closed at the second boundary");
+  endtask
+
+  task automatic reset_traffic();
+    boundary(20, 6, tbl_basic);
+    mark();
+    send(20, 6, 2, 0, 0, 1'b1, "reset g0");
+    wait_consumed();
+
+    // Reset right after the first beat of a granule, with the rest waiting
+    fork
+      send(20, 6, 2, 1, 0, 1'b0, "reset g1");
+      begin
+        do begin
+          @(negedge clk);
+          #2;
+        end while (!(s_axis_est_tvalid && s_axis_est_tready));
+        @(negedge clk);
+        rst_n = 1'b0;
+      end
+    join_any
+    repeat (4) begin
+      @(negedge clk);
+      #2;
+      check(!s_axis_est_tready, "reset: tready high while in reset");
+    end
+    disable fork;
+    // The slot unit resets its contexts too
+    cfg_bus.cur  <= '0;
+    cfg_bus.prev <= '0;
+    expect_q.delete();
+    hs_release.delete();
+    hs_seq   = 0;
+    consumed = 0;
+    closes.delete();
+    close_cycle.delete();
+    s_axis_est_tvalid = 1'b0;
+    @(posedge clk);
+    rst_n <= 1'b1;
+
+    // A beat in the first cycle after reset waits for its boundary
+    prepare(21, tbl_basic);
+    fork
+      send(21, 6, 0, 0, 0, 1'b1, "after reset g0");
+      begin
+        bit moved;
+        moved = 1'b0;
+        repeat (20) begin
+          @(negedge clk);
+          #2;
+          moved |= s_axis_est_tvalid && s_axis_est_tready;
+        end
+        check(!moved && expect_q.size() == 1, "after reset: beat taken before any boundary");
+        boundary(21, 6, tbl_basic);
+      end
+    join
+    wait_consumed();
+    mark();
+    note("reset: traffic resumed after a reset in mid-granule");
+  endtask
+
+  initial begin
+    done   = 1'b0;
+    passed = 0;
+    failed = 0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (3) @(posedge clk);
+    basic_slot();
+    rate_check();
+    if (FULL_PLAN) begin
+      placement();
+      errors();
+      slot_gate();
+      expiry();
+      reset_traffic();
+    end else begin
+      errors();
+    end
+    note($sformatf("finished, %0d granules read from the store", consumed));
+    done = 1'b1;
+  end
+
+  /* verilator lint_on MULTIDRIVEN */
+  /* verilator lint_on BLKSEQ */
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule
