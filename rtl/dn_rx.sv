@@ -555,7 +555,9 @@ module dn_rx
       if (re_bus.valid) begin
         open_q <= !(re_bus.ready && re_bus.re_last);
       end
-      if (!open_q && head_go && re_bus.ready && head_late) begin
+      // Mark the symbol late at its deadline even while the output stalls, so a bank that
+      // turns up later does not decide the outcome
+      if (!open_q && head_valid_q && head_late) begin
         late_valid_q <= 1'b1;
         late_slot_q <= head_tag.slot;
         late_sym_q <= head_tag.sym;

@@ -65,9 +65,12 @@ module dn_wbank_chk
   a_rel_owner :
   assert property (@(posedge clk) disable iff (!rst_n) prod_rel |-> (|writing));
 
-  // Reads and releases only from a bank held by the consumer
+  // Reads only from a bank held by the consumer, or granted to it in the same cycle
   a_read_owner :
-  assert property (@(posedge clk) disable iff (!rst_n) cons_rd_en |-> state[cons_rd_bank] == BANK_READ);
+  assert property (@(posedge clk) disable iff (!rst_n) cons_rd_en |-> state[cons_rd_bank] == BANK_READ
+      || (cons_acq_gnt && (cons_acq_bank == cons_rd_bank)));
+
+  // Releases only from a bank held by the consumer
 
   a_cons_rel_owner :
   assert property (@(posedge clk) disable iff (!rst_n) cons_rel |-> state[cons_rel_bank] == BANK_READ);
