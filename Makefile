@@ -1,0 +1,132 @@
+# Dunite-MMSE build
+
+SHELL := bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := ci
+
+BUILD_DIR ?= build/work
+JOBS ?= 2
+SEED ?= 1
+TEST_TIMEOUT ?= 900
+
+TOP := dn_top
+RTL_F := rtl/dn_rtl.f
+SIZES := full layout
+
+# Build sizes
+PARAMS_full := NANT=32 NLAYER=8 NRB_MAX=273 EQ_ANT_PER_CYCLE=16 GRAM_MACS=32 FILT_MACS=64 INV_II=1
+PARAMS_layout := NANT=8 NLAYER=4 NRB_MAX=25 EQ_ANT_PER_CYCLE=4 GRAM_MACS=4 FILT_MACS=16 INV_II=8
+
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+SBY ?= sby
+PYTHON ?= python3
+
+VERILATOR_LINT := $(VERILATOR) --lint-only -Wall --top-module $(TOP) lint/verilator.vlt -f $(RTL_F)
+SLANG_LINT := $(SLANG) -q -Wextra -Werror -f lint/slang.f --top $(TOP) -f $(RTL_F)
+
+LINT_TARGETS := $(foreach s,$(SIZES),lint-verilator-$(s) lint-slang-$(s))
+ELAB_TARGETS := $(foreach s,$(SIZES),elab-$(s))
+UNITS := $(notdir $(wildcard dv/unit/*))
+FORMAL_FILES := $(sort $(wildcard formal/*/*.sby))
+
+RUN_TESTS := $(PYTHON) scripts/run_tests.py --build $(BUILD_DIR)/test --jobs $(JOBS) \
+	--seed $(SEED) --timeout $(TEST_TIMEOUT) \
+	--full "$(PARAMS_full)" --layout "$(PARAMS_layout)"
+
+.PHONY: ci lint elab test test-top test-model formal synth pnr mutants clean help \
+	$(LINT_TARGETS) $(ELAB_TARGETS) $(addprefix test-,$(UNITS))
+
+help:
+	@echo "make ci          lint, elab and test, as CI runs them"
+	@echo "make lint        Verilator -Wall and slang at both build sizes"
+	@echo "make elab        Yosys elaboration check at both build sizes"
+	@echo "make test        every unit, model and top-level test"
+	@echo "make test-UNIT   the tests in dv/unit/UNIT"
+	@echo "make test-top    the top-level tests at both build sizes"
+	@echo "make formal      every proof in formal/"
+	@echo "make synth       ASAP7 synthesis at full size"
+	@echo "make pnr         ASAP7 layout at layout size"
+	@echo "make mutants     the mutant table against its tests"
+
+# Run every CI stage and report each one that failed
+ci:
+	@failed=""; \
+	$(MAKE) --no-print-directory -k -j$(JOBS) --output-sync=target lint elab || failed="$$failed lint/elab"; \
+	$(MAKE) --no-print-directory test || failed="$$failed test"; \
+	if [ -n "$$failed" ]; then echo "ci: FAILED in$$failed"; exit 1; fi; \
+	echo "ci: passed"
+
+lint: $(LINT_TARGETS)
+	@echo "lint: passed at sizes $(SIZES)"
+
+$(foreach s,$(SIZES),lint-verilator-$(s)): lint-verilator-%:
+	@echo "lint: verilator -Wall, $* size"
+	$(VERILATOR_LINT) $(addprefix -G,$(PARAMS_$*))
+
+$(foreach s,$(SIZES),lint-slang-$(s)): lint-slang-%:
+	@echo "lint: slang, $* size"
+	$(SLANG_LINT) $(foreach p,$(PARAMS_$*),-G $(p))
+
+elab: $(ELAB_TARGETS)
+	@echo "elab: passed at sizes $(SIZES)"
+
+$(ELAB_TARGETS): elab-%:
+	@mkdir -p $(BUILD_DIR)/elab
+	@echo "elab: yosys read_slang, $* size (log $(BUILD_DIR)/elab/$*.log)"
+	$(YOSYS) -q -l $(BUILD_DIR)/elab/$*.log \
+		-p 'read_slang -f $(RTL_F) --top $(TOP) $(foreach p,$(PARAMS_$*),-G $(p)); script scripts/elab_check.ys' \
+		|| { sed -n '/^elab: undriven/,/^elab: end/p;/^elab: latches/,/^elab: end/p' $(BUILD_DIR)/elab/$*.log; \
+		grep -iE 'warning|error' $(BUILD_DIR)/elab/$*.log | head -n 40; exit 1; }
+
+test:
+	$(RUN_TESTS) --all
+
+test-top:
+	$(RUN_TESTS) --top
+
+test-model:
+	$(RUN_TESTS) --model
+
+$(addprefix test-,$(UNITS)): test-%:
+	$(RUN_TESTS) --unit $*
+
+# Run each proof from its own folder, where its file paths start
+formal:
+	@if [ -z "$(FORMAL_FILES)" ]; then echo "formal: no formal/*/*.sby found"; exit 1; fi
+	@mkdir -p $(BUILD_DIR)/formal
+	@failed=0; \
+	for f in $(FORMAL_FILES); do \
+		name=$$(basename $$(dirname $$f))_$$(basename $$f .sby); \
+		echo "formal: $$f"; \
+		if (cd $$(dirname $$f) && $(SBY) -f --prefix $(abspath $(BUILD_DIR))/formal/$$name $$(basename $$f)) \
+			> $(BUILD_DIR)/formal/$$name.log 2>&1; then \
+			sed -n 's#.*/formal/\([^]]*\)\] DONE (\(.*\))#formal:   \1 \2#p' $(BUILD_DIR)/formal/$$name.log; \
+			echo "formal: $$f PASS"; \
+		else \
+			echo "formal: $$f FAIL (log $(BUILD_DIR)/formal/$$name.log)"; \
+			tail -n 20 $(BUILD_DIR)/formal/$$name.log; \
+			failed=$$((failed + 1)); \
+		fi; \
+	done; \
+	if [ $$failed -ne 0 ]; then echo "formal: $$failed proof(s) did not pass"; exit 1; fi; \
+	echo "formal: every proof passed"
+
+# ASAP7 flow, never part of CI
+ORFS_ARGS = -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	WORK_HOME=$(abspath $(BUILD_DIR))/orfs DN_ROOT=$(CURDIR)
+
+synth:
+	@if [ -z "$${FLOW_HOME:-}" ]; then echo "synth: FLOW_HOME is not set"; exit 1; fi
+	TMPDIR=/tmp $(MAKE) $(ORFS_ARGS) DN_SIZE=full synth-report
+
+pnr:
+	@if [ -z "$${FLOW_HOME:-}" ]; then echo "pnr: FLOW_HOME is not set"; exit 1; fi
+	TMPDIR=/tmp $(MAKE) $(ORFS_ARGS) DN_SIZE=layout
+
+mutants:
+	$(PYTHON) scripts/mutants_run.py --build $(BUILD_DIR)/mutants --table dv/mutants/table.tsv
+
+clean:
+	rm -rf $(BUILD_DIR)

@@ -1,0 +1,10 @@
+// Waivers for Verilator
+
+`verilator_config
+
+// Shared definitions
+lint_off -rule UNUSEDPARAM -file "*rtl/dn_*pkg.sv"  // Package constants serve every unit, and no single build reads all of them.
+
+// Reciprocal
+lint_off -rule UNUSEDSIGNAL -file "*rtl/dn_recip.sv" -match "*'prod'*"  // Only the upper product bits are kept, as the arithmetic specification defines.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/dn_recip.sv" -match "*'x_q'*"  // The operand shift register runs to the output stage, one stage past the last read of x.

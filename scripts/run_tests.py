@@ -1,0 +1,297 @@
+#!/usr/bin/env python3
+# Test runner
+
+import argparse
+import concurrent.futures
+import fnmatch
+import os
+import pathlib
+import re
+import shlex
+import signal
+import subprocess
+import sys
+import threading
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+SUMMARY = re.compile(r"^\s*(\d+) passed, (\d+) failed\s*$")
+MAIN = re.compile(r"^\s*int\s+main\s*\(", re.MULTILINE)
+print_lock = threading.Lock()
+
+
+def say(text):
+    with print_lock:
+        print(text, flush=True)
+
+
+class Test:
+    def __init__(self, name, kind, **fields):
+        self.name = name
+        self.kind = kind
+        self.__dict__.update(fields)
+        self.status = None
+        self.detail = ""
+
+
+def rel(path):
+    return str(pathlib.Path(path).relative_to(ROOT))
+
+
+def rtl_files():
+    listed = (ROOT / "rtl/dn_rtl.f").read_text().split()
+    present = [f for f in listed if (ROOT / f).is_file()]
+    for f in listed:
+        if f not in present:
+            say(f"note: {f} is listed in rtl/dn_rtl.f but missing, left out of test builds")
+    return present
+
+
+def model_sources():
+    files = sorted((ROOT / "dv/model").glob("*.c"))
+    return [f for f in files if not MAIN.search(f.read_text(errors="replace"))]
+
+
+def known_issues():
+    path = ROOT / "dv/known_issues.txt"
+    if not path.is_file():
+        return {}
+    issues = {}
+    for line in path.read_text().splitlines():
+        if line.strip() and not line.lstrip().startswith("#"):
+            name, _, reason = line.strip().partition(" ")
+            issues[name] = reason.strip()
+    return issues
+
+
+def discover(args):
+    tests = []
+
+    # Unit tests
+    units = args.unit if args.unit else []
+    if args.all:
+        units = sorted(p.name for p in (ROOT / "dv/unit").glob("*") if p.is_dir())
+    for unit in units:
+        benches = sorted((ROOT / "dv/unit" / unit).glob("tb_*.sv"))
+        if not benches:
+            tests.append(Test(f"{unit}/missing", "missing", path=f"dv/unit/{unit}/tb_*.sv"))
+        for bench in benches:
+            tests.append(Test(f"{unit}/{bench.stem}", "unit", bench=bench, top=bench.stem,
+                              params=[], plusargs=[], csrc=sorted(bench.parent.glob("*.c"))))
+
+    # Model self-tests
+    if args.all or args.model:
+        programs = sorted((ROOT / "dv/model").glob("test_*.c"))
+        if not any(p.name == "test_arith.c" for p in programs):
+            tests.append(Test("model/test_arith", "missing", path="dv/model/test_arith.c"))
+        for program in programs:
+            tests.append(Test(f"model/{program.stem}", "cprog", program=program))
+        scripts = sorted((ROOT / "dv/tests").glob("check_*.py"))
+        if not any(p.name == "check_double.py" for p in scripts):
+            tests.append(Test("tests/check_double", "missing", path="dv/tests/check_double.py"))
+        for script in scripts:
+            tests.append(Test(f"tests/{script.stem}", "python", script=script))
+
+    # Top-level tests at both sizes
+    if args.all or args.top:
+        bench = ROOT / "dv/tb/tb_top.sv"
+        listing = ROOT / "dv/tb/tests.list"
+        if not bench.is_file():
+            tests.append(Test("top/missing", "missing", path="dv/tb/tb_top.sv"))
+        elif not listing.is_file():
+            tests.append(Test("top/missing", "missing", path="dv/tb/tests.list"))
+        else:
+            lines = [l.split("#")[0].split() for l in listing.read_text().splitlines()]
+            lines = [l for l in lines if l]
+            if not lines:
+                tests.append(Test("top/missing", "missing", path="a test in dv/tb/tests.list"))
+            for size, params in (("full", args.full), ("layout", args.layout)):
+                for words in lines:
+                    tests.append(Test(f"top/{words[0]}/{size}", "top", bench=bench,
+                                      top="tb_top", size=size, params=params.split(),
+                                      plusargs=words[1:], csrc=sorted(bench.parent.glob("*.c"))))
+    return tests
+
+
+def run(cmd, log, timeout, cwd=ROOT):
+    with open(log, "w") as out:
+        out.write("$ " + " ".join(shlex.quote(str(c)) for c in cmd) + "\n")
+        out.flush()
+        proc = subprocess.Popen([str(c) for c in cmd], cwd=cwd, stdout=out,
+                                stderr=subprocess.STDOUT, start_new_session=True)
+        try:
+            return proc.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(proc.pid, signal.SIGKILL)
+            proc.wait()
+            return "timeout"
+
+
+def judge(test, rc, log):
+    lines = pathlib.Path(log).read_text(errors="replace").splitlines()
+    counts = [SUMMARY.match(l) for l in lines]
+    counts = [m for m in counts if m]
+    if rc == "timeout":
+        return "fail", "wall-clock timeout"
+    if rc < 0:
+        return "crash", f"killed by signal {-rc}"
+    if not counts:
+        return "fail", f"exit {rc}, no 'N passed, N failed' line"
+    passed, failed = int(counts[-1].group(1)), int(counts[-1].group(2))
+    if rc != 0 or failed != 0:
+        return "fail", f"exit {rc}, {passed} passed, {failed} failed"
+    if passed == 0:
+        return "fail", "0 checks passed"
+    return "pass", f"{passed} passed"
+
+
+def bench_sources(bench):
+    # Helpers of a unit folder sit beside its benches; the top-level folder is compiled whole
+    if bench.parent == ROOT / "dv/tb":
+        files = sorted(bench.parent.glob("*.sv"))
+    else:
+        files = [f for f in sorted(bench.parent.glob("*.sv")) if not f.name.startswith("tb_")] + [bench]
+
+    # Put packages first, then interfaces, with the bench last
+    rank = lambda f: (f == bench, not f.name.endswith("_pkg.sv"), not f.name.endswith("_if.sv"), f.name)
+    return sorted(files, key=rank)
+
+
+def build_sim(test, args, rtl, models):
+    if test.kind == "unit":
+        key = f"{test.bench.parent.name}_{test.top}"
+    else:
+        key = f"tb_top_{test.size}"
+    mdir = args.build / "sim" / key
+    mdir.mkdir(parents=True, exist_ok=True)
+    includes = " ".join(f"-I{d}" for d in (ROOT / "dv/model", test.bench.parent))
+    checkers = sorted((ROOT / "dv/checkers").glob("*.sv"))
+    cmd = ["verilator", "--binary", "--timing", "--assert", "-Wall",
+           "--x-initial", "unique", "--x-assign", "unique", "--timescale", "1ps/1ps",
+           "-j", "1", "--Mdir", mdir, "--top-module", test.top, "-o", test.top,
+           "-y", "rtl", f"-I{rel(test.bench.parent)}", "-CFLAGS", f"-O1 {includes}", "-LDFLAGS", "-lm"]
+    cmd += [f"-G{p}" for p in test.params]
+    cmd += ["lint/verilator.vlt"] + [rel(p) for p in sorted((ROOT / "lint").glob("verilator_dv.vlt"))]
+    cmd += rtl + [rel(c) for c in checkers] + [rel(f) for f in bench_sources(test.bench)]
+    cmd += [rel(c) for c in models + test.csrc]
+    return mdir, cmd
+
+
+# Builds shared by several tests (the top-level bench at one size) run once
+build_cache = {}
+build_cache_lock = threading.Lock()
+
+
+def build_once(test, args, rtl, models):
+    mdir, cmd = build_sim(test, args, rtl, models)
+    with build_cache_lock:
+        entry = build_cache.setdefault(str(mdir), {"lock": threading.Lock(), "rc": None})
+    with entry["lock"]:
+        if entry["rc"] is None:
+            say(f"build {mdir.name}")
+            entry["rc"] = run(cmd, mdir / "build.log", args.timeout)
+    return mdir, entry["rc"]
+
+
+def c_compile(arguments):
+    vltstd = subprocess.run(["verilator", "--getenv", "VERILATOR_ROOT"], capture_output=True,
+                            text=True, check=True).stdout.strip() + "/include/vltstd"
+    return ["cc", "-std=c11", "-O2", "-Wall", "-Wextra", f"-I{vltstd}", f"-I{ROOT / 'dv/model'}"] + arguments + ["-lm"]
+
+
+def execute(test, args, rtl, models):
+    logdir = args.build / "logs"
+    logdir.mkdir(parents=True, exist_ok=True)
+    (args.build / "model").mkdir(parents=True, exist_ok=True)
+    log = logdir / (test.name.replace("/", "__") + ".log")
+
+    if test.kind == "missing":
+        return "error", f"{test.path} not found"
+
+    if test.kind in ("unit", "top"):
+        mdir, rc = build_once(test, args, rtl, models)
+        if rc != 0:
+            return "error", f"build failed, log {mdir / 'build.log'}"
+        say(f"run {test.name}")
+        cmd = [mdir / test.top, "+verilator+rand+reset+2", f"+verilator+seed+{args.seed}"]
+        rc = run(cmd + test.plusargs, log, args.timeout)
+    elif test.kind == "cprog":
+        exe = args.build / "model" / test.program.stem
+        say(f"build {test.name}")
+        rc = run(c_compile(["-DDN_TEST_MAIN", "-o", exe, test.program] + models), str(log) + ".build", args.timeout)
+        if rc != 0:
+            return "error", f"build failed, log {log}.build"
+        say(f"run {test.name}")
+        rc = run([exe], log, args.timeout)
+    else:
+        library = args.build / "model" / "libdn_model.so"
+        with build_cache_lock:
+            if "library" not in build_cache:
+                say("build model library")
+                build_cache["library"] = run(c_compile(["-shared", "-fPIC", "-o", library] + models),
+                                             args.build / "model" / "library.log", args.timeout)
+        if build_cache["library"] != 0:
+            return "error", f"model library build failed, log {args.build / 'model' / 'library.log'}"
+        say(f"run {test.name}")
+        rc = run([sys.executable, test.script, "--lib", library, "--cases", ROOT / "dv/tests/cases"],
+                 log, args.timeout)
+
+    status, detail = judge(test, rc, log)
+    if status != "pass":
+        detail += f", log {log}"
+    return status, detail
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", type=pathlib.Path, required=True)
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--full", default="")
+    parser.add_argument("--layout", default="")
+    parser.add_argument("--all", action="store_true")
+    parser.add_argument("--top", action="store_true")
+    parser.add_argument("--model", action="store_true")
+    parser.add_argument("--unit", action="append")
+    args = parser.parse_args()
+    args.build = args.build.resolve()
+    os.chdir(ROOT)
+
+    rtl = rtl_files()
+    models = model_sources()
+    issues = known_issues()
+    tests = discover(args)
+    if not tests:
+        say("no tests selected")
+        return 1
+
+    # Run builds and tests two at a time to stay within the core budget
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = {pool.submit(execute, t, args, rtl, models): t for t in tests}
+        for future in concurrent.futures.as_completed(futures):
+            test = futures[future]
+            try:
+                test.status, test.detail = future.result()
+            except Exception as error:
+                test.status, test.detail = "error", f"runner error: {error}"
+            known = next((r for n, r in issues.items() if fnmatch.fnmatch(test.name, n)), None)
+            if test.status == "fail" and known is not None:
+                test.status = "known"
+                test.detail += f" (known issue: {known})"
+            if test.status == "pass" and known is not None:
+                test.detail += " (listed in dv/known_issues.txt but passes)"
+            say(f"{test.status.upper():5} {test.name}: {test.detail}")
+
+    passed = [t for t in tests if t.status == "pass"]
+    known = [t for t in tests if t.status == "known"]
+    failed = [t for t in tests if t.status not in ("pass", "known")]
+    for t in failed:
+        say(f"failed: {t.name}: {t.detail}")
+    if known:
+        say(f"{len(known)} known failures: " + ", ".join(t.name for t in known))
+    say(f"{len(passed)} passed, {len(failed)} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,47 @@
+# Dunite-MMSE ASAP7 flow configuration
+
+DN_ROOT ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+DN_SIZE ?= full
+
+export PLATFORM = asap7
+export DESIGN_NAME = dn_top
+export DESIGN_NICKNAME = dunite_$(DN_SIZE)
+
+# Sources, with the RAM wrappers swapped for their macro versions
+DN_RTL := $(filter-out rtl/dn_ram_1p.sv rtl/dn_ram_1r1w.sv,$(shell cat $(DN_ROOT)/rtl/dn_rtl.f))
+export VERILOG_FILES = $(addprefix $(DN_ROOT)/,$(DN_RTL) syn/dn_ram_1p.sv syn/dn_ram_1r1w.sv)
+export SDC_FILE = $(DN_ROOT)/syn/constraint.sdc
+
+# Build sizes
+ifeq ($(DN_SIZE),full)
+export VERILOG_TOP_PARAMS = NANT 32 NLAYER 8 NRB_MAX 273 EQ_ANT_PER_CYCLE 16 GRAM_MACS 32 FILT_MACS 64 INV_II 1
+else ifeq ($(DN_SIZE),layout)
+export VERILOG_TOP_PARAMS = NANT 8 NLAYER 4 NRB_MAX 25 EQ_ANT_PER_CYCLE 4 GRAM_MACS 4 FILT_MACS 16 INV_II 8
+export DN_TIME_RESET = 1
+else
+$(error DN_SIZE must be full or layout)
+endif
+
+# Synthesis
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export SYNTH_HIERARCHICAL = 1
+export ADDER_MAP_FILE :=
+
+# Memory macros used by syn/dn_ram_1p.sv and syn/dn_ram_1r1w.sv
+DN_MACROS = fakeram7_256x32 fakeram7_256x34 fakeram7_128x64 fakeram7_2048x39 \
+	fakeram7_64x256 fakeram7_256x256 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+export ADDITIONAL_LEFS = $(foreach m,$(DN_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(DN_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# Corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan and placement
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.60
+export MACRO_PLACE_HALO = 2 2
