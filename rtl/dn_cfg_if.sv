@@ -14,12 +14,10 @@ interface dn_cfg_if;
   dn_slot_ctx_t cur;
   dn_slot_ctx_t prev;
   logic boundary;
-  logic sym_start;
-  logic [SYM_W-1:0] sym_index;
 
   modport cfg(output active, output previous, output active_drv, output previous_drv, output intake_lead);
 
-  modport slot(output cur, output prev, output boundary, output sym_start, output sym_index);
+  modport slot(output cur, output prev, output boundary);
 
   modport user(
       input active,
@@ -29,8 +27,6 @@ interface dn_cfg_if;
       input intake_lead,
       input cur,
       input prev,
-      input boundary,
-      input sym_start,
-      input sym_index
+      input boundary
   );
 endinterface

@@ -21,8 +21,6 @@ module dn_slot
   dn_slot_ctx_t cur_q;
   dn_slot_ctx_t prev_q;
   logic boundary_q;
-  logic sym_start_q;
-  logic [SYM_W-1:0] sym_index_q;
 
   // Apply in the boundary cycle itself, so the tables and the epoch swap on one edge
   assign boundary_now = sym_strobe && (sym_index == '0);
@@ -49,24 +47,9 @@ module dn_slot
     end
   end
 
-  // Mirror every symbol strobe
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      sym_start_q <= 1'b0;
-      sym_index_q <= '0;
-    end else begin
-      sym_start_q <= sym_strobe;
-      if (sym_strobe) begin
-        sym_index_q <= sym_index;
-      end
-    end
-  end
-
   assign active_epoch = epoch_q;
   assign cfg_bus.cur = cur_q;
   assign cfg_bus.prev = prev_q;
   assign cfg_bus.boundary = boundary_q;
-  assign cfg_bus.sym_start = sym_start_q;
-  assign cfg_bus.sym_index = sym_index_q;
 
 endmodule

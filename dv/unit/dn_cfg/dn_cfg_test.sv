@@ -842,16 +842,13 @@ module dn_cfg_test
     read_expect(REG_CTR_CLEAR, 0, "CTR_CLEAR reads 0");
     irq_status_value = '0;
 
-    // Non-zero symbols mirror the strobe without rolling the slot
+    // Non-zero symbols leave the slot alone
     @(negedge clk);
     symbol_at = cyc;
     symbol_index_at = 4'd7;
     @(negedge clk);
-    check(cfg_bus.sym_start && cfg_bus.sym_index == 4'd7 && !cfg_bus.boundary,
-          "symbol strobe mirrored");
+    check(!cfg_bus.boundary, "no boundary on a data symbol");
     check(cfg_bus.cur == '0 && commit_bus.apply == 1'b0, "no roll on a data symbol");
-    @(negedge clk);
-    check(!cfg_bus.sym_start && cfg_bus.sym_index == 4'd7, "symbol start is one cycle");
   endtask
 
   // Commit a table and apply it at a boundary

@@ -218,8 +218,6 @@ module tb_dn_hin_bench
     cfg_bus.cur = '0;
     cfg_bus.prev = '0;
     cfg_bus.boundary = 1'b0;
-    cfg_bus.sym_start = 1'b0;
-    cfg_bus.sym_index = '0;
     deadline_bus.urgent = 1'b0;
     deadline_bus.slot = '0;
   end

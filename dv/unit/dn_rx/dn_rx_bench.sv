@@ -87,7 +87,7 @@ module dn_rx_bench
   assign bank_bus.rd_flags = '0;
   assign bank_bus.rd_present = 1'b0;
   localparam int BANK_RD_LAT = bank_bus.RD_LAT;
-  wire unused_tie = ^{cfg_bus.boundary, cfg_bus.sym_start, cfg_bus.sym_index, deadline_bus.slot,
+  wire unused_tie = ^{cfg_bus.boundary, deadline_bus.slot,
                       stat_bus.ev_gran_accepted, stat_bus.ev_gran_old, stat_bus.ev_gran_order,
                       stat_bus.ev_gran_epoch, stat_bus.ev_gran_missing, stat_bus.ev_gran_singular,
                       stat_bus.ev_bank_expired, stat_bus.ev_shadow_locked,
@@ -534,8 +534,6 @@ module dn_rx_bench
     cfg_bus.prev = '{valid: 1'b1, slot: 8'd9, epoch: 4'd1};
     cfg_bus.intake_lead = 16'd300;
     cfg_bus.boundary = 1'b0;
-    cfg_bus.sym_start = 1'b0;
-    cfg_bus.sym_index = '0;
     b_state = {BANK_READ, BANK_READY};
     b_slot = {8'd9, 8'd10};
     b_epoch = {4'd1, 4'd2};

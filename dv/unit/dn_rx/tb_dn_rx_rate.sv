@@ -116,7 +116,7 @@ module tb_dn_rx_rate;
   assign stat_bus.ctr_clear = 1'b0;
   assign stat_bus.irq_enable = '0;
   assign stat_bus.irq_clear = '0;
-  wire unused_tie = ^{cfg_bus.boundary, cfg_bus.sym_start, cfg_bus.sym_index, deadline_bus.slot,
+  wire unused_tie = ^{cfg_bus.boundary, deadline_bus.slot,
                       deadline_bus.urgent, stat_bus.irq_status, irq};
 
   int passed;
@@ -390,8 +390,6 @@ module tb_dn_rx_rate;
     cfg_bus.prev = '{valid: 1'b1, slot: 8'd39, epoch: 4'd3};
     cfg_bus.intake_lead = LEAD_RESET;
     cfg_bus.boundary = 1'b0;
-    cfg_bus.sym_start = 1'b0;
-    cfg_bus.sym_index = '0;
     fill_bank(0);
     fill_bank(1);
     b_state = {BANK_READY, BANK_READY};
