@@ -128,7 +128,7 @@ INV2 inverts a Hermitian 2x2 block ``[[a, b], [conj(b), d]]`` with mantissas
 
 .. code-block:: text
 
-   Fm  = min(rhaz(F, E), 2^23 - 1)          floor mantissa at this exponent
+   Fm  = max(1, min(rhaz(F, E), 2^23 - 1))  floor mantissa at this exponent
    a'  = max(a, Fm),  d' = max(d, Fm)
    det = a' * d' - (re(b)^2 + im(b)^2)      exact
    if det < Fm * 2^23:  det = Fm * 2^23
@@ -140,16 +140,19 @@ INV2 inverts a Hermitian 2x2 block ``[[a, b], [conj(b), d]]`` with mantissas
 
 The output block is ``[[oa, ob], [conj(ob), od]]`` with exponent ``Eo``. The
 granule is flagged near-singular if ``a < Fm``, ``d < Fm``, or the determinant
-was replaced. The value is ``inverse = o * 2^Eo``.
+was replaced. The value is ``inverse = o * 2^Eo``. ``Fm`` is never below 1, so
+``det`` is at least ``2^23`` and ``k`` is never negative. ``Eo`` is clamped like
+the exponents of MUL2 and ADD2 below.
 
 MUL2 and ADD2
 -------------
 
 Blocks that leave MUL2 and ADD2 have 24-bit complex mantissas and a 10-bit
 signed exponent. A block whose mantissas are all zero has exponent ``-512``, so
-it never sets an alignment. Exponents are clamped to ``[-511, 511]``: a block
-below the range is flushed to zero with exponent ``-512``, and a block above it
-is saturated to full scale at 511.
+it never sets an alignment. Exponents are clamped to ``[-511, 511]``. A block
+below the range is flushed to zero with exponent ``-512``. A block above it
+gets exponent 511, and each of its nonzero components becomes ``2^23 - 1`` with
+its own sign, while zero components stay zero.
 
 MUL2 forms ``Z = op(X) op(Y)``, where ``op`` is the identity, the conjugate
 transpose, or either with a negation, as the step program selects. Each entry
@@ -198,7 +201,7 @@ The clamps are applied in that form.
 
 * Gain: if ``Bw <= 0`` or ``x < -16``, the gain becomes ``(2^23, -16)`` and
   the granule is flagged near-singular.
-* Complement: if ``Ow = 0`` or ``x < -24``, it becomes ``(2^23, -24)``. If
+* Complement: if ``Ow <= 0`` or ``x < -24``, it becomes ``(2^23, -24)``. If
   ``x >= 0``, it becomes ``(2^23, 0)``, which is 1.
 
 With ``(vb, xb)`` for the gain and ``(vo, xo)`` for the complement,

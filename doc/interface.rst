@@ -39,8 +39,9 @@ Parameters
      - 1, 2, 4, 8
      - Cycles per granule per inverter step
 
-Only throughput depends on the last four. The full-size build uses 32, 8, 273,
-16, 32, 64 and 1.
+``NANT * NLAYER`` must be a multiple of 16, so that a granule is a whole
+number of beats. Only throughput depends on the last four. The full-size build
+uses 32, 8, 273, 16, 32, 64 and 1.
 
 Ports
 -----
@@ -143,6 +144,12 @@ configured carrier, ``nrb * 12`` REs in ascending subcarrier order, and
 ``tuser`` must be constant over the beats of one RE. The block samples it on
 the first beat.
 
+A ``tlast`` ends the symbol, and the next beat is subcarrier 0 of a new symbol.
+The RE that carries ``tlast`` is the last of its allocation in the output. REs
+past the carrier (a missing ``tlast``) are consumed and counted as uncovered. A
+``tlast`` on a beat that is not the last of its RE drops that partial RE and
+counts it as uncovered.
+
 Estimates
 ~~~~~~~~~
 
@@ -170,7 +177,9 @@ Entries of layers at or above the allocation's layer count are ignored.
 
 ``tuser`` is sampled on the first beat of a granule. A granule whose ``tlast``
 comes early or late is dropped, counted as an order error, and the block
-resynchronizes on the next ``tlast``.
+resynchronizes on the next ``tlast``. While the first beat of a granule names a
+slot that has not begun, ``s_axis_est_tready`` stays low, so ``tready`` depends
+on ``tuser`` in that cycle.
 
 Output
 ~~~~~~
@@ -237,9 +246,12 @@ in either order or together, and the write takes effect in the cycle both have
 been accepted. Byte strobes are honored on read-write registers. Reserved bits
 read as zero and ignore writes.
 
-An access to an address not listed below gets ``SLVERR``, as does a write to a
-read-only register. A read of a write-only register returns zero with
-``OKAY``.
+An access to an address not listed below gets ``SLVERR``, as does an address
+whose two low bits are not zero and a write to a read-only register. A read of
+a write-only register returns zero with ``OKAY``. ``COMMIT``, ``CTR_CLEAR`` and
+``IRQ_STATUS`` act only when byte lane 0 is strobed. Read data is taken in the
+cycle the read address is accepted, and the port takes a new request in the
+same cycle as the previous response handshake.
 
 .. list-table:: Register map
    :header-rows: 1
@@ -350,7 +362,9 @@ read-only register. A read of a write-only register returns zero with
    * - 3
      - [31:0] ``ANT_MASK``, bit ``k`` enables antenna ``k``, bits at or above ``NANT`` ignored
 
-Counters are 32 bits and saturate at the largest value.
+Counters are 32 bits and saturate at the largest value. They follow their
+events by two cycles, and an event in the cycle of a clear is counted after the
+clear. An RE with several flags increments each matching counter.
 
 .. list-table:: Counters
    :header-rows: 1
@@ -424,7 +438,8 @@ shadow copy and, if it is clean, applies it at a slot boundary.
 
 The commit write is accepted in cycle ``t`` if no commit is validating or
 pending, and from cycle ``t`` the shadow copy is locked. Writes to it get
-``SLVERR`` and are counted until the commit is applied or rejected. A write to
+``SLVERR`` and are counted up to and including the cycle in which the commit is
+applied or rejected, and are accepted again from the next cycle. A write to
 ``COMMIT`` while a commit is validating or pending also gets ``SLVERR``, without
 being counted. Because the shadow copy cannot change, the table that is applied
 is the table that was validated.
@@ -461,7 +476,10 @@ overlap with a lower-index enabled allocation.
      - ``OVER_BUDGET``
      - Reserved for the cycle-estimate check, which this release does not perform
 
-A rejected commit sets the code and allocation index in ``COMMIT_STATUS``,
+``COMMIT_STATUS`` reads state 1 (validating) up to cycle ``t + 39`` and the
+result from cycle ``t + 40``. A clean result sets code 0 and keeps the
+allocation index of the last rejection. A rejected commit sets the code and
+allocation index in ``COMMIT_STATUS``,
 raises interrupt 1 and unlocks the shadow copy. The active table stays in
 force. A clean commit becomes pending in cycle ``t + 40``.
 
@@ -476,7 +494,8 @@ From the cycle after the boundary, the ``ACT_*`` registers, ``SLOT_STATUS`` and
 ``active_epoch`` show the new state. A read of an ``ACT_*`` register accepted
 in the boundary cycle returns the old table.
 
-The granule list of a slot is its enabled allocations in index order, each in
+A disabled allocation holds no granules. The granule list of a slot is its
+enabled allocations in index order, each in
 ascending PRB order. Allocation ``a`` holds ``ceil(PRB_COUNT / granularity)``
 granules, and its first granule's list position is the sum of the granule counts
 of the lower-index enabled allocations. A granule covers ``granularity`` PRBs
@@ -497,17 +516,24 @@ closes, whichever is later.
   to 127) waits with ``tready`` low until its slot begins.
 * Any other granule is dropped and counted.
 
+A granule with the wrong source epoch leaves its list position open, so a
+correct copy can still be accepted. A granule that is in progress when its
+intake closes is consumed to its ``tlast`` and counted with counter 7, as is any
+granule of a slot whose intake has closed.
+
 Within a slot, granules must arrive in list order. A granule that skips ahead
 marks the skipped granules missing at once. A granule whose list position is
 not above the last accepted one, whose allocation is disabled, or whose index
 is beyond its allocation is dropped and counted.
 
 The intake of slot ``s`` closes at the earliest of these events: its last listed
-granule is accepted or skipped; one symbol budget has passed since its last
-accepted beat; the oldest waiting symbol of slot ``s`` is within
+granule is accepted or skipped; one symbol budget of slot ``s`` has passed since
+the last beat of its last accepted granule (this timer starts with the first
+accepted granule); the oldest waiting symbol of slot ``s`` is within
 ``INTAKE_LEAD`` cycles of its late release; a granule of a later slot arrives
-as above; or the boundary of slot ``s + 2``. Granules still outstanding are then
-marked missing, and the weights of the slot are released to the data path
+as above; or the boundary of slot ``s + 2``. A slot with no enabled allocation closes its
+intake as soon as it opens. An estimate that arrives before the first boundary
+after reset waits. Granules still outstanding are then marked missing, and the weights of the slot are released to the data path
 once its accepted granules are computed.
 
 Weight banks
@@ -518,7 +544,10 @@ flags of one slot, tagged with that slot's number and epoch. An RE is
 equalized only with a bank whose slot and epoch equal the RE's own. At the
 boundary of slot ``s + 2``, a bank of slot ``s`` that the data path is not using
 is freed. A bank still in use at that boundary is never matched to a new RE and
-is freed once its REs have left. The weights of a slot therefore cannot be
+is freed once its REs have left. The test at a boundary is that the current
+slot number minus the bank's slot number, modulo 256, is at least 2, which also
+covers skipped slot numbers. Counter 15 counts banks freed this way from the
+producer or from the ready state. The weights of a slot therefore cannot be
 used after its slot number wraps around.
 
 Data path
@@ -530,11 +559,23 @@ with an unknown slot tag, or with a source epoch that differs from its slot's
 epoch, is output zeroed and flagged.
 
 Every other RE waits in a buffer of one symbol (``NRB_MAX x 12`` REs) until the
-weights of its slot are available. If its symbol's first beat arrived one
-symbol budget ago and the weights are still not available, the REs of that
-symbol are output zeroed, flagged ``LATE``, with SINR 0. REs leave in arrival
-order. When the buffer is full, ``s_axis_smp_tready`` is low, so no RE is ever
-lost.
+weights of its slot are available. The deadline of a symbol is its first beat's
+acceptance cycle plus the symbol budget of its slot's table. If the oldest
+waiting RE reaches its deadline while the weights are not available, that RE
+and every later RE of its symbol are output zeroed, flagged ``LATE``, with SINR
+0, even if the weights arrive while they leave. The first late RE is offered to
+the equalizer in the deadline cycle. REs leave in arrival order.
+``s_axis_smp_tready`` is low only in reset and when ``NRB_MAX x 12`` REs are
+waiting, so no RE is ever lost.
+
+An RE with an unknown slot tag is output, whatever its PRB, with allocation
+index 0, layer count 0, the current slot's epoch, and ``tlast`` only on the
+RE that carried the input ``tlast``. An RE whose source epoch differs is still
+subject to PRB coverage and leaves without waiting for weights.
+
+With the weights available and the output ready, an RE leaves exactly 23 cycles
+after its last sample beat is accepted at the full-size build (measured by
+``make test-dn_rx``).
 
 An RE whose granule is missing is output zeroed and flagged ``EST_MISSING``.
 An RE of a near-singular granule is equalized with the floored weights and
