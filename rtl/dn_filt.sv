@@ -28,7 +28,6 @@ module dn_filt
   localparam int GROUPS_PER_WORD = EQ_ANT_PER_CYCLE / GROUP;
   localparam int WORDS = NANT / EQ_ANT_PER_CYCLE;
   localparam int WORD_IDX_W = (WORDS > 1) ? $clog2(WORDS) : 1;
-  localparam int COUNT_W = 10;
 
   // H store geometry
   localparam int HSTORE_DEPTH = 96;
@@ -59,15 +58,18 @@ module dn_filt
     $error("dn_filt needs EQ_ANT_PER_CYCLE and its antenna group to divide NANT");
   end
 
-  typedef enum logic [3:0] {
+  // Granules in flight, each owning one entry of the row buffers and the context registers
+  localparam int NENTRY = 4;
+  localparam int ENTRY_W = 2;
+  localparam int ROW_DEPTH = NENTRY * NGROUP;
+  localparam int ROW_ADDR_W = $clog2(ROW_DEPTH);
+  localparam int HROW_W = GROUP * NLAYER * 2 * SMP_W;
+  localparam int GMROW_W = GROUP * NLAYER * 2 * MANT_W;
+
+  typedef enum logic [1:0] {
     ST_IDLE,
     ST_LOAD,
-    ST_PASS1,
-    ST_SHIFT,
-    ST_PASS2,
-    ST_GAIN,
-    ST_PASS3,
-    ST_META
+    ST_ISSUE
   } state_e;
 
   typedef struct packed {
@@ -76,28 +78,73 @@ module dn_filt
     logic [GIDX_W:0] count;
   } close_t;
 
+  // One antenna group moving down a pass pipeline
+  typedef struct packed {
+    logic valid;
+    logic first;
+    logic last;
+    logic [ENTRY_W-1:0] entry;
+    logic [GROUP_IDX_W-1:0] group;
+  } tag_t;
+
   typedef logic [GROUP-1:0][NLAYER-1:0][1:0][SMP_W-1:0] hgroup_t;
   typedef logic [GROUP-1:0][NLAYER-1:0][1:0][GW_W-1:0] rowgroup_t;
   typedef logic [GROUP-1:0][NLAYER-1:0][1:0][MANT_W-1:0] gmgroup_t;
 
-  state_e state_q;
-  logic [COUNT_W-1:0] count_q;
-  logic [1:0] gap_q;
+  function automatic logic [ROW_ADDR_W-1:0] row_addr(input logic [ENTRY_W-1:0] entry,
+                                                     input logic [GROUP_IDX_W-1:0] group);
+    return ROW_ADDR_W'(entry) * ROW_ADDR_W'(NGROUP) + ROW_ADDR_W'(group);
+  endfunction
 
-  // Granule context. Only the slot, layers, gidx and hexp fields of the header are used here.
-  /* verilator lint_off UNUSEDSIGNAL */
-  dn_gran_hdr_t hdr_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-  dn_gram_info_t info_q;
+  function automatic logic [6:0] bitlen(input logic [63:0] value);
+    logic [6:0] length;
+    length = '0;
+    for (int i = 0; i < 64; i++) begin
+      if (value[i]) begin
+        length = 7'(i + 1);
+      end
+    end
+    return length;
+  endfunction
+
+  // Entry state, set and cleared by the stages below
+  logic [NENTRY-1:0] busy_q;
+  logic [NENTRY-1:0] shift_ready_q;
+  logic [NENTRY-1:0] sum_ready_q;
+  logic [NENTRY-1:0] gain_ready_q;
+  logic pipe_empty;
+
+  // Per-entry context
+  logic [NENTRY-1:0][GIDX_W-1:0] ctx_gidx_q;
+  logic [NENTRY-1:0][LAYER_W-1:0] ctx_layers_q;
+  logic [NENTRY-1:0][HEXP_W-1:0] ctx_hexp_q;
+  logic [NENTRY-1:0][MANT_W-1:0] ctx_sigma_q;
+  logic [NENTRY-1:0][AEXP_W-1:0] ctx_aexp_q;
+  logic [NENTRY-1:0] ctx_singular_q;
+  logic [NENTRY-1:0][BEXP_W-1:0] ctx_inv_exp_q;
+  logic [NENTRY-1:0][NLAYER-1:0][MANT_W-1:0] ctx_mi_diag_q;
+  logic [NENTRY-1:0][NLAYER-1:0][EXP_W-1:0] ctx_shift_q;
+  logic [NENTRY-1:0][NLAYER-1:0][BW_W-1:0] ctx_bw_q;
+  logic [NENTRY-1:0][NLAYER-1:0][MANT_W-1:0] ctx_gmax_q;
+  logic [NENTRY-1:0][NLAYER-1:0][SINR_W-1:0] ctx_sinr_q;
+  logic [NENTRY-1:0][NLAYER-1:0][WEXP_W-1:0] ctx_wexp_q;
+  logic [NENTRY-1:0][NLAYER-1:0][RECIP_W-1:0] ctx_rb_q;
+  logic [NENTRY-1:0][NLAYER-1:0][EXP_W-1:0] ctx_wshift_q;
+  logic [NENTRY-1:0] ctx_gain_flag_q;
+
+  // Pass one front end
+  state_e state_q;
+  logic [GROUP_IDX_W-1:0] count1_q;
+  logic [ENTRY_W-1:0] entry1_q;
+  logic [1:0] gap_q;
+  logic [LAYER_W-1:0] layers1_q;
+  logic [HEXP_W-1:0] hexp1_q;
   logic [NLAYER-1:0][NLAYER-1:0][1:0][MANT_W-1:0] mi_q;
-  logic signed [BEXP_W-1:0] inv_exp_q;
   logic write_ok_q;
   logic gran_ready;
   logic gran_start;
   logic gran_drop;
-  logic pipe_busy;
-  logic issue;
-  logic [GROUP_IDX_W-1:0] issue_group;
+  tag_t issue1;
 
   // H store
 
@@ -106,7 +153,6 @@ module dn_filt
   logic hstore_rel;
   logic [HRAM_ADDR_W-1:0] hram_wr_addr;
   logic [HRAM_ADDR_W-1:0] hram_rd_addr;
-  logic hram_rd_en;
   logic [AXIS_IN_W-1:0] hram_rd_data;
   logic hram_last_beat;
 
@@ -122,7 +168,7 @@ module dn_filt
       .wr_en(hstore_bus.wr_en),
       .wr_addr(hram_wr_addr),
       .wr_data(hstore_bus.wr_data),
-      .rd_en(hram_rd_en),
+      .rd_en(issue1.valid),
       .rd_addr(hram_rd_addr),
       .rd_data(hram_rd_data)
   );
@@ -162,10 +208,13 @@ module dn_filt
   logic bank_rel;
   logic meta_write;
   logic close_abandoned;
+  logic front_idle;
 
   assign close_any = close_level_q != '0;
   assign close_head = close_fifo_q[close_rd_q];
   assign close_abandoned = close_any && abandon_q && (close_head.slot == abandon_slot_q);
+  assign pipe_empty = busy_q == '0;
+  assign front_idle = (state_q == ST_IDLE) && pipe_empty;
 
   // Acquire for the oldest announced close, or else for the ring head
   always_comb begin
@@ -176,7 +225,7 @@ module dn_filt
       acq_slot  = close_head.slot;
       acq_epoch = close_head.epoch;
     end
-    if (!held_q && (state_q == ST_IDLE)) begin
+    if (rst_n && !held_q && front_idle) begin
       if (close_any) begin
         acq_req = !close_abandoned;
       end else if (iring_bus.avail && (gap_q == '0)) begin
@@ -186,8 +235,8 @@ module dn_filt
   end
 
   // Release as READY once every accepted granule of the closed slot is written
-  assign bank_rel = held_q && close_any && (close_head.slot == held_slot_q) &&
-      (written_q >= close_head.count) && (state_q == ST_IDLE) && !wbank_wr_bus.lost;
+  assign bank_rel = rst_n && held_q && close_any && (close_head.slot == held_slot_q) &&
+      (written_q >= close_head.count) && front_idle && !wbank_wr_bus.lost;
   assign close_pop = bank_rel || close_abandoned;
 
   assign wbank_wr_bus.acq_req = acq_req;
@@ -238,57 +287,41 @@ module dn_filt
     end
   end
 
-  // Granule sequence
+  // Granule start
 
+  // Only the slot, epoch, gidx, layers and hexp fields of the ring header are used here
+  /* verilator lint_off UNUSEDSIGNAL */
+  dn_gran_hdr_t ring_hdr;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign gran_ready = (state_q == ST_IDLE) && iring_bus.avail && (hfilled_q != '0) && (gap_q == '0);
+  assign ring_hdr = iring_bus.hdr;
+
+  // No transfer is offered or taken while in reset
+  assign gran_ready = rst_n && (state_q == ST_IDLE) && iring_bus.avail && (hfilled_q != '0) &&
+      (gap_q == '0);
   assign gran_drop = gran_ready && abandon_q && (iring_bus.hdr.slot == abandon_slot_q);
   assign gran_start = gran_ready && held_q && (iring_bus.hdr.slot == held_slot_q) &&
-      !wbank_wr_bus.lost && !bank_rel;
+      !wbank_wr_bus.lost && !bank_rel && !busy_q[entry1_q];
 
   assign iring_bus.rd_en = gran_start;
   assign iring_bus.rd_blk = '0;
-  assign iring_bus.rel = (state_q == ST_LOAD) || gran_drop;
+  assign iring_bus.rel = (rst_n && (state_q == ST_LOAD)) || gran_drop;
 
-  assign issue = ((state_q == ST_PASS1) || (state_q == ST_PASS2) || (state_q == ST_PASS3)) &&
-      (count_q < COUNT_W'(NGROUP));
-  assign issue_group = GROUP_IDX_W'(count_q);
-
-  // Capture the granule and the inverse
-  always_ff @(posedge clk) begin
-    if (gran_start) begin
-      hdr_q  <= iring_bus.hdr;
-      info_q <= iring_bus.info;
-    end
-    if (state_q == ST_LOAD) begin
-      // The lower entry of the diagonal block is taken as the conjugate of the upper one
-      /* verilator lint_off UNUSEDSIGNAL */
-      logic [3:0][1:0][MANT_W-1:0] block;
-      /* verilator lint_on UNUSEDSIGNAL */
-      block = iring_bus.rd_data;
-      mi_q <= '0;
-      mi_q[0][0] <= block[0];
-      mi_q[0][1] <= block[1];
-      mi_q[1][0][RE] <= block[1][RE];
-      mi_q[1][0][IM] <= -block[1][IM];
-      mi_q[1][1] <= block[3];
-      if (hdr_q.layers < LAYER_W'(2)) begin
-        mi_q[0][1] <= '0;
-        mi_q[1][0] <= '0;
-        mi_q[1][1] <= '0;
-      end
-      inv_exp_q <= iring_bus.rd_exp;
-    end
+  always_comb begin
+    issue1 = '0;
+    issue1.valid = state_q == ST_ISSUE;
+    issue1.first = count1_q == '0;
+    issue1.last = count1_q == GROUP_IDX_W'(NGROUP - 1);
+    issue1.entry = entry1_q;
+    issue1.group = count1_q;
   end
 
-  // Sequence the passes of one granule
-  logic gain_issue;
-  logic gain_done;
-
+  // Sequence pass one, one granule after another
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state_q <= ST_IDLE;
-      count_q <= '0;
+      count1_q <= '0;
+      entry1_q <= '0;
       gap_q <= '0;
       write_ok_q <= 1'b0;
     end else begin
@@ -298,127 +331,120 @@ module dn_filt
       end else if (gap_q != '0) begin
         gap_q <= gap_q - 2'd1;
       end
+
+      // Every granule in flight belongs to the held bank, so a loss cancels all their writes
       if (wbank_wr_bus.lost) begin
         write_ok_q <= 1'b0;
+      end else if (gran_start) begin
+        write_ok_q <= 1'b1;
       end
+
       unique case (state_q)
         ST_IDLE: begin
           if (gran_start) begin
             state_q <= ST_LOAD;
-            write_ok_q <= 1'b1;
           end
         end
         ST_LOAD: begin
-          state_q <= ST_PASS1;
-          count_q <= '0;
+          state_q  <= ST_ISSUE;
+          count1_q <= '0;
         end
-        ST_PASS1, ST_PASS2, ST_PASS3: begin
-          if (issue) begin
-            count_q <= count_q + 1'b1;
-          end else if (!pipe_busy) begin
-            count_q <= '0;
-            unique case (state_q)
-              ST_PASS1: state_q <= ST_SHIFT;
-              ST_PASS2: state_q <= ST_GAIN;
-              default:  state_q <= ST_META;
-            endcase
+        ST_ISSUE: begin
+          count1_q <= count1_q + GROUP_IDX_W'(1);
+          if (issue1.last) begin
+            state_q  <= ST_IDLE;
+            entry1_q <= entry1_q + ENTRY_W'(1);
           end
         end
-        ST_SHIFT: state_q <= ST_PASS2;
-        ST_GAIN: begin
-          if (gain_issue) begin
-            count_q <= count_q + 1'b1;
-          end else if (gain_done) begin
-            count_q <= '0;
-            state_q <= ST_PASS3;
-          end
-        end
-        ST_META:  state_q <= ST_IDLE;
-        default:  state_q <= ST_IDLE;
+        default: state_q <= ST_IDLE;
       endcase
     end
   end
 
-  // H group reads for passes one and two
+  // Capture the granule context and the inverse. The row array reads mi_q two cycles after
+  // each issue, and the next LOAD comes at least two cycles after the last issue, so one copy
+  // of the inverse is enough.
+  always_ff @(posedge clk) begin
+    if (gran_start) begin
+      layers1_q <= ring_hdr.layers;
+      hexp1_q <= ring_hdr.hexp;
+      ctx_gidx_q[entry1_q] <= ring_hdr.gidx;
+      ctx_layers_q[entry1_q] <= ring_hdr.layers;
+      ctx_hexp_q[entry1_q] <= ring_hdr.hexp;
+      ctx_sigma_q[entry1_q] <= iring_bus.info.sigma_m;
+      ctx_aexp_q[entry1_q] <= iring_bus.info.aexp;
+      ctx_singular_q[entry1_q] <= iring_bus.info.near_singular;
+    end
+    if (state_q == ST_LOAD) begin
+      // The lower entry of the diagonal block is taken as the conjugate of the upper one
+      /* verilator lint_off UNUSEDSIGNAL */
+      logic [3:0][1:0][MANT_W-1:0] block;
+      /* verilator lint_on UNUSEDSIGNAL */
+      logic [NLAYER-1:0][NLAYER-1:0][1:0][MANT_W-1:0] mi;
+      block = iring_bus.rd_data;
+      mi = '0;
+      mi[0][0] = block[0];
+      mi[0][1] = block[1];
+      mi[1][0][RE] = block[1][RE];
+      mi[1][0][IM] = -block[1][IM];
+      mi[1][1] = block[3];
+      if (layers1_q < LAYER_W'(2)) begin
+        mi[0][1] = '0;
+        mi[1][0] = '0;
+        mi[1][1] = '0;
+      end
+      mi_q <= mi;
+      for (int l = 0; l < NLAYER; l++) begin
+        ctx_mi_diag_q[entry1_q][l] <= mi[l][l][RE];
+      end
+      ctx_inv_exp_q[entry1_q] <= iring_bus.rd_exp;
+    end
+  end
 
-  logic [GROUP_IDX_W-1:0] group1_q;
-  logic read1_q;
-  logic [HSLOT_W-1:0] gran_hslot;
+  // Pass one, H reads and G rows before normalization
+
+  tag_t tag1_q[7];
   hgroup_t hgroup_q;
-  logic [GROUP_IDX_W-1:0] hgroup_idx_q;
-  logic hgroup_valid_q;
+  logic p1_valid;
+  rowgroup_t p1_gw;
+  logic [NLAYER-1:0][GW_W-1:0] abs_or_q;
+  logic [NENTRY-1:0][NLAYER-1:0][GW_W-1:0] row_or_q;
+  logic shift_calc_q;
+  logic [ENTRY_W-1:0] shift_entry_q;
 
-  assign gran_hslot = hslot_q;
-  assign hram_rd_en = issue && (state_q != ST_PASS3);
-  assign hram_rd_addr = HRAM_ADDR_W'(gran_hslot) * HRAM_ADDR_W'(BEATS) +
-      HRAM_ADDR_W'(int'(issue_group) / GROUPS_PER_BEAT);
+  assign hram_rd_addr = HRAM_ADDR_W'(hslot_q) * HRAM_ADDR_W'(BEATS) +
+      HRAM_ADDR_W'(int'(count1_q) / GROUPS_PER_BEAT);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      read1_q <= 1'b0;
-      hgroup_valid_q <= 1'b0;
+      for (int i = 0; i < 7; i++) begin
+        tag1_q[i] <= '0;
+      end
     end else begin
-      read1_q <= hram_rd_en;
-      hgroup_valid_q <= read1_q;
+      tag1_q[0] <= issue1;
+      for (int i = 1; i < 7; i++) begin
+        tag1_q[i] <= tag1_q[i-1];
+      end
     end
   end
 
   // Select the group, apply the block exponent, clear unused layers
   always_ff @(posedge clk) begin
-    group1_q <= issue_group;
-    hgroup_idx_q <= group1_q;
     for (int a = 0; a < GROUP; a++) begin
       for (int l = 0; l < NLAYER; l++) begin
         int lane;
         logic [CPLX_W-1:0] entry;
-        lane  = (int'(group1_q) % GROUPS_PER_BEAT) * GROUP * NLAYER + a * NLAYER + l;
+        lane  = (int'(tag1_q[0].group) % GROUPS_PER_BEAT) * GROUP * NLAYER + a * NLAYER + l;
         entry = hram_rd_data[lane*CPLX_W+:CPLX_W];
-        if (LAYER_W'(l) < hdr_q.layers) begin
-          hgroup_q[a][l][RE] <= entry[SMP_W-1:0] << hdr_q.hexp;
-          hgroup_q[a][l][IM] <= entry[CPLX_W-1:SMP_W] << hdr_q.hexp;
+        if (LAYER_W'(l) < layers1_q) begin
+          hgroup_q[a][l][RE] <= entry[SMP_W-1:0] << hexp1_q;
+          hgroup_q[a][l][IM] <= entry[CPLX_W-1:SMP_W] << hexp1_q;
         end else begin
           hgroup_q[a][l] <= '0;
         end
       end
     end
   end
-
-  // Row buffer, Gw after pass one and Gm after pass two
-
-  logic row_wr_en;
-  logic [GROUP_IDX_W-1:0] row_wr_addr;
-  logic [ROW_W-1:0] row_wr_data;
-  logic row_rd_en;
-  logic [ROW_W-1:0] row_rd_data;
-
-  dn_ram_1r1w #(
-      .WIDTH(ROW_W),
-      .DEPTH(NGROUP)
-  ) u_row (
-      .clk(clk),
-      .wr_en(row_wr_en),
-      .wr_addr(row_wr_addr),
-      .wr_data(row_wr_data),
-      .rd_en(row_rd_en),
-      .rd_addr(issue_group),
-      .rd_data(row_rd_data)
-  );
-
-  assign row_rd_en = issue && (state_q != ST_PASS1);
-
-  // Pass one, G rows before normalization
-
-  logic p1_valid;
-  rowgroup_t p1_gw;
-  logic [GROUP_IDX_W-1:0] p1_idx_q[4];
-  logic p1_in_valid;
-  logic row_mac_busy;
-  logic [NLAYER-1:0][GW_W-1:0] row_or_q;
-  logic [NLAYER-1:0][GW_W-1:0] abs_or_q;
-  logic abs_valid_q;
-  logic [NLAYER-1:0][EXP_W-1:0] row_shift_q;
-
-  assign p1_in_valid = hgroup_valid_q && (state_q == ST_PASS1);
 
   dn_filt_row #(
       .NLAYER(NLAYER),
@@ -427,29 +453,48 @@ module dn_filt
   ) u_row_mac (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(p1_in_valid),
+      .in_valid(tag1_q[1].valid),
       .mi(mi_q),
       .h(hgroup_q),
       .out_valid(p1_valid),
-      .busy(row_mac_busy),
       .gw(p1_gw)
   );
 
-  always_ff @(posedge clk) begin
-    p1_idx_q[0] <= hgroup_idx_q;
-    for (int i = 1; i < 4; i++) begin
-      p1_idx_q[i] <= p1_idx_q[i-1];
-    end
-  end
+  // Keep the prepared H beside the rows for pass two, so the H store frees after pass one
+  logic h2_rd_en;
+  logic [ROW_ADDR_W-1:0] row2_rd_addr;
+  logic [HROW_W-1:0] h2_rd_data;
+  logic [ROW_W-1:0] gw_rd_data;
+
+  dn_ram_1r1w #(
+      .WIDTH(HROW_W),
+      .DEPTH(ROW_DEPTH)
+  ) u_hcopy (
+      .clk(clk),
+      .wr_en(tag1_q[1].valid),
+      .wr_addr(row_addr(tag1_q[1].entry, tag1_q[1].group)),
+      .wr_data(HROW_W'(hgroup_q)),
+      .rd_en(h2_rd_en),
+      .rd_addr(row2_rd_addr),
+      .rd_data(h2_rd_data)
+  );
+
+  dn_ram_1r1w #(
+      .WIDTH(ROW_W),
+      .DEPTH(ROW_DEPTH)
+  ) u_gw (
+      .clk(clk),
+      .wr_en(p1_valid),
+      .wr_addr(row_addr(tag1_q[5].entry, tag1_q[5].group)),
+      .wr_data(ROW_W'(p1_gw)),
+      .rd_en(h2_rd_en),
+      .rd_addr(row2_rd_addr),
+      .rd_data(gw_rd_data)
+  );
 
   // Merge the magnitudes of each row by OR. The result has the bit length of the row maximum,
   // which is all the row shift needs, without a comparator tree.
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      abs_valid_q <= 1'b0;
-    end else begin
-      abs_valid_q <= p1_valid;
-    end
     for (int l = 0; l < NLAYER; l++) begin
       logic [GW_W-1:0] merged;
       merged = '0;
@@ -462,32 +507,26 @@ module dn_filt
       end
       abs_or_q[l] <= merged;
     end
-    if (state_q == ST_LOAD) begin
-      row_or_q <= '0;
-    end else if (abs_valid_q) begin
-      row_or_q <= row_or_q | abs_or_q;
+    if (tag1_q[6].valid) begin
+      row_or_q[tag1_q[6].entry] <= (tag1_q[6].first ? '0 : row_or_q[tag1_q[6].entry]) | abs_or_q;
     end
   end
 
   // Row shift sg = bitlen(max) - 23, zero for an empty row
-  function automatic logic [6:0] bitlen(input logic [63:0] value);
-    logic [6:0] length;
-    length = '0;
-    for (int i = 0; i < 64; i++) begin
-      if (value[i]) begin
-        length = 7'(i + 1);
-      end
-    end
-    return length;
-  endfunction
-
   always_ff @(posedge clk) begin
-    if (state_q == ST_SHIFT) begin
+    if (!rst_n) begin
+      shift_calc_q <= 1'b0;
+    end else begin
+      shift_calc_q <= tag1_q[6].valid && tag1_q[6].last;
+    end
+    shift_entry_q <= tag1_q[6].entry;
+    if (shift_calc_q) begin
       for (int l = 0; l < NLAYER; l++) begin
-        if (row_or_q[l] == '0) begin
-          row_shift_q[l] <= '0;
+        if (row_or_q[shift_entry_q][l] == '0) begin
+          ctx_shift_q[shift_entry_q][l] <= '0;
         end else begin
-          row_shift_q[l] <= EXP_W'(bitlen(64'(row_or_q[l]))) - EXP_W'(MANT_W - 1);
+          ctx_shift_q[shift_entry_q][l] <= EXP_W'(bitlen(64'(row_or_q[shift_entry_q][l]))) -
+              EXP_W'(MANT_W - 1);
         end
       end
     end
@@ -495,32 +534,59 @@ module dn_filt
 
   // Pass two, normalized rows and the gain sums
 
-  logic rd2_q;
-  logic [GROUP_IDX_W-1:0] rd2_idx_q;
-  logic [2:0] gm_valid_q;
-  logic [GROUP_IDX_W-1:0] gm_idx_q[3];
+  logic active2_q;
+  logic [GROUP_IDX_W-1:0] count2_q;
+  logic [ENTRY_W-1:0] entry2_q;
+  tag_t issue2;
+  tag_t tag2_q[5];
+  hgroup_t h2a_q;
   hgroup_t h2_q;
   gmgroup_t gm;
   logic [GROUP*NLAYER*2-1:0][GW_W-1:0] gm_in;
   logic [GROUP*NLAYER*2-1:0][EXP_W-1:0] gm_shift;
   logic [GROUP*NLAYER*2-1:0][MANT_W-1:0] gm_out;
 
+  always_comb begin
+    issue2 = '0;
+    issue2.valid = active2_q;
+    issue2.first = count2_q == '0;
+    issue2.last = count2_q == GROUP_IDX_W'(NGROUP - 1);
+    issue2.entry = entry2_q;
+    issue2.group = count2_q;
+  end
+
+  assign h2_rd_en = issue2.valid;
+  assign row2_rd_addr = row_addr(entry2_q, count2_q);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      rd2_q <= 1'b0;
-      gm_valid_q <= '0;
+      active2_q <= 1'b0;
+      count2_q  <= '0;
+      entry2_q  <= '0;
+      for (int i = 0; i < 5; i++) begin
+        tag2_q[i] <= '0;
+      end
     end else begin
-      rd2_q <= row_rd_en && (state_q == ST_PASS2);
-      gm_valid_q <= {gm_valid_q[1:0], rd2_q};
+      if (!active2_q && shift_ready_q[entry2_q]) begin
+        active2_q <= 1'b1;
+        count2_q  <= '0;
+      end else if (active2_q) begin
+        count2_q <= count2_q + GROUP_IDX_W'(1);
+        if (issue2.last) begin
+          active2_q <= 1'b0;
+          entry2_q  <= entry2_q + ENTRY_W'(1);
+        end
+      end
+      tag2_q[0] <= issue2;
+      for (int i = 1; i < 5; i++) begin
+        tag2_q[i] <= tag2_q[i-1];
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    rd2_idx_q <= issue_group;
-    gm_idx_q[0] <= rd2_idx_q;
-    gm_idx_q[1] <= gm_idx_q[0];
-    gm_idx_q[2] <= gm_idx_q[1];
-    h2_q <= hgroup_q;
+    h2a_q <= h2_rd_data;
+    h2_q  <= h2a_q;
   end
 
   // Round Gw to 24 bits by each row shift
@@ -528,8 +594,8 @@ module dn_filt
     for (int a = 0; a < GROUP; a++) begin
       for (int l = 0; l < NLAYER; l++) begin
         for (int p = 0; p < 2; p++) begin
-          gm_in[(a*NLAYER+l)*2+p] = row_rd_data[((a*NLAYER+l)*2+p)*GW_W+:GW_W];
-          gm_shift[(a*NLAYER+l)*2+p] = row_shift_q[l];
+          gm_in[(a*NLAYER+l)*2+p] = gw_rd_data[((a*NLAYER+l)*2+p)*GW_W+:GW_W];
+          gm_shift[(a*NLAYER+l)*2+p] = ctx_shift_q[tag2_q[0].entry][l];
         end
       end
     end
@@ -557,40 +623,30 @@ module dn_filt
     end
   end
 
-  // Write Gm back over Gw
-  always_comb begin
-    row_wr_en   = 1'b0;
-    row_wr_addr = p1_idx_q[3];
-    row_wr_data = ROW_W'(p1_gw);
-    if (p1_valid) begin
-      row_wr_en = 1'b1;
-    end else if (gm_valid_q[1]) begin
-      row_wr_en   = 1'b1;
-      row_wr_addr = gm_idx_q[1];
-      for (int a = 0; a < GROUP; a++) begin
-        for (int l = 0; l < NLAYER; l++) begin
-          for (int p = 0; p < 2; p++) begin
-            row_wr_data[((a*NLAYER+l)*2+p)*GW_W+:GW_W] = GW_W'($signed(gm[a][l][p]));
-          end
-        end
-      end
-    end
-  end
+  // Normalized rows for pass three
+  logic rd3_en;
+  logic [ROW_ADDR_W-1:0] row3_rd_addr;
+  logic [GMROW_W-1:0] gm_rd_data;
+
+  dn_ram_1r1w #(
+      .WIDTH(GMROW_W),
+      .DEPTH(ROW_DEPTH)
+  ) u_gm (
+      .clk(clk),
+      .wr_en(tag2_q[2].valid),
+      .wr_addr(row_addr(tag2_q[2].entry, tag2_q[2].group)),
+      .wr_data(GMROW_W'(gm)),
+      .rd_en(rd3_en),
+      .rd_addr(row3_rd_addr),
+      .rd_data(gm_rd_data)
+  );
 
   // Gain products re(Gm) re(Hn) and im(Gm) im(Hn), then their sums
   logic signed [MANT_W+SMP_W-1:0] gprod_q[GROUP][NLAYER][2];
   logic signed [BW_W-1:0] gsum_q[NLAYER];
   logic [NLAYER-1:0][MANT_W-1:0] gmax_q;
-  logic [NLAYER-1:0][MANT_W-1:0] gmax_row_q;
-  logic [1:0] gsum_valid_q;
-  logic [NLAYER-1:0][BW_W-1:0] bw_q;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      gsum_valid_q <= '0;
-    end else begin
-      gsum_valid_q <= {gsum_valid_q[0], gm_valid_q[1]};
-    end
     for (int a = 0; a < GROUP; a++) begin
       for (int l = 0; l < NLAYER; l++) begin
         gprod_q[a][l][RE] <= $signed(gm[a][l][RE]) * $signed(h2_q[a][l][RE]);
@@ -624,23 +680,26 @@ module dn_filt
       end
       gsum_q[l] <= sum;
     end
-    if (state_q == ST_SHIFT) begin
-      bw_q <= '0;
-      gmax_row_q <= '0;
-    end else begin
+    if (tag2_q[3].valid) begin
       for (int l = 0; l < NLAYER; l++) begin
-        if (gsum_valid_q[0] && (gmax_q[l] > gmax_row_q[l])) begin
-          gmax_row_q[l] <= gmax_q[l];
+        if (tag2_q[3].first || (gmax_q[l] > ctx_gmax_q[tag2_q[3].entry][l])) begin
+          ctx_gmax_q[tag2_q[3].entry][l] <= gmax_q[l];
         end
-        if (gsum_valid_q[1]) begin
-          bw_q[l] <= bw_q[l] + gsum_q[l];
-        end
+      end
+    end
+    if (tag2_q[4].valid) begin
+      for (int l = 0; l < NLAYER; l++) begin
+        ctx_bw_q[tag2_q[4].entry][l] <= (tag2_q[4].first ? '0 : ctx_bw_q[tag2_q[4].entry][l]) +
+            gsum_q[l];
       end
     end
   end
 
   // Gain, SINR and weight scale, one layer per cycle
 
+  logic active_gain_q;
+  logic [LAYER_W-1:0] gain_in_layer;
+  logic [ENTRY_W-1:0] entry_gain_q;
   logic gain_valid;
   logic [LAYER_W-1:0] gain_layer;
   logic [SINR_W-1:0] gain_sinr;
@@ -648,96 +707,177 @@ module dn_filt
   logic [RECIP_W-1:0] gain_rb;
   logic [EXP_W-1:0] gain_wshift;
   logic gain_flag;
-  logic [LAYER_W-1:0] gain_in_layer;
-  logic [LAYER_W:0] gain_out_count_q;
-  logic [NLAYER-1:0][SINR_W-1:0] sinr_q;
-  logic [NLAYER-1:0][WEXP_W-1:0] wexp_q;
-  logic [NLAYER-1:0][RECIP_W-1:0] rb_q;
-  logic [NLAYER-1:0][EXP_W-1:0] wshift_q;
-  logic gain_flag_q;
-  logic signed [EXP_W-1:0] gain_exp;
+  logic [ENTRY_W-1:0] gain_entry;
+  logic [LAYER_W-1:0] gain_out_count_q;
+  logic gain_in_valid_q;
+  logic [LAYER_W-1:0] gain_in_layer_q;
+  logic gain_in_active_q;
+  logic [ENTRY_W-1:0] gain_in_entry_q;
+  logic [BW_W-1:0] gain_in_bw_q;
+  logic [MANT_W-1:0] gain_in_mi_diag_q;
+  logic [MANT_W-1:0] gain_in_sigma_q;
+  logic signed [EXP_W-1:0] gain_in_shift_q;
+  logic signed [EXP_W-1:0] gain_in_inv_exp_q;
+  logic signed [EXP_W-1:0] gain_in_aexp_q;
+  logic [MANT_W-1:0] gain_in_gmax_q;
+  logic [HEXP_W-1:0] gain_in_hexp_q;
 
-  assign gain_issue = (state_q == ST_GAIN) && (count_q < COUNT_W'(NLAYER));
-  assign gain_in_layer = LAYER_W'(count_q);
-  assign gain_done = gain_out_count_q == (LAYER_W + 1)'(NLAYER);
-  assign gain_exp = row_shift_q[gain_in_layer] + EXP_W'(inv_exp_q) - EXP_W'(info_q.aexp);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      active_gain_q <= 1'b0;
+      gain_in_layer <= '0;
+      entry_gain_q <= '0;
+      gain_out_count_q <= '0;
+    end else begin
+      if (!active_gain_q && sum_ready_q[entry_gain_q]) begin
+        active_gain_q <= 1'b1;
+        gain_in_layer <= '0;
+      end else if (active_gain_q) begin
+        gain_in_layer <= gain_in_layer + LAYER_W'(1);
+        if (gain_in_layer == LAYER_W'(NLAYER - 1)) begin
+          active_gain_q <= 1'b0;
+          entry_gain_q  <= entry_gain_q + ENTRY_W'(1);
+        end
+      end
+      if (gain_valid) begin
+        gain_out_count_q <= (gain_out_count_q == LAYER_W'(NLAYER - 1)) ? '0 :
+            gain_out_count_q + LAYER_W'(1);
+      end
+    end
+  end
+
+  // Register the operands of the selected entry and layer ahead of the gain multipliers
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      gain_in_valid_q <= 1'b0;
+    end else begin
+      gain_in_valid_q <= active_gain_q;
+    end
+    gain_in_layer_q <= gain_in_layer;
+    gain_in_active_q <= gain_in_layer < ctx_layers_q[entry_gain_q];
+    gain_in_entry_q <= entry_gain_q;
+    gain_in_bw_q <= ctx_bw_q[entry_gain_q][gain_in_layer];
+    gain_in_mi_diag_q <= ctx_mi_diag_q[entry_gain_q][gain_in_layer];
+    gain_in_sigma_q <= ctx_sigma_q[entry_gain_q];
+    gain_in_shift_q <= ctx_shift_q[entry_gain_q][gain_in_layer];
+    gain_in_inv_exp_q <= EXP_W'($signed(ctx_inv_exp_q[entry_gain_q]));
+    gain_in_aexp_q <= EXP_W'($signed(ctx_aexp_q[entry_gain_q]));
+    gain_in_gmax_q <= ctx_gmax_q[entry_gain_q][gain_in_layer];
+    gain_in_hexp_q <= ctx_hexp_q[entry_gain_q];
+  end
 
   dn_filt_gain #(
       .BW_W (BW_W),
-      .EXP_W(EXP_W)
+      .EXP_W(EXP_W),
+      .TAG_W(ENTRY_W)
   ) u_gain (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(gain_issue),
-      .in_layer(gain_in_layer),
-      .in_active(gain_in_layer < hdr_q.layers),
-      .in_bw(bw_q[gain_in_layer]),
-      .in_mi_diag(mi_q[gain_in_layer][gain_in_layer][RE]),
-      .in_sigma(info_q.sigma_m),
-      .in_gain_exp(gain_exp),
-      .in_inv_exp(EXP_W'(inv_exp_q)),
-      .in_mx_gm(gmax_row_q[gain_in_layer]),
-      .in_hexp(hdr_q.hexp),
+      .in_valid(gain_in_valid_q),
+      .in_layer(gain_in_layer_q),
+      .in_active(gain_in_active_q),
+      .in_bw(gain_in_bw_q),
+      .in_mi_diag(gain_in_mi_diag_q),
+      .in_sigma(gain_in_sigma_q),
+      .in_gain_exp(gain_in_shift_q + gain_in_inv_exp_q - gain_in_aexp_q),
+      .in_inv_exp(gain_in_inv_exp_q),
+      .in_mx_gm(gain_in_gmax_q),
+      .in_hexp(gain_in_hexp_q),
+      .in_tag(gain_in_entry_q),
       .out_valid(gain_valid),
       .out_layer(gain_layer),
       .out_sinr(gain_sinr),
       .out_wexp(gain_wexp),
       .out_rb(gain_rb),
       .out_wshift(gain_wshift),
-      .out_flag(gain_flag)
+      .out_flag(gain_flag),
+      .out_tag(gain_entry)
   );
 
   always_ff @(posedge clk) begin
-    if (state_q == ST_SHIFT) begin
-      gain_out_count_q <= '0;
-      gain_flag_q <= 1'b0;
-    end else if (gain_valid) begin
-      gain_out_count_q <= gain_out_count_q + 1'b1;
-      sinr_q[gain_layer] <= gain_sinr;
-      wexp_q[gain_layer] <= gain_wexp;
-      rb_q[gain_layer] <= gain_rb;
-      wshift_q[gain_layer] <= gain_wshift;
-      gain_flag_q <= gain_flag_q | gain_flag;
+    if (gain_valid) begin
+      ctx_sinr_q[gain_entry][gain_layer] <= gain_sinr;
+      ctx_wexp_q[gain_entry][gain_layer] <= gain_wexp;
+      ctx_rb_q[gain_entry][gain_layer] <= gain_rb;
+      ctx_wshift_q[gain_entry][gain_layer] <= gain_wshift;
+      ctx_gain_flag_q[gain_entry] <= ((gain_out_count_q == '0) ? 1'b0 :
+          ctx_gain_flag_q[gain_entry]) | gain_flag;
     end
   end
 
   // Pass three, unbiased weights into bank words
 
-  logic rd3_q;
-  logic [GROUP_IDX_W-1:0] rd3_idx_q;
-  logic [2:0] w_valid_q;
-  logic [GROUP_IDX_W-1:0] w_idx_q[3];
+  logic active3_q;
+  logic [GROUP_IDX_W-1:0] count3_q;
+  logic [ENTRY_W-1:0] entry3_q;
+  tag_t issue3;
+  tag_t tag3_q[4];
   logic [GROUP*NLAYER*2-1:0][WP_W-1:0] wp_q;
   logic [GROUP*NLAYER*2-1:0][EXP_W-1:0] wp_shift;
   logic [GROUP*NLAYER*2-1:0][WGT_W-1:0] wm;
   logic [NLAYER-1:0][EQ_ANT_PER_CYCLE-1:0][2*WGT_W-1:0] word_q;
   logic word_write_q;
+  logic word_last_q;
+  logic [ENTRY_W-1:0] word_entry_q;
   logic [WORD_IDX_W-1:0] word_idx_q;
+  logic meta_valid_q;
+  logic [ENTRY_W-1:0] meta_entry_q;
 
+  always_comb begin
+    issue3 = '0;
+    issue3.valid = active3_q;
+    issue3.first = count3_q == '0;
+    issue3.last = count3_q == GROUP_IDX_W'(NGROUP - 1);
+    issue3.entry = entry3_q;
+    issue3.group = count3_q;
+  end
+
+  assign rd3_en = issue3.valid;
+  assign row3_rd_addr = row_addr(entry3_q, count3_q);
+
+  // Start pass three only after a cycle without issue, which leaves the meta write its own cycle
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      rd3_q <= 1'b0;
-      w_valid_q <= '0;
+      active3_q <= 1'b0;
+      count3_q  <= '0;
+      entry3_q  <= '0;
+      for (int i = 0; i < 4; i++) begin
+        tag3_q[i] <= '0;
+      end
       word_write_q <= 1'b0;
+      word_last_q  <= 1'b0;
+      meta_valid_q <= 1'b0;
     end else begin
-      rd3_q <= row_rd_en && (state_q == ST_PASS3);
-      w_valid_q <= {w_valid_q[1:0], rd3_q};
-      word_write_q <= w_valid_q[2] && ((int'(w_idx_q[2]) % GROUPS_PER_WORD) == GROUPS_PER_WORD - 1);
+      if (!active3_q && gain_ready_q[entry3_q]) begin
+        active3_q <= 1'b1;
+        count3_q  <= '0;
+      end else if (active3_q) begin
+        count3_q <= count3_q + GROUP_IDX_W'(1);
+        if (issue3.last) begin
+          active3_q <= 1'b0;
+          entry3_q  <= entry3_q + ENTRY_W'(1);
+        end
+      end
+      tag3_q[0] <= issue3;
+      for (int i = 1; i < 4; i++) begin
+        tag3_q[i] <= tag3_q[i-1];
+      end
+      word_write_q <= tag3_q[3].valid &&
+          ((int'(tag3_q[3].group) % GROUPS_PER_WORD) == GROUPS_PER_WORD - 1);
+      word_last_q <= tag3_q[3].valid && tag3_q[3].last;
+      meta_valid_q <= word_last_q;
     end
   end
 
   // Multiply Gm by the gain reciprocal
   always_ff @(posedge clk) begin
-    rd3_idx_q  <= issue_group;
-    w_idx_q[0] <= rd3_idx_q;
-    w_idx_q[1] <= w_idx_q[0];
-    w_idx_q[2] <= w_idx_q[1];
     for (int a = 0; a < GROUP; a++) begin
       for (int l = 0; l < NLAYER; l++) begin
         for (int p = 0; p < 2; p++) begin
           logic signed [MANT_W-1:0] value;
-          value = row_rd_data[((a*NLAYER+l)*2+p)*GW_W+:MANT_W];
-          wp_q[(a*NLAYER+l)*2+p] <= $signed(value) * $signed({1'b0, rb_q[l]});
+          value = gm_rd_data[((a*NLAYER+l)*2+p)*MANT_W+:MANT_W];
+          wp_q[(a*NLAYER+l)*2+p] <= $signed(value) * $signed({1'b0, ctx_rb_q[tag3_q[0].entry][l]});
         end
       end
     end
@@ -747,7 +887,7 @@ module dn_filt
     for (int a = 0; a < GROUP; a++) begin
       for (int l = 0; l < NLAYER; l++) begin
         for (int p = 0; p < 2; p++) begin
-          wp_shift[(a*NLAYER+l)*2+p] = wshift_q[l];
+          wp_shift[(a*NLAYER+l)*2+p] = ctx_wshift_q[tag3_q[1].entry][l];
         end
       end
     end
@@ -767,43 +907,77 @@ module dn_filt
 
   // Gather groups into one bank word
   always_ff @(posedge clk) begin
-    if (w_valid_q[2]) begin
+    if (tag3_q[3].valid) begin
       for (int a = 0; a < GROUP; a++) begin
         for (int l = 0; l < NLAYER; l++) begin
           int position;
-          position = (int'(w_idx_q[2]) % GROUPS_PER_WORD) * GROUP + a;
+          position = (int'(tag3_q[3].group) % GROUPS_PER_WORD) * GROUP + a;
           word_q[l][position] <= {wm[(a*NLAYER+l)*2+IM], wm[(a*NLAYER+l)*2+RE]};
         end
       end
-      word_idx_q <= WORD_IDX_W'(int'(w_idx_q[2]) / GROUPS_PER_WORD);
+      word_idx_q   <= WORD_IDX_W'(int'(tag3_q[3].group) / GROUPS_PER_WORD);
+      word_entry_q <= tag3_q[3].entry;
+    end
+    meta_entry_q <= word_entry_q;
+  end
+
+  // Entry state
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      busy_q <= '0;
+      shift_ready_q <= '0;
+      sum_ready_q <= '0;
+      gain_ready_q <= '0;
+    end else begin
+      if (gran_start) begin
+        busy_q[entry1_q] <= 1'b1;
+      end
+      if (meta_valid_q) begin
+        busy_q[meta_entry_q] <= 1'b0;
+      end
+      if (shift_calc_q) begin
+        shift_ready_q[shift_entry_q] <= 1'b1;
+      end
+      if (!active2_q && shift_ready_q[entry2_q]) begin
+        shift_ready_q[entry2_q] <= 1'b0;
+      end
+      if (tag2_q[4].valid && tag2_q[4].last) begin
+        sum_ready_q[tag2_q[4].entry] <= 1'b1;
+      end
+      if (!active_gain_q && sum_ready_q[entry_gain_q]) begin
+        sum_ready_q[entry_gain_q] <= 1'b0;
+      end
+      if (gain_valid && (gain_out_count_q == LAYER_W'(NLAYER - 1))) begin
+        gain_ready_q[gain_entry] <= 1'b1;
+      end
+      if (!active3_q && gain_ready_q[entry3_q]) begin
+        gain_ready_q[entry3_q] <= 1'b0;
+      end
     end
   end
 
   // Bank writes and granule end
 
-  logic [FLAG_W-1:0] gran_flags;
+  logic [FLAG_W-1:0] meta_flags;
 
-  assign pipe_busy = read1_q || hgroup_valid_q || (p1_valid || abs_valid_q) || row_mac_busy ||
-      rd2_q || (|gm_valid_q) || (|gsum_valid_q) || rd3_q || (|w_valid_q) || word_write_q;
-
-  assign meta_write = (state_q == ST_META) && write_ok_q;
+  assign meta_write = rst_n && meta_valid_q && write_ok_q;
 
   always_comb begin
-    gran_flags = '0;
-    gran_flags[FLAG_NEAR_SINGULAR] = info_q.near_singular || gain_flag_q;
+    meta_flags = '0;
+    meta_flags[FLAG_NEAR_SINGULAR] = ctx_singular_q[meta_entry_q] || ctx_gain_flag_q[meta_entry_q];
   end
 
-  assign wbank_wr_bus.wr_en = word_write_q && write_ok_q;
-  assign wbank_wr_bus.wr_gidx = hdr_q.gidx;
+  assign wbank_wr_bus.wr_en = rst_n && word_write_q && write_ok_q;
+  assign wbank_wr_bus.wr_gidx = ctx_gidx_q[word_entry_q];
   assign wbank_wr_bus.wr_word = word_idx_q;
   assign wbank_wr_bus.wr_wgt = word_q;
   assign wbank_wr_bus.meta_en = meta_write;
-  assign wbank_wr_bus.meta_gidx = hdr_q.gidx;
-  assign wbank_wr_bus.meta_wexp = wexp_q;
-  assign wbank_wr_bus.meta_sinr = sinr_q;
-  assign wbank_wr_bus.meta_flags = gran_flags;
+  assign wbank_wr_bus.meta_gidx = ctx_gidx_q[meta_entry_q];
+  assign wbank_wr_bus.meta_wexp = ctx_wexp_q[meta_entry_q];
+  assign wbank_wr_bus.meta_sinr = ctx_sinr_q[meta_entry_q];
+  assign wbank_wr_bus.meta_flags = meta_flags;
 
-  assign hstore_rel = gran_drop || ((state_q == ST_PASS2) && !issue && !pipe_busy);
-  assign stat_bus.ev_gran_singular = meta_write && gran_flags[FLAG_NEAR_SINGULAR];
+  assign hstore_rel = gran_drop || (rst_n && issue1.valid && issue1.last);
+  assign stat_bus.ev_gran_singular = meta_write && meta_flags[FLAG_NEAR_SINGULAR];
 
 endmodule

@@ -4,7 +4,8 @@ module dn_filt_gain
   import dn_pkg::*;
 #(
     parameter int BW_W  = 46,
-    parameter int EXP_W = 14
+    parameter int EXP_W = 14,
+    parameter int TAG_W = 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -19,6 +20,7 @@ module dn_filt_gain
     input logic [  EXP_W-1:0] in_inv_exp,
     input logic [ MANT_W-1:0] in_mx_gm,
     input logic [ HEXP_W-1:0] in_hexp,
+    input logic [  TAG_W-1:0] in_tag,
 
     output logic               out_valid,
     output logic [LAYER_W-1:0] out_layer,
@@ -26,7 +28,8 @@ module dn_filt_gain
     output logic [ WEXP_W-1:0] out_wexp,
     output logic [RECIP_W-1:0] out_rb,
     output logic [  EXP_W-1:0] out_wshift,
-    output logic               out_flag
+    output logic               out_flag,
+    output logic [  TAG_W-1:0] out_tag
 );
 
   localparam int OW_W = 2 * MANT_W;
@@ -44,6 +47,7 @@ module dn_filt_gain
     logic signed [EXP_W-1:0] gain_exp;
     logic [MANT_W-1:0] mx_gm;
     logic [HEXP_W-1:0] hexp;
+    logic [TAG_W-1:0] tag;
   } ctx_t;
 
   function automatic logic [LEN_W-1:0] bitlen(input logic [63:0] value);
@@ -105,6 +109,7 @@ module dn_filt_gain
     ctx1_q.gain_exp <= in_gain_exp;
     ctx1_q.mx_gm <= in_mx_gm;
     ctx1_q.hexp <= in_hexp;
+    ctx1_q.tag <= in_tag;
     bw1_q <= in_bw;
     ow1_q <= $signed({1'b0, in_sigma}) * $signed(in_mi_diag);
     inv_exp1_q <= in_inv_exp;
@@ -254,6 +259,7 @@ module dn_filt_gain
   // Encode SINR, clamp the exponent, blank inactive layers
   always_ff @(posedge clk) begin
     out_layer  <= ctx8_q.layer;
+    out_tag    <= ctx8_q.tag;
     out_rb     <= rb8_q;
     out_wshift <= wshift8_q;
     if (!ctx8_q.active) begin

@@ -13,7 +13,6 @@ module dn_filt_row
     input logic [NLAYER-1:0][NLAYER-1:0][1:0][MANT_W-1:0] mi,
     input logic [GROUP-1:0][NLAYER-1:0][1:0][SMP_W-1:0] h,
     output logic out_valid,
-    output logic busy,
     output logic [GROUP-1:0][NLAYER-1:0][1:0][GW_W-1:0] gw
 );
 
@@ -97,6 +96,5 @@ module dn_filt_row
   end
 
   assign out_valid = valid_q[3];
-  assign busy = |valid_q;
 
 endmodule

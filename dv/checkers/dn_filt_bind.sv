@@ -1,6 +1,8 @@
 // Filter checker binding
 
-bind dn_filt dn_filt_chk u_filt_chk (
+bind dn_filt dn_filt_chk #(
+    .NENTRY(NENTRY)
+) u_filt_chk (
     .clk(clk),
     .rst_n(rst_n),
     .ring_avail(iring_bus.avail),
@@ -18,5 +20,7 @@ bind dn_filt dn_filt_chk u_filt_chk (
     .lost(wbank_wr_bus.lost),
     .bank_rel(wbank_wr_bus.rel),
     .wr_en(wbank_wr_bus.wr_en),
-    .meta_en(wbank_wr_bus.meta_en)
+    .meta_en(wbank_wr_bus.meta_en),
+    .entry_busy(busy_q),
+    .entry_ready(shift_ready_q | sum_ready_q | gain_ready_q)
 );

@@ -2,7 +2,9 @@
 
 module dn_filt_chk
   import dn_pkg::*;
-(
+#(
+    parameter int NENTRY = 4
+) (
     input logic clk,
     input logic rst_n,
     input logic ring_avail,
@@ -20,7 +22,9 @@ module dn_filt_chk
     input logic lost,
     input logic bank_rel,
     input logic wr_en,
-    input logic meta_en
+    input logic meta_en,
+    input logic [NENTRY-1:0] entry_busy,
+    input logic [NENTRY-1:0] entry_ready
 );
 
   // Ring and H store
@@ -61,5 +65,12 @@ module dn_filt_chk
 
   a_no_write_after_loss :
   assert property (@(posedge clk) disable iff (!rst_n) lost |=> !(wr_en || meta_en));
+
+  // Granules in flight
+  a_meta_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) meta_en |-> !wr_en);
+
+  a_ready_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) (entry_ready & ~entry_busy) == '0);
 
 endmodule

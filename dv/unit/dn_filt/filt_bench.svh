@@ -1,0 +1,673 @@
+// Filter unit bench body
+
+`ifndef FILT_BENCH_SVH
+`define FILT_BENCH_SVH
+
+import "DPI-C" function void dn_c_granule(
+  input int nant,
+  input int nlayer,
+  input int layers,
+  input int unsigned mask,
+  input int unsigned noise_var,
+  input int unsigned det_floor,
+  input int h[512],
+  output int hexp,
+  output int a24[128],
+  output int aexp,
+  output int sigma_m,
+  output int inv[128],
+  output int inv_exp,
+  output int w[512],
+  output int wexp[8],
+  output int sinr[8],
+  output int flags
+);
+
+import "DPI-C" function void dn_c_inv2(
+  input int a,
+  input int br,
+  input int bi,
+  input int d,
+  input int e,
+  input int unsigned floor_reg,
+  output int oa,
+  output int obr,
+  output int obi,
+  output int od,
+  output int eo,
+  output int flag
+);
+
+/* verilator lint_off DECLFILENAME */
+module filt_bench #(
+    parameter int NANT = 8,
+    parameter int NLAYER = 2,
+    parameter int FILT_MACS = 16,
+    parameter int EQ_ANT_PER_CYCLE = 4,
+    parameter int SEED = 1,
+    parameter int RATE_TARGET = 40
+) (
+    input  logic clk,
+    input  logic rst_n,
+    output logic done,
+    output int   passed,
+    output int   failed
+);
+  import dn_pkg::*;
+
+  // One granule as the gram and the inverter would hand it over. Verilator 5.052 reports the
+  // members of this class as unused or undriven although the bench sets and reads every one.
+  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNDRIVEN */
+  class filt_granule;
+    int slot;
+    int epoch;
+    int gidx;
+    int layers;
+    int unsigned mask;
+    int unsigned noise_var;
+    int unsigned det_floor;
+    int h[512];
+    int hexp;
+    int a24[128];
+    int aexp;
+    int sigma_m;
+    int inv[128];
+    int inv_exp;
+    int w[512];
+    int wexp[8];
+    int sinr[8];
+    int flags;
+    int inv_flag;
+    int ready_cycle;
+    bit words_seen[2];
+    string kind;
+    int inv2[4];
+    int inv2_exp;
+
+    // Draw the estimate and run the model. Class methods keep a single copy in the
+    // simulation model, where module tasks are expanded at every call.
+    function void compute(input int nant, input int nlayer);
+      int scale;
+      scale = $urandom_range(3, 15);
+      for (int e = 0; e < nant * nlayer; e++) begin
+        int k;
+        int l;
+        k = e / nlayer;
+        l = e % nlayer;
+        h[2*e] = int'($signed(16'($urandom))) >>> (15 - scale);
+        h[2*e+1] = int'($signed(16'($urandom))) >>> (15 - scale);
+        if (kind == "zero column" && l == 1) begin
+          h[2*e]   = 0;
+          h[2*e+1] = 0;
+        end
+        if (kind == "all-zero H") begin
+          h[2*e]   = 0;
+          h[2*e+1] = 0;
+        end
+        if (kind == "equal columns" && l == 1) begin
+          h[2*e]   = h[2*(k*nlayer)];
+          h[2*e+1] = h[2*(k*nlayer)+1];
+        end
+      end
+      if (kind == "full scale") begin
+        h[0] = -32768;
+        h[1] = 32767;
+      end
+      dn_c_granule(nant, nlayer, layers, mask, noise_var, det_floor, h, hexp, a24, aexp, sigma_m,
+                   inv, inv_exp, w, wexp, sinr, flags);
+      dn_c_inv2(a24[0], a24[2], a24[3], a24[18], 0, det_floor, inv2[0], inv2[1], inv2[2], inv2[3],
+                inv2_exp, inv_flag);
+    endfunction
+
+    // One H store beat, with the rows of disabled antennas zeroed
+    function logic [AXIS_IN_W-1:0] beat(input int nlayer, input int b);
+      logic [AXIS_IN_W-1:0] data;
+      data = '0;
+      for (int e = b * BEAT_LANES; e < (b + 1) * BEAT_LANES; e++) begin
+        if (mask[e/nlayer]) begin
+          data[32*(e%BEAT_LANES)+:32] = {16'(h[2*e+1]), 16'(h[2*e])};
+        end
+      end
+      return data;
+    endfunction
+  endclass
+  /* verilator lint_on UNDRIVEN */
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  localparam int BEATS = NANT * NLAYER / BEAT_LANES;
+  localparam int BEAT_IDX_W = (BEATS > 1) ? $clog2(BEATS) : 1;
+  localparam int WORDS = NANT / EQ_ANT_PER_CYCLE;
+  localparam int HSTORE_DEPTH = 96;
+
+  dn_iring_if iring_bus ();
+  dn_close_if close_bus ();
+  dn_stat_if stat_bus ();
+
+  dn_hstore_if #(
+      .NANT  (NANT),
+      .NLAYER(NLAYER)
+  ) hstore_bus ();
+
+  dn_wbank_wr_if #(
+      .NANT(NANT),
+      .NLAYER(NLAYER),
+      .EQ_ANT_PER_CYCLE(EQ_ANT_PER_CYCLE)
+  ) wr_bus ();
+
+  dn_filt #(
+      .NANT(NANT),
+      .NLAYER(NLAYER),
+      .FILT_MACS(FILT_MACS),
+      .EQ_ANT_PER_CYCLE(EQ_ANT_PER_CYCLE)
+  ) u_dut (
+      .clk(clk),
+      .rst_n(dut_rst_n),
+      .iring_bus(iring_bus.filt),
+      .hstore_bus(hstore_bus.filt),
+      .close_bus(close_bus.user),
+      .wbank_wr_bus(wr_bus.filt),
+      .stat_bus(stat_bus.filt)
+  );
+
+  // The bench can reset the filter on its own, in the middle of traffic
+  logic bench_rst_n = 1'b1;
+  logic dut_rst_n;
+  assign dut_rst_n = rst_n && bench_rst_n;
+
+  string name;
+  int cycle = 0;
+  filt_granule ring_q[$];
+  filt_granule expect_q[$];
+  int hstore_written = 0;
+  int hstore_released = 0;
+  int metas_in_slot = 0;
+  int flagged_expected = 0;
+  int flagged_counted = 0;
+  int granules_checked = 0;
+  int granules_dropped = 0;
+  int first_meta_cycle = -1;
+  int last_meta_cycle = 0;
+
+  // Throughput measurement over one slot with the ring kept full
+  int rate_slot = -1;
+  int rate_first = 0;
+  int rate_last = 0;
+  int rate_count = 0;
+
+  // Bank side as the weight bank would answer
+  logic bank_held;
+  logic bank_index;
+  int bank_slot;
+  int closes_sent[int];
+  int releases = 0;
+  logic lose_now;
+
+  function automatic void check(input string what, input logic ok);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("%s FAIL cycle %0d: %s", name, cycle, what);
+    end
+  endfunction
+
+  always_comb begin
+    wr_bus.acq_gnt = dut_rst_n && wr_bus.acq_req && !bank_held && !lose_now;
+    wr_bus.acq_bank = bank_index;
+    wr_bus.lost = lose_now && bank_held;
+  end
+
+  // Ring head as the inverter presents it
+  always_comb begin
+    iring_bus.avail = 1'b0;
+    iring_bus.hdr   = '0;
+    iring_bus.info  = '0;
+    if (ring_q.size() > 0 && ring_q[0].ready_cycle <= cycle) begin
+      iring_bus.avail = 1'b1;
+      iring_bus.hdr.slot = 8'(ring_q[0].slot);
+      iring_bus.hdr.epoch = 4'(ring_q[0].epoch);
+      iring_bus.hdr.gidx = 9'(ring_q[0].gidx);
+      iring_bus.hdr.layers = 4'(ring_q[0].layers);
+      iring_bus.hdr.psize = PSIZE_2;
+      iring_bus.hdr.hexp = 4'(ring_q[0].hexp);
+      iring_bus.hdr.noise_var = ring_q[0].noise_var;
+      iring_bus.hdr.det_floor = 24'(ring_q[0].det_floor);
+      iring_bus.info.aexp = 8'(ring_q[0].aexp);
+      iring_bus.info.sigma_m = 24'(ring_q[0].sigma_m);
+      iring_bus.info.near_singular = ring_q[0].inv_flag[0];
+    end
+  end
+
+  function automatic logic [2*MANT_W-1:0] inv_entry(input filt_granule g, input int i, input int j);
+    return {24'(g.inv[2*(i*8+j)+1]), 24'(g.inv[2*(i*8+j)])};
+  endfunction
+
+  // Ring reads, releases and the bank handshake. The scoreboard objects and counters are
+  // updated in place, because the checks that follow in the same cycle read them.
+  /* verilator lint_off BLKSEQ */
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (!dut_rst_n) begin
+      bank_held  <= 1'b0;
+      bank_index <= 1'b0;
+      if (rst_n) begin
+        check("no transfer while the filter is in reset",
+              !(iring_bus.rd_en || iring_bus.rel || hstore_bus.rel || wr_bus.acq_req ||
+                wr_bus.rel || wr_bus.wr_en || wr_bus.meta_en || stat_bus.ev_gran_singular));
+      end
+    end else begin
+      if (iring_bus.rd_en) begin
+        check("ring read with a granule present", iring_bus.avail);
+        check("ring read of block 0", iring_bus.rd_blk == '0);
+        if (ring_q.size() > 0) begin
+          iring_bus.rd_data[0] <= inv_entry(ring_q[0], 0, 0);
+          iring_bus.rd_data[1] <= inv_entry(ring_q[0], 0, 1);
+          iring_bus.rd_data[2] <= inv_entry(ring_q[0], 1, 0);
+          iring_bus.rd_data[3] <= inv_entry(ring_q[0], 1, 1);
+          iring_bus.rd_exp <= 10'(ring_q[0].inv_exp);
+        end
+      end
+      if (iring_bus.rel) begin
+        check("ring release with a granule present", iring_bus.avail);
+        if (ring_q.size() > 0) void'(ring_q.pop_front());
+      end
+      if (hstore_bus.rel) begin
+        hstore_released <= hstore_released + 1;
+        check("H store release of a written granule", hstore_released < hstore_written);
+      end
+
+      if (wr_bus.acq_gnt) begin
+        bank_held <= 1'b1;
+        bank_slot <= int'(wr_bus.acq_slot);
+        metas_in_slot <= 0;
+      end
+      if (wr_bus.rel) begin
+        check("release of a held bank", bank_held);
+        check("release after the close", closes_sent.exists(bank_slot));
+        if (closes_sent.exists(bank_slot)) begin
+          check($sformatf(
+                "release of slot %0d after all %0d granules", bank_slot, closes_sent[bank_slot]),
+                metas_in_slot == closes_sent[bank_slot]);
+        end
+        releases   <= releases + 1;
+        bank_held  <= 1'b0;
+        bank_index <= !bank_index;
+      end
+
+      // Bank writes against the model
+      if (wr_bus.wr_en) begin
+        check("weight write into a held bank", bank_held);
+        if (expect_q.size() == 0) begin
+          check("weight write with a granule expected", 1'b0);
+        end else begin
+          filt_granule g;
+          logic [NLAYER-1:0][EQ_ANT_PER_CYCLE-1:0][2*WGT_W-1:0] want;
+          g = expect_q[0];
+          for (int i = 0; i < NLAYER * EQ_ANT_PER_CYCLE; i++) begin
+            int l;
+            int k;
+            l = i / EQ_ANT_PER_CYCLE;
+            k = int'(wr_bus.wr_word) * EQ_ANT_PER_CYCLE + i % EQ_ANT_PER_CYCLE;
+            want[l][i%EQ_ANT_PER_CYCLE] = {18'(g.w[2*(l*32+k)+1]), 18'(g.w[2*(l*32+k)])};
+          end
+          check($sformatf("weight word gidx %0d", g.gidx), wr_bus.wr_gidx == 9'(g.gidx));
+          if (wr_bus.wr_wgt !== want) begin
+            $display("%s %s granule gidx %0d word %0d: weights differ", name, g.kind, g.gidx,
+                     wr_bus.wr_word);
+            for (int l = 0; l < NLAYER; l++) begin
+              $display("  layer %0d got %h want %h", l, wr_bus.wr_wgt[l], want[l]);
+            end
+          end
+          check($sformatf("weights of %s granule", g.kind), wr_bus.wr_wgt === want);
+          check("word written once", !g.words_seen[wr_bus.wr_word]);
+          g.words_seen[wr_bus.wr_word] = 1'b1;
+        end
+      end
+      if (wr_bus.meta_en) begin
+        check("meta write into a held bank", bank_held);
+        if (expect_q.size() == 0) begin
+          check("meta write with a granule expected", 1'b0);
+        end else begin
+          filt_granule g;
+          logic ok;
+          g  = expect_q.pop_front();
+          ok = wr_bus.meta_gidx == 9'(g.gidx);
+          for (int l = 0; l < NLAYER; l++) begin
+            ok &= wr_bus.meta_wexp[l] == 8'(g.wexp[l]);
+            ok &= wr_bus.meta_sinr[l] == 16'(g.sinr[l]);
+          end
+          ok &= wr_bus.meta_flags == 8'(g.flags & 1);
+          if (!ok) begin
+            $display("%s %s granule gidx %0d: meta differs", name, g.kind, g.gidx);
+            for (int l = 0; l < NLAYER; l++) begin
+              $display("  layer %0d wexp %0d/%0d sinr %h/%h", l, $signed(wr_bus.meta_wexp[l]),
+                       g.wexp[l], wr_bus.meta_sinr[l], g.sinr[l]);
+            end
+            $display("  flags %h/%h", wr_bus.meta_flags, g.flags);
+          end
+          check($sformatf("meta of %s granule", g.kind), ok);
+          for (int w = 0; w < WORDS; w++) begin
+            check("every word written before the meta", g.words_seen[w]);
+          end
+          if ((g.flags & 1) != 0) flagged_expected++;
+          granules_checked++;
+          metas_in_slot <= metas_in_slot + 1;
+          if (first_meta_cycle < 0) first_meta_cycle = cycle;
+          last_meta_cycle = cycle;
+          if (g.slot == rate_slot) begin
+            if (rate_count == 0) rate_first = cycle;
+            rate_last = cycle;
+            rate_count++;
+          end
+        end
+      end
+      if (stat_bus.ev_gran_singular) begin
+        flagged_counted++;
+      end
+
+      // A write in the cycle of the loss still lands, later ones must not come
+      if (wr_bus.lost) begin
+        bank_held  <= 1'b0;
+        bank_index <= !bank_index;
+        // Drop what the filter will no longer write
+        while (expect_q.size() > 0 && expect_q[0].slot == bank_slot) begin
+          void'(expect_q.pop_front());
+          granules_dropped++;
+        end
+      end
+    end
+  end
+  /* verilator lint_on BLKSEQ */
+
+  // Build one granule from random or directed estimates
+  function automatic filt_granule make_granule(
+      input int slot, input int gidx, input int layers, input string kind,
+      input int unsigned noise_var, input int unsigned mask, input int unsigned det_floor);
+    filt_granule g;
+    g = new();
+    g.slot = slot;
+    g.epoch = slot % 16;
+    g.gidx = gidx;
+    g.layers = layers;
+    g.kind = kind;
+    g.noise_var = noise_var;
+    g.mask = mask;
+    g.det_floor = det_floor;
+    g.compute(NANT, NLAYER);
+    check($sformatf("model accepts the %s granule", kind), (g.flags & 32'hC000_0000) == 0);
+    check("INV2 agrees with the granule model",
+          g.inv2_exp == g.inv_exp && g.inv2[0] == g.inv[0] && g.inv2[1] == g.inv[2] &&
+        g.inv2[2] == g.inv[3] && g.inv2[3] == g.inv[18]);
+    for (int w = 0; w < WORDS; w++) g.words_seen[w] = 1'b0;
+    return g;
+  endfunction
+
+  // Queue the antenna-masked estimate for the H store, one beat a cycle
+  typedef struct {
+    int slot;
+    int beat;
+    logic [AXIS_IN_W-1:0] data;
+  } hbeat_t;
+  hbeat_t hbeat_q[$];
+
+  always @(posedge clk) begin
+    if (hbeat_q.size() > 0) begin
+      hbeat_t item;
+      item = hbeat_q.pop_front();
+      hstore_bus.wr_en   <= 1'b1;
+      hstore_bus.wr_slot <= 7'(item.slot);
+      hstore_bus.wr_beat <= BEAT_IDX_W'(item.beat);
+      hstore_bus.wr_data <= item.data;
+    end else begin
+      hstore_bus.wr_en <= 1'b0;
+    end
+  end
+
+  task automatic write_hstore(input filt_granule g);
+    while (hstore_written - hstore_released >= HSTORE_DEPTH) @(posedge clk);
+    for (int b = 0; b < BEATS; b++) begin
+      hbeat_t item;
+      item.slot = hstore_written % HSTORE_DEPTH;
+      item.beat = b;
+      item.data = g.beat(NLAYER, b);
+      hbeat_q.push_back(item);
+    end
+    hstore_written++;
+  endtask
+
+  task automatic push_granule(input filt_granule g, input int delay);
+    write_hstore(g);
+    g.ready_cycle = cycle + delay;
+    ring_q.push_back(g);
+    expect_q.push_back(g);
+  endtask
+
+  task automatic send_close(input int slot, input int count);
+    close_bus.valid <= 1'b1;
+    close_bus.slot  <= 8'(slot);
+    close_bus.epoch <= 4'(slot % 16);
+    close_bus.count <= 10'(count);
+    closes_sent[slot] = count;
+    @(posedge clk);
+    close_bus.valid <= 1'b0;
+  endtask
+
+  task automatic wait_idle(input int expected_releases);
+    int limit;
+    limit = cycle + 200000;
+    while ((ring_q.size() > 0 || releases < expected_releases) && cycle < limit) @(posedge clk);
+    check("slot finished", ring_q.size() == 0 && releases >= expected_releases);
+    repeat (5) @(posedge clk);
+  endtask
+
+  function automatic int unsigned random_noise();
+    case ($urandom_range(
+        0, 3
+    ))
+      0: return $urandom_range(0, 100);
+      1: return $urandom_range(0, 100000);
+      2: return $urandom_range(0, 100000000);
+      default: return $urandom;
+    endcase
+  endfunction
+
+  function automatic int unsigned random_mask();
+    int unsigned mask;
+    mask = (NANT == 32) ? 32'hFFFF_FFFF : (32'h1 << NANT) - 1;
+    if ($urandom_range(0, 3) == 0) mask &= $urandom;
+    if (mask == 0) mask = 1;
+    return mask;
+  endfunction
+
+  // Fill one slot with random granules of one or two layers
+  task automatic random_slot(input int slot, input int count, input int layers_max,
+                             input int gap_max);
+    for (int i = 0; i < count; i++) begin
+      push_granule(make_granule(
+                   slot,
+                   i,
+                   $urandom_range(
+                       1, layers_max
+                   ),
+                   "random",
+                   random_noise(),
+                   random_mask(),
+                   ($urandom_range(
+                       0, 1
+                   ) == 0) ? 16 : $urandom_range(
+                       1, 8388607)
+                   ), $urandom_range(0, gap_max));
+    end
+    send_close(slot, count);
+  endtask
+
+  // Measure cycles per granule over one slot of granules that are all queued at once
+  task automatic measure_rate(input int slot, input int count, input int layers,
+                              inout int expected_releases);
+    real per_granule;
+    $display("%s slot %0d: %0d %0d-layer granules with the ring kept full", name, slot, count,
+             layers);
+    rate_slot  = slot;
+    rate_count = 0;
+    for (int i = 0; i < count; i++) begin
+      push_granule(make_granule(slot, i, layers, "random", random_noise(), random_mask(), 16), 0);
+    end
+    send_close(slot, count);
+    expected_releases++;
+    wait_idle(expected_releases);
+    check("every granule of the rate slot written", rate_count == count);
+    per_granule = real'(rate_last - rate_first) / real'((rate_count > 1) ? rate_count - 1 : 1);
+    $display("%s %0d-layer granules: %.2f cycles per granule", name, layers, per_granule);
+    if (NANT == 32 && NLAYER == 8 && FILT_MACS == 64) begin
+      check($sformatf(
+            "%.2f cycles per %0d-layer granule within %0d", per_granule, layers, RATE_TARGET),
+            per_granule <= real'(RATE_TARGET));
+    end
+    rate_slot = -1;
+  endtask
+
+  // Reset the filter while a slot is in flight, then forget everything it held
+  task automatic reset_midway(input int slot, input int count);
+    $display("%s slot %0d: filter reset after a few granules", name, slot);
+    for (int i = 0; i < count; i++) begin
+      push_granule(make_granule(
+                   slot, i, $urandom_range(1, 2), "random", random_noise(), random_mask(), 16), 0);
+    end
+    send_close(slot, count);
+    while (metas_in_slot < 3) @(posedge clk);
+    repeat ($urandom_range(0, 30)) @(posedge clk);
+    check("reset lands with granules of the slot still due", expect_q.size() > 0);
+    bench_rst_n <= 1'b0;
+    @(posedge clk);
+    hbeat_q.delete();
+    repeat (4) @(posedge clk);
+    ring_q.delete();
+    expect_q.delete();
+    closes_sent.delete();
+    hstore_written  = 0;
+    hstore_released = 0;
+    bench_rst_n <= 1'b1;
+    @(posedge clk);
+  endtask
+
+  initial begin
+    int slot;
+    int expected_releases;
+    int dropped_before;
+    name = $sformatf("[a%0d l%0d]", NANT, NLAYER);
+    done = 1'b0;
+    passed = 0;
+    failed = 0;
+    lose_now = 1'b0;
+    close_bus.valid = 1'b0;
+    void'($urandom(SEED));
+    @(posedge rst_n);
+    @(posedge clk);
+
+    // Random channels at one, then at two layers
+    slot = 10;
+    $display("%s slot %0d: 24 random one-layer granules", name, slot);
+    for (int i = 0; i < 24; i++) begin
+      push_granule(make_granule(slot, i, 1, "random", random_noise(), random_mask(), 16), 0);
+    end
+    send_close(slot, 24);
+    expected_releases = 1;
+    wait_idle(expected_releases);
+
+    slot = 11;
+    $display("%s slot %0d: 24 random two-layer granules", name, slot);
+    for (int i = 0; i < 24; i++) begin
+      push_granule(make_granule(slot, i, 2, "random", random_noise(), random_mask(), 16), 0);
+    end
+    send_close(slot, 24);
+    expected_releases++;
+    wait_idle(expected_releases);
+
+    // Rank-deficient and degenerate channels
+    slot = 12;
+    $display("%s slot %0d: zero column, all-zero H, equal columns, full scale", name, slot);
+    push_granule(make_granule(slot, 0, 2, "zero column", 0, random_mask(), 16), 0);
+    push_granule(make_granule(slot, 1, 1, "all-zero H", 0, random_mask(), 16), 0);
+    push_granule(make_granule(slot, 2, 1, "all-zero H", 1000, random_mask(), 16), 0);
+    push_granule(make_granule(slot, 3, 2, "equal columns", 0, random_mask(), 16), 0);
+    push_granule(make_granule(slot, 4, 2, "equal columns", 5, random_mask(), 16), 0);
+    push_granule(make_granule(slot, 5, 2, "zero column", 0, random_mask(), 8388607), 0);
+    push_granule(make_granule(slot, 6, 2, "full scale", 0, random_mask(), 16), 0);
+    push_granule(make_granule(slot, 7, 1, "full scale", 1, random_mask(), 1), 0);
+    send_close(slot, 8);
+    expected_releases++;
+    wait_idle(expected_releases);
+
+    // A slot whose close names no granule still gets a bank, released at once
+    slot = 13;
+    $display("%s slot %0d: close with count 0", name, slot);
+    send_close(slot, 0);
+    expected_releases++;
+    wait_idle(expected_releases);
+
+    // Bank expires while the slot is being written
+    slot = 14;
+    $display("%s slot %0d: bank lost after a few granules, the rest are dropped", name, slot);
+    dropped_before = granules_dropped;
+    for (int i = 0; i < 16; i++) begin
+      push_granule(make_granule(
+                   slot, i, $urandom_range(1, 2), "random", random_noise(), random_mask(), 16), 0);
+    end
+    while (metas_in_slot < 5) @(posedge clk);
+    repeat ($urandom_range(0, 20)) @(posedge clk);
+    lose_now <= 1'b1;
+    @(posedge clk);
+    lose_now <= 1'b0;
+    send_close(slot, 16);
+    begin
+      int limit;
+      limit = cycle + 100000;
+      while (ring_q.size() > 0 && cycle < limit) @(posedge clk);
+    end
+    repeat (200) @(posedge clk);
+    check("lost slot drained from the ring", ring_q.size() == 0);
+    check("granules of the lost slot dropped", granules_dropped > dropped_before);
+    check("no bank held after the loss", !bank_held);
+
+    // Reset in the middle of a slot, then a full slot must still come out exact
+    reset_midway(21, 12);
+    $display("%s slot 22: 12 random granules after the reset", name);
+    random_slot(22, 12, 2, 4);
+    expected_releases++;
+    wait_idle(expected_releases);
+
+    // Throughput with the ring full
+    measure_rate(23, 24, 1, expected_releases);
+    measure_rate(24, 24, 2, expected_releases);
+
+    // Random traffic with gaps in the ring and a close sent ahead of the granules
+    for (int s = 15; s < 19; s++) begin
+      $display("%s slot %0d: 30 random granules, mixed layers and gaps", name, s);
+      random_slot(s, 30, 2, 40);
+      expected_releases++;
+      wait_idle(expected_releases);
+    end
+
+    // Two slots queued back to back, so the second waits for the first release
+    $display("%s slots 19 and 20: back to back, both closes queued", name);
+    random_slot(19, 20, 2, 4);
+    random_slot(20, 20, 2, 4);
+    expected_releases += 2;
+    wait_idle(expected_releases);
+
+    check("H store fully released", hstore_released == hstore_written);
+    check("near-singular events counted once per flagged granule",
+          flagged_counted == flagged_expected);
+    check("directed cases flagged", flagged_expected >= 6);
+    $display(
+        "%s %0d granules checked, %0d dropped, %0d flagged, %0d cycles per granule on average",
+        name, granules_checked, granules_dropped, flagged_expected,
+        (last_meta_cycle - first_meta_cycle) / ((granules_checked > 1) ? granules_checked - 1 : 1));
+    done = 1'b1;
+  end
+
+endmodule
+/* verilator lint_on DECLFILENAME */
+
+`endif
