@@ -133,7 +133,8 @@ class tb_model_check;
     logic [159:0] user_mask;
     int kind = dn_m_out_next(cycle, data, last, user, mask);
 
-    model_ok(kind, "an output beat");
+    // The output return codes are not error codes, so only the model's own error count is read
+    model_ok(0, "an output beat");
     state.check(kind != DN_M_OUT_NONE, "output beat that the model does not expect");
     foreach (data[i]) want_data[32*i+:32] = data[i];
     foreach (user[i]) begin

@@ -348,9 +348,12 @@ class tb_scoreboard;
     end
   endfunction
 
+  // Take the mantissa into an int first, because Verilator 5.052 widens code[10:0] to the whole
+  // code when the part-select is summed inside $itor.
   static function real sinr_value(logic [15:0] code);
     int e = int'(code[15:11]);
+    int m = int'(code[10:0]);
     if (e == 0) return 1.0e-30;
-    return $itor(2048 + code[10:0]) * (2.0 ** (e - 27));
+    return $itor(2048 + m) * (2.0 ** (e - 27));
   endfunction
 endclass

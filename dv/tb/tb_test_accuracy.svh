@@ -105,19 +105,29 @@ class tb_test_accuracy extends tb_test;
       env.state.check(set.nant == env.nant, {"channel set for another antenna count: ", names[i]});
       sets.push_back(set);
     end
+
+    // Check the SINR decoder on known codes
+    env.state.check(tb_scoreboard::sinr_value(16'ha0e1) == 2273.0 / 128.0,
+                    "SINR code a0e1 decoded wrong");
+    env.state.check(tb_scoreboard::sinr_value(16'h0800) == 2048.0 / 67108864.0,
+                    "SINR code 0800 decoded wrong");
     env.sb.accuracy_on = 1'b1;
     setup();
     while (next < sets.size()) run_group(next, next);
     env.check_counters();
 
     // Report and judge the figures
-    $display("set                          layers  cond dB  SNR dB  error dB  SINR error dB");
+    $display(
+        "set                          layers  cond dB  SNR dB  error dB  SINR error dB  compared");
     foreach (names[i]) begin
-      $display("%-28s %6d %8d %7d %9.1f %14.3f", names[i], sets[i].layers, sets[i].cond_db,
-               sets[i].snr_db, err_db[i], sinr_err_db[i]);
+      $display("%-28s %6d %8d %7d %9.1f %14.3f  %0d", names[i], sets[i].layers, sets[i].cond_db,
+               sets[i].snr_db, err_db[i], sinr_err_db[i], sinr_count[i]);
     end
+
+    // A set whose layers all lie above 30 dB has no SINR in range, so the count is judged
+    // over the whole run.
+    env.state.check(sinr_count.sum() > 0, "no SINR at or below 30 dB compared in any set");
     foreach (names[i]) begin
-      env.state.check(sinr_count[i] > 0, {"no SINR compared for ", names[i]});
       if (sets[i].snr_db == 30) begin
         env.state.check(err_db[i] <= -40.0, $sformatf(
                         "%s: equalized error %.1f dB, target -40 dB", names[i], err_db[i]));

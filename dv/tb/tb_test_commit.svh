@@ -48,32 +48,42 @@ class tb_test_commit extends tb_test;
     env.configure(a);
     env.strobe.start(first_slot, 20);
     env.wait_boundary();
-    fork
-      run_slot(env.active_cfg, 0, 1);
-    join_none
 
-    // Each commit aims at the next boundary minus an offset
-    foreach (offsets[i]) begin
-      longint boundary = env.strobe.next_boundary();
-      next = (i % 2 == 0) ? b : a;
-      expected_epoch = (offsets[i] >= VAL_CYCLES) ? (env.epoch + 1) % 16 : env.epoch;
-      $display("[%0d] commit %0d cycles before the boundary at %0d", env.state.cycle(), offsets[i],
-               boundary);
-      commit_at(next, boundary - offsets[i]);
-      env.wait_boundary();
-      env.state.check(env.epoch == expected_epoch, $sformatf(
-                      "model epoch %0d, expected %0d", env.epoch, expected_epoch));
-      fork
-        run_slot(env.active_cfg, 0, 1);
-      join_none
-      if (env.commit_pending) begin
-        env.wait_boundary();
+    // Isolate the slot senders, because wait fork in this process would also wait for the
+    // drivers that the environment forked before the test began
+    fork
+      begin
         fork
           run_slot(env.active_cfg, 0, 1);
         join_none
+
+        // Each commit aims at the next boundary minus an offset
+        foreach (offsets[i]) begin
+          longint boundary = env.strobe.next_boundary();
+          next = (i % 2 == 0) ? b : a;
+          expected_epoch = (offsets[i] >= VAL_CYCLES) ? (env.epoch + 1) % 16 : env.epoch;
+          $display("[%0d] commit %0d cycles before the boundary at %0d", env.state.cycle(),
+                   offsets[i], boundary);
+          commit_at(next, boundary - offsets[i]);
+
+          // Check the epoch of the targeted boundary, which a commit written in its own cycle has
+          // already passed when commit_at returns
+          env.state.wait_until(boundary + 2);
+          env.state.check(env.epoch == expected_epoch, $sformatf(
+                          "model epoch %0d, expected %0d", env.epoch, expected_epoch));
+          fork
+            run_slot(env.active_cfg, 0, 1);
+          join_none
+          if (env.commit_pending) begin
+            env.wait_boundary();
+            fork
+              run_slot(env.active_cfg, 0, 1);
+            join_none
+          end
+        end
+        wait fork;
       end
-    end
-    wait fork;
+    join
     env.drain();
     env.check_counters();
     env.state.check(env.commits_applied == 5, $sformatf(

@@ -29,9 +29,12 @@ class tb_test_reset extends tb_test;
     // First cycle: a register read, a register write and an unknown-slot sample symbol
     stim.make_granules(cfg, 77, 0, list);
     env.smp.send(stim.make_symbol(cfg, list, 77, 0, 0));
+
+    // Send AW and W together, because a random order may hold one of them back past the first
+    // cycle
     fork
       env.axil.read(REG_ID, id, resp);
-      env.axil.write_check(REG_IRQ_ENABLE, 32'hFF);
+      env.axil.write_check(REG_IRQ_ENABLE, 32'hFF, AXI_OKAY, 0);
     join
     env.state.check(resp == AXI_OKAY && id == ID_VALUE, $sformatf(
                     "ID read 0x%08h resp %0d after reset", id, resp));
