@@ -22,6 +22,8 @@ module dn_out
   localparam logic [CTR_W-1:0] CTR_MAX = '1;
 
   // Hold beats in the output and skid registers
+  logic out_valid_q;
+  logic irq_q;
   logic skid_valid_q;
   logic [BEAT_W-1:0] skid_q;
   logic [BEAT_W-1:0] in_beat;
@@ -37,12 +39,15 @@ module dn_out
   assign in_fire = eqo_bus.valid && eqo_bus.ready;
   assign out_fire = m_axis_eq_tvalid && m_axis_eq_tready;
 
+  // Gate the valid with the reset, so no beat is offered in the first reset cycle either
+  assign m_axis_eq_tvalid = out_valid_q && rst_n;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      m_axis_eq_tvalid <= 1'b0;
+      out_valid_q <= 1'b0;
       skid_valid_q <= 1'b0;
-    end else if (!m_axis_eq_tvalid || m_axis_eq_tready) begin
-      m_axis_eq_tvalid <= skid_valid_q || in_fire;
+    end else if (!out_valid_q || m_axis_eq_tready) begin
+      out_valid_q <= skid_valid_q || in_fire;
       skid_valid_q <= 1'b0;
     end else if (in_fire) begin
       skid_valid_q <= 1'b1;
@@ -51,7 +56,7 @@ module dn_out
 
   // Load the data registers without reset
   always_ff @(posedge clk) begin
-    if (!m_axis_eq_tvalid || m_axis_eq_tready) begin
+    if (!out_valid_q || m_axis_eq_tready) begin
       if (skid_valid_q) begin
         {m_axis_eq_tlast, m_axis_eq_tuser, m_axis_eq_tdata} <= skid_q;
       end else if (in_fire) begin
@@ -136,11 +141,13 @@ module dn_out
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       stat_bus.irq_status <= '0;
-      irq <= 1'b0;
+      irq_q <= 1'b0;
     end else begin
       stat_bus.irq_status <= (stat_bus.irq_status & ~stat_bus.irq_clear) | irq_set;
-      irq <= |(stat_bus.irq_status & stat_bus.irq_enable);
+      irq_q <= |(stat_bus.irq_status & stat_bus.irq_enable);
     end
   end
+
+  assign irq = irq_q && rst_n;
 
 endmodule

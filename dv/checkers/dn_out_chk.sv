@@ -24,8 +24,8 @@ module dn_out_chk
   else $fatal(1, "dn_out: ready high in reset");
 
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |=> !tvalid && !irq)
-  else $fatal(1, "dn_out: tvalid or irq high after a reset edge");
+  assert property (@(posedge clk) !rst_n |-> !tvalid && !irq)
+  else $fatal(1, "dn_out: tvalid or irq high while in reset");
 
   // Follow AXI4-Stream on the output
   a_valid_held :
