@@ -26,57 +26,57 @@ First review
      - High
      - The shadow copy is locked from the commit write until apply or reject. Writes in
        that window get ``SLVERR`` and are counted.
-     - COVER_DR1
+     - ``dn_cfg/tb_dn_cfg`` (a shadow write at every offset of the validation and pending windows, and in the first cycle after apply and after reject), ``formal/dn_commit``
    * - DR-2
      - A bank whose REs all timed out stays ready forever, and after the slot number
        wraps with the same epoch a new slot's REs are equalized with it.
      - High
      - Banks carry the full slot number and epoch. At boundary ``s + 2`` a bank of slot
        ``s`` not in use is freed, and one in use is never matched to a new RE.
-     - COVER_DR2
+     - ``dn_wbank/tb_wbank`` (expiry at ``s + 2`` across the slot-number wrap), ``formal/dn_wbank``, ``top/expiry``
    * - DR-3
      - With ``sigma^2 = 0`` and a zero column, ``a d = 0`` defeats a relative
        determinant floor, and a garbage inverse is used unflagged.
      - High
      - An absolute floor in the granule's normalized scale. Pivots and determinants
        below it are raised to it and the granule is flagged. The gain and its complement are clamped.
-     - COVER_DR3
+     - ``dn_filt/tb_filt``, ``dn_gram/tb_dn_gram``, ``dn_inv/tb_dn_inv_units`` and ``top/singular`` at P = 2. The P = 4 and P = 8 Schur cases are not built.
    * - DR-4
      - The cycle estimate omits ingress, buffer serialization and the last step, so
        an over-budget commit is accepted.
      - High
      - Granule rings between the weight-path units and a finish-time recurrence over
        four stages as the estimate.
-     - COVER_DR4
+     - Not built. The granule rings are in place, and the cycle estimate and over-budget check are not.
    * - DR-5
      - With fixed array sizes the layout-size build is far beyond what the layout flow
        can route.
      - High
      - Parallelism parameters ``EQ_ANT_PER_CYCLE``, ``GRAM_MACS``, ``FILT_MACS`` and
        ``INV_II`` with narrow values at the layout size.
-     - COVER_DR5
+     - The parameters exist, and every ``top/*/layout`` test passes. The layout-size synthesis has not been run, and ``dn_inv`` is known to be far above its share.
    * - DR-6
      - An abort drops REs without ``tlast`` or splits an RE between its beats.
      - Medium
      - No RE is dropped. REs of an aborted slot leave zeroed and flagged with their
        ``tlast``, and flushing works on RE boundaries.
-     - COVER_DR6
+     - Not built. The datapath abort is not part of this release.
    * - DR-7
      - One lost granule keeps its bank from ever becoming ready, so the whole slot is late.
      - Medium
      - Granules are placed by index, skipped ones are marked missing, and the intake closes
        on its last listed granule, a timeout, or a later boundary.
-     - COVER_DR7
+     - ``dn_hin/tb_dn_hin`` (granule 60 of 137 dropped, last granule dropped, a repeated granule), ``top/drop``
    * - DR-8
      - A near-singular granule's REs are zeroed, including layers that are fully resolvable.
      - Medium
      - Near-singular is a warning. REs are equalized with the floored weights and flagged.
-     - COVER_DR8
+     - ``top/singular``, ``dn_eq/tb_dn_eq`` (near-singular granule equalized and flagged)
    * - DR-9
      - SINR formed from ``1 - diag(G H)`` loses the 0.3 dB accuracy at 30 dB.
      - Medium
      - ``1 - beta`` is taken as ``sigma^2 [A^-1]_ll``.
-     - COVER_DR9
+     - ``top/accuracy`` (SINR error at most 0.003 dB up to 30 dB), ``tests/check_double``
 
 Second review
 -------------
@@ -98,25 +98,25 @@ Second review
      - ``active_epoch`` is an output, both input streams carry a source epoch in
        ``tuser``, granules with another epoch are dropped and counted, and REs with
        another epoch are zeroed and flagged.
-     - COVER_R21
+     - ``top/epoch``, ``dn_hin/tb_dn_hin``, ``dn_rx/tb_dn_rx``
    * - R2-2
      - A bank held by the data path when traffic pauses survives until the slot number
        wraps and then supplies 128 ms old weights.
      - High
      - An expired bank is marked so that no new RE is matched to it, and the data path
        releases it once no RE of its slot is left.
-     - COVER_R22
+     - ``dn_eq/tb_dn_eq`` (expired bank released), ``dn_wbank/tb_wbank`` (bank held in READ when it expires)
    * - R2-3
      - With the last granule lost, the intake closes only one budget after the last
        accepted beat, after the first data symbol has already timed out.
      - Medium
      - The intake also closes when the oldest waiting symbol of its slot comes within
        ``INTAKE_LEAD`` cycles of its late release.
-     - COVER_R23
+     - ``dn_hin/tb_dn_hin`` (close by the deadline signal), ``dn_rx/tb_dn_rx`` (deadline signal timing), ``top/drop`` (last granule lost, only its REs flagged)
    * - R2-4
      - Estimates that arrive just after the next boundary are dropped as an earlier
        slot's, though their REs may still wait.
      - Medium
      - The intake of a slot stays open past its boundary until it closes by its own
        rules or a later slot's estimate arrives, and later slots' estimates wait.
-     - COVER_R24
+     - ``top/epoch`` (estimates sent after the next boundary are used for the waiting REs), ``dn_hin/tb_dn_hin``
