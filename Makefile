@@ -126,7 +126,7 @@ pnr:
 	TMPDIR=/tmp $(MAKE) $(ORFS_ARGS) DN_SIZE=layout
 
 mutants:
-	$(PYTHON) scripts/mutants_run.py --build $(BUILD_DIR)/mutants --table dv/mutants/table.tsv
+	$(PYTHON) scripts/mutants_run.py --build $(BUILD_DIR)/mutants --table dv/mutants/table.tsv --jobs $(JOBS)
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -19,6 +19,9 @@ SHARED = re.compile(r"^dn_(pkg|top|recip|recip_seed|ram_1p|ram_1r1w|rtl)$|_if$")
 # Sub-modules whose unit is not their name prefix
 UNIT_OF = {"dn_mul2": "dn_inv", "dn_add2": "dn_inv", "dn_inv2": "dn_inv"}
 
+# Units whose unit tests live with another unit
+TESTED_IN = {"dn_slot": "dn_cfg", "dn_seq": "dn_cfg"}
+
 CONTROL = re.compile(
     r"state|valid|ready|busy|enable|_en\b|\ben\b|count|cnt|acquire|release|done|start|"
     r"last|pending|commit|epoch|owner|phase|req\b|ack\b|grant|lock|full|empty|ptr|head|tail|"
@@ -177,7 +180,9 @@ def main():
         applicable = [(name, op(text)) for name, op in OPERATORS if op(text)]
         name, new = applicable[index % len(applicable)]
         unit = unit_of(pathlib.Path(file))
-        test = f"test-{unit}" if (ROOT / "dv/unit" / unit).is_dir() else "test-top"
+        test = f"test-{TESTED_IN.get(unit, unit)}"
+        if not (ROOT / "dv/unit" / TESTED_IN.get(unit, unit)).is_dir():
+            test = "test-top"
         kind = "control" if entry in control else "datapath"
         rows.append([f"M{index:02d}", file, number, text.strip(), new.strip(), unit, test])
         print(f"M{index:02d} {kind:8} {file}:{number} {name} -> {test}")

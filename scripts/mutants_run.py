@@ -2,6 +2,7 @@
 # Mutant run
 
 import argparse
+import concurrent.futures
 import csv
 import os
 import pathlib
@@ -75,6 +76,7 @@ def main():
     parser.add_argument("--table", type=pathlib.Path, required=True)
     parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("--only", action="append", help="run only these mutant ids")
+    parser.add_argument("--jobs", type=int, default=1)
     args = parser.parse_args()
     build = args.build.resolve()
     rows = read_table(ROOT / args.table)
@@ -85,16 +87,20 @@ def main():
         return 1
 
     # Check that each named test passes on the unmutated tree first
-    baseline = {}
-    for target in sorted({r["test"] for r in rows}):
-        tree = build / "baseline"
+    def judge_baseline(target):
+        tree = build / f"baseline_{target}"
         copy_tree(tree)
         print(f"mutants: baseline {target}", flush=True)
-        baseline[target] = run_test(tree, target, args.timeout, build / f"baseline_{target}.log")
-        print(f"mutants: baseline {target} {baseline[target]}", flush=True)
+        outcome = run_test(tree, target, args.timeout, build / f"baseline_{target}.log")
+        print(f"mutants: baseline {target} {outcome}", flush=True)
+        return target, outcome
 
-    results = []
-    for row in rows:
+    targets = sorted({r["test"] for r in rows})
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        baseline = dict(pool.map(judge_baseline, targets))
+
+    # Run the mutants side by side, each in its own copy of the tree
+    def judge_row(row):
         if baseline[row["test"]] != "pass":
             result = "baseline fails"
         else:
@@ -107,8 +113,11 @@ def main():
                 outcome = run_test(tree, row["test"], args.timeout, build / f"{row['id']}.log")
                 result = {"fail": "killed", "pass": "survived"}.get(outcome, outcome)
                 shutil.rmtree(tree)
-        results.append((row, result))
         print(f"mutants: {row['id']} {result}", flush=True)
+        return row, result
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        results = list(pool.map(judge_row, rows))
 
     killed = sum(1 for _, r in results if r == "killed")
     survived = [row["id"] for row, r in results if r == "survived"]
