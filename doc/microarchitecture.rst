@@ -51,6 +51,68 @@ Units
 Units are connected by SystemVerilog interfaces with modports (``rtl/dn_*_if.sv``),
 and the top level ``dn_top`` has flat ports.
 
+Weight path
+-----------
+
+``dn_hin`` takes one estimate beat per cycle, so a full-size granule (32
+antennas by 8 layers) arrives in 16 cycles. It checks the granule's slot,
+epoch and list position on the first beat, writes the masked beats into the H
+store of ``dn_filt`` as they arrive, and keeps two granules in flops. The block
+exponent is found while the granule arrives, and ``dn_gram`` reads normalized
+columns from the store.
+
+``dn_gram`` computes one entry of the upper triangle per cycle over 32 antennas
+at full size, so an 8-layer granule takes 36 cycles and a 1- or 2-layer
+granule 3 cycles. Products are exact, the sums use an adder tree, and the
+normalization shift and rounding have their own stages. A granule's entries
+are written row by row into the inverter's input ring of 64 granules.
+
+``dn_inv`` forms blocks of up to 32 granules and runs each block through the
+steps of its program. A step issues one granule every ``INV_II`` cycles and
+takes ``n * INV_II + alpha`` cycles for ``n`` granules, where alpha is the
+fixed depth of the unit chain. The step table, the interconnect and the
+feedback banks serve the P = 2, 4 and 8 programs, and only P = 2 runs through
+the filter in this release. Inverses go to an output ring of 64 granules.
+
+``dn_filt`` keeps up to four granules in flight. The first pass forms
+``G = A^-1 H^H`` and its row exponents, the second forms ``beta = diag(G H)``,
+a gain stage takes both reciprocals and the SINR, and the third pass writes the
+unbiased 18-bit weights and then the granule's meta word into the bank. At full
+size it sustains one granule every 35.3 cycles (measured by
+``make test-dn_filt``). The H store is a ring of 96 granules on a one-read
+one-write RAM.
+
+``dn_wbank`` holds two banks, each on one-port RAMs with a word of
+``NLAYER x EQ_ANT_PER_CYCLE`` weights, and a flop bitmap of present granules
+that is cleared in one cycle when the producer acquires the bank.
+
+Data path
+---------
+
+``dn_rx`` tags each RE in a short pipeline that compares its PRB against all
+16 allocations at once, then writes it into the symbol buffer, two interleaved
+one-port RAM banks that take one write and one read per cycle. The head RE is
+released when its bank is ready, or as late at its deadline.
+
+``dn_eq`` has ``NLAYER x EQ_ANT_PER_CYCLE`` complex multipliers, an adder tree
+per layer and an accumulator over the beats of an RE, followed by the exponent
+shift, rounding and saturation. It acquires the bank of the head RE's slot and
+reads one antenna group of weights per cycle, two cycles ahead of the samples.
+``dn_out`` is a two-entry skid buffer with the counters and interrupt logic.
+
+With the weights ready and the output ready, an RE leaves 23 cycles after its
+last sample beat at full size (measured by ``make test-dn_rx``).
+
+Control plane
+-------------
+
+``dn_cfg`` holds the shadow, active and previous tables in flops, because the
+whole table is broadcast to the units. ``dn_seq`` validates a commit in 40
+cycles, one allocation at a time against all others, and derives the granule
+counts, list bases, padded sizes and block ends. ``dn_slot`` applies a pending
+commit in the boundary cycle and keeps the two slot contexts.
+
+
 Memories
 --------
 
