@@ -23,13 +23,11 @@ module dn_inv
     $error("dn_inv reads its output ring with a latency of one cycle");
   end
 
-  // Control words and step entries travel whole, and each user reads only its own fields
+  // Control words travel whole, and each user reads only its own fields
   /* verilator lint_off UNUSEDSIGNAL */
   dn_ctrl_t issue;
   dn_ctrl_t done;
   dn_ctrl_t pre_done;
-  dn_step_t issue_entry;
-  dn_step_t done_entry;
   /* verilator lint_on UNUSEDSIGNAL */
   dn_blk_t [NB-1:0] ring_blk;
   logic [FLOOR_W-1:0] ring_floor;
@@ -105,7 +103,7 @@ module dn_inv
       .rd_slot     (issue.in_slot),
       .rd_blk      (ring_blk),
       .rd_floor    (ring_floor),
-      .meta_rd_en  (pre_done.valid && step_entry(pre_done.step).last),
+      .meta_rd_en  (pre_done.valid && STEP_LAST[pre_done.step]),
       .meta_rd_slot(pre_done.in_slot),
       .meta_hdr    (meta_hdr),
       .meta_info   (meta_info)
@@ -126,26 +124,16 @@ module dn_inv
       .pre_done  (pre_done)
   );
 
-  assign issue_entry = step_entry(issue.step);
-  assign done_entry  = step_entry(done.step);
-
   // Read banks at issue, write them with the results
   /* verilator lint_off UNUSEDSIGNAL */
   always_comb begin
-    bank_rd = '0;
+    bank_rd = issue.valid ? STEP_BANK_RD[issue.step] : '0;
     bank_we = '0;
     bank_lane_we = '0;
     bank_wdata = '0;
-    for (int k = 0; k < NFETCH; k++) begin
-      dn_fetch_t f;
-      f = issue_entry.fetch[k];
-      if (issue.valid && f.kind == FETCH_BANK && int'(f.bank) < NBANK) begin
-        bank_rd[f.bank] = 1'b1;
-      end
-    end
     for (int w = 0; w < NWRITE; w++) begin
       dn_write_t wr;
-      wr = done_entry.write[w];
+      wr = STEP_WRITE[w][done.step];
       if (done.valid && wr.kind == DEST_BANK && int'(wr.bank) < NBANK) begin
         bank_we[wr.bank] = 1'b1;
         bank_lane_we[wr.bank][{wr.blk[2], wr.blk[0]}] = 1'b1;
@@ -185,7 +173,7 @@ module dn_inv
       dn_write_t wr;
       int r;
       int c;
-      wr = done_entry.write[w];
+      wr = STEP_WRITE[w][done.step];
       r  = int'(wr.blk[3:2]);
       c  = int'(wr.blk[1:0]);
       if (done.valid && wr.kind == DEST_OUT && r <= c && c < PB) begin
@@ -197,7 +185,7 @@ module dn_inv
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Near-singular flags gathered over the steps of a block
-  assign gran_done = done.valid && done_entry.last;
+  assign gran_done = done.valid && STEP_LAST[done.step];
 
   always_comb begin
     logic first;

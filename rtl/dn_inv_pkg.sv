@@ -218,55 +218,9 @@ package dn_inv_pkg;
 
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Set one MUL2 slot to op(X) op(Y)
-  function automatic dn_step_t set_mul(input dn_step_t s, input int u, input dn_src_t x,
-                                       input logic [1:0] opx, input dn_src_t y,
-                                       input logic [1:0] opy);
-    s.src[u][0] = x;
-    s.src[u][1] = y;
-    s.op[u][0]  = opx;
-    s.op[u][1]  = opy;
-    return s;
-  endfunction
-
-  // Set one ADD2 slot to a signed sum of up to three operands
-  function automatic dn_step_t set_add(input dn_step_t s, input int u, input dn_src_t x,
-                                       input logic [1:0] sx, input dn_src_t y, input logic [1:0] sy,
-                                       input dn_src_t w, input logic [1:0] sw);
-    s.src[u][0] = x;
-    s.src[u][1] = y;
-    s.src[u][2] = w;
-    s.op[u][0]  = sx;
-    s.op[u][1]  = sy;
-    s.op[u][2]  = sw;
-    return s;
-  endfunction
-
-  // 4x4 Hermitian inversion chain on fetch slots 0 (w11), 1 (w12) and 2 (w22).
-  // ADD_B gives c8, MUL_C gives -c6 and INV_B gives c5.
-  function automatic dn_step_t set_chain(input dn_step_t s);
-    s.src[U_INV_A][0] = sfetch(0);
-    s = set_mul(s, U_MUL_A, sfetch(1), OP_CT, sunit(U_INV_A), OP_ID);
-    s = set_mul(s, U_MUL_B, sunit(U_MUL_A), OP_ID, sfetch(1), OP_ID);
-    s = set_add(s, U_ADD_A, sfetch(2), SG_POS, sunit(U_MUL_B), SG_NEG, '0, SG_OFF);
-    s.src[U_INV_B][0] = sunit(U_ADD_A);
-    s = set_mul(s, U_MUL_C, sunit(U_MUL_A), OP_CT, sunit(U_INV_B), OP_NEG);
-    s = set_mul(s, U_MUL_D, sunit(U_MUL_C), OP_ID, sunit(U_MUL_A), OP_ID);
-    s = set_add(s, U_ADD_B, sunit(U_INV_A), SG_POS, sunit(U_MUL_D), SG_NEG, '0, SG_OFF);
-    return s;
-  endfunction
-
-  // Two block products with three-operand sums, ADD_A = sw W + sp (MUL_A + MUL_B)
-  // and ADD_B likewise from MUL_C and MUL_D
-  function automatic dn_step_t set_products(input dn_step_t s, input logic [1:0] sp);
-    s = set_add(s, U_ADD_A, sunit(U_MUL_A), sp, sunit(U_MUL_B), sp, s.src[U_ADD_A][2],
-                s.op[U_ADD_A][2]);
-    s = set_add(s, U_ADD_B, sunit(U_MUL_C), sp, sunit(U_MUL_D), sp, s.src[U_ADD_B][2],
-                s.op[U_ADD_B][2]);
-    return s;
-  endfunction
-
-  // Constant step-program table
+  // Constant step-program table. Unit slots are set field by field, because
+  // the elaboration of Verilator 5.052 gets helpers that take and return the
+  // whole entry wrong.
   function automatic dn_step_t step_entry(logic [STEP_W-1:0] step);
     dn_step_t s;
     s = '0;
@@ -286,7 +240,36 @@ package dn_inv_pkg;
         s.fetch[0] = fring(0, 0);
         s.fetch[1] = fring(0, 1);
         s.fetch[2] = fring(1, 1);
-        s = set_chain(s);
+        s.src[U_INV_A][0] = sfetch(0);
+        s.src[U_MUL_A][0] = sfetch(1);
+        s.src[U_MUL_A][1] = sunit(U_INV_A);
+        s.op[U_MUL_A][0] = OP_CT;
+        s.op[U_MUL_A][1] = OP_ID;
+        s.src[U_MUL_B][0] = sunit(U_MUL_A);
+        s.src[U_MUL_B][1] = sfetch(1);
+        s.op[U_MUL_B][0] = OP_ID;
+        s.op[U_MUL_B][1] = OP_ID;
+        s.src[U_ADD_A][0] = sfetch(2);
+        s.src[U_ADD_A][1] = sunit(U_MUL_B);
+        s.src[U_ADD_A][2] = '0;
+        s.op[U_ADD_A][0] = SG_POS;
+        s.op[U_ADD_A][1] = SG_NEG;
+        s.op[U_ADD_A][2] = SG_OFF;
+        s.src[U_INV_B][0] = sunit(U_ADD_A);
+        s.src[U_MUL_C][0] = sunit(U_MUL_A);
+        s.src[U_MUL_C][1] = sunit(U_INV_B);
+        s.op[U_MUL_C][0] = OP_CT;
+        s.op[U_MUL_C][1] = OP_NEG;
+        s.src[U_MUL_D][0] = sunit(U_MUL_C);
+        s.src[U_MUL_D][1] = sunit(U_MUL_A);
+        s.op[U_MUL_D][0] = OP_ID;
+        s.op[U_MUL_D][1] = OP_ID;
+        s.src[U_ADD_B][0] = sunit(U_INV_A);
+        s.src[U_ADD_B][1] = sunit(U_MUL_D);
+        s.src[U_ADD_B][2] = '0;
+        s.op[U_ADD_B][0] = SG_POS;
+        s.op[U_ADD_B][1] = SG_NEG;
+        s.op[U_ADD_B][2] = SG_OFF;
         s.write[0] = wout(U_ADD_B, 0, 0);
         s.write[1] = wout(U_MUL_C, 0, 1);
         s.write[2] = wout(U_INV_B, 1, 1);
@@ -297,7 +280,36 @@ package dn_inv_pkg;
         s.fetch[0] = fring(0, 0);
         s.fetch[1] = fring(0, 1);
         s.fetch[2] = fring(1, 1);
-        s = set_chain(s);
+        s.src[U_INV_A][0] = sfetch(0);
+        s.src[U_MUL_A][0] = sfetch(1);
+        s.src[U_MUL_A][1] = sunit(U_INV_A);
+        s.op[U_MUL_A][0] = OP_CT;
+        s.op[U_MUL_A][1] = OP_ID;
+        s.src[U_MUL_B][0] = sunit(U_MUL_A);
+        s.src[U_MUL_B][1] = sfetch(1);
+        s.op[U_MUL_B][0] = OP_ID;
+        s.op[U_MUL_B][1] = OP_ID;
+        s.src[U_ADD_A][0] = sfetch(2);
+        s.src[U_ADD_A][1] = sunit(U_MUL_B);
+        s.src[U_ADD_A][2] = '0;
+        s.op[U_ADD_A][0] = SG_POS;
+        s.op[U_ADD_A][1] = SG_NEG;
+        s.op[U_ADD_A][2] = SG_OFF;
+        s.src[U_INV_B][0] = sunit(U_ADD_A);
+        s.src[U_MUL_C][0] = sunit(U_MUL_A);
+        s.src[U_MUL_C][1] = sunit(U_INV_B);
+        s.op[U_MUL_C][0] = OP_CT;
+        s.op[U_MUL_C][1] = OP_NEG;
+        s.src[U_MUL_D][0] = sunit(U_MUL_C);
+        s.src[U_MUL_D][1] = sunit(U_MUL_A);
+        s.op[U_MUL_D][0] = OP_ID;
+        s.op[U_MUL_D][1] = OP_ID;
+        s.src[U_ADD_B][0] = sunit(U_INV_A);
+        s.src[U_ADD_B][1] = sunit(U_MUL_D);
+        s.src[U_ADD_B][2] = '0;
+        s.op[U_ADD_B][0] = SG_POS;
+        s.op[U_ADD_B][1] = SG_NEG;
+        s.op[U_ADD_B][2] = SG_OFF;
         s.write[0] = wbank(U_ADD_B, BANK_C1, 0, 0);
         s.write[1] = wbank(U_MUL_C, BANK_C1, 0, 1);
         s.write[2] = wbank(U_INV_B, BANK_C1, 1, 1);
@@ -312,11 +324,34 @@ package dn_inv_pkg;
         s.fetch[2] = fbank(BANK_C1, 0, 0);
         s.fetch[3] = fbank(BANK_C1, 0, 1);
         s.fetch[4] = fbank(BANK_C1, 1, 1);
-        s = set_mul(s, U_MUL_A, sfetch(0), OP_CT, sfetch(2), OP_ID);
-        s = set_mul(s, U_MUL_B, sfetch(1), OP_CT, sfetch(3), OP_CT);
-        s = set_mul(s, U_MUL_C, sfetch(0), OP_CT, sfetch(3), OP_ID);
-        s = set_mul(s, U_MUL_D, sfetch(1), OP_CT, sfetch(4), OP_ID);
-        s = set_products(s, SG_POS);
+        s.src[U_MUL_A][0] = sfetch(0);
+        s.src[U_MUL_A][1] = sfetch(2);
+        s.op[U_MUL_A][0] = OP_CT;
+        s.op[U_MUL_A][1] = OP_ID;
+        s.src[U_MUL_B][0] = sfetch(1);
+        s.src[U_MUL_B][1] = sfetch(3);
+        s.op[U_MUL_B][0] = OP_CT;
+        s.op[U_MUL_B][1] = OP_CT;
+        s.src[U_MUL_C][0] = sfetch(0);
+        s.src[U_MUL_C][1] = sfetch(3);
+        s.op[U_MUL_C][0] = OP_CT;
+        s.op[U_MUL_C][1] = OP_ID;
+        s.src[U_MUL_D][0] = sfetch(1);
+        s.src[U_MUL_D][1] = sfetch(4);
+        s.op[U_MUL_D][0] = OP_CT;
+        s.op[U_MUL_D][1] = OP_ID;
+        s.src[U_ADD_A][0] = sunit(U_MUL_A);
+        s.src[U_ADD_A][1] = sunit(U_MUL_B);
+        s.src[U_ADD_A][2] = s.src[U_ADD_A][2];
+        s.op[U_ADD_A][0] = SG_POS;
+        s.op[U_ADD_A][1] = SG_POS;
+        s.op[U_ADD_A][2] = s.op[U_ADD_A][2];
+        s.src[U_ADD_B][0] = sunit(U_MUL_C);
+        s.src[U_ADD_B][1] = sunit(U_MUL_D);
+        s.src[U_ADD_B][2] = s.src[U_ADD_B][2];
+        s.op[U_ADD_B][0] = SG_POS;
+        s.op[U_ADD_B][1] = SG_POS;
+        s.op[U_ADD_B][2] = s.op[U_ADD_B][2];
         s.write[0] = wbank(U_ADD_A, BANK_C2, c - 2, 0);
         s.write[1] = wbank(U_ADD_B, BANK_C2, c - 2, 1);
       end
@@ -331,15 +366,38 @@ package dn_inv_pkg;
         s.fetch[5] = fring(1, 3);
         s.fetch[6] = fring(2, 2);
         s.fetch[7] = fring(2, 3);
-        s = set_mul(s, U_MUL_A, sfetch(0), OP_ID, sfetch(2), OP_ID);
-        s = set_mul(s, U_MUL_B, sfetch(1), OP_ID, sfetch(3), OP_ID);
-        s = set_mul(s, U_MUL_C, sfetch(0), OP_ID, sfetch(4), OP_ID);
-        s = set_mul(s, U_MUL_D, sfetch(1), OP_ID, sfetch(5), OP_ID);
+        s.src[U_MUL_A][0] = sfetch(0);
+        s.src[U_MUL_A][1] = sfetch(2);
+        s.op[U_MUL_A][0] = OP_ID;
+        s.op[U_MUL_A][1] = OP_ID;
+        s.src[U_MUL_B][0] = sfetch(1);
+        s.src[U_MUL_B][1] = sfetch(3);
+        s.op[U_MUL_B][0] = OP_ID;
+        s.op[U_MUL_B][1] = OP_ID;
+        s.src[U_MUL_C][0] = sfetch(0);
+        s.src[U_MUL_C][1] = sfetch(4);
+        s.op[U_MUL_C][0] = OP_ID;
+        s.op[U_MUL_C][1] = OP_ID;
+        s.src[U_MUL_D][0] = sfetch(1);
+        s.src[U_MUL_D][1] = sfetch(5);
+        s.op[U_MUL_D][0] = OP_ID;
+        s.op[U_MUL_D][1] = OP_ID;
         s.src[U_ADD_A][2] = sfetch(6);
         s.op[U_ADD_A][2] = SG_POS;
         s.src[U_ADD_B][2] = sfetch(7);
         s.op[U_ADD_B][2] = SG_POS;
-        s = set_products(s, SG_NEG);
+        s.src[U_ADD_A][0] = sunit(U_MUL_A);
+        s.src[U_ADD_A][1] = sunit(U_MUL_B);
+        s.src[U_ADD_A][2] = s.src[U_ADD_A][2];
+        s.op[U_ADD_A][0] = SG_NEG;
+        s.op[U_ADD_A][1] = SG_NEG;
+        s.op[U_ADD_A][2] = s.op[U_ADD_A][2];
+        s.src[U_ADD_B][0] = sunit(U_MUL_C);
+        s.src[U_ADD_B][1] = sunit(U_MUL_D);
+        s.src[U_ADD_B][2] = s.src[U_ADD_B][2];
+        s.op[U_ADD_B][0] = SG_NEG;
+        s.op[U_ADD_B][1] = SG_NEG;
+        s.op[U_ADD_B][2] = s.op[U_ADD_B][2];
         s.write[0] = wbank(U_ADD_A, BANK_C4, 0, 0);
         s.write[1] = wbank(U_ADD_B, BANK_C4, 0, 1);
       end
@@ -349,9 +407,20 @@ package dn_inv_pkg;
         s.fetch[2] = fring(0, 3);
         s.fetch[3] = fring(1, 3);
         s.fetch[4] = fring(3, 3);
-        s = set_mul(s, U_MUL_A, sfetch(0), OP_ID, sfetch(2), OP_ID);
-        s = set_mul(s, U_MUL_B, sfetch(1), OP_ID, sfetch(3), OP_ID);
-        s = set_add(s, U_ADD_A, sunit(U_MUL_A), SG_NEG, sunit(U_MUL_B), SG_NEG, sfetch(4), SG_POS);
+        s.src[U_MUL_A][0] = sfetch(0);
+        s.src[U_MUL_A][1] = sfetch(2);
+        s.op[U_MUL_A][0] = OP_ID;
+        s.op[U_MUL_A][1] = OP_ID;
+        s.src[U_MUL_B][0] = sfetch(1);
+        s.src[U_MUL_B][1] = sfetch(3);
+        s.op[U_MUL_B][0] = OP_ID;
+        s.op[U_MUL_B][1] = OP_ID;
+        s.src[U_ADD_A][0] = sunit(U_MUL_A);
+        s.src[U_ADD_A][1] = sunit(U_MUL_B);
+        s.src[U_ADD_A][2] = sfetch(4);
+        s.op[U_ADD_A][0] = SG_NEG;
+        s.op[U_ADD_A][1] = SG_NEG;
+        s.op[U_ADD_A][2] = SG_POS;
         s.write[0] = wbank(U_ADD_A, BANK_C4, 1, 1);
       end
 
@@ -360,7 +429,36 @@ package dn_inv_pkg;
         s.fetch[0] = fbank(BANK_C4, 0, 0);
         s.fetch[1] = fbank(BANK_C4, 0, 1);
         s.fetch[2] = fbank(BANK_C4, 1, 1);
-        s = set_chain(s);
+        s.src[U_INV_A][0] = sfetch(0);
+        s.src[U_MUL_A][0] = sfetch(1);
+        s.src[U_MUL_A][1] = sunit(U_INV_A);
+        s.op[U_MUL_A][0] = OP_CT;
+        s.op[U_MUL_A][1] = OP_ID;
+        s.src[U_MUL_B][0] = sunit(U_MUL_A);
+        s.src[U_MUL_B][1] = sfetch(1);
+        s.op[U_MUL_B][0] = OP_ID;
+        s.op[U_MUL_B][1] = OP_ID;
+        s.src[U_ADD_A][0] = sfetch(2);
+        s.src[U_ADD_A][1] = sunit(U_MUL_B);
+        s.src[U_ADD_A][2] = '0;
+        s.op[U_ADD_A][0] = SG_POS;
+        s.op[U_ADD_A][1] = SG_NEG;
+        s.op[U_ADD_A][2] = SG_OFF;
+        s.src[U_INV_B][0] = sunit(U_ADD_A);
+        s.src[U_MUL_C][0] = sunit(U_MUL_A);
+        s.src[U_MUL_C][1] = sunit(U_INV_B);
+        s.op[U_MUL_C][0] = OP_CT;
+        s.op[U_MUL_C][1] = OP_NEG;
+        s.src[U_MUL_D][0] = sunit(U_MUL_C);
+        s.src[U_MUL_D][1] = sunit(U_MUL_A);
+        s.op[U_MUL_D][0] = OP_ID;
+        s.op[U_MUL_D][1] = OP_ID;
+        s.src[U_ADD_B][0] = sunit(U_INV_A);
+        s.src[U_ADD_B][1] = sunit(U_MUL_D);
+        s.src[U_ADD_B][2] = '0;
+        s.op[U_ADD_B][0] = SG_POS;
+        s.op[U_ADD_B][1] = SG_NEG;
+        s.op[U_ADD_B][2] = SG_OFF;
         s.write[0] = wbank(U_ADD_B, BANK_C5, 0, 0);
         s.write[1] = wbank(U_MUL_C, BANK_C5, 0, 1);
         s.write[2] = wbank(U_INV_B, BANK_C5, 1, 1);
@@ -378,11 +476,34 @@ package dn_inv_pkg;
         s.fetch[2] = fbank(BANK_C5, 0, 0);
         s.fetch[3] = fbank(BANK_C5, 0, 1);
         s.fetch[4] = fbank(BANK_C5, 1, 1);
-        s = set_mul(s, U_MUL_A, sfetch(0), OP_CT, sfetch(2), OP_ID);
-        s = set_mul(s, U_MUL_B, sfetch(1), OP_CT, sfetch(3), OP_CT);
-        s = set_mul(s, U_MUL_C, sfetch(0), OP_CT, sfetch(3), OP_ID);
-        s = set_mul(s, U_MUL_D, sfetch(1), OP_CT, sfetch(4), OP_ID);
-        s = set_products(s, SG_NEG);
+        s.src[U_MUL_A][0] = sfetch(0);
+        s.src[U_MUL_A][1] = sfetch(2);
+        s.op[U_MUL_A][0] = OP_CT;
+        s.op[U_MUL_A][1] = OP_ID;
+        s.src[U_MUL_B][0] = sfetch(1);
+        s.src[U_MUL_B][1] = sfetch(3);
+        s.op[U_MUL_B][0] = OP_CT;
+        s.op[U_MUL_B][1] = OP_CT;
+        s.src[U_MUL_C][0] = sfetch(0);
+        s.src[U_MUL_C][1] = sfetch(3);
+        s.op[U_MUL_C][0] = OP_CT;
+        s.op[U_MUL_C][1] = OP_ID;
+        s.src[U_MUL_D][0] = sfetch(1);
+        s.src[U_MUL_D][1] = sfetch(4);
+        s.op[U_MUL_D][0] = OP_CT;
+        s.op[U_MUL_D][1] = OP_ID;
+        s.src[U_ADD_A][0] = sunit(U_MUL_A);
+        s.src[U_ADD_A][1] = sunit(U_MUL_B);
+        s.src[U_ADD_A][2] = s.src[U_ADD_A][2];
+        s.op[U_ADD_A][0] = SG_NEG;
+        s.op[U_ADD_A][1] = SG_NEG;
+        s.op[U_ADD_A][2] = s.op[U_ADD_A][2];
+        s.src[U_ADD_B][0] = sunit(U_MUL_C);
+        s.src[U_ADD_B][1] = sunit(U_MUL_D);
+        s.src[U_ADD_B][2] = s.src[U_ADD_B][2];
+        s.op[U_ADD_B][0] = SG_NEG;
+        s.op[U_ADD_B][1] = SG_NEG;
+        s.op[U_ADD_B][2] = s.op[U_ADD_B][2];
         s.write[0] = wbank(U_ADD_A, BANK_C6, r, 0);
         s.write[1] = wbank(U_ADD_B, BANK_C6, r, 1);
         s.write[2] = wout(U_ADD_A, r, 2);
@@ -399,15 +520,38 @@ package dn_inv_pkg;
         s.fetch[5] = fbank(BANK_C2, 1, 1);
         s.fetch[6] = fbank(BANK_C1, 0, 0);
         s.fetch[7] = fbank(BANK_C1, 0, 1);
-        s = set_mul(s, U_MUL_A, sfetch(0), OP_ID, sfetch(2), OP_ID);
-        s = set_mul(s, U_MUL_B, sfetch(1), OP_ID, sfetch(3), OP_ID);
-        s = set_mul(s, U_MUL_C, sfetch(0), OP_ID, sfetch(4), OP_ID);
-        s = set_mul(s, U_MUL_D, sfetch(1), OP_ID, sfetch(5), OP_ID);
+        s.src[U_MUL_A][0] = sfetch(0);
+        s.src[U_MUL_A][1] = sfetch(2);
+        s.op[U_MUL_A][0] = OP_ID;
+        s.op[U_MUL_A][1] = OP_ID;
+        s.src[U_MUL_B][0] = sfetch(1);
+        s.src[U_MUL_B][1] = sfetch(3);
+        s.op[U_MUL_B][0] = OP_ID;
+        s.op[U_MUL_B][1] = OP_ID;
+        s.src[U_MUL_C][0] = sfetch(0);
+        s.src[U_MUL_C][1] = sfetch(4);
+        s.op[U_MUL_C][0] = OP_ID;
+        s.op[U_MUL_C][1] = OP_ID;
+        s.src[U_MUL_D][0] = sfetch(1);
+        s.src[U_MUL_D][1] = sfetch(5);
+        s.op[U_MUL_D][0] = OP_ID;
+        s.op[U_MUL_D][1] = OP_ID;
         s.src[U_ADD_A][2] = sfetch(6);
         s.op[U_ADD_A][2] = SG_POS;
         s.src[U_ADD_B][2] = sfetch(7);
         s.op[U_ADD_B][2] = SG_POS;
-        s = set_products(s, SG_NEG);
+        s.src[U_ADD_A][0] = sunit(U_MUL_A);
+        s.src[U_ADD_A][1] = sunit(U_MUL_B);
+        s.src[U_ADD_A][2] = s.src[U_ADD_A][2];
+        s.op[U_ADD_A][0] = SG_NEG;
+        s.op[U_ADD_A][1] = SG_NEG;
+        s.op[U_ADD_A][2] = s.op[U_ADD_A][2];
+        s.src[U_ADD_B][0] = sunit(U_MUL_C);
+        s.src[U_ADD_B][1] = sunit(U_MUL_D);
+        s.src[U_ADD_B][2] = s.src[U_ADD_B][2];
+        s.op[U_ADD_B][0] = SG_NEG;
+        s.op[U_ADD_B][1] = SG_NEG;
+        s.op[U_ADD_B][2] = s.op[U_ADD_B][2];
         s.write[0] = wout(U_ADD_A, 0, 0);
         s.write[1] = wout(U_ADD_B, 0, 1);
       end
@@ -418,9 +562,20 @@ package dn_inv_pkg;
         s.fetch[2] = fbank(BANK_C2, 0, 1);
         s.fetch[3] = fbank(BANK_C2, 1, 1);
         s.fetch[4] = fbank(BANK_C1, 1, 1);
-        s = set_mul(s, U_MUL_A, sfetch(0), OP_ID, sfetch(2), OP_ID);
-        s = set_mul(s, U_MUL_B, sfetch(1), OP_ID, sfetch(3), OP_ID);
-        s = set_add(s, U_ADD_A, sunit(U_MUL_A), SG_NEG, sunit(U_MUL_B), SG_NEG, sfetch(4), SG_POS);
+        s.src[U_MUL_A][0] = sfetch(0);
+        s.src[U_MUL_A][1] = sfetch(2);
+        s.op[U_MUL_A][0] = OP_ID;
+        s.op[U_MUL_A][1] = OP_ID;
+        s.src[U_MUL_B][0] = sfetch(1);
+        s.src[U_MUL_B][1] = sfetch(3);
+        s.op[U_MUL_B][0] = OP_ID;
+        s.op[U_MUL_B][1] = OP_ID;
+        s.src[U_ADD_A][0] = sunit(U_MUL_A);
+        s.src[U_ADD_A][1] = sunit(U_MUL_B);
+        s.src[U_ADD_A][2] = sfetch(4);
+        s.op[U_ADD_A][0] = SG_NEG;
+        s.op[U_ADD_A][1] = SG_NEG;
+        s.op[U_ADD_A][2] = SG_POS;
         s.write[0] = wout(U_ADD_A, 1, 1);
       end
 
@@ -428,5 +583,94 @@ package dn_inv_pkg;
     endcase
     return s;
   endfunction
+
+  // Each view reads one field of the step entry
+  /* verilator lint_off UNUSEDSIGNAL */
+
+  // Per-field views of the table, built at elaboration and indexed by step
+  localparam int NSTEP = 2 ** STEP_W;
+
+  function automatic logic [NSTEP-1:0] last_rom();
+    logic [NSTEP-1:0] rom;
+    for (int s = 0; s < NSTEP; s++) begin
+      dn_step_t entry;
+      entry  = step_entry(STEP_W'(s));
+      rom[s] = entry.last;
+    end
+    return rom;
+  endfunction
+
+  function automatic dn_fetch_t [NSTEP-1:0] fetch_rom(int k);
+    dn_fetch_t [NSTEP-1:0] rom;
+    for (int s = 0; s < NSTEP; s++) begin
+      dn_step_t entry;
+      entry  = step_entry(STEP_W'(s));
+      rom[s] = entry.fetch[k];
+    end
+    return rom;
+  endfunction
+
+  function automatic dn_src_t [NSTEP-1:0] src_rom(int u, int p);
+    dn_src_t [NSTEP-1:0] rom;
+    for (int s = 0; s < NSTEP; s++) begin
+      dn_step_t entry;
+      entry  = step_entry(STEP_W'(s));
+      rom[s] = entry.src[u][p];
+    end
+    return rom;
+  endfunction
+
+  function automatic logic [NSTEP-1:0][1:0] op_rom(int u, int p);
+    logic [NSTEP-1:0][1:0] rom;
+    for (int s = 0; s < NSTEP; s++) begin
+      dn_step_t entry;
+      entry  = step_entry(STEP_W'(s));
+      rom[s] = entry.op[u][p];
+    end
+    return rom;
+  endfunction
+
+  function automatic dn_write_t [NSTEP-1:0] write_rom(int w);
+    dn_write_t [NSTEP-1:0] rom;
+    for (int s = 0; s < NSTEP; s++) begin
+      dn_step_t entry;
+      entry  = step_entry(STEP_W'(s));
+      rom[s] = entry.write[w];
+    end
+    return rom;
+  endfunction
+
+  function automatic logic [NSTEP-1:0][NBANK-1:0] bank_read_rom();
+    logic [NSTEP-1:0][NBANK-1:0] rom;
+    rom = '0;
+    for (int s = 0; s < NSTEP; s++) begin
+      dn_step_t entry;
+      entry = step_entry(STEP_W'(s));
+      for (int k = 0; k < NFETCH; k++) begin
+        dn_fetch_kind_e kind;
+        logic [BANK_W-1:0] bank;
+        kind = entry.fetch[k].kind;
+        bank = entry.fetch[k].bank;
+        if (kind == FETCH_BANK && int'(bank) < NBANK) begin
+          rom[s][bank] = 1'b1;
+        end
+      end
+    end
+    return rom;
+  endfunction
+
+  function automatic dn_write_t [NWRITE-1:0][NSTEP-1:0] write_table();
+    dn_write_t [NWRITE-1:0][NSTEP-1:0] tab;
+    for (int w = 0; w < NWRITE; w++) begin
+      tab[w] = write_rom(w);
+    end
+    return tab;
+  endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  localparam logic [NSTEP-1:0] STEP_LAST = last_rom();
+  localparam logic [NSTEP-1:0][NBANK-1:0] STEP_BANK_RD = bank_read_rom();
+  localparam dn_write_t [NWRITE-1:0][NSTEP-1:0] STEP_WRITE = write_table();
 
 endpackage

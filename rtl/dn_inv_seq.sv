@@ -244,7 +244,7 @@ module dn_inv_seq
   assign pop = (state_q == ST_IDLE) && head_valid_q
       && (reserved_q + (RSLOT_W + 1)'(head.count) <= (RSLOT_W + 1)'(IRING_DEPTH));
 
-  assign step_is_last = step_entry(step_q).last;
+  assign step_is_last = STEP_LAST[step_q];
   assign issue_now = (state_q == ST_ISSUE) && (sub_q == II_W'(INV_II - 1));
   assign last_gran = (gran_q == blk_count_q - 1'b1);
 

@@ -27,124 +27,311 @@ module dn_inv_xbar
     output dn_ctrl_t pre_done
 );
 
-  localparam int FDEPTH = unit_start(U_ADD_B) - FETCH_LAT + 1;
-  localparam int LDEPTH = unit_start(U_INV_B) - FETCH_LAT + 1;
-  localparam int RDEPTH = ALPHA - unit_done(U_INV_A) + 1;
+  localparam int NOPND = 3;
+  localparam int NGROUP = NUNIT + 1;
+  localparam int G_FETCH = NUNIT;
+  localparam int NCAND = NB + 4 * NBANK;
+  localparam int TICK_W = $clog2(ALPHA + 1);
+  localparam int SIDE_W = GSLOT_W + 2 * RSLOT_W + 1;
   localparam dn_blk_t ZERO_BLK = '{exp: BEXP_MIN, ent: '0};
 
-  dn_ctrl_t ctrl_q[1:ALPHA];
-  dn_blk_t fetch_q[NFETCH][FDEPTH];
-  logic [FLOOR_W-1:0] floor_q[LDEPTH];
-  logic [NUNIT-1:0] unit_valid;
-  dn_blk_t unit_out[NUNIT];
-  logic [NUNIT-1:0] unit_out_valid;
-  dn_blk_t res_q[NUNIT][1:RDEPTH];
-  logic [1:0] inv_flag;
-  logic flag_a_q[unit_done(U_INV_A)+1:ALPHA];
-  logic flag_b_q[unit_done(U_INV_B)+1:ALPHA];
-
-  // Delay of a result from its unit to a consumer starting at cycle t
-  function automatic int result_tap(int u, int t);
-    int d;
-    d = t - unit_done(u);
-    return (d < 0) ? 0 : d;
+  // Steps a build of PB block rows can run. Paths used only by larger programs
+  // are left out, so a block size above the build's NLAYER is not supported.
+  function automatic logic step_reachable(int s);
+    if (PB >= 4) begin
+      return 1'b1;
+    end
+    if (PB >= 2) begin
+      return s == int'(STEP_P2) || s == int'(STEP_P4);
+    end
+    return s == int'(STEP_P2);
   endfunction
 
-  // Control pipeline
+  // Cycle, counted from issue, at which a source group has its data
+  function automatic int group_stage(int g);
+    return (g == G_FETCH) ? FETCH_LAT : unit_done(g);
+  endfunction
+
+  // Operand memory candidate of a fetch, or -1 when it reads nothing in this build
+  function automatic int fetch_cand(dn_fetch_t f);
+    int r;
+    int c;
+    r = int'(f.blk[3:2]);
+    c = int'(f.blk[1:0]);
+    if (f.kind == FETCH_RING && r < PB && c < PB && r <= c) begin
+      return upper_index(PB, r, c);
+    end
+    if (f.kind == FETCH_BANK && int'(f.bank) < NBANK && PB == 4) begin
+      return NB + 4 * int'(f.bank) + 2 * int'(f.blk[2]) + int'(f.blk[0]);
+    end
+    return -1;
+  endfunction
+
+  // Table scans read one field of each step entry
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [NCAND-1:0] fetch_cands(int k);
+    logic [NCAND-1:0] m;
+    m = '0;
+    for (int s = 0; s < NSTEP; s++) begin
+      dn_step_t entry;
+      int j;
+      entry = step_entry(STEP_W'(s));
+      j = fetch_cand(entry.fetch[k]);
+      if (step_reachable(s) && j >= 0) begin
+        m[j] = 1'b1;
+      end
+    end
+    return m;
+  endfunction
+
+  // Source groups and fetch slots that feed one unit operand
+  function automatic logic [NGROUP-1:0] operand_groups(int u, int p);
+    logic [NGROUP-1:0] m;
+    m = '0;
+    for (int s = 0; s < NSTEP; s++) begin
+      dn_step_t entry;
+      dn_src_t  src;
+      entry = step_entry(STEP_W'(s));
+      src   = entry.src[u][p];
+      if (step_reachable(s) && src.kind == SRC_FETCH) begin
+        m[G_FETCH] = 1'b1;
+      end else if (step_reachable(s) && src.kind == SRC_UNIT) begin
+        m[int'(src.idx)] = 1'b1;
+      end
+    end
+    return m;
+  endfunction
+
+  function automatic logic [NFETCH-1:0] operand_slots(int u, int p);
+    logic [NFETCH-1:0] m;
+    m = '0;
+    for (int s = 0; s < NSTEP; s++) begin
+      dn_step_t entry;
+      dn_src_t  src;
+      entry = step_entry(STEP_W'(s));
+      src   = entry.src[u][p];
+      if (step_reachable(s) && src.kind == SRC_FETCH) begin
+        m[int'(src.idx)] = 1'b1;
+      end
+    end
+    return m;
+  endfunction
+
+  function automatic logic [NGROUP-1:0] write_groups(int w);
+    logic [NGROUP-1:0] m;
+    m = '0;
+    for (int s = 0; s < NSTEP; s++) begin
+      dn_step_t entry;
+      dn_dest_kind_e kind;
+      logic [2:0] unit;
+      entry = step_entry(STEP_W'(s));
+      kind  = entry.write[w].kind;
+      unit  = entry.write[w].unit;
+      if (step_reachable(s) && kind != DEST_NONE) begin
+        m[int'(unit)] = 1'b1;
+      end
+    end
+    return m;
+  endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic unit_used(int u);
+    return operand_groups(u, 0) != '0;
+  endfunction
+
+  logic [TICK_W-1:0] tick_q;
+  logic [ALPHA:1] valid_q;
+  logic [ALPHA:1][STEP_W-1:0] step_q;
+  logic [SIDE_W-1:0] side_pre;
+  logic [SIDE_W-1:0] side_q;
+  dn_blk_t fetch_blk[NFETCH];
+  logic [FLOOR_W-1:0] floor_a_q;
+  logic [FLOOR_W-1:0] floor_b;
+  dn_blk_t unit_out[NUNIT];
+  logic [NUNIT-1:0] unit_out_valid;
+  logic [1:0] inv_flag;
+  logic [ALPHA:unit_done(U_INV_A)+1] flag_a_q;
+  logic [ALPHA:unit_done(U_INV_B)+1] flag_b_q;
+
+  // Count cycles for the delay-line addresses
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      for (int i = 1; i <= ALPHA; i++) begin
-        ctrl_q[i].valid <= 1'b0;
-      end
+      tick_q <= '0;
     end else begin
-      ctrl_q[1].valid <= issue.valid;
-      for (int i = 2; i <= ALPHA; i++) begin
-        ctrl_q[i].valid <= ctrl_q[i-1].valid;
+      tick_q <= tick_q + 1'b1;
+    end
+  end
+
+  // Carry valid and step number down the datapath
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[ALPHA-1:1], issue.valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    step_q <= {step_q[ALPHA-1:1], issue.step};
+  end
+
+  // Delay the slot fields to the write, which alone reads them
+  dn_inv_dline #(
+      .WIDTH (SIDE_W),
+      .DELAY (ALPHA - 1),
+      .TICK_W(TICK_W)
+  ) u_side (
+      .clk    (clk),
+      .tick   (tick_q),
+      .wr_en  (issue.valid),
+      .wr_data({issue.gidx, issue.in_slot, issue.out_slot, issue.step_last}),
+      .rd_data(side_pre)
+  );
+
+  always_ff @(posedge clk) begin
+    side_q <= side_pre;
+  end
+
+  // Select the fetched operands of each slot
+  for (genvar k = 0; k < NFETCH; k++) begin : g_fetch
+    localparam dn_fetch_t [NSTEP-1:0] FETCH_ROM = fetch_rom(k);
+    localparam logic [NCAND-1:0] CANDS = fetch_cands(k);
+    dn_blk_t cand[NCAND];
+
+    for (genvar j = 0; j < NB; j++) begin : g_ring
+      assign cand[j] = ring_blk[j];
+    end
+    for (genvar j = 0; j < 4 * NBANK; j++) begin : g_bank
+      assign cand[NB+j] = bank_blk[j/4][j%4];
+    end
+
+    always_ff @(posedge clk) begin
+      int sel;
+      sel = fetch_cand(FETCH_ROM[step_q[1]]);
+      fetch_blk[k] <= ZERO_BLK;
+      for (int j = 0; j < NCAND; j++) begin
+        if (CANDS[j] && sel == j) begin
+          fetch_blk[k] <= cand[j];
+        end
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    {ctrl_q[1].step, ctrl_q[1].gidx, ctrl_q[1].in_slot, ctrl_q[1].out_slot, ctrl_q[1].step_last} <=
-        {
-      issue.step, issue.gidx, issue.in_slot, issue.out_slot, issue.step_last
-    };
-    for (int i = 2; i <= ALPHA; i++) begin
-      {ctrl_q[i].step, ctrl_q[i].gidx, ctrl_q[i].in_slot, ctrl_q[i].out_slot, ctrl_q[i].step_last} <=
-          {
-        ctrl_q[i-1].step,
-        ctrl_q[i-1].gidx,
-        ctrl_q[i-1].in_slot,
-        ctrl_q[i-1].out_slot,
-        ctrl_q[i-1].step_last
-      };
-    end
+    floor_a_q <= ring_floor;
   end
 
-  // Each stage reads only its own fields of the step entry
-  /* verilator lint_off UNUSEDSIGNAL */
-
-  // Select fetched operands and carry them to every unit start
-  always_ff @(posedge clk) begin
-    dn_step_t s;
-    s = step_entry(ctrl_q[1].step);
-    for (int k = 0; k < NFETCH; k++) begin
-      dn_fetch_t f;
-      int r;
-      int c;
-      f = s.fetch[k];
-      r = int'(f.blk[3:2]);
-      c = int'(f.blk[1:0]);
-      fetch_q[k][0] <= ZERO_BLK;
-      if (f.kind == FETCH_RING && r < PB && c < PB && r <= c) begin
-        fetch_q[k][0] <= ring_blk[upper_index(PB, r, c)];
-      end else if (f.kind == FETCH_BANK && int'(f.bank) < NBANK) begin
-        fetch_q[k][0] <= bank_blk[f.bank][{f.blk[2], f.blk[0]}];
-      end
-      for (int d = 1; d < FDEPTH; d++) begin
-        fetch_q[k][d] <= fetch_q[k][d-1];
-      end
-    end
-    floor_q[0] <= ring_floor;
-    for (int d = 1; d < LDEPTH; d++) begin
-      floor_q[d] <= floor_q[d-1];
-    end
-  end
-
-  // Units in chain order, each with its own operand select
+  // Units in chain order, each operand delay-matched to the unit start
   for (genvar u = 0; u < NUNIT; u++) begin : g_unit
     localparam int T = unit_start(u);
-    localparam int FTAP = T - FETCH_LAT;
-    dn_step_t s;
-    dn_blk_t  unit_in[3];
+    localparam int NP = (u == U_INV_A || u == U_INV_B) ? 1 : ((u == U_ADD_A || u == U_ADD_B) ? 3 : 2);
+    dn_blk_t unit_in[NOPND];
+    logic [NOPND-1:0][1:0] unit_op;
+    logic unit_valid;
 
-    assign s = step_entry(ctrl_q[T].step);
-    assign unit_valid[u] = ctrl_q[T].valid && s.src[u][0].kind != SRC_NONE;
+    for (genvar p = 0; p < NOPND; p++) begin : g_opnd
+      localparam dn_src_t [NSTEP-1:0] SRC_ROM = src_rom(u, p);
+      localparam logic [NSTEP-1:0][1:0] OP_ROM = op_rom(u, p);
+      localparam logic [NGROUP-1:0] GROUPS = (p < NP) ? operand_groups(u, p) : '0;
+      localparam logic [NFETCH-1:0] SLOTS = operand_slots(u, p);
+      dn_blk_t path[NGROUP];
+      dn_src_t src;
 
-    always_comb begin
-      for (int p = 0; p < 3; p++) begin
-        dn_src_t src;
-        src = s.src[u][p];
+      // Give every source stage its own delay line. Granules of different
+      // steps can be in flight together when a new block starts, so two
+      // sources of one operand may both write in the same cycle.
+      for (genvar g = 0; g < NGROUP; g++) begin : g_group
+        localparam int TW = group_stage(g);
+
+        if (!GROUPS[g]) begin : g_none
+          assign path[g] = ZERO_BLK;
+        end else begin : g_path
+          dn_blk_t source;
+          logic source_en;
+
+          if (TW > T) begin : g_order_check
+            $error("dn_inv_xbar: operand of unit %0d needs a later result", u);
+          end
+
+          // Pick the fetch slot this operand reads
+          if (g == G_FETCH) begin : g_src_fetch
+            dn_src_t fsrc;
+            assign fsrc = SRC_ROM[step_q[TW]];
+            always_comb begin
+              source = ZERO_BLK;
+              for (int k = 0; k < NFETCH; k++) begin
+                if (SLOTS[k] && int'(fsrc.idx) == k) begin
+                  source = fetch_blk[k];
+                end
+              end
+            end
+            assign source_en = fsrc.kind == SRC_FETCH;
+          end else begin : g_src_unit
+            dn_src_t usrc;
+            assign usrc = SRC_ROM[step_q[TW]];
+            assign source = unit_out[g];
+            assign source_en = usrc.kind == SRC_UNIT && int'(usrc.idx) == g;
+          end
+
+          if (TW == T) begin : g_direct
+            logic unused_enable;
+            assign unused_enable = source_en;
+            assign path[g] = source;
+          end else begin : g_delay
+            dn_inv_dline #(
+                .WIDTH (BLK_W),
+                .DELAY (T - TW),
+                .TICK_W(TICK_W)
+            ) u_dline (
+                .clk    (clk),
+                .tick   (tick_q),
+                .wr_en  (valid_q[TW] && source_en),
+                .wr_data(source),
+                .rd_data(path[g])
+            );
+          end
+        end
+      end
+
+      assign src = SRC_ROM[step_q[T]];
+      assign unit_op[p] = OP_ROM[step_q[T]];
+
+      always_comb begin
         unit_in[p] = ZERO_BLK;
         if (src.kind == SRC_FETCH) begin
-          unit_in[p] = fetch_q[src.idx][FTAP];
+          unit_in[p] = path[G_FETCH];
         end else if (src.kind == SRC_UNIT) begin
-          for (int v = 0; v < u; v++) begin
-            if (int'(src.idx) == v) begin
-              unit_in[p] = (result_tap(v, T) == 0) ? unit_out[v] : res_q[v][result_tap(v, T)];
+          for (int v = 0; v < NUNIT; v++) begin
+            if (GROUPS[v] && int'(src.idx) == v) begin
+              unit_in[p] = path[v];
             end
           end
         end
       end
     end
 
-    if (u == U_INV_A || u == U_INV_B) begin : g_inv
+    assign unit_valid = valid_q[T] && g_opnd[0].src.kind != SRC_NONE;
+
+    if (!unit_used(u)) begin : g_unused
+      logic unused_inputs;
+      assign unused_inputs = ^{unit_valid, unit_in[0], unit_in[1], unit_in[2], unit_op};
+      assign unit_out[u] = ZERO_BLK;
+      assign unit_out_valid[u] = 1'b0;
+      if (u == U_INV_A || u == U_INV_B) begin : g_no_flag
+        assign inv_flag[u/U_INV_B] = 1'b0;
+      end
+    end else if (u == U_INV_A || u == U_INV_B) begin : g_inv
+      logic [FLOOR_W-1:0] floor;
+      logic unused_inputs;
+      assign floor = (u == U_INV_A) ? floor_a_q : floor_b;
+      assign unused_inputs = ^{unit_in[1], unit_in[2], unit_op};
       dn_inv2 u_inv2 (
           .clk      (clk),
           .rst_n    (rst_n),
-          .in_valid (unit_valid[u]),
+          .in_valid (unit_valid),
           .in_blk   (unit_in[0]),
-          .in_floor (floor_q[FTAP]),
+          .in_floor (floor),
           .out_valid(unit_out_valid[u]),
           .out_blk  (unit_out[u]),
           .out_flag (inv_flag[u/U_INV_B])
@@ -153,71 +340,118 @@ module dn_inv_xbar
       dn_add2 u_add2 (
           .clk      (clk),
           .rst_n    (rst_n),
-          .in_valid (unit_valid[u]),
+          .in_valid (unit_valid),
           .in_x     (unit_in[0]),
-          .in_sx    (s.op[u][0]),
+          .in_sx    (unit_op[0]),
           .in_y     (unit_in[1]),
-          .in_sy    (s.op[u][1]),
+          .in_sy    (unit_op[1]),
           .in_w     (unit_in[2]),
-          .in_sw    (s.op[u][2]),
+          .in_sw    (unit_op[2]),
           .out_valid(unit_out_valid[u]),
           .out_blk  (unit_out[u])
       );
     end else begin : g_mul
+      logic unused_inputs;
+      assign unused_inputs = ^{unit_in[2], unit_op[2]};
       dn_mul2 u_mul2 (
           .clk      (clk),
           .rst_n    (rst_n),
-          .in_valid (unit_valid[u]),
+          .in_valid (unit_valid),
           .in_x     (unit_in[0]),
-          .in_opx   (s.op[u][0]),
+          .in_opx   (unit_op[0]),
           .in_y     (unit_in[1]),
-          .in_opy   (s.op[u][1]),
+          .in_opy   (unit_op[1]),
           .out_valid(unit_out_valid[u]),
           .out_blk  (unit_out[u])
       );
     end
   end
 
-  // Result delay lines, tapped by later units and by the writes
+  // Delay the floor to the second inverter
+  if (unit_used(U_INV_B)) begin : g_floor_b
+    dn_inv_dline #(
+        .WIDTH (FLOOR_W),
+        .DELAY (unit_start(U_INV_B) - FETCH_LAT),
+        .TICK_W(TICK_W)
+    ) u_floor (
+        .clk    (clk),
+        .tick   (tick_q),
+        .wr_en  (valid_q[FETCH_LAT]),
+        .wr_data(floor_a_q),
+        .rd_data(floor_b)
+    );
+  end else begin : g_no_floor_b
+    assign floor_b = '0;
+  end
+
+  // Carry the near-singular flags of both inverters to the write
   always_ff @(posedge clk) begin
-    for (int u = 0; u < NUNIT; u++) begin
-      res_q[u][1] <= unit_out[u];
-      for (int d = 2; d <= RDEPTH; d++) begin
-        res_q[u][d] <= res_q[u][d-1];
+    flag_a_q <= {flag_a_q[ALPHA-1:unit_done(U_INV_A)+1], inv_flag[0] && unit_out_valid[U_INV_A]};
+    flag_b_q <= {flag_b_q[ALPHA-1:unit_done(U_INV_B)+1], inv_flag[1] && unit_out_valid[U_INV_B]};
+  end
+
+  // Delay the results each write slot can take
+  for (genvar w = 0; w < NWRITE; w++) begin : g_write
+    localparam dn_write_t [NSTEP-1:0] WRITE_ROM = write_rom(w);
+    localparam logic [NGROUP-1:0] GROUPS = write_groups(w);
+    dn_blk_t path[NUNIT];
+    dn_dest_kind_e kind;
+    logic [2:0] unit;
+
+    for (genvar v = 0; v < NUNIT; v++) begin : g_group
+      localparam int TW = unit_done(v);
+      if (!GROUPS[v]) begin : g_none
+        assign path[v] = ZERO_BLK;
+      end else if (TW == ALPHA) begin : g_direct
+        assign path[v] = unit_out[v];
+      end else begin : g_delay
+        dn_dest_kind_e src_kind;
+        logic [2:0] src_unit;
+        assign src_kind = WRITE_ROM[step_q[TW]].kind;
+        assign src_unit = WRITE_ROM[step_q[TW]].unit;
+        dn_inv_dline #(
+            .WIDTH (BLK_W),
+            .DELAY (ALPHA - TW),
+            .TICK_W(TICK_W)
+        ) u_dline (
+            .clk    (clk),
+            .tick   (tick_q),
+            .wr_en  (valid_q[TW] && src_kind != DEST_NONE && int'(src_unit) == v),
+            .wr_data(unit_out[v]),
+            .rd_data(path[v])
+        );
       end
     end
-  end
 
-  // Near-singular flags of both inverters, carried to the write
-  always_ff @(posedge clk) begin
-    flag_a_q[unit_done(U_INV_A)+1] <= inv_flag[0] && unit_out_valid[U_INV_A];
-    flag_b_q[unit_done(U_INV_B)+1] <= inv_flag[1] && unit_out_valid[U_INV_B];
-    for (int d = unit_done(U_INV_A) + 2; d <= ALPHA; d++) begin
-      flag_a_q[d] <= flag_a_q[d-1];
-    end
-    for (int d = unit_done(U_INV_B) + 2; d <= ALPHA; d++) begin
-      flag_b_q[d] <= flag_b_q[d-1];
-    end
-  end
+    assign kind = WRITE_ROM[step_q[ALPHA]].kind;
+    assign unit = WRITE_ROM[step_q[ALPHA]].unit;
 
-  // Results selected for the step's writes
-  always_comb begin
-    dn_step_t s;
-    s = step_entry(ctrl_q[ALPHA].step);
-    for (int w = 0; w < NWRITE; w++) begin
+    always_comb begin
       done_blk[w] = ZERO_BLK;
       for (int v = 0; v < NUNIT; v++) begin
-        if (int'(s.write[w].unit) == v) begin
-          done_blk[w] = (unit_done(v) == ALPHA) ? unit_out[v] : res_q[v][result_tap(v, ALPHA)];
+        if (GROUPS[v] && kind != DEST_NONE && int'(unit) == v) begin
+          done_blk[w] = path[v];
         end
       end
     end
   end
 
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign done = ctrl_q[ALPHA];
-  assign pre_done = ctrl_q[ALPHA-1];
+  assign done = '{
+          valid: valid_q[ALPHA],
+          step: step_q[ALPHA],
+          gidx: side_q[SIDE_W-1-:GSLOT_W],
+          in_slot: side_q[2*RSLOT_W:RSLOT_W+1],
+          out_slot: side_q[RSLOT_W:1],
+          step_last: side_q[0]
+      };
+  assign pre_done = '{
+          valid: valid_q[ALPHA-1],
+          step: step_q[ALPHA-1],
+          gidx: side_pre[SIDE_W-1-:GSLOT_W],
+          in_slot: side_pre[2*RSLOT_W:RSLOT_W+1],
+          out_slot: side_pre[RSLOT_W:1],
+          step_last: side_pre[0]
+      };
   assign done_flag = flag_a_q[ALPHA] || flag_b_q[ALPHA];
 
 endmodule

@@ -30,6 +30,7 @@ rtl/dn_inv2.sv
 rtl/dn_mul2.sv
 rtl/dn_add2.sv
 rtl/dn_inv_seq.sv
+rtl/dn_inv_dline.sv
 rtl/dn_inv_xbar.sv
 rtl/dn_inv_aring.sv
 rtl/dn_inv_fbank.sv

@@ -1,0 +1,113 @@
+# Dunite-MMSE
+
+Dunite-MMSE is an MMSE MIMO detection block for a 5G NR uplink receiver with up
+to 32 antennas, 8 layers and 273 resource blocks. It takes frequency-domain
+antenna samples and per-granule channel estimates on AXI4-Stream, computes
+unbiased MMSE weights and per-layer SINR in 24-bit block floating point, and
+returns equalized layer symbols with their SINR on AXI4-Stream. Slot
+configurations are written through AXI4-Lite and committed at slot boundaries
+while traffic runs. The target is one 333 MHz clock in ASAP7.
+
+```
+ estimates -> dn_hin -> dn_gram -> dn_inv -> dn_filt -> dn_wbank (2 banks) -> dn_eq -> dn_out -> symbols
+                 |                               ^                              ^
+                 +------------ H store ----------+                              |
+ samples   ------------------------------------------------------------ dn_rx -+
+ AXI4-Lite -> dn_cfg <-> dn_slot <- slot/symbol strobe                          irq <- dn_out
+                 +-----> dn_seq (validation, granule list)
+```
+
+## Documents
+
+| Document | Content |
+|---|---|
+| `doc/interface.rst` | Ports, stream formats, register map, commit and timing rules |
+| `doc/arithmetic.rst` | The exact numeric definition that the RTL and the C model share |
+| `doc/microarchitecture.rst` | Units, dataflow, pipelines and memories |
+| `doc/design_review.rst` | Review cases of the architecture and the test that covers each |
+| `sw/dn_mmse_regs.h` | Register header for software |
+| `dv/known_issues.txt` | Every failing test, missed target and unbuilt feature, one line each |
+
+## Status
+
+The full path from samples to output runs at 1 and 2 layers, bit-exact
+against the C reference model, at the full size and the layout size.
+
+| Feature | State |
+|---|---|
+| AXI4-Lite registers, shadow, active and previous tables, commit lock, validation codes 1 to 4 | Works |
+| Slot boundaries, commit at the boundary, 4-bit epoch, `active_epoch` output | Works |
+| Estimate intake by slot with source-epoch check, placement, missing and dropped granules, intake close rules | Works |
+| Gram matrix, P = 2 inversion, filter, unbiased weights, SINR (1 and 2 layers) | Works |
+| Weight banks with exclusive handshake and expiry at slot `s + 2` | Works |
+| Symbol buffer, late release, equalizer, output with TUSER, counters, interrupt | Works |
+| 3 to 8 layers (P = 4 and P = 8) | The inverter runs the programs, the filter and the C model do not yet |
+| Cycle estimate and over-budget rejection (code 5) | Not built |
+| Datapath abort | Not built |
+| Coverage target, mutants in CI, synthesis and layout | Not run |
+
+Every open point is listed in `dv/known_issues.txt` with its reason.
+
+## Build and test
+
+You need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, a C
+compiler and Python 3 with NumPy. The test command is
+
+```
+make ci
+```
+
+It runs `lint`, `elab` and `test`. CI runs it through `.ci/run`, which checks
+the tools and installs what it can.
+
+| Target | What it does |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on the full-size and layout-size builds, with the waivers in `lint/` |
+| `make elab` | Yosys reads the whole design and fails on a latch, combinational loop, undriven or multiply driven net |
+| `make test` | Every unit test, the model self-tests and the top-level tests, at fixed seeds, with assertions on and random initial state |
+| `make test-dn_<unit>` | The unit tests of one unit |
+| `make test-top` | The top-level tests at both sizes |
+| `make formal` | The SymbiYosys proofs of the commit, epoch and bank handshake |
+| `make synth`, `make pnr` | ASAP7 synthesis at full size and layout at layout size (not run in CI) |
+| `make mutants` | The mutant table in `dv/mutants/` against its tests |
+
+Set `BUILD_DIR` to keep builds apart, and `JOBS` for parallel test runs.
+
+The shipped builds are the full size (`NANT=32 NLAYER=8 NRB_MAX=273
+EQ_ANT_PER_CYCLE=16 GRAM_MACS=32 FILT_MACS=64 INV_II=1`) and the layout size
+(`NANT=8 NLAYER=4 NRB_MAX=25 EQ_ANT_PER_CYCLE=4 GRAM_MACS=4 FILT_MACS=16
+INV_II=8`).
+
+## Measured results
+
+Each figure names the target that measured it. Targets are those of the
+requirements.
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Equalized error against double-precision MMSE, 1 and 2 layers, 30 dB SNR, Gram condition up to 30 dB | at most -40 dB | -78.1 to -80.1 dB (full size) | `make test-top` (`top/accuracy/full`) |
+| Reported SINR error, up to 30 dB | within 0.3 dB | at most 0.003 dB | `make test-top` (`top/accuracy/full`) |
+| Sample input stall over two continuous slots, full size, 1 layer, output ready | never | 0 cycles, peak buffer 2,812 of 3,276 REs | `make test-top` (`top/rate_l1/full`) |
+| Filter rate, full size | at most 40 cycles per granule | 35.3 | `make test-dn_filt` |
+| Gram rate, full size, 8 layers | at most 36 cycles per granule | 36.0 | `make test-dn_gram` |
+| RE latency with weights and output ready, full size | fixed | 23 cycles | `make test-dn_rx` |
+| Weight deadline and cycle-estimate accuracy | within one symbol, estimate within 5% | not measured | none |
+| Clock in ASAP7 | 333 MHz | not measured | `make synth` (not run) |
+
+The proofs in `make formal` cover the commit and epoch logic (k-induction, 9
+assertions, 8 antennas, 4 layers, 25 PRBs) and the bank handshake (abc pdr,
+unbounded).
+
+## Repository
+
+| Folder | Content |
+|---|---|
+| `rtl/` | SystemVerilog RTL, one module per file, with the file list `rtl/dn_rtl.f` |
+| `dv/checkers/` | Bound assertion checkers |
+| `dv/unit/` | Unit testbenches |
+| `dv/tb/` | Top-level testbench and its test list |
+| `dv/model/` | C reference model with its DPI-C functions |
+| `dv/tests/` | Channel-set generator, generated cases and model checks |
+| `formal/` | SymbiYosys proofs |
+| `syn/` | ASAP7 flow configuration and macro mapping |
+| `scripts/` | Test runner, elaboration check and mutant scripts |
