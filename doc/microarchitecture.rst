@@ -72,7 +72,11 @@ steps of its program. A step issues one granule every ``INV_II`` cycles and
 takes ``n * INV_II + alpha`` cycles for ``n`` granules, where alpha is the
 fixed depth of the unit chain. The step table, the interconnect and the
 feedback banks serve the P = 2, 4 and 8 programs, and only P = 2 runs through
-the filter in this release. Inverses go to an output ring of 64 granules.
+the filter in this release. A build carries only the programs its ``NLAYER``
+can need. Each operand that a step takes from the rings, the feedback banks or
+an earlier unit reaches its unit through a fixed-length circular delay line in
+RAM, so only valid bits and the step number travel through flops. Alpha is 94
+cycles. Inverses go to an output ring of 64 granules.
 
 ``dn_filt`` keeps up to four granules in flight. The first pass forms
 ``G = A^-1 H^H`` and its row exponents, the second forms ``beta = diag(G H)``,
@@ -134,9 +138,13 @@ and one write port). Both have a read latency of one cycle.
    * - H store (``dn_filt``)
      - 0.8 M
      - Ring of 96 granules
-   * - Inverter rings and feedback (``dn_inv``)
-     - about 0.5 M
-     - 64-granule input and output rings, per-matrix banks for 32 granules
+   * - Inverter rings, feedback and operand delay lines (``dn_inv``)
+     - about 0.7 M
+     - 64-granule input and output rings, per-matrix banks for 32 granules,
+       and one circular delay line per operand path that the step table uses
+   * - Filter row buffers (``dn_filt``)
+     - 172 k
+     - ``G`` rows, a copy of the prepared H and the normalized rows for four granules
    * - Granule store (``dn_hin``)
      - 16 k
      - Two granules

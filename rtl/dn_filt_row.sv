@@ -24,9 +24,10 @@ module dn_filt_row
   localparam int IM = 1;
 
   logic [3:0] valid_q;
-  logic signed [PROD_W-1:0] prod_q[GROUP][NLAYER][NLAYER][4];
-  logic signed [TERM_W-1:0] term_q[GROUP][NLAYER][NLAYER][2];
-  logic signed [GW_W-1:0] chunk_q[GROUP][NLAYER][NCHUNK][2];
+  // Packed pipeline registers, so elaboration sees flops instead of many-ported memories
+  logic [GROUP-1:0][NLAYER-1:0][NLAYER-1:0][3:0][PROD_W-1:0] prod_q;
+  logic [GROUP-1:0][NLAYER-1:0][NLAYER-1:0][1:0][TERM_W-1:0] term_q;
+  logic [GROUP-1:0][NLAYER-1:0][NCHUNK-1:0][1:0][GW_W-1:0] chunk_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -55,8 +56,10 @@ module dn_filt_row
     for (int a = 0; a < GROUP; a++) begin
       for (int l = 0; l < NLAYER; l++) begin
         for (int j = 0; j < NLAYER; j++) begin
-          term_q[a][l][j][RE] <= TERM_W'(prod_q[a][l][j][0]) + TERM_W'(prod_q[a][l][j][1]);
-          term_q[a][l][j][IM] <= TERM_W'(prod_q[a][l][j][2]) - TERM_W'(prod_q[a][l][j][3]);
+          term_q[a][l][j][RE] <= TERM_W'($signed(prod_q[a][l][j][0]))
+              + TERM_W'($signed(prod_q[a][l][j][1]));
+          term_q[a][l][j][IM] <= TERM_W'($signed(prod_q[a][l][j][2]))
+              - TERM_W'($signed(prod_q[a][l][j][3]));
         end
       end
     end
@@ -71,7 +74,7 @@ module dn_filt_row
             logic signed [GW_W-1:0] sum;
             sum = '0;
             for (int j = 0; j < CHUNK; j++) begin
-              sum = sum + GW_W'(term_q[a][l][c*CHUNK+j][p]);
+              sum = sum + GW_W'($signed(term_q[a][l][c*CHUNK+j][p]));
             end
             chunk_q[a][l][c][p] <= sum;
           end
@@ -87,7 +90,7 @@ module dn_filt_row
           logic signed [GW_W-1:0] sum;
           sum = '0;
           for (int c = 0; c < NCHUNK; c++) begin
-            sum = sum + chunk_q[a][l][c][p];
+            sum = sum + $signed(chunk_q[a][l][c][p]);
           end
           gw[a][l][p] <= sum;
         end
