@@ -1352,8 +1352,23 @@ module dn_cfg_test
       axi_write(REG_IRQ_ENABLE, 32'h33, 4'hF, resp);
       wait_cycles(3);
       check(s_axil_bvalid && !s_axil_awready && !s_axil_wready, "response held, no new write");
-      s_axil_bready = 1'b1;
+
+      // Offer the next write while the response is held, then release the response
+      fork
+        begin
+          logic [1:0] next_resp;
+          axi_write(REG_INTAKE_LEAD, 32'h0000_0123, 4'hF, next_resp);
+          check(next_resp == AXI_OKAY, "write offered under a held response");
+        end
+        begin
+          wait_cycles(4);
+          s_axil_bready = 1'b1;
+        end
+      join
       wait_cycles(1);
+      read_expect(REG_IRQ_ENABLE, 32'h33, "write before the held response");
+      read_expect(REG_INTAKE_LEAD, 32'h123, "write offered under the held response");
+      write_expect(REG_INTAKE_LEAD, 2048, AXI_OKAY, "restore");
       write_expect(REG_IRQ_ENABLE, 0, AXI_OKAY, "restore");
     end
   endtask
