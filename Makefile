@@ -39,7 +39,7 @@ RUN_TESTS := $(PYTHON) scripts/run_tests.py --build $(BUILD_DIR)/test --jobs $(J
 	$(LINT_TARGETS) $(ELAB_TARGETS) $(addprefix test-,$(UNITS))
 
 help:
-	@echo "make ci          lint, elab and test, as CI runs them"
+	@echo "make ci          lint, elab, test and formal, as CI runs them"
 	@echo "make lint        Verilator -Wall and slang at both build sizes"
 	@echo "make elab        Yosys elaboration check at both build sizes"
 	@echo "make test        every unit, model and top-level test"
@@ -55,6 +55,7 @@ ci:
 	@failed=""; \
 	$(MAKE) --no-print-directory -k -j$(JOBS) --output-sync=target lint elab || failed="$$failed lint/elab"; \
 	$(MAKE) --no-print-directory test || failed="$$failed test"; \
+	$(MAKE) --no-print-directory formal || failed="$$failed formal"; \
 	if [ -n "$$failed" ]; then echo "ci: FAILED in$$failed"; exit 1; fi; \
 	echo "ci: passed"
 

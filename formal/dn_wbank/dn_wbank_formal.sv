@@ -54,8 +54,6 @@ module dn_wbank_formal
     cfg_bus.cur.epoch = '0;
     cfg_bus.prev = '0;
     cfg_bus.boundary = boundary;
-    cfg_bus.sym_start = boundary;
-    cfg_bus.sym_index = '0;
     wr_bus.acq_req = prod_acq_req;
     wr_bus.acq_slot = prod_acq_slot;
     wr_bus.acq_epoch = prod_acq_slot[EPOCH_W-1:0];

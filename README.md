@@ -57,7 +57,7 @@ compiler and Python 3 with NumPy. The test command is
 make ci
 ```
 
-It runs `lint`, `elab` and `test`. CI runs it through `.ci/run`, which checks
+It runs `lint`, `elab`, `test` and `formal`. CI runs it through `.ci/run`, which checks
 the tools and installs what it can.
 
 | Target | What it does |
