@@ -94,6 +94,11 @@ requirements.
 | Weight deadline and cycle-estimate accuracy | within one symbol, estimate within 5% | not measured | none |
 | Clock in ASAP7 | 333 MHz | not measured | `make synth` (not run) |
 
+`make mutants` was run outside CI on the 30 drawn one-line faults: 23 were
+killed by their unit's tests and 1 (M01) survived, and 6 left the table because
+their line had changed (4) or they did not build (2). The mutant runs are not
+yet part of `make ci`.
+
 The proofs in `make formal` cover the commit and epoch logic (k-induction, 9
 assertions, 8 antennas, 4 layers, 25 PRBs) and the bank handshake (abc pdr,
 unbounded).
