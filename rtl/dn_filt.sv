@@ -91,6 +91,18 @@ module dn_filt
   typedef logic [GROUP-1:0][NLAYER-1:0][1:0][GW_W-1:0] rowgroup_t;
   typedef logic [GROUP-1:0][NLAYER-1:0][1:0][MANT_W-1:0] gmgroup_t;
 
+  // Tag of the antenna group a pass issues
+  function automatic tag_t issue_tag(input logic valid, input logic [ENTRY_W-1:0] entry,
+                                     input logic [GROUP_IDX_W-1:0] group);
+    tag_t tag;
+    tag.valid = valid;
+    tag.first = group == '0;
+    tag.last  = group == GROUP_IDX_W'(NGROUP - 1);
+    tag.entry = entry;
+    tag.group = group;
+    return tag;
+  endfunction
+
   function automatic logic [ROW_ADDR_W-1:0] row_addr(input logic [ENTRY_W-1:0] entry,
                                                      input logic [GROUP_IDX_W-1:0] group);
     return ROW_ADDR_W'(entry) * ROW_ADDR_W'(NGROUP) + ROW_ADDR_W'(group);
@@ -307,14 +319,7 @@ module dn_filt
   assign iring_bus.rd_blk = '0;
   assign iring_bus.rel = (rst_n && (state_q == ST_LOAD)) || gran_drop;
 
-  always_comb begin
-    issue1 = '0;
-    issue1.valid = state_q == ST_ISSUE;
-    issue1.first = count1_q == '0;
-    issue1.last = count1_q == GROUP_IDX_W'(NGROUP - 1);
-    issue1.entry = entry1_q;
-    issue1.group = count1_q;
-  end
+  assign issue1 = issue_tag(state_q == ST_ISSUE, entry1_q, count1_q);
 
   // Sequence pass one, one granule after another
   always_ff @(posedge clk) begin
@@ -546,14 +551,7 @@ module dn_filt
   logic [GROUP*NLAYER*2-1:0][EXP_W-1:0] gm_shift;
   logic [GROUP*NLAYER*2-1:0][MANT_W-1:0] gm_out;
 
-  always_comb begin
-    issue2 = '0;
-    issue2.valid = active2_q;
-    issue2.first = count2_q == '0;
-    issue2.last = count2_q == GROUP_IDX_W'(NGROUP - 1);
-    issue2.entry = entry2_q;
-    issue2.group = count2_q;
-  end
+  assign issue2 = issue_tag(active2_q, entry2_q, count2_q);
 
   assign h2_rd_en = issue2.valid;
   assign row2_rd_addr = row_addr(entry2_q, count2_q);
@@ -824,14 +822,7 @@ module dn_filt
   logic meta_valid_q;
   logic [ENTRY_W-1:0] meta_entry_q;
 
-  always_comb begin
-    issue3 = '0;
-    issue3.valid = active3_q;
-    issue3.first = count3_q == '0;
-    issue3.last = count3_q == GROUP_IDX_W'(NGROUP - 1);
-    issue3.entry = entry3_q;
-    issue3.group = count3_q;
-  end
+  assign issue3 = issue_tag(active3_q, entry3_q, count3_q);
 
   assign rd3_en = issue3.valid;
   assign row3_rd_addr = row_addr(entry3_q, count3_q);
