@@ -165,14 +165,120 @@ Each used operand is aligned as ``rhaz(X * 2^24, Em - Ex)``. The aligned
 values are summed exactly, and the sum is ``blocknorm`` to 24 bits with
 exponent ``Em - 24 + sh``.
 
-Only INV2 is used for P = 2. The step programs for P = 4 and P = 8 combine the
-three units and are described with the inverter.
+INV2 reads only the real parts of entries (0,0) and (1,1) and the complex
+entry (0,1) of its input block. Its output block is exactly Hermitian, with
+entry (1,0) equal to ``conj(ob)`` and zero imaginary parts on the diagonal.
+MUL2 and ADD2 read and write all four entries.
+
+Inverter programs
+-----------------
+
+The padded matrix is held as 2x2 blocks ``A[r][c]`` (block row ``r``, block
+column ``c``, each covering matrix rows ``2r, 2r+1`` and columns ``2c, 2c+1``),
+with 24-bit mantissas and exponent 0. Only blocks with ``r <= c`` are read. The
+inverse follows the 2x2-block partitioned inversion of "VLSI Implementation of
+a Scalable Pipeline MMSE MIMO Detector for a 4 x 4 MIMO-OFDM Receiver"
+(section 4.3, equations 22 to 29), applied once for P = 4 and recursively for
+P = 8. Every line below is one unit operation with the rounding, normalization
+and exponent clamp of its own unit, and its result is kept exactly as that
+unit produced it. Nothing is renormalized between operations. ``X^H`` is the
+MUL2 conjugate-transpose operand and ``-X`` the MUL2 negated operand.
+
+P = 2 is ``INV2(A[0][0])`` with ``E = 0``.
+
+The 4x4 chain inverts a Hermitian 4x4 matrix given as three blocks
+``w11``, ``w12``, ``w22``. The INV2 of the first line has the exponent of
+``w11``, and the INV2 of the fifth line the exponent of ``c4``.
+
+.. code-block:: text
+
+   c1  = INV2(w11)
+   c2  = MUL2(w12^H, c1)                     c2 = w12^H c1
+   c3  = MUL2(c2, w12)
+   c4  = ADD2(+w22, -c3)
+   c5  = INV2(c4)
+   m6  = MUL2(c2^H, -c5)                     m6 = -c6 = -(c2^H c5)
+   c7  = MUL2(m6, c2)                        c7 = -c6 c2
+   c8  = ADD2(+c1, -c7)                      c8 = c1 + c6 c2
+   result: [[c8, m6], [m6^H, c5]]
+
+P = 4 runs the chain once on ``w11 = A[0][0]``, ``w12 = A[0][1]`` and
+``w22 = A[1][1]``, and the inverse blocks are ``I[0][0] = c8``,
+``I[0][1] = m6`` and ``I[1][1] = c5``.
+
+P = 8 splits the 8x8 matrix into 4x4 quarters ``W11`` (blocks 00, 01, 11),
+``W12`` (blocks 02, 03, 12, 13) and ``W22`` (blocks 22, 23, 33), and runs ten
+steps in this order. ``C1``, ``C2``, ``C4``, ``C5`` and ``N6`` are 4x4 matrices
+of 2x2 blocks, written ``C[i][j]``, with ``C[1][0] = C[0][1]^H`` for the
+Hermitian ``C1``, ``C4`` and ``C5``.
+
+.. code-block:: text
+
+   1   C1 = 4x4 chain on A[0][0], A[0][1], A[1][1]        C1 = W11^-1 (blocks 00, 01, 11)
+   2   C2[0][0] = ADD2(+MUL2(A[0][2]^H, C1[0][0]), +MUL2(A[1][2]^H, C1[0][1]^H))
+       C2[0][1] = ADD2(+MUL2(A[0][2]^H, C1[0][1]), +MUL2(A[1][2]^H, C1[1][1]))
+   3   C2[1][0] = ADD2(+MUL2(A[0][3]^H, C1[0][0]), +MUL2(A[1][3]^H, C1[0][1]^H))
+       C2[1][1] = ADD2(+MUL2(A[0][3]^H, C1[0][1]), +MUL2(A[1][3]^H, C1[1][1]))
+   4   C4[0][0] = ADD2(-MUL2(C2[0][0], A[0][2]), -MUL2(C2[0][1], A[1][2]), +A[2][2])
+       C4[0][1] = ADD2(-MUL2(C2[0][0], A[0][3]), -MUL2(C2[0][1], A[1][3]), +A[2][3])
+   5   C4[1][1] = ADD2(-MUL2(C2[1][0], A[0][3]), -MUL2(C2[1][1], A[1][3]), +A[3][3])
+   6   C5 = 4x4 chain on C4[0][0], C4[0][1], C4[1][1]      C5 = C4^-1 (blocks 00, 01, 11)
+   7   N6[0][0] = ADD2(-MUL2(C2[0][0]^H, C5[0][0]), -MUL2(C2[1][0]^H, C5[0][1]^H))
+       N6[0][1] = ADD2(-MUL2(C2[0][0]^H, C5[0][1]), -MUL2(C2[1][0]^H, C5[1][1]))
+   8   N6[1][0] = ADD2(-MUL2(C2[0][1]^H, C5[0][0]), -MUL2(C2[1][1]^H, C5[0][1]^H))
+       N6[1][1] = ADD2(-MUL2(C2[0][1]^H, C5[0][1]), -MUL2(C2[1][1]^H, C5[1][1]))
+   9   C8[0][0] = ADD2(-MUL2(N6[0][0], C2[0][0]), -MUL2(N6[0][1], C2[1][0]), +C1[0][0])
+       C8[0][1] = ADD2(-MUL2(N6[0][0], C2[0][1]), -MUL2(N6[0][1], C2[1][1]), +C1[0][1])
+   10  C8[1][1] = ADD2(-MUL2(N6[1][0], C2[0][1]), -MUL2(N6[1][1], C2[1][1]), +C1[1][1])
+
+``C2 = W12^H C1`` (equation 23), ``C4 = W22 - C2 W12`` (equations 24 and 25),
+``N6 = -C2^H C5 = -C6`` (equation 27) and ``C8 = C1 + C6 C2`` (equations 28
+and 29). The inverse blocks are ``C8`` in blocks 00, 01 and 11, ``N6`` in
+blocks 02, 03, 12 and 13 (``N6[i][j]`` is block ``(i, 2 + j)``), and ``C5`` in
+blocks 22, 23 and 33 (``C5[i][j]`` is block ``(2 + i, 2 + j)``). The omega12 =
+omega21^H symmetry of the paper is why only these upper blocks are formed.
+
+The granule is flagged near-singular if any INV2 of its program flags it.
+
+The 2x2 blocks of ``C8`` on the diagonal come out of ADD2, so their diagonal
+imaginary parts and their entry (1,0) are not forced. The filter never reads
+them, as described below.
+
+Inverse residual
+~~~~~~~~~~~~~~~~
+
+Let ``Minv`` be the inverse assembled as the filter reads it (below) in the
+scale of ``A24``, and ``kappa`` the 2-norm condition number of the padded
+``A24``, both in double precision. For a granule that is not flagged
+near-singular and has ``kappa <= 1000`` (30 dB), every entry of
+``A24 Minv - I`` is at most ``kappa * 2^-20`` in magnitude. Tests check this
+bound on every such granule.
 
 Filter, gain and SINR (dn_filt)
 -------------------------------
 
-The inverse has mantissas ``Mi[i][j]`` and exponent ``Eo`` (one block at
-P = 2). Only ``i, j < L`` are used, and ``Mi[1][0] = conj(Mi[0][1])``.
+The filter assembles the Hermitian P x P inverse from the upper blocks
+``I[r][c]`` (``r <= c``) that the inverter produced, each with its own
+exponent ``Eb[r][c]``. Entry ``(i, j)`` with ``i <= j`` is entry
+``(i mod 2, j mod 2)`` of block ``(i / 2, j / 2)`` (integer division), the
+diagonal entries take the real part only, and entry ``(j, i)`` is the
+conjugate of entry ``(i, j)``. The lower blocks, entry (1,0) of the diagonal
+blocks and the diagonal imaginary parts are never read. Block ``(c, r)`` with
+``c > r`` has the exponent of block ``(r, c)``.
+
+Each row ``l < L`` is aligned to one exponent. With ``r = l / 2``, the row
+exponent ``Er[l]`` is the largest ``Eb`` over the blocks of block row ``r`` in
+block columns ``c`` with ``2c < L`` whose mantissas are not all zero. Every
+used entry of the row becomes
+
+.. code-block:: text
+
+   Mi[l][j] = rhaz(entry(l, j), Er[l] - Eb(l / 2, j / 2))      j < L
+
+for I and Q separately, which is exact when the block already has exponent
+``Er[l]``. If every such block is zero, the row is zero and ``Er[l] = -512``.
+At P = 2 every row has the single block exponent ``Eo`` of the INV2 output.
+Only ``i, j < L`` are used.
 
 Filter rows, for each layer ``l < L`` and antenna ``k``
 
@@ -181,7 +287,7 @@ Filter rows, for each layer ``l < L`` and antenna ``k``
    Gw[l][k] = sum over j < L of Mi[l][j] * conj(Hn[k][j])      exact
    Gm[l][.], sg = blocknorm(Gw[l][.], 24)                         sg = 0 if all zero
 
-The row ``l`` of ``G_n = A_n^-1 Hn^H`` is ``Gm[l][k] * 2^(sg + Eo - aexp)``.
+The row ``l`` of ``G_n = A_n^-1 Hn^H`` is ``Gm[l][k] * 2^(sg + Er[l] - aexp)``.
 
 Gain and its complement
 
@@ -190,7 +296,7 @@ Gain and its complement
    Bw[l] = sum over k of (re(Gm) * re(Hn[k][l]) - im(Gm) * im(Hn[k][l]))
    Ow[l] = sigma_m * Mi[l][l]
 
-``beta = Bw * 2^(sg + Eo - aexp)`` and ``1 - beta = Ow * 2^Eo``. The second is
+``beta = Bw * 2^(sg + Er[l] - aexp)`` and ``1 - beta = Ow * 2^Er[l]``. The second is
 the identity ``1 - beta = sigma^2 [A^-1]_ll``, which keeps its relative accuracy
 when beta is close to 1.
 
@@ -234,7 +340,7 @@ Unbiased weights
 
    Wp[l][k]      = Gm[l][k] * rb                                 exact
    Wm[l][.], sw  = blocknorm(Wp[l][.], 18)
-   wexp[l]       = sw + sg + Eo - aexp - 24 - xb + s
+   wexp[l]       = sw + sg + Er[l] - aexp - 24 - xb + s
 
 ``W[l][k] = Wm[l][k] * 2^wexp[l]`` is the unbiased weight ``G_l / beta_l`` in
 sample units, including the block exponent ``s`` of the estimate. ``wexp`` is

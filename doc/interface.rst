@@ -232,7 +232,7 @@ in the order their samples arrived.
      - The slot tag names neither context. The RE is zeroed.
    * - 5
      - ``ABORTED``
-     - Reserved for the datapath abort. Never set by this release.
+     - The RE belongs to a slot that a datapath abort ended. The RE is zeroed.
 
 A zeroed RE has all data and every SINR field at zero. A flag is set only on
 the REs it applies to.
@@ -249,7 +249,8 @@ read as zero and ignore writes.
 An access to an address not listed below gets ``SLVERR``, as does an address
 whose two low bits are not zero and a write to a read-only register. A read of
 a write-only register returns zero with ``OKAY``. ``COMMIT``, ``CTR_CLEAR`` and
-``IRQ_STATUS`` act only when byte lane 0 is strobed. Read data is taken in the
+``ABORT`` act only when byte lane 0 is strobed, and a write to ``IRQ_STATUS``
+clears only bits in strobed byte lanes. Read data is taken in the
 cycle the read address is accepted, and the port takes a new request in the
 same cycle as the previous response handshake.
 
@@ -287,21 +288,32 @@ same cycle as the previous response handshake.
      - RO
      - 0
      - [3:0] active epoch, [15:8] current slot number, [16] a boundary has been seen
+   * - 0x01C
+     - ``ESTIMATE``
+     - RO
+     - 0
+     - [19:0] cycle estimate of the weight path computed by the last validation that
+       reached the budget check, saturated at 2^20 - 1
    * - 0x020
      - ``IRQ_STATUS``
      - RW1C
      - 0
-     - [7:0] interrupt status
+     - [9:0] interrupt status
    * - 0x024
      - ``IRQ_ENABLE``
      - RW
      - 0
-     - [7:0] interrupt enable
+     - [9:0] interrupt enable
    * - 0x028
      - ``CTR_CLEAR``
      - WO
      - 0
      - [0] write 1 to clear every counter
+   * - 0x02C
+     - ``ABORT``
+     - RW
+     - 0
+     - [0] write 1 to request a datapath abort, reads 1 while an abort is in progress
    * - 0x030
      - ``INTAKE_LEAD``
      - RW
@@ -333,7 +345,7 @@ same cycle as the previous response handshake.
      - as above
      - Active copy of the four registers above, in the same order
    * - 0x080 + 4i
-     - ``CTR[i]``, i = 0 to 15
+     - ``CTR[i]``, i = 0 to 19
      - RO
      - 0
      - Counter ``i``
@@ -403,6 +415,14 @@ clear. An RE with several flags increments each matching counter.
      - Commits rejected
    * - 15
      - Weight banks expired
+   * - 16
+     - REs output equalized, that is with no flag that zeroes the RE
+   * - 17
+     - REs output with ``ABORTED``
+   * - 18
+     - Estimate granules of an aborted slot consumed and dropped
+   * - 19
+     - Aborts completed
 
 .. list-table:: Interrupts
    :header-rows: 1
@@ -425,6 +445,10 @@ clear. An RE with several flags increments each matching counter.
      - A shadow write refused
    * - 7
      - An RE with ``UNKNOWN_SLOT``
+   * - 8
+     - An abort completed
+   * - 9
+     - A counter reached its largest value
 
 Writing 1 to a status bit clears it. A bit that is set and cleared in the same
 cycle stays set. ``irq`` is registered and is the OR of the enabled status bits.
@@ -474,7 +498,8 @@ overlap with a lower-index enabled allocation.
      - The PRB range overlaps a lower-index enabled allocation
    * - 5
      - ``OVER_BUDGET``
-     - Reserved for the cycle-estimate check, which this release does not perform
+     - The cycle estimate of the slot's weight path is above ``BUDGET`` (allocation index
+       of the first allocation at which the running estimate exceeds it)
 
 ``COMMIT_STATUS`` reads state 1 (validating) up to cycle ``t + 39`` and the
 result from cycle ``t + 40``. A clean result sets code 0 and keeps the
@@ -609,8 +634,47 @@ Requests that meet
      - Both are served, because the producer takes only free banks and the consumer only ready ones.
        A bank that becomes ready is visible to the consumer from the next cycle.
        A bank that expires in the cycle the consumer requests it is freed and not granted.
-   * - Abort during a commit
-     - The datapath abort is not part of this release
+   * - Abort accepted while a commit is validating or pending
+     - The commit goes on unchanged and is applied at a boundary as usual
+   * - Abort accepted in a boundary cycle
+     - The slots begun before that boundary are aborted, the slot that starts there runs normally
+   * - Abort requested while an abort is in progress
+     - ``SLVERR``, no effect
+   * - Abort with no slot begun, or with no data in flight
+     - Completes within the idle bound stated under datapath abort
+
+Datapath abort
+--------------
+
+You stop the work in flight by writing 1 to ``ABORT`` bit 0. The write is
+accepted in cycle ``t`` when no abort is in progress. The slots whose
+boundary came before cycle ``t`` and that are still held as the current or the
+previous slot context are aborted. The tables, a commit that is validating or
+pending, the epoch and the slot timing are not affected, and the slot that
+begins at the next boundary runs normally.
+
+In the weight path, the estimate intakes of the aborted slots close, granules
+of those slots held anywhere between the estimate input and the weight banks
+are discarded, and the banks of those slots are freed. An estimate granule of
+an aborted slot that is in progress at ``t``, or that starts later, is consumed
+to its ``tlast``, dropped and counted with counter 18.
+
+In the data path, every RE of an aborted slot that is waiting at ``t``, in the
+equalizer, or accepted later is output zeroed, flagged ``ABORTED``, with SINR 0,
+in arrival order and with its ``tlast``. No RE is dropped, and a multi-beat RE
+is never split. An RE that had already been equalized when the abort reached
+the output stage leaves unchanged. There are at most 16 such REs, and they are
+the first REs of aborted slots to leave after ``t``. An RE of an aborted slot
+that arrives after the abort has completed is still zeroed and flagged, until
+its slot context is gone.
+
+The abort is complete when no granule of an aborted slot is left in the weight
+path and every RE of an aborted slot that was waiting at ``t`` has been output.
+``ABORT`` bit 0 then reads 0, interrupt 8 is raised and counter 19 increments.
+With ``m_axis_eq_tready`` held high, the abort completes within
+``2 x NRB_MAX x 12 x ceil(NANT / 16) + 512`` cycles of ``t``, and within 512
+cycles when no RE is waiting. ``s_axis_est_tready`` is never held low for more
+than 64 cycles by an abort. A reset during an abort ends it.
 
 Reset
 -----

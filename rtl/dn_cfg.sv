@@ -81,7 +81,7 @@ module dn_cfg
     if (addr[AXIL_ADDR_W-1:4] == REG_ACT_NRB[AXIL_ADDR_W-1:4]) begin
       return KIND_ACT_GLOBAL;
     end
-    if (addr[AXIL_ADDR_W-1:6] == REG_CTR_BASE[AXIL_ADDR_W-1:6]) begin
+    if (addr >= REG_CTR_BASE && addr < REG_CTR_BASE + AXIL_ADDR_W'(4 * NCTR)) begin
       return KIND_CTR;
     end
     if (addr[AXIL_ADDR_W-1:8] == REG_SH_DESC_BASE[AXIL_ADDR_W-1:8]) begin
@@ -382,7 +382,7 @@ module dn_cfg
       KIND_ACT_GLOBAL:
       rd_data = global_word(active_q.nrb, active_q.budget, active_q.det_floor, active_q.out_shift,
                             rd_word);
-      KIND_CTR: rd_data = stat_bus.ctr[rd_addr[5:2]];
+      KIND_CTR: rd_data = stat_bus.ctr[rd_addr[6:2]];
       KIND_SH_DESC: rd_data = desc_word(shadow_q.alloc[rd_alloc], rd_word);
       KIND_ACT_DESC: rd_data = desc_word(active_q.alloc[rd_alloc], rd_word);
       KIND_COMMIT, KIND_CTR_CLEAR: rd_data = '0;

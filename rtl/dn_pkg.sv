@@ -32,6 +32,7 @@ package dn_pkg;
   localparam int FLOOR_W = 24;
   localparam int OSHIFT_W = 5;
   localparam int LEAD_W = 16;
+  localparam int ESTIMATE_W = 20;
 
   // Arithmetic formats
   localparam int MANT_W = 24;
@@ -113,7 +114,7 @@ package dn_pkg;
   localparam int FLAG_ABORTED = 5;
 
   // Interrupt status bits
-  localparam int IRQ_W = 8;
+  localparam int IRQ_W = 10;
   localparam int IRQ_COMMIT_APPLIED = 0;
   localparam int IRQ_COMMIT_REJECTED = 1;
   localparam int IRQ_LATE = 2;
@@ -122,6 +123,8 @@ package dn_pkg;
   localparam int IRQ_EPOCH_MISMATCH = 5;
   localparam int IRQ_SHADOW_LOCKED = 6;
   localparam int IRQ_UNKNOWN_SLOT = 7;
+  localparam int IRQ_ABORT_DONE = 8;
+  localparam int IRQ_CTR_SATURATED = 9;
 
   // Counter indices
   localparam int CTR_RE_OUT = 0;
@@ -140,7 +143,11 @@ package dn_pkg;
   localparam int CTR_COMMIT_APPLIED = 13;
   localparam int CTR_COMMIT_REJECTED = 14;
   localparam int CTR_BANK_EXPIRED = 15;
-  localparam int NCTR = 16;
+  localparam int CTR_RE_EQUALIZED = 16;
+  localparam int CTR_RE_ABORTED = 17;
+  localparam int CTR_GRAN_ABORTED = 18;
+  localparam int CTR_ABORT_DONE = 19;
+  localparam int NCTR = 20;
   localparam int CTR_W = 32;
   localparam int CTR_INC_W = GIDX_W + 1;
 
@@ -151,9 +158,11 @@ package dn_pkg;
   localparam logic [AXIL_ADDR_W-1:0] REG_COMMIT = 12'h010;
   localparam logic [AXIL_ADDR_W-1:0] REG_COMMIT_STATUS = 12'h014;
   localparam logic [AXIL_ADDR_W-1:0] REG_SLOT_STATUS = 12'h018;
+  localparam logic [AXIL_ADDR_W-1:0] REG_ESTIMATE = 12'h01C;
   localparam logic [AXIL_ADDR_W-1:0] REG_IRQ_STATUS = 12'h020;
   localparam logic [AXIL_ADDR_W-1:0] REG_IRQ_ENABLE = 12'h024;
   localparam logic [AXIL_ADDR_W-1:0] REG_CTR_CLEAR = 12'h028;
+  localparam logic [AXIL_ADDR_W-1:0] REG_ABORT = 12'h02C;
   localparam logic [AXIL_ADDR_W-1:0] REG_INTAKE_LEAD = 12'h030;
   localparam logic [AXIL_ADDR_W-1:0] REG_SH_NRB = 12'h040;
   localparam logic [AXIL_ADDR_W-1:0] REG_SH_BUDGET = 12'h044;

@@ -9,9 +9,11 @@
 #define DN_MMSE_COMMIT            0x010u
 #define DN_MMSE_COMMIT_STATUS     0x014u
 #define DN_MMSE_SLOT_STATUS       0x018u
+#define DN_MMSE_ESTIMATE          0x01Cu
 #define DN_MMSE_IRQ_STATUS        0x020u
 #define DN_MMSE_IRQ_ENABLE        0x024u
 #define DN_MMSE_CTR_CLEAR         0x028u
+#define DN_MMSE_ABORT             0x02Cu
 #define DN_MMSE_INTAKE_LEAD       0x030u
 #define DN_MMSE_SH_NRB            0x040u
 #define DN_MMSE_SH_BUDGET         0x044u
@@ -25,7 +27,7 @@
 #define DN_MMSE_SH_DESC_BASE      0x100u
 #define DN_MMSE_ACT_DESC_BASE     0x200u
 
-#define DN_MMSE_NCTR              16u
+#define DN_MMSE_NCTR              20u
 #define DN_MMSE_NALLOC            16u
 
 /* Counter i, descriptor a word w */
@@ -57,6 +59,9 @@
 /* COMMIT and CTR_CLEAR */
 #define DN_MMSE_COMMIT_REQUEST         0x00000001u
 #define DN_MMSE_CTR_CLEAR_ALL          0x00000001u
+#define DN_MMSE_ABORT_REQUEST          0x00000001u
+#define DN_MMSE_ABORT_BUSY             0x00000001u
+#define DN_MMSE_ESTIMATE_MASK          0x000FFFFFu
 
 /* COMMIT_STATUS fields */
 #define DN_MMSE_COMMIT_STATUS_STATE_SHIFT   0u
@@ -95,7 +100,9 @@
 #define DN_MMSE_IRQ_EPOCH_MISMATCH     5u
 #define DN_MMSE_IRQ_SHADOW_LOCKED      6u
 #define DN_MMSE_IRQ_UNKNOWN_SLOT       7u
-#define DN_MMSE_IRQ_MASK               0x000000FFu
+#define DN_MMSE_IRQ_ABORT_DONE         8u
+#define DN_MMSE_IRQ_CTR_SATURATED      9u
+#define DN_MMSE_IRQ_MASK               0x000003FFu
 
 /* Counter indices */
 #define DN_MMSE_CTR_RE_OUT             0u
@@ -114,6 +121,10 @@
 #define DN_MMSE_CTR_COMMIT_APPLIED     13u
 #define DN_MMSE_CTR_COMMIT_REJECTED    14u
 #define DN_MMSE_CTR_BANK_EXPIRED       15u
+#define DN_MMSE_CTR_RE_EQUALIZED       16u
+#define DN_MMSE_CTR_RE_ABORTED         17u
+#define DN_MMSE_CTR_GRAN_ABORTED       18u
+#define DN_MMSE_CTR_ABORT_DONE         19u
 
 /* Global shadow and active fields */
 #define DN_MMSE_NRB_MASK               0x000001FFu

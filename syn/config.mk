@@ -27,6 +27,9 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL = 1
 export ADDER_MAP_FILE :=
+# The dn_hin granule store is two full-size granules (16,384 bits) that the
+# gram reads a whole column at a time, so it is kept in flops on purpose.
+export SYNTH_MEMORY_MAX_BITS = 16384
 
 # Memory macros used by syn/dn_ram_1p.sv and syn/dn_ram_1r1w.sv
 DN_MACROS = fakeram7_256x32 fakeram7_256x34 fakeram7_128x64 fakeram7_2048x39 \

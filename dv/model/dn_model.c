@@ -11,7 +11,7 @@
 
 // Package constants
 #define NALLOC 16
-#define NCTR 16
+#define NCTR 20
 #define NRB_LIMIT 273
 #define LIST_LIMIT 512
 #define VAL_CYCLES 40
