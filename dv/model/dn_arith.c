@@ -550,6 +550,16 @@ uint32_t dn_granule(int nant, int nlayer, int layers, uint32_t ant_mask, uint32_
   out->inv[1][0][0] = inv_out[1];
   out->inv[1][0][1] = -inv_out[2];
   out->inv[1][1][0] = inv_out[3];
+  for (int r = 0; r < DN_NLAYER_LIMIT / 2; r++) {
+    for (int c = 0; c < DN_NLAYER_LIMIT / 2; c++) {
+      out->inv_bexp[r][c] = DN_BEXP_MIN;
+    }
+  }
+  for (int e = 0; e < 4; e++) {
+    out->inv_blk[0][0][2 * e] = out->inv[e / 2][e % 2][0];
+    out->inv_blk[0][0][2 * e + 1] = out->inv[e / 2][e % 2][1];
+  }
+  out->inv_bexp[0][0] = out->inv_exp;
   out->flags = flag ? DN_GFLAG_NEAR_SINGULAR : 0;
 
   // Filter, gain, SINR and weights

@@ -60,6 +60,8 @@ typedef struct {
   int psize;
   int32_t inv[DN_NLAYER_LIMIT][DN_NLAYER_LIMIT][2];
   int inv_exp;
+  int32_t inv_blk[DN_NLAYER_LIMIT / 2][DN_NLAYER_LIMIT / 2][8];
+  int inv_bexp[DN_NLAYER_LIMIT / 2][DN_NLAYER_LIMIT / 2];
   int32_t w[DN_NLAYER_LIMIT][DN_NANT_LIMIT][2];
   int wexp[DN_NLAYER_LIMIT];
   uint32_t sinr[DN_NLAYER_LIMIT];

@@ -52,7 +52,7 @@ void dn_c_add2(const int *x, int xe, int sx, const int *y, int ye, int sy, const
 
 void dn_c_granule(int nant, int nlayer, int layers, unsigned int mask, unsigned int noise_var,
                   unsigned int det_floor, const int *h, int *hexp, int *a24, int *aexp,
-                  int *sigma_m, int *inv, int *inv_exp, int *w, int *wexp, int *sinr,
+                  int *sigma_m, int *inv_blk, int *inv_bexp, int *w, int *wexp, int *sinr,
                   int *flags) {
   dn_granule_t g;
 
@@ -61,14 +61,19 @@ void dn_c_granule(int nant, int nlayer, int layers, unsigned int mask, unsigned 
   *hexp = g.hexp;
   *aexp = g.aexp;
   *sigma_m = (int)g.sigma_m;
-  *inv_exp = g.inv_exp;
   *flags = (int)g.flags;
   for (int i = 0; i < DN_NLAYER_LIMIT; i++) {
     for (int j = 0; j < DN_NLAYER_LIMIT; j++) {
       a24[2 * (i * 8 + j)] = g.a24[i][j][0];
       a24[2 * (i * 8 + j) + 1] = g.a24[i][j][1];
-      inv[2 * (i * 8 + j)] = g.inv[i][j][0];
-      inv[2 * (i * 8 + j) + 1] = g.inv[i][j][1];
+    }
+  }
+  for (int r = 0; r < DN_NLAYER_LIMIT / 2; r++) {
+    for (int c = 0; c < DN_NLAYER_LIMIT / 2; c++) {
+      inv_bexp[r * 4 + c] = g.inv_bexp[r][c];
+      for (int e = 0; e < 8; e++) {
+        inv_blk[8 * (r * 4 + c) + e] = g.inv_blk[r][c][e];
+      }
     }
   }
   for (int l = 0; l < DN_NLAYER_LIMIT; l++) {

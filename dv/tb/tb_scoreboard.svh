@@ -166,11 +166,12 @@ class tb_scoreboard;
   function tb_weights compute(tb_slot_rec rec, tb_granule g);
     tb_weights res = new();
     int a24[128];
-    int inv[128];
-    int sigma_m, inv_exp;
+    int inv_blk[128];
+    int inv_bexp[16];
+    int sigma_m;
     int a = g.alloc;
     dn_c_granule(nant, nlayer, rec.cfg.layers[a], rec.cfg.ant_mask[a], rec.cfg.noise_var[a],
-                 rec.cfg.det_floor, g.h, res.hexp, a24, res.aexp, sigma_m, inv, inv_exp, res.w,
+                 rec.cfg.det_floor, g.h, res.hexp, a24, res.aexp, sigma_m, inv_blk, inv_bexp, res.w,
                  res.wexp, res.sinr, res.flags);
     if (accuracy_on) begin
       res.dflags = dn_d_granule(

@@ -15,8 +15,8 @@ import "DPI-C" function void dn_c_granule(
   output int a24[128],
   output int aexp,
   output int sigma_m,
-  output int inv[128],
-  output int inv_exp,
+  output int inv_blk[128],
+  output int inv_bexp[16],
   output int w[512],
   output int wexp[8],
   output int sinr[8],
@@ -72,8 +72,8 @@ module filt_bench #(
     int a24[128];
     int aexp;
     int sigma_m;
-    int inv[128];
-    int inv_exp;
+    int inv_blk[128];
+    int inv_bexp[16];
     int w[512];
     int wexp[8];
     int sinr[8];
@@ -115,7 +115,7 @@ module filt_bench #(
         h[1] = 32767;
       end
       dn_c_granule(nant, nlayer, layers, mask, noise_var, det_floor, h, hexp, a24, aexp, sigma_m,
-                   inv, inv_exp, w, wexp, sinr, flags);
+                   inv_blk, inv_bexp, w, wexp, sinr, flags);
       dn_c_inv2(a24[0], a24[2], a24[3], a24[18], 0, det_floor, inv2[0], inv2[1], inv2[2], inv2[3],
                 inv2_exp, inv_flag);
     endfunction
@@ -240,7 +240,11 @@ module filt_bench #(
   end
 
   function automatic logic [2*MANT_W-1:0] inv_entry(input filt_granule g, input int i, input int j);
-    return {24'(g.inv[2*(i*8+j)+1]), 24'(g.inv[2*(i*8+j)])};
+    int b;
+    int e;
+    b = (i / 2) * 4 + j / 2;
+    e = (i % 2) * 2 + j % 2;
+    return {24'(g.inv_blk[8*b+2*e+1]), 24'(g.inv_blk[8*b+2*e])};
   endfunction
 
   // Ring reads, releases and the bank handshake. The scoreboard objects and counters are
@@ -265,7 +269,7 @@ module filt_bench #(
           iring_bus.rd_data[1] <= inv_entry(ring_q[0], 0, 1);
           iring_bus.rd_data[2] <= inv_entry(ring_q[0], 1, 0);
           iring_bus.rd_data[3] <= inv_entry(ring_q[0], 1, 1);
-          iring_bus.rd_exp <= 10'(ring_q[0].inv_exp);
+          iring_bus.rd_exp <= 10'(ring_q[0].inv_bexp[0]);
         end
       end
       if (iring_bus.rel) begin
@@ -397,8 +401,8 @@ module filt_bench #(
     g.compute(NANT, NLAYER);
     check($sformatf("model accepts the %s granule", kind), (g.flags & 32'hC000_0000) == 0);
     check("INV2 agrees with the granule model",
-          g.inv2_exp == g.inv_exp && g.inv2[0] == g.inv[0] && g.inv2[1] == g.inv[2] &&
-        g.inv2[2] == g.inv[3] && g.inv2[3] == g.inv[18]);
+          g.inv2_exp == g.inv_bexp[0] && g.inv2[0] == g.inv_blk[0] &&
+        g.inv2[1] == g.inv_blk[2] && g.inv2[2] == g.inv_blk[3] && g.inv2[3] == g.inv_blk[6]);
     for (int w = 0; w < WORDS; w++) g.words_seen[w] = 1'b0;
     return g;
   endfunction

@@ -40,8 +40,8 @@ module dn_inv_p2_env #(
     output int a24[128],
     output int aexp,
     output int sigma_m,
-    output int inv[128],
-    output int inv_exp,
+    output int inv_blk[128],
+    output int inv_bexp[16],
     output int w[512],
     output int wexp[8],
     output int sinr[8],
@@ -100,9 +100,10 @@ module dn_inv_p2_env #(
   task automatic send(int slot, int gidx, bit block_last, int nant, int layers, bit noiseless,
                       bit info_flag);
     int h[512];
-    int hexp, aexp, sigma_m, inv_exp, flags;
+    int hexp, aexp, sigma_m, flags;
     int a24[128];
-    int inv[128];
+    int inv_blk[128];
+    int inv_bexp[16];
     int w[512];
     int wexp[8];
     int sinr[8];
@@ -128,8 +129,8 @@ module dn_inv_p2_env #(
     mask = ($urandom % 4 == 0) ? $urandom | 32'h1 : 32'hFFFF_FFFF;
     noise = noiseless ? 0 : ($urandom % 8 == 0) ? $urandom : ($urandom % 65536);
     det_floor = ($urandom % 4 == 0) ? FLOOR_W'(1 + $urandom % 8388607) : FLOOR_RESET;
-    dn_c_granule(nant, 2, layers, mask, noise, 32'(det_floor), h, hexp, a24, aexp, sigma_m, inv,
-                 inv_exp, w, wexp, sinr, flags);
+    dn_c_granule(nant, 2, layers, mask, noise, 32'(det_floor), h, hexp, a24, aexp, sigma_m, inv_blk,
+                 inv_bexp, w, wexp, sinr, flags);
 
     g.hdr = '0;
     g.hdr.slot = SLOT_W'(slot);
@@ -147,9 +148,9 @@ module dn_inv_p2_env #(
     g.info.near_singular = info_flag;
     aring.info <= g.info;
     for (int e = 0; e < 4; e++) begin
-      g.inv[e] = {MANT_W'(inv[2*((e/2)*8+(e%2))+1]), MANT_W'(inv[2*((e/2)*8+(e%2))])};
+      g.inv[e] = {MANT_W'(inv_blk[2*e+1]), MANT_W'(inv_blk[2*e])};
     end
-    g.inv_exp = inv_exp;
+    g.inv_exp = inv_bexp[0];
 
     // The granule flag also carries the filter's clamps, so take the inverter's own from INV2
     begin

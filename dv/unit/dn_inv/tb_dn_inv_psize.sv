@@ -16,8 +16,8 @@ module tb_dn_inv_psize;
     output int a24[128],
     output int aexp,
     output int sigma_m,
-    output int inv[128],
-    output int inv_exp,
+    output int inv_blk[128],
+    output int inv_bexp[16],
     output int w[512],
     output int wexp[8],
     output int sinr[8],
@@ -112,8 +112,9 @@ module tb_dn_inv_psize;
   /* verilator lint_off UNUSEDSIGNAL */
   task automatic send(int slot, int gidx, int layers, bit block_last, bit singular);
     int h[512];
-    int hexp, aexp, sigma_m, inv_exp, flags;
-    int inv[128];
+    int hexp, aexp, sigma_m, flags;
+    int inv_blk[128];
+    int inv_bexp[16];
     int w[512];
     int wexp[8];
     int sinr[8];
@@ -132,7 +133,7 @@ module tb_dn_inv_psize;
       end
     end
     dn_c_granule(32, 8, layers, 32'hFFFF_FFFF, singular ? 0 : 1000 + $urandom % 100000,
-                 32'(FLOOR_RESET), h, hexp, g.a24, aexp, sigma_m, inv, inv_exp, w, wexp, sinr,
+                 32'(FLOOR_RESET), h, hexp, g.a24, aexp, sigma_m, inv_blk, inv_bexp, w, wexp, sinr,
                  flags);
     g.layers = layers;
     g.singular = singular;
