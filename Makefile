@@ -33,7 +33,7 @@ FORMAL_FILES := $(sort $(wildcard formal/*/*.sby))
 
 RUN_TESTS := $(PYTHON) scripts/run_tests.py --build $(BUILD_DIR)/test --jobs $(JOBS) \
 	--seed $(SEED) --timeout $(TEST_TIMEOUT) \
-	--full "$(PARAMS_full)" --layout "$(PARAMS_layout)"
+	--full "$(PARAMS_full)" --layout "$(PARAMS_layout)" $(if $(ONLY),--only "$(ONLY)")
 
 .PHONY: ci lint elab test test-top test-model formal synth pnr mutants clean help \
 	$(LINT_TARGETS) $(ELAB_TARGETS) $(addprefix test-,$(UNITS))
@@ -45,6 +45,7 @@ help:
 	@echo "make test        every unit, model and top-level test"
 	@echo "make test-UNIT   the tests in dv/unit/UNIT"
 	@echo "make test-top    the top-level tests at both build sizes"
+	@echo "                 ONLY=glob[,glob] limits any test target to matching names"
 	@echo "make formal      every proof in formal/"
 	@echo "make synth       ASAP7 synthesis at full size"
 	@echo "make pnr         ASAP7 layout at layout size"

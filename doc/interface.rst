@@ -298,12 +298,12 @@ same cycle as the previous response handshake.
      - ``IRQ_STATUS``
      - RW1C
      - 0
-     - [9:0] interrupt status
+     - [8:0] interrupt status
    * - 0x024
      - ``IRQ_ENABLE``
      - RW
      - 0
-     - [9:0] interrupt enable
+     - [8:0] interrupt enable
    * - 0x028
      - ``CTR_CLEAR``
      - WO
@@ -447,8 +447,6 @@ clear. An RE with several flags increments each matching counter.
      - An RE with ``UNKNOWN_SLOT``
    * - 8
      - An abort completed
-   * - 9
-     - A counter reached its largest value
 
 Writing 1 to a status bit clears it. A bit that is set and cleared in the same
 cycle stays set. ``irq`` is registered and is the OR of the enabled status bits.

@@ -114,7 +114,7 @@ package dn_pkg;
   localparam int FLAG_ABORTED = 5;
 
   // Interrupt status bits
-  localparam int IRQ_W = 10;
+  localparam int IRQ_W = 9;
   localparam int IRQ_COMMIT_APPLIED = 0;
   localparam int IRQ_COMMIT_REJECTED = 1;
   localparam int IRQ_LATE = 2;
@@ -124,7 +124,6 @@ package dn_pkg;
   localparam int IRQ_SHADOW_LOCKED = 6;
   localparam int IRQ_UNKNOWN_SLOT = 7;
   localparam int IRQ_ABORT_DONE = 8;
-  localparam int IRQ_CTR_SATURATED = 9;
 
   // Counter indices
   localparam int CTR_RE_OUT = 0;

@@ -106,9 +106,18 @@ def discover(args):
                 tests.append(Test("top/missing", "missing", path="a test in dv/tb/tests.list"))
             for size, params in (("full", args.full), ("layout", args.layout)):
                 for words in lines:
+                    # A word such as @full or @full,layout limits the line to those sizes
+                    sizes = [w for w in words[1:] if w.startswith("@")]
+                    if sizes and size not in ",".join(w[1:] for w in sizes).split(","):
+                        continue
+                    plusargs = [w for w in words[1:] if not w.startswith("@")]
                     tests.append(Test(f"top/{words[0]}/{size}", "top", bench=bench,
                                       top="tb_top", size=size, params=params.split(),
-                                      plusargs=words[1:], csrc=sorted(bench.parent.glob("*.c"))))
+                                      plusargs=plusargs, csrc=sorted(bench.parent.glob("*.c"))))
+    if args.only:
+        tests = [t for t in tests if any(fnmatch.fnmatch(t.name, p) for p in args.only.split(","))]
+        if not tests:
+            tests.append(Test(f"no test matches {args.only}", "missing", path=args.only))
     return tests
 
 
@@ -251,6 +260,7 @@ def main():
     parser.add_argument("--layout", default="")
     parser.add_argument("--all", action="store_true")
     parser.add_argument("--top", action="store_true")
+    parser.add_argument("--only", default="", help="comma-separated globs of test names")
     parser.add_argument("--model", action="store_true")
     parser.add_argument("--unit", action="append")
     args = parser.parse_args()

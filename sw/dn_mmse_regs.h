@@ -101,8 +101,7 @@
 #define DN_MMSE_IRQ_SHADOW_LOCKED      6u
 #define DN_MMSE_IRQ_UNKNOWN_SLOT       7u
 #define DN_MMSE_IRQ_ABORT_DONE         8u
-#define DN_MMSE_IRQ_CTR_SATURATED      9u
-#define DN_MMSE_IRQ_MASK               0x000003FFu
+#define DN_MMSE_IRQ_MASK               0x000001FFu
 
 /* Counter indices */
 #define DN_MMSE_CTR_RE_OUT             0u
