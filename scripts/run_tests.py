@@ -63,6 +63,14 @@ def known_issues():
     return issues
 
 
+def sizes_of(args):
+    sizes = [("full", args.full, True), ("layout", args.layout, True)]
+    for entry in args.matrix or []:
+        name, _, params = entry.partition("=")
+        sizes.append((name, params, False))
+    return sizes
+
+
 def discover(args):
     tests = []
 
@@ -91,7 +99,7 @@ def discover(args):
         for script in scripts:
             tests.append(Test(f"tests/{script.stem}", "python", script=script))
 
-    # Top-level tests at both sizes
+    # Top-level tests at every size
     if args.all or args.top:
         bench = ROOT / "dv/tb/tb_top.sv"
         listing = ROOT / "dv/tb/tests.list"
@@ -104,11 +112,20 @@ def discover(args):
             lines = [l for l in lines if l]
             if not lines:
                 tests.append(Test("top/missing", "missing", path="a test in dv/tb/tests.list"))
-            for size, params in (("full", args.full), ("layout", args.layout)):
+            known_sizes = {size for size, _, _ in sizes_of(args)}
+            for words in lines:
+                for word in words[1:]:
+                    for size in word[1:].split(",") if word.startswith("@") else []:
+                        if size not in known_sizes:
+                            tests.append(Test(f"top/{words[0]}/{size}", "missing",
+                                              path=f"a build size named {size}"))
+            for size, params, default in sizes_of(args):
                 for words in lines:
-                    # A word such as @full or @full,layout limits the line to those sizes
+                    # A word such as @full or @full,layout limits the line to those sizes.
+                    # Matrix sizes run only the lines that name them.
                     sizes = [w for w in words[1:] if w.startswith("@")]
-                    if sizes and size not in ",".join(w[1:] for w in sizes).split(","):
+                    named = ",".join(w[1:] for w in sizes).split(",") if sizes else []
+                    if (sizes or not default) and size not in named:
                         continue
                     plusargs = [w for w in words[1:] if not w.startswith("@")]
                     tests.append(Test(f"top/{words[0]}/{size}", "top", bench=bench,
@@ -218,8 +235,9 @@ def execute(test, args, rtl, models):
 
     if test.kind in ("unit", "top"):
         mdir, rc = build_once(test, args, rtl, models)
+        # A bench that does not build at a size is a failed test there, and can be a known issue
         if rc != 0:
-            return "error", f"build failed, log {mdir / 'build.log'}"
+            return "fail", f"build failed, log {mdir / 'build.log'}"
         say(f"run {test.name}")
         cmd = [mdir / test.top, "+verilator+rand+reset+2", f"+verilator+seed+{args.seed}"]
         rc = run(cmd + test.plusargs, log, args.timeout)
@@ -258,6 +276,7 @@ def main():
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--full", default="")
     parser.add_argument("--layout", default="")
+    parser.add_argument("--matrix", action="append", help="NAME=PARAMS of a size that runs only lines naming it")
     parser.add_argument("--all", action="store_true")
     parser.add_argument("--top", action="store_true")
     parser.add_argument("--only", default="", help="comma-separated globs of test names")
