@@ -334,7 +334,24 @@ module dn_gram
     end
   end
 
-  assign tail_max = WIDE_W'(max_diag) + rec_sigma[tail_rec];
+  // Give the 64-bit add and the leading-one search a cycle each
+  logic peak_valid;
+  logic [REC_W-1:0] peak_rec;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      peak_valid <= 1'b0;
+    end else begin
+      peak_valid <= tail_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (tail_valid) begin
+      peak_rec <= tail_rec;
+      tail_max <= WIDE_W'(max_diag) + rec_sigma[tail_rec];
+    end
+  end
 
   // Find the shift that puts the largest diagonal in [2^22, 2^23). After the
   // ingress normalization that diagonal is 0 or at least 2^28, so the shift is
@@ -356,13 +373,13 @@ module dn_gram
     if (!rst_n) begin
       done_valid <= 1'b0;
     end else begin
-      done_valid <= tail_valid;
+      done_valid <= peak_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (tail_valid) begin
-      done_rec   <= tail_rec;
+    if (peak_valid) begin
+      done_rec   <= peak_rec;
       done_shift <= tail_shift;
     end
     if (done_valid) begin
