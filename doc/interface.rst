@@ -596,7 +596,7 @@ index 0, layer count 0, the current slot's epoch, and ``tlast`` only on the
 RE that carried the input ``tlast``. An RE whose source epoch differs is still
 subject to PRB coverage and leaves without waiting for weights.
 
-With the weights available and the output ready, an RE leaves exactly 23 cycles
+With the weights available and the output ready, an RE leaves exactly 24 cycles
 after its last sample beat is accepted at the full-size build (measured by
 ``make test-dn_rx``).
 

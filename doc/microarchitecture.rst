@@ -98,13 +98,17 @@ Data path
 one-port RAM banks that take one write and one read per cycle. The head RE is
 released when its bank is ready, or as late at its deadline.
 
-``dn_eq`` has ``NLAYER x EQ_ANT_PER_CYCLE`` complex multipliers, an adder tree
-per layer and an accumulator over the beats of an RE, followed by the exponent
-shift, rounding and saturation. It acquires the bank of the head RE's slot and
-reads one antenna group of weights per cycle, two cycles ahead of the samples.
+``dn_eq`` takes the RE beats through a two-entry register slice, so the bank
+acquire decision starts from registers and its ready never reaches the symbol
+buffer's read enable in the same cycle. It has ``NLAYER x EQ_ANT_PER_CYCLE``
+complex multipliers, an adder tree per layer and an accumulator over the beats
+of an RE, followed by the exponent shift, rounding and saturation. It acquires
+the bank of the head RE's slot and reads one antenna group of weights per
+cycle, two cycles ahead of the samples. A bank is not released while an RE of
+its slot is offered to the slice.
 ``dn_out`` is a two-entry skid buffer with the counters and interrupt logic.
 
-With the weights ready and the output ready, an RE leaves 23 cycles after its
+With the weights ready and the output ready, an RE leaves 24 cycles after its
 last sample beat at full size (measured by ``make test-dn_rx``).
 
 Control plane

@@ -64,10 +64,61 @@ module dn_eq
     logic present;
   } eq_gran_t;
 
+  // RE beat as offered by the symbol buffer
+  typedef struct packed {
+    logic [AXIS_IN_W-1:0] data;
+    logic [BEAT_IDX_W-1:0] beat;
+    logic re_last;
+    logic [SLOT_W-1:0] slot;
+    logic [EPOCH_W-1:0] epoch;
+    logic [SYM_W-1:0] sym;
+    logic [ALLOC_W-1:0] alloc;
+    logic [GIDX_W-1:0] gidx;
+    logic [LAYER_W-1:0] layers;
+    logic [OSHIFT_W-1:0] out_shift;
+    logic alloc_last;
+    logic [FLAG_W-1:0] flags;
+    logic bank;
+  } eq_re_t;
+
   initial begin
     assert ((BEAT_LANES % E == 0) && (NANT % E == 0))
     else $fatal(1, "EQ_ANT_PER_CYCLE must divide 16 and NANT");
   end
+
+  // Register the RE beats ahead of the acquire decision. This cuts the path
+  // from the symbol buffer RAM through the bank grant back to its read enable.
+  eq_re_t re_offer;
+  eq_re_t re_in;
+  logic   re_valid;
+  logic   re_take;
+
+  assign re_offer.data = re_bus.data;
+  assign re_offer.beat = re_bus.beat;
+  assign re_offer.re_last = re_bus.re_last;
+  assign re_offer.slot = re_bus.slot;
+  assign re_offer.epoch = re_bus.epoch;
+  assign re_offer.sym = re_bus.sym;
+  assign re_offer.alloc = re_bus.alloc;
+  assign re_offer.gidx = re_bus.gidx;
+  assign re_offer.layers = re_bus.layers;
+  assign re_offer.out_shift = re_bus.out_shift;
+  assign re_offer.alloc_last = re_bus.alloc_last;
+  assign re_offer.flags = re_bus.flags;
+  assign re_offer.bank = re_bus.bank;
+
+  dn_skid #(
+      .WIDTH($bits(eq_re_t))
+  ) u_re_slice (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(re_bus.valid),
+      .in_ready(re_bus.ready),
+      .in_data(re_offer),
+      .out_valid(re_valid),
+      .out_ready(re_take),
+      .out_data(re_in)
+  );
 
   logic [GROUP_W-1:0] group_q;
   logic [WORD_IDX_W-1:0] word_q;
@@ -96,36 +147,36 @@ module dn_eq
   logic acquired;
 
   // Walk the antenna groups of each beat
-  assign first_group = (re_bus.beat == '0) && (group_q == '0);
-  assign last_group = (re_bus.beat == BEAT_IDX_W'(BEATS - 1))
+  assign first_group = (re_in.beat == '0) && (group_q == '0);
+  assign last_group = (re_in.beat == BEAT_IDX_W'(BEATS - 1))
       ? (group_q == GROUP_W'(LAST_GROUPS - 1)) : (group_q == GROUP_W'(FULL_GROUPS - 1));
   assign credit_ok = (inflight_q + fifo_count_q) < FIFO_CNT_W'(FIFO_DEPTH);
 
   // Check the bank named by the RE against its slot and epoch
-  assign zero_in = |(re_bus.flags & ZERO_FLAGS);
-  assign bank_live = ((bank_bus.state[re_bus.bank] == BANK_READY)
-                      || (bank_bus.state[re_bus.bank] == BANK_READ))
-      && !bank_bus.expired[re_bus.bank];
-  assign bank_match = bank_live && (bank_bus.slot[re_bus.bank] == re_bus.slot);
-  assign epoch_match = (bank_bus.epoch[re_bus.bank] == re_bus.epoch);
+  assign zero_in = |(re_in.flags & ZERO_FLAGS);
+  assign bank_live = ((bank_bus.state[re_in.bank] == BANK_READY)
+                      || (bank_bus.state[re_in.bank] == BANK_READ))
+      && !bank_bus.expired[re_in.bank];
+  assign bank_match = bank_live && (bank_bus.slot[re_in.bank] == re_in.slot);
+  assign epoch_match = (bank_bus.epoch[re_in.bank] == re_in.epoch);
 
   // The symbol buffer offers an RE only while its bank is usable, so a bank found gone here
-  // expired under a stalled offer. Zero such an RE as late instead of waiting for a bank
+  // expired after the offer. Zero such an RE as late instead of waiting for a bank
   // that will not return.
   assign start_zero = zero_in || !bank_match || !epoch_match;
-  assign start_held = !start_zero && held_q[re_bus.bank];
-  assign start_acquire = !start_zero && !held_q[re_bus.bank]
-      && (bank_bus.state[re_bus.bank] == BANK_READY);
+  assign start_held = !start_zero && held_q[re_in.bank];
+  assign start_acquire = !start_zero && !held_q[re_in.bank]
+      && (bank_bus.state[re_in.bank] == BANK_READY);
 
   // Acquire a ready bank with the first group of its first RE
-  assign bank_bus.acq_req = re_bus.valid && first_group && credit_ok && start_acquire;
-  assign bank_bus.acq_bank = re_bus.bank;
+  assign bank_bus.acq_req = re_valid && first_group && credit_ok && start_acquire;
+  assign bank_bus.acq_bank = re_in.bank;
   assign acquired = bank_bus.acq_req && bank_bus.acq_gnt;
 
   // Issue a group once its RE may start
   assign start_ok = credit_ok && (start_zero || start_held || acquired);
-  assign issue = re_bus.valid && (!first_group || start_ok);
-  assign re_bus.ready = issue && last_group;
+  assign issue = re_valid && (!first_group || start_ok);
+  assign re_take = issue && last_group;
 
   // Decide at the first group whether the RE is equalized
   always_comb begin
@@ -134,8 +185,8 @@ module dn_eq
     issue_bank = re_bank_q;
     if (first_group) begin
       issue_weighted = !start_zero;
-      issue_flags = re_bus.flags;
-      issue_bank = re_bus.bank;
+      issue_flags = re_in.flags;
+      issue_bank = re_in.bank;
       if (!zero_in && !bank_match) begin
         issue_flags[FLAG_LATE] = 1'b1;
       end else if (!zero_in && !epoch_match) begin
@@ -147,24 +198,27 @@ module dn_eq
   // Read one antenna group of weights per issued group
   assign bank_bus.rd_en   = issue && issue_weighted;
   assign bank_bus.rd_bank = issue_bank;
-  assign bank_bus.rd_gidx = re_bus.gidx;
+  assign bank_bus.rd_gidx = re_in.gidx;
   assign bank_bus.rd_word = word_q;
 
-  // Track reads that have not returned, so a bank is never released under them
+  // Track reads that have not returned, so a bank is never released under them.
+  // An RE still offered ahead of the slice also keeps its bank.
   logic [RD_LAT-1:0] rd_pend_q;
   logic [RD_LAT-1:0] rd_pend_bank_q;
   logic [1:0] bank_busy;
+  logic [1:0] offer_waits;
   logic [1:0] release_ok;
 
   always_comb begin
     for (int b = 0; b < 2; b++) begin
-      bank_busy[b] = bank_bus.rd_en && (bank_bus.rd_bank == 1'(b));
+      offer_waits[b] = re_bus.valid && (re_bus.slot == bank_bus.slot[b]);
+      bank_busy[b]   = bank_bus.rd_en && (bank_bus.rd_bank == 1'(b));
       for (int s = 0; s < RD_LAT; s++) begin
         bank_busy[b] = bank_busy[b] || (rd_pend_q[s] && (rd_pend_bank_q[s] == 1'(b)));
       end
-      release_ok[b] = held_q[b] && !bank_busy[b]
-          && ((re_bus.valid && (re_bus.slot != bank_bus.slot[b]))
-              || (bank_bus.expired[b] && !re_bus.valid));
+      release_ok[b] = held_q[b] && !bank_busy[b] && !offer_waits[b]
+          && ((re_valid && (re_in.slot != bank_bus.slot[b]))
+              || (bank_bus.expired[b] && !re_valid && !re_bus.valid));
     end
   end
 
@@ -186,7 +240,7 @@ module dn_eq
     end else begin
       if (issue) begin
         group_q <= last_group ? '0 : group_q + 1'b1;
-        word_q <= (last_group && re_bus.re_last) ? '0 : word_q + 1'b1;
+        word_q <= (last_group && re_in.re_last) ? '0 : word_q + 1'b1;
         re_weighted_q <= issue_weighted;
         re_flags_q <= issue_flags;
         re_bank_q <= issue_bank;
@@ -213,18 +267,18 @@ module dn_eq
 
   always_comb begin
     issue_tag.first = first_group;
-    issue_tag.last = last_group && re_bus.re_last;
+    issue_tag.last = last_group && re_in.re_last;
     issue_tag.weighted = issue_weighted;
     issue_tag.bank = issue_bank;
-    issue_tag.slot = re_bus.slot;
-    issue_tag.epoch = re_bus.epoch;
-    issue_tag.sym = re_bus.sym;
-    issue_tag.alloc = re_bus.alloc;
-    issue_tag.layers = re_bus.layers;
-    issue_tag.out_shift = re_bus.out_shift;
-    issue_tag.alloc_last = re_bus.alloc_last;
+    issue_tag.slot = re_in.slot;
+    issue_tag.epoch = re_in.epoch;
+    issue_tag.sym = re_in.sym;
+    issue_tag.alloc = re_in.alloc;
+    issue_tag.layers = re_in.layers;
+    issue_tag.out_shift = re_in.out_shift;
+    issue_tag.alloc_last = re_in.alloc_last;
     issue_tag.flags = issue_flags;
-    issue_samples = re_bus.data[group_q*E*CPLX_W+:E*CPLX_W];
+    issue_samples = re_in.data[group_q*E*CPLX_W+:E*CPLX_W];
   end
 
   logic [ACC_STAGE:1] pipe_valid_q;

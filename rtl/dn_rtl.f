@@ -42,6 +42,7 @@ rtl/dn_filt_round.sv
 rtl/dn_filt.sv
 rtl/dn_wbank.sv
 rtl/dn_rx.sv
+rtl/dn_skid.sv
 rtl/dn_eq_tree.sv
 rtl/dn_eq_round.sv
 rtl/dn_eq.sv

@@ -27,6 +27,8 @@ module tb_dn_rx_rate;
   localparam int SYMBOLS = 17;
   localparam int BOUNDARY_AT = 14;
   localparam longint WATCHDOG = SYMBOLS * SYMBOL_CYCLES + 20000;
+  // RE latency stated by the interface document for the full-size build
+  localparam longint RE_LATENCY = 24;
 
   logic clk;
   logic rst_n;
@@ -418,6 +420,8 @@ module tb_dn_rx_rate;
     check(stall_cycles == 0, $sformatf("sample input stalled for %0d cycles", stall_cycles));
     check(max_held < NRE, $sformatf("buffer peak %0d REs of %0d", max_held, NRE));
     check(lat_min == lat_max, $sformatf("latency varies from %0d to %0d cycles", lat_min, lat_max));
+    check(lat_max == RE_LATENCY, $sformatf(
+          "latency %0d cycles, the interface states %0d", lat_max, RE_LATENCY));
     check(releases == 1, "bank of the first slot released after the boundary");
     $display(
         "RESULT rate: %0d symbols, %0d beats in, input stalled %0d cycles, buffer peak %0d REs",

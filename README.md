@@ -90,7 +90,7 @@ requirements.
 | Sample input stall over two continuous slots, full size, 1 layer, output ready | never | 0 cycles, peak buffer 2,812 of 3,276 REs | `make test-top` (`top/rate_l1/full`) |
 | Filter rate, full size | at most 40 cycles per granule | 35.3 | `make test-dn_filt` |
 | Gram rate, full size, 8 layers | at most 36 cycles per granule | 36.0 | `make test-dn_gram` |
-| RE latency with weights and output ready, full size | fixed | 23 cycles | `make test-dn_rx` |
+| RE latency with weights and output ready, full size | fixed | 24 cycles | `make test-dn_rx` |
 | Weight deadline and cycle-estimate accuracy | within one symbol, estimate within 5% | not measured | none |
 | Clock in ASAP7 | 333 MHz | not measured | `make synth` (not run) |
 
