@@ -140,6 +140,22 @@ uint32_t dn_recip(uint32_t x) {
 
 // INV2
 
+static int clamp_block(int32_t *values, int count, int exponent) {
+  if (exponent < DN_BEXP_MIN + 1) {
+    memset(values, 0, count * sizeof(values[0]));
+    return DN_BEXP_MIN;
+  }
+
+  // Saturate to full scale, keeping the sign of every nonzero component
+  if (exponent > DN_BEXP_MAX) {
+    for (int i = 0; i < count; i++) {
+      values[i] = values[i] > 0 ? FULL_SCALE_24 : (values[i] < 0 ? -FULL_SCALE_24 : 0);
+    }
+    return DN_BEXP_MAX;
+  }
+  return exponent;
+}
+
 int dn_inv2(int32_t a, int32_t b_re, int32_t b_im, int32_t d, int exponent,
             uint32_t floor_reg, int32_t out[4], int *out_exponent) {
   dn_wide_t floor_mant = dn_rhaz(floor_reg, exponent);
@@ -153,10 +169,15 @@ int dn_inv2(int32_t a, int32_t b_re, int32_t b_im, int32_t d, int exponent,
   int k;
   int shift;
 
-  // Floor the pivots
+  // Floor mantissa at this exponent
   if (floor_mant > FULL_SCALE_24) {
     floor_mant = FULL_SCALE_24;
   }
+  if (floor_mant < 1) {
+    floor_mant = 1;
+  }
+
+  // Floor the pivots
   a_floored = a < floor_mant ? floor_mant : a;
   d_floored = d < floor_mant ? floor_mant : d;
   if (a < floor_mant || d < floor_mant) {
@@ -168,13 +189,6 @@ int dn_inv2(int32_t a, int32_t b_re, int32_t b_im, int32_t d, int exponent,
   if (det < floor_mant << 23) {
     det = floor_mant << 23;
     flag = 1;
-  }
-
-  // A floor that rounds to zero at this exponent leaves nothing to invert.
-  if (det <= 0) {
-    memset(out, 0, 4 * sizeof(out[0]));
-    *out_exponent = DN_BEXP_MIN;
-    return flag | 2;
   }
 
   // Normalize and take the reciprocal
@@ -192,7 +206,7 @@ int dn_inv2(int32_t a, int32_t b_re, int32_t b_im, int32_t d, int exponent,
   for (int i = 0; i < 4; i++) {
     out[i] = (int32_t)products[i];
   }
-  *out_exponent = -47 - k - exponent + shift;
+  *out_exponent = clamp_block(out, 4, -47 - k - exponent + shift);
   return flag;
 }
 
@@ -201,32 +215,12 @@ int dn_inv2(int32_t a, int32_t b_re, int32_t b_im, int32_t d, int exponent,
 static void block_finish(dn_wide_t wide[8], int base_exponent, int32_t z[8], int *z_exp) {
   int shift = dn_blocknorm(wide, 8, DN_MANT_W);
   int any = 0;
-  int exponent;
 
   for (int i = 0; i < 8; i++) {
     z[i] = (int32_t)wide[i];
     any |= z[i] != 0;
   }
-  if (!any) {
-    *z_exp = DN_BEXP_MIN;
-    return;
-  }
-
-  exponent = base_exponent + shift;
-  if (exponent < DN_BEXP_MIN + 1) {
-    memset(z, 0, 8 * sizeof(z[0]));
-    *z_exp = DN_BEXP_MIN;
-    return;
-  }
-
-  // Saturate to full scale, keeping the sign of every nonzero component
-  if (exponent > DN_BEXP_MAX) {
-    for (int i = 0; i < 8; i++) {
-      z[i] = z[i] > 0 ? FULL_SCALE_24 : (z[i] < 0 ? -FULL_SCALE_24 : 0);
-    }
-    exponent = DN_BEXP_MAX;
-  }
-  *z_exp = exponent;
+  *z_exp = any ? clamp_block(z, 8, base_exponent + shift) : DN_BEXP_MIN;
 }
 
 static void block_entry(const int32_t m[8], int op, int i, int j, dn_wide_t *re, dn_wide_t *im) {
@@ -356,8 +350,225 @@ static uint32_t sinr_encode(uint32_t gain, int gain_scale, uint32_t complement_r
   return ((uint32_t)e << 11) | (uint32_t)(mm - (1 << 11));
 }
 
-static uint32_t granule_filter(int nant, int layers, int hn_exp, dn_granule_t *g) {
+// Inverter programs
+
+typedef struct {
+  int32_t m[8];
+  int e;
+} block_t;
+
+static block_t mul(const block_t *x, int x_op, const block_t *y, int y_op) {
+  block_t z;
+
+  dn_mul2(x->m, x->e, x_op, y->m, y->e, y_op, z.m, &z.e);
+  return z;
+}
+
+static block_t add(const block_t *x, int x_sign, const block_t *y, int y_sign, const block_t *w,
+                   int w_sign) {
+  static const block_t unused = {{0}, DN_BEXP_MIN};
+  block_t z;
+
+  if (!w) {
+    w = &unused;
+  }
+  dn_add2(x->m, x->e, x_sign, y->m, y->e, y_sign, w->m, w->e, w_sign, z.m, &z.e);
+  return z;
+}
+
+static int inv2_block(const block_t *x, uint32_t det_floor, block_t *z) {
+  int32_t out[4];
+  int flag = dn_inv2(x->m[0], x->m[2], x->m[3], x->m[6], x->e, det_floor, out, &z->e);
+
+  z->m[0] = out[0];
+  z->m[1] = 0;
+  z->m[2] = out[1];
+  z->m[3] = out[2];
+  z->m[4] = out[1];
+  z->m[5] = -out[2];
+  z->m[6] = out[3];
+  z->m[7] = 0;
+  return flag;
+}
+
+// Blocks 00, 01 and 11 of the inverse of [[w11, w12], [w12^H, w22]]
+static int chain4(const block_t *w11, const block_t *w12, const block_t *w22, uint32_t det_floor,
+                  block_t inverse[3]) {
+  block_t c1, c2, c3, c4, c5, m6, c7;
+  int flag;
+
+  flag = inv2_block(w11, det_floor, &c1);
+  c2 = mul(w12, DN_OP_HERM, &c1, 0);
+  c3 = mul(&c2, 0, w12, 0);
+  c4 = add(w22, 1, &c3, -1, NULL, 0);
+  flag |= inv2_block(&c4, det_floor, &c5);
+  m6 = mul(&c2, DN_OP_HERM, &c5, DN_OP_NEG);
+  c7 = mul(&m6, 0, &c2, 0);
+
+  inverse[0] = add(&c1, 1, &c7, -1, NULL, 0);
+  inverse[1] = m6;
+  inverse[2] = c5;
+  return flag;
+}
+
+// Sum of two products, each with its own sign, plus an optional third term
+static block_t dot2(int sign, const block_t *x0, int x0_op, const block_t *y0, int y0_op,
+                    const block_t *x1, int x1_op, const block_t *y1, int y1_op,
+                    const block_t *w) {
+  block_t p0 = mul(x0, x0_op, y0, y0_op);
+  block_t p1 = mul(x1, x1_op, y1, y1_op);
+
+  return add(&p0, sign, &p1, sign, w, w ? 1 : 0);
+}
+
+static int invert8(block_t a[4][4], uint32_t det_floor, block_t out[4][4]) {
+  enum { H = DN_OP_HERM };
+  block_t c1[3], c5[3], c2[2][2], c4_00, c4_01, c4_11, n6[2][2];
+  int flag;
+
+  // C1 = W11^-1
+  flag = chain4(&a[0][0], &a[0][1], &a[1][1], det_floor, c1);
+
+  // C2 = W12^H C1, with C1[1][0] = C1[0][1]^H
+  c2[0][0] = dot2(1, &a[0][2], H, &c1[0], 0, &a[1][2], H, &c1[1], H, NULL);
+  c2[0][1] = dot2(1, &a[0][2], H, &c1[1], 0, &a[1][2], H, &c1[2], 0, NULL);
+  c2[1][0] = dot2(1, &a[0][3], H, &c1[0], 0, &a[1][3], H, &c1[1], H, NULL);
+  c2[1][1] = dot2(1, &a[0][3], H, &c1[1], 0, &a[1][3], H, &c1[2], 0, NULL);
+
+  // C4 = W22 - C2 W12
+  c4_00 = dot2(-1, &c2[0][0], 0, &a[0][2], 0, &c2[0][1], 0, &a[1][2], 0, &a[2][2]);
+  c4_01 = dot2(-1, &c2[0][0], 0, &a[0][3], 0, &c2[0][1], 0, &a[1][3], 0, &a[2][3]);
+  c4_11 = dot2(-1, &c2[1][0], 0, &a[0][3], 0, &c2[1][1], 0, &a[1][3], 0, &a[3][3]);
+
+  // C5 = C4^-1
+  flag |= chain4(&c4_00, &c4_01, &c4_11, det_floor, c5);
+
+  // N6 = -C2^H C5
+  n6[0][0] = dot2(-1, &c2[0][0], H, &c5[0], 0, &c2[1][0], H, &c5[1], H, NULL);
+  n6[0][1] = dot2(-1, &c2[0][0], H, &c5[1], 0, &c2[1][0], H, &c5[2], 0, NULL);
+  n6[1][0] = dot2(-1, &c2[0][1], H, &c5[0], 0, &c2[1][1], H, &c5[1], H, NULL);
+  n6[1][1] = dot2(-1, &c2[0][1], H, &c5[1], 0, &c2[1][1], H, &c5[2], 0, NULL);
+
+  // C8 = C1 - N6 C2
+  out[0][0] = dot2(-1, &n6[0][0], 0, &c2[0][0], 0, &n6[0][1], 0, &c2[1][0], 0, &c1[0]);
+  out[0][1] = dot2(-1, &n6[0][0], 0, &c2[0][1], 0, &n6[0][1], 0, &c2[1][1], 0, &c1[1]);
+  out[1][1] = dot2(-1, &n6[1][0], 0, &c2[0][1], 0, &n6[1][1], 0, &c2[1][1], 0, &c1[2]);
+
+  // Place N6 and C5
+  for (int i = 0; i < 2; i++) {
+    for (int j = 0; j < 2; j++) {
+      out[i][2 + j] = n6[i][j];
+    }
+  }
+  out[2][2] = c5[0];
+  out[2][3] = c5[1];
+  out[3][3] = c5[2];
+  return flag;
+}
+
+uint32_t dn_invert(dn_granule_t *g, uint32_t det_floor) {
+  block_t a[4][4];
+  block_t out[4][4];
+  int blocks = g->psize / 2;
+  int flag = 0;
+
+  // Split the padded matrix into blocks of exponent 0
+  for (int r = 0; r < blocks; r++) {
+    for (int c = 0; c < blocks; c++) {
+      for (int e = 0; e < 4; e++) {
+        a[r][c].m[2 * e] = g->a24[2 * r + e / 2][2 * c + e % 2][0];
+        a[r][c].m[2 * e + 1] = g->a24[2 * r + e / 2][2 * c + e % 2][1];
+      }
+      a[r][c].e = 0;
+    }
+  }
+
+  // Run the program of this size
+  for (int r = 0; r < 4; r++) {
+    for (int c = 0; c < 4; c++) {
+      memset(out[r][c].m, 0, sizeof(out[r][c].m));
+      out[r][c].e = DN_BEXP_MIN;
+    }
+  }
+  if (g->psize == 2) {
+    flag = inv2_block(&a[0][0], det_floor, &out[0][0]);
+  } else if (g->psize == 4) {
+    block_t inverse[3];
+    flag = chain4(&a[0][0], &a[0][1], &a[1][1], det_floor, inverse);
+    out[0][0] = inverse[0];
+    out[0][1] = inverse[1];
+    out[1][1] = inverse[2];
+  } else {
+    flag = invert8(a, det_floor, out);
+  }
+
+  // Keep the upper blocks only
+  for (int r = 0; r < 4; r++) {
+    for (int c = 0; c < 4; c++) {
+      int upper = r <= c && c < blocks;
+      for (int e = 0; e < 8; e++) {
+        g->inv_blk[r][c][e] = upper ? out[r][c].m[e] : 0;
+      }
+      g->inv_bexp[r][c] = upper ? out[r][c].e : DN_BEXP_MIN;
+    }
+  }
+  return flag ? DN_GFLAG_NEAR_SINGULAR : 0;
+}
+
+// Filter
+
+static void assemble_rows(int layers, dn_granule_t *g) {
+  memset(g->inv, 0, sizeof(g->inv));
+
+  for (int l = 0; l < layers; l++) {
+    int r = l / 2;
+    int row_exp = DN_BEXP_MIN;
+    int any = 0;
+
+    // Pick the row exponent
+    for (int c = 0; 2 * c < layers; c++) {
+      int lo = r < c ? r : c;
+      int hi = r < c ? c : r;
+      if (block_is_zero(g->inv_blk[lo][hi])) {
+        continue;
+      }
+      if (!any || g->inv_bexp[lo][hi] > row_exp) {
+        row_exp = g->inv_bexp[lo][hi];
+      }
+      any = 1;
+    }
+    g->row_exp[l] = any ? row_exp : DN_BEXP_MIN;
+    if (!any) {
+      continue;
+    }
+
+    // Align every used entry of the row
+    for (int j = 0; j < layers; j++) {
+      int i0 = l < j ? l : j;
+      int j0 = l < j ? j : l;
+      const int32_t *blk = g->inv_blk[i0 / 2][j0 / 2];
+      int shift = row_exp - g->inv_bexp[i0 / 2][j0 / 2];
+      int e = 2 * ((i0 % 2) * 2 + j0 % 2);
+      dn_wide_t re = blk[e];
+      dn_wide_t im = i0 == j0 ? 0 : (l <= j ? blk[e + 1] : -blk[e + 1]);
+
+      if (block_is_zero(blk)) {
+        continue;
+      }
+      g->inv[l][j][0] = (int32_t)dn_rhaz(re, shift);
+      g->inv[l][j][1] = (int32_t)dn_rhaz(im, shift);
+    }
+  }
+}
+
+uint32_t dn_filter(int nant, int layers, dn_granule_t *g) {
   uint32_t flags = 0;
+
+  memset(g->w, 0, sizeof(g->w));
+  memset(g->wexp, 0, sizeof(g->wexp));
+  memset(g->sinr, 0, sizeof(g->sinr));
+  memset(g->row_exp, 0, sizeof(g->row_exp));
+  assemble_rows(layers, g);
 
   for (int l = 0; l < layers; l++) {
     dn_wide_t row[2 * DN_NANT_LIMIT];
@@ -368,6 +579,7 @@ static uint32_t granule_filter(int nant, int layers, int hn_exp, dn_granule_t *g
     int gain_scale, complement_scale;
     int row_shift, weight_shift;
     uint32_t gain_recip, complement_recip;
+    int row_exp = g->row_exp[l];
     int any = 0;
 
     // Filter row
@@ -398,7 +610,7 @@ static uint32_t granule_filter(int nant, int layers, int hn_exp, dn_granule_t *g
       gain_scale = -16;
       flags |= DN_GFLAG_NEAR_SINGULAR;
     } else {
-      normalize_positive(gain_wide, row_shift + g->inv_exp - g->aexp, &gain, &gain_scale);
+      normalize_positive(gain_wide, row_shift + row_exp - g->aexp, &gain, &gain_scale);
       if (gain_scale < -16) {
         gain = 1u << 23;
         gain_scale = -16;
@@ -410,7 +622,7 @@ static uint32_t granule_filter(int nant, int layers, int hn_exp, dn_granule_t *g
       complement = 1u << 23;
       complement_scale = -24;
     } else {
-      normalize_positive(complement_wide, g->inv_exp, &complement, &complement_scale);
+      normalize_positive(complement_wide, row_exp, &complement, &complement_scale);
       if (complement_scale < -24) {
         complement = 1u << 23;
         complement_scale = -24;
@@ -435,10 +647,8 @@ static uint32_t granule_filter(int nant, int layers, int hn_exp, dn_granule_t *g
       g->w[l][k][1] = (int32_t)weights[2 * k + 1];
     }
     if (any) {
-      int wexp = weight_shift + row_shift + g->inv_exp - g->aexp - 24 - gain_scale + hn_exp;
+      int wexp = weight_shift + row_shift + row_exp - g->aexp - 24 - gain_scale + g->hexp;
       g->wexp[l] = wexp < DN_WEXP_MIN ? DN_WEXP_MIN : (wexp > DN_WEXP_MAX ? DN_WEXP_MAX : wexp);
-    } else {
-      g->wexp[l] = 0;
     }
   }
   return flags;
@@ -452,8 +662,6 @@ uint32_t dn_granule(int nant, int nlayer, int layers, uint32_t ant_mask, uint32_
   int shift;
   int psize;
   int s = 15;
-  int32_t inv_out[4];
-  int flag;
 
   memset(out, 0, sizeof(*out));
   if (!granule_args_ok(nant, nlayer, layers)) {
@@ -537,34 +745,107 @@ uint32_t dn_granule(int nant, int nlayer, int layers, uint32_t ant_mask, uint32_
     out->sigma_m = (uint32_t)(sigma_m > FULL_SCALE_24 ? FULL_SCALE_24 : sigma_m);
   }
 
-  // Invert
-  if (psize != 2) {
-    out->flags = DN_GFLAG_UNSUPPORTED;
-    return out->flags;
-  }
-  flag = dn_inv2(out->a24[0][0][0], out->a24[0][1][0], out->a24[0][1][1], out->a24[1][1][0], 0,
-                 det_floor, inv_out, &out->inv_exp);
-  out->inv[0][0][0] = inv_out[0];
-  out->inv[0][1][0] = inv_out[1];
-  out->inv[0][1][1] = inv_out[2];
-  out->inv[1][0][0] = inv_out[1];
-  out->inv[1][0][1] = -inv_out[2];
-  out->inv[1][1][0] = inv_out[3];
-  for (int r = 0; r < DN_NLAYER_LIMIT / 2; r++) {
-    for (int c = 0; c < DN_NLAYER_LIMIT / 2; c++) {
-      out->inv_bexp[r][c] = DN_BEXP_MIN;
+  // Invert, then filter, gain, SINR and weights
+  out->flags = dn_invert(out, det_floor);
+  out->flags |= dn_filter(nant, layers, out);
+  return out->flags;
+}
+
+// Inverse residual
+
+// Eigenvalues of a real symmetric matrix by cyclic Jacobi rotations
+static void symmetric_eigenvalues(int n, double m[2 * DN_NLAYER_LIMIT][2 * DN_NLAYER_LIMIT],
+                                  double *values) {
+  for (int sweep = 0; sweep < 100; sweep++) {
+    double off = 0;
+    double total = 0;
+
+    for (int i = 0; i < n; i++) {
+      for (int j = 0; j < n; j++) {
+        total += m[i][j] * m[i][j];
+        off += i != j ? m[i][j] * m[i][j] : 0;
+      }
+    }
+    if (off <= 1e-30 * total) {
+      break;
+    }
+
+    for (int p = 0; p < n - 1; p++) {
+      for (int q = p + 1; q < n; q++) {
+        double theta, t, c, sn;
+        if (m[p][q] == 0) {
+          continue;
+        }
+        theta = (m[q][q] - m[p][p]) / (2 * m[p][q]);
+        t = (theta >= 0 ? 1 : -1) / (fabs(theta) + sqrt(theta * theta + 1));
+        c = 1 / sqrt(t * t + 1);
+        sn = t * c;
+        for (int k = 0; k < n; k++) {
+          double mp = m[k][p];
+          double mq = m[k][q];
+          m[k][p] = c * mp - sn * mq;
+          m[k][q] = sn * mp + c * mq;
+        }
+        for (int k = 0; k < n; k++) {
+          double mp = m[p][k];
+          double mq = m[q][k];
+          m[p][k] = c * mp - sn * mq;
+          m[q][k] = sn * mp + c * mq;
+        }
+      }
     }
   }
-  for (int e = 0; e < 4; e++) {
-    out->inv_blk[0][0][2 * e] = out->inv[e / 2][e % 2][0];
-    out->inv_blk[0][0][2 * e + 1] = out->inv[e / 2][e % 2][1];
+  for (int i = 0; i < n; i++) {
+    values[i] = m[i][i];
   }
-  out->inv_bexp[0][0] = out->inv_exp;
-  out->flags = flag ? DN_GFLAG_NEAR_SINGULAR : 0;
+}
 
-  // Filter, gain, SINR and weights
-  out->flags |= granule_filter(nant, layers, s, out);
-  return out->flags;
+double dn_inverse_residual(int layers, const dn_granule_t *g, double *kappa) {
+  double real[2 * DN_NLAYER_LIMIT][2 * DN_NLAYER_LIMIT];
+  double values[2 * DN_NLAYER_LIMIT];
+  double low = INFINITY;
+  double high = -INFINITY;
+  double worst = 0;
+  int p = g->psize;
+
+  // Condition number of the padded A24 through its real embedding
+  for (int i = 0; i < p; i++) {
+    for (int j = 0; j < p; j++) {
+      double re = g->a24[i][j][0];
+      double im = g->a24[i][j][1];
+      real[i][j] = re;
+      real[p + i][p + j] = re;
+      real[i][p + j] = -im;
+      real[p + i][j] = im;
+    }
+  }
+  symmetric_eigenvalues(2 * p, real, values);
+  for (int i = 0; i < 2 * p; i++) {
+    low = values[i] < low ? values[i] : low;
+    high = values[i] > high ? values[i] : high;
+  }
+  *kappa = low > 0 ? high / low : INFINITY;
+
+  // A24 Minv - I on the used rows and columns
+  for (int i = 0; i < layers; i++) {
+    for (int j = 0; j < layers; j++) {
+      double re = i == j ? -1.0 : 0.0;
+      double im = 0;
+      for (int m = 0; m < layers; m++) {
+        double scale = ldexp(1.0, g->row_exp[m]);
+        double ar = g->a24[i][m][0];
+        double ai = g->a24[i][m][1];
+        double br = g->inv[m][j][0] * scale;
+        double bi = g->inv[m][j][1] * scale;
+        re += ar * br - ai * bi;
+        im += ar * bi + ai * br;
+      }
+      if (hypot(re, im) > worst) {
+        worst = hypot(re, im);
+      }
+    }
+  }
+  return worst;
 }
 
 // Equalization

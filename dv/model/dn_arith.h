@@ -26,7 +26,6 @@ __extension__ typedef __int128 dn_wide_t;
 // Granule flags
 #define DN_GFLAG_NEAR_SINGULAR 0x1u
 #define DN_GFLAG_BAD_ARGS 0x40000000u
-#define DN_GFLAG_UNSUPPORTED 0x80000000u
 
 // Helpers
 int dn_bitlen(dn_wide_t v);
@@ -42,6 +41,9 @@ uint32_t dn_recip_seed(int index);
 uint32_t dn_recip(uint32_t x);
 
 // Inverter units, 2x2 blocks as {re00, im00, re01, im01, re10, im10, re11, im11}
+#define DN_OP_HERM 1
+#define DN_OP_NEG 2
+
 int dn_inv2(int32_t a, int32_t b_re, int32_t b_im, int32_t d, int exponent,
             uint32_t floor_reg, int32_t out[4], int *out_exponent);
 void dn_mul2(const int32_t x[8], int x_exp, int x_op, const int32_t y[8], int y_exp,
@@ -58,10 +60,10 @@ typedef struct {
   int aexp;
   uint32_t sigma_m;
   int psize;
-  int32_t inv[DN_NLAYER_LIMIT][DN_NLAYER_LIMIT][2];
-  int inv_exp;
   int32_t inv_blk[DN_NLAYER_LIMIT / 2][DN_NLAYER_LIMIT / 2][8];
   int inv_bexp[DN_NLAYER_LIMIT / 2][DN_NLAYER_LIMIT / 2];
+  int32_t inv[DN_NLAYER_LIMIT][DN_NLAYER_LIMIT][2];
+  int row_exp[DN_NLAYER_LIMIT];
   int32_t w[DN_NLAYER_LIMIT][DN_NANT_LIMIT][2];
   int wexp[DN_NLAYER_LIMIT];
   uint32_t sinr[DN_NLAYER_LIMIT];
@@ -70,6 +72,17 @@ typedef struct {
 
 uint32_t dn_granule(int nant, int nlayer, int layers, uint32_t ant_mask, uint32_t noise_var,
                     uint32_t det_floor, const int32_t *h, dn_granule_t *out);
+
+// Inverter program on the padded a24, upper blocks into inv_blk and inv_bexp
+uint32_t dn_invert(dn_granule_t *g, uint32_t det_floor);
+
+// Filter from hexp, hn, aexp, sigma_m, inv_blk and inv_bexp; fills inv with the
+// aligned rows, row_exp, w, wexp and sinr
+uint32_t dn_filter(int nant, int layers, dn_granule_t *g);
+
+// Largest |A24 Minv - I| entry over the first layers rows and columns, with the
+// 2-norm condition number of the padded A24
+double dn_inverse_residual(int layers, const dn_granule_t *g, double *kappa);
 
 // Weights at [2 * (l * 32 + k)], outputs at [2 * l], real part first
 void dn_equalize(int nant, int layers, const int32_t *w, const int *wexp, int out_shift,

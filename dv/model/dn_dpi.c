@@ -86,6 +86,48 @@ void dn_c_granule(int nant, int nlayer, int layers, unsigned int mask, unsigned 
   }
 }
 
+void dn_c_filter(int nant, int layers, const int *hn, int hexp, const int *inv_blk,
+                 const int *inv_bexp, int aexp, unsigned int sigma_m, int *w, int *wexp, int *sinr,
+                 int *flags) {
+  dn_granule_t g;
+
+  memset(&g, 0, sizeof(g));
+  memset(w, 0, 2 * DN_NLAYER_LIMIT * DN_NANT_LIMIT * sizeof(w[0]));
+  memset(wexp, 0, DN_NLAYER_LIMIT * sizeof(wexp[0]));
+  memset(sinr, 0, DN_NLAYER_LIMIT * sizeof(sinr[0]));
+  if (nant < 1 || nant > DN_NANT_LIMIT || layers < 1 || layers > DN_NLAYER_LIMIT) {
+    *flags = (int)DN_GFLAG_BAD_ARGS;
+    return;
+  }
+
+  // Unpack the filter inputs
+  g.hexp = hexp;
+  g.aexp = aexp;
+  g.sigma_m = sigma_m;
+  for (int k = 0; k < nant; k++) {
+    for (int l = 0; l < layers; l++) {
+      g.hn[k][l][0] = dn_sext(hn[2 * (k * 8 + l)], 16);
+      g.hn[k][l][1] = dn_sext(hn[2 * (k * 8 + l) + 1], 16);
+    }
+  }
+  for (int b = 0; b < 16; b++) {
+    g.inv_bexp[b / 4][b % 4] = dn_sext(inv_bexp[b], 10);
+    for (int e = 0; e < 8; e++) {
+      g.inv_blk[b / 4][b % 4][e] = dn_sext(inv_blk[8 * b + e], DN_MANT_W);
+    }
+  }
+
+  *flags = (int)dn_filter(nant, layers, &g);
+  for (int l = 0; l < DN_NLAYER_LIMIT; l++) {
+    wexp[l] = g.wexp[l];
+    sinr[l] = (int)g.sinr[l];
+    for (int k = 0; k < DN_NANT_LIMIT; k++) {
+      w[2 * (l * 32 + k)] = g.w[l][k][0];
+      w[2 * (l * 32 + k) + 1] = g.w[l][k][1];
+    }
+  }
+}
+
 void dn_c_equalize(int nant, int layers, const int *w, const int *wexp, int out_shift,
                    const int *y, int *out) {
   dn_equalize(nant, layers, w, wexp, out_shift, y, out);

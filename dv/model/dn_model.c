@@ -856,8 +856,8 @@ static void granule_done(long long first_cycle, long long last_cycle, int tuser)
   rec->weights[pos] = (dn_granule_t *)malloc(sizeof(dn_granule_t));
   dn_granule(m.nant, m.nlayer, d->layers, d->ant_mask, d->noise_var, rec->table.det_floor,
              m.est_h, rec->weights[pos]);
-  if (rec->weights[pos]->flags & (DN_GFLAG_UNSUPPORTED | DN_GFLAG_BAD_ARGS)) {
-    model_error("granule %d of slot %d: %d layers are not inverted by the model", pos, rec->slot,
+  if (rec->weights[pos]->flags & DN_GFLAG_BAD_ARGS) {
+    model_error("granule %d of slot %d: %d layers are out of the model's range", pos, rec->slot,
                 d->layers);
     unsure = 1;
     m.data_unsure = 1;

@@ -142,6 +142,27 @@ static void test_inv2(void) {
   flag = dn_inv2(32, 0, 0, 1 << 22, 4, 1 << 10, out, &exponent);
   check("inv2 exp floor flag", flag, 1);
   check("inv2 exp floor exp", exponent, -47 - 6 - 4 + 23);
+
+  // A floor that rounds to zero is held at one
+  flag = dn_inv2(1 << 22, 0, 0, 1 << 22, 40, 16, out, &exponent);
+  check_block("inv2 floor one", out, (const int32_t[]){8388607, 0, 0, 8388607}, 4);
+  check("inv2 floor one exp", exponent, -85);
+  check("inv2 floor one flag", flag, 0);
+  flag = dn_inv2(0, 0, 0, 0, 40, 16, out, &exponent);
+  check_block("inv2 floor one zero", out, (const int32_t[]){8388607, 0, 0, 8388607}, 4);
+  check("inv2 floor one zero exp", exponent, -86);
+  check("inv2 floor one zero flag", flag, 1);
+
+  // A floor far above full scale is held at 2^23 - 1
+  flag = dn_inv2(0, 0, 0, 0, -512, 16, out, &exponent);
+  check("inv2 floor full flag", flag, 1);
+  check("inv2 floor full exp", exponent, 466);
+
+  // Output exponent below the range flushes the block
+  flag = dn_inv2(1 << 22, 0, 0, 1 << 22, 480, 16, out, &exponent);
+  check_block("inv2 flush", out, (const int32_t[]){0, 0, 0, 0}, 4);
+  check("inv2 flush exp", exponent, -512);
+  check("inv2 flush flag", flag, 0);
 }
 
 static void test_mul2(void) {
@@ -251,9 +272,10 @@ static void test_granule(void) {
   check("granule pad", g.a24[1][1][0], 1 << 22);
   check("granule aexp", g.aexp, 6);
   check("granule sigma_m", g.sigma_m, 16384);
-  check("granule inv00", g.inv[0][0][0], 8355968);
-  check("granule inv11", g.inv[1][1][0], 8388607);
-  check("granule inv_exp", g.inv_exp, -45);
+  check("granule inv00", g.inv_blk[0][0][0], 8355968);
+  check("granule inv11", g.inv_blk[0][0][6], 8388607);
+  check("granule inv exp", g.inv_bexp[0][0], -45);
+  check("granule row exp", g.row_exp[0], -45);
   check("granule sinr", g.sinr[0], 0xC000);
   check("granule w00", g.w[0][0][0], 131071);
   check("granule w01", g.w[0][1][0], 0);
@@ -284,10 +306,104 @@ static void test_granule(void) {
     check("eq sat im", out[1], -32767);
   }
 
-  // Sizes the model does not invert yet
-  check("granule p4", (long long)dn_granule(8, 4, 3, 0xFF, 100, 16, h, &g),
-        DN_GFLAG_UNSUPPORTED);
   check("granule bad", (long long)dn_granule(8, 2, 3, 0xFF, 100, 16, h, &g), DN_GFLAG_BAD_ARGS);
+}
+
+static void check_diagonal_inverse(const char *name, const dn_granule_t *g) {
+  static const int32_t diagonal[8] = {8388607, 0, 0, 0, 0, 0, 8388607, 0};
+  static const int32_t zero[8] = {0};
+  char label[96];
+  int blocks = g->psize / 2;
+
+  for (int r = 0; r < 4; r++) {
+    for (int c = 0; c < 4; c++) {
+      int on = r == c && r < blocks;
+      snprintf(label, sizeof(label), "%s blk %d%d", name, r, c);
+      check_block(label, g->inv_blk[r][c], on ? diagonal : zero, 8);
+      snprintf(label, sizeof(label), "%s bexp %d%d", name, r, c);
+      check(label, g->inv_bexp[r][c], on ? -45 : -512);
+    }
+  }
+}
+
+static void test_programs(void) {
+  static int32_t h[512];
+  static dn_granule_t g;
+  char label[96];
+
+  printf("inverter programs\n");
+
+  // Orthogonal layers of equal power give A24 = 2^22 I at every size
+  for (int layers = 3; layers <= 8; layers++) {
+    memset(h, 0, sizeof(h));
+    for (int l = 0; l < layers; l++) {
+      h[2 * (l * layers + l)] = 16384;
+    }
+    dn_granule(8, layers, layers, 0xFF, 0, 16, h, &g);
+    snprintf(label, sizeof(label), "diag l%d", layers);
+    check(label, g.psize, layers <= 4 ? 4 : 8);
+    check_diagonal_inverse(label, &g);
+    check("diag flags", (long long)g.flags, 0);
+    for (int l = 0; l < layers; l++) {
+      snprintf(label, sizeof(label), "diag l%d row %d", layers, l);
+      check(label, g.row_exp[l], -45);
+      check(label, g.inv[l][l][0], 8388607);
+      check(label, g.w[l][l][0], g.w[0][0][0]);
+      check(label, g.wexp[l], g.wexp[0]);
+      check(label, g.sinr[l], 0xFFFF);
+    }
+    for (int l = layers; l < 8; l++) {
+      check("diag unused wexp", g.wexp[l], 0);
+      check("diag unused sinr", g.sinr[l], 0);
+    }
+  }
+
+  // Two equal layers without noise hit the floor at P = 4 and P = 8
+  for (int layers = 4; layers <= 8; layers += 4) {
+    memset(h, 0, sizeof(h));
+    for (int k = 0; k < 8; k++) {
+      for (int l = 0; l < layers; l++) {
+        h[2 * (k * layers + l)] = (int32_t)(((k * 7 + (l == 1 ? 0 : l) * 13) % 17) * 900 - 7000);
+        h[2 * (k * layers + l) + 1] = (int32_t)(((k * 5 + (l == 1 ? 0 : l) * 3) % 11) * 1100 - 5000);
+      }
+    }
+    dn_granule(8, layers, layers, 0xFF, 0, 16, h, &g);
+    snprintf(label, sizeof(label), "equal l%d flags", layers);
+    check(label, (long long)g.flags, DN_GFLAG_NEAR_SINGULAR);
+  }
+
+  // Residual of full-rank granules with noise
+  for (int layers = 3; layers <= 8; layers++) {
+    unsigned state = 12345u + (unsigned)layers;
+    double kappa;
+    double residual;
+
+    for (int e = 0; e < 2 * 8 * layers; e++) {
+      state = state * 1103515245u + 12345u;
+      h[e] = (int32_t)((state >> 16) % 8192) - 4096;
+    }
+    dn_granule(8, layers, layers, 0xFF, 4000, 16, h, &g);
+    residual = dn_inverse_residual(layers, &g, &kappa);
+    snprintf(label, sizeof(label), "residual l%d flags", layers);
+    check(label, (long long)g.flags, 0);
+    snprintf(label, sizeof(label), "residual l%d within kappa 2^-20 (%.3g, kappa %.3g)", layers,
+             residual, kappa);
+    check(label, kappa <= 1000 && residual <= kappa * 0x1p-20, 1);
+  }
+
+  // Residual of the identity is the rounding of 2^-45 (2^23 - 1)
+  memset(h, 0, sizeof(h));
+  for (int l = 0; l < 8; l++) {
+    h[2 * (l * 8 + l)] = 16384;
+  }
+  {
+    double kappa;
+    double residual;
+    dn_granule(8, 8, 8, 0xFF, 0, 16, h, &g);
+    residual = dn_inverse_residual(8, &g, &kappa);
+    check("identity kappa", (long long)(kappa * 1e6 + 0.5), 1000000);
+    check("identity residual", residual == 0x1p-23, 1);
+  }
 }
 
 int main(void) {
@@ -297,6 +413,7 @@ int main(void) {
   test_mul2();
   test_add2();
   test_granule();
+  test_programs();
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }

@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 """Compare the C model's bit-accurate arithmetic with a second implementation
-in Python integers, on random unit operands and on every channel set of one or
-two layers."""
+in Python integers, on random unit operands, on random filter inputs and on
+every channel set."""
 
 import argparse
 import ctypes
@@ -65,8 +65,16 @@ def recip(x):
 # Inverter units
 
 
+def clamp(values, exponent):
+    if exponent < -511:
+        return [0] * len(values), -512
+    if exponent > 511:
+        return [FULL if v > 0 else (-FULL if v < 0 else 0) for v in values], 511
+    return values, exponent
+
+
 def inv2(a, b, d, exponent, floor):
-    fm = min(rhaz(floor, exponent), FULL)
+    fm = max(1, min(rhaz(floor, exponent), FULL))
     ap, dp = max(a, fm), max(d, fm)
     det = ap * dp - (b.real**2 + b.imag**2)
     flag = a < fm or d < fm
@@ -76,19 +84,15 @@ def inv2(a, b, d, exponent, floor):
     k = det.bit_length() - 24
     r = recip(trunc(det, k))
     values, shift = blocknorm([dp * r, -b.real * r, -b.imag * r, ap * r], 24)
-    return values, -47 - k - exponent + shift, int(flag)
+    values, eo = clamp(values, -47 - k - exponent + shift)
+    return values, eo, int(flag)
 
 
 def block_finish(values, base):
     values, shift = blocknorm(values, 24)
     if not any(values):
         return [0] * 8, -512
-    exponent = base + shift
-    if exponent < -511:
-        return [0] * 8, -512
-    if exponent > 511:
-        return [FULL if v > 0 else (-FULL if v < 0 else 0) for v in values], 511
-    return values, exponent
+    return clamp(values, base + shift)
 
 
 class Z:
@@ -139,7 +143,168 @@ def add2(operands):
     return block_finish(total, top - 24)
 
 
-# One granule at P = 2
+# Inverter programs on blocks held as (mantissas, exponent)
+
+HERM, NEG = 1, 2
+
+
+def inv2_block(block, floor):
+    m, e = block
+    (oa, obr, obi, od), eo, flag = inv2(m[0], Z(m[2], m[3]), m[6], e, floor)
+    return ([oa, 0, obr, obi, obr, -obi, od, 0], eo), flag
+
+
+def mul(x, xop, y, yop):
+    return mul2(x[0], x[1], xop, y[0], y[1], yop)
+
+
+def add(*terms):
+    return add2([(m, e, sign) for sign, (m, e) in terms])
+
+
+def chain(w11, w12, w22, floor):
+    c1, f1 = inv2_block(w11, floor)
+    c2 = mul(w12, HERM, c1, 0)
+    c3 = mul(c2, 0, w12, 0)
+    c4 = add((1, w22), (-1, c3))
+    c5, f5 = inv2_block(c4, floor)
+    m6 = mul(c2, HERM, c5, NEG)
+    c7 = mul(m6, 0, c2, 0)
+    c8 = add((1, c1), (-1, c7))
+    return {(0, 0): c8, (0, 1): m6, (1, 1): c5}, f1 | f5
+
+
+def invert(a, psize, floor):
+    """Upper inverse blocks {(r, c): block} of the padded matrix a (dict of blocks)."""
+    if psize == 2:
+        block, flag = inv2_block(a[0, 0], floor)
+        return {(0, 0): block}, flag
+    if psize == 4:
+        return chain(a[0, 0], a[0, 1], a[1, 1], floor)
+
+    c1, flag = chain(a[0, 0], a[0, 1], a[1, 1], floor)
+
+    def c1_at(i, j):
+        return (c1[0, 1], HERM) if (i, j) == (1, 0) else (c1[i, j], 0)
+
+    # C2 = W12^H C1
+    c2 = {}
+    for i in range(2):
+        for j in range(2):
+            products = [mul(a[m, 2 + i], HERM, *c1_at(m, j)) for m in range(2)]
+            c2[i, j] = add((1, products[0]), (1, products[1]))
+
+    # C4 = W22 - C2 W12
+    c4 = {}
+    for i, j in ((0, 0), (0, 1), (1, 1)):
+        products = [mul(c2[i, m], 0, a[m, 2 + j], 0) for m in range(2)]
+        c4[i, j] = add((-1, products[0]), (-1, products[1]), (1, a[2 + i, 2 + j]))
+
+    c5, f5 = chain(c4[0, 0], c4[0, 1], c4[1, 1], floor)
+
+    def c5_at(i, j):
+        return (c5[0, 1], HERM) if (i, j) == (1, 0) else (c5[i, j], 0)
+
+    # N6 = -C2^H C5
+    n6 = {}
+    for i in range(2):
+        for j in range(2):
+            products = [mul(c2[m, i], HERM, *c5_at(m, j)) for m in range(2)]
+            n6[i, j] = add((-1, products[0]), (-1, products[1]))
+
+    # C8 = C1 - N6 C2
+    out = {}
+    for i, j in ((0, 0), (0, 1), (1, 1)):
+        products = [mul(n6[i, m], 0, c2[m, j], 0) for m in range(2)]
+        out[i, j] = add((-1, products[0]), (-1, products[1]), (1, c1[i, j]))
+    for i in range(2):
+        for j in range(2):
+            out[i, 2 + j] = n6[i, j]
+    for (i, j), block in c5.items():
+        out[2 + i, 2 + j] = block
+    return out, flag | f5
+
+
+def filter_rows(blocks, layers):
+    """Rows of the inverse aligned as the filter reads them: (Mi, Er)."""
+    def block(r, c):
+        return blocks.get((min(r, c), max(r, c)), ([0] * 8, -512))
+
+    mi = [[Z(0)] * layers for _ in range(layers)]
+    er = [-512] * layers
+    for l in range(layers):
+        used = [block(l // 2, c) for c in range(4) if 2 * c < layers]
+        exponents = [e for m, e in used if any(m)]
+        if not exponents:
+            continue
+        er[l] = max(exponents)
+        for j in range(layers):
+            i0, j0 = min(l, j), max(l, j)
+            m, e = block(i0 // 2, j0 // 2)
+            if not any(m):
+                continue
+            index = 2 * (2 * (i0 % 2) + j0 % 2)
+            re, im = m[index], 0 if i0 == j0 else m[index + 1]
+            if l > j:
+                im = -im
+            mi[l][j] = Z(rhaz(re, er[l] - e), rhaz(im, er[l] - e))
+    return mi, er
+
+
+def filter_granule(hn, nant, layers, t, sigma_m, s, blocks):
+    mi, er = filter_rows(blocks, layers)
+    flag = 0
+    sinr, weights, wexp = [], [], []
+    for l in range(layers):
+        row = []
+        for k in range(nant):
+            acc = Z(0)
+            for j in range(layers):
+                acc = acc + mi[l][j] * hn[k][j].conj()
+            row.append(acc)
+        flat, sg = blocknorm([v for z in row for v in (z.real, z.imag)], 24)
+        gm = [Z(flat[2 * k], flat[2 * k + 1]) for k in range(nant)]
+        bw = sum(gm[k].real * hn[k][l].real - gm[k].imag * hn[k][l].imag for k in range(nant))
+        ow = sigma_m * mi[l][l].real
+
+        if bw <= 0:
+            vb, xb, flag = 1 << 23, -16, 1
+        else:
+            n = bw.bit_length()
+            vb, xb = trunc(bw, n - 24), sg + er[l] - t + n - 24 + 23
+            if xb < -16:
+                vb, xb, flag = 1 << 23, -16, 1
+        if ow <= 0:
+            vo, xo = 1 << 23, -24
+        else:
+            n = ow.bit_length()
+            vo, xo = trunc(ow, n - 24), er[l] + n - 24 + 23
+            if xo < -24:
+                vo, xo = 1 << 23, -24
+            elif xo >= 0:
+                vo, xo = 1 << 23, 0
+        rb, ro = recip(vb), recip(vo)
+
+        ps = vb * ro
+        q = ps.bit_length()
+        mm = rhaz(ps, q - 12)
+        if mm == 1 << 12:
+            mm, q = 1 << 11, q + 1
+        e = q - 1 + xb - xo - 47 + 16
+        sinr.append(0 if e <= 0 else (0xFFFF if e >= 32 else (e << 11) | (mm - 2048)))
+
+        wp = [v * rb for v in flat]
+        wm, sw = blocknorm(wp, 18)
+        weights.append(wm)
+        wexp.append(max(-128, min(127, sw + sg + er[l] - t - 24 - xb + s)) if any(wp) else 0)
+    return dict(sinr=sinr, w=weights, wexp=wexp), flag
+
+
+# One granule
+
+
+def psize_of(layers):
+    return 2 if layers <= 2 else (4 if layers <= 4 else 8)
 
 
 def granule(h, nant, layers, mask, noise_var, floor):
@@ -163,59 +328,33 @@ def granule(h, nant, layers, mask, noise_var, floor):
     a24 = {key: Z(sat(rhaz(z.real, t), 24), sat(rhaz(z.imag, t), 24)) for key, z in upper.items()}
     sigma_m = min(rhaz(sigma_n, t), FULL)
 
-    # INV2 on the padded block
-    a = a24[0, 0].real
-    b = a24[0, 1] if layers == 2 else Z(0)
-    d = a24[1, 1].real if layers == 2 else 1 << 22
-    (oa, obr, obi, od), eo, flag = inv2(a, b, d, 0, floor)
-    mi = [[Z(oa), Z(obr, obi)], [Z(obr, -obi), Z(od)]]
+    # Pad and split into blocks of exponent 0
+    psize = psize_of(layers)
 
-    sinr, weights, wexp = [], [], []
-    for l in range(layers):
-        row = []
-        for k in range(nant):
-            acc = Z(0)
-            for j in range(layers):
-                acc = acc + mi[l][j] * hn[k][j].conj()
-            row.append(acc)
-        flat, sg = blocknorm([v for z in row for v in (z.real, z.imag)], 24)
-        gm = [Z(flat[2 * k], flat[2 * k + 1]) for k in range(nant)]
-        bw = sum(gm[k].real * hn[k][l].real - gm[k].imag * hn[k][l].imag for k in range(nant))
-        ow = sigma_m * mi[l][l].real
+    def entry(i, j):
+        if i < layers and j < layers:
+            return a24[i, j] if i <= j else a24[j, i].conj()
+        return Z(1 << 22 if i == j else 0)
 
-        if bw <= 0:
-            vb, xb, flag = 1 << 23, -16, 1
-        else:
-            n = bw.bit_length()
-            vb, xb = trunc(bw, n - 24), sg + eo - t + n - 24 + 23
-            if xb < -16:
-                vb, xb, flag = 1 << 23, -16, 1
-        if ow <= 0:
-            vo, xo = 1 << 23, -24
-        else:
-            n = ow.bit_length()
-            vo, xo = trunc(ow, n - 24), eo + n - 24 + 23
-            if xo < -24:
-                vo, xo = 1 << 23, -24
-            elif xo >= 0:
-                vo, xo = 1 << 23, 0
-        rb, ro = recip(vb), recip(vo)
+    a = {}
+    for r in range(psize // 2):
+        for c in range(psize // 2):
+            m = []
+            for e in range(4):
+                z = entry(2 * r + e // 2, 2 * c + e % 2)
+                m += [z.real, z.imag]
+            a[r, c] = (m, 0)
 
-        ps = vb * ro
-        q = ps.bit_length()
-        mm = rhaz(ps, q - 12)
-        if mm == 1 << 12:
-            mm, q = 1 << 11, q + 1
-        e = q - 1 + xb - xo - 47 + 16
-        sinr.append(0 if e <= 0 else (0xFFFF if e >= 32 else (e << 11) | (mm - 2048)))
-
-        wp = [v * rb for v in flat]
-        wm, sw = blocknorm(wp, 18)
-        weights.append(wm)
-        wexp.append(max(-128, min(127, sw + sg + eo - t - 24 - xb + s)) if any(wp) else 0)
-
-    return dict(hexp=s, aexp=t, sigma_m=sigma_m, inv=(oa, obr, obi, od), inv_exp=eo,
-                flags=flag, sinr=sinr, w=weights, wexp=wexp)
+    blocks, flag = invert(a, psize, floor)
+    result, filter_flag = filter_granule(hn, nant, layers, t, sigma_m, s, blocks)
+    inv_blk = [0] * 128
+    inv_bexp = [-512] * 16
+    for (r, c), (m, e) in blocks.items():
+        inv_blk[8 * (4 * r + c): 8 * (4 * r + c) + 8] = m
+        inv_bexp[4 * r + c] = e
+    result.update(hexp=s, aexp=t, sigma_m=sigma_m, inv_blk=inv_blk, inv_bexp=inv_bexp,
+                  flags=flag | filter_flag)
+    return result
 
 
 def equalize(weights, wexp, nant, layers, y):
@@ -235,26 +374,37 @@ def equalize(weights, wexp, nant, layers, y):
 def c_granule(lib, case, flat):
     nant, layers = case["nant"], case["layers"]
     h = check_double.int_array(flat, 512)
-    scalars = [ctypes.c_int() for _ in range(5)]
-    hexp, aexp, sigma_m, inv_exp, flags = scalars
-    a24, inv = (ctypes.c_int * 128)(), (ctypes.c_int * 128)()
+    hexp, aexp, sigma_m, flags = (ctypes.c_int() for _ in range(4))
+    a24, inv_blk, inv_bexp = (ctypes.c_int * 128)(), (ctypes.c_int * 128)(), (ctypes.c_int * 16)()
     w, wexp, sinr = (ctypes.c_int * 512)(), (ctypes.c_int * 8)(), (ctypes.c_int * 8)()
     lib.dn_c_granule(nant, layers, layers, case["mask"], case["noise_var"], DET_FLOOR, h,
-                     ctypes.byref(hexp), a24, ctypes.byref(aexp), ctypes.byref(sigma_m), inv,
-                     ctypes.byref(inv_exp), w, wexp, sinr, ctypes.byref(flags))
+                     ctypes.byref(hexp), a24, ctypes.byref(aexp), ctypes.byref(sigma_m), inv_blk,
+                     inv_bexp, w, wexp, sinr, ctypes.byref(flags))
     got = dict(hexp=hexp.value, aexp=aexp.value, sigma_m=sigma_m.value,
-               inv=(inv[0], inv[2], inv[3], inv[18]), inv_exp=inv_exp.value,
-               flags=flags.value & 1, sinr=list(sinr[:layers]),
+               inv_blk=list(inv_blk), inv_bexp=list(inv_bexp), flags=flags.value,
+               sinr=list(sinr[:layers]),
                w=[list(w[64 * l: 64 * l + 2 * nant]) for l in range(layers)],
                wexp=list(wexp[:layers]))
     return got, w, wexp
 
 
+def c_filter(lib, nant, layers, hn, hexp, inv_blk, inv_bexp, aexp, sigma_m):
+    flat = [0] * 512
+    for k in range(nant):
+        for l in range(layers):
+            flat[2 * (8 * k + l)] = hn[k][l].real
+            flat[2 * (8 * k + l) + 1] = hn[k][l].imag
+    ints = check_double.int_array
+    w, wexp, sinr, flags = (ctypes.c_int * 512)(), (ctypes.c_int * 8)(), (ctypes.c_int * 8)(), ctypes.c_int()
+    lib.dn_c_filter(nant, layers, ints(flat, 512), hexp, ints(inv_blk, 128), ints(inv_bexp, 16),
+                    aexp, sigma_m, w, wexp, sinr, ctypes.byref(flags))
+    return dict(sinr=list(sinr[:layers]), w=[list(w[64 * l: 64 * l + 2 * nant]) for l in range(layers)],
+                wexp=list(wexp[:layers])), flags.value, list(w), list(wexp), list(sinr)
+
+
 def compare_sets(lib, cases):
     passed = failed = 0
     for case in cases:
-        if case["layers"] > 2:
-            continue
         nant, layers = case["nant"], case["layers"]
         bad = 0
         for index, g in enumerate(case["granules"]):
@@ -290,22 +440,20 @@ def compare_units(lib):
     ints = lambda values: check_double.int_array(values, len(values))
 
     for _ in range(RANDOM_VECTORS):
-        # INV2 on a Hermitian block, positive diagonal or not
-        # A floor that rounds to zero is left out, because the chapter leaves it undefined.
+        # INV2 on a Hermitian block, positive diagonal or not, at any exponent
         a, d = rng.randint(-1000, FULL), rng.randint(-1000, FULL)
         b = Z(random_mantissa(rng), random_mantissa(rng))
-        exponent = rng.randint(-30, 30)
+        exponent = rng.choice([rng.randint(-30, 30), rng.randint(-512, 511)])
         floor = rng.randint(1, FULL)
         expected = inv2(a, b, d, exponent, floor)
         out = [ctypes.c_int() for _ in range(6)]
         lib.dn_c_inv2(a, b.real, b.imag, d, exponent, floor, *[ctypes.byref(o) for o in out])
         got = ([o.value for o in out[:4]], out[4].value, out[5].value & 1)
-        if min(rhaz(floor, exponent), FULL) > 0:
-            ok = got == (expected[0], expected[1], expected[2])
-            passed += ok
-            failed += not ok
-            if not ok:
-                print(f"  FAIL inv2 {a} {b.real} {b.imag} {d} {exponent} {floor}: {got}")
+        ok = got == (expected[0], expected[1], expected[2])
+        passed += ok
+        failed += not ok
+        if not ok:
+            print(f"  FAIL inv2 {a} {b.real} {b.imag} {d} {exponent} {floor}: {got}")
 
         # MUL2 and ADD2
         x = [random_mantissa(rng) for _ in range(8)]
@@ -354,6 +502,52 @@ def compare_units(lib):
     return passed, failed
 
 
+FILTER_VECTORS = 300
+
+
+def compare_filter(lib):
+    """Random inverse blocks, with spread and zero exponents, through the filter."""
+    rng = random.Random(SEED + 1)
+    passed = failed = 0
+    for index in range(FILTER_VECTORS):
+        layers = rng.randint(1, 8)
+        nant = rng.choice([1, 4, 8, 16, 32])
+        psize = psize_of(layers)
+        hexp = rng.randint(0, 6)
+        hn = [[Z(rng.randint(-32767, 32767) >> 3, rng.randint(-32767, 32767) >> 3)
+               for _ in range(layers)] for _ in range(nant)]
+        blocks = {}
+        base = rng.randint(-60, -20)
+        for r in range(psize // 2):
+            for c in range(r, psize // 2):
+                if rng.random() < 0.1:
+                    continue
+                m = [random_mantissa(rng) for _ in range(8)]
+                if r == c:
+                    m[0], m[6] = abs(m[0]) + 1, abs(m[6]) + 1
+                blocks[r, c] = (m, base + rng.randint(-12, 12))
+        inv_blk = [0] * 128
+        inv_bexp = [-512] * 16
+        for (r, c), (m, e) in blocks.items():
+            inv_blk[8 * (4 * r + c): 8 * (4 * r + c) + 8] = m
+            inv_bexp[4 * r + c] = e
+        aexp = rng.randint(-10, 30)
+        sigma_m = rng.randint(0, FULL)
+
+        expected, flag = filter_granule(hn, nant, layers, aexp, sigma_m, hexp, blocks)
+        got, got_flags, w, wexp, sinr = c_filter(lib, nant, layers, hn, hexp, inv_blk, inv_bexp,
+                                                 aexp, sigma_m)
+        unused = any(w[64 * l + i] for l in range(8) for i in range(64) if l >= layers or i >= 2 * nant)
+        unused |= any(wexp[layers:]) or any(sinr[layers:])
+        ok = got == expected and got_flags == flag and not unused
+        passed += ok
+        failed += not ok
+        if not ok:
+            print(f"  FAIL filter vector {index}: {layers} layers, {nant} antennas")
+    print(f"  {FILTER_VECTORS} random filter vectors of 1 to 8 layers, {failed} mismatches")
+    return passed, failed
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--lib", default=str(REPO / "build" / "model" / "libdn_model.so"))
@@ -366,13 +560,18 @@ def main():
         print("0 passed, 1 failed")
         return 1
     lib = check_double.load_library(lib_path)
-    for name in ("dn_c_inv2", "dn_c_mul2", "dn_c_add2"):
+    for name in ("dn_c_inv2", "dn_c_mul2", "dn_c_add2", "dn_c_filter"):
         getattr(lib, name).restype = None
 
     print("unit operations against the Python arithmetic")
     passed, failed = compare_units(lib)
 
-    print("granules of one and two layers against the Python arithmetic")
+    print("filter against the Python arithmetic")
+    filter_passed, filter_failed = compare_filter(lib)
+    passed += filter_passed
+    failed += filter_failed
+
+    print("granules of 1 to 8 layers against the Python arithmetic")
     files = sorted(pathlib.Path(args.cases).glob("*.txt"))
     if not files:
         print(f"no channel sets in {args.cases}")

@@ -14,7 +14,7 @@ REPO = pathlib.Path(__file__).resolve().parents[2]
 
 DFLAG_SINGULAR = 0x1
 DFLAG_ZERO_GAIN = 0x2
-GFLAG_UNSUPPORTED = 0x80000000
+GFLAG_NEAR_SINGULAR = 0x1
 
 DOUBLE_TOLERANCE = 1e-9
 SINGULAR_CONDITION = 1e11
@@ -215,16 +215,17 @@ def fixed_path(lib, case, granule):
     nant = case["nant"]
     layers = case["layers"]
     h = int_array(granule["h_flat"], 512)
-    hexp, aexp, sigma_m, inv_exp, flags = (ctypes.c_int() for _ in range(5))
+    hexp, aexp, sigma_m, flags = (ctypes.c_int() for _ in range(4))
     a24 = (ctypes.c_int * 128)()
-    inv = (ctypes.c_int * 128)()
+    inv_blk = (ctypes.c_int * 128)()
+    inv_bexp = (ctypes.c_int * 16)()
     w = (ctypes.c_int * 512)()
     wexp = (ctypes.c_int * 8)()
     sinr = (ctypes.c_int * 8)()
     lib.dn_c_granule(
         nant, layers, layers, case["mask"], case["noise_var"], DET_FLOOR, h,
-        ctypes.byref(hexp), a24, ctypes.byref(aexp), ctypes.byref(sigma_m), inv,
-        ctypes.byref(inv_exp), w, wexp, sinr, ctypes.byref(flags),
+        ctypes.byref(hexp), a24, ctypes.byref(aexp), ctypes.byref(sigma_m), inv_blk,
+        inv_bexp, w, wexp, sinr, ctypes.byref(flags),
     )
     outputs = []
     for y in granule["y"]:
@@ -247,8 +248,6 @@ def check_accuracy(lib, case):
     sinr_count = 0
     for granule in case["granules"]:
         flags, sinr_codes, outputs = fixed_path(lib, case, granule)
-        if flags & GFLAG_UNSUPPORTED:
-            return None
         _, _, beta, sinr, reference = double_path(lib, case, granule)
         for out, ref in zip(outputs, reference):
             error_power += float(np.sum(np.abs(out - ref) ** 2))
@@ -320,20 +319,13 @@ def main():
 
     # Bit-accurate path against the double path, full-rank sets with noise
     print("bit-accurate path against the double path")
-    skipped = []
     for case in cases:
         if case["kind"] >= 2 or case["noise_var"] == 0:
             continue
-        results = check_accuracy(lib, case)
-        if results is None:
-            skipped.append(case["name"])
-            continue
-        for name, ok, figure in results:
+        for name, ok, figure in check_accuracy(lib, case):
             print(f"  {'ok  ' if ok else 'FAIL'} {case['name']} {name} {figure}")
             passed += ok
             failed += not ok
-    if skipped:
-        print(f"  not run on {len(skipped)} sets of 3 to 8 layers: the model has no P = 4 or 8 inversion")
 
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0

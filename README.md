@@ -41,7 +41,7 @@ against the C reference model, at the full size and the layout size.
 | Gram matrix, P = 2 inversion, filter, unbiased weights, SINR (1 and 2 layers) | Works |
 | Weight banks with exclusive handshake and expiry at slot `s + 2` | Works |
 | Symbol buffer, late release, equalizer, output with TUSER, counters, interrupt | Works |
-| 3 to 8 layers (P = 4 and P = 8) | The inverter runs the programs, the filter and the C model do not yet |
+| 3 to 8 layers (P = 4 and P = 8) | The inverter and the C model run the programs, the filter does not yet |
 | Cycle estimate and over-budget rejection (code 5) | Not built |
 | Datapath abort | Not built |
 | Coverage target, mutants in CI, synthesis and layout | Not run |
