@@ -800,7 +800,7 @@ static void symmetric_eigenvalues(int n, double m[2 * DN_NLAYER_LIMIT][2 * DN_NL
   }
 }
 
-double dn_inverse_residual(int layers, const dn_granule_t *g, double *kappa) {
+double dn_inverse_residual(int layers, dn_granule_t *g, double *kappa) {
   double real[2 * DN_NLAYER_LIMIT][2 * DN_NLAYER_LIMIT];
   double values[2 * DN_NLAYER_LIMIT];
   double low = INFINITY;
@@ -827,6 +827,7 @@ double dn_inverse_residual(int layers, const dn_granule_t *g, double *kappa) {
   *kappa = low > 0 ? high / low : INFINITY;
 
   // A24 Minv - I on the used rows and columns
+  assemble_rows(layers, g);
   for (int i = 0; i < layers; i++) {
     for (int j = 0; j < layers; j++) {
       double re = i == j ? -1.0 : 0.0;

@@ -81,8 +81,9 @@ uint32_t dn_invert(dn_granule_t *g, uint32_t det_floor);
 uint32_t dn_filter(int nant, int layers, dn_granule_t *g);
 
 // Largest |A24 Minv - I| entry over the first layers rows and columns, with the
-// 2-norm condition number of the padded A24
-double dn_inverse_residual(int layers, const dn_granule_t *g, double *kappa);
+// 2-norm condition number of the padded A24. Minv is assembled from inv_blk and
+// inv_bexp as the filter reads them.
+double dn_inverse_residual(int layers, dn_granule_t *g, double *kappa);
 
 // Weights at [2 * (l * 32 + k)], outputs at [2 * l], real part first
 void dn_equalize(int nant, int layers, const int32_t *w, const int *wexp, int out_shift,

@@ -1,5 +1,6 @@
 // Dunite-MMSE arithmetic DPI-C functions
 
+#include <math.h>
 #include <string.h>
 
 #include "dn_arith.h"
@@ -126,6 +127,37 @@ void dn_c_filter(int nant, int layers, const int *hn, int hexp, const int *inv_b
       w[2 * (l * 32 + k) + 1] = g.w[l][k][1];
     }
   }
+}
+
+double dn_c_residual(int layers, const int *a24, const int *inv_blk, const int *inv_bexp,
+                     unsigned int det_floor, double *kappa, int *flags) {
+  dn_granule_t g;
+
+  memset(&g, 0, sizeof(g));
+  *kappa = INFINITY;
+  if (layers < 1 || layers > DN_NLAYER_LIMIT) {
+    *flags = (int)DN_GFLAG_BAD_ARGS;
+    return INFINITY;
+  }
+
+  // Padded matrix as written, and the model's own flag for it
+  g.psize = layers <= 2 ? 2 : (layers <= 4 ? 4 : 8);
+  for (int i = 0; i < DN_NLAYER_LIMIT; i++) {
+    for (int j = 0; j < DN_NLAYER_LIMIT; j++) {
+      g.a24[i][j][0] = dn_sext(a24[2 * (i * 8 + j)], DN_MANT_W);
+      g.a24[i][j][1] = dn_sext(a24[2 * (i * 8 + j) + 1], DN_MANT_W);
+    }
+  }
+  *flags = (int)dn_invert(&g, det_floor & 0xFFFFFFu);
+
+  // Residual of the blocks that were read
+  for (int b = 0; b < 16; b++) {
+    g.inv_bexp[b / 4][b % 4] = dn_sext(inv_bexp[b], 10);
+    for (int e = 0; e < 8; e++) {
+      g.inv_blk[b / 4][b % 4][e] = dn_sext(inv_blk[8 * b + e], DN_MANT_W);
+    }
+  }
+  return dn_inverse_residual(layers, &g, kappa);
 }
 
 void dn_c_equalize(int nant, int layers, const int *w, const int *wexp, int out_shift,

@@ -58,6 +58,9 @@ def load_library(path):
         IntArray,
         IntArray,
     ]
+    lib.dn_c_residual.restype = ctypes.c_double
+    lib.dn_c_residual.argtypes = [ctypes.c_int, IntArray, IntArray, IntArray, ctypes.c_uint32,
+                                  DoubleArray, IntArray]
     return lib
 
 
@@ -270,6 +273,87 @@ def check_accuracy(lib, case):
     return results
 
 
+RESIDUAL_KAPPA_LIMIT = 1000.0
+RESIDUAL_SCALE = 2.0**-20
+
+
+def padded_size(layers):
+    return 2 if layers <= 2 else (4 if layers <= 4 else 8)
+
+
+def assembled_inverse(inv_blk, inv_bexp, layers):
+    """Minv in the scale of A24, rows aligned as the filter reads the upper blocks."""
+    def block(r, c):
+        b = 4 * min(r, c) + max(r, c)
+        return inv_blk[8 * b: 8 * b + 8], inv_bexp[b]
+
+    def rhaz(x, k):
+        if k <= 0:
+            return x * (1 << -k)
+        magnitude = (abs(x) + (1 << (k - 1))) >> k
+        return -magnitude if x < 0 else magnitude
+
+    minv = np.zeros((layers, layers), dtype=complex)
+    for l in range(layers):
+        used = [block(l // 2, c) for c in range(4) if 2 * c < layers]
+        exponents = [e for m, e in used if any(m)]
+        if not exponents:
+            continue
+        row_exp = max(exponents)
+        for j in range(layers):
+            i0, j0 = min(l, j), max(l, j)
+            m, e = block(i0 // 2, j0 // 2)
+            if not any(m):
+                continue
+            index = 2 * (2 * (i0 % 2) + j0 % 2)
+            re, im = m[index], 0 if i0 == j0 else m[index + 1]
+            if l > j:
+                im = -im
+            minv[l, j] = complex(rhaz(re, row_exp - e), rhaz(im, row_exp - e)) * 2.0**row_exp
+    return minv
+
+
+def check_residual(lib, case, granule):
+    """Inverse residual of one granule in numpy and in the model's helper.
+
+    Returns (bound applies, residual over bound, helper agrees)."""
+    layers = case["layers"]
+    psize = padded_size(layers)
+    h = int_array(granule["h_flat"], 512)
+    hexp, aexp, sigma_m, flags = (ctypes.c_int() for _ in range(4))
+    a24 = (ctypes.c_int * 128)()
+    inv_blk = (ctypes.c_int * 128)()
+    inv_bexp = (ctypes.c_int * 16)()
+    w = (ctypes.c_int * 512)()
+    wexp = (ctypes.c_int * 8)()
+    sinr = (ctypes.c_int * 8)()
+    lib.dn_c_granule(
+        case["nant"], layers, layers, case["mask"], case["noise_var"], DET_FLOOR, h,
+        ctypes.byref(hexp), a24, ctypes.byref(aexp), ctypes.byref(sigma_m), inv_blk,
+        inv_bexp, w, wexp, sinr, ctypes.byref(flags),
+    )
+    a = np.array([complex(a24[2 * (8 * i + j)], a24[2 * (8 * i + j) + 1])
+                  for i in range(psize) for j in range(psize)]).reshape(psize, psize)
+    kappa = np.linalg.cond(a)
+    minv = assembled_inverse(list(inv_blk), list(inv_bexp), layers)
+    residual = np.max(np.abs(a[:layers, :layers] @ minv - np.eye(layers)))
+
+    # The helper recomputes the flag from A24 alone, without the filter's gain clamp
+    helper_kappa = ctypes.c_double()
+    helper_flags = ctypes.c_int()
+    helper = lib.dn_c_residual(layers, a24, inv_blk, inv_bexp, DET_FLOOR,
+                               ctypes.byref(helper_kappa), ctypes.byref(helper_flags))
+    inverter_flag = helper_flags.value & GFLAG_NEAR_SINGULAR
+    # Far above the kappa limit the two eigenvalue solvers need not agree
+    if kappa > 1e6:
+        kappa_agrees = helper_kappa.value > RESIDUAL_KAPPA_LIMIT
+    else:
+        kappa_agrees = abs(helper_kappa.value - kappa) <= 1e-6 * kappa
+    agrees = kappa_agrees and abs(helper - residual) <= 1e-9 * residual + 1e-15
+    applies = not inverter_flag and kappa <= RESIDUAL_KAPPA_LIMIT
+    return applies, residual / (kappa * RESIDUAL_SCALE), agrees
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--lib", default=str(REPO / "build" / "model" / "libdn_model.so"))
@@ -326,6 +410,28 @@ def main():
             print(f"  {'ok  ' if ok else 'FAIL'} {case['name']} {name} {figure}")
             passed += ok
             failed += not ok
+
+    # Inverse residual bound on every granule where it applies
+    print("inverse residual against kappa 2^-20")
+    for case in cases:
+        applied = 0
+        worst = 0.0
+        for index, granule in enumerate(case["granules"]):
+            applies, ratio, agrees = check_residual(lib, case, granule)
+            if not agrees:
+                failed += 1
+                print(f"  FAIL {case['name']} granule {index}: residual helper differs from numpy")
+            else:
+                passed += 1
+            if applies:
+                applied += 1
+                worst = max(worst, ratio)
+                ok = ratio <= 1.0
+                passed += ok
+                failed += not ok
+                if not ok:
+                    print(f"  FAIL {case['name']} granule {index}: residual {ratio:.3g} of the bound")
+        print(f"  {case['name']}: bound applies to {applied} granules, worst {worst:.3g} of the bound")
 
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
