@@ -369,3 +369,121 @@ Against a double-precision unbiased MMSE detector on the same estimates,
 samples and noise variance, the equalized error is at least 40 dB below layer
 power at 30 dB input SNR for Gram condition numbers up to 30 dB, and the
 reported SINR is within 0.3 dB of ``beta / (1 - beta)`` up to 30 dB.
+
+Cycle estimate
+--------------
+
+At commit validation the block computes a cycle estimate ``E`` of the weight
+path for the shadow table and rejects the commit with code 5 when ``E`` is
+above ``BUDGET``. ``E`` is an upper bound on the cycles from the cycle in
+which the slot's first estimate beat is accepted to the cycle in which its
+weight bank becomes ready, with the estimates streaming at one beat per cycle
+and the output ready. It is meant to be at most 5% above those cycles. The
+value is exact integer arithmetic on the table and the build parameters, so
+you can compute the same number.
+
+The weight path is modelled as four stages in a pipeline: the ingress and
+Gram unit as one front stage, the inverter, and the filter. The inverter
+works on blocks of granules, and the recurrence below steps over the blocks of
+the slot in list order.
+
+Blocks
+~~~~~~
+
+The granule list of the slot is the one described under configuration and
+commit in the Interface chapter. Each granule has the layer count ``L`` of its
+allocation and the padded size ``P`` of ``L`` (2 for 1 and 2 layers, 4 for 3
+and 4, 8 for 5 to 8). A run is a longest sequence of consecutive list granules
+with the same ``P``, which may span several allocations. Each run is cut into
+blocks of 32 granules from its start, and its last block holds the rest. A
+block therefore holds ``n`` granules (1 to 32) of one ``P``.
+
+Per-granule costs
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Term
+     - Value
+     - Meaning
+   * - ``Bt``
+     - ``NANT * NLAYER / 16``
+     - Estimate beats of one granule
+   * - ``q(L)``
+     - ``max(Bt, (NANT / GRAM_MACS) * L (L + 1) / 2, P (P + 1) / 2)``
+     - Front cycles of one granule (ingress beats, Gram fill, Gram drain)
+   * - ``Ga``
+     - ``min(FILT_MACS / NLAYER^2, 16 / NLAYER, EQ_ANT_PER_CYCLE)`` (integer divisions)
+     - Antennas the filter takes per cycle
+   * - ``f(L)``
+     - ``NANT / Ga + 4``
+     - Filter cycles of one granule
+   * - ``alpha``
+     - 94
+     - Inverter step latency, from the issue of a granule to its result
+   * - ``M(P)``
+     - 1, 1 and 10 for ``P`` = 2, 4 and 8
+     - Inverter steps of the program
+   * - ``II``
+     - ``INV_II``
+     - Cycles between granule issues within a step
+
+The filter cost ``f(L)`` does not depend on ``L`` in this release. It is the
+function ``filt_cycles`` of the package ``dn_pkg``, and this table follows it.
+
+For block ``b`` with ``n`` granules and program steps ``M``
+
+.. code-block:: text
+
+   Q[b] = sum of q(L) over the granules of the block
+   S[b] = sum of f(L) over the granules of the block
+   W[b] = (n * II + alpha) * (M - 1) + alpha
+   U[b] = M * (n * II + alpha) - alpha + 1
+
+``W`` is the inverter time of the block up to the first result of its last
+step, from equation 15 of "VLSI Implementation of a Scalable Pipeline MMSE MIMO
+Detector for a 4 x 4 MIMO-OFDM Receiver" (section 4.2) with ``N = n * II``.
+``U`` is the time from the block's first step until the inverter can start the
+next block.
+
+Recurrence
+~~~~~~~~~~
+
+For the blocks ``b = 0, 1, ...`` in list order, with every term of a negative
+block index equal to 0
+
+.. code-block:: text
+
+   R[b] = max(A[b-1], T[b-2] + U[b-2], F[b-3])
+   A[b] = R[b] + Q[b]
+   T[b] = max(T[b-1] + U[b-1], A[b] + KG, F[b-2])
+   F[b] = max(F[b-1], T[b] + W[b] + II + KI) + S[b]
+   E[b] = F[b] + KF
+
+with the constants
+
+.. code-block:: text
+
+   KG = 40
+   KI = 8
+   KF = 2 * NANT / Ga + 40
+
+``A`` is the front finish, ``T`` the inverter start and ``F`` the filter
+finish of a block. The terms ``T[b-2] + U[b-2]`` and ``F[b-3]`` hold the front
+back while the inverter input ring (64 granules) or the H store (96 granules)
+is full, and ``F[b-2]`` holds the inverter back while its output ring (64
+granules) is full.
+
+``E`` is ``E[b]`` of the last block, and 0 for a table with no enabled
+allocation. ``E[b]`` is the running estimate. The commit is rejected with code
+5 when ``E`` is above ``BUDGET``, and the allocation index of the rejection is
+the allocation of the last granule of the first block whose ``E[b]`` is above
+``BUDGET``. Every term is a sum or maximum of non-negative terms, so ``E[b]``
+never decreases with ``b``. The ``ESTIMATE`` register reads ``min(E, 2^20 -
+1)``.
+
+As an example, the full-size build with one allocation of 8 layers over 273
+PRBs at 2-PRB granularity has 137 granules in five blocks (four of 32 and one
+of 9) with ``q = 36`` and ``f = 36``, and its estimate is ``E = 7590``. The
+same allocation at 1 layer has ``E = 5691``.
