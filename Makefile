@@ -52,7 +52,7 @@ known_or_fail = name=$(1); \
 	done < dv/known_issues.txt; \
 	echo "FAIL $$name"; exit 1
 
-.PHONY: ci lint elab test test-top test-model formal synth synth-layout pnr mutants clean help \
+.PHONY: ci lint elab test test-top test-model formal synth synth-layout synth-paths pnr mutants clean help \
 	$(LINT_TARGETS) $(ELAB_TARGETS) $(addprefix test-,$(UNITS))
 
 help:
@@ -64,8 +64,8 @@ help:
 	@echo "make test-top    the top-level tests at both build sizes"
 	@echo "                 ONLY=glob[,glob] limits any test target to matching names"
 	@echo "make formal      every proof in formal/"
-	@echo "make synth       ASAP7 synthesis at full size"
-	@echo "make synth-layout ASAP7 synthesis at layout size"
+	@echo "make synth       ASAP7 synthesis at full size, unit by unit, with the worst paths"
+	@echo "make synth-layout ASAP7 synthesis of the whole design at layout size"
 	@echo "make pnr         ASAP7 layout at layout size"
 	@echo "make mutants     the mutant table against its tests"
 
@@ -137,13 +137,39 @@ formal:
 ORFS_ARGS = -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	WORK_HOME=$(abspath $(BUILD_DIR))/orfs DN_ROOT=$(CURDIR)
 
+# The whole full-size design does not fit the build machine's memory, so make synth runs the
+# units in these groups one after another.
+SYNTH_GROUPS := cfg,slot,seq hin gram rx,eq,wbank,out inv filt
+space := $() $()
+DN_SIZE ?= full
+DN_TAG = dunite_$(DN_SIZE)$(if $(DN_UNITS),_$(subst $(space),_,$(strip $(DN_UNITS:dn_%=%))))
+
 synth:
 	@if [ -z "$${FLOW_HOME:-}" ]; then echo "synth: FLOW_HOME is not set"; exit 1; fi
-	TMPDIR=/tmp $(MAKE) $(ORFS_ARGS) DN_SIZE=full synth-report
+	@for group in $(SYNTH_GROUPS); do \
+		units=$$(echo $$group | tr , ' ' | sed 's/[a-z]\+/dn_&/g'); \
+		echo "synth: full size, units $$units"; \
+		TMPDIR=/tmp $(MAKE) $(ORFS_ARGS) DN_SIZE=full DN_UNITS="$$units" do-yosys-canonicalize do-yosys || exit 1; \
+		$(MAKE) --no-print-directory synth-paths DN_SIZE=full DN_UNITS="$$units" || exit 1; \
+	done
 
+# The whole design fits at layout size. DN_UNITS limits the run to some units here too.
 synth-layout:
 	@if [ -z "$${FLOW_HOME:-}" ]; then echo "synth-layout: FLOW_HOME is not set"; exit 1; fi
-	TMPDIR=/tmp $(MAKE) $(ORFS_ARGS) DN_SIZE=layout synth-report
+	TMPDIR=/tmp $(MAKE) $(ORFS_ARGS) DN_SIZE=layout $(if $(DN_UNITS),DN_UNITS="$(DN_UNITS)") \
+		do-yosys-canonicalize do-yosys
+	$(MAKE) --no-print-directory synth-paths DN_SIZE=layout
+
+# Report the worst setup paths of each unit from a synthesized netlist
+synth-paths:
+	@base=$(abspath $(BUILD_DIR))/orfs/results/asap7/$(DN_TAG)/base; \
+	test -f $$base/1_2_yosys.v || { echo "synth-paths: no netlist in $$base"; exit 1; }; \
+	libs=$$($(MAKE) -s $(ORFS_ARGS) DN_SIZE=$(DN_SIZE) print-LIB_FILES | sed 's/^LIB_FILES: //'); \
+	echo "synth-paths: $(DN_TAG), report $(BUILD_DIR)/orfs/$(DN_TAG).paths"; \
+	DN_LIBS="$$libs" DN_NETLIST=$$base/1_2_yosys.v DN_SDC=$$base/1_2_yosys.sdc DN_PATHS_PER_UNIT=5 \
+		sta -no_init -exit syn/unit_paths.tcl > $(BUILD_DIR)/orfs/$(DN_TAG).paths 2>&1; \
+	grep -E '^(unit|path|cells) ' $(BUILD_DIR)/orfs/$(DN_TAG).paths; \
+	grep -q '^unit paths: done' $(BUILD_DIR)/orfs/$(DN_TAG).paths
 
 pnr:
 	@if [ -z "$${FLOW_HOME:-}" ]; then echo "pnr: FLOW_HOME is not set"; exit 1; fi

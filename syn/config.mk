@@ -22,6 +22,17 @@ else
 $(error DN_SIZE must be full or layout)
 endif
 
+# Unit runs. DN_UNITS names the units to synthesize and every other unit is
+# left as a black box, because the whole full-size design does not fit the
+# memory of the build machine.
+DN_ALL_UNITS := dn_cfg dn_slot dn_seq dn_hin dn_gram dn_inv dn_filt dn_wbank dn_rx dn_eq dn_out
+ifneq ($(strip $(DN_UNITS)),)
+export DN_BLACKBOX_UNITS = $(filter-out $(DN_UNITS),$(DN_ALL_UNITS))
+export SYNTH_CANONICALIZE_TCL = $(DN_ROOT)/syn/unit_select.tcl
+DN_UNIT_TAG := $(subst $() ,_,$(strip $(DN_UNITS:dn_%=%)))
+export DESIGN_NICKNAME = dunite_$(DN_SIZE)_$(DN_UNIT_TAG)
+endif
+
 # Synthesis
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc

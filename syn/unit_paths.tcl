@@ -1,0 +1,110 @@
+# Setup paths per unit after synthesis
+
+foreach lib $::env(DN_LIBS) {
+  read_liberty $lib
+}
+read_verilog $::env(DN_NETLIST)
+link_design dn_top
+read_sdc $::env(DN_SDC)
+
+set units {u_cfg u_slot u_seq u_hin u_gram u_inv u_filt u_wbank u_rx u_eq u_out}
+set per_unit $::env(DN_PATHS_PER_UNIT)
+
+# Collect the data pins of registers and the input pins of macros. Clock pins
+# and reset fan-out are left out because there is no clock tree or reset buffer
+# tree before placement.
+set endpoints [all_registers -data_pins]
+foreach macro [get_cells -hierarchical -filter "ref_name =~ fake*"] {
+  foreach pin [get_pins -of_objects $macro -filter "direction == input"] {
+    if {![string match "*clk*" [get_name $pin]]} {
+      lappend endpoints $pin
+    }
+  }
+}
+
+# Sort the endpoints by unit
+foreach unit $units {
+  set unit_pins($unit) {}
+}
+foreach pin $endpoints {
+  set unit [lindex [split [get_full_name $pin] /] 0]
+  if {[info exists unit_pins($unit)]} {
+    lappend unit_pins($unit) $pin
+  }
+}
+
+# Count the cells a path passes through, without its start register
+proc path_levels {path_end} {
+  set cells {}
+  foreach point [get_property $path_end points] {
+    set name [get_full_name [get_property $point pin]]
+    set cell [file dirname $name]
+    if {$cell != "."} {
+      lappend cells $cell
+    }
+  }
+  return [expr {[llength [lsort -unique $cells]] - 1}]
+}
+
+proc report_ends {label path_ends} {
+  foreach path_end $path_ends {
+    set start [get_full_name [get_property $path_end startpoint]]
+    set end [get_full_name [get_property $path_end endpoint]]
+    puts [format "path %s slack %.0f levels %d start %s end %s" $label \
+      [get_property $path_end slack] [path_levels $path_end] $start $end]
+  }
+}
+
+# Count the leaf cells, flops and macros of each unit
+foreach unit $units {
+  set cell_count($unit) 0
+  set flop_count($unit) 0
+  set macro_count($unit) 0
+  set unit_area($unit) 0.0
+}
+set flops [all_registers -cells]
+foreach cell [get_cells -hierarchical *] {
+  set path [split [get_full_name $cell] /]
+  set unit [lindex $path 0]
+  if {[llength $path] < 2 || ![info exists cell_count($unit)]} {
+    continue
+  }
+  set ref [get_property $cell ref_name]
+  if {![info exists ref_area($ref)]} {
+    set lib_cell [lindex [get_lib_cells -quiet */$ref] 0]
+    set ref_area($ref) [expr {$lib_cell == "" ? -1 : [get_property $lib_cell area]}]
+  }
+  if {$ref_area($ref) < 0} {
+    continue
+  }
+  incr cell_count($unit)
+  set unit_area($unit) [expr {$unit_area($unit) + $ref_area($ref)}]
+  if {[string match "fake*" $ref]} {
+    incr macro_count($unit)
+  }
+}
+foreach cell $flops {
+  set unit [lindex [split [get_full_name $cell] /] 0]
+  if {[info exists flop_count($unit)]} {
+    incr flop_count($unit)
+  }
+}
+foreach unit $units {
+  if {$cell_count($unit) > 0} {
+    puts [format "cells %s %d flops %d macros %d area %.1f" $unit $cell_count($unit) \
+      $flop_count($unit) $macro_count($unit) $unit_area($unit)]
+  }
+}
+
+# Report the worst endpoints of each unit, then of the output ports
+foreach unit $units {
+  puts "unit $unit: [llength $unit_pins($unit)] endpoints"
+  if {[llength $unit_pins($unit)] == 0} {
+    continue
+  }
+  report_ends $unit [find_timing_paths -path_delay max -to $unit_pins($unit) \
+    -group_path_count $per_unit -endpoint_path_count 1 -sort_by_slack]
+}
+report_ends outputs [find_timing_paths -path_delay max -to [all_outputs] \
+  -group_path_count $per_unit -endpoint_path_count 1 -sort_by_slack]
+puts "unit paths: done"
