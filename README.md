@@ -68,7 +68,8 @@ the tools and installs what it can.
 | `make test-dn_<unit>` | The unit tests of one unit |
 | `make test-top` | The top-level tests at both sizes |
 | `make formal` | The SymbiYosys proofs of the commit, epoch and bank handshake |
-| `make synth`, `make pnr` | ASAP7 synthesis at full size and layout at layout size (not run in CI) |
+| `make synth` | ASAP7 synthesis at full size, unit by unit, with the worst paths of each unit (not run in CI) |
+| `make synth-layout`, `make pnr` | ASAP7 synthesis and layout of the whole design at layout size (not run in CI) |
 | `make mutants` | The mutant table in `dv/mutants/` against its tests |
 
 Set `BUILD_DIR` to keep builds apart, and `JOBS` for parallel test runs.
@@ -77,6 +78,20 @@ The shipped builds are the full size (`NANT=32 NLAYER=8 NRB_MAX=273
 EQ_ANT_PER_CYCLE=16 GRAM_MACS=32 FILT_MACS=64 INV_II=1`) and the layout size
 (`NANT=8 NLAYER=4 NRB_MAX=25 EQ_ANT_PER_CYCLE=4 GRAM_MACS=4 FILT_MACS=16
 INV_II=8`).
+
+Four parameter-range builds cover the rest of the requirements' range of
+`NANT`, `NLAYER` and `NRB_MAX` together with the two shipped sizes. `make lint`
+and `make elab` check them like the shipped sizes, and `make test-top` runs
+one whole-carrier test (`range_l*`) on each at its largest layer count.
+
+| Build | NANT | NLAYER | NRB_MAX | EQ_ANT_PER_CYCLE, GRAM_MACS, FILT_MACS, INV_II | State |
+|---|---|---|---|---|---|
+| `m8x2x25` | 8 | 2 | 25 | 4, 4, 4, 8 | Lint, elaboration and the 2-layer test pass |
+| `m16x4x106` | 16 | 4 | 106 | 8, 8, 16, 4 | Lint and elaboration pass, the 4-layer test fails at the model's P = 2 limit |
+| `m24x6x273` | 24 | 6 | 273 | 8, 8, 36, 2 | Does not elaborate, because dn_filt supports 2, 4 and 8 layers |
+| `m32x8x106` | 32 | 8 | 106 | 16, 16, 64, 2 | Lint and elaboration pass, the 8-layer test fails at the model's P = 2 limit |
+
+The failures are listed in `dv/known_issues.txt`, so they do not fail CI.
 
 ## Measured results
 
