@@ -375,17 +375,16 @@ Cycle estimate
 
 At commit validation the block computes a cycle estimate ``E`` of the weight
 path for the shadow table and rejects the commit with code 5 when ``E`` is
-above ``BUDGET``. ``E`` is an upper bound on the cycles from the cycle in
-which the slot's first estimate beat is accepted to the cycle in which its
-weight bank becomes ready, with the estimates streaming at one beat per cycle
-and the output ready. It is meant to be at most 5% above those cycles. The
-value is exact integer arithmetic on the table and the build parameters, so
-you can compute the same number.
+above ``BUDGET``. ``E`` is meant as an upper bound on the cycles from the
+cycle in which the slot's first estimate beat is accepted to the cycle in which
+its weight bank becomes ready, with the estimates streaming at one beat per
+cycle, and to be at most 5% above them. It is exact integer arithmetic on the
+table and the build parameters, so you can compute the same number.
 
-The weight path is modelled as four stages in a pipeline: the ingress and
-Gram unit as one front stage, the inverter, and the filter. The inverter
-works on blocks of granules, and the recurrence below steps over the blocks of
-the slot in list order.
+The weight path is modelled as three stages in a pipeline: the front (estimate
+ingress and the Gram unit), the inverter and the filter. The inverter works on
+blocks of granules, and the recurrence below steps over the blocks of the slot
+in list order.
 
 Blocks
 ~~~~~~
@@ -395,11 +394,15 @@ commit in the Interface chapter. Each granule has the layer count ``L`` of its
 allocation and the padded size ``P`` of ``L`` (2 for 1 and 2 layers, 4 for 3
 and 4, 8 for 5 to 8). A run is a longest sequence of consecutive list granules
 with the same ``P``, which may span several allocations. Each run is cut into
-blocks of 32 granules from its start, and its last block holds the rest. A
-block therefore holds ``n`` granules (1 to 32) of one ``P``.
+blocks of 32 granules from its start, and its last block holds the rest. Block
+``b`` holds ``n[b]`` granules (1 to 32) of one ``P``, from list position
+``s[b]`` up to but not including ``e[b] = s[b] + n[b]``. The inverter groups
+its granules in exactly these blocks.
 
-Per-granule costs
-~~~~~~~~~~~~~~~~~
+Costs
+~~~~~
+
+Divisions in the table below are integer divisions of build constants.
 
 .. list-table::
    :header-rows: 1
@@ -410,15 +413,30 @@ Per-granule costs
    * - ``Bt``
      - ``NANT * NLAYER / 16``
      - Estimate beats of one granule
+   * - ``Ch``
+     - ``NANT / GRAM_MACS``
+     - Gram cycles per matrix entry
+   * - ``Lg``
+     - ``log2(GRAM_MACS)``, rounded up
+     - Gram adder tree levels
    * - ``q(L)``
-     - ``max(Bt, (NANT / GRAM_MACS) * L (L + 1) / 2, P (P + 1) / 2)``
-     - Front cycles of one granule (ingress beats, Gram fill, Gram drain)
+     - ``max(Bt, Ch * L (L + 1) / 2, P (P + 1) / 2)``
+     - Front cycles of one granule
+   * - ``KG(P)``
+     - ``17 + Lg + (Ch + 1) * P (P + 1) / 2``
+     - Front latency up to the start of the inverter
    * - ``Ga``
-     - ``min(FILT_MACS / NLAYER^2, 16 / NLAYER, EQ_ANT_PER_CYCLE)`` (integer divisions)
+     - ``min(FILT_MACS / NLAYER^2, 16 / NLAYER, EQ_ANT_PER_CYCLE)``
      - Antennas the filter takes per cycle
-   * - ``f(L)``
-     - ``NANT / Ga + 4``
-     - Filter cycles of one granule
+   * - ``Lf(L)``
+     - ``3 * NANT / Ga + NLAYER + 37``
+     - Filter latency of one granule, from its start to its last bank write
+   * - ``G(L)``
+     - ``Lf(L) + 1``
+     - Filter cycles of four granules in a row
+   * - ``KF(L)``
+     - ``Lf(L) + 2 - floor(G(L) / 4)``
+     - Filter tail up to the bank becoming ready
    * - ``alpha``
      - 94
      - Inverter step latency, from the issue of a granule to its result
@@ -429,20 +447,22 @@ Per-granule costs
      - ``INV_II``
      - Cycles between granule issues within a step
 
-The filter cost ``f(L)`` does not depend on ``L`` in this release. It is the
-function ``filt_cycles`` of the package ``dn_pkg``, and this table follows it.
+``Lf`` and ``G`` do not depend on ``L`` in this release. They are the
+functions ``filt_latency`` and ``filt_group_cycles`` of the package ``dn_pkg``,
+and this table follows them.
 
-For block ``b`` with ``n`` granules and program steps ``M``
+For block ``b`` with ``n`` granules, program steps ``M`` and last granule
+layer count ``Ll``
 
 .. code-block:: text
 
-   Q[b] = sum of q(L) over the granules of the block
-   S[b] = sum of f(L) over the granules of the block
-   W[b] = (n * II + alpha) * (M - 1) + alpha
-   U[b] = M * (n * II + alpha) - alpha + 1
+   Q[b]  = sum of q(L) over the granules of the block
+   S[b]  = ceil(sum of G(L) over the granules of the block / 4)
+   W[b]  = (n * II + alpha) * (M - 1) + alpha
+   U[b]  = M * (n * II + alpha) - alpha + 1
 
 ``W`` is the inverter time of the block up to the first result of its last
-step, from equation 15 of "VLSI Implementation of a Scalable Pipeline MMSE MIMO
+step, equation 15 of "VLSI Implementation of a Scalable Pipeline MMSE MIMO
 Detector for a 4 x 4 MIMO-OFDM Receiver" (section 4.2) with ``N = n * II``.
 ``U`` is the time from the block's first step until the inverter can start the
 next block.
@@ -450,40 +470,39 @@ next block.
 Recurrence
 ~~~~~~~~~~
 
-For the blocks ``b = 0, 1, ...`` in list order, with every term of a negative
-block index equal to 0
+For the blocks ``b = 0, 1, ...`` in list order, with ``A``, ``V`` and ``F``
+equal to 0 before block 0
 
 .. code-block:: text
 
-   R[b] = max(A[b-1], T[b-2] + U[b-2], F[b-3])
-   A[b] = R[b] + Q[b]
-   T[b] = max(T[b-1] + U[b-1], A[b] + KG, F[b-2])
-   F[b] = max(F[b-1], T[b] + W[b] + II + KI) + S[b]
-   E[b] = F[b] + KF
+   A[b] = A[b-1] + Q[b]
+   R[b] = D[d] + ceil((j - s[d]) * G(Ll[d]) / 4)    if j = e[b] - 65 >= 0
+          0                                         otherwise
+   T[b] = max(V[b-1], A[b] + KG(P), R[b])
+   V[b] = T[b] + U[b]
+   D[b] = max(F[b-1], T[b] + W[b] + II + 2)
+   F[b] = D[b] + S[b]
+   E[b] = F[b] + KF(Ll[b]) + floor(F[b] / 64)
 
-with the constants
+``A`` is the front finish, ``T`` the first inverter step, ``V`` the earliest
+start of the next block in the inverter, ``D`` the filter start and ``F`` the
+filter finish of a block. ``R`` holds the inverter back while its output ring
+of 64 granules is full. The block ``d`` is the earlier block that holds list
+position ``j`` (``s[d] <= j < e[d]``), and ``Ll[d]`` is the layer count of its
+last granule. The last term of ``E`` is a margin of about 1.6% for the
+back-pressure of the other rings, which the recurrence does not model.
 
-.. code-block:: text
+Every value is saturated at ``2^20 - 1``. ``E`` is ``E[b]`` of the last block,
+and 0 for a table with no enabled allocation. The commit is rejected with
+code 5 when ``E`` is above ``BUDGET``, and the allocation index of the
+rejection is the allocation of the last granule of the first block whose
+``E[b]`` is above ``BUDGET``. ``E[b]`` never decreases with ``b``. The
+``ESTIMATE`` register reads ``E``.
 
-   KG = 40
-   KI = 8
-   KF = 2 * NANT / Ga + 40
+Example
+~~~~~~~
 
-``A`` is the front finish, ``T`` the inverter start and ``F`` the filter
-finish of a block. The terms ``T[b-2] + U[b-2]`` and ``F[b-3]`` hold the front
-back while the inverter input ring (64 granules) or the H store (96 granules)
-is full, and ``F[b-2]`` holds the inverter back while its output ring (64
-granules) is full.
-
-``E`` is ``E[b]`` of the last block, and 0 for a table with no enabled
-allocation. ``E[b]`` is the running estimate. The commit is rejected with code
-5 when ``E`` is above ``BUDGET``, and the allocation index of the rejection is
-the allocation of the last granule of the first block whose ``E[b]`` is above
-``BUDGET``. Every term is a sum or maximum of non-negative terms, so ``E[b]``
-never decreases with ``b``. The ``ESTIMATE`` register reads ``min(E, 2^20 -
-1)``.
-
-As an example, the full-size build with one allocation of 8 layers over 273
-PRBs at 2-PRB granularity has 137 granules in five blocks (four of 32 and one
-of 9) with ``q = 36`` and ``f = 36``, and its estimate is ``E = 7590``. The
-same allocation at 1 layer has ``E = 5691``.
+At full size one allocation of 8 layers over 273 PRBs at 2-PRB granularity has
+137 granules in five blocks (four of 32 and one of 9), with ``q = 36``,
+``KG = 94``, ``G = 142`` and ``KF = 108``. Its estimate is ``E = 7658``. The
+same allocation at 1 layer (``q = 16``, ``KG = 28``) has ``E = 5694``.
