@@ -466,10 +466,12 @@ applied or rejected, and are accepted again from the next cycle. A write to
 being counted. Because the shadow copy cannot change, the table that is applied
 is the table that was validated.
 
-Validation ends in cycle ``t + 40``. It reports the first fault it finds,
-checking the global fields first and then each enabled allocation in index
-order. For one allocation the order is illegal field, PRB range, layers, then
-overlap with a lower-index enabled allocation.
+Validation takes ``V = 320`` cycles and ends in cycle ``t + V``. It reports
+the first fault it finds, checking the global fields first and then each
+enabled allocation in index order. For one allocation the order is illegal
+field, PRB range, layers, then overlap with a lower-index enabled allocation.
+Only a table that passes all of these reaches the budget check, which compares
+the cycle estimate of the Arithmetic chapter with ``BUDGET``.
 
 .. list-table:: Validation result codes
    :header-rows: 1
@@ -499,17 +501,24 @@ overlap with a lower-index enabled allocation.
      - The cycle estimate of the slot's weight path is above ``BUDGET`` (allocation index
        of the first allocation at which the running estimate exceeds it)
 
-``COMMIT_STATUS`` reads state 1 (validating) up to cycle ``t + 39`` and the
-result from cycle ``t + 40``. A clean result sets code 0 and keeps the
+``COMMIT_STATUS`` reads state 1 (validating) up to cycle ``t + V - 1`` and the
+result from cycle ``t + V``. A clean result sets code 0 and keeps the
 allocation index of the last rejection. A rejected commit sets the code and
-allocation index in ``COMMIT_STATUS``,
-raises interrupt 1 and unlocks the shadow copy. The active table stays in
-force. A clean commit becomes pending in cycle ``t + 40``.
+allocation index in ``COMMIT_STATUS``, raises interrupt 1 and unlocks the
+shadow copy. The active table stays in force, whatever the code. A clean
+commit becomes pending in cycle ``t + V``. A validation that reaches the
+budget check, with code 0 or 5, writes its estimate into ``ESTIMATE`` in cycle
+``t + V``. A validation that stops at codes 1 to 4 leaves ``ESTIMATE``
+unchanged.
 
-A pending commit is applied by the first boundary strobe in cycle ``t + 40`` or
+Antenna masks are part of the table like every other field. A mask written to
+the shadow copy takes effect at the boundary that applies the commit, and the
+data path keeps the old mask up to that boundary.
+
+A pending commit is applied by the first boundary strobe in cycle ``t + V`` or
 later. In that one cycle the previous table takes the active table, the active
 table takes the shadow table, and the epoch increments, wrapping from 15 to 0.
-A boundary strobe earlier than ``t + 40`` leaves the commit to the following
+A boundary strobe earlier than ``t + V`` leaves the commit to the following
 boundary, whole. A slot therefore never runs under two tables. At a boundary
 with no pending commit the previous table still takes the active table.
 

@@ -111,9 +111,12 @@ Control plane
 -------------
 
 ``dn_cfg`` holds the shadow, active and previous tables in flops, because the
-whole table is broadcast to the units. ``dn_seq`` validates a commit in 40
-cycles, one allocation at a time against all others, and derives the granule
-counts, list bases, padded sizes and block ends. ``dn_slot`` applies a pending
+whole table is broadcast to the units. ``dn_seq`` validates a commit in a
+fixed number of cycles, one allocation at a time against all others, and derives the granule
+counts, list bases, padded sizes and block ends. Its estimate unit ``dn_seq_est`` then walks
+the allocations once more, forms the inverter blocks and steps the cycle-estimate recurrence
+in seven cycles per block, with a pointer that only moves forward over the blocks already
+done for the output ring limit. ``dn_slot`` applies a pending
 commit in the boundary cycle and keeps the two slot contexts.
 
 

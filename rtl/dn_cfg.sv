@@ -43,6 +43,7 @@ module dn_cfg
     KIND_COMMIT,
     KIND_COMMIT_STATUS,
     KIND_SLOT_STATUS,
+    KIND_ESTIMATE,
     KIND_IRQ_STATUS,
     KIND_IRQ_ENABLE,
     KIND_CTR_CLEAR,
@@ -69,6 +70,7 @@ module dn_cfg
       REG_COMMIT: return KIND_COMMIT;
       REG_COMMIT_STATUS: return KIND_COMMIT_STATUS;
       REG_SLOT_STATUS: return KIND_SLOT_STATUS;
+      REG_ESTIMATE: return KIND_ESTIMATE;
       REG_IRQ_STATUS: return KIND_IRQ_STATUS;
       REG_IRQ_ENABLE: return KIND_IRQ_ENABLE;
       REG_CTR_CLEAR: return KIND_CTR_CLEAR;
@@ -210,6 +212,7 @@ module dn_cfg
   dn_val_code_e last_code_q;
   logic [ALLOC_W-1:0] last_index_q;
   logic result_valid_q;
+  logic [ESTIMATE_W-1:0] estimate_q;
   logic ev_shadow_locked_q;
   logic ev_commit_applied_q;
   logic ev_commit_rejected_q;
@@ -277,8 +280,8 @@ module dn_cfg
       if (wr_kind == KIND_INTAKE_LEAD) begin
         intake_lead_q <= LEAD_W'(merge_bytes(32'(intake_lead_q), wr_data, wr_strb));
       end
-      if (wr_kind == KIND_IRQ_ENABLE && wr_strb[0]) begin
-        irq_enable_q <= wr_data[IRQ_W-1:0];
+      if (wr_kind == KIND_IRQ_ENABLE) begin
+        irq_enable_q <= IRQ_W'(merge_bytes(32'(irq_enable_q), wr_data, wr_strb));
       end
     end
   end
@@ -290,6 +293,7 @@ module dn_cfg
       last_code_q <= VAL_OK;
       last_index_q <= '0;
       result_valid_q <= 1'b0;
+      estimate_q <= '0;
     end else begin
       case (state_q)
         COMMIT_IDLE: begin
@@ -304,6 +308,9 @@ module dn_cfg
             result_valid_q <= 1'b1;
             if (!commit_bus.ok) begin
               last_index_q <= commit_bus.alloc_idx;
+            end
+            if (commit_bus.ok || (commit_bus.code == VAL_OVER_BUDGET)) begin
+              estimate_q <= commit_bus.estimate;
             end
           end
         end
@@ -373,6 +380,7 @@ module dn_cfg
         rd_data[8+:SLOT_W] = cur_ctx.slot;
         rd_data[16] = cur_ctx.valid;
       end
+      KIND_ESTIMATE: rd_data[ESTIMATE_W-1:0] = estimate_q;
       KIND_IRQ_STATUS: rd_data[IRQ_W-1:0] = stat_bus.irq_status;
       KIND_IRQ_ENABLE: rd_data[IRQ_W-1:0] = irq_enable_q;
       KIND_INTAKE_LEAD: rd_data[LEAD_W-1:0] = intake_lead_q;
@@ -407,7 +415,8 @@ module dn_cfg
   assign stat_bus.ev_commit_rejected = ev_commit_rejected_q;
   assign stat_bus.ctr_clear = wr_en && (wr_kind == KIND_CTR_CLEAR) && wr_strb[0] && wr_data[0];
   assign stat_bus.irq_enable = irq_enable_q;
-  assign stat_bus.irq_clear = (wr_en && (wr_kind == KIND_IRQ_STATUS) && wr_strb[0]) ?
-      wr_data[IRQ_W-1:0] : '0;
+  assign stat_bus.irq_clear = (wr_en && (wr_kind == KIND_IRQ_STATUS)) ? IRQ_W'(merge_bytes(
+      32'd0, wr_data, wr_strb
+  )) : '0;
 
 endmodule

@@ -13,6 +13,7 @@ interface dn_commit_if;
   logic [3:0] code;
   logic [ALLOC_W-1:0] alloc_idx;
   dn_slot_drv_t derived;
+  logic [ESTIMATE_W-1:0] estimate;
 
   // Apply at the boundary
   logic pending;
@@ -28,6 +29,7 @@ interface dn_commit_if;
       input code,
       input alloc_idx,
       input derived,
+      input estimate,
       input apply,
       input boundary
   );
@@ -39,7 +41,8 @@ interface dn_commit_if;
       output ok,
       output code,
       output alloc_idx,
-      output derived
+      output derived,
+      output estimate
   );
 
   modport slot(input pending, output apply, output boundary);

@@ -50,7 +50,7 @@ package dn_pkg;
   localparam logic signed [BEXP_W-1:0] BEXP_MAX = 2 ** (BEXP_W - 1) - 1;
 
   // Commit validation takes exactly this many cycles after the commit write
-  localparam int VAL_CYCLES = 40;
+  localparam int VAL_CYCLES = 320;
 
   // Reset values of the slot configuration
   localparam logic [BUDGET_W-1:0] BUDGET_RESET = 16'd11880;
@@ -284,6 +284,32 @@ package dn_pkg;
 
   function automatic int est_beats(int nant, int nlayer);
     return (nant * nlayer) / BEAT_LANES;
+  endfunction
+
+  // Filter timing for the cycle estimate. The filter keeps four granules in flight and runs
+  // three passes over its antenna groups and a gain step of one cycle per layer.
+  function automatic int filt_antennas(int nant, int nlayer, int filt_macs, int eq_ant_per_cycle);
+    int group;
+    group = filt_macs / (nlayer * nlayer);
+    if (BEAT_LANES / nlayer < group) begin
+      group = BEAT_LANES / nlayer;
+    end
+    if (eq_ant_per_cycle < group) begin
+      group = eq_ant_per_cycle;
+    end
+    return (group < 1 || group > nant) ? 1 : group;
+  endfunction
+
+  // Cycles from a granule's start in the filter to its last bank write
+  function automatic int filt_latency(int nant, int nlayer, int filt_macs, int eq_ant_per_cycle,
+                                      int layers);
+    return 3 * (nant / filt_antennas(nant, nlayer, filt_macs, eq_ant_per_cycle)) + nlayer + 37;
+  endfunction
+
+  // Cycles the filter takes for four granules in a row
+  function automatic int filt_group_cycles(int nant, int nlayer, int filt_macs,
+                                           int eq_ant_per_cycle, int layers);
+    return filt_latency(nant, nlayer, filt_macs, eq_ant_per_cycle, layers) + 1;
   endfunction
 
   // Padded size for a layer count

@@ -20,6 +20,7 @@ rtl/dn_recip.sv
 rtl/dn_cfg_axil.sv
 rtl/dn_cfg.sv
 rtl/dn_slot.sv
+rtl/dn_seq_est.sv
 rtl/dn_seq.sv
 rtl/dn_hin_gstore.sv
 rtl/dn_hin.sv

@@ -5,7 +5,11 @@ module dn_seq
 #(
     parameter int NANT = 32,
     parameter int NLAYER = 8,
-    parameter int NRB_MAX = 273
+    parameter int NRB_MAX = 273,
+    parameter int EQ_ANT_PER_CYCLE = 16,
+    parameter int GRAM_MACS = 32,
+    parameter int FILT_MACS = 64,
+    parameter int INV_II = 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -19,6 +23,7 @@ module dn_seq
   localparam int LIST_W = GIDX_W + 1;
   localparam logic [STEP_W-1:0] STEP_LAST = STEP_W'(VAL_CYCLES - 1);
   localparam logic [STEP_W-1:0] STEP_CLOSE = STEP_W'(NALLOC + 2);
+  localparam logic [STEP_W-1:0] STEP_BUDGET = STEP_W'(VAL_CYCLES - 2);
 
   // Fit the two-stage walk of every allocation and the list close
   if (VAL_CYCLES < NALLOC + 4) begin : g_val_cycles_check
@@ -64,6 +69,14 @@ module dn_seq
   logic fault_q;
   dn_val_code_e code_q;
   logic [ALLOC_W-1:0] fault_index_q;
+
+  // Cycle estimate
+  logic estimate_start;
+  logic estimate_busy;
+  logic estimate_over;
+  logic [ALLOC_W-1:0] estimate_index;
+  logic [ESTIMATE_W-1:0] estimate_value;
+  logic [NALLOC-1:0][LAYER_W-1:0] alloc_layers;
 
   // Granule list
   logic [LIST_W-1:0] base_q;
@@ -209,6 +222,10 @@ module dn_seq
         fault_q <= 1'b1;
         code_q <= check_code;
         fault_index_q <= check_index_q;
+      end else if ((step_q == STEP_BUDGET) && estimate_over) begin
+        fault_q <= 1'b1;
+        code_q <= VAL_OVER_BUDGET;
+        fault_index_q <= estimate_index;
       end
     end
   end
@@ -269,6 +286,35 @@ module dn_seq
     end
   end
 
+  // Estimate the weight path once the granule counts are laid out
+  always_comb begin
+    for (int a = 0; a < NALLOC; a++) begin
+      alloc_layers[a] = commit_bus.shadow.alloc[a].layers;
+    end
+  end
+
+  assign estimate_start = busy_q && (step_q == STEP_CLOSE);
+
+  dn_seq_est #(
+      .NANT(NANT),
+      .NLAYER(NLAYER),
+      .EQ_ANT_PER_CYCLE(EQ_ANT_PER_CYCLE),
+      .GRAM_MACS(GRAM_MACS),
+      .FILT_MACS(FILT_MACS),
+      .INV_II(INV_II)
+  ) u_est (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(estimate_start),
+      .alloc_drv(alloc_drv_q),
+      .alloc_layers(alloc_layers),
+      .budget(commit_bus.shadow.budget),
+      .busy(estimate_busy),
+      .over(estimate_over),
+      .over_index(estimate_index),
+      .estimate(estimate_value)
+  );
+
   // Report the result in the last validation cycle
   assign commit_bus.done = busy_q && (step_q == STEP_LAST);
   assign commit_bus.ok = !fault_q;
@@ -277,5 +323,6 @@ module dn_seq
   assign commit_bus.derived.gran_total = base_q;
   assign commit_bus.derived.alloc = alloc_drv_q;
   assign commit_bus.derived.block_last = block_last_q;
+  assign commit_bus.estimate = estimate_value;
 
 endmodule

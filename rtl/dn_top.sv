@@ -142,7 +142,11 @@ module dn_top
   dn_seq #(
       .NANT(NANT),
       .NLAYER(NLAYER),
-      .NRB_MAX(NRB_MAX)
+      .NRB_MAX(NRB_MAX),
+      .EQ_ANT_PER_CYCLE(EQ_ANT_PER_CYCLE),
+      .GRAM_MACS(GRAM_MACS),
+      .FILT_MACS(FILT_MACS),
+      .INV_II(INV_II)
   ) u_seq (
       .clk(clk),
       .rst_n(rst_n),

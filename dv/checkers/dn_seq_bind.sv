@@ -6,6 +6,7 @@ bind dn_seq dn_seq_chk u_dn_seq_chk (
     .start(commit_bus.start),
     .busy(busy_q),
     .done(commit_bus.done),
+    .estimate_busy(estimate_busy),
     .derived(commit_bus.derived),
     .shadow(commit_bus.shadow)
 );

@@ -9,6 +9,7 @@ module dn_seq_chk
     input logic start,
     input logic busy,
     input logic done,
+    input logic estimate_busy,
     input dn_slot_drv_t derived,
     input dn_slot_cfg_t shadow
 );
@@ -20,6 +21,10 @@ module dn_seq_chk
   // Exactly VAL_CYCLES from the request to pending
   a_done_time :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> ##(VAL_CYCLES-1) done);
+
+  // The cycle estimate has ended when the result is reported
+  a_estimate_ended :
+  assert property (@(posedge clk) disable iff (!rst_n) done |-> !estimate_busy);
 
   a_done_busy :
   assert property (@(posedge clk) disable iff (!rst_n) done |-> busy);

@@ -14,7 +14,7 @@
 #define NCTR 20
 #define NRB_LIMIT 273
 #define LIST_LIMIT 512
-#define VAL_CYCLES 40
+#define VAL_CYCLES 320
 #define BEAT_LANES 16
 #define SC_PER_PRB 12
 #define ID_VALUE 0x444E4D31u

@@ -1,0 +1,420 @@
+// Weight-path cycle estimate
+
+module dn_seq_est
+  import dn_pkg::*;
+#(
+    parameter int NANT = 32,
+    parameter int NLAYER = 8,
+    parameter int EQ_ANT_PER_CYCLE = 16,
+    parameter int GRAM_MACS = 32,
+    parameter int FILT_MACS = 64,
+    parameter int INV_II = 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                                      start,
+    input dn_alloc_drv_t [  NALLOC-1:0]              alloc_drv,
+    input logic          [  NALLOC-1:0][LAYER_W-1:0] alloc_layers,
+    input logic          [BUDGET_W-1:0]              budget,
+
+    output logic                  busy,
+    output logic                  over,
+    output logic [   ALLOC_W-1:0] over_index,
+    output logic [ESTIMATE_W-1:0] estimate
+);
+
+  localparam int TIME_W = ESTIMATE_W;
+  localparam logic [TIME_W-1:0] TIME_MAX = '1;
+  localparam int COUNT_W = $clog2(GRAN_BLOCK + 1);
+  localparam int NLAYER_CODES = 2 ** LAYER_W;
+  localparam int NPSIZE = 4;
+  localparam int ALPHA = dn_inv_pkg::ALPHA;
+  localparam int BEATS = est_beats(NANT, NLAYER);
+  localparam int CHUNKS = NANT / GRAM_MACS;
+  localparam int GRAM_LEVELS = $clog2(GRAM_MACS);
+  localparam int II_SHIFT = $clog2(INV_II);
+  localparam int OUT_RING = 64;
+
+  // Fixed latencies of the front and of the inverter-to-filter handoff, as the
+  // arithmetic specification states them
+  localparam int GRAM_LATENCY = 17;
+  localparam int INV_LATENCY = 2;
+
+  // A slot has at most NALLOC runs plus one block per further 32 granules
+  localparam int MAX_BLOCKS = 32;
+  localparam int BLOCK_W = $clog2(MAX_BLOCKS);
+  localparam int LIST_W = GIDX_W + 1;
+
+  // Cost tables, built at elaboration
+  function automatic int padded(int layers);
+    if (layers <= 2) begin
+      return 2;
+    end else if (layers <= 4) begin
+      return 4;
+    end
+    return 8;
+  endfunction
+
+  function automatic int triangle(int size);
+    return size * (size + 1) / 2;
+  endfunction
+
+  function automatic int front_cycles(int layers);
+    int cycles;
+    cycles = BEATS;
+    if (CHUNKS * triangle(layers) > cycles) begin
+      cycles = CHUNKS * triangle(layers);
+    end
+    if (triangle(padded(layers)) > cycles) begin
+      cycles = triangle(padded(layers));
+    end
+    return cycles;
+  endfunction
+
+  function automatic int psize_value(int psize);
+    case (psize)
+      int'(PSIZE_4): return 4;
+      int'(PSIZE_8): return 8;
+      default: return 2;
+    endcase
+  endfunction
+
+  // Count the steps of a program in the inverter step table
+  function automatic int program_steps(logic [1:0] psize);
+    int step;
+    int steps;
+    step  = int'(dn_inv_pkg::first_step(psize));
+    steps = 1;
+    for (int k = 0; k < dn_inv_pkg::NSTEP; k++) begin
+      if (!dn_inv_pkg::STEP_LAST[step] && step < dn_inv_pkg::NSTEP - 1) begin
+        step++;
+        steps++;
+      end
+    end
+    return steps;
+  endfunction
+
+  typedef logic [NLAYER_CODES-1:0][15:0] layer_table_t;
+  typedef logic [NPSIZE-1:0][15:0] psize_table_t;
+
+  function automatic layer_table_t front_table();
+    layer_table_t table_value;
+    for (int l = 0; l < NLAYER_CODES; l++) begin
+      table_value[l] = 16'(front_cycles(l));
+    end
+    return table_value;
+  endfunction
+
+  function automatic layer_table_t filter_table();
+    layer_table_t table_value;
+    for (int l = 0; l < NLAYER_CODES; l++) begin
+      table_value[l] = 16'(filt_group_cycles(NANT, NLAYER, FILT_MACS, EQ_ANT_PER_CYCLE, l));
+    end
+    return table_value;
+  endfunction
+
+  function automatic layer_table_t tail_table();
+    layer_table_t table_value;
+    int latency;
+    for (int l = 0; l < NLAYER_CODES; l++) begin
+      latency = filt_latency(NANT, NLAYER, FILT_MACS, EQ_ANT_PER_CYCLE, l);
+      table_value[l] =
+          16'(latency + 2 - filt_group_cycles(NANT, NLAYER, FILT_MACS, EQ_ANT_PER_CYCLE, l) / 4);
+    end
+    return table_value;
+  endfunction
+
+  function automatic psize_table_t gram_table();
+    psize_table_t table_value;
+    int size;
+    for (int p = 0; p < NPSIZE; p++) begin
+      size = psize_value(p);
+      table_value[p] = 16'(GRAM_LATENCY + GRAM_LEVELS + (CHUNKS + 1) * triangle(size));
+    end
+    return table_value;
+  endfunction
+
+  function automatic psize_table_t repeat_table();
+    psize_table_t table_value;
+    for (int p = 0; p < NPSIZE; p++) begin
+      table_value[p] = 16'(program_steps(2'(p)) - 1);
+    end
+    return table_value;
+  endfunction
+
+  localparam layer_table_t FRONT = front_table();
+  localparam layer_table_t FILTER = filter_table();
+  localparam layer_table_t TAIL = tail_table();
+  localparam psize_table_t GRAM = gram_table();
+  localparam psize_table_t REPEAT = repeat_table();
+
+  function automatic logic [TIME_W-1:0] sat_add(logic [TIME_W-1:0] a, logic [TIME_W-1:0] b);
+    logic [TIME_W:0] sum;
+    sum = {1'b0, a} + {1'b0, b};
+    return sum[TIME_W] ? TIME_MAX : sum[TIME_W-1:0];
+  endfunction
+
+  function automatic logic [TIME_W-1:0] max2(logic [TIME_W-1:0] a, logic [TIME_W-1:0] b);
+    return (a > b) ? a : b;
+  endfunction
+
+  typedef enum logic [3:0] {
+    ST_IDLE,
+    ST_WALK,
+    ST_FRONT,
+    ST_SEEK,
+    ST_SUM,
+    ST_INVERT,
+    ST_BEGIN,
+    ST_FILTER,
+    ST_FINISH
+  } state_e;
+
+  state_e state_q;
+  logic last_block_q;
+
+  // Allocation walk
+  logic [ALLOC_W:0] alloc_q;
+  logic fresh_q;
+  logic [GIDX_W-1:0] left_q;
+  logic walk_end;
+  logic [ALLOC_W-1:0] walk_index;
+  logic [GIDX_W-1:0] walk_count;
+  logic [1:0] walk_psize;
+  logic [LAYER_W-1:0] walk_layers;
+  logic walk_split;
+  logic [COUNT_W-1:0] room;
+  logic [COUNT_W-1:0] take;
+  logic [COUNT_W-1:0] block_count_next;
+  logic take_valid_q;
+  logic [COUNT_W-1:0] take_q;
+  logic [LAYER_W-1:0] take_layers_q;
+
+  // Open block
+  logic [COUNT_W-1:0] block_count_q;
+  logic [1:0] block_psize_q;
+  logic [LAYER_W-1:0] block_layers_q;
+  logic [ALLOC_W-1:0] block_alloc_q;
+  logic [TIME_W-1:0] block_front_q;
+  logic [TIME_W-1:0] block_filter_q;
+
+  // Earlier blocks, for the output ring limit
+  logic [BLOCK_W-1:0] block_q;
+  logic [BLOCK_W-1:0] seek_q;
+  logic [LIST_W-1:0] list_q;
+  logic [MAX_BLOCKS-1:0][LIST_W-1:0] past_start_q;
+  logic [MAX_BLOCKS-1:0][LIST_W-1:0] past_end_q;
+  logic [MAX_BLOCKS-1:0][LAYER_W-1:0] past_layers_q;
+  logic [MAX_BLOCKS-1:0][TIME_W-1:0] past_begin_q;
+  logic ring_limited_q;
+  logic [LIST_W-1:0] ring_granule_q;
+  logic [LIST_W-1:0] ring_offset;
+  logic [TIME_W-1:0] ring_wait;
+
+  // Recurrence
+  logic [TIME_W-1:0] issue_time;
+  logic [TIME_W-1:0] step_time;
+  logic [TIME_W-1:0] handoff;
+  logic [TIME_W-1:0] occupancy;
+  logic [TIME_W-1:0] front_q;
+  logic [TIME_W-1:0] ring_q;
+  logic [TIME_W-1:0] invert_q;
+  logic [TIME_W-1:0] invert_free_q;
+  logic [TIME_W-1:0] begin_q;
+  logic [TIME_W-1:0] filter_q;
+  logic [TIME_W-1:0] filter_ready_q;
+  logic [TIME_W-1:0] running;
+  logic [TIME_W-1:0] estimate_q;
+  logic over_q;
+  logic [ALLOC_W-1:0] over_index_q;
+
+  // Read the allocation under the walk
+  assign walk_end = alloc_q[ALLOC_W];
+  assign walk_index = alloc_q[ALLOC_W-1:0];
+  assign walk_count = fresh_q ? alloc_drv[walk_index].gran_count : left_q;
+  assign walk_psize = alloc_drv[walk_index].psize;
+  assign walk_layers = alloc_layers[walk_index];
+  assign walk_split = (block_count_q != '0) && (walk_psize != block_psize_q);
+  assign room = COUNT_W'(GRAN_BLOCK) - block_count_q;
+  assign take = ({{(GIDX_W - COUNT_W) {1'b0}}, room} < walk_count) ? room : COUNT_W'(walk_count);
+  assign block_count_next = block_count_q + take;
+
+  // Block terms
+  assign issue_time = TIME_W'(block_count_q) << II_SHIFT;
+  assign step_time = issue_time + TIME_W'(ALPHA);
+  assign handoff = TIME_W'(REPEAT[block_psize_q]) * step_time + TIME_W'(ALPHA);
+  assign occupancy = handoff - TIME_W'(ALPHA) + issue_time + 1'b1;
+  assign running = sat_add(sat_add(filter_q, TIME_W'(TAIL[block_layers_q])), filter_q >> 6);
+
+  // Filter start of the granule that must leave the output ring before this block fits
+  assign ring_offset = ring_granule_q - past_start_q[seek_q];
+  assign ring_wait = (TIME_W'(ring_offset) * TIME_W'(FILTER[past_layers_q[seek_q]]) + TIME_W'(3)) >> 2;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state_q <= ST_IDLE;
+      last_block_q <= 1'b0;
+      alloc_q <= '0;
+      fresh_q <= 1'b1;
+      left_q <= '0;
+      block_count_q <= '0;
+      block_psize_q <= PSIZE_NONE;
+      block_layers_q <= '0;
+      block_alloc_q <= '0;
+      block_q <= '0;
+      seek_q <= '0;
+      list_q <= '0;
+      ring_limited_q <= 1'b0;
+      ring_granule_q <= '0;
+      front_q <= '0;
+      ring_q <= '0;
+      invert_q <= '0;
+      invert_free_q <= '0;
+      begin_q <= '0;
+      filter_q <= '0;
+      filter_ready_q <= '0;
+      estimate_q <= '0;
+      over_q <= 1'b0;
+      over_index_q <= '0;
+    end else begin
+      unique case (state_q)
+        ST_IDLE: begin
+          if (start) begin
+            state_q <= ST_WALK;
+            last_block_q <= 1'b0;
+            alloc_q <= '0;
+            fresh_q <= 1'b1;
+            block_count_q <= '0;
+            block_q <= '0;
+            seek_q <= '0;
+            list_q <= '0;
+            front_q <= '0;
+            invert_free_q <= '0;
+            filter_q <= '0;
+            estimate_q <= '0;
+            over_q <= 1'b0;
+            over_index_q <= '0;
+          end
+        end
+
+        // Add granules of one allocation to the open block
+        ST_WALK: begin
+          if (walk_end) begin
+            last_block_q <= 1'b1;
+            state_q <= (block_count_q != '0) ? ST_FRONT : ST_IDLE;
+          end else if (walk_count == '0) begin
+            alloc_q <= alloc_q + 1'b1;
+            fresh_q <= 1'b1;
+          end else if (walk_split) begin
+            state_q <= ST_FRONT;
+          end else begin
+            block_count_q <= block_count_next;
+            block_psize_q <= walk_psize;
+            block_layers_q <= walk_layers;
+            block_alloc_q <= walk_index;
+            left_q <= walk_count - GIDX_W'(take);
+            fresh_q <= (walk_count == GIDX_W'(take));
+            if (walk_count == GIDX_W'(take)) begin
+              alloc_q <= alloc_q + 1'b1;
+            end
+            if (block_count_next == COUNT_W'(GRAN_BLOCK)) begin
+              state_q <= ST_FRONT;
+            end
+          end
+        end
+
+        // Close the block through the four stages
+        ST_FRONT: begin
+          filter_ready_q <= handoff + TIME_W'(INV_II + INV_LATENCY);
+          ring_limited_q <= (list_q + LIST_W'(block_count_q)) > LIST_W'(OUT_RING);
+          ring_granule_q <= list_q + LIST_W'(block_count_q) - LIST_W'(OUT_RING + 1);
+          state_q <= ST_SEEK;
+        end
+        ST_SEEK: begin
+          if (ring_limited_q && (past_end_q[seek_q] <= ring_granule_q)) begin
+            seek_q <= seek_q + 1'b1;
+          end else begin
+            state_q <= ST_SUM;
+          end
+        end
+        ST_SUM: begin
+          front_q <= sat_add(front_q, block_front_q);
+          ring_q  <= ring_limited_q ? sat_add(past_begin_q[seek_q], ring_wait) : '0;
+          state_q <= ST_INVERT;
+        end
+        ST_INVERT: begin
+          invert_q <= max2(
+              max2(invert_free_q, sat_add(front_q, TIME_W'(GRAM[block_psize_q]))), ring_q
+          );
+          state_q <= ST_BEGIN;
+        end
+        ST_BEGIN: begin
+          begin_q <= max2(filter_q, sat_add(invert_q, filter_ready_q));
+          invert_free_q <= sat_add(invert_q, occupancy);
+          state_q <= ST_FILTER;
+        end
+        ST_FILTER: begin
+          filter_q <= sat_add(begin_q, (block_filter_q + TIME_W'(3)) >> 2);
+          state_q  <= ST_FINISH;
+        end
+        ST_FINISH: begin
+          estimate_q <= running;
+          if (!over_q && (running > TIME_W'(budget))) begin
+            over_q <= 1'b1;
+            over_index_q <= block_alloc_q;
+          end
+          block_q <= block_q + 1'b1;
+          list_q <= list_q + LIST_W'(block_count_q);
+          block_count_q <= '0;
+          state_q <= last_block_q ? ST_IDLE : ST_WALK;
+        end
+        default: state_q <= ST_IDLE;
+      endcase
+    end
+  end
+
+  // Record each block for the ring limit of later ones
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      past_start_q  <= '0;
+      past_end_q    <= '0;
+      past_layers_q <= '0;
+      past_begin_q  <= '0;
+    end else if (state_q == ST_FINISH) begin
+      past_start_q[block_q]  <= list_q;
+      past_end_q[block_q]    <= list_q + LIST_W'(block_count_q);
+      past_layers_q[block_q] <= block_layers_q;
+      past_begin_q[block_q]  <= begin_q;
+    end
+  end
+
+  // Accumulate the block sums one cycle behind the walk, to keep the multiply off the
+  // allocation select path
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      take_valid_q <= 1'b0;
+      take_q <= '0;
+      take_layers_q <= '0;
+      block_front_q <= '0;
+      block_filter_q <= '0;
+    end else begin
+      take_valid_q <= (state_q == ST_WALK) && !walk_end && (walk_count != '0) && !walk_split;
+      take_q <= take;
+      take_layers_q <= walk_layers;
+      if ((state_q == ST_IDLE) || (state_q == ST_FINISH)) begin
+        block_front_q  <= '0;
+        block_filter_q <= '0;
+      end else if (take_valid_q) begin
+        block_front_q  <= block_front_q + TIME_W'(take_q) * TIME_W'(FRONT[take_layers_q]);
+        block_filter_q <= block_filter_q + TIME_W'(take_q) * TIME_W'(FILTER[take_layers_q]);
+      end
+    end
+  end
+
+  assign busy = (state_q != ST_IDLE);
+  assign over = over_q;
+  assign over_index = over_index_q;
+  assign estimate = estimate_q;
+
+endmodule
