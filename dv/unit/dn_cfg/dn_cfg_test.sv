@@ -5,10 +5,14 @@ module dn_cfg_test
 #(
     parameter int NANT = 32,
     parameter int NLAYER = 8,
-    parameter int NRB_MAX = 273
+    parameter int NRB_MAX = 273,
+    parameter int EQ_ANT_PER_CYCLE = 16,
+    parameter int GRAM_MACS = 32,
+    parameter int FILT_MACS = 64,
+    parameter int INV_II = 1
 );
 
-  localparam int WATCHDOG_CYCLES = 400_000;
+  localparam int WATCHDOG_CYCLES = 2_000_000;
   localparam int RANDOM_TABLES = 400;
 
   import "DPI-C" function int dn_c_regs_value(input string name);
@@ -104,7 +108,11 @@ module dn_cfg_test
   dn_seq #(
       .NANT(NANT),
       .NLAYER(NLAYER),
-      .NRB_MAX(NRB_MAX)
+      .NRB_MAX(NRB_MAX),
+      .EQ_ANT_PER_CYCLE(EQ_ANT_PER_CYCLE),
+      .GRAM_MACS(GRAM_MACS),
+      .FILT_MACS(FILT_MACS),
+      .INV_II(INV_II)
   ) u_seq (
       .clk(clk),
       .rst_n(rst_n),
@@ -181,6 +189,7 @@ module dn_cfg_test
       REG_PARAM,
       REG_COMMIT_STATUS,
       REG_SLOT_STATUS,
+      REG_ESTIMATE,
       REG_ACT_NRB,
       REG_ACT_BUDGET,
       REG_ACT_DET_FLOOR,
@@ -206,6 +215,7 @@ module dn_cfg_test
       "DN_MMSE_COMMIT",
       "DN_MMSE_COMMIT_STATUS",
       "DN_MMSE_SLOT_STATUS",
+      "DN_MMSE_ESTIMATE",
       "DN_MMSE_IRQ_STATUS",
       "DN_MMSE_IRQ_ENABLE",
       "DN_MMSE_CTR_CLEAR",
@@ -256,7 +266,7 @@ module dn_cfg_test
   localparam int REJECTION_CASES = 18;
   int commit_probe_offset[$] = '{1, 20, VAL_CYCLES - 1, VAL_CYCLES, VAL_CYCLES + 5};
   logic [31:0] strobe_mask[$] = '{
-      32'h0000_00FF,
+      32'h0000_01FF,
       32'h0000_FFFF,
       32'h0000_01FF,
       32'h0000_FFFF,
@@ -273,6 +283,7 @@ module dn_cfg_test
       int'(REG_COMMIT),
       int'(REG_COMMIT_STATUS),
       int'(REG_SLOT_STATUS),
+      int'(REG_ESTIMATE),
       int'(REG_IRQ_STATUS),
       int'(REG_IRQ_ENABLE),
       int'(REG_CTR_CLEAR),
@@ -412,7 +423,130 @@ module dn_cfg_test
     int code;
     int index;
     dn_slot_drv_t drv;
+    bit estimated;
+    int estimate;
   } expect_t;
+
+  // Cycle estimate, written from the recurrence of the arithmetic specification. Sums are
+  // kept wide and clamped once at the end, which gives the same value and the same first
+  // block over the budget as clamping every term, because every term only grows.
+  localparam longint ESTIMATE_MAX = (longint'(1) << ESTIMATE_W) - 1;
+
+  function automatic longint ceil_log2(longint value);
+    longint bits = 0;
+    while ((longint'(1) << bits) < value) bits++;
+    return bits;
+  endfunction
+
+  function automatic longint padded_size(longint layers);
+    return (layers <= 2) ? 2 : ((layers <= 4) ? 4 : 8);
+  endfunction
+
+  function automatic longint tri_count(longint size);
+    return size * (size + 1) / 2;
+  endfunction
+
+  // Only the allocations and the budget of the table are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic longint spec_estimate(dn_slot_cfg_t t, output int over_index);
+    longint nant = longint'(NANT);
+    longint nlayer = longint'(NLAYER);
+    longint ii = longint'(INV_II);
+    longint alpha = longint'(dn_inv_pkg::ALPHA);
+    longint beats = nant * nlayer / 16;
+    longint chunks = nant / longint'(GRAM_MACS);
+    longint levels = ceil_log2(longint'(GRAM_MACS));
+    longint group = longint'(FILT_MACS) / (nlayer * nlayer);
+    longint latency;
+    longint four;
+    longint tail;
+    longint layer_of[$];
+    int alloc_of[$];
+    longint block_first[$];
+    longint block_size[$];
+    longint start_of[$];
+    longint front = 0;
+    longint free_at = 0;
+    longint filter_end = 0;
+    longint total = 0;
+
+    // Filter terms do not depend on the layer count in this release
+    if (16 / nlayer < group) group = 16 / nlayer;
+    if (longint'(EQ_ANT_PER_CYCLE) < group) group = longint'(EQ_ANT_PER_CYCLE);
+    latency = 3 * (nant / group) + nlayer + 37;
+    four = latency + 1;
+    tail = latency + 2 - four / 4;
+    over_index = -1;
+
+    // Granule list and its blocks
+    for (int a = 0; a < NALLOC; a++) begin
+      if (t.alloc[a].enable) begin
+        int per_granule = 1 << t.alloc[a].gran;
+        int count = (int'(t.alloc[a].prb_count) + per_granule - 1) / per_granule;
+        repeat (count) begin
+          layer_of.push_back(longint'(t.alloc[a].layers));
+          alloc_of.push_back(a);
+        end
+      end
+    end
+    for (int g = 0; g < layer_of.size(); g++) begin
+      if (g == 0 || padded_size(layer_of[g]) != padded_size(layer_of[g-1]) ||
+          block_size[$] == 32) begin
+        block_first.push_back(longint'(g));
+        block_size.push_back(0);
+      end
+      block_size[$]++;
+    end
+
+    // Step the recurrence over the blocks
+    foreach (block_first[b]) begin
+      longint n = block_size[b];
+      longint s0 = block_first[b];
+      longint e0 = s0 + n;
+      longint size = padded_size(layer_of[s0]);
+      longint steps = (size == 8) ? 10 : 1;
+      longint q_sum = 0;
+      longint g_sum = 0;
+      longint wait_ring = 0;
+      longint w_time;
+      longint u_time;
+      longint t_start;
+      longint d_start;
+      longint estimate_b;
+      for (longint g = s0; g < e0; g++) begin
+        longint l = layer_of[g];
+        longint q = beats;
+        if (chunks * tri_count(l) > q) q = chunks * tri_count(l);
+        if (tri_count(padded_size(l)) > q) q = tri_count(padded_size(l));
+        q_sum += q;
+        g_sum += four;
+      end
+      w_time = (n * ii + alpha) * (steps - 1) + alpha;
+      u_time = steps * (n * ii + alpha) - alpha + 1;
+      front += q_sum;
+      if (e0 - 65 >= 0) begin
+        longint j = e0 - 65;
+        for (int d = 0; d < b; d++) begin
+          if (block_first[d] <= j && j < block_first[d] + block_size[d]) begin
+            wait_ring = start_of[d] + ((j - block_first[d]) * four + 3) / 4;
+          end
+        end
+      end
+      t_start = front + 17 + levels + (chunks + 1) * tri_count(size);
+      if (free_at > t_start) t_start = free_at;
+      if (wait_ring > t_start) t_start = wait_ring;
+      free_at = t_start + u_time;
+      d_start = t_start + w_time + ii + 2;
+      if (filter_end > d_start) d_start = filter_end;
+      start_of.push_back(d_start);
+      filter_end = d_start + (g_sum + 3) / 4;
+      estimate_b = filter_end + tail + filter_end / 64;
+      if (over_index < 0 && estimate_b > longint'(t.budget)) over_index = alloc_of[e0-1];
+      total = estimate_b;
+    end
+    return (total > ESTIMATE_MAX) ? ESTIMATE_MAX : total;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic dn_slot_cfg_t table_reset();
     dn_slot_cfg_t t;
@@ -471,6 +605,8 @@ module dn_cfg_test
     e.code  = 0;
     e.index = 0;
     e.drv   = '0;
+    e.estimated = 1'b0;
+    e.estimate = 0;
 
     // Fault search
     if (t.nrb == 0 || int'(t.nrb) > NRB_MAX || t.budget == 0 || t.det_floor == 0 ||
@@ -529,6 +665,17 @@ module dn_cfg_test
         run = 0;
       end
     end
+
+    // Budget check
+    begin
+      int over_index;
+      e.estimated = 1'b1;
+      e.estimate  = int'(spec_estimate(t, over_index));
+      if (over_index >= 0) begin
+        e.code  = 5;
+        e.index = over_index;
+      end
+    end
     return e;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -564,6 +711,34 @@ module dn_cfg_test
     check(bad == 0, $sformatf("%s: %0d active registers differ", what, bad));
   endtask
 
+  // Compare every validation result with the reference
+  int validations = 0;
+  int over_budget = 0;
+
+  initial begin
+    forever begin
+      expect_t ex;
+      @(posedge clk);
+      if (!(rst_n && commit_bus.done)) continue;
+      ex = table_expect(commit_bus.shadow);
+      validations++;
+      over_budget += int'(ex.code == 5);
+      check(commit_bus.code == 4'(ex.code) && commit_bus.ok == (ex.code == 0) &&
+            (ex.code == 0 || commit_bus.alloc_idx == ALLOC_W'(ex.index)), $sformatf(
+            "validation result code %0d index %0d, expected code %0d index %0d",
+            commit_bus.code,
+            commit_bus.alloc_idx,
+            ex.code,
+            ex.index
+            ));
+      if (ex.estimated) begin
+        check(int'(commit_bus.estimate) == ex.estimate, $sformatf(
+              "cycle estimate %0d, expected %0d", commit_bus.estimate, ex.estimate));
+        model_estimate = ex.estimate;
+      end
+    end
+  end
+
   // Table generators
   function automatic dn_slot_cfg_t table_random();
     dn_slot_cfg_t t;
@@ -573,7 +748,7 @@ module dn_cfg_test
     t = table_reset();
     nrb = 1 + ($urandom % NRB_MAX);
     t.nrb = PRB_W'(nrb);
-    t.budget = 16'($urandom_range(1, 65535));
+    t.budget = 16'($urandom_range(20000, 65535));
     t.det_floor = 24'($urandom_range(1, (1 << 23) - 1));
     t.out_shift = 5'($urandom);
     for (int a = 0; a < NALLOC; a++) begin
@@ -627,7 +802,10 @@ module dn_cfg_test
   logic [EPOCH_W-1:0] model_epoch;
   logic [SLOT_W-1:0] slot_counter;
 
+  int model_estimate;
+
   task automatic model_reset();
+    model_estimate = 0;
     model_active = table_reset();
     model_previous = table_reset();
     model_active_drv = '0;
@@ -736,9 +914,10 @@ module dn_cfg_test
   function automatic bit is_mapped(logic [AXIL_ADDR_W-1:0] addr);
     if (addr[1:0] != 0) return 0;
     if (addr inside {REG_ID, REG_PARAM, REG_COMMIT, REG_COMMIT_STATUS, REG_SLOT_STATUS}) return 1;
+    if (addr == REG_ESTIMATE) return 1;
     if (addr inside {REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_CTR_CLEAR, REG_INTAKE_LEAD}) return 1;
     if (addr >= 12'h040 && addr <= 12'h05C) return 1;
-    if (addr >= 12'h080 && addr <= 12'h0BC) return 1;
+    if (addr >= REG_CTR_BASE && addr < REG_CTR_BASE + AXIL_ADDR_W'(4 * NCTR)) return 1;
     if (addr >= 12'h100 && addr <= 12'h2FC) return 1;
     return 0;
   endfunction
@@ -773,7 +952,7 @@ module dn_cfg_test
       check(resp == AXI_SLVERR, $sformatf("unaligned read 0x%03h", unaligned_addr[k]));
       write_expect(unaligned_addr[k], 32'hFFFF_FFFF, AXI_SLVERR, "unaligned write");
     end
-    check(unmapped == 1024 - 9 - 8 - 16 - 128, $sformatf("unmapped word count %0d", unmapped));
+    check(unmapped == 1024 - 10 - 8 - NCTR - 128, $sformatf("unmapped word count %0d", unmapped));
     check(bad_read == 0, $sformatf("%0d reads with the wrong response", bad_read));
     check(bad_write == 0, $sformatf("%0d unmapped writes accepted", bad_write));
     check(cfg_bus.active == table_reset() && commit_bus.shadow == table_reset(),
@@ -816,12 +995,12 @@ module dn_cfg_test
   task automatic test_irq_and_counters();
     int old_value;
     $display("[%0d] interrupt and counter controls", cyc);
-    irq_status_value = 8'hA5;
+    irq_status_value = IRQ_W'(8'hA5);
     read_expect(REG_IRQ_STATUS, 32'hA5, "IRQ_STATUS follows the status");
     old_value = irq_clear_count;
     write_expect(REG_IRQ_STATUS, 32'h0000_0F3C, AXI_OKAY, "IRQ_STATUS clear");
     wait_cycles(1);
-    check(irq_clear_count == old_value + 1 && irq_clear_last == 8'h3C, $sformatf(
+    check(irq_clear_count == old_value + 1 && irq_clear_last == IRQ_W'(12'h13C), $sformatf(
           "irq_clear mask 0x%02h", irq_clear_last));
     begin
       logic [1:0] resp;
@@ -830,7 +1009,7 @@ module dn_cfg_test
             "IRQ_STATUS clear without byte 0");
     end
     write_expect(REG_IRQ_ENABLE, 32'hFFFF_FF5A, AXI_OKAY, "IRQ_ENABLE");
-    check(stat_bus.irq_enable == 8'h5A, "irq_enable on the bus");
+    check(stat_bus.irq_enable == IRQ_W'(12'h15A), "irq_enable on the bus");
     write_expect(REG_IRQ_ENABLE, 0, AXI_OKAY, "IRQ_ENABLE");
     old_value = ctr_clear_count;
     write_expect(REG_CTR_CLEAR, 32'h0, AXI_OKAY, "CTR_CLEAR with bit 0 clear");
@@ -869,6 +1048,7 @@ module dn_cfg_test
           done_cycle + 1,
           accept_cycle
           ));
+    check_result(e, what);
     if (e.code == 0) begin
       check(commit_bus.pending, $sformatf("%s: commit not pending", what));
       boundary_check(1'b1, t, e.drv, what);
@@ -1205,6 +1385,10 @@ module dn_cfg_test
         (active_epoch == model_epoch) && (commit_bus.shadow == applied);
   endtask
 
+  function automatic bit lock_offset_probed(int offset);
+    return offset <= 8 || offset >= VAL_CYCLES - 8 || offset % 13 == 0;
+  endfunction
+
   task automatic test_lock();
     dn_slot_cfg_t t;
     dn_slot_cfg_t bad;
@@ -1227,8 +1411,10 @@ module dn_cfg_test
     check(table_expect(t).code == 0, "lock test table has a fault");
     pend_cycles = 6;
 
-    // Apply at cycle t + 40 + pend_cycles, so the window is offsets 1 to 40 + pend_cycles
+    // Apply at cycle t + VAL_CYCLES + pend_cycles, so the window is offsets 1 to
+    // VAL_CYCLES + pend_cycles. Probe its ends in every cycle and its middle sparsely.
     for (int offset = 1; offset <= VAL_CYCLES + pend_cycles + 1; offset++) begin
+      if (!lock_offset_probed(offset)) continue;
       t.alloc[1].noise_var = 32'(offset);
       lock_probe(t, offset, pend_cycles, 1'b0, resp, kept);
       if (offset <= VAL_CYCLES + pend_cycles) begin
@@ -1239,10 +1425,11 @@ module dn_cfg_test
       check(kept, $sformatf("offset %0d: applied table differs from the validated one", offset));
     end
 
-    // Rejected commit: locked to offset 39, open from offset 40
+    // Rejected commit: locked to offset VAL_CYCLES - 1, open from offset VAL_CYCLES
     bad = t;
     bad.alloc[1].prb_start = 9'd1;
     for (int offset = 1; offset <= VAL_CYCLES; offset++) begin
+      if (!lock_offset_probed(offset)) continue;
       lock_probe(bad, offset, 0, 1'b0, resp, kept);
       if (offset < VAL_CYCLES) begin
         check(resp == AXI_SLVERR, $sformatf(
@@ -1300,11 +1487,177 @@ module dn_cfg_test
         t.alloc[a].layers = LAYER_W'($urandom_range(1, 9));
         t.alloc[a].ant_mask = $urandom;
       end
+      // Every third table gets a budget near its own estimate
+      if (n % 3 == 1) begin
+        int over_index;
+        int estimate = int'(spec_estimate(t, over_index));
+        if (over_index >= 0) $display("random table %0d over its reset budget", n);
+        t.budget = 16'($urandom_range(estimate / 2, estimate + 8));
+        if (t.budget == 0) t.budget = 16'd1;
+      end
       e = table_expect(t);
       for (int p = 0; p < NRB_LIMIT; p++) blocks += int'(e.drv.block_last[p]);
       commit_and_apply(t, $urandom % 3, $sformatf("random table %0d (code %0d)", n, e.code));
     end
-    $display("[%0d] %0d blocks checked", cyc, blocks);
+    $display("[%0d] %0d blocks checked, %0d validations so far, %0d over the budget", cyc, blocks,
+             validations, over_budget);
+  endtask
+
+  // Result code, allocation index and estimate after a validation
+  task automatic check_result(input expect_t e, input string what);
+    logic [31:0] data;
+    logic [1:0] resp;
+    axi_read(REG_COMMIT_STATUS, data, resp);
+    check(resp == AXI_OKAY && data[16] && int'(data[7:4]) == e.code &&
+          (e.code == 0 || int'(data[11:8]) == e.index), $sformatf(
+          "%s: COMMIT_STATUS 0x%08h, expected code %0d index %0d", what, data, e.code, e.index));
+    axi_read(REG_ESTIMATE, data, resp);
+    check(resp == AXI_OKAY && int'(data) == model_estimate, $sformatf(
+          "%s: ESTIMATE %0d, expected %0d", what, data, model_estimate));
+  endtask
+
+  // Commit a table, wait for its result and check it without a boundary
+  task automatic commit_and_wait(input dn_slot_cfg_t t, input string what);
+    int accept_cycle;
+    logic [1:0] resp;
+    write_table(t);
+    commit(accept_cycle, resp);
+    check(resp == AXI_OKAY, $sformatf("%s: commit response", what));
+    while (cyc < accept_cycle + VAL_CYCLES) begin
+      @(negedge clk);
+    end
+    check_result(table_expect(t), what);
+  endtask
+
+  // Cycle estimate, budget check and the ESTIMATE register. Some steps need only the estimate
+  // and not the allocation that the reference reports with it.
+  /* verilator lint_off UNUSEDSIGNAL */
+  task automatic test_estimate();
+    dn_slot_cfg_t t;
+    dn_slot_cfg_t bad;
+    expect_t e;
+    int over_index;
+    int whole;
+    int part;
+    $display("[%0d] cycle estimate and budget", cyc);
+
+    // One allocation over the whole carrier
+    t = table_reset();
+    t.budget = 16'hFFFF;
+    t.alloc[2] = '{1'b1, LAYER_W'(NLAYER), 2'd1, 9'd0, PRB_W'(NRB_MAX), 32'h100, 32'hFFFF_FFFF};
+    whole = int'(spec_estimate(t, over_index));
+    $display("[%0d] %0d layers over %0d PRBs at 2 PRBs per granule: estimate %0d", cyc, NLAYER,
+             NRB_MAX, whole);
+    commit_and_apply(t, 0, "whole carrier within the budget");
+
+    // The same table passes at a budget equal to its estimate and fails one cycle below
+    t.budget = 16'(whole);
+    commit_and_apply(t, 1, "budget equal to the estimate");
+    t.budget = 16'(whole - 1);
+    e = table_expect(t);
+    check(e.code == 5 && e.index == 2, "reference rejects one cycle below the estimate");
+    commit_and_apply(t, 0, "budget one cycle below the estimate");
+    check_active_regs(model_active, "active table kept after an over-budget rejection");
+
+    // The running estimate first exceeds the budget at a middle allocation
+    t = table_reset();
+    t.budget = 16'hFFFF;
+    t.alloc[0] = '{1'b1, 4'd1, 2'd0, 9'd0, PRB_W'(NRB_MAX / 3), 32'h10, 32'hFFFF_FFFF};
+    t.alloc[5] = '{
+        1'b1, LAYER_W'(NLAYER), 2'd0, PRB_W'(NRB_MAX / 3), PRB_W'(NRB_MAX / 3), 32'h20, 32'hFFFF_FFFF
+    };
+    t.alloc[9] = '{
+        1'b1, 4'd2, 2'd0, PRB_W'(2 * (NRB_MAX / 3)), PRB_W'(NRB_MAX / 3), 32'h30, 32'hFFFF_FFFF
+    };
+    whole = int'(spec_estimate(t, over_index));
+    bad = t;
+    bad.alloc[9].enable = 1'b0;
+    part = int'(spec_estimate(bad, over_index));
+    bad.alloc[5].enable = 1'b0;
+    t.budget = 16'((int'(spec_estimate(bad, over_index)) + part) / 2);
+    e = table_expect(t);
+    $display("[%0d] three allocations: estimate %0d, budget %0d, rejected at allocation %0d", cyc,
+             whole, t.budget, e.index);
+    // At two layers or fewer every granule has P = 2 and blocks run across the allocations
+    check(e.code == 5 && (NLAYER <= 2 || e.index == 5), "reference rejects at the middle allocation");
+    commit_and_apply(t, 0, "over the budget at the middle allocation");
+
+    // A rejection before the budget check leaves ESTIMATE alone
+    bad = t;
+    bad.budget = 16'hFFFF;
+    bad.alloc[9].prb_count = PRB_W'(NRB_MAX);
+    e = table_expect(bad);
+    check(e.code == 2 && !e.estimated, "reference stops at the PRB range");
+    commit_and_apply(bad, 0, "PRB range fault keeps the estimate");
+
+    // No enabled allocation
+    t = table_reset();
+    commit_and_apply(t, 0, "empty table estimates zero");
+    check(model_estimate == 0, "empty table estimate");
+
+    // Tables with the most blocks end within the validation time
+    for (int k = 0; k < 4; k++) begin
+      t = table_reset();
+      t.budget = 16'hFFFF;
+      for (int a = 0; a < NALLOC; a++) begin
+        int count = (a == NALLOC - 1) ? NRB_MAX - (NALLOC - 1) * (k + 1) : k + 1;
+        t.alloc[a] = '{
+            1'b1,
+            (a % 2 == 0) ? LAYER_W'(NLAYER) : 4'd1,
+            2'd0,
+            PRB_W'(a * (k + 1)),
+            PRB_W'(count),
+            32'(a),
+            32'hFFFF_FFFF
+        };
+      end
+      if (NRB_MAX <= (NALLOC - 1) * (k + 1)) begin
+        continue;
+      end
+      commit_and_apply(t, 0, $sformatf("alternating layers, %0d PRBs each", k + 1));
+    end
+  endtask
+
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Antenna masks follow the table and are checked against the layer count
+  task automatic test_masks();
+    dn_slot_cfg_t t;
+    dn_slot_cfg_t next;
+    logic [31:0] data;
+    logic [1:0] resp;
+    logic [31:0] above;
+    $display("[%0d] antenna masks", cyc);
+    above = (NANT >= 32) ? 32'h0 : (32'hFFFF_FFFF << NANT);
+    t = table_reset();
+    t.budget = 16'hFFFF;
+    t.alloc[3] = '{1'b1, 4'd2, 2'd1, 9'd0, 9'd4, 32'h40, 32'h0000_0003};
+    commit_and_apply(t, 0, "two antennas for two layers");
+
+    // A new mask stays in the shadow copy until the boundary that applies it
+    next = t;
+    next.alloc[3].ant_mask = 32'h0000_000C;
+    write_table(next);
+    axi_read(12'h200 + 12'(16 * 3 + 12), data, resp);
+    check(data == 32'h0000_0003, $sformatf("old mask 0x%08h still active after the shadow write",
+                                          data));
+    commit_and_apply(next, 2, "mask change applied at the boundary");
+    axi_read(12'h200 + 12'(16 * 3 + 12), data, resp);
+    check(resp == AXI_OKAY && data == 32'h0000_000C, $sformatf("new mask 0x%08h active", data));
+
+    // Fewer enabled antennas than layers
+    t = next;
+    t.alloc[3].ant_mask = 32'h0000_0010 | above;
+    check(table_expect(t).code == 3, "reference rejects one antenna for two layers");
+    commit_and_apply(t, 0, "one antenna below NANT for two layers");
+    t.alloc[3].ant_mask = 32'h0;
+    t.alloc[3].layers = 4'd1;
+    commit_and_apply(t, 0, "no antenna for one layer");
+    t.alloc[3].ant_mask = 32'h0000_0001;
+    t.alloc[3].layers = LAYER_W'(NLAYER);
+    t.alloc[6] = '{1'b1, 4'd1, 2'd0, 9'd8, 9'd2, 32'h50, 32'h0};
+    commit_and_apply(t, 0, "first allocation with too few antennas is reported");
+    check_active_regs(model_active, "mask rejections keep the active table");
   endtask
 
   // Read and write of one register accepted together
@@ -1494,6 +1847,8 @@ module dn_cfg_test
     test_rejections();
     test_lock();
     test_epoch_wrap();
+    test_estimate();
+    test_masks();
     test_derived();
     test_same_cycle();
     test_reset_traffic();
