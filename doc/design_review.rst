@@ -47,7 +47,10 @@ First review
      - High
      - Granule rings between the weight-path units and a finish-time recurrence over
        four stages as the estimate.
-     - Not built. The granule rings are in place, and the cycle estimate and over-budget check are not.
+     - ``dn_cfg/tb_dn_cfg``, ``dn_cfg/tb_dn_cfg_layout`` and ``dn_cfg/tb_dn_cfg_small`` (the
+       estimate of every validation against the bench's own recurrence, code 5 with its allocation
+       index, a budget one cycle below a passing table's estimate, ``ESTIMATE``), ``top/estimate``
+       (measured against estimated cycles, not yet in the tree)
    * - DR-5
      - With fixed array sizes the layout-size build is far beyond what the layout flow
        can route.

@@ -42,7 +42,7 @@ against the C reference model, at the full size and the layout size.
 | Weight banks with exclusive handshake and expiry at slot `s + 2` | Works |
 | Symbol buffer, late release, equalizer, output with TUSER, counters, interrupt | Works |
 | 3 to 8 layers (P = 4 and P = 8) | The inverter runs the programs, the filter and the C model do not yet |
-| Cycle estimate and over-budget rejection (code 5) | Not built |
+| Cycle estimate, over-budget rejection (code 5) and `ESTIMATE` register | Works against the specification's recurrence; its accuracy against measured cycles is listed in `dv/known_issues.txt` |
 | Datapath abort | Not built |
 | Coverage target, mutants in CI, synthesis and layout | Not run |
 
