@@ -9,7 +9,10 @@ module dn_seq
     parameter int EQ_ANT_PER_CYCLE = 16,
     parameter int GRAM_MACS = 32,
     parameter int FILT_MACS = 64,
-    parameter int INV_II = 1
+    parameter int INV_II = 1,
+
+    // Validation length. Only the cover search of the commit proof shortens it.
+    parameter int VAL_LENGTH = VAL_CYCLES
 ) (
     input logic clk,
     input logic rst_n,
@@ -17,16 +20,16 @@ module dn_seq
     dn_commit_if.seq commit_bus
 );
 
-  localparam int STEP_W = $clog2(VAL_CYCLES);
+  localparam int STEP_W = $clog2(VAL_LENGTH);
   localparam int POP_W = $clog2(NANT + 1);
   localparam int RUN_W = $clog2(GRAN_BLOCK);
   localparam int LIST_W = GIDX_W + 1;
-  localparam logic [STEP_W-1:0] STEP_LAST = STEP_W'(VAL_CYCLES - 1);
+  localparam logic [STEP_W-1:0] STEP_LAST = STEP_W'(VAL_LENGTH - 1);
   localparam logic [STEP_W-1:0] STEP_CLOSE = STEP_W'(NALLOC + 2);
-  localparam logic [STEP_W-1:0] STEP_BUDGET = STEP_W'(VAL_CYCLES - 2);
+  localparam logic [STEP_W-1:0] STEP_BUDGET = STEP_W'(VAL_LENGTH - 2);
 
   // Fit the two-stage walk of every allocation and the list close
-  if (VAL_CYCLES < NALLOC + 4) begin : g_val_cycles_check
+  if (VAL_LENGTH < NALLOC + 4) begin : g_val_cycles_check
     $error("VAL_CYCLES too small for the allocation walk");
   end
 

@@ -5,7 +5,8 @@ module dn_commit_formal
 #(
     parameter int NANT = 8,
     parameter int NLAYER = 4,
-    parameter int NRB_MAX = 25
+    parameter int NRB_MAX = 25,
+    parameter int VAL_LENGTH = VAL_CYCLES
 ) (
     input logic clk,
     input logic rst_n,
@@ -89,7 +90,12 @@ module dn_commit_formal
   dn_seq #(
       .NANT(NANT),
       .NLAYER(NLAYER),
-      .NRB_MAX(NRB_MAX)
+      .NRB_MAX(NRB_MAX),
+      .EQ_ANT_PER_CYCLE(4),
+      .GRAM_MACS(4),
+      .FILT_MACS(16),
+      .INV_II(8),
+      .VAL_LENGTH(VAL_LENGTH)
   ) u_seq (
       .clk(clk),
       .rst_n(rst_n),
