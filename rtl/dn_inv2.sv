@@ -42,7 +42,6 @@ module dn_inv2
   logic [2*MANT_W-1:0] fdet4_q;
   logic signed [DET_W-1:0] det4_q;
   logic [DET_W-1:0] det5_q;
-  logic [INV2_LAT-1:6] void_q;
   logic [DET_W-1:0] det6_q;
   logic signed [K_W-1:0] k6_q;
   logic [MANT_W-1:0] dn7_q;
@@ -96,7 +95,7 @@ module dn_inv2
     return neg ? -p : p;
   endfunction
 
-  // Floor mantissa rhaz(F, E), limited to full scale
+  // Floor mantissa rhaz(F, E), limited to [1, full scale]
   function automatic logic [MANT_W-1:0] floor_mant(input logic [FLOOR_W-1:0] f,
                                                    input logic signed [BEXP_W-1:0] e);
     logic [2*MANT_W-1:0] m;
@@ -112,6 +111,9 @@ module dn_inv2
       m = (f != '0) ? {(2 * MANT_W) {1'b1}} : '0;
     end else begin
       m = (2 * MANT_W)'(f) << (-e);
+    end
+    if (m == '0) begin
+      return MANT_W'(1);
     end
     return (m > (2 * MANT_W)'(MANT_FS)) ? MANT_FS : m[MANT_W-1:0];
   endfunction
@@ -187,24 +189,11 @@ module dn_inv2
     end
   end
 
-  // A floor that rounds to zero at a large exponent can leave a zero
-  // determinant. Mark the block void so that it leaves as a zero block.
-  always_ff @(posedge clk) begin
-    void_q[6] <= (det5_q == '0);
-    for (int i = 7; i < INV2_LAT; i++) begin
-      void_q[i] <= void_q[i-1];
-    end
-  end
-
   // Stages 6 and 7: normalize to [2^23, 2^24)
   always_ff @(posedge clk) begin
     det6_q <= det5_q;
     k6_q   <= $signed(bitlen(det5_q)) - K_W'(MANT_W);
-    if (k6_q >= 0) begin
-      dn7_q <= MANT_W'(det6_q >> k6_q);
-    end else begin
-      dn7_q <= MANT_W'(det6_q << (-k6_q));
-    end
+    dn7_q  <= MANT_W'(det6_q >> k6_q);
   end
 
   // Flag a raised pivot or a replaced determinant
@@ -217,8 +206,7 @@ module dn_inv2
     flag_q[3] <= flag_q[2];
     flag_q[4] <= flag_q[3];
     flag_q[5] <= flag_q[4] || (det4_q < $signed({1'b0, fdet4_q}));
-    flag_q[6] <= flag_q[5] || (det5_q == '0);
-    for (int i = 7; i <= INV2_LAT; i++) begin
+    for (int i = 6; i <= INV2_LAT; i++) begin
       flag_q[i] <= flag_q[i-1];
     end
   end
@@ -263,7 +251,7 @@ module dn_inv2
     ent[1] = {norm_val[2], norm_val[1]};
     ent[2] = {-norm_val[2], norm_val[1]};
     ent[3] = {{MANT_W{1'b0}}, norm_val[3]};
-    out_blk <= exp_clamp(ent, e, norm_zero || void_q[INV2_LAT-1]);
+    out_blk <= exp_clamp(ent, e, norm_zero);
   end
 
   assign out_valid = valid_q[INV2_LAT];

@@ -67,7 +67,9 @@ module tb_dn_inv_units;
   int cycle;
   int passed;
   int failed;
-  int skipped;
+  int out_of_range;
+  int floor_checked;
+  int floor_exp[$];
 
   vec_t inv_vec[$];
   vec_t mul_vec[$];
@@ -225,6 +227,20 @@ module tb_dn_inv_units;
 
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Floor mantissa max(1, min(rhaz(F, E), 2^23 - 1)), written from the formula
+  function automatic int spec_floor(logic [FLOOR_W-1:0] f, int e);
+    longint m;
+    if (e <= 0) begin
+      m = (-e >= 30) ? ((f != '0) ? longint'(FS) + 1 : 0) : longint'(f) << (-e);
+    end else begin
+      m = (e >= 40) ? 0 : (longint'(f) + (longint'(1) << (e - 1))) >> e;
+    end
+    if (m > longint'(FS)) begin
+      m = longint'(FS);
+    end
+    return (m < 1) ? 1 : int'(m);
+  endfunction
+
   function automatic int sign_of(logic [1:0] s);
     return !s[0] ? 0 : (s[1] ? -1 : 1);
   endfunction
@@ -295,6 +311,19 @@ module tb_dn_inv_units;
     add_inv(const_blk(FS, 0, 0, FS, -400), f, "inv2 exponent -400");
     for (int e = -30; e <= 30; e++) begin
       add_inv(const_blk(3 << 20, 1 << 21, -(1 << 20), 5 << 19, e), f, "inv2 exponent sweep");
+    end
+
+    // Every input exponent, with floors of one bit, the reset value, full scale and random
+    for (int e = -512; e <= 511; e++) begin
+      logic [FLOOR_W-1:0] fe;
+      case (e & 3)
+        0: fe = FLOOR_W'(1);
+        1: fe = FLOOR_RESET;
+        2: fe = FLOOR_W'(FS);
+        default: fe = rand_floor();
+      endcase
+      add_inv(const_blk(1 << 22, 1 << 20, 1 << 19, 3 << 20, e), fe, "inv2 every exponent");
+      add_inv(const_blk(0, 0, 0, 0, e), fe, "inv2 zero block, every exponent");
     end
 
     // INV2 random, with junk in the fields it must ignore
@@ -424,7 +453,8 @@ module tb_dn_inv_units;
     cycle = 0;
     passed = 0;
     failed = 0;
-    skipped = 0;
+    out_of_range = 0;
+    floor_checked = 0;
     void'($urandom(32'd20260611));
     build_vectors();
     n_inv = inv_vec.size();
@@ -448,12 +478,10 @@ module tb_dn_inv_units;
         inv_in_floor <= inv_vec[i].floor_reg;
         x = expect_inv(inv_vec[i], in_range);
         if (!in_range) begin
-          // The 10-bit exponent cannot hold the model's result, so it is counted and not compared
-          $display("tb_dn_inv_units: not compared, %s exponent %0d gives %0d", x.name,
-                   inv_vec[i].x.exp, x.raw_exp);
-          x.name = "SKIP";
+          out_of_range++;
         end
         inv_exp.push_back(x);
+        floor_exp.push_back(spec_floor(inv_vec[i].floor_reg, int'(inv_vec[i].x.exp)));
       end
       mul_in_valid <= (i < n_mul);
       if (i < n_mul) begin
@@ -487,9 +515,11 @@ module tb_dn_inv_units;
       $display("FAIL results missing: INV2 %0d, MUL2 %0d, ADD2 %0d", inv_exp.size(),
                mul_exp.size(), add_exp.size());
     end
-    if (skipped != 0) begin
-      $display("tb_dn_inv_units: %0d INV2 results outside the 10-bit exponent range not compared",
-               skipped);
+    $display("tb_dn_inv_units: %0d floor mantissas checked, %0d model exponents outside [-512, 511]",
+             floor_checked, out_of_range);
+    if (floor_exp.size() != 0 || floor_checked != n_inv) begin
+      failed++;
+      $display("FAIL %0d of %0d floor mantissas checked", floor_checked, n_inv);
     end
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
@@ -508,12 +538,29 @@ module tb_dn_inv_units;
       return;
     end
     x = queue.pop_front();
-    if (x.name == "SKIP") begin
-      skipped++;
+    check(unit, x, got, got_flag);
+  endfunction
+
+  // Floor mantissa of INV2 stage 1 against the formula
+  function automatic void check_floor(int got);
+    int want;
+    want = floor_exp.pop_front();
+    floor_checked++;
+    if (got == want) begin
+      passed++;
     end else begin
-      check(unit, x, got, got_flag);
+      failed++;
+      if (failed <= 20) begin
+        $display("FAIL INV2 floor mantissa %0d, expected %0d", got, want);
+      end
     end
   endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && u_inv2.valid_q[1]) begin
+      check_floor(int'(u_inv2.fm1_q));
+    end
+  end
 
   always @(posedge clk) begin
     if (rst_n && inv_out_valid) begin
