@@ -78,6 +78,13 @@ an earlier unit reaches its unit through a fixed-length circular delay line in
 RAM, so only valid bits and the step number travel through flops. Alpha is 94
 cycles. Inverses go to an output ring of 64 granules.
 
+A new block starts as soon as the block before it has issued its last granule,
+whatever the two programs are. When the next block is already formed and the
+output ring has room for it, its first result write follows the last result
+write of the block before it by at most ``INV_II + 1`` cycles (2 cycles at full
+size and 9 at the layout size, checked on every block change by
+``make test-dn_inv``).
+
 ``dn_filt`` keeps up to four granules in flight. The first pass forms
 ``G = A^-1 H^H`` and its row exponents, the second forms ``beta = diag(G H)``,
 a gain stage takes both reciprocals and the SINR, and the third pass writes the
