@@ -75,7 +75,7 @@ feedback banks serve the P = 2, 4 and 8 programs, and only P = 2 runs through
 the filter in this release. A build carries only the programs its ``NLAYER``
 can need. Each operand that a step takes from the rings, the feedback banks or
 an earlier unit reaches its unit through a fixed-length circular delay line in
-RAM, so only valid bits and the step number travel through flops. Alpha is 94
+RAM, so only valid bits and the step number travel through flops. Alpha is 102
 cycles. Inverses go to an output ring of 64 granules.
 
 A new block starts as soon as the block before it has issued its last granule,

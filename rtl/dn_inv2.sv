@@ -17,8 +17,10 @@ module dn_inv2
   localparam int DET_W = 2 * MANT_W + 1;
   localparam int K_W = 7;
   localparam int PROD_W = MANT_W + RECIP_W + 1;
-  localparam int RECIP_STAGE = 7;
-  localparam int NORM_STAGE = 13;
+  localparam int HALF_W = MANT_W / 2;
+  localparam int R_LO_W = RECIP_W - HALF_W;
+  localparam int RECIP_STAGE = 8;
+  localparam int NORM_STAGE = 14;
 
   // Stage 1: operands and floor mantissa
   logic signed [MANT_W-1:0] a1_q;
@@ -34,26 +36,35 @@ module dn_inv2
   logic signed [MANT_W-1:0] bi2_q;
   logic [MANT_W-1:0] fm2_q;
 
-  // Stages 3 to 7: determinant
-  logic [2*MANT_W-1:0] pad3_q;
-  logic [2*MANT_W-1:0] pbr3_q;
-  logic [2*MANT_W-1:0] pbi3_q;
+  // Stages 3 to 8: determinant
+  logic [MANT_W+HALF_W-1:0] pad_lo3_q;
+  logic [MANT_W+HALF_W-1:0] pad_hi3_q;
+  logic signed [MANT_W+HALF_W:0] pbr_lo3_q;
+  logic signed [MANT_W+HALF_W-1:0] pbr_hi3_q;
+  logic signed [MANT_W+HALF_W:0] pbi_lo3_q;
+  logic signed [MANT_W+HALF_W-1:0] pbi_hi3_q;
   logic [2*MANT_W-1:0] fdet3_q;
+  logic [2*MANT_W-1:0] pad4_q;
+  logic [2*MANT_W-1:0] pbr4_q;
+  logic [2*MANT_W-1:0] pbi4_q;
   logic [2*MANT_W-1:0] fdet4_q;
-  logic signed [DET_W-1:0] det4_q;
-  logic [DET_W-1:0] det5_q;
+  logic [2*MANT_W-1:0] fdet5_q;
+  logic signed [DET_W-1:0] det5_q;
   logic [DET_W-1:0] det6_q;
-  logic signed [K_W-1:0] k6_q;
-  logic [MANT_W-1:0] dn7_q;
+  logic [DET_W-1:0] det7_q;
+  logic signed [K_W-1:0] k7_q;
+  logic [MANT_W-1:0] dn8_q;
 
-  // Stage 13: products with the reciprocal
-  logic [3:0][PROD_W-1:0] prod13_q;
+  // Stages 14 and 15: products with the reciprocal
+  logic signed [MANT_W+R_LO_W:0] lo14_q[4];
+  logic signed [MANT_W+HALF_W:0] hi14_q[4];
+  logic [3:0][PROD_W-1:0] prod15_q;
 
   // Sideband delay lines, indexed by stage
   logic [INV2_LAT:1] valid_q;
   logic [INV2_LAT:2] flag_q;
   logic signed [BEXP_W-1:0] exp_q[1:INV2_LAT-1];
-  logic signed [K_W-1:0] k_q[7:INV2_LAT-1];
+  logic signed [K_W-1:0] k_q[8:INV2_LAT-1];
   logic [MANT_W-1:0] ap_q[3:NORM_STAGE-1];
   logic [MANT_W-1:0] dp_q[3:NORM_STAGE-1];
   logic signed [MANT_W-1:0] br_q[3:NORM_STAGE-1];
@@ -78,21 +89,6 @@ module dn_inv2
       end
     end
     return n;
-  endfunction
-
-  function automatic logic [2*MANT_W-1:0] square(input logic signed [MANT_W-1:0] v);
-    logic signed [2*MANT_W-1:0] w;
-    w = (2 * MANT_W)'(v);
-    return w * w;
-  endfunction
-
-  function automatic logic [PROD_W-1:0] scale(input logic signed [MANT_W-1:0] v,
-                                              input logic [RECIP_W-1:0] r, input logic neg);
-    logic signed [PROD_W-1:0] w;
-    logic signed [PROD_W-1:0] p;
-    w = PROD_W'(v);
-    p = w * $signed(PROD_W'(r));
-    return neg ? -p : p;
   endfunction
 
   // Floor mantissa rhaz(F, E), limited to [1, full scale]
@@ -132,8 +128,8 @@ module dn_inv2
     for (int i = 2; i < INV2_LAT; i++) begin
       exp_q[i] <= exp_q[i-1];
     end
-    k_q[7] <= k6_q;
-    for (int i = 8; i < INV2_LAT; i++) begin
+    k_q[8] <= k7_q;
+    for (int i = 9; i < INV2_LAT; i++) begin
       k_q[i] <= k_q[i-1];
     end
     ap_q[3] <= ap2_q;
@@ -166,34 +162,45 @@ module dn_inv2
     fm2_q <= fm1_q;
   end
 
-  // Stage 3: squares and the pivot product
+  // Stage 3: partial products of a' d' and |b|^2, split at the middle of the second factor
   always_ff @(posedge clk) begin
-    pad3_q  <= ap2_q * dp2_q;
-    pbr3_q  <= square(br2_q);
-    pbi3_q  <= square(bi2_q);
-    fdet3_q <= (2 * MANT_W)'(fm2_q) << (MANT_W - 1);
+    pad_lo3_q <= ap2_q * dp2_q[HALF_W-1:0];
+    pad_hi3_q <= ap2_q * dp2_q[MANT_W-1:HALF_W];
+    pbr_lo3_q <= br2_q * $signed({1'b0, br2_q[HALF_W-1:0]});
+    pbr_hi3_q <= br2_q * $signed(br2_q[MANT_W-1:HALF_W]);
+    pbi_lo3_q <= bi2_q * $signed({1'b0, bi2_q[HALF_W-1:0]});
+    pbi_hi3_q <= bi2_q * $signed(bi2_q[MANT_W-1:HALF_W]);
+    fdet3_q   <= (2 * MANT_W)'(fm2_q) << (MANT_W - 1);
   end
 
-  // Stage 4: determinant
+  // Stage 4: sum the partial products
   always_ff @(posedge clk) begin
-    det4_q  <= $signed({1'b0, pad3_q}) - $signed({1'b0, pbr3_q}) - $signed({1'b0, pbi3_q});
+    pad4_q  <= ((2 * MANT_W)'(pad_hi3_q) << HALF_W) + (2 * MANT_W)'(pad_lo3_q);
+    pbr4_q  <= ((2 * MANT_W)'(pbr_hi3_q) <<< HALF_W) + (2 * MANT_W)'(pbr_lo3_q);
+    pbi4_q  <= ((2 * MANT_W)'(pbi_hi3_q) <<< HALF_W) + (2 * MANT_W)'(pbi_lo3_q);
     fdet4_q <= fdet3_q;
   end
 
-  // Stage 5: replace a determinant below the floor
+  // Stage 5: determinant
   always_ff @(posedge clk) begin
-    if (det4_q < $signed({1'b0, fdet4_q})) begin
-      det5_q <= {1'b0, fdet4_q};
+    det5_q  <= $signed({1'b0, pad4_q}) - $signed({1'b0, pbr4_q}) - $signed({1'b0, pbi4_q});
+    fdet5_q <= fdet4_q;
+  end
+
+  // Stage 6: replace a determinant below the floor
+  always_ff @(posedge clk) begin
+    if (det5_q < $signed({1'b0, fdet5_q})) begin
+      det6_q <= {1'b0, fdet5_q};
     end else begin
-      det5_q <= det4_q;
+      det6_q <= det5_q;
     end
   end
 
-  // Stages 6 and 7: normalize to [2^23, 2^24)
+  // Stages 7 and 8: normalize to [2^23, 2^24)
   always_ff @(posedge clk) begin
-    det6_q <= det5_q;
-    k6_q   <= $signed(bitlen(det5_q)) - K_W'(MANT_W);
-    dn7_q  <= MANT_W'(det6_q >> k6_q);
+    det7_q <= det6_q;
+    k7_q   <= $signed(bitlen(det6_q)) - K_W'(MANT_W);
+    dn8_q  <= MANT_W'(det7_q >> k7_q);
   end
 
   // Flag a raised pivot or a replaced determinant
@@ -205,8 +212,9 @@ module dn_inv2
     ));
     flag_q[3] <= flag_q[2];
     flag_q[4] <= flag_q[3];
-    flag_q[5] <= flag_q[4] || (det4_q < $signed({1'b0, fdet4_q}));
-    for (int i = 6; i <= INV2_LAT; i++) begin
+    flag_q[5] <= flag_q[4];
+    flag_q[6] <= flag_q[5] || (det5_q < $signed({1'b0, fdet5_q}));
+    for (int i = 7; i <= INV2_LAT; i++) begin
       flag_q[i] <= flag_q[i-1];
     end
   end
@@ -215,19 +223,33 @@ module dn_inv2
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (valid_q[RECIP_STAGE]),
-      .in_x     (dn7_q),
+      .in_x     (dn8_q),
       .in_tag   (1'b0),
       .out_valid(recip_valid),
       .out_y    (recip_y),
       .out_tag  (recip_tag)
   );
 
-  // Stage 13: scaled adjugate, d' r, -b r, a' r
+  // Stage 14: partial products of the scaled adjugate d' r, -b r, a' r
   always_ff @(posedge clk) begin
-    prod13_q[0] <= scale($signed({1'b0, dp_q[NORM_STAGE-1][MANT_W-2:0]}), recip_y, 1'b0);
-    prod13_q[1] <= scale(br_q[NORM_STAGE-1], recip_y, 1'b1);
-    prod13_q[2] <= scale(bi_q[NORM_STAGE-1], recip_y, 1'b1);
-    prod13_q[3] <= scale($signed({1'b0, ap_q[NORM_STAGE-1][MANT_W-2:0]}), recip_y, 1'b0);
+    logic signed [MANT_W-1:0] v[4];
+    v[0] = $signed({1'b0, dp_q[NORM_STAGE-1][MANT_W-2:0]});
+    v[1] = br_q[NORM_STAGE-1];
+    v[2] = bi_q[NORM_STAGE-1];
+    v[3] = $signed({1'b0, ap_q[NORM_STAGE-1][MANT_W-2:0]});
+    for (int i = 0; i < 4; i++) begin
+      lo14_q[i] <= v[i] * $signed({1'b0, recip_y[R_LO_W-1:0]});
+      hi14_q[i] <= v[i] * $signed({1'b0, recip_y[RECIP_W-1:R_LO_W]});
+    end
+  end
+
+  // Stage 15: sum the partial products, negate b r
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < 4; i++) begin
+      logic signed [PROD_W-1:0] p;
+      p = (PROD_W'(hi14_q[i]) <<< R_LO_W) + PROD_W'(lo14_q[i]);
+      prod15_q[i] <= (i == 1 || i == 2) ? -p : p;
+    end
   end
 
   dn_inv_bnorm #(
@@ -236,13 +258,13 @@ module dn_inv2
       .OUT_W(MANT_W)
   ) u_norm (
       .clk      (clk),
-      .in_val   (prod13_q),
+      .in_val   (prod15_q),
       .out_val  (norm_val),
       .out_shift(norm_shift),
       .out_zero (norm_zero)
   );
 
-  // Stage 18: exponent and Hermitian output block
+  // Stage 20: exponent and Hermitian output block
   always_ff @(posedge clk) begin
     logic signed [XEXP_W-1:0] e;
     logic [3:0][ENT_W-1:0] ent;

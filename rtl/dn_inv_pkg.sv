@@ -42,8 +42,8 @@ package dn_inv_pkg;
   endfunction
 
   // Unit latencies, input port to registered output
-  localparam int INV2_LAT = 18;
-  localparam int MUL2_LAT = 9;
+  localparam int INV2_LAT = 20;
+  localparam int MUL2_LAT = 10;
   localparam int ADD2_LAT = 10;
 
   // Datapath slots in chain order

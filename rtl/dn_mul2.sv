@@ -18,7 +18,10 @@ module dn_mul2
   localparam int P_W = 2 * MANT_W;
   localparam int T_W = P_W + 1;
   localparam int S_W = P_W + 2;
-  localparam int NORM_STAGE = 4;
+  localparam int HALF_W = MANT_W / 2;
+  localparam int LO_W = MANT_W + HALF_W + 1;
+  localparam int HI_W = MANT_W + HALF_W;
+  localparam int NORM_STAGE = 5;
 
   // Stage 1: routed operands per entry and term, {xr, xi, yr, yi}
   logic signed [MANT_W-1:0] op1_q[4][2][4];
@@ -26,15 +29,22 @@ module dn_mul2
   logic conj_y1_q;
   logic neg1_q;
 
-  // Stage 2: real products {xr yr, xi yi, xr yi, xi yr}
-  logic signed [P_W-1:0] prod2_q[4][2][4];
+  // Stage 2: partial products of the real products {xr yr, xi yi, xr yi, xi yr}
+  logic signed [LO_W-1:0] lo2_q[4][2][4];
+  logic signed [HI_W-1:0] hi2_q[4][2][4];
   logic conj_x2_q;
   logic conj_y2_q;
   logic neg2_q;
 
-  // Stages 3 and 4: complex products and entry sums
-  logic signed [T_W-1:0] term3_q[4][2][2];
-  logic [7:0][S_W-1:0] sum4_q;
+  // Stage 3: real products
+  logic signed [P_W-1:0] prod3_q[4][2][4];
+  logic conj_x3_q;
+  logic conj_y3_q;
+  logic neg3_q;
+
+  // Stages 4 and 5: complex products and entry sums
+  logic signed [T_W-1:0] term4_q[4][2][2];
+  logic [7:0][S_W-1:0] sum5_q;
 
   logic [MUL2_LAT:1] valid_q;
   logic signed [XEXP_W-1:0] exp_q[1:MUL2_LAT-1];
@@ -81,14 +91,18 @@ module dn_mul2
     end
   end
 
-  // Stage 2: multiply
+  // Stage 2: split each multiply at the middle of the y operand
   always_ff @(posedge clk) begin
     for (int e = 0; e < 4; e++) begin
       for (int k = 0; k < 2; k++) begin
-        prod2_q[e][k][0] <= P_W'(op1_q[e][k][0]) * P_W'(op1_q[e][k][2]);
-        prod2_q[e][k][1] <= P_W'(op1_q[e][k][1]) * P_W'(op1_q[e][k][3]);
-        prod2_q[e][k][2] <= P_W'(op1_q[e][k][0]) * P_W'(op1_q[e][k][3]);
-        prod2_q[e][k][3] <= P_W'(op1_q[e][k][1]) * P_W'(op1_q[e][k][2]);
+        for (int m = 0; m < 4; m++) begin
+          logic signed [MANT_W-1:0] a;
+          logic signed [MANT_W-1:0] b;
+          a = op1_q[e][k][m%2];
+          b = (m == 0 || m == 3) ? op1_q[e][k][2] : op1_q[e][k][3];
+          lo2_q[e][k][m] <= LO_W'(a) * $signed({1'b0, b[HALF_W-1:0]});
+          hi2_q[e][k][m] <= HI_W'(a) * HI_W'($signed(b[MANT_W-1:HALF_W]));
+        end
       end
     end
     conj_x2_q <= conj_x1_q;
@@ -96,7 +110,21 @@ module dn_mul2
     neg2_q <= neg1_q;
   end
 
-  // Stage 3: complex products, with conjugation and negation folded into the signs
+  // Stage 3: sum the partial products
+  always_ff @(posedge clk) begin
+    for (int e = 0; e < 4; e++) begin
+      for (int k = 0; k < 2; k++) begin
+        for (int m = 0; m < 4; m++) begin
+          prod3_q[e][k][m] <= (P_W'(hi2_q[e][k][m]) <<< HALF_W) + P_W'(lo2_q[e][k][m]);
+        end
+      end
+    end
+    conj_x3_q <= conj_x2_q;
+    conj_y3_q <= conj_y2_q;
+    neg3_q <= neg2_q;
+  end
+
+  // Stage 4: complex products, with conjugation and negation folded into the signs
   always_ff @(posedge clk) begin
     for (int e = 0; e < 4; e++) begin
       for (int k = 0; k < 2; k++) begin
@@ -104,25 +132,25 @@ module dn_mul2
         logic signed [T_W-1:0] ii;
         logic signed [T_W-1:0] ri;
         logic signed [T_W-1:0] ir;
-        rr = T_W'(prod2_q[e][k][0]);
-        ii = T_W'(prod2_q[e][k][1]);
-        ri = T_W'(prod2_q[e][k][2]);
-        ir = T_W'(prod2_q[e][k][3]);
-        if (conj_x2_q ^ conj_y2_q) begin
-          term3_q[e][k][0] <= neg2_q ? -rr - ii : rr + ii;
+        rr = T_W'(prod3_q[e][k][0]);
+        ii = T_W'(prod3_q[e][k][1]);
+        ri = T_W'(prod3_q[e][k][2]);
+        ir = T_W'(prod3_q[e][k][3]);
+        if (conj_x3_q ^ conj_y3_q) begin
+          term4_q[e][k][0] <= neg3_q ? -rr - ii : rr + ii;
         end else begin
-          term3_q[e][k][0] <= neg2_q ? ii - rr : rr - ii;
+          term4_q[e][k][0] <= neg3_q ? ii - rr : rr - ii;
         end
-        term3_q[e][k][1] <= ((conj_y2_q ^ neg2_q) ? -ri : ri) + ((conj_x2_q ^ neg2_q) ? -ir : ir);
+        term4_q[e][k][1] <= ((conj_y3_q ^ neg3_q) ? -ri : ri) + ((conj_x3_q ^ neg3_q) ? -ir : ir);
       end
     end
   end
 
-  // Stage 4: sum the two terms of each entry
+  // Stage 5: sum the two terms of each entry
   always_ff @(posedge clk) begin
     for (int e = 0; e < 4; e++) begin
       for (int c = 0; c < 2; c++) begin
-        sum4_q[2*e+c] <= S_W'(term3_q[e][0][c]) + S_W'(term3_q[e][1][c]);
+        sum5_q[2*e+c] <= S_W'(term4_q[e][0][c]) + S_W'(term4_q[e][1][c]);
       end
     end
   end
@@ -133,7 +161,7 @@ module dn_mul2
       .OUT_W(MANT_W)
   ) u_norm (
       .clk      (clk),
-      .in_val   (sum4_q),
+      .in_val   (sum5_q),
       .out_val  (norm_val),
       .out_shift(norm_shift),
       .out_zero (norm_zero)
