@@ -75,8 +75,48 @@ feedback banks serve the P = 2, 4 and 8 programs, and only P = 2 runs through
 the filter in this release. A build carries only the programs its ``NLAYER``
 can need. Each operand that a step takes from the rings, the feedback banks or
 an earlier unit reaches its unit through a fixed-length circular delay line in
-RAM, so only valid bits and the step number travel through flops. Alpha is 102
-cycles. Inverses go to an output ring of 64 granules.
+RAM, so only valid bits and the step number travel through flops. Inverses go
+to an output ring of 64 granules.
+
+Every 24-bit multiply in MUL2 and INV2 is split into two partial products
+against the halves of its second factor, which are added in the next stage.
+``INV_II`` narrows the units as well as the issue rate. At ``INV_II = k`` a
+MUL2 forms its eight complex product terms over k cycles with 8 / k lanes, an
+ADD2 aligns and adds its eight components over k cycles, and an INV2 spreads
+its three determinant products over up to three cycles and its four adjugate
+products over up to four. The results are gathered and normalized once all
+phases are in. Each phase adds one cycle to its unit's latency. Alpha is the
+two fetch cycles plus the latencies of the eight units in chain order, and
+``alpha_of`` in ``dn_inv_pkg`` computes it for a given ``INV_II``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``INV_II``
+     - INV2 latency
+     - MUL2 latency
+     - ADD2 latency
+   * - 1
+     - 20
+     - 10
+     - 10
+   * - 2
+     - 22
+     - 11
+     - 11
+   * - 4
+     - 25
+     - 13
+     - 13
+   * - 8
+     - 25
+     - 17
+     - 17
+
+Because granules enter the datapath at most once every ``INV_II`` cycles, a
+delay line of ``d`` cycles keeps one word per ``INV_II`` cycles of delay
+(``(d + 2 INV_II - 2) / INV_II`` words in integer division, rounded up to a
+power of two).
 
 A new block starts as soon as the block before it has issued its last granule,
 whatever the two programs are. When the next block is already formed and the

@@ -110,7 +110,8 @@ module dn_inv
   );
 
   dn_inv_xbar #(
-      .PB(PB)
+      .PB    (PB),
+      .INV_II(INV_II)
   ) u_xbar (
       .clk       (clk),
       .rst_n     (rst_n),

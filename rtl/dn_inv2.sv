@@ -3,7 +3,9 @@
 module dn_inv2
   import dn_pkg::*;
   import dn_inv_pkg::*;
-(
+#(
+    parameter int INV_II = 1
+) (
     input  logic                  clk,
     input  logic                  rst_n,
     input  logic                  in_valid,
@@ -19,10 +21,25 @@ module dn_inv2
   localparam int PROD_W = MANT_W + RECIP_W + 1;
   localparam int HALF_W = MANT_W / 2;
   localparam int R_LO_W = RECIP_W - HALF_W;
-  localparam int RECIP_STAGE = 8;
-  localparam int NORM_STAGE = 14;
+  localparam int LAT = inv2_lat(INV_II);
 
-  // Stage 1: operands and floor mantissa
+  // The three determinant products and the four adjugate products are each
+  // spread over up to INV_II cycles. Every stage after the determinant
+  // products moves by DET_SHIFT, and the output by SCALE_SHIFT more.
+  localparam int DET_PHASES = serial_phases(INV_II, 3);
+  localparam int DET_LANES = (3 + DET_PHASES - 1) / DET_PHASES;
+  localparam int SCALE_PHASES = serial_phases(INV_II, 4);
+  localparam int SCALE_LANES = 4 / SCALE_PHASES;
+  localparam int DET_SHIFT = DET_PHASES - 1;
+  localparam int SCALE_SHIFT = SCALE_PHASES - 1;
+  localparam int DET_STAGE = 5 + DET_SHIFT;
+  localparam int RECIP_STAGE = 8 + DET_SHIFT;
+  localparam int SCALE_STAGE = 14 + DET_SHIFT;
+  localparam int K_LAST = 19 + SCALE_SHIFT;
+  localparam int FLAG_LAST = LAT - DET_SHIFT;
+  localparam int PH_W = 2;
+
+  // Stage 1: operands and floor mantissa, held for the determinant phases
   logic signed [MANT_W-1:0] a1_q;
   logic signed [MANT_W-1:0] br1_q;
   logic signed [MANT_W-1:0] bi1_q;
@@ -36,18 +53,17 @@ module dn_inv2
   logic signed [MANT_W-1:0] bi2_q;
   logic [MANT_W-1:0] fm2_q;
 
-  // Stages 3 to 8: determinant
-  logic [MANT_W+HALF_W-1:0] pad_lo3_q;
-  logic [MANT_W+HALF_W-1:0] pad_hi3_q;
-  logic signed [MANT_W+HALF_W:0] pbr_lo3_q;
-  logic signed [MANT_W+HALF_W-1:0] pbr_hi3_q;
-  logic signed [MANT_W+HALF_W:0] pbi_lo3_q;
-  logic signed [MANT_W+HALF_W-1:0] pbi_hi3_q;
+  // Stages 3 and 4: a' d', re(b)^2 and im(b)^2 as partial products, then gathered
+  logic [PH_W-1:0] det_phase;
+  logic signed [MANT_W+HALF_W:0] det_lo3_q[DET_LANES];
+  logic signed [MANT_W+HALF_W-1:0] det_hi3_q[DET_LANES];
+  logic [PH_W-1:0] det_ph3_q;
+  logic det_act3_q;
+  logic [2:0][2*MANT_W-1:0] det_prod_q;
   logic [2*MANT_W-1:0] fdet3_q;
-  logic [2*MANT_W-1:0] pad4_q;
-  logic [2*MANT_W-1:0] pbr4_q;
-  logic [2*MANT_W-1:0] pbi4_q;
   logic [2*MANT_W-1:0] fdet4_q;
+
+  // Stages 5 to 8: determinant, floor and normalization
   logic [2*MANT_W-1:0] fdet5_q;
   logic signed [DET_W-1:0] det5_q;
   logic [DET_W-1:0] det6_q;
@@ -55,20 +71,23 @@ module dn_inv2
   logic signed [K_W-1:0] k7_q;
   logic [MANT_W-1:0] dn8_q;
 
-  // Stages 14 and 15: products with the reciprocal
-  logic signed [MANT_W+R_LO_W:0] lo14_q[4];
-  logic signed [MANT_W+HALF_W:0] hi14_q[4];
-  logic [3:0][PROD_W-1:0] prod15_q;
+  // Scale stages: products with the reciprocal, then gathered
+  logic [PH_W-1:0] scale_phase;
+  logic signed [MANT_W+R_LO_W:0] scale_lo_q[SCALE_LANES];
+  logic signed [MANT_W+HALF_W:0] scale_hi_q[SCALE_LANES];
+  logic [PH_W-1:0] scale_ph_q;
+  logic scale_act_q;
+  logic [3:0][PROD_W-1:0] scale_prod_q;
 
   // Sideband delay lines, indexed by stage
-  logic [INV2_LAT:1] valid_q;
-  logic [INV2_LAT:2] flag_q;
-  logic signed [BEXP_W-1:0] exp_q[1:INV2_LAT-1];
-  logic signed [K_W-1:0] k_q[8:INV2_LAT-1];
-  logic [MANT_W-1:0] ap_q[3:NORM_STAGE-1];
-  logic [MANT_W-1:0] dp_q[3:NORM_STAGE-1];
-  logic signed [MANT_W-1:0] br_q[3:NORM_STAGE-1];
-  logic signed [MANT_W-1:0] bi_q[3:NORM_STAGE-1];
+  logic [LAT:1] valid_q;
+  logic [FLAG_LAST:2] flag_q;
+  logic signed [BEXP_W-1:0] exp_q[1:LAT-1];
+  logic signed [K_W-1:0] k_q[8:K_LAST];
+  logic [MANT_W-1:0] ap_q[3:SCALE_STAGE-1];
+  logic [MANT_W-1:0] dp_q[3:SCALE_STAGE-1];
+  logic signed [MANT_W-1:0] br_q[3:SCALE_STAGE-1];
+  logic signed [MANT_W-1:0] bi_q[3:SCALE_STAGE-1];
 
   // The reciprocal's own valid repeats valid_q and is left unused
   /* verilator lint_off UNUSEDSIGNAL */
@@ -119,24 +138,24 @@ module dn_inv2
     if (!rst_n) begin
       valid_q <= '0;
     end else begin
-      valid_q <= {valid_q[INV2_LAT-1:1], in_valid};
+      valid_q <= {valid_q[LAT-1:1], in_valid};
     end
   end
 
   always_ff @(posedge clk) begin
     exp_q[1] <= in_blk.exp;
-    for (int i = 2; i < INV2_LAT; i++) begin
+    for (int i = 2; i < LAT; i++) begin
       exp_q[i] <= exp_q[i-1];
     end
     k_q[8] <= k7_q;
-    for (int i = 9; i < INV2_LAT; i++) begin
+    for (int i = 9; i <= K_LAST; i++) begin
       k_q[i] <= k_q[i-1];
     end
     ap_q[3] <= ap2_q;
     dp_q[3] <= dp2_q;
     br_q[3] <= br2_q;
     bi_q[3] <= bi2_q;
-    for (int i = 4; i < NORM_STAGE; i++) begin
+    for (int i = 4; i < SCALE_STAGE; i++) begin
       ap_q[i] <= ap_q[i-1];
       dp_q[i] <= dp_q[i-1];
       br_q[i] <= br_q[i-1];
@@ -146,61 +165,159 @@ module dn_inv2
 
   // Stage 1: unpack and scale the floor to the block exponent
   always_ff @(posedge clk) begin
-    a1_q  <= in_blk.ent[0][MANT_W-1:0];
-    br1_q <= in_blk.ent[1][MANT_W-1:0];
-    bi1_q <= in_blk.ent[1][ENT_W-1:MANT_W];
-    d1_q  <= in_blk.ent[3][MANT_W-1:0];
-    fm1_q <= floor_mant(in_floor, in_blk.exp);
+    if (in_valid) begin
+      a1_q  <= in_blk.ent[0][MANT_W-1:0];
+      br1_q <= in_blk.ent[1][MANT_W-1:0];
+      bi1_q <= in_blk.ent[1][ENT_W-1:MANT_W];
+      d1_q  <= in_blk.ent[3][MANT_W-1:0];
+      fm1_q <= floor_mant(in_floor, in_blk.exp);
+    end
   end
 
   // Stage 2: raise the pivots to the floor
   always_ff @(posedge clk) begin
-    ap2_q <= (a1_q < $signed({1'b0, fm1_q[MANT_W-2:0]})) ? fm1_q : a1_q;
-    dp2_q <= (d1_q < $signed({1'b0, fm1_q[MANT_W-2:0]})) ? fm1_q : d1_q;
-    br2_q <= br1_q;
-    bi2_q <= bi1_q;
-    fm2_q <= fm1_q;
-  end
-
-  // Stage 3: partial products of a' d' and |b|^2, split at the middle of the second factor
-  always_ff @(posedge clk) begin
-    pad_lo3_q <= ap2_q * dp2_q[HALF_W-1:0];
-    pad_hi3_q <= ap2_q * dp2_q[MANT_W-1:HALF_W];
-    pbr_lo3_q <= br2_q * $signed({1'b0, br2_q[HALF_W-1:0]});
-    pbr_hi3_q <= br2_q * $signed(br2_q[MANT_W-1:HALF_W]);
-    pbi_lo3_q <= bi2_q * $signed({1'b0, bi2_q[HALF_W-1:0]});
-    pbi_hi3_q <= bi2_q * $signed(bi2_q[MANT_W-1:HALF_W]);
-    fdet3_q   <= (2 * MANT_W)'(fm2_q) << (MANT_W - 1);
-  end
-
-  // Stage 4: sum the partial products
-  always_ff @(posedge clk) begin
-    pad4_q  <= ((2 * MANT_W)'(pad_hi3_q) << HALF_W) + (2 * MANT_W)'(pad_lo3_q);
-    pbr4_q  <= ((2 * MANT_W)'(pbr_hi3_q) <<< HALF_W) + (2 * MANT_W)'(pbr_lo3_q);
-    pbi4_q  <= ((2 * MANT_W)'(pbi_hi3_q) <<< HALF_W) + (2 * MANT_W)'(pbi_lo3_q);
-    fdet4_q <= fdet3_q;
-  end
-
-  // Stage 5: determinant
-  always_ff @(posedge clk) begin
-    det5_q  <= $signed({1'b0, pad4_q}) - $signed({1'b0, pbr4_q}) - $signed({1'b0, pbi4_q});
-    fdet5_q <= fdet4_q;
-  end
-
-  // Stage 6: replace a determinant below the floor
-  always_ff @(posedge clk) begin
-    if (det5_q < $signed({1'b0, fdet5_q})) begin
-      det6_q <= {1'b0, fdet5_q};
-    end else begin
-      det6_q <= det5_q;
+    if (valid_q[1]) begin
+      ap2_q <= (a1_q < $signed({1'b0, fm1_q[MANT_W-2:0]})) ? fm1_q : a1_q;
+      dp2_q <= (d1_q < $signed({1'b0, fm1_q[MANT_W-2:0]})) ? fm1_q : d1_q;
+      br2_q <= br1_q;
+      bi2_q <= bi1_q;
+      fm2_q <= fm1_q;
     end
   end
 
-  // Stages 7 and 8: normalize to [2^23, 2^24)
+  // Count the determinant and adjugate phases. Inputs come at least INV_II
+  // cycles apart, and every register read in a phase holds that long.
+  if (DET_PHASES > 1) begin : g_det_serial
+    logic [PH_W-1:0] phase_q;
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        phase_q <= '0;
+      end else if (valid_q[2]) begin
+        phase_q <= PH_W'(1);
+      end else if (phase_q != '0) begin
+        phase_q <= (phase_q == PH_W'(DET_PHASES - 1)) ? '0 : phase_q + 1'b1;
+      end
+    end
+    assign det_phase = valid_q[2] ? '0 : phase_q;
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        det_act3_q <= 1'b0;
+      end else begin
+        det_act3_q <= valid_q[2] || phase_q != '0;
+      end
+    end
+  end else begin : g_det_parallel
+    assign det_phase = '0;
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        det_act3_q <= 1'b0;
+      end else begin
+        det_act3_q <= valid_q[2];
+      end
+    end
+  end
+
+  if (SCALE_PHASES > 1) begin : g_scale_serial
+    logic [PH_W-1:0] phase_q;
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        phase_q <= '0;
+      end else if (valid_q[SCALE_STAGE-1]) begin
+        phase_q <= PH_W'(1);
+      end else if (phase_q != '0) begin
+        phase_q <= (phase_q == PH_W'(SCALE_PHASES - 1)) ? '0 : phase_q + 1'b1;
+      end
+    end
+    assign scale_phase = valid_q[SCALE_STAGE-1] ? '0 : phase_q;
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        scale_act_q <= 1'b0;
+      end else begin
+        scale_act_q <= valid_q[SCALE_STAGE-1] || phase_q != '0;
+      end
+    end
+  end else begin : g_scale_parallel
+    assign scale_phase = '0;
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        scale_act_q <= 1'b0;
+      end else begin
+        scale_act_q <= valid_q[SCALE_STAGE-1];
+      end
+    end
+  end
+
+  // Stage 3: partial products of a' d', re(b)^2 and im(b)^2, split at the
+  // middle of the second factor. The pivots are below 2^23, so they are
+  // taken as signed.
   always_ff @(posedge clk) begin
-    det7_q <= det6_q;
-    k7_q   <= $signed(bitlen(det6_q)) - K_W'(MANT_W);
-    dn8_q  <= MANT_W'(det7_q >> k7_q);
+    for (int l = 0; l < DET_LANES; l++) begin
+      int q;
+      logic signed [MANT_W-1:0] a;
+      logic signed [MANT_W-1:0] b;
+      q = int'(det_phase) * DET_LANES + l;
+      case (q)
+        0: begin
+          a = $signed({1'b0, ap2_q[MANT_W-2:0]});
+          b = $signed({1'b0, dp2_q[MANT_W-2:0]});
+        end
+        1: begin
+          a = br2_q;
+          b = br2_q;
+        end
+        default: begin
+          a = bi2_q;
+          b = bi2_q;
+        end
+      endcase
+      det_lo3_q[l] <= a * $signed({1'b0, b[HALF_W-1:0]});
+      det_hi3_q[l] <= a * $signed(b[MANT_W-1:HALF_W]);
+    end
+    det_ph3_q <= det_phase;
+    fdet3_q   <= (2 * MANT_W)'(fm2_q) << (MANT_W - 1);
+  end
+
+  // Stage 4: sum the partial products into the product's gather register
+  always_ff @(posedge clk) begin
+    if (det_act3_q) begin
+      for (int l = 0; l < DET_LANES; l++) begin
+        int q;
+        q = int'(det_ph3_q) * DET_LANES + l;
+        if (q < 3) begin
+          det_prod_q[q] <= ((2 * MANT_W)'(det_hi3_q[l]) <<< HALF_W) + (2 * MANT_W)'(det_lo3_q[l]);
+        end
+      end
+    end
+    fdet4_q <= fdet3_q;
+  end
+
+  // Determinant, from here on one step per granule. The steps hold their
+  // result until the next granule, so the reciprocal input stays put for
+  // every adjugate phase.
+  always_ff @(posedge clk) begin
+    if (valid_q[DET_STAGE-1]) begin
+      det5_q <= $signed({1'b0, det_prod_q[0]}) - $signed({1'b0, det_prod_q[1]}) -
+          $signed({1'b0, det_prod_q[2]});
+    end
+    fdet5_q <= fdet4_q;
+  end
+
+  // Replace a determinant below the floor
+  always_ff @(posedge clk) begin
+    if (valid_q[DET_STAGE]) begin
+      det6_q <= (det5_q < $signed({1'b0, fdet5_q})) ? {1'b0, fdet5_q} : det5_q;
+    end
+  end
+
+  // Normalize to [2^23, 2^24)
+  always_ff @(posedge clk) begin
+    if (valid_q[DET_STAGE+1]) begin
+      det7_q <= det6_q;
+      k7_q   <= $signed(bitlen(det6_q)) - K_W'(MANT_W);
+    end
+    if (valid_q[DET_STAGE+2]) begin
+      dn8_q <= MANT_W'(det7_q >> k7_q);
+    end
   end
 
   // Flag a raised pivot or a replaced determinant
@@ -214,7 +331,7 @@ module dn_inv2
     flag_q[4] <= flag_q[3];
     flag_q[5] <= flag_q[4];
     flag_q[6] <= flag_q[5] || (det5_q < $signed({1'b0, fdet5_q}));
-    for (int i = 7; i <= INV2_LAT; i++) begin
+    for (int i = 7; i <= FLAG_LAST; i++) begin
       flag_q[i] <= flag_q[i-1];
     end
   end
@@ -230,25 +347,34 @@ module dn_inv2
       .out_tag  (recip_tag)
   );
 
-  // Stage 14: partial products of the scaled adjugate d' r, -b r, a' r
+  // Scale stage: partial products of the adjugate d' r, -b r, a' r
   always_ff @(posedge clk) begin
-    logic signed [MANT_W-1:0] v[4];
-    v[0] = $signed({1'b0, dp_q[NORM_STAGE-1][MANT_W-2:0]});
-    v[1] = br_q[NORM_STAGE-1];
-    v[2] = bi_q[NORM_STAGE-1];
-    v[3] = $signed({1'b0, ap_q[NORM_STAGE-1][MANT_W-2:0]});
-    for (int i = 0; i < 4; i++) begin
-      lo14_q[i] <= v[i] * $signed({1'b0, recip_y[R_LO_W-1:0]});
-      hi14_q[i] <= v[i] * $signed({1'b0, recip_y[RECIP_W-1:R_LO_W]});
+    for (int l = 0; l < SCALE_LANES; l++) begin
+      int q;
+      logic signed [MANT_W-1:0] v;
+      q = int'(scale_phase) * SCALE_LANES + l;
+      case (q)
+        0: v = $signed({1'b0, dp_q[SCALE_STAGE-1][MANT_W-2:0]});
+        1: v = br_q[SCALE_STAGE-1];
+        2: v = bi_q[SCALE_STAGE-1];
+        default: v = $signed({1'b0, ap_q[SCALE_STAGE-1][MANT_W-2:0]});
+      endcase
+      scale_lo_q[l] <= v * $signed({1'b0, recip_y[R_LO_W-1:0]});
+      scale_hi_q[l] <= v * $signed({1'b0, recip_y[RECIP_W-1:R_LO_W]});
     end
+    scale_ph_q <= scale_phase;
   end
 
-  // Stage 15: sum the partial products, negate b r
+  // Sum the partial products into the gather register, negate b r
   always_ff @(posedge clk) begin
-    for (int i = 0; i < 4; i++) begin
-      logic signed [PROD_W-1:0] p;
-      p = (PROD_W'(hi14_q[i]) <<< R_LO_W) + PROD_W'(lo14_q[i]);
-      prod15_q[i] <= (i == 1 || i == 2) ? -p : p;
+    if (scale_act_q) begin
+      for (int l = 0; l < SCALE_LANES; l++) begin
+        int q;
+        logic signed [PROD_W-1:0] p;
+        q = int'(scale_ph_q) * SCALE_LANES + l;
+        p = (PROD_W'(scale_hi_q[l]) <<< R_LO_W) + PROD_W'(scale_lo_q[l]);
+        scale_prod_q[q] <= (q == 1 || q == 2) ? -p : p;
+      end
     end
   end
 
@@ -258,17 +384,17 @@ module dn_inv2
       .OUT_W(MANT_W)
   ) u_norm (
       .clk      (clk),
-      .in_val   (prod15_q),
+      .in_val   (scale_prod_q),
       .out_val  (norm_val),
       .out_shift(norm_shift),
       .out_zero (norm_zero)
   );
 
-  // Stage 20: exponent and Hermitian output block
+  // Exponent and Hermitian output block
   always_ff @(posedge clk) begin
     logic signed [XEXP_W-1:0] e;
     logic [3:0][ENT_W-1:0] ent;
-    e = -XEXP_W'(47) - XEXP_W'(k_q[INV2_LAT-1]) - XEXP_W'(exp_q[INV2_LAT-1]) + XEXP_W'(norm_shift);
+    e = -XEXP_W'(47) - XEXP_W'(k_q[K_LAST]) - XEXP_W'(exp_q[LAT-1]) + XEXP_W'(norm_shift);
     ent[0] = {{MANT_W{1'b0}}, norm_val[0]};
     ent[1] = {norm_val[2], norm_val[1]};
     ent[2] = {-norm_val[2], norm_val[1]};
@@ -276,7 +402,7 @@ module dn_inv2
     out_blk <= exp_clamp(ent, e, norm_zero);
   end
 
-  assign out_valid = valid_q[INV2_LAT];
-  assign out_flag  = flag_q[INV2_LAT];
+  assign out_valid = valid_q[LAT];
+  assign out_flag  = flag_q[FLAG_LAST];
 
 endmodule

@@ -41,10 +41,29 @@ package dn_inv_pkg;
     return b;
   endfunction
 
-  // Unit latencies, input port to registered output
+  // Unit latencies at INV_II = 1, input port to registered output
   localparam int INV2_LAT = 20;
   localparam int MUL2_LAT = 10;
   localparam int ADD2_LAT = 10;
+
+  // At INV_II = k a unit takes k cycles to work through the entries of one
+  // granule, and each extra cycle adds one to its latency. INV2 has three
+  // determinant products and four adjugate products to spread.
+  function automatic int serial_phases(int inv_ii, int entries);
+    return (inv_ii < entries) ? inv_ii : entries;
+  endfunction
+
+  function automatic int inv2_lat(int inv_ii);
+    return INV2_LAT + serial_phases(inv_ii, 3) + serial_phases(inv_ii, 4) - 2;
+  endfunction
+
+  function automatic int mul2_lat(int inv_ii);
+    return MUL2_LAT + serial_phases(inv_ii, 8) - 1;
+  endfunction
+
+  function automatic int add2_lat(int inv_ii);
+    return ADD2_LAT + serial_phases(inv_ii, 8) - 1;
+  endfunction
 
   // Datapath slots in chain order
   localparam int NUNIT = 8;
@@ -57,11 +76,11 @@ package dn_inv_pkg;
   localparam int U_MUL_D = 6;
   localparam int U_ADD_B = 7;
 
-  function automatic int unit_lat(int u);
+  function automatic int unit_lat(int u, int inv_ii);
     case (u)
-      U_INV_A, U_INV_B: return INV2_LAT;
-      U_ADD_A, U_ADD_B: return ADD2_LAT;
-      default: return MUL2_LAT;
+      U_INV_A, U_INV_B: return inv2_lat(inv_ii);
+      U_ADD_A, U_ADD_B: return add2_lat(inv_ii);
+      default: return mul2_lat(inv_ii);
     endcase
   endfunction
 
@@ -69,21 +88,23 @@ package dn_inv_pkg;
   localparam int FETCH_LAT = 2;
 
   // Cycle, counted from issue, at which each unit sees its operands
-  function automatic int unit_start(int u);
+  function automatic int unit_start(int u, int inv_ii);
     int t;
     t = FETCH_LAT;
     for (int v = 0; v < u; v++) begin
-      t += unit_lat(v);
+      t += unit_lat(v, inv_ii);
     end
     return t;
   endfunction
 
-  function automatic int unit_done(int u);
-    return unit_start(u) + unit_lat(u);
+  function automatic int unit_done(int u, int inv_ii);
+    return unit_start(u, inv_ii) + unit_lat(u, inv_ii);
   endfunction
 
-  // Every step writes its results this many cycles after issue
-  localparam int ALPHA = unit_done(U_ADD_B);
+  // Every step writes its results alpha cycles after issue
+  function automatic int alpha_of(int inv_ii);
+    return unit_done(U_ADD_B, inv_ii);
+  endfunction
 
   // Step program limits
   localparam int NFETCH = 8;

@@ -38,6 +38,7 @@ module dn_inv_seq
 
   localparam int N_W = GSLOT_W + 1;
   localparam int II_W = (INV_II > 1) ? $clog2(INV_II) : 1;
+  localparam int ALPHA = alpha_of(INV_II);
   localparam int WAIT_W = $clog2(ALPHA + 1);
   localparam int DESC_W = RSLOT_W + N_W + 2;
 

@@ -4,7 +4,8 @@ module dn_inv_xbar
   import dn_pkg::*;
   import dn_inv_pkg::*;
 #(
-    parameter  int PB = 4,
+    parameter int PB = 4,
+    parameter int INV_II = 1,
     localparam int NB = PB * (PB + 1) / 2
 ) (
     input logic clk,
@@ -31,7 +32,8 @@ module dn_inv_xbar
   localparam int NGROUP = NUNIT + 1;
   localparam int G_FETCH = NUNIT;
   localparam int NCAND = NB + 4 * NBANK;
-  localparam int TICK_W = $clog2(ALPHA + 1);
+  localparam int ALPHA = alpha_of(INV_II);
+  localparam int TICK_W = $clog2(ALPHA + 1) + 1;
   localparam int SIDE_W = GSLOT_W + 2 * RSLOT_W + 1;
   localparam dn_blk_t ZERO_BLK = '{exp: BEXP_MIN, ent: '0};
 
@@ -49,7 +51,7 @@ module dn_inv_xbar
 
   // Cycle, counted from issue, at which a source group has its data
   function automatic int group_stage(int g);
-    return (g == G_FETCH) ? FETCH_LAT : unit_done(g);
+    return (g == G_FETCH) ? FETCH_LAT : unit_done(g, INV_II);
   endfunction
 
   // Operand memory candidate of a fetch, or -1 when it reads nothing in this build
@@ -151,8 +153,8 @@ module dn_inv_xbar
   dn_blk_t unit_out[NUNIT];
   logic [NUNIT-1:0] unit_out_valid;
   logic [1:0] inv_flag;
-  logic [ALPHA:unit_done(U_INV_A)+1] flag_a_q;
-  logic [ALPHA:unit_done(U_INV_B)+1] flag_b_q;
+  logic [ALPHA:unit_done(U_INV_A, INV_II)+1] flag_a_q;
+  logic [ALPHA:unit_done(U_INV_B, INV_II)+1] flag_b_q;
 
   // Count cycles for the delay-line addresses
   always_ff @(posedge clk) begin
@@ -178,9 +180,10 @@ module dn_inv_xbar
 
   // Delay the slot fields to the write, which alone reads them
   dn_inv_dline #(
-      .WIDTH (SIDE_W),
-      .DELAY (ALPHA - 1),
-      .TICK_W(TICK_W)
+      .WIDTH  (SIDE_W),
+      .DELAY  (ALPHA - 1),
+      .SPACING(INV_II),
+      .TICK_W (TICK_W)
   ) u_side (
       .clk    (clk),
       .tick   (tick_q),
@@ -224,7 +227,7 @@ module dn_inv_xbar
 
   // Units in chain order, each operand delay-matched to the unit start
   for (genvar u = 0; u < NUNIT; u++) begin : g_unit
-    localparam int T = unit_start(u);
+    localparam int T = unit_start(u, INV_II);
     localparam int NP = (u == U_INV_A || u == U_INV_B) ? 1 : ((u == U_ADD_A || u == U_ADD_B) ? 3 : 2);
     dn_blk_t unit_in[NOPND];
     logic [NOPND-1:0][1:0] unit_op;
@@ -280,9 +283,10 @@ module dn_inv_xbar
             assign path[g] = source;
           end else begin : g_delay
             dn_inv_dline #(
-                .WIDTH (BLK_W),
-                .DELAY (T - TW),
-                .TICK_W(TICK_W)
+                .WIDTH  (BLK_W),
+                .DELAY  (T - TW),
+                .SPACING(INV_II),
+                .TICK_W (TICK_W)
             ) u_dline (
                 .clk    (clk),
                 .tick   (tick_q),
@@ -326,7 +330,9 @@ module dn_inv_xbar
       logic unused_inputs;
       assign floor = (u == U_INV_A) ? floor_a_q : floor_b;
       assign unused_inputs = ^{unit_in[1], unit_in[2], unit_op};
-      dn_inv2 u_inv2 (
+      dn_inv2 #(
+          .INV_II(INV_II)
+      ) u_inv2 (
           .clk      (clk),
           .rst_n    (rst_n),
           .in_valid (unit_valid),
@@ -337,7 +343,9 @@ module dn_inv_xbar
           .out_flag (inv_flag[u/U_INV_B])
       );
     end else if (u == U_ADD_A || u == U_ADD_B) begin : g_add
-      dn_add2 u_add2 (
+      dn_add2 #(
+          .INV_II(INV_II)
+      ) u_add2 (
           .clk      (clk),
           .rst_n    (rst_n),
           .in_valid (unit_valid),
@@ -353,7 +361,9 @@ module dn_inv_xbar
     end else begin : g_mul
       logic unused_inputs;
       assign unused_inputs = ^{unit_in[2], unit_op[2]};
-      dn_mul2 u_mul2 (
+      dn_mul2 #(
+          .INV_II(INV_II)
+      ) u_mul2 (
           .clk      (clk),
           .rst_n    (rst_n),
           .in_valid (unit_valid),
@@ -370,9 +380,10 @@ module dn_inv_xbar
   // Delay the floor to the second inverter
   if (unit_used(U_INV_B)) begin : g_floor_b
     dn_inv_dline #(
-        .WIDTH (FLOOR_W),
-        .DELAY (unit_start(U_INV_B) - FETCH_LAT),
-        .TICK_W(TICK_W)
+        .WIDTH  (FLOOR_W),
+        .DELAY  (unit_start(U_INV_B, INV_II) - FETCH_LAT),
+        .SPACING(INV_II),
+        .TICK_W (TICK_W)
     ) u_floor (
         .clk    (clk),
         .tick   (tick_q),
@@ -386,8 +397,12 @@ module dn_inv_xbar
 
   // Carry the near-singular flags of both inverters to the write
   always_ff @(posedge clk) begin
-    flag_a_q <= {flag_a_q[ALPHA-1:unit_done(U_INV_A)+1], inv_flag[0] && unit_out_valid[U_INV_A]};
-    flag_b_q <= {flag_b_q[ALPHA-1:unit_done(U_INV_B)+1], inv_flag[1] && unit_out_valid[U_INV_B]};
+    flag_a_q <= {
+      flag_a_q[ALPHA-1:unit_done(U_INV_A, INV_II)+1], inv_flag[0] && unit_out_valid[U_INV_A]
+    };
+    flag_b_q <= {
+      flag_b_q[ALPHA-1:unit_done(U_INV_B, INV_II)+1], inv_flag[1] && unit_out_valid[U_INV_B]
+    };
   end
 
   // Delay the results each write slot can take
@@ -399,7 +414,7 @@ module dn_inv_xbar
     logic [2:0] unit;
 
     for (genvar v = 0; v < NUNIT; v++) begin : g_group
-      localparam int TW = unit_done(v);
+      localparam int TW = unit_done(v, INV_II);
       if (!GROUPS[v]) begin : g_none
         assign path[v] = ZERO_BLK;
       end else if (TW == ALPHA) begin : g_direct
@@ -410,9 +425,10 @@ module dn_inv_xbar
         assign src_kind = WRITE_ROM[step_q[TW]].kind;
         assign src_unit = WRITE_ROM[step_q[TW]].unit;
         dn_inv_dline #(
-            .WIDTH (BLK_W),
-            .DELAY (ALPHA - TW),
-            .TICK_W(TICK_W)
+            .WIDTH  (BLK_W),
+            .DELAY  (ALPHA - TW),
+            .SPACING(INV_II),
+            .TICK_W (TICK_W)
         ) u_dline (
             .clk    (clk),
             .tick   (tick_q),

@@ -31,6 +31,7 @@ module dn_inv_chk
     input logic         [RSLOT_W:0] out_ready
 );
 
+  localparam int ALPHA = alpha_of(INV_II);
   localparam int MAX_OPEN = ALPHA + 2;
 
   int cycle;

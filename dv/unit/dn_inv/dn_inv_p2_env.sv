@@ -48,6 +48,8 @@ module dn_inv_p2_env #(
     output int flags
   );
 
+  localparam int ALPHA = alpha_of(II);
+
   typedef struct {
     dn_gran_hdr_t hdr;
     dn_gram_info_t info;

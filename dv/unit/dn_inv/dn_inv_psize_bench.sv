@@ -29,6 +29,7 @@ module dn_inv_psize_bench #(
   localparam int WATCHDOG = 400000;
   localparam real TOLERANCE = 1.0e-5;
   localparam int SWITCH_BOUND = INV_II + 1;
+  localparam int ALPHA = alpha_of(INV_II);
   localparam string NAME = $sformatf("dn_inv_psize II=%0d", INV_II);
 
   typedef struct {
