@@ -420,7 +420,7 @@ Per-granule costs
      - ``NANT / Ga + 4``
      - Filter cycles of one granule
    * - ``alpha``
-     - 102, 112, 130 and 154 for ``INV_II`` = 1, 2, 4 and 8
+     - 94, 104, 122 and 146 for ``INV_II`` = 1, 2, 4 and 8
      - Inverter step latency, from the issue of a granule to its result
    * - ``M(P)``
      - 1, 1 and 10 for ``P`` = 2, 4 and 8

@@ -97,21 +97,21 @@ two fetch cycles plus the latencies of the eight units in chain order, and
      - MUL2 latency
      - ADD2 latency
    * - 1
-     - 20
-     - 10
-     - 10
+     - 19
+     - 9
+     - 9
    * - 2
-     - 22
-     - 11
-     - 11
+     - 21
+     - 10
+     - 10
    * - 4
-     - 25
-     - 13
-     - 13
+     - 24
+     - 12
+     - 12
    * - 8
-     - 25
-     - 17
-     - 17
+     - 24
+     - 16
+     - 16
 
 Because granules enter the datapath at most once every ``INV_II`` cycles, a
 delay line of ``d`` cycles keeps one word per ``INV_II`` cycles of delay

@@ -25,17 +25,16 @@ module dn_inv2
 
   // The three determinant products and the four adjugate products are each
   // spread over up to INV_II cycles. Every stage after the determinant
-  // products moves by DET_SHIFT, and the output by SCALE_SHIFT more.
+  // products moves by DET_SHIFT, and the output by the adjugate phases too.
   localparam int DET_PHASES = serial_phases(INV_II, 3);
   localparam int DET_LANES = (3 + DET_PHASES - 1) / DET_PHASES;
   localparam int SCALE_PHASES = serial_phases(INV_II, 4);
   localparam int SCALE_LANES = 4 / SCALE_PHASES;
   localparam int DET_SHIFT = DET_PHASES - 1;
-  localparam int SCALE_SHIFT = SCALE_PHASES - 1;
   localparam int DET_STAGE = 5 + DET_SHIFT;
   localparam int RECIP_STAGE = 8 + DET_SHIFT;
   localparam int SCALE_STAGE = 14 + DET_SHIFT;
-  localparam int K_LAST = 19 + SCALE_SHIFT;
+  localparam int K_LAST = LAT - 1 - DET_SHIFT;
   localparam int FLAG_LAST = LAT - DET_SHIFT;
   localparam int PH_W = 2;
 
@@ -47,8 +46,8 @@ module dn_inv2
   logic [MANT_W-1:0] fm1_q;
 
   // Stage 2: floored pivots
-  logic [MANT_W-1:0] ap2_q;
-  logic [MANT_W-1:0] dp2_q;
+  logic [MANT_W-2:0] ap2_q;
+  logic [MANT_W-2:0] dp2_q;
   logic signed [MANT_W-1:0] br2_q;
   logic signed [MANT_W-1:0] bi2_q;
   logic [MANT_W-1:0] fm2_q;
@@ -73,6 +72,7 @@ module dn_inv2
 
   // Scale stages: products with the reciprocal, then gathered
   logic [PH_W-1:0] scale_phase;
+  logic scale_active;
   logic signed [MANT_W+R_LO_W:0] scale_lo_q[SCALE_LANES];
   logic signed [MANT_W+HALF_W:0] scale_hi_q[SCALE_LANES];
   logic [PH_W-1:0] scale_ph_q;
@@ -84,10 +84,9 @@ module dn_inv2
   logic [FLAG_LAST:2] flag_q;
   logic signed [BEXP_W-1:0] exp_q[1:LAT-1];
   logic signed [K_W-1:0] k_q[8:K_LAST];
-  logic [MANT_W-1:0] ap_q[3:SCALE_STAGE-1];
-  logic [MANT_W-1:0] dp_q[3:SCALE_STAGE-1];
-  logic signed [MANT_W-1:0] br_q[3:SCALE_STAGE-1];
-  logic signed [MANT_W-1:0] bi_q[3:SCALE_STAGE-1];
+
+  // Floored pivots and b at the scale stage, {a', d', re(b), im(b)}
+  logic [3:0][MANT_W-1:0] adj_ops;
 
   // The reciprocal's own valid repeats valid_q and is left unused
   /* verilator lint_off UNUSEDSIGNAL */
@@ -151,16 +150,48 @@ module dn_inv2
     for (int i = 9; i <= K_LAST; i++) begin
       k_q[i] <= k_q[i-1];
     end
-    ap_q[3] <= ap2_q;
-    dp_q[3] <= dp2_q;
-    br_q[3] <= br2_q;
-    bi_q[3] <= bi2_q;
-    for (int i = 4; i < SCALE_STAGE; i++) begin
-      ap_q[i] <= ap_q[i-1];
-      dp_q[i] <= dp_q[i-1];
-      br_q[i] <= br_q[i-1];
-      bi_q[i] <= bi_q[i-1];
+  end
+
+  // Carry a', d' and b to the scale stage. At one granule per cycle a shift
+  // register does it. At INV_II > 1 a granule stays for all of its scale
+  // phases, so a short queue of granules in flight replaces the shift
+  // register, popped after the last phase.
+  if (INV_II == 1) begin : g_adj_shift
+    logic [3:0][MANT_W-1:0] adj_q[3:SCALE_STAGE-1];
+    always_ff @(posedge clk) begin
+      adj_q[3] <= {1'b0, ap2_q, 1'b0, dp2_q, br2_q, bi2_q};
+      for (int i = 4; i < SCALE_STAGE; i++) begin
+        adj_q[i] <= adj_q[i-1];
+      end
     end
+    assign adj_ops = adj_q[SCALE_STAGE-1];
+  end else begin : g_adj_queue
+    localparam int SPAN = SCALE_STAGE - 2 + SCALE_PHASES - 1;
+    localparam int SLOTS = (SPAN + INV_II - 1) / INV_II + 1;
+    localparam int PTR_W = $clog2(SLOTS);
+    logic [3:0][MANT_W-1:0] adj_q[2**PTR_W];
+    logic [PTR_W-1:0] wr_ptr_q;
+    logic [PTR_W-1:0] rd_ptr_q;
+    logic pop;
+
+    assign pop = scale_active && scale_phase == PH_W'(SCALE_PHASES - 1);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        wr_ptr_q <= '0;
+        rd_ptr_q <= '0;
+      end else begin
+        wr_ptr_q <= wr_ptr_q + PTR_W'(valid_q[2]);
+        rd_ptr_q <= rd_ptr_q + PTR_W'(pop);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (valid_q[2]) begin
+        adj_q[wr_ptr_q] <= {1'b0, ap2_q, 1'b0, dp2_q, br2_q, bi2_q};
+      end
+    end
+    assign adj_ops = adj_q[rd_ptr_q];
   end
 
   // Stage 1: unpack and scale the floor to the block exponent
@@ -177,8 +208,8 @@ module dn_inv2
   // Stage 2: raise the pivots to the floor
   always_ff @(posedge clk) begin
     if (valid_q[1]) begin
-      ap2_q <= (a1_q < $signed({1'b0, fm1_q[MANT_W-2:0]})) ? fm1_q : a1_q;
-      dp2_q <= (d1_q < $signed({1'b0, fm1_q[MANT_W-2:0]})) ? fm1_q : d1_q;
+      ap2_q <= (a1_q < $signed({1'b0, fm1_q[MANT_W-2:0]})) ? fm1_q[MANT_W-2:0] : a1_q[MANT_W-2:0];
+      dp2_q <= (d1_q < $signed({1'b0, fm1_q[MANT_W-2:0]})) ? fm1_q[MANT_W-2:0] : d1_q[MANT_W-2:0];
       br2_q <= br1_q;
       bi2_q <= bi1_q;
       fm2_q <= fm1_q;
@@ -228,22 +259,18 @@ module dn_inv2
         phase_q <= (phase_q == PH_W'(SCALE_PHASES - 1)) ? '0 : phase_q + 1'b1;
       end
     end
-    assign scale_phase = valid_q[SCALE_STAGE-1] ? '0 : phase_q;
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        scale_act_q <= 1'b0;
-      end else begin
-        scale_act_q <= valid_q[SCALE_STAGE-1] || phase_q != '0;
-      end
-    end
+    assign scale_phase  = valid_q[SCALE_STAGE-1] ? '0 : phase_q;
+    assign scale_active = valid_q[SCALE_STAGE-1] || phase_q != '0;
   end else begin : g_scale_parallel
-    assign scale_phase = '0;
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        scale_act_q <= 1'b0;
-      end else begin
-        scale_act_q <= valid_q[SCALE_STAGE-1];
-      end
+    assign scale_phase  = '0;
+    assign scale_active = valid_q[SCALE_STAGE-1];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      scale_act_q <= 1'b0;
+    end else begin
+      scale_act_q <= scale_active;
     end
   end
 
@@ -258,8 +285,8 @@ module dn_inv2
       q = int'(det_phase) * DET_LANES + l;
       case (q)
         0: begin
-          a = $signed({1'b0, ap2_q[MANT_W-2:0]});
-          b = $signed({1'b0, dp2_q[MANT_W-2:0]});
+          a = $signed({1'b0, ap2_q});
+          b = $signed({1'b0, dp2_q});
         end
         1: begin
           a = br2_q;
@@ -354,10 +381,10 @@ module dn_inv2
       logic signed [MANT_W-1:0] v;
       q = int'(scale_phase) * SCALE_LANES + l;
       case (q)
-        0: v = $signed({1'b0, dp_q[SCALE_STAGE-1][MANT_W-2:0]});
-        1: v = br_q[SCALE_STAGE-1];
-        2: v = bi_q[SCALE_STAGE-1];
-        default: v = $signed({1'b0, ap_q[SCALE_STAGE-1][MANT_W-2:0]});
+        0: v = $signed({1'b0, adj_ops[2][MANT_W-2:0]});
+        1: v = adj_ops[1];
+        2: v = adj_ops[0];
+        default: v = $signed({1'b0, adj_ops[3][MANT_W-2:0]});
       endcase
       scale_lo_q[l] <= v * $signed({1'b0, recip_y[R_LO_W-1:0]});
       scale_hi_q[l] <= v * $signed({1'b0, recip_y[RECIP_W-1:R_LO_W]});

@@ -19,14 +19,12 @@ module dn_inv_bnorm #(
 
   logic [N-1:0][MAG_W-1:0] mag_q;
   logic [N-1:0] neg_q;
-  logic [N-1:0][MAG_W-1:0] mag2_q;
+  logic signed [SH_W-1:0] shift_q;
+  logic zero_q;
+  logic [N-1:0][Y_W-1:0] y_q;
   logic [N-1:0] neg2_q;
   logic signed [SH_W-1:0] shift2_q;
   logic zero2_q;
-  logic [N-1:0][Y_W-1:0] y_q;
-  logic [N-1:0] neg3_q;
-  logic signed [SH_W-1:0] shift3_q;
-  logic zero3_q;
 
   function automatic logic [SH_W-1:0] bitlen(input logic [MAG_W-1:0] v);
     logic [SH_W-1:0] n;
@@ -39,39 +37,33 @@ module dn_inv_bnorm #(
     return n;
   endfunction
 
-  // Take magnitudes
+  // Take magnitudes and find the shift from the widest of them
   always_ff @(posedge clk) begin
-    for (int i = 0; i < N; i++) begin
-      neg_q[i] <= in_val[i][IN_W-1];
-      mag_q[i] <= in_val[i][IN_W-1] ? MAG_W'(-in_val[i]) : in_val[i];
-    end
-  end
-
-  // Find the shift from the widest magnitude
-  always_ff @(posedge clk) begin
+    logic [N-1:0][MAG_W-1:0] mag;
     logic [MAG_W-1:0] any;
     any = '0;
     for (int i = 0; i < N; i++) begin
-      any |= mag_q[i];
+      mag[i] = in_val[i][IN_W-1] ? MAG_W'(-in_val[i]) : in_val[i];
+      any |= mag[i];
+      neg_q[i] <= in_val[i][IN_W-1];
     end
-    zero2_q  <= (any == '0);
-    shift2_q <= (any == '0) ? '0 : $signed(bitlen(any)) - SH_W'(OUT_W - 1);
-    mag2_q   <= mag_q;
-    neg2_q   <= neg_q;
+    mag_q   <= mag;
+    zero_q  <= (any == '0);
+    shift_q <= (any == '0) ? '0 : $signed(bitlen(any)) - SH_W'(OUT_W - 1);
   end
 
   // Shift, keeping one bit below the result for rounding
   always_ff @(posedge clk) begin
     for (int i = 0; i < N; i++) begin
-      if (shift2_q > 0) begin
-        y_q[i] <= Y_W'(mag2_q[i] >> (shift2_q - 1));
+      if (shift_q > 0) begin
+        y_q[i] <= Y_W'(mag_q[i] >> (shift_q - 1));
       end else begin
-        y_q[i] <= Y_W'(mag2_q[i] << (1 - shift2_q));
+        y_q[i] <= Y_W'(mag_q[i] << (1 - shift_q));
       end
     end
-    neg3_q   <= neg2_q;
-    shift3_q <= shift2_q;
-    zero3_q  <= zero2_q;
+    neg2_q   <= neg_q;
+    shift2_q <= shift_q;
+    zero2_q  <= zero_q;
   end
 
   // Round half away from zero, saturate, restore the sign
@@ -81,10 +73,10 @@ module dn_inv_bnorm #(
       logic [OUT_W-1:0] m;
       r = (y_q[i] + Y_W'(1)) >> 1;
       m = (r > Y_W'(FULL_SCALE)) ? FULL_SCALE : r[OUT_W-1:0];
-      out_val[i] <= neg3_q[i] ? -m : m;
+      out_val[i] <= neg2_q[i] ? -m : m;
     end
-    out_shift <= shift3_q;
-    out_zero  <= zero3_q;
+    out_shift <= shift2_q;
+    out_zero  <= zero2_q;
   end
 
 endmodule

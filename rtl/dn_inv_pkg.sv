@@ -42,9 +42,9 @@ package dn_inv_pkg;
   endfunction
 
   // Unit latencies at INV_II = 1, input port to registered output
-  localparam int INV2_LAT = 20;
-  localparam int MUL2_LAT = 10;
-  localparam int ADD2_LAT = 10;
+  localparam int INV2_LAT = 19;
+  localparam int MUL2_LAT = 9;
+  localparam int ADD2_LAT = 9;
 
   // At INV_II = k a unit takes k cycles to work through the entries of one
   // granule, and each extra cycle adds one to its latency. INV2 has three
