@@ -62,7 +62,7 @@ module dn_inv2
   logic [2*MANT_W-1:0] fdet3_q;
   logic [2*MANT_W-1:0] fdet4_q;
 
-  // Stages 5 to 8: determinant, floor and normalization
+  // Determinant, floor and normalization
   logic [2*MANT_W-1:0] fdet5_q;
   logic signed [DET_W-1:0] det5_q;
   logic [DET_W-1:0] det6_q;
