@@ -438,7 +438,7 @@ Divisions in the table below are integer divisions of build constants.
      - ``Lf(L) + 2 - floor(G(L) / 4)``
      - Filter tail up to the bank becoming ready
    * - ``alpha``
-     - 94
+     - 94, 104, 122 and 146 for ``INV_II`` = 1, 2, 4 and 8
      - Inverter step latency, from the issue of a granule to its result
    * - ``M(P)``
      - 1, 1 and 10 for ``P`` = 2, 4 and 8
