@@ -449,7 +449,8 @@ Divisions in the table below are integer divisions of build constants.
 
 ``Lf`` and ``G`` do not depend on ``L`` in this release. They are the
 functions ``filt_latency`` and ``filt_group_cycles`` of the package ``dn_pkg``,
-and this table follows them.
+``alpha`` is the function ``alpha_of`` of ``dn_inv_pkg``, and this table
+follows them.
 
 For block ``b`` with ``n`` granules, program steps ``M`` and last granule
 layer count ``Ll``

@@ -29,7 +29,7 @@ module dn_seq_est
   localparam int COUNT_W = $clog2(GRAN_BLOCK + 1);
   localparam int NLAYER_CODES = 2 ** LAYER_W;
   localparam int NPSIZE = 4;
-  localparam int ALPHA = dn_inv_pkg::ALPHA;
+  localparam int ALPHA = dn_inv_pkg::alpha_of(INV_II);
   localparam int BEATS = est_beats(NANT, NLAYER);
   localparam int CHUNKS = NANT / GRAM_MACS;
   localparam int GRAM_LEVELS = $clog2(GRAM_MACS);

@@ -452,7 +452,8 @@ module dn_cfg_test
     longint nant = longint'(NANT);
     longint nlayer = longint'(NLAYER);
     longint ii = longint'(INV_II);
-    longint alpha = longint'(dn_inv_pkg::ALPHA);
+    longint alpha = 2 + 2 * (17 + (ii < 3 ? ii : 3) + (ii < 4 ? ii : 4))
+        + 6 * (8 + (ii < 8 ? ii : 8));
     longint beats = nant * nlayer / 16;
     longint chunks = nant / longint'(GRAM_MACS);
     longint levels = ceil_log2(longint'(GRAM_MACS));
