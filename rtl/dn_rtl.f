@@ -36,9 +36,13 @@ rtl/dn_inv_aring.sv
 rtl/dn_inv_fbank.sv
 rtl/dn_inv_oring.sv
 rtl/dn_inv.sv
+rtl/dn_filt_load.sv
 rtl/dn_filt_row.sv
+rtl/dn_filt_pass1.sv
 rtl/dn_filt_gain.sv
 rtl/dn_filt_round.sv
+rtl/dn_filt_pass2.sv
+rtl/dn_filt_pass3.sv
 rtl/dn_filt.sv
 rtl/dn_wbank.sv
 rtl/dn_rx.sv

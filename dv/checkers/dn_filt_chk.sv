@@ -3,14 +3,15 @@
 module dn_filt_chk
   import dn_pkg::*;
 #(
-    parameter int NENTRY = 4
+    parameter int NENTRY = 8
 ) (
     input logic clk,
     input logic rst_n,
     input logic ring_avail,
     input logic ring_rd_en,
     input logic ring_rel,
-    input logic [1:0] ring_psize,
+    input logic [3:0] ring_blk,
+    input logic [LAYER_W-1:0] ring_layers,
     input logic hstore_rel,
     input logic hstore_empty,
     input logic close_valid,
@@ -34,9 +35,13 @@ module dn_filt_chk
   a_ring_rel :
   assert property (@(posedge clk) disable iff (!rst_n) ring_rel |-> ring_avail);
 
-  // Only the single-block inverse of 1 and 2 layers is filtered
-  a_ring_psize :
-  assert property (@(posedge clk) disable iff (!rst_n) ring_rd_en |-> ring_psize == PSIZE_2);
+  // Only upper blocks of the used block columns are read
+  a_ring_upper :
+  assert property (@(posedge clk) disable iff (!rst_n) ring_rd_en |-> ring_blk[3:2] <= ring_blk[1:0]);
+
+  a_ring_used :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ring_rd_en |-> {2'b0, ring_blk[1:0], 1'b0} < 5'(ring_layers));
 
   a_hstore_rel :
   assert property (@(posedge clk) disable iff (!rst_n) hstore_rel |-> !hstore_empty);

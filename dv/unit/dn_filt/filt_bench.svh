@@ -81,6 +81,7 @@ module filt_bench #(
     int inv_flag;
     int ready_cycle;
     bit words_seen[2];
+    bit blocks_read[16];
     string kind;
     int inv2[4];
     int inv2_exp;
@@ -229,7 +230,8 @@ module filt_bench #(
       iring_bus.hdr.epoch = 4'(ring_q[0].epoch);
       iring_bus.hdr.gidx = 9'(ring_q[0].gidx);
       iring_bus.hdr.layers = 4'(ring_q[0].layers);
-      iring_bus.hdr.psize = PSIZE_2;
+      iring_bus.hdr.psize = (ring_q[0].layers <= 2) ? PSIZE_2 :
+          ((ring_q[0].layers <= 4) ? PSIZE_4 : PSIZE_8);
       iring_bus.hdr.hexp = 4'(ring_q[0].hexp);
       iring_bus.hdr.noise_var = ring_q[0].noise_var;
       iring_bus.hdr.det_floor = 24'(ring_q[0].det_floor);
@@ -239,12 +241,19 @@ module filt_bench #(
     end
   end
 
-  function automatic logic [2*MANT_W-1:0] inv_entry(input filt_granule g, input int i, input int j);
+  // Upper block as the output ring returns it, with entry (1,0) of a diagonal block mirrored
+  function automatic logic [3:0][2*MANT_W-1:0] ring_block(input filt_granule g, input int r,
+                                                         input int c);
+    logic [3:0][2*MANT_W-1:0] block;
     int b;
-    int e;
-    b = (i / 2) * 4 + j / 2;
-    e = (i % 2) * 2 + j % 2;
-    return {24'(g.inv_blk[8*b+2*e+1]), 24'(g.inv_blk[8*b+2*e])};
+    b = 4 * r + c;
+    for (int e = 0; e < 4; e++) begin
+      block[e] = {24'(g.inv_blk[8*b+2*e+1]), 24'(g.inv_blk[8*b+2*e])};
+    end
+    if (r == c) begin
+      block[2] = {-24'(g.inv_blk[8*b+3]), 24'(g.inv_blk[8*b+2])};
+    end
+    return block;
   endfunction
 
   // Ring reads, releases and the bank handshake. The scoreboard objects and counters are
@@ -263,18 +272,32 @@ module filt_bench #(
     end else begin
       if (iring_bus.rd_en) begin
         check("ring read with a granule present", iring_bus.avail);
-        check("ring read of block 0", iring_bus.rd_blk == '0);
         if (ring_q.size() > 0) begin
-          iring_bus.rd_data[0] <= inv_entry(ring_q[0], 0, 0);
-          iring_bus.rd_data[1] <= inv_entry(ring_q[0], 0, 1);
-          iring_bus.rd_data[2] <= inv_entry(ring_q[0], 1, 0);
-          iring_bus.rd_data[3] <= inv_entry(ring_q[0], 1, 1);
-          iring_bus.rd_exp <= 10'(ring_q[0].inv_bexp[0]);
+          int r;
+          int c;
+          r = int'(iring_bus.rd_blk[3:2]);
+          c = int'(iring_bus.rd_blk[1:0]);
+          check($sformatf("ring read of block (%0d, %0d) at %0d layers", r, c, ring_q[0].layers),
+                r <= c && 2 * c < ring_q[0].layers);
+          iring_bus.rd_data <= ring_block(ring_q[0], r, c);
+          iring_bus.rd_exp <= 10'(ring_q[0].inv_bexp[4*r+c]);
+          ring_q[0].blocks_read[4*r+c] = 1'b1;
         end
       end
       if (iring_bus.rel) begin
         check("ring release with a granule present", iring_bus.avail);
-        if (ring_q.size() > 0) void'(ring_q.pop_front());
+        if (ring_q.size() > 0) begin
+          filt_granule g;
+          g = ring_q.pop_front();
+          // A dropped granule is released unread, any other after all its used blocks
+          if (g.blocks_read.or() != 0) begin
+            for (int c = 0; 2 * c < g.layers; c++) begin
+              for (int r = 0; r <= c; r++) begin
+                check("every used upper block read before the release", g.blocks_read[4*r+c]);
+              end
+            end
+          end
+        end
       end
       if (hstore_bus.rel) begin
         hstore_released <= hstore_released + 1;

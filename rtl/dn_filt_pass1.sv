@@ -1,0 +1,265 @@
+// Filter pass one, G rows and row shifts
+
+module dn_filt_pass1
+  import dn_pkg::*;
+#(
+    parameter int NLAYER = 8,
+    parameter int GROUP = 1,
+    parameter int NGROUP = 32,
+    parameter int NENTRY = 8,
+    parameter int GW_W = 44,
+    parameter int EXP_W = 14,
+    localparam int ENTRY_W = $clog2(NENTRY),
+    localparam int GROUP_IDX_W = (NGROUP > 1) ? $clog2(NGROUP) : 1,
+    localparam int ROW_ADDR_W = $clog2(NENTRY * NGROUP),
+    localparam int HROW_W = GROUP * NLAYER * 2 * SMP_W,
+    localparam int ROW_W = GROUP * NLAYER * 2 * GW_W
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Granule start, with the inverse that stays valid for one cycle after it
+    input  logic                                            start,
+    input  logic [ENTRY_W-1:0]                              start_entry,
+    input  logic [LAYER_W-1:0]                              start_layers,
+    input  logic [ HEXP_W-1:0]                              start_hexp,
+    input  logic [ NLAYER-1:0][NLAYER-1:0][1:0][MANT_W-1:0] start_mi,
+    output logic                                            idle,
+    output logic                                            mi_taken,
+
+    // H store reads
+    output logic                   hstore_rd_en,
+    output logic [GROUP_IDX_W-1:0] hstore_group,
+    output logic                   hstore_done,
+    input  logic [  AXIS_IN_W-1:0] hstore_rd_data,
+
+    // Rows for pass two
+    input  logic                  row_rd_en,
+    input  logic [ROW_ADDR_W-1:0] row_rd_addr,
+    output logic [    HROW_W-1:0] h_rd_data,
+    output logic [     ROW_W-1:0] gw_rd_data,
+
+    // Row shift of each layer, once per granule
+    output logic                          shift_valid,
+    output logic [ENTRY_W-1:0]            shift_entry,
+    output logic [ NLAYER-1:0][EXP_W-1:0] shift
+);
+
+  localparam int GROUPS_PER_BEAT = BEAT_LANES / (GROUP * NLAYER);
+  localparam int LEN_W = 7;
+  localparam int RE = 0;
+  localparam int IM = 1;
+
+  typedef struct packed {
+    logic valid;
+    logic first;
+    logic last;
+    logic [ENTRY_W-1:0] entry;
+    logic [GROUP_IDX_W-1:0] group;
+  } tag_t;
+
+  typedef logic [GROUP-1:0][NLAYER-1:0][1:0][SMP_W-1:0] hgroup_t;
+  typedef logic [GROUP-1:0][NLAYER-1:0][1:0][GW_W-1:0] rowgroup_t;
+
+  function automatic logic [ROW_ADDR_W-1:0] row_addr(input logic [ENTRY_W-1:0] entry,
+                                                     input logic [GROUP_IDX_W-1:0] group);
+    return ROW_ADDR_W'(entry) * ROW_ADDR_W'(NGROUP) + ROW_ADDR_W'(group);
+  endfunction
+
+  function automatic logic [LEN_W-1:0] bitlen(input logic [GW_W-1:0] value);
+    logic [LEN_W-1:0] length;
+    length = '0;
+    for (int i = 0; i < GW_W; i++) begin
+      if (value[i]) begin
+        length = LEN_W'(i + 1);
+      end
+    end
+    return length;
+  endfunction
+
+  logic active_q;
+  logic take_q;
+  logic [GROUP_IDX_W-1:0] count_q;
+  logic [ENTRY_W-1:0] entry_q;
+  logic [LAYER_W-1:0] layers_q;
+  logic [HEXP_W-1:0] hexp_q;
+  logic [NLAYER-1:0][NLAYER-1:0][1:0][MANT_W-1:0] mi_q;
+  tag_t issue;
+  tag_t tag_q[7];
+  hgroup_t hgroup_q;
+  logic gw_valid;
+  rowgroup_t gw;
+
+  assign issue = '{
+          valid: active_q,
+          first: count_q == '0,
+          last: count_q == GROUP_IDX_W'(NGROUP - 1),
+          entry: entry_q,
+          group: count_q
+      };
+
+  assign idle = !active_q && !take_q;
+  assign mi_taken = take_q;
+  assign hstore_rd_en = issue.valid;
+  assign hstore_group = count_q;
+  assign hstore_done = issue.valid && issue.last;
+
+  // Issue every antenna group of one granule
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      active_q <= 1'b0;
+      take_q   <= 1'b0;
+      count_q  <= '0;
+      entry_q  <= '0;
+      for (int i = 0; i < 7; i++) begin
+        tag_q[i] <= '0;
+      end
+    end else begin
+      take_q <= start;
+      if (start) begin
+        active_q <= 1'b1;
+        count_q  <= '0;
+        entry_q  <= start_entry;
+      end else if (active_q) begin
+        count_q <= count_q + GROUP_IDX_W'(1);
+        if (issue.last) begin
+          active_q <= 1'b0;
+        end
+      end
+      tag_q[0] <= issue;
+      for (int i = 1; i < 7; i++) begin
+        tag_q[i] <= tag_q[i-1];
+      end
+    end
+  end
+
+  // Take the inverse one cycle after the start. The row array reads it two cycles after each
+  // issue, so the previous granule's last group still sees the old copy.
+  always_ff @(posedge clk) begin
+    if (start) begin
+      layers_q <= start_layers;
+      hexp_q   <= start_hexp;
+    end
+    if (take_q) begin
+      mi_q <= start_mi;
+    end
+  end
+
+  // Select the group, apply the block exponent, clear unused layers
+  always_ff @(posedge clk) begin
+    for (int a = 0; a < GROUP; a++) begin
+      for (int l = 0; l < NLAYER; l++) begin
+        int lane;
+        logic [CPLX_W-1:0] entry;
+        lane  = (int'(tag_q[0].group) % GROUPS_PER_BEAT) * GROUP * NLAYER + a * NLAYER + l;
+        entry = hstore_rd_data[lane*CPLX_W+:CPLX_W];
+        if (LAYER_W'(l) < layers_q) begin
+          hgroup_q[a][l][RE] <= entry[SMP_W-1:0] << hexp_q;
+          hgroup_q[a][l][IM] <= entry[CPLX_W-1:SMP_W] << hexp_q;
+        end else begin
+          hgroup_q[a][l] <= '0;
+        end
+      end
+    end
+  end
+
+  dn_filt_row #(
+      .NLAYER(NLAYER),
+      .GROUP (GROUP),
+      .GW_W  (GW_W)
+  ) u_row_mac (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(tag_q[1].valid),
+      .mi(mi_q),
+      .h(hgroup_q),
+      .out_valid(gw_valid),
+      .gw(gw)
+  );
+
+  // Keep the prepared H beside the rows, so the H store frees after pass one
+  dn_ram_1r1w #(
+      .WIDTH(HROW_W),
+      .DEPTH(NENTRY * NGROUP)
+  ) u_hcopy (
+      .clk(clk),
+      .wr_en(tag_q[1].valid),
+      .wr_addr(row_addr(tag_q[1].entry, tag_q[1].group)),
+      .wr_data(HROW_W'(hgroup_q)),
+      .rd_en(row_rd_en),
+      .rd_addr(row_rd_addr),
+      .rd_data(h_rd_data)
+  );
+
+  dn_ram_1r1w #(
+      .WIDTH(ROW_W),
+      .DEPTH(NENTRY * NGROUP)
+  ) u_gw (
+      .clk(clk),
+      .wr_en(gw_valid),
+      .wr_addr(row_addr(tag_q[5].entry, tag_q[5].group)),
+      .wr_data(ROW_W'(gw)),
+      .rd_en(row_rd_en),
+      .rd_addr(row_rd_addr),
+      .rd_data(gw_rd_data)
+  );
+
+  // Row shift sg = bitlen(max) - 23, zero for an empty row. The magnitudes of a row are merged
+  // by OR, which has the bit length of the row maximum without a comparator tree.
+  logic [NLAYER-1:0][GW_W-1:0] abs_or_q;
+  logic [NLAYER-1:0][GW_W-1:0] row_or_q;
+  logic [NLAYER-1:0][GW_W-1:0] final_or_q;
+  logic [NLAYER-1:0][LEN_W-1:0] length_q;
+  logic final_valid_q;
+  logic length_valid_q;
+  logic shift_valid_q;
+  logic [ENTRY_W-1:0] final_entry_q;
+  logic [ENTRY_W-1:0] length_entry_q;
+  logic [ENTRY_W-1:0] shift_entry_q;
+  logic [NLAYER-1:0][EXP_W-1:0] shift_q;
+
+  // Merge the magnitudes of one group
+  always_ff @(posedge clk) begin
+    for (int l = 0; l < NLAYER; l++) begin
+      logic [GW_W-1:0] merged;
+      merged = '0;
+      for (int a = 0; a < GROUP; a++) begin
+        for (int p = 0; p < 2; p++) begin
+          logic signed [GW_W-1:0] value;
+          value  = $signed(gw[a][l][p]);
+          merged = merged | (value[GW_W-1] ? GW_W'(-value) : GW_W'(value));
+        end
+      end
+      abs_or_q[l] <= merged;
+    end
+  end
+
+  // Merge over the granule, then find the length and the shift in their own stages
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      final_valid_q  <= 1'b0;
+      length_valid_q <= 1'b0;
+      shift_valid_q  <= 1'b0;
+    end else begin
+      final_valid_q  <= tag_q[6].valid && tag_q[6].last;
+      length_valid_q <= final_valid_q;
+      shift_valid_q  <= length_valid_q;
+    end
+    if (tag_q[6].valid) begin
+      row_or_q <= (tag_q[6].first ? '0 : row_or_q) | abs_or_q;
+    end
+    final_or_q <= (tag_q[6].first ? '0 : row_or_q) | abs_or_q;
+    final_entry_q <= tag_q[6].entry;
+    for (int l = 0; l < NLAYER; l++) begin
+      length_q[l] <= bitlen(final_or_q[l]);
+      shift_q[l]  <= (length_q[l] == '0) ? '0 : EXP_W'(length_q[l]) - EXP_W'(MANT_W - 1);
+    end
+    length_entry_q <= final_entry_q;
+    shift_entry_q  <= length_entry_q;
+  end
+
+  assign shift_valid = shift_valid_q;
+  assign shift_entry = shift_entry_q;
+  assign shift = shift_q;
+
+endmodule
