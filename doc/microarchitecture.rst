@@ -78,13 +78,25 @@ an earlier unit reaches its unit through a fixed-length circular delay line in
 RAM, so only valid bits and the step number travel through flops. Alpha is 94
 cycles. Inverses go to an output ring of 64 granules.
 
-``dn_filt`` keeps up to four granules in flight. The first pass forms
-``G = A^-1 H^H`` and its row exponents, the second forms ``beta = diag(G H)``,
-a gain stage takes both reciprocals and the SINR, and the third pass writes the
-unbiased 18-bit weights and then the granule's meta word into the bank. At full
-size it sustains one granule every 35.3 cycles (measured by
-``make test-dn_filt``). The H store is a ring of 96 granules on a one-read
-one-write RAM.
+``dn_filt`` keeps up to eight granules in flight, each in one entry of its
+context registers and row buffers. Its front end (``dn_filt_load``) reads the
+used upper blocks of the inverse from the output ring, one block per cycle,
+in two sweeps. The first sweep finds the row exponent of each block row. The
+second aligns each block to the row exponent of its own rows and, conjugated,
+to that of its mirror rows, so the P x P inverse is assembled in flops. The
+front end loads the next granule while pass one runs the previous one.
+
+Pass one (``dn_filt_pass1``) forms ``G = A^-1 H^H`` and the row shifts, pass
+two (``dn_filt_pass2``) the normalized rows and ``beta = diag(G H)``, the gain
+stage (``dn_filt_gain``) both reciprocals and the SINR, one layer per cycle,
+and pass three (``dn_filt_pass3``) writes the unbiased 18-bit weights and then
+the granule's meta word into the bank. Each pass takes one antenna group per
+cycle, which is one antenna at full size. At full size the filter sustains one
+granule every 33.0 cycles at 1, 2, 3, 4, 6 and 8 layers (measured by
+``make test-dn_filt``). At the layout size a 3- or 4-layer granule takes 13
+cycles and a 1- or 2-layer granule 9.3, because the two sweeps over three
+blocks outlast the eight antenna groups of pass one. The H store is a ring of
+96 granules on a one-read one-write RAM.
 
 ``dn_wbank`` holds two banks, each on one-port RAMs with a word of
 ``NLAYER x EQ_ANT_PER_CYCLE`` weights, and a flop bitmap of present granules
@@ -143,8 +155,8 @@ and one write port). Both have a read latency of one cycle.
      - 64-granule input and output rings, per-matrix banks for 32 granules,
        and one circular delay line per operand path that the step table uses
    * - Filter row buffers (``dn_filt``)
-     - 172 k
-     - ``G`` rows, a copy of the prepared H and the normalized rows for four granules
+     - 344 k
+     - ``G`` rows, a copy of the prepared H and the normalized rows for eight granules
    * - Granule store (``dn_hin``)
      - 16 k
      - Two granules

@@ -99,6 +99,7 @@ module dn_filt
   logic [1:0] gap_q;
   logic write_ok_q;
   logic load_busy;
+  logic load_rd_en;
   logic load_done;
   logic load_rel;
   logic [NLAYER-1:0][NLAYER-1:0][1:0][MANT_W-1:0] load_mi;
@@ -288,7 +289,7 @@ module dn_filt
       .start_layers(ring_hdr.layers),
       .busy(load_busy),
       .done(load_done),
-      .rd_en(iring_bus.rd_en),
+      .rd_en(load_rd_en),
       .rd_blk(iring_bus.rd_blk),
       .rd_data(iring_bus.rd_data),
       .rd_exp(iring_bus.rd_exp),
@@ -297,6 +298,7 @@ module dn_filt
       .row_exp(load_row_exp)
   );
 
+  assign iring_bus.rd_en = rst_n && load_rd_en;
   assign iring_bus.rel = (rst_n && load_rel) || gran_drop;
 
   always_ff @(posedge clk) begin

@@ -83,7 +83,7 @@ module dn_filt_load
   block_t block_conj_a_q;
   logic signed [BEXP_W-1:0] exp_a_q;
   logic [NBLK_ROW-1:0][BEXP_W-1:0] er_q;
-  lanes_t biased_b_q;
+  logic [15:0][MANT_W-1:0] value_b_q;
   logic [15:0][SPAN_W-1:0] span_b_q;
   logic [15:0][SPAN_W-1:0] span_c_q;
   lanes_t biased_c_q;
@@ -174,31 +174,32 @@ module dn_filt_load
     end
   end
 
-  // Add the rounding bias of each lane for its alignment distance
+  // Find the alignment distance of each lane
   always_ff @(posedge clk) begin
     for (int n = 0; n < 16; n++) begin
-      logic signed [MANT_W-1:0] value;
-      logic [SPAN_W-1:0] span;
-      logic signed [VAL_W-1:0] bias;
       if (n < 8) begin
-        value = $signed(block_a_q[n/2][n%2]);
-        span  = distance(er_q[tag_a_q.row], exp_a_q);
+        value_b_q[n] <= block_a_q[n/2][n%2];
+        span_b_q[n]  <= distance(er_q[tag_a_q.row], exp_a_q);
       end else begin
-        value = $signed(block_conj_a_q[(n-8)/2][n%2]);
-        span  = distance(er_q[tag_a_q.col], exp_a_q);
+        value_b_q[n] <= block_conj_a_q[(n-8)/2][n%2];
+        span_b_q[n]  <= distance(er_q[tag_a_q.col], exp_a_q);
       end
-      bias = '0;
-      if (span != '0) begin
-        bias = (VAL_W'(1) << (span - SPAN_W'(1))) - VAL_W'(value < 0);
-      end
-      biased_b_q[n] <= VAL_W'(value) + bias;
-      span_b_q[n]   <= span;
     end
   end
 
+  // Add the rounding bias, ties away from zero
   always_ff @(posedge clk) begin
-    biased_c_q <= biased_b_q;
-    span_c_q   <= span_b_q;
+    for (int n = 0; n < 16; n++) begin
+      logic signed [MANT_W-1:0] value;
+      logic signed [ VAL_W-1:0] bias;
+      value = $signed(value_b_q[n]);
+      bias  = '0;
+      if (span_b_q[n] != '0) begin
+        bias = (VAL_W'(1) << (span_b_q[n] - SPAN_W'(1))) - VAL_W'(value < 0);
+      end
+      biased_c_q[n] <= VAL_W'(value) + bias;
+    end
+    span_c_q <= span_b_q;
   end
 
   // Shift each lane into place, keep only rows and columns below the layer count

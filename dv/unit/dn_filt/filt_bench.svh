@@ -38,6 +38,21 @@ import "DPI-C" function void dn_c_inv2(
   output int flag
 );
 
+import "DPI-C" function void dn_c_filter(
+  input int nant,
+  input int layers,
+  input int hn[512],
+  input int hexp,
+  input int inv_blk[128],
+  input int inv_bexp[16],
+  input int aexp,
+  input int unsigned sigma_m,
+  output int w[512],
+  output int wexp[8],
+  output int sinr[8],
+  output int flags
+);
+
 /* verilator lint_off DECLFILENAME */
 module filt_bench #(
     parameter int NANT = 8,
@@ -117,8 +132,77 @@ module filt_bench #(
       end
       dn_c_granule(nant, nlayer, layers, mask, noise_var, det_floor, h, hexp, a24, aexp, sigma_m,
                    inv_blk, inv_bexp, w, wexp, sinr, flags);
-      dn_c_inv2(a24[0], a24[2], a24[3], a24[18], 0, det_floor, inv2[0], inv2[1], inv2[2], inv2[3],
-                inv2_exp, inv_flag);
+      if (layers <= 2) begin
+        dn_c_inv2(a24[0], a24[2], a24[3], a24[18], 0, det_floor, inv2[0], inv2[1], inv2[2],
+                  inv2[3], inv2_exp, inv_flag);
+      end else begin
+        inv_flag = flags & 1;
+      end
+      if (kind == "random inverse") begin
+        random_inverse(nant, nlayer);
+      end
+    endfunction
+
+    // Replace the inverse with random Hermitian blocks and ask the filter model alone. Blocks
+    // the filter must not read, and entry (1,0) and the diagonal imaginary parts of diagonal
+    // blocks, hold noise.
+    function void random_inverse(input int nant, input int nlayer);
+      int hn[512];
+      int base;
+      int filter_flags;
+      base = $urandom_range(0, 80) - 60;
+      for (int b = 0; b < 16; b++) begin
+        int size;
+        size = $urandom_range(1, 23);
+        for (int e = 0; e < 8; e++) begin
+          inv_blk[8*b+e] = int'($signed(24'($urandom))) >>> (23 - size);
+        end
+        inv_bexp[b] = base + $urandom_range(0, 80) - 40;
+        case ($urandom_range(0, 11))
+          0: begin
+            for (int e = 0; e < 8; e++) inv_blk[8*b+e] = 0;
+            inv_bexp[b] = -512;
+          end
+          1: begin
+            for (int e = 0; e < 8; e++) inv_blk[8*b+e] = 0;
+          end
+          2: inv_bexp[b] = -512;
+          3: inv_bexp[b] = base + $urandom_range(0, 400) - 200;
+          4: begin
+            // Only the entries the filter never reads are left nonzero
+            inv_blk[8*b] = 0;
+            inv_blk[8*b+2] = 0;
+            inv_blk[8*b+3] = 0;
+            inv_blk[8*b+6] = 0;
+            if (b / 4 != b % 4) begin
+              for (int e = 0; e < 8; e++) inv_blk[8*b+e] = 0;
+            end
+          end
+          default: ;
+        endcase
+        if (b / 4 == b % 4 && $urandom_range(0, 3) != 0 && inv_blk[8*b] != 0) begin
+          inv_blk[8*b] = $urandom_range(0, 8388607);
+          inv_blk[8*b+6] = $urandom_range(0, 8388607);
+        end
+      end
+      for (int i = 0; i < 512; i++) hn[i] = 0;
+      for (int k = 0; k < nant; k++) begin
+        for (int l = 0; l < layers; l++) begin
+          if (mask[k]) begin
+            hn[2*(k*8+l)]   = int'($signed(16'(h[2*(k*nlayer+l)] << hexp)));
+            hn[2*(k*8+l)+1] = int'($signed(16'(h[2*(k*nlayer+l)+1] << hexp)));
+          end
+        end
+      end
+      case ($urandom_range(0, 3))
+        0: sigma_m = 0;
+        1: sigma_m = $urandom_range(0, 8388607);
+        default: ;
+      endcase
+      inv_flag = int'($urandom_range(0, 3) == 0);
+      dn_c_filter(nant, layers, hn, hexp, inv_blk, inv_bexp, aexp, sigma_m, w, wexp, sinr,
+                  filter_flags);
+      flags = (filter_flags & 1) | inv_flag;
     endfunction
 
     // One H store beat, with the rows of disabled antennas zeroed
@@ -422,10 +506,13 @@ module filt_bench #(
     g.mask = mask;
     g.det_floor = det_floor;
     g.compute(NANT, NLAYER);
-    check($sformatf("model accepts the %s granule", kind), (g.flags & 32'hC000_0000) == 0);
-    check("INV2 agrees with the granule model",
-          g.inv2_exp == g.inv_bexp[0] && g.inv2[0] == g.inv_blk[0] &&
-        g.inv2[1] == g.inv_blk[2] && g.inv2[2] == g.inv_blk[3] && g.inv2[3] == g.inv_blk[6]);
+    check($sformatf("model accepts the %s granule of %0d layers", kind, layers),
+          (g.flags & 32'hC000_0000) == 0);
+    if (layers <= 2 && kind != "random inverse") begin
+      check("INV2 agrees with the granule model",
+            g.inv2_exp == g.inv_bexp[0] && g.inv2[0] == g.inv_blk[0] &&
+          g.inv2[1] == g.inv_blk[2] && g.inv2[2] == g.inv_blk[3] && g.inv2[3] == g.inv_blk[6]);
+    end
     for (int w = 0; w < WORDS; w++) g.words_seen[w] = 1'b0;
     return g;
   endfunction
@@ -507,7 +594,7 @@ module filt_bench #(
     return mask;
   endfunction
 
-  // Fill one slot with random granules of one or two layers
+  // Fill one slot with random granules of up to layers_max layers
   task automatic random_slot(input int slot, input int count, input int layers_max,
                              input int gap_max);
     for (int i = 0; i < count; i++) begin
@@ -559,7 +646,8 @@ module filt_bench #(
     $display("%s slot %0d: filter reset after a few granules", name, slot);
     for (int i = 0; i < count; i++) begin
       push_granule(make_granule(
-                   slot, i, $urandom_range(1, 2), "random", random_noise(), random_mask(), 16), 0);
+                   slot, i, $urandom_range(1, NLAYER), "random", random_noise(), random_mask(), 16),
+                   0);
     end
     send_close(slot, count);
     while (metas_in_slot < 3) @(posedge clk);
@@ -592,24 +680,33 @@ module filt_bench #(
     @(posedge rst_n);
     @(posedge clk);
 
-    // Random channels at one, then at two layers
-    slot = 10;
-    $display("%s slot %0d: 24 random one-layer granules", name, slot);
-    for (int i = 0; i < 24; i++) begin
-      push_granule(make_granule(slot, i, 1, "random", random_noise(), random_mask(), 16), 0);
+    // Random channels at every layer count
+    expected_releases = 0;
+    for (int layers = 1; layers <= NLAYER; layers++) begin
+      slot = 30 + layers;
+      $display("%s slot %0d: 16 random %0d-layer granules", name, slot, layers);
+      for (int i = 0; i < 16; i++) begin
+        push_granule(make_granule(slot, i, layers, "random", random_noise(), random_mask(), 16),
+                     0);
+      end
+      send_close(slot, 16);
+      expected_releases++;
+      wait_idle(expected_releases);
     end
-    send_close(slot, 24);
-    expected_releases = 1;
-    wait_idle(expected_releases);
 
-    slot = 11;
-    $display("%s slot %0d: 24 random two-layer granules", name, slot);
-    for (int i = 0; i < 24; i++) begin
-      push_granule(make_granule(slot, i, 2, "random", random_noise(), random_mask(), 16), 0);
+    // Random inverse blocks with wide exponent spreads, zero blocks and empty exponents
+    for (int layers = 1; layers <= NLAYER; layers++) begin
+      slot = 40 + layers;
+      $display("%s slot %0d: 16 %0d-layer granules with random inverse blocks", name, slot,
+               layers);
+      for (int i = 0; i < 16; i++) begin
+        push_granule(make_granule(
+                     slot, i, layers, "random inverse", random_noise(), random_mask(), 16), 0);
+      end
+      send_close(slot, 16);
+      expected_releases++;
+      wait_idle(expected_releases);
     end
-    send_close(slot, 24);
-    expected_releases++;
-    wait_idle(expected_releases);
 
     // Rank-deficient and degenerate channels
     slot = 12;
@@ -622,7 +719,11 @@ module filt_bench #(
     push_granule(make_granule(slot, 5, 2, "zero column", 0, random_mask(), 8388607), 0);
     push_granule(make_granule(slot, 6, 2, "full scale", 0, random_mask(), 16), 0);
     push_granule(make_granule(slot, 7, 1, "full scale", 1, random_mask(), 1), 0);
-    send_close(slot, 8);
+    push_granule(make_granule(slot, 8, NLAYER, "equal columns", 0, random_mask(), 16), 0);
+    push_granule(make_granule(slot, 9, NLAYER, "zero column", 0, random_mask(), 16), 0);
+    push_granule(make_granule(slot, 10, NLAYER, "all-zero H", 7, random_mask(), 16), 0);
+    push_granule(make_granule(slot, 11, NLAYER, "full scale", 0, random_mask(), 16), 0);
+    send_close(slot, 12);
     expected_releases++;
     wait_idle(expected_releases);
 
@@ -639,7 +740,8 @@ module filt_bench #(
     dropped_before = granules_dropped;
     for (int i = 0; i < 16; i++) begin
       push_granule(make_granule(
-                   slot, i, $urandom_range(1, 2), "random", random_noise(), random_mask(), 16), 0);
+                   slot, i, $urandom_range(1, NLAYER), "random", random_noise(), random_mask(), 16),
+                   0);
     end
     while (metas_in_slot < 5) @(posedge clk);
     repeat ($urandom_range(0, 20)) @(posedge clk);
@@ -660,26 +762,29 @@ module filt_bench #(
     // Reset in the middle of a slot, then a full slot must still come out exact
     reset_midway(21, 12);
     $display("%s slot 22: 12 random granules after the reset", name);
-    random_slot(22, 12, 2, 4);
+    random_slot(22, 12, NLAYER, 4);
     expected_releases++;
     wait_idle(expected_releases);
 
-    // Throughput with the ring full
-    measure_rate(23, 24, 1, expected_releases);
-    measure_rate(24, 24, 2, expected_releases);
+    // Throughput with the ring full, at the layer counts of the rate target
+    for (int layers = 1; layers <= NLAYER; layers++) begin
+      if (layers != 5 && layers != 7) begin
+        measure_rate(50 + layers, 24, layers, expected_releases);
+      end
+    end
 
     // Random traffic with gaps in the ring and a close sent ahead of the granules
     for (int s = 15; s < 19; s++) begin
       $display("%s slot %0d: 30 random granules, mixed layers and gaps", name, s);
-      random_slot(s, 30, 2, 40);
+      random_slot(s, 30, NLAYER, 40);
       expected_releases++;
       wait_idle(expected_releases);
     end
 
     // Two slots queued back to back, so the second waits for the first release
     $display("%s slots 19 and 20: back to back, both closes queued", name);
-    random_slot(19, 20, 2, 4);
-    random_slot(20, 20, 2, 4);
+    random_slot(19, 20, NLAYER, 4);
+    random_slot(20, 20, NLAYER, 4);
     expected_releases += 2;
     wait_idle(expected_releases);
 
