@@ -1,5 +1,6 @@
 // Dunite-MMSE arithmetic DPI-C functions
 
+#include <math.h>
 #include <string.h>
 
 #include "dn_arith.h"
@@ -84,6 +85,79 @@ void dn_c_granule(int nant, int nlayer, int layers, unsigned int mask, unsigned 
       w[2 * (l * 32 + k) + 1] = g.w[l][k][1];
     }
   }
+}
+
+void dn_c_filter(int nant, int layers, const int *hn, int hexp, const int *inv_blk,
+                 const int *inv_bexp, int aexp, unsigned int sigma_m, int *w, int *wexp, int *sinr,
+                 int *flags) {
+  dn_granule_t g;
+
+  memset(&g, 0, sizeof(g));
+  memset(w, 0, 2 * DN_NLAYER_LIMIT * DN_NANT_LIMIT * sizeof(w[0]));
+  memset(wexp, 0, DN_NLAYER_LIMIT * sizeof(wexp[0]));
+  memset(sinr, 0, DN_NLAYER_LIMIT * sizeof(sinr[0]));
+  if (nant < 1 || nant > DN_NANT_LIMIT || layers < 1 || layers > DN_NLAYER_LIMIT) {
+    *flags = (int)DN_GFLAG_BAD_ARGS;
+    return;
+  }
+
+  // Unpack the filter inputs
+  g.hexp = hexp;
+  g.aexp = aexp;
+  g.sigma_m = sigma_m;
+  for (int k = 0; k < nant; k++) {
+    for (int l = 0; l < layers; l++) {
+      g.hn[k][l][0] = dn_sext(hn[2 * (k * 8 + l)], 16);
+      g.hn[k][l][1] = dn_sext(hn[2 * (k * 8 + l) + 1], 16);
+    }
+  }
+  for (int b = 0; b < 16; b++) {
+    g.inv_bexp[b / 4][b % 4] = dn_sext(inv_bexp[b], 10);
+    for (int e = 0; e < 8; e++) {
+      g.inv_blk[b / 4][b % 4][e] = dn_sext(inv_blk[8 * b + e], DN_MANT_W);
+    }
+  }
+
+  *flags = (int)dn_filter(nant, layers, &g);
+  for (int l = 0; l < DN_NLAYER_LIMIT; l++) {
+    wexp[l] = g.wexp[l];
+    sinr[l] = (int)g.sinr[l];
+    for (int k = 0; k < DN_NANT_LIMIT; k++) {
+      w[2 * (l * 32 + k)] = g.w[l][k][0];
+      w[2 * (l * 32 + k) + 1] = g.w[l][k][1];
+    }
+  }
+}
+
+double dn_c_residual(int layers, const int *a24, const int *inv_blk, const int *inv_bexp,
+                     unsigned int det_floor, double *kappa, int *flags) {
+  dn_granule_t g;
+
+  memset(&g, 0, sizeof(g));
+  *kappa = INFINITY;
+  if (layers < 1 || layers > DN_NLAYER_LIMIT) {
+    *flags = (int)DN_GFLAG_BAD_ARGS;
+    return INFINITY;
+  }
+
+  // Padded matrix as written, and the model's own flag for it
+  g.psize = layers <= 2 ? 2 : (layers <= 4 ? 4 : 8);
+  for (int i = 0; i < DN_NLAYER_LIMIT; i++) {
+    for (int j = 0; j < DN_NLAYER_LIMIT; j++) {
+      g.a24[i][j][0] = dn_sext(a24[2 * (i * 8 + j)], DN_MANT_W);
+      g.a24[i][j][1] = dn_sext(a24[2 * (i * 8 + j) + 1], DN_MANT_W);
+    }
+  }
+  *flags = (int)dn_invert(&g, det_floor & 0xFFFFFFu);
+
+  // Residual of the blocks that were read
+  for (int b = 0; b < 16; b++) {
+    g.inv_bexp[b / 4][b % 4] = dn_sext(inv_bexp[b], 10);
+    for (int e = 0; e < 8; e++) {
+      g.inv_blk[b / 4][b % 4][e] = dn_sext(inv_blk[8 * b + e], DN_MANT_W);
+    }
+  }
+  return dn_inverse_residual(layers, &g, kappa);
 }
 
 void dn_c_equalize(int nant, int layers, const int *w, const int *wexp, int out_shift,
