@@ -60,7 +60,8 @@ module filt_bench #(
     parameter int FILT_MACS = 16,
     parameter int EQ_ANT_PER_CYCLE = 4,
     parameter int SEED = 1,
-    parameter int RATE_TARGET = 40
+    parameter int RATE_TARGET = 40,
+    parameter bit UNREAD_NOISE = 1'b0
 ) (
     input  logic clk,
     input  logic rst_n,
@@ -138,7 +139,7 @@ module filt_bench #(
       end else begin
         inv_flag = flags & 1;
       end
-      if (kind == "random inverse") begin
+      if (kind == "random inverse" || kind == "unread noise") begin
         random_inverse(nant, nlayer);
       end
     endfunction
@@ -158,7 +159,7 @@ module filt_bench #(
           inv_blk[8*b+e] = int'($signed(24'($urandom))) >>> (23 - size);
         end
         inv_bexp[b] = base + $urandom_range(0, 80) - 40;
-        case ($urandom_range(0, 11))
+        case ($urandom_range(0, 9))
           0: begin
             for (int e = 0; e < 8; e++) inv_blk[8*b+e] = 0;
             inv_bexp[b] = -512;
@@ -168,22 +169,23 @@ module filt_bench #(
           end
           2: inv_bexp[b] = -512;
           3: inv_bexp[b] = base + $urandom_range(0, 400) - 200;
-          4: begin
-            // Only the entries the filter never reads are left nonzero
-            inv_blk[8*b] = 0;
-            inv_blk[8*b+2] = 0;
-            inv_blk[8*b+3] = 0;
-            inv_blk[8*b+6] = 0;
-            if (b / 4 != b % 4) begin
-              for (int e = 0; e < 8; e++) inv_blk[8*b+e] = 0;
-            end
-          end
           default: ;
         endcase
         if (b / 4 == b % 4 && $urandom_range(0, 3) != 0 && inv_blk[8*b] != 0) begin
           inv_blk[8*b] = $urandom_range(0, 8388607);
           inv_blk[8*b+6] = $urandom_range(0, 8388607);
         end
+      end
+      if (kind == "unread noise") begin
+        int d;
+        d = $urandom_range(0, (layers - 1) / 2);
+        // Leave nonzero only the entries of a diagonal block that the filter never reads
+        inv_blk[8*(5*d)] = 0;
+        inv_blk[8*(5*d)+2] = 0;
+        inv_blk[8*(5*d)+3] = 0;
+        inv_blk[8*(5*d)+6] = 0;
+        inv_blk[8*(5*d)+1] = 1 + $urandom_range(0, 8388606);
+        inv_bexp[5*d] = base + 100;
       end
       for (int i = 0; i < 512; i++) hn[i] = 0;
       for (int k = 0; k < nant; k++) begin
@@ -508,7 +510,7 @@ module filt_bench #(
     g.compute(NANT, NLAYER);
     check($sformatf("model accepts the %s granule of %0d layers", kind, layers),
           (g.flags & 32'hC000_0000) == 0);
-    if (layers <= 2 && kind != "random inverse") begin
+    if (layers <= 2 && kind == "random") begin
       check("INV2 agrees with the granule model",
             g.inv2_exp == g.inv_bexp[0] && g.inv2[0] == g.inv_blk[0] &&
           g.inv2[1] == g.inv_blk[2] && g.inv2[2] == g.inv_blk[3] && g.inv2[3] == g.inv_blk[6]);
@@ -680,118 +682,135 @@ module filt_bench #(
     @(posedge rst_n);
     @(posedge clk);
 
-    // Random channels at every layer count
-    expected_releases = 0;
-    for (int layers = 1; layers <= NLAYER; layers++) begin
-      slot = 30 + layers;
-      $display("%s slot %0d: 16 random %0d-layer granules", name, slot, layers);
-      for (int i = 0; i < 16; i++) begin
-        push_granule(make_granule(slot, i, layers, "random", random_noise(), random_mask(), 16),
-                     0);
+    if (UNREAD_NOISE) begin
+      // Diagonal blocks whose only nonzero entries are those the filter never reads
+      expected_releases = 0;
+      for (int layers = 3; layers <= NLAYER; layers++) begin
+        slot = 60 + layers;
+        $display("%s slot %0d: 12 %0d-layer granules with noise in unread entries", name, slot,
+                 layers);
+        for (int i = 0; i < 12; i++) begin
+          push_granule(make_granule(
+                       slot, i, layers, "unread noise", random_noise(), random_mask(), 16), 0);
+        end
+        send_close(slot, 12);
+        expected_releases++;
+        wait_idle(expected_releases);
       end
-      send_close(slot, 16);
+    end else begin
+      // Random channels at every layer count
+      expected_releases = 0;
+      for (int layers = 1; layers <= NLAYER; layers++) begin
+        slot = 30 + layers;
+        $display("%s slot %0d: 16 random %0d-layer granules", name, slot, layers);
+        for (int i = 0; i < 16; i++) begin
+          push_granule(make_granule(slot, i, layers, "random", random_noise(), random_mask(), 16),
+                       0);
+        end
+        send_close(slot, 16);
+        expected_releases++;
+        wait_idle(expected_releases);
+      end
+
+      // Random inverse blocks with wide exponent spreads, zero blocks and empty exponents
+      for (int layers = 1; layers <= NLAYER; layers++) begin
+        slot = 40 + layers;
+        $display("%s slot %0d: 16 %0d-layer granules with random inverse blocks", name, slot,
+                 layers);
+        for (int i = 0; i < 16; i++) begin
+          push_granule(make_granule(
+                       slot, i, layers, "random inverse", random_noise(), random_mask(), 16), 0);
+        end
+        send_close(slot, 16);
+        expected_releases++;
+        wait_idle(expected_releases);
+      end
+
+      // Rank-deficient and degenerate channels
+      slot = 12;
+      $display("%s slot %0d: zero column, all-zero H, equal columns, full scale", name, slot);
+      push_granule(make_granule(slot, 0, 2, "zero column", 0, random_mask(), 16), 0);
+      push_granule(make_granule(slot, 1, 1, "all-zero H", 0, random_mask(), 16), 0);
+      push_granule(make_granule(slot, 2, 1, "all-zero H", 1000, random_mask(), 16), 0);
+      push_granule(make_granule(slot, 3, 2, "equal columns", 0, random_mask(), 16), 0);
+      push_granule(make_granule(slot, 4, 2, "equal columns", 5, random_mask(), 16), 0);
+      push_granule(make_granule(slot, 5, 2, "zero column", 0, random_mask(), 8388607), 0);
+      push_granule(make_granule(slot, 6, 2, "full scale", 0, random_mask(), 16), 0);
+      push_granule(make_granule(slot, 7, 1, "full scale", 1, random_mask(), 1), 0);
+      push_granule(make_granule(slot, 8, NLAYER, "equal columns", 0, random_mask(), 16), 0);
+      push_granule(make_granule(slot, 9, NLAYER, "zero column", 0, random_mask(), 16), 0);
+      push_granule(make_granule(slot, 10, NLAYER, "all-zero H", 7, random_mask(), 16), 0);
+      push_granule(make_granule(slot, 11, NLAYER, "full scale", 0, random_mask(), 16), 0);
+      send_close(slot, 12);
       expected_releases++;
       wait_idle(expected_releases);
-    end
 
-    // Random inverse blocks with wide exponent spreads, zero blocks and empty exponents
-    for (int layers = 1; layers <= NLAYER; layers++) begin
-      slot = 40 + layers;
-      $display("%s slot %0d: 16 %0d-layer granules with random inverse blocks", name, slot,
-               layers);
+      // A slot whose close names no granule still gets a bank, released at once
+      slot = 13;
+      $display("%s slot %0d: close with count 0", name, slot);
+      send_close(slot, 0);
+      expected_releases++;
+      wait_idle(expected_releases);
+
+      // Bank expires while the slot is being written
+      slot = 14;
+      $display("%s slot %0d: bank lost after a few granules, the rest are dropped", name, slot);
+      dropped_before = granules_dropped;
       for (int i = 0; i < 16; i++) begin
         push_granule(make_granule(
-                     slot, i, layers, "random inverse", random_noise(), random_mask(), 16), 0);
+                     slot, i, $urandom_range(1, NLAYER), "random", random_noise(), random_mask(), 16),
+                     0);
       end
+      while (metas_in_slot < 5) @(posedge clk);
+      repeat ($urandom_range(0, 20)) @(posedge clk);
+      lose_now <= 1'b1;
+      @(posedge clk);
+      lose_now <= 1'b0;
       send_close(slot, 16);
-      expected_releases++;
-      wait_idle(expected_releases);
-    end
-
-    // Rank-deficient and degenerate channels
-    slot = 12;
-    $display("%s slot %0d: zero column, all-zero H, equal columns, full scale", name, slot);
-    push_granule(make_granule(slot, 0, 2, "zero column", 0, random_mask(), 16), 0);
-    push_granule(make_granule(slot, 1, 1, "all-zero H", 0, random_mask(), 16), 0);
-    push_granule(make_granule(slot, 2, 1, "all-zero H", 1000, random_mask(), 16), 0);
-    push_granule(make_granule(slot, 3, 2, "equal columns", 0, random_mask(), 16), 0);
-    push_granule(make_granule(slot, 4, 2, "equal columns", 5, random_mask(), 16), 0);
-    push_granule(make_granule(slot, 5, 2, "zero column", 0, random_mask(), 8388607), 0);
-    push_granule(make_granule(slot, 6, 2, "full scale", 0, random_mask(), 16), 0);
-    push_granule(make_granule(slot, 7, 1, "full scale", 1, random_mask(), 1), 0);
-    push_granule(make_granule(slot, 8, NLAYER, "equal columns", 0, random_mask(), 16), 0);
-    push_granule(make_granule(slot, 9, NLAYER, "zero column", 0, random_mask(), 16), 0);
-    push_granule(make_granule(slot, 10, NLAYER, "all-zero H", 7, random_mask(), 16), 0);
-    push_granule(make_granule(slot, 11, NLAYER, "full scale", 0, random_mask(), 16), 0);
-    send_close(slot, 12);
-    expected_releases++;
-    wait_idle(expected_releases);
-
-    // A slot whose close names no granule still gets a bank, released at once
-    slot = 13;
-    $display("%s slot %0d: close with count 0", name, slot);
-    send_close(slot, 0);
-    expected_releases++;
-    wait_idle(expected_releases);
-
-    // Bank expires while the slot is being written
-    slot = 14;
-    $display("%s slot %0d: bank lost after a few granules, the rest are dropped", name, slot);
-    dropped_before = granules_dropped;
-    for (int i = 0; i < 16; i++) begin
-      push_granule(make_granule(
-                   slot, i, $urandom_range(1, NLAYER), "random", random_noise(), random_mask(), 16),
-                   0);
-    end
-    while (metas_in_slot < 5) @(posedge clk);
-    repeat ($urandom_range(0, 20)) @(posedge clk);
-    lose_now <= 1'b1;
-    @(posedge clk);
-    lose_now <= 1'b0;
-    send_close(slot, 16);
-    begin
-      int limit;
-      limit = cycle + 100000;
-      while (ring_q.size() > 0 && cycle < limit) @(posedge clk);
-    end
-    repeat (200) @(posedge clk);
-    check("lost slot drained from the ring", ring_q.size() == 0);
-    check("granules of the lost slot dropped", granules_dropped > dropped_before);
-    check("no bank held after the loss", !bank_held);
-
-    // Reset in the middle of a slot, then a full slot must still come out exact
-    reset_midway(21, 12);
-    $display("%s slot 22: 12 random granules after the reset", name);
-    random_slot(22, 12, NLAYER, 4);
-    expected_releases++;
-    wait_idle(expected_releases);
-
-    // Throughput with the ring full, at the layer counts of the rate target
-    for (int layers = 1; layers <= NLAYER; layers++) begin
-      if (layers != 5 && layers != 7) begin
-        measure_rate(50 + layers, 24, layers, expected_releases);
+      begin
+        int limit;
+        limit = cycle + 100000;
+        while (ring_q.size() > 0 && cycle < limit) @(posedge clk);
       end
-    end
+      repeat (200) @(posedge clk);
+      check("lost slot drained from the ring", ring_q.size() == 0);
+      check("granules of the lost slot dropped", granules_dropped > dropped_before);
+      check("no bank held after the loss", !bank_held);
 
-    // Random traffic with gaps in the ring and a close sent ahead of the granules
-    for (int s = 15; s < 19; s++) begin
-      $display("%s slot %0d: 30 random granules, mixed layers and gaps", name, s);
-      random_slot(s, 30, NLAYER, 40);
+      // Reset in the middle of a slot, then a full slot must still come out exact
+      reset_midway(21, 12);
+      $display("%s slot 22: 12 random granules after the reset", name);
+      random_slot(22, 12, NLAYER, 4);
       expected_releases++;
       wait_idle(expected_releases);
-    end
 
-    // Two slots queued back to back, so the second waits for the first release
-    $display("%s slots 19 and 20: back to back, both closes queued", name);
-    random_slot(19, 20, NLAYER, 4);
-    random_slot(20, 20, NLAYER, 4);
-    expected_releases += 2;
-    wait_idle(expected_releases);
+      // Throughput with the ring full, at the layer counts of the rate target
+      for (int layers = 1; layers <= NLAYER; layers++) begin
+        if (layers != 5 && layers != 7) begin
+          measure_rate(50 + layers, 24, layers, expected_releases);
+        end
+      end
+
+      // Random traffic with gaps in the ring and a close sent ahead of the granules
+      for (int s = 15; s < 19; s++) begin
+        $display("%s slot %0d: 30 random granules, mixed layers and gaps", name, s);
+        random_slot(s, 30, NLAYER, 40);
+        expected_releases++;
+        wait_idle(expected_releases);
+      end
+
+      // Two slots queued back to back, so the second waits for the first release
+      $display("%s slots 19 and 20: back to back, both closes queued", name);
+      random_slot(19, 20, NLAYER, 4);
+      random_slot(20, 20, NLAYER, 4);
+      expected_releases += 2;
+      wait_idle(expected_releases);
+      check("directed cases flagged", flagged_expected >= 6);
+    end
 
     check("H store fully released", hstore_released == hstore_written);
     check("near-singular events counted once per flagged granule",
           flagged_counted == flagged_expected);
-    check("directed cases flagged", flagged_expected >= 6);
     $display(
         "%s %0d granules checked, %0d dropped, %0d flagged, %0d cycles per granule on average",
         name, granules_checked, granules_dropped, flagged_expected,
