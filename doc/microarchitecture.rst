@@ -78,25 +78,43 @@ an earlier unit reaches its unit through a fixed-length circular delay line in
 RAM, so only valid bits and the step number travel through flops. Alpha is 94
 cycles. Inverses go to an output ring of 64 granules.
 
-``dn_filt`` keeps up to eight granules in flight, each in one entry of its
-context registers and row buffers. Its front end (``dn_filt_load``) reads the
-used upper blocks of the inverse from the output ring, one block per cycle,
-in two sweeps. The first sweep finds the row exponent of each block row. The
-second aligns each block to the row exponent of its own rows and, conjugated,
-to that of its mirror rows, so the P x P inverse is assembled in flops. The
-front end loads the next granule while pass one runs the previous one.
+``dn_filt`` keeps up to eight granules in flight (sixteen in builds with fewer
+than eight antenna groups), each in one entry of its context registers and
+row buffers. Its front end (``dn_filt_load``) reads the used upper blocks of
+the inverse from the output ring, one block per cycle, in two sweeps. The
+first sweep finds the row exponent of each block row. The second aligns each
+block to the row exponent of its own rows and, conjugated, to that of its
+mirror rows, so the P x P inverse is assembled in flops. A single block (P =
+2) is read once. The front end loads the next granule while pass one runs the
+previous one.
 
 Pass one (``dn_filt_pass1``) forms ``G = A^-1 H^H`` and the row shifts, pass
 two (``dn_filt_pass2``) the normalized rows and ``beta = diag(G H)``, the gain
 stage (``dn_filt_gain``) both reciprocals and the SINR, one layer per cycle,
 and pass three (``dn_filt_pass3``) writes the unbiased 18-bit weights and then
 the granule's meta word into the bank. Each pass takes one antenna group per
-cycle, which is one antenna at full size. At full size the filter sustains one
-granule every 33.0 cycles at 1, 2, 3, 4, 6 and 8 layers (measured by
-``make test-dn_filt``). At the layout size a 3- or 4-layer granule takes 13
-cycles and a 1- or 2-layer granule 9.3, because the two sweeps over three
-blocks outlast the eight antenna groups of pass one. The H store is a ring of
-96 granules on a one-read one-write RAM.
+cycle, which is one antenna at full size. The sustained rate, measured by
+``make test-dn_filt`` with the ring kept full, is given below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Layers
+     - Cycles per granule
+   * - Full size
+     - 1, 2, 3, 4, 6 and 8
+     - 33.0
+   * - Layout size
+     - 1 and 2
+     - 9.1
+   * - Layout size
+     - 3 and 4
+     - 11.0
+
+At the layout size the front end sets the rate of 3- and 4-layer granules,
+because its two sweeps over three blocks outlast the eight antenna groups of
+pass one. The H store is a ring of 96 granules on a one-read one-write RAM.
 
 ``dn_wbank`` holds two banks, each on one-port RAMs with a word of
 ``NLAYER x EQ_ANT_PER_CYCLE`` weights, and a flop bitmap of present granules

@@ -54,8 +54,9 @@ module dn_filt
   end
 
   // Granules in flight, each owning one entry of the row buffers and the context registers.
-  // Eight cover the depth from the ring read to the meta write at one granule per pass.
-  localparam int NENTRY = 8;
+  // Eight cover the depth from the ring read to the meta write at one granule per pass, and
+  // builds with short passes need sixteen because the fixed pipeline depth stays the same.
+  localparam int NENTRY = (NGROUP < 8) ? 16 : 8;
   localparam int ENTRY_W = $clog2(NENTRY);
   localparam int ROW_ADDR_W = $clog2(NENTRY * NGROUP);
   localparam int HROW_W = GROUP * NLAYER * 2 * SMP_W;
@@ -274,7 +275,10 @@ module dn_filt
 
   // No transfer is offered or taken while in reset. A granule is loaded while pass one runs
   // the previous one, and a dropped granule waits until every earlier one has left the H store.
-  assign gran_ready = rst_n && !load_busy && !next_valid_q && iring_bus.avail && (gap_q == '0);
+  // A load may start in the cycle pass one copies the previous inverse, because the copy still
+  // sees the old registers.
+  assign gran_ready = rst_n && !load_busy && (!next_valid_q || p1_taken) && iring_bus.avail &&
+      (gap_q == '0);
   assign gran_drop = gran_ready && abandon_q && (iring_bus.hdr.slot == abandon_slot_q) &&
       p1_idle && (hfilled_q != '0);
   assign gran_start = gran_ready && held_q && (iring_bus.hdr.slot == held_slot_q) &&
@@ -299,7 +303,7 @@ module dn_filt
   );
 
   assign iring_bus.rd_en = rst_n && load_rd_en;
-  assign iring_bus.rel = (rst_n && load_rel) || gran_drop;
+  assign iring_bus.rel   = (rst_n && load_rel) || gran_drop;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -360,7 +364,8 @@ module dn_filt
   logic [HROW_W-1:0] h_rd_data;
   logic [ROW_W-1:0] gw_rd_data;
 
-  assign p1_start = rst_n && p1_idle && next_valid_q && (hfilled_q != '0);
+  // Start pass one in the cycle the last block is written, since the copy is taken a cycle later
+  assign p1_start = rst_n && p1_idle && (next_valid_q || load_done) && (hfilled_q != '0);
 
   dn_filt_pass1 #(
       .NLAYER(NLAYER),

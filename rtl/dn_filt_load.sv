@@ -118,8 +118,9 @@ module dn_filt_load
       tag_c_q <= '0;
     end else begin
       if (start) begin
+        // A single block is its own row exponent, so it is read once
         active_q <= 1'b1;
-        sweep_q <= 1'b0;
+        sweep_q <= start_layers <= LAYER_W'(2);
         row_q <= '0;
         col_q <= '0;
         last_col_q <= (start_layers > LAYER_W'(1)) ? 2'((start_layers - LAYER_W'(1)) >> 1) : '0;
@@ -159,7 +160,7 @@ module dn_filt_load
   always_ff @(posedge clk) begin
     if (start) begin
       er_q <= {NBLK_ROW{BEXP_MIN}};
-    end else if (tag_a_q.valid && !tag_a_q.sweep && !block_zero(
+    end else if (tag_a_q.valid && (!tag_a_q.sweep || (last_col_q == '0)) && !block_zero(
             block_a_q, tag_a_q.row == tag_a_q.col
         )) begin
       for (int b = 0; b < NBLK_ROW; b++) begin

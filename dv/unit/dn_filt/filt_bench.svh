@@ -227,6 +227,13 @@ module filt_bench #(
   localparam int WORDS = NANT / EQ_ANT_PER_CYCLE;
   localparam int HSTORE_DEPTH = 96;
 
+  // Filter cycles per granule in the weight-path cycle estimate, NANT / Ga + 4
+  localparam int GA_MACS = FILT_MACS / (NLAYER * NLAYER);
+  localparam int GA_BEAT = 16 / NLAYER;
+  localparam int GA_MIN = (GA_MACS < GA_BEAT) ? GA_MACS : GA_BEAT;
+  localparam int GA = (GA_MIN < EQ_ANT_PER_CYCLE) ? GA_MIN : EQ_ANT_PER_CYCLE;
+  localparam int ESTIMATE_CYCLES = NANT / GA + 4;
+
   dn_iring_if iring_bus ();
   dn_close_if close_bus ();
   dn_stat_if stat_bus ();
@@ -640,6 +647,8 @@ module filt_bench #(
             "%.2f cycles per %0d-layer granule within %0d", per_granule, layers, RATE_TARGET),
             per_granule <= real'(RATE_TARGET));
     end
+    check($sformatf("%.2f cycles per %0d-layer granule within the estimate's %0d", per_granule,
+                    layers, ESTIMATE_CYCLES), per_granule <= real'(ESTIMATE_CYCLES));
     rate_slot = -1;
   endtask
 
