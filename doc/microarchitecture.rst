@@ -125,13 +125,43 @@ write of the block before it by at most ``INV_II + 1`` cycles (2 cycles at full
 size and 9 at the layout size, checked on every block change by
 ``make test-dn_inv``).
 
-``dn_filt`` keeps up to four granules in flight. The first pass forms
-``G = A^-1 H^H`` and its row exponents, the second forms ``beta = diag(G H)``,
-a gain stage takes both reciprocals and the SINR, and the third pass writes the
-unbiased 18-bit weights and then the granule's meta word into the bank. At full
-size it sustains one granule every 35.3 cycles (measured by
-``make test-dn_filt``). The H store is a ring of 96 granules on a one-read
-one-write RAM.
+``dn_filt`` keeps up to eight granules in flight (sixteen in builds with fewer
+than eight antenna groups), each in one entry of its context registers and
+row buffers. Its front end (``dn_filt_load``) reads the used upper blocks of
+the inverse from the output ring, one block per cycle, in two sweeps. The
+first sweep finds the row exponent of each block row. The second aligns each
+block to the row exponent of its own rows and, conjugated, to that of its
+mirror rows, so the P x P inverse is assembled in flops. A single block (P =
+2) is read once. The front end loads the next granule while pass one runs the
+previous one.
+
+Pass one (``dn_filt_pass1``) forms ``G = A^-1 H^H`` and the row shifts, pass
+two (``dn_filt_pass2``) the normalized rows and ``beta = diag(G H)``, the gain
+stage (``dn_filt_gain``) both reciprocals and the SINR, one layer per cycle,
+and pass three (``dn_filt_pass3``) writes the unbiased 18-bit weights and then
+the granule's meta word into the bank. Each pass takes one antenna group per
+cycle, which is one antenna at full size. The sustained rate, measured by
+``make test-dn_filt`` with the ring kept full, is given below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Layers
+     - Cycles per granule
+   * - Full size
+     - 1, 2, 3, 4, 6 and 8
+     - 33.0
+   * - Layout size
+     - 1 and 2
+     - 9.1
+   * - Layout size
+     - 3 and 4
+     - 11.0
+
+At the layout size the front end sets the rate of 3- and 4-layer granules,
+because its two sweeps over three blocks outlast the eight antenna groups of
+pass one. The H store is a ring of 96 granules on a one-read one-write RAM.
 
 ``dn_wbank`` holds two banks, each on one-port RAMs with a word of
 ``NLAYER x EQ_ANT_PER_CYCLE`` weights, and a flop bitmap of present granules
@@ -190,8 +220,8 @@ and one write port). Both have a read latency of one cycle.
      - 64-granule input and output rings, per-matrix banks for 32 granules,
        and one circular delay line per operand path that the step table uses
    * - Filter row buffers (``dn_filt``)
-     - 172 k
-     - ``G`` rows, a copy of the prepared H and the normalized rows for four granules
+     - 344 k
+     - ``G`` rows, a copy of the prepared H and the normalized rows for eight granules
    * - Granule store (``dn_hin``)
      - 16 k
      - Two granules
