@@ -428,14 +428,23 @@ Divisions in the table below are integer divisions of build constants.
    * - ``Ga``
      - ``min(FILT_MACS / NLAYER^2, 16 / NLAYER, EQ_ANT_PER_CYCLE)``
      - Antennas the filter takes per cycle
+   * - ``Ng``
+     - ``NANT / Ga``
+     - Filter antenna groups
+   * - ``Ne``
+     - 16 if ``Ng < 8``, else 8
+     - Granules in flight in the filter
+   * - ``Ld(L)``
+     - 6 for ``L <= 2``, else ``m (m + 1) + 5`` with ``m = ceil(L / 2)``
+     - Filter front-end cycles of one granule
    * - ``Lf(L)``
-     - ``3 * NANT / Ga + NLAYER + 37``
+     - ``4 Ng + NLAYER + 39 + floor((Ld(L) - 6) / 2)``
      - Filter latency of one granule, from its start to its last bank write
-   * - ``G(L)``
-     - ``Lf(L) + 1``
-     - Filter cycles of four granules in a row
+   * - ``f(L)``
+     - ``max(Ng + 1, Ld(L), ceil((Lf(L) + 1) / Ne))``
+     - Filter cycles of one granule
    * - ``KF(L)``
-     - ``Lf(L) + 2 - floor(G(L) / 4)``
+     - ``Lf(L) + 2 - f(L)``
      - Filter tail up to the bank becoming ready
    * - ``alpha``
      - 94, 104, 122 and 146 for ``INV_II`` = 1, 2, 4 and 8
@@ -447,10 +456,9 @@ Divisions in the table below are integer divisions of build constants.
      - ``INV_II``
      - Cycles between granule issues within a step
 
-``Lf`` and ``G`` do not depend on ``L`` in this release. They are the
-functions ``filt_latency`` and ``filt_group_cycles`` of the package ``dn_pkg``,
-``alpha`` is the function ``alpha_of`` of ``dn_inv_pkg``, and this table
-follows them.
+``Ld``, ``Lf`` and ``f`` are the functions ``filt_load_cycles``,
+``filt_latency`` and ``filt_cycles`` of the package ``dn_pkg``, ``alpha`` is
+the function ``alpha_of`` of ``dn_inv_pkg``, and this table follows them.
 
 For block ``b`` with ``n`` granules, program steps ``M`` and last granule
 layer count ``Ll``
@@ -458,7 +466,7 @@ layer count ``Ll``
 .. code-block:: text
 
    Q[b]  = sum of q(L) over the granules of the block
-   S[b]  = ceil(sum of G(L) over the granules of the block / 4)
+   S[b]  = sum of f(L) over the granules of the block
    W[b]  = (n * II + alpha) * (M - 1) + alpha
    U[b]  = M * (n * II + alpha) - alpha + 1
 
@@ -472,13 +480,14 @@ Recurrence
 ~~~~~~~~~~
 
 For the blocks ``b = 0, 1, ...`` in list order, with ``A``, ``V`` and ``F``
-equal to 0 before block 0
+equal to 0 before block 0, and with ``j = e[b] - 65``
 
 .. code-block:: text
 
-   A[b] = A[b-1] + Q[b]
-   R[b] = D[d] + ceil((j - s[d]) * G(Ll[d]) / 4)    if j = e[b] - 65 >= 0
-          0                                         otherwise
+   A[b] = max(A[b-1] + Q[b], V[d] + c * q(Ll[b]))  if j >= 0
+          A[b-1] + Q[b]                            otherwise
+   R[b] = D[d] + (j - s[d]) * f(Ll[d])             if j >= 0
+          0                                        otherwise
    T[b] = max(V[b-1], A[b] + KG(P), R[b])
    V[b] = T[b] + U[b]
    D[b] = max(F[b-1], T[b] + W[b] + II + 2)
@@ -487,11 +496,15 @@ equal to 0 before block 0
 
 ``A`` is the front finish, ``T`` the first inverter step, ``V`` the earliest
 start of the next block in the inverter, ``D`` the filter start and ``F`` the
-filter finish of a block. ``R`` holds the inverter back while its output ring
-of 64 granules is full. The block ``d`` is the earlier block that holds list
-position ``j`` (``s[d] <= j < e[d]``), and ``Ll[d]`` is the layer count of its
-last granule. The last term of ``E`` is a margin of about 1.6% for the
-back-pressure of the other rings, which the recurrence does not model.
+filter finish of a block. The block ``d`` is the earlier block that holds list
+position ``j`` (``s[d] <= j < e[d]``), ``Ll[d]`` is the layer count of its last
+granule, and ``c = e[b] - max(s[b], s[d] + 64)``. The inverter input and output
+rings hold 64 granules each. The last ``c`` granules of block ``b`` reuse input
+ring slots of block ``d``, which the inverter frees at ``V[d]``, and ``R`` holds
+the inverter back until the filter has taken granule ``j`` from the output
+ring. The last term of ``E`` is a margin of about 1.6% for the back-pressure of
+the H store and the short waits inside the units, which the recurrence does not
+model.
 
 Every value is saturated at ``2^20 - 1``. ``E`` is ``E[b]`` of the last block,
 and 0 for a table with no enabled allocation. The commit is rejected with
@@ -505,5 +518,6 @@ Example
 
 At full size one allocation of 8 layers over 273 PRBs at 2-PRB granularity has
 137 granules in five blocks (four of 32 and one of 9), with ``q = 36``,
-``KG = 94``, ``G = 142`` and ``KF = 108``. Its estimate is ``E = 7658``. The
-same allocation at 1 layer (``q = 16``, ``KG = 28``) has ``E = 5694``.
+``KG = 94``, ``f = 33`` and ``KF = 153``. Its estimate is ``E = 7678``. The
+same allocation at 1 layer (``q = 16``, ``KG = 28``, ``KF = 144``) has
+``E = 5382``.

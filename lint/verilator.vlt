@@ -13,5 +13,4 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/dn_recip.sv" -match "*'x_q'*"  // The op
 lint_off -rule UNUSEDSIGNAL -file "*rtl/dn_wbank_wr_if.sv" -match "*'acq_bank'*"  // The granted bank index is observed by the bank checker and tests; the filter writes through the bank that is in WRITE and needs no index.
 
 // Control plane
-lint_off -rule UNUSEDSIGNAL -file "*rtl/dn_pkg.sv" -match "*'layers'*"  // The filter timing functions take the layer count so that a filter whose cost depends on it changes only their bodies.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/dn_seq.sv" -match "*'estimate_busy'*"  // Observed by the validation checker, which asserts that the estimate ends before the result cycle.

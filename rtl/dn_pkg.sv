@@ -286,8 +286,7 @@ package dn_pkg;
     return (nant * nlayer) / BEAT_LANES;
   endfunction
 
-  // Filter timing for the cycle estimate. The filter keeps four granules in flight and runs
-  // three passes over its antenna groups and a gain step of one cycle per layer.
+  // Filter timing for the cycle estimate
   function automatic int filt_antennas(int nant, int nlayer, int filt_macs, int eq_ant_per_cycle);
     int group;
     group = filt_macs / (nlayer * nlayer);
@@ -300,16 +299,39 @@ package dn_pkg;
     return (group < 1 || group > nant) ? 1 : group;
   endfunction
 
-  // Cycles from a granule's start in the filter to its last bank write
-  function automatic int filt_latency(int nant, int nlayer, int filt_macs, int eq_ant_per_cycle,
-                                      int layers);
-    return 3 * (nant / filt_antennas(nant, nlayer, filt_macs, eq_ant_per_cycle)) + nlayer + 37;
+  // Front-end cycles of one granule, two sweeps over the used upper blocks of the inverse
+  function automatic int filt_load_cycles(int layers);
+    int rows;
+    rows = (layers + 1) / 2;
+    return (rows <= 1) ? 6 : rows * (rows + 1) + 5;
   endfunction
 
-  // Cycles the filter takes for four granules in a row
-  function automatic int filt_group_cycles(int nant, int nlayer, int filt_macs,
-                                           int eq_ant_per_cycle, int layers);
-    return filt_latency(nant, nlayer, filt_macs, eq_ant_per_cycle, layers) + 1;
+  // Cycles from a granule's start in the filter to its last bank write, at most
+  function automatic int filt_latency(int nant, int nlayer, int filt_macs, int eq_ant_per_cycle,
+                                      int layers);
+    return 4 * (nant / filt_antennas(nant, nlayer, filt_macs, eq_ant_per_cycle)) + nlayer + 39 +
+        (filt_load_cycles(layers) - 6) / 2;
+  endfunction
+
+  // Cycles between granule starts in the filter: one antenna group per cycle in pass one, the
+  // front end, or the granules in flight over the latency
+  function automatic int filt_cycles(int nant, int nlayer, int filt_macs, int eq_ant_per_cycle,
+                                     int layers);
+    int groups;
+    int entries;
+    int latency;
+    int cycles;
+    groups = nant / filt_antennas(nant, nlayer, filt_macs, eq_ant_per_cycle);
+    entries = (groups < 8) ? 16 : 8;
+    latency = filt_latency(nant, nlayer, filt_macs, eq_ant_per_cycle, layers);
+    cycles = groups + 1;
+    if (filt_load_cycles(layers) > cycles) begin
+      cycles = filt_load_cycles(layers);
+    end
+    if ((latency + entries) / entries > cycles) begin
+      cycles = (latency + entries) / entries;
+    end
+    return cycles;
   endfunction
 
   // Padded size for a layer count

@@ -34,7 +34,8 @@ module dn_seq_est
   localparam int CHUNKS = NANT / GRAM_MACS;
   localparam int GRAM_LEVELS = $clog2(GRAM_MACS);
   localparam int II_SHIFT = $clog2(INV_II);
-  localparam int OUT_RING = 64;
+  // The inverter input and output rings both hold this many granules
+  localparam int RING_DEPTH = dn_inv_pkg::IRING_DEPTH;
 
   // Fixed latencies of the front and of the inverter-to-filter handoff, as the
   // arithmetic specification states them
@@ -109,18 +110,16 @@ module dn_seq_est
   function automatic layer_table_t filter_table();
     layer_table_t table_value;
     for (int l = 0; l < NLAYER_CODES; l++) begin
-      table_value[l] = 16'(filt_group_cycles(NANT, NLAYER, FILT_MACS, EQ_ANT_PER_CYCLE, l));
+      table_value[l] = 16'(filt_cycles(NANT, NLAYER, FILT_MACS, EQ_ANT_PER_CYCLE, l));
     end
     return table_value;
   endfunction
 
   function automatic layer_table_t tail_table();
     layer_table_t table_value;
-    int latency;
     for (int l = 0; l < NLAYER_CODES; l++) begin
-      latency = filt_latency(NANT, NLAYER, FILT_MACS, EQ_ANT_PER_CYCLE, l);
-      table_value[l] =
-          16'(latency + 2 - filt_group_cycles(NANT, NLAYER, FILT_MACS, EQ_ANT_PER_CYCLE, l) / 4);
+      table_value[l] = 16'(filt_latency(NANT, NLAYER, FILT_MACS, EQ_ANT_PER_CYCLE, l) + 2 -
+                           filt_cycles(NANT, NLAYER, FILT_MACS, EQ_ANT_PER_CYCLE, l));
     end
     return table_value;
   endfunction
@@ -207,7 +206,10 @@ module dn_seq_est
   logic [MAX_BLOCKS-1:0][LIST_W-1:0] past_end_q;
   logic [MAX_BLOCKS-1:0][LAYER_W-1:0] past_layers_q;
   logic [MAX_BLOCKS-1:0][TIME_W-1:0] past_begin_q;
+  logic [MAX_BLOCKS-1:0][TIME_W-1:0] past_free_q;
   logic ring_limited_q;
+  logic [COUNT_W-1:0] ring_count_q;
+  logic [LIST_W-1:0] ring_reuse;
   logic [LIST_W-1:0] ring_granule_q;
   logic [LIST_W-1:0] ring_offset;
   logic [TIME_W-1:0] ring_wait;
@@ -218,6 +220,9 @@ module dn_seq_est
   logic [TIME_W-1:0] handoff;
   logic [TIME_W-1:0] occupancy;
   logic [TIME_W-1:0] front_q;
+  logic [TIME_W-1:0] front_sum_q;
+  logic [TIME_W-1:0] front_ring_q;
+  logic [TIME_W-1:0] front_next;
   logic [TIME_W-1:0] ring_q;
   logic [TIME_W-1:0] invert_q;
   logic [TIME_W-1:0] invert_free_q;
@@ -245,11 +250,13 @@ module dn_seq_est
   assign step_time = issue_time + TIME_W'(ALPHA);
   assign handoff = TIME_W'(REPEAT[block_psize_q]) * step_time + TIME_W'(ALPHA);
   assign occupancy = handoff - TIME_W'(ALPHA) + issue_time + 1'b1;
+  assign front_next = max2(front_sum_q, front_ring_q);
   assign running = sat_add(sat_add(filter_q, TIME_W'(TAIL[block_layers_q])), filter_q >> 6);
 
   // Filter start of the granule that must leave the output ring before this block fits
   assign ring_offset = ring_granule_q - past_start_q[seek_q];
-  assign ring_wait = (TIME_W'(ring_offset) * TIME_W'(FILTER[past_layers_q[seek_q]]) + TIME_W'(3)) >> 2;
+  assign ring_reuse = past_start_q[seek_q] + LIST_W'(RING_DEPTH);
+  assign ring_wait = TIME_W'(ring_offset) * TIME_W'(FILTER[past_layers_q[seek_q]]);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -268,6 +275,9 @@ module dn_seq_est
       ring_limited_q <= 1'b0;
       ring_granule_q <= '0;
       front_q <= '0;
+      ring_count_q <= '0;
+      front_sum_q <= '0;
+      front_ring_q <= '0;
       ring_q <= '0;
       invert_q <= '0;
       invert_free_q <= '0;
@@ -327,25 +337,32 @@ module dn_seq_est
         // Close the block through the four stages
         ST_FRONT: begin
           filter_ready_q <= handoff + TIME_W'(INV_II + INV_LATENCY);
-          ring_limited_q <= (list_q + LIST_W'(block_count_q)) > LIST_W'(OUT_RING);
-          ring_granule_q <= list_q + LIST_W'(block_count_q) - LIST_W'(OUT_RING + 1);
+          ring_limited_q <= (list_q + LIST_W'(block_count_q)) > LIST_W'(RING_DEPTH);
+          ring_granule_q <= list_q + LIST_W'(block_count_q) - LIST_W'(RING_DEPTH + 1);
           state_q <= ST_SEEK;
         end
+        // Granules of this block that reuse input ring slots of the block found
         ST_SEEK: begin
           if (ring_limited_q && (past_end_q[seek_q] <= ring_granule_q)) begin
             seek_q <= seek_q + 1'b1;
           end else begin
+            ring_count_q <= COUNT_W'(list_q + LIST_W'(block_count_q) - ((ring_reuse > list_q) ?
+                ring_reuse : list_q));
             state_q <= ST_SUM;
           end
         end
         ST_SUM: begin
-          front_q <= sat_add(front_q, block_front_q);
-          ring_q  <= ring_limited_q ? sat_add(past_begin_q[seek_q], ring_wait) : '0;
+          front_sum_q <= sat_add(front_q, block_front_q);
+          front_ring_q <= ring_limited_q ? sat_add(
+              past_free_q[seek_q], TIME_W'(ring_count_q) * TIME_W'(FRONT[block_layers_q])
+          ) : '0;
+          ring_q <= ring_limited_q ? sat_add(past_begin_q[seek_q], ring_wait) : '0;
           state_q <= ST_INVERT;
         end
         ST_INVERT: begin
+          front_q <= front_next;
           invert_q <= max2(
-              max2(invert_free_q, sat_add(front_q, TIME_W'(GRAM[block_psize_q]))), ring_q
+              max2(invert_free_q, sat_add(front_next, TIME_W'(GRAM[block_psize_q]))), ring_q
           );
           state_q <= ST_BEGIN;
         end
@@ -355,7 +372,7 @@ module dn_seq_est
           state_q <= ST_FILTER;
         end
         ST_FILTER: begin
-          filter_q <= sat_add(begin_q, (block_filter_q + TIME_W'(3)) >> 2);
+          filter_q <= sat_add(begin_q, block_filter_q);
           state_q  <= ST_FINISH;
         end
         ST_FINISH: begin
@@ -381,11 +398,13 @@ module dn_seq_est
       past_end_q    <= '0;
       past_layers_q <= '0;
       past_begin_q  <= '0;
+      past_free_q   <= '0;
     end else if (state_q == ST_FINISH) begin
       past_start_q[block_q]  <= list_q;
       past_end_q[block_q]    <= list_q + LIST_W'(block_count_q);
       past_layers_q[block_q] <= block_layers_q;
       past_begin_q[block_q]  <= begin_q;
+      past_free_q[block_q]   <= invert_free_q;
     end
   end
 

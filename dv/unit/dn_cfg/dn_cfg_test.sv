@@ -446,6 +446,33 @@ module dn_cfg_test
     return size * (size + 1) / 2;
   endfunction
 
+  // Front cycles of one granule
+  function automatic longint front_cost(longint layers, longint beats, longint chunks);
+    longint q = beats;
+    if (chunks * tri_count(layers) > q) q = chunks * tri_count(layers);
+    if (tri_count(padded_size(layers)) > q) q = tri_count(padded_size(layers));
+    return q;
+  endfunction
+
+  // Filter front end, latency and cost per granule
+  function automatic longint filter_load(longint layers);
+    longint m = (layers + 1) / 2;
+    return (m <= 1) ? 6 : m * (m + 1) + 5;
+  endfunction
+
+  function automatic longint filter_latency(longint layers, longint groups, longint nlayer);
+    return 4 * groups + nlayer + 39 + (filter_load(layers) - 6) / 2;
+  endfunction
+
+  function automatic longint filter_cost(longint layers, longint groups, longint entries,
+                                         longint nlayer);
+    longint cost = groups + 1;
+    longint latency = filter_latency(layers, groups, nlayer);
+    if (filter_load(layers) > cost) cost = filter_load(layers);
+    if ((latency + entries) / entries > cost) cost = (latency + entries) / entries;
+    return cost;
+  endfunction
+
   // Only the allocations and the budget of the table are read
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic longint spec_estimate(dn_slot_cfg_t t, output int over_index);
@@ -458,25 +485,23 @@ module dn_cfg_test
     longint chunks = nant / longint'(GRAM_MACS);
     longint levels = ceil_log2(longint'(GRAM_MACS));
     longint group = longint'(FILT_MACS) / (nlayer * nlayer);
-    longint latency;
-    longint four;
-    longint tail;
+    longint groups;
+    longint entries;
     longint layer_of[$];
     int alloc_of[$];
     longint block_first[$];
     longint block_size[$];
     longint start_of[$];
+    longint free_of[$];
     longint front = 0;
     longint free_at = 0;
     longint filter_end = 0;
     longint total = 0;
 
-    // Filter terms do not depend on the layer count in this release
     if (16 / nlayer < group) group = 16 / nlayer;
     if (longint'(EQ_ANT_PER_CYCLE) < group) group = longint'(EQ_ANT_PER_CYCLE);
-    latency = 3 * (nant / group) + nlayer + 37;
-    four = latency + 1;
-    tail = latency + 2 - four / 4;
+    groups = nant / group;
+    entries = (groups < 8) ? 16 : 8;
     over_index = -1;
 
     // Granule list and its blocks
@@ -515,12 +540,8 @@ module dn_cfg_test
       longint d_start;
       longint estimate_b;
       for (longint g = s0; g < e0; g++) begin
-        longint l = layer_of[g];
-        longint q = beats;
-        if (chunks * tri_count(l) > q) q = chunks * tri_count(l);
-        if (tri_count(padded_size(l)) > q) q = tri_count(padded_size(l));
-        q_sum += q;
-        g_sum += four;
+        q_sum += front_cost(layer_of[g], beats, chunks);
+        g_sum += filter_cost(layer_of[g], groups, entries, nlayer);
       end
       w_time = (n * ii + alpha) * (steps - 1) + alpha;
       u_time = steps * (n * ii + alpha) - alpha + 1;
@@ -529,7 +550,13 @@ module dn_cfg_test
         longint j = e0 - 65;
         for (int d = 0; d < b; d++) begin
           if (block_first[d] <= j && j < block_first[d] + block_size[d]) begin
-            wait_ring = start_of[d] + ((j - block_first[d]) * four + 3) / 4;
+            longint reuse = (block_first[d] + 64 > s0) ? block_first[d] + 64 : s0;
+            longint l_last = layer_of[block_first[d]+block_size[d]-1];
+            longint front_ring;
+            front_ring = free_of[d] + (e0 - reuse) * front_cost(layer_of[e0-1], beats, chunks);
+            if (front_ring > front) front = front_ring;
+            wait_ring = start_of[d] + (j - block_first[d]) * filter_cost(l_last, groups, entries,
+                                                                         nlayer);
           end
         end
       end
@@ -537,11 +564,13 @@ module dn_cfg_test
       if (free_at > t_start) t_start = free_at;
       if (wait_ring > t_start) t_start = wait_ring;
       free_at = t_start + u_time;
+      free_of.push_back(free_at);
       d_start = t_start + w_time + ii + 2;
       if (filter_end > d_start) d_start = filter_end;
       start_of.push_back(d_start);
-      filter_end = d_start + (g_sum + 3) / 4;
-      estimate_b = filter_end + tail + filter_end / 64;
+      filter_end = d_start + g_sum;
+      estimate_b = filter_end + filter_latency(layer_of[e0-1], groups, nlayer) + 2 -
+          filter_cost(layer_of[e0-1], groups, entries, nlayer) + filter_end / 64;
       if (over_index < 0 && estimate_b > longint'(t.budget)) over_index = alloc_of[e0-1];
       total = estimate_b;
     end
