@@ -33,7 +33,8 @@ module dn_cfg
 
     dn_cfg_if.cfg    cfg_bus,
     dn_commit_if.cfg commit_bus,
-    dn_stat_if.cfg   stat_bus
+    dn_stat_if.cfg   stat_bus,
+    dn_abort_if.cfg  abort_bus
 );
 
   typedef enum logic [3:0] {
@@ -46,6 +47,7 @@ module dn_cfg
     KIND_IRQ_STATUS,
     KIND_IRQ_ENABLE,
     KIND_CTR_CLEAR,
+    KIND_ABORT,
     KIND_INTAKE_LEAD,
     KIND_SH_GLOBAL,
     KIND_ACT_GLOBAL,
@@ -72,6 +74,7 @@ module dn_cfg
       REG_IRQ_STATUS: return KIND_IRQ_STATUS;
       REG_IRQ_ENABLE: return KIND_IRQ_ENABLE;
       REG_CTR_CLEAR: return KIND_CTR_CLEAR;
+      REG_ABORT: return KIND_ABORT;
       REG_INTAKE_LEAD: return KIND_INTAKE_LEAD;
       default: ;
     endcase
@@ -224,6 +227,8 @@ module dn_cfg
   logic shadow_global_write;
   logic shadow_desc_write;
   logic commit_start;
+  logic abort_busy_q;
+  logic abort_start;
   logic [31:0] shadow_old_word;
   logic [31:0] shadow_new_word;
 
@@ -236,11 +241,13 @@ module dn_cfg
   assign shadow_global_write = wr_en && !locked && (wr_kind == KIND_SH_GLOBAL);
   assign shadow_desc_write = wr_en && !locked && (wr_kind == KIND_SH_DESC);
   assign commit_start = wr_en && !locked && (wr_kind == KIND_COMMIT) && wr_strb[0] && wr_data[0];
+  assign abort_start = wr_en && !abort_busy_q && (wr_kind == KIND_ABORT) && wr_strb[0] && wr_data[0];
 
   always_comb begin
     case (wr_kind)
       KIND_IRQ_STATUS, KIND_IRQ_ENABLE, KIND_CTR_CLEAR, KIND_INTAKE_LEAD: wr_error = 1'b0;
       KIND_COMMIT, KIND_SH_GLOBAL, KIND_SH_DESC: wr_error = locked;
+      KIND_ABORT: wr_error = abort_busy_q;
       default: wr_error = 1'b1;
     endcase
   end
@@ -277,8 +284,8 @@ module dn_cfg
       if (wr_kind == KIND_INTAKE_LEAD) begin
         intake_lead_q <= LEAD_W'(merge_bytes(32'(intake_lead_q), wr_data, wr_strb));
       end
-      if (wr_kind == KIND_IRQ_ENABLE && wr_strb[0]) begin
-        irq_enable_q <= wr_data[IRQ_W-1:0];
+      if (wr_kind == KIND_IRQ_ENABLE) begin
+        irq_enable_q <= IRQ_W'(merge_bytes(32'(irq_enable_q), wr_data, wr_strb));
       end
     end
   end
@@ -334,6 +341,19 @@ module dn_cfg
     end
   end
 
+  // Abort in progress
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      abort_busy_q <= 1'b0;
+    end else if (abort_start) begin
+      abort_busy_q <= 1'b1;
+    end else if (abort_bus.done) begin
+      abort_busy_q <= 1'b0;
+    end
+  end
+
+  assign abort_bus.req = abort_start;
+
   // Events for the counters
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -376,6 +396,7 @@ module dn_cfg
       KIND_IRQ_STATUS: rd_data[IRQ_W-1:0] = stat_bus.irq_status;
       KIND_IRQ_ENABLE: rd_data[IRQ_W-1:0] = irq_enable_q;
       KIND_INTAKE_LEAD: rd_data[LEAD_W-1:0] = intake_lead_q;
+      KIND_ABORT: rd_data[0] = abort_busy_q;
       KIND_SH_GLOBAL:
       rd_data = global_word(shadow_q.nrb, shadow_q.budget, shadow_q.det_floor, shadow_q.out_shift,
                             rd_word);
@@ -407,7 +428,7 @@ module dn_cfg
   assign stat_bus.ev_commit_rejected = ev_commit_rejected_q;
   assign stat_bus.ctr_clear = wr_en && (wr_kind == KIND_CTR_CLEAR) && wr_strb[0] && wr_data[0];
   assign stat_bus.irq_enable = irq_enable_q;
-  assign stat_bus.irq_clear = (wr_en && (wr_kind == KIND_IRQ_STATUS) && wr_strb[0]) ?
-      wr_data[IRQ_W-1:0] : '0;
+  assign stat_bus.irq_clear = (wr_en && (wr_kind == KIND_IRQ_STATUS)) ?
+      IRQ_W'(merge_bytes('0, wr_data, wr_strb)) : '0;
 
 endmodule

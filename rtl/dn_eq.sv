@@ -12,7 +12,8 @@ module dn_eq
 
     dn_re_if.eq   re_bus,
     dn_bank_if.eq bank_bus,
-    dn_eqo_if.eq  eqo_bus
+    dn_eqo_if.eq  eqo_bus,
+    dn_abort_if.eq abort_bus
 );
 
   localparam int E = EQ_ANT_PER_CYCLE;
@@ -164,11 +165,12 @@ module dn_eq
       end
       release_ok[b] = held_q[b] && !bank_busy[b]
           && ((re_bus.valid && (re_bus.slot != bank_bus.slot[b]))
-              || (bank_bus.expired[b] && !re_bus.valid));
+              || (bank_bus.expired[b] && (!re_bus.valid || first_group)));
     end
   end
 
-  // Release a bank once the REs have moved past its slot, or once it expired and none wait
+  // Release a bank once the REs have moved past its slot, or once it expired and no RE is
+  // part way through. An expired bank never matches, so the next RE does not need it.
   assign bank_bus.rel = |release_ok;
   assign bank_bus.rel_bank = !release_ok[0];
 
@@ -483,8 +485,35 @@ module dn_eq
       .rd_data(fifo_rdata)
   );
 
-  assign eqo_bus.valid = fifo_out_valid_q;
-  assign {eqo_bus.last, eqo_bus.user, eqo_bus.data} = fifo_rdata;
+  // Zero the REs that were in the equalizer when an abort started, as they leave
+  localparam int HELD_W = abort_bus.HELD_W;
+
+  logic [HELD_W-1:0] mark_q;
+  logic mark_on;
+  logic [AXIS_OUT_W-1:0] head_data;
+  dn_out_user_t head_user;
+  logic head_last;
+  logic head_abort;
+
+  assign {head_last, head_user, head_data} = fifo_rdata;
+  assign mark_on = abort_bus.start || (mark_q != '0);
+  assign head_abort = mark_on && !head_user.flags[FLAG_UNKNOWN_SLOT];
+
+  always_comb begin
+    eqo_bus.valid = fifo_out_valid_q;
+    eqo_bus.last  = head_last;
+    eqo_bus.user  = head_user;
+    eqo_bus.data  = head_data;
+    if (head_abort) begin
+      eqo_bus.data = '0;
+      eqo_bus.user.sinr = '0;
+      eqo_bus.user.flags = '0;
+      eqo_bus.user.flags[FLAG_EPOCH_MISMATCH] = head_user.flags[FLAG_EPOCH_MISMATCH];
+      eqo_bus.user.flags[FLAG_ABORTED] = 1'b1;
+    end
+  end
+
+  assign abort_bus.eq_held = HELD_W'(inflight_q) + HELD_W'(fifo_count_q);
 
   // Count REs from issue to output so that the FIFO never overflows
   logic start_re;
@@ -498,7 +527,13 @@ module dn_eq
       fifo_out_valid_q <= 1'b0;
       fifo_count_q <= '0;
       inflight_q <= '0;
+      mark_q <= '0;
     end else begin
+      if (abort_bus.start) begin
+        mark_q <= HELD_W'(inflight_q) + HELD_W'(fifo_count_q) - HELD_W'(fifo_pop);
+      end else if (fifo_pop && (mark_q != '0)) begin
+        mark_q <= mark_q - 1'b1;
+      end
       if (fifo_wr) begin
         fifo_wptr_q <= fifo_wptr_q + 1'b1;
       end

@@ -21,7 +21,8 @@ module dn_hin
     dn_hstore_if.hin   hstore_bus,
     dn_close_if.hin    close_bus,
     dn_deadline_if.hin deadline_bus,
-    dn_stat_if.hin     stat_bus
+    dn_stat_if.hin     stat_bus,
+    dn_abort_if.hin    abort_bus
 );
 
   localparam int BEATS = (NANT * NLAYER) / BEAT_LANES;
@@ -44,7 +45,8 @@ module dn_hin
     PICK_OLD,
     PICK_EPOCH,
     PICK_ORDER,
-    PICK_CLOSE
+    PICK_CLOSE,
+    PICK_ABORTED
   } pick_e;
 
   // Input register
@@ -111,6 +113,7 @@ module dn_hin
   logic tag_open;
   logic tag_cur;
   logic tag_later;
+  logic tag_aborted;
   logic [SLOT_W-1:0] slot_ahead;
   logic first_beat;
   logic hold;
@@ -147,6 +150,9 @@ module dn_hin
   assign tag_open = intake_open && (front_user.slot == intake_slot);
   assign tag_cur = (front_user.slot == cfg_bus.cur.slot);
   assign tag_later = (slot_ahead != '0) && !slot_ahead[SLOT_W-1];
+  assign tag_aborted = (cfg_bus.cur.valid && abort_bus.cur_aborted
+                        && (front_user.slot == cfg_bus.cur.slot))
+      || (cfg_bus.prev.valid && abort_bus.prev_aborted && (front_user.slot == cfg_bus.prev.slot));
 
   // Place the granule in the list
   assign pick_gidx = LIST_W'(alloc_drv_sel.gran_base) + LIST_W'(front_user.gran);
@@ -160,19 +166,22 @@ module dn_hin
       || (deadline_bus.urgent && (deadline_bus.slot == intake_slot))
       || (cfg_bus.boundary && intake_prev));
 
-  // Open the oldest waiting slot
-  assign open_prev = prev_waiting && cfg_bus.prev.valid;
-  assign open_now = !intake_open && !cfg_bus.boundary
-      && (open_prev || (cur_waiting && cfg_bus.cur.valid));
+  // Open the oldest waiting slot that no abort has ended
+  assign open_prev = prev_waiting && cfg_bus.prev.valid && !abort_bus.prev_aborted;
+  assign open_now = !intake_open && !cfg_bus.boundary && !abort_bus.start
+      && (open_prev || (cur_waiting && cfg_bus.cur.valid && !abort_bus.cur_aborted));
 
   // Decisions wait for a settled slot context
   assign first_beat = front_valid && !in_granule;
-  assign hold = cfg_bus.boundary || close_other || open_now || !cfg_bus.cur.valid;
+  assign hold = cfg_bus.boundary || close_other || open_now || !cfg_bus.cur.valid
+      || abort_bus.start;
 
   always_comb begin
     pick = PICK_NONE;
     if (first_beat && !hold) begin
-      if (tag_open) begin
+      if (tag_aborted) begin
+        pick = PICK_ABORTED;
+      end else if (tag_open) begin
         if (front_user.epoch != intake_epoch) begin
           pick = PICK_EPOCH;
         end else if (!place_ok) begin
@@ -188,7 +197,8 @@ module dn_hin
     end
   end
 
-  assign close_now = close_other || (pick == PICK_CLOSE);
+  // An abort closes the intake silently, because the units that take the close are cleared
+  assign close_now = !abort_bus.start && (close_other || (pick == PICK_CLOSE));
 
   // Consume the front beat
   assign front_take = front_valid && (in_granule || ((pick != PICK_NONE) && (pick != PICK_CLOSE)));
@@ -205,7 +215,7 @@ module dn_hin
   // Check the framing of accepted granules
   assign pos = in_granule ? beat_idx : '0;
   assign pos_final = (pos == BEAT_W'(BEATS - 1));
-  assign beat_accept = front_take
+  assign beat_accept = front_take && !abort_bus.start
       && (in_granule ? (gran_accept && !close_now) : (pick == PICK_ACCEPT));
   assign gran_done = beat_accept && pos_final && front_last;
   assign gran_bad = beat_accept && (pos_final != front_last);
@@ -300,7 +310,7 @@ module dn_hin
       end
 
       // Close it
-      if (close_now) begin
+      if (close_now || abort_bus.start) begin
         intake_open <= 1'b0;
       end
 
@@ -339,7 +349,7 @@ module dn_hin
           gran_accept <= 1'b0;
         end
       end
-      if (gran_abort) begin
+      if (gran_abort || abort_bus.start) begin
         gran_accept <= 1'b0;
       end
     end
@@ -355,8 +365,9 @@ module dn_hin
 
   // Reserve store space per granule. A dropped granule frees its space one
   // cycle late, after its last written beat has reached the H store.
+  // Empty both stores with the clear of the units that read them
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || abort_bus.start) begin
       gs_used <= '0;
       hs_used <= '0;
       hs_slot <= '0;
@@ -372,7 +383,7 @@ module dn_hin
 
   // Stage the beat toward the stores
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || abort_bus.start) begin
       mid_valid <= 1'b0;
       mid_push <= 1'b0;
       mid_release <= 1'b0;
@@ -406,7 +417,7 @@ module dn_hin
       .NLAYER(NLAYER)
   ) u_gstore (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(rst_n && !abort_bus.start),
       .wr_en(mid_valid),
       .wr_first(mid_first),
       .wr_beat(mid_beat),
@@ -418,7 +429,7 @@ module dn_hin
 
   // Write the H store
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || abort_bus.start) begin
       hstore_bus.wr_en <= 1'b0;
     end else begin
       hstore_bus.wr_en <= mid_valid;
@@ -441,6 +452,7 @@ module dn_hin
       stat_bus.ev_gran_old <= 1'b0;
       stat_bus.ev_gran_order <= 1'b0;
       stat_bus.ev_gran_epoch <= 1'b0;
+      stat_bus.ev_gran_aborted <= 1'b0;
       stat_bus.ev_gran_missing <= '0;
     end else begin
       close_bus.valid <= close_now;
@@ -448,6 +460,8 @@ module dn_hin
       stat_bus.ev_gran_old <= (pick == PICK_OLD) || gran_abort;
       stat_bus.ev_gran_order <= (pick == PICK_ORDER) || gran_bad;
       stat_bus.ev_gran_epoch <= (pick == PICK_EPOCH);
+      stat_bus.ev_gran_aborted <= (pick == PICK_ABORTED)
+          || (abort_bus.start && in_granule && gran_accept);
       if (close_now) begin
         stat_bus.ev_gran_missing <= CTR_INC_W'(list_total - list_ptr);
       end else if ((pick == PICK_ACCEPT) && (pick_gidx > list_ptr)) begin

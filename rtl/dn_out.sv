@@ -15,11 +15,18 @@ module dn_out
     output logic [OUT_TUSER_W-1:0] m_axis_eq_tuser,
 
     dn_stat_if.out stat_bus,
+    dn_abort_if.out abort_bus,
     output logic irq
 );
 
   localparam int BEAT_W = 1 + OUT_TUSER_W + AXIS_OUT_W;
   localparam logic [CTR_W-1:0] CTR_MAX = '1;
+  localparam int LEFT_W = abort_bus.HELD_W + 1;
+
+  // Flags that zero an RE
+  localparam logic [FLAG_W-1:0] ZERO_FLAGS = FLAG_W'((1 << FLAG_EST_MISSING)
+      | (1 << FLAG_EPOCH_MISMATCH) | (1 << FLAG_LATE) | (1 << FLAG_UNKNOWN_SLOT)
+      | (1 << FLAG_ABORTED));
 
   // Hold beats in the output and skid registers
   logic out_valid_q;
@@ -69,6 +76,53 @@ module dn_out
 
   assign out_user = dn_out_user_t'(m_axis_eq_tuser);
 
+  // Follow the abort until the REs that were in the data path at its start have left.
+  // The symbol buffer reports first, then the REs still in the equalizer and here are counted
+  // down at the output, which they reach before any later RE.
+  typedef enum logic [1:0] {
+    TRACK_IDLE,
+    TRACK_RX,
+    TRACK_OUT
+  } track_e;
+
+  track_e track_q;
+  logic [LEFT_W-1:0] left_q;
+  logic [LEFT_W-1:0] out_held;
+  logic abort_done;
+
+  assign out_held = LEFT_W'(out_valid_q) + LEFT_W'(skid_valid_q);
+  assign abort_done = (track_q == TRACK_OUT) && (left_q == '0);
+  assign abort_bus.done = abort_done;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      track_q <= TRACK_IDLE;
+      left_q  <= '0;
+    end else begin
+      unique case (track_q)
+        TRACK_IDLE: begin
+          if (abort_bus.start) begin
+            track_q <= TRACK_RX;
+          end
+        end
+        TRACK_RX: begin
+          if (!abort_bus.rx_old) begin
+            track_q <= TRACK_OUT;
+            left_q  <= LEFT_W'(abort_bus.eq_held) + out_held - LEFT_W'(out_fire);
+          end
+        end
+        TRACK_OUT: begin
+          if (left_q == '0) begin
+            track_q <= TRACK_IDLE;
+          end else if (out_fire) begin
+            left_q <= left_q - 1'b1;
+          end
+        end
+        default: track_q <= TRACK_IDLE;
+      endcase
+    end
+  end
+
   // Collect counter increments
   dn_ctr_inc_t inc;
   dn_ctr_inc_t inc_q;
@@ -92,6 +146,10 @@ module dn_out
     inc[CTR_COMMIT_APPLIED] = CTR_INC_W'(stat_bus.ev_commit_applied);
     inc[CTR_COMMIT_REJECTED] = CTR_INC_W'(stat_bus.ev_commit_rejected);
     inc[CTR_BANK_EXPIRED] = CTR_INC_W'(stat_bus.ev_bank_expired);
+    inc[CTR_RE_EQUALIZED] = CTR_INC_W'(out_fire && ((out_user.flags & ZERO_FLAGS) == '0));
+    inc[CTR_RE_ABORTED] = CTR_INC_W'(out_fire && out_user.flags[FLAG_ABORTED]);
+    inc[CTR_GRAN_ABORTED] = CTR_INC_W'(stat_bus.ev_gran_aborted);
+    inc[CTR_ABORT_DONE] = CTR_INC_W'(abort_done);
   end
 
   // Register the increments first, so an event in the cycle of a clear is counted after it
@@ -135,6 +193,7 @@ module dn_out
     irq_set[IRQ_EPOCH_MISMATCH] = out_fire && out_user.flags[FLAG_EPOCH_MISMATCH];
     irq_set[IRQ_SHADOW_LOCKED] = stat_bus.ev_shadow_locked;
     irq_set[IRQ_UNKNOWN_SLOT] = out_fire && out_user.flags[FLAG_UNKNOWN_SLOT];
+    irq_set[IRQ_ABORT_DONE] = abort_done;
   end
 
   // A set wins over a clear of the same bit

@@ -13,6 +13,7 @@ rtl/dn_hstore_if.sv
 rtl/dn_wbank_wr_if.sv
 rtl/dn_bank_if.sv
 rtl/dn_re_if.sv
+rtl/dn_abort_if.sv
 rtl/dn_ram_1p.sv
 rtl/dn_ram_1r1w.sv
 rtl/dn_recip_seed.sv

@@ -19,7 +19,8 @@ module dn_rx
     dn_bank_if.status bank_status,
     dn_re_if.rx       re_bus,
     dn_deadline_if.rx deadline_bus,
-    dn_stat_if.rx     stat_bus
+    dn_stat_if.rx     stat_bus,
+    dn_abort_if.rx    abort_bus
 );
 
   localparam int BEATS = smp_beats(NANT);
@@ -29,6 +30,7 @@ module dn_rx
   localparam int BANK_DEPTH = DEPTH / 2;
   localparam int PTR_W = $clog2(DEPTH);
   localparam int CNT_W = $clog2(DEPTH + 1);
+  localparam int OLD_W = $clog2(DEPTH + 2);
   localparam int ADDR_W = (BANK_DEPTH > 1) ? $clog2(BANK_DEPTH) : 1;
   localparam int TS_W = BUDGET_W + 4;
   localparam logic [PRB_W-1:0] PRB_TOP = '1;
@@ -45,6 +47,7 @@ module dn_rx
     logic [LAYER_W-1:0] layers;
     logic [OSHIFT_W-1:0] out_shift;
     logic alloc_last;
+    logic gen;
     logic [FLAG_W-1:0] flags;
   } rx_tag_t;
 
@@ -220,6 +223,8 @@ module dn_rx
   logic t2_valid;
   logic t2_partial;
   logic t2_known;
+  logic t2_aborted;
+  logic t2_gen;
   logic [NALLOC-1:0] t2_hit;
   rx_alloc_t [NALLOC-1:0] t2_alloc;
   logic [EPOCH_W-1:0] t2_epoch;
@@ -244,6 +249,8 @@ module dn_rx
     if (t1_valid) begin
       t2_partial <= t1_partial;
       t2_known <= ctx_cur || ctx_prev;
+      t2_aborted <= (ctx_cur && abort_bus.cur_aborted) || (ctx_prev && abort_bus.prev_aborted);
+      t2_gen <= abort_bus.gen;
       t2_hit <= (ctx_cur || ctx_prev) ? ctx_hit : '0;
       t2_alloc <= ctx_alloc;
       t2_epoch <= ctx_cur ? cfg_bus.cur.epoch : (ctx_prev ? cfg_bus.prev.epoch : cfg_bus.cur.epoch);
@@ -276,6 +283,8 @@ module dn_rx
   logic t3_valid;
   logic t3_partial;
   logic t3_known;
+  logic t3_aborted;
+  logic t3_gen;
   logic t3_covered;
   logic [ALLOC_W-1:0] t3_alloc;
   logic [LAYER_W-1:0] t3_layers;
@@ -303,6 +312,8 @@ module dn_rx
     if (t2_valid) begin
       t3_partial <= t2_partial;
       t3_known <= t2_known;
+      t3_aborted <= t2_aborted;
+      t3_gen <= t2_gen;
       t3_covered <= |t2_hit;
       t3_alloc <= hit_index;
       t3_layers <= hit_alloc.layers;
@@ -335,6 +346,7 @@ module dn_rx
     t3_tag.epoch = t3_epoch;
     t3_tag.sym = t3_user.sym;
     t3_tag.alloc_last = t3_sym_last;
+    t3_tag.gen = t3_gen;
     if (!t3_known) begin
       t3_tag.flags[FLAG_UNKNOWN_SLOT] = 1'b1;
     end else begin
@@ -344,12 +356,14 @@ module dn_rx
       t3_tag.out_shift = t3_out_shift;
       t3_tag.alloc_last = t3_sym_last || (t3_prb_last && t3_sc_last);
       t3_tag.flags[FLAG_EPOCH_MISMATCH] = (t3_user.epoch != t3_epoch);
+      t3_tag.flags[FLAG_ABORTED] = t3_aborted;
     end
   end
 
   logic t4_valid;
   logic t4_store;
   logic [ENTRY_W-1:0] t4_entry;
+  logic t4_gen;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -364,6 +378,7 @@ module dn_rx
   always_ff @(posedge clk) begin
     if (t3_valid) begin
       t4_entry <= {t3_tag, t3_data};
+      t4_gen   <= t3_gen;
     end
   end
 
@@ -456,6 +471,8 @@ module dn_rx
 
   rx_tag_t head_tag;
   logic [RE_W-1:0] head_data;
+  logic head_old;
+  logic head_aborted;
   logic [BEAT_IDX_W-1:0] head_beat_q;
   logic head_zeroed;
   logic [1:0] bank_avail;
@@ -481,6 +498,11 @@ module dn_rx
   assign {head_tag, head_data} = bank_rdata[head_bank_q];
   assign head_zeroed = head_tag.flags[FLAG_UNKNOWN_SLOT] || head_tag.flags[FLAG_EPOCH_MISMATCH];
 
+  // A known RE tagged before the latest abort, or tagged with an aborted slot, leaves at once
+  assign head_old = (head_tag.gen != abort_bus.gen);
+  assign head_aborted = !head_tag.flags[FLAG_UNKNOWN_SLOT]
+      && (head_old || head_tag.flags[FLAG_ABORTED]);
+
   // Match the head against both weight banks
   for (genvar b = 0; b < 2; b++) begin : g_avail
     assign bank_avail[b] = ((bank_status.state[b] == BANK_READY)
@@ -499,12 +521,17 @@ module dn_rx
 
   assign head_late_sym = late_valid_q && (late_slot_q == head_tag.slot)
       && (late_sym_q == head_tag.sym) && (late_deadline_q == head_tag.deadline);
-  assign head_late = !head_zeroed && (head_late_sym || (!head_avail && head_overdue));
-  assign head_go = head_valid_q && (head_zeroed || head_avail || head_late);
+  assign head_late = !head_zeroed && !head_aborted
+      && (head_late_sym || (!head_avail && head_overdue));
+  assign head_go = head_valid_q && (head_zeroed || head_aborted || head_avail || head_late);
 
   always_comb begin
     head_flags = head_tag.flags;
-    if (head_late) begin
+    if (head_aborted) begin
+      head_flags = '0;
+      head_flags[FLAG_EPOCH_MISMATCH] = head_tag.flags[FLAG_EPOCH_MISMATCH];
+      head_flags[FLAG_ABORTED] = 1'b1;
+    end else if (head_late) begin
       head_flags[FLAG_LATE] = 1'b1;
     end
   end
@@ -557,7 +584,7 @@ module dn_rx
       end
       // Mark the symbol late at its deadline even while the output stalls, so a bank that
       // turns up later does not decide the outcome
-      if (!open_q && head_valid_q && head_late) begin
+      if (!open_q && head_valid_q && head_late && !head_aborted) begin
         late_valid_q <= 1'b1;
         late_slot_q <= head_tag.slot;
         late_sym_q <= head_tag.sym;
@@ -572,10 +599,31 @@ module dn_rx
       deadline_bus.urgent <= 1'b0;
       deadline_bus.slot   <= '0;
     end else begin
-      deadline_bus.urgent <= head_valid_q && !open_q && !head_zeroed && !head_avail
-          && !head_late_sym && !urgent_diff[TS_W-1];
+      deadline_bus.urgent <= head_valid_q && !open_q && !head_zeroed && !head_aborted
+          && !head_avail && !head_late_sym && !urgent_diff[TS_W-1];
       deadline_bus.slot <= head_tag.slot;
     end
   end
+
+  // Count the REs tagged before the abort that have not left. An RE still in the first
+  // pipeline stage at the start is tagged with the aborted contexts, so it is not counted.
+  logic [OLD_W-1:0] old_q;
+  logic [1:0] old_leave;
+
+  assign old_leave[0] = t4_valid && !t4_store && (t4_gen != abort_bus.gen);
+  assign old_leave[1] = head_pop && head_old;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      old_q <= '0;
+    end else if (abort_bus.start) begin
+      old_q <= OLD_W'(held_q) - OLD_W'(t1_valid) + OLD_W'(head_valid_q) - OLD_W'(old_leave[0])
+          - OLD_W'(old_leave[1]);
+    end else begin
+      old_q <= old_q - OLD_W'(old_leave[0]) - OLD_W'(old_leave[1]);
+    end
+  end
+
+  assign abort_bus.rx_old = (old_q != '0);
 
 endmodule

@@ -8,6 +8,7 @@ interface dn_stat_if;
   logic ev_gran_old;
   logic ev_gran_order;
   logic ev_gran_epoch;
+  logic ev_gran_aborted;
   logic [CTR_INC_W-1:0] ev_gran_missing;
 
   // Data path events
@@ -29,7 +30,14 @@ interface dn_stat_if;
   logic [IRQ_W-1:0] irq_enable;
   logic [IRQ_W-1:0] irq_clear;
 
-  modport hin(output ev_gran_accepted, output ev_gran_old, output ev_gran_order, output ev_gran_epoch, output ev_gran_missing);
+  modport hin(
+      output ev_gran_accepted,
+      output ev_gran_old,
+      output ev_gran_order,
+      output ev_gran_epoch,
+      output ev_gran_aborted,
+      output ev_gran_missing
+  );
 
   modport rx(output ev_re_uncovered);
 
@@ -53,6 +61,7 @@ interface dn_stat_if;
       input ev_gran_old,
       input ev_gran_order,
       input ev_gran_epoch,
+      input ev_gran_aborted,
       input ev_gran_missing,
       input ev_re_uncovered,
       input ev_gran_singular,

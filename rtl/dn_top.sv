@@ -72,6 +72,7 @@ module dn_top
   dn_aring_if aring_bus ();
   dn_iring_if iring_bus ();
   dn_eqo_if eqo_bus ();
+  dn_abort_if abort_bus ();
 
   dn_gstore_if #(
       .NANT  (NANT),
@@ -125,7 +126,8 @@ module dn_top
       .cur_ctx(cfg_bus.cur),
       .cfg_bus(cfg_bus.cfg),
       .commit_bus(commit_bus.cfg),
-      .stat_bus(stat_bus.cfg)
+      .stat_bus(stat_bus.cfg),
+      .abort_bus(abort_bus.cfg)
   );
 
   dn_slot u_slot (
@@ -136,7 +138,8 @@ module dn_top
       .slot_num(slot_num),
       .active_epoch(active_epoch),
       .cfg_bus(cfg_bus.slot),
-      .commit_bus(commit_bus.slot)
+      .commit_bus(commit_bus.slot),
+      .abort_bus(abort_bus.slot)
   );
 
   dn_seq #(
@@ -149,7 +152,12 @@ module dn_top
       .commit_bus(commit_bus.seq)
   );
 
-  // Weight path
+  // Weight path. An abort clears the units between the estimate intake and the weight banks
+  // through their reset. The intake and the banks empty their own sides in the same cycle.
+  logic weight_rst_n;
+
+  assign weight_rst_n = rst_n && !abort_bus.start;
+
   dn_hin #(
       .NANT(NANT),
       .NLAYER(NLAYER),
@@ -167,7 +175,8 @@ module dn_top
       .hstore_bus(hstore_bus.hin),
       .close_bus(close_bus.hin),
       .deadline_bus(deadline_bus.hin),
-      .stat_bus(stat_bus.hin)
+      .stat_bus(stat_bus.hin),
+      .abort_bus(abort_bus.hin)
   );
 
   dn_gram #(
@@ -176,7 +185,7 @@ module dn_top
       .GRAM_MACS(GRAM_MACS)
   ) u_gram (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(weight_rst_n),
       .gstore_bus(gstore_bus.gram),
       .aring_bus(aring_bus.gram)
   );
@@ -186,7 +195,7 @@ module dn_top
       .INV_II(INV_II)
   ) u_inv (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(weight_rst_n),
       .aring_bus(aring_bus.inv),
       .iring_bus(iring_bus.inv),
       .close_bus(close_bus.user)
@@ -199,7 +208,7 @@ module dn_top
       .EQ_ANT_PER_CYCLE(EQ_ANT_PER_CYCLE)
   ) u_filt (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(weight_rst_n),
       .iring_bus(iring_bus.filt),
       .hstore_bus(hstore_bus.filt),
       .close_bus(close_bus.user),
@@ -218,7 +227,8 @@ module dn_top
       .cfg_bus(cfg_bus.user),
       .wbank_wr_bus(wbank_wr_bus.bank),
       .bank_bus(bank_bus.bank),
-      .stat_bus(stat_bus.wbank)
+      .stat_bus(stat_bus.wbank),
+      .abort_bus(abort_bus.wbank)
   );
 
   // Data path
@@ -237,7 +247,8 @@ module dn_top
       .bank_status(bank_bus.status),
       .re_bus(re_bus.rx),
       .deadline_bus(deadline_bus.rx),
-      .stat_bus(stat_bus.rx)
+      .stat_bus(stat_bus.rx),
+      .abort_bus(abort_bus.rx)
   );
 
   dn_eq #(
@@ -249,7 +260,8 @@ module dn_top
       .rst_n(rst_n),
       .re_bus(re_bus.eq),
       .bank_bus(bank_bus.eq),
-      .eqo_bus(eqo_bus.eq)
+      .eqo_bus(eqo_bus.eq),
+      .abort_bus(abort_bus.eq)
   );
 
   dn_out u_out (
@@ -262,6 +274,7 @@ module dn_top
       .m_axis_eq_tlast(m_axis_eq_tlast),
       .m_axis_eq_tuser(m_axis_eq_tuser),
       .stat_bus(stat_bus.out),
+      .abort_bus(abort_bus.out),
       .irq(irq)
   );
 

@@ -13,7 +13,8 @@ module dn_wbank
     dn_cfg_if.user cfg_bus,
     dn_wbank_wr_if.bank wbank_wr_bus,
     dn_bank_if.bank bank_bus,
-    dn_stat_if.wbank stat_bus
+    dn_stat_if.wbank stat_bus,
+    dn_abort_if.wbank abort_bus
 );
 
   localparam int NBANK = 2;
@@ -91,11 +92,13 @@ module dn_wbank
   assign acq_age = cfg_bus.cur.slot - wbank_wr_bus.acq_slot;
   assign acq_stale = acq_age > SLOT_W'(1);
 
-  // Grant and release decisions
-  assign prod_gnt = rst_n && wbank_wr_bus.acq_req && !acq_stale && free_any && !write_held;
+  // Grant and release decisions. Nothing is granted in the abort start cycle, in which the
+  // producer is held in reset and every bank that is not being read is freed.
+  assign prod_gnt = rst_n && !abort_bus.start && wbank_wr_bus.acq_req && !acq_stale && free_any &&
+      !write_held;
   assign prod_rel = wbank_wr_bus.rel && write_held;
-  assign cons_gnt = rst_n && bank_bus.acq_req && (state_q[bank_bus.acq_bank] == BANK_READY) &&
-      !expire_free[bank_bus.acq_bank];
+  assign cons_gnt = rst_n && !abort_bus.start && bank_bus.acq_req &&
+      (state_q[bank_bus.acq_bank] == BANK_READY) && !expire_free[bank_bus.acq_bank];
   assign cons_rel = bank_bus.rel && (state_q[bank_bus.rel_bank] == BANK_READ);
 
   assign wbank_wr_bus.acq_gnt = prod_gnt;
@@ -117,14 +120,14 @@ module dn_wbank
           end
         end
         BANK_WRITE: begin
-          if (expire_free[b]) begin
+          if (expire_free[b] || abort_bus.start) begin
             state_d[b] = BANK_FREE;
           end else if (prod_rel) begin
             state_d[b] = BANK_READY;
           end
         end
         BANK_READY: begin
-          if (expire_free[b]) begin
+          if (expire_free[b] || abort_bus.start) begin
             state_d[b] = BANK_FREE;
           end else if (cons_gnt && (bank_bus.acq_bank == 1'(b))) begin
             state_d[b] = BANK_READ;
@@ -134,7 +137,7 @@ module dn_wbank
           if (cons_rel && (bank_bus.rel_bank == 1'(b))) begin
             state_d[b]   = BANK_FREE;
             expired_d[b] = 1'b0;
-          end else if (expire_mark[b]) begin
+          end else if (expire_mark[b] || abort_bus.start) begin
             expired_d[b] = 1'b1;
           end
         end

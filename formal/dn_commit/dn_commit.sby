@@ -12,7 +12,7 @@ cover: depth 46
 smtbmc yices
 
 [script]
-read_slang --top dn_commit_formal dn_pkg.sv dn_cfg_if.sv dn_commit_if.sv dn_stat_if.sv dn_cfg_axil.sv dn_cfg.sv dn_slot.sv dn_seq.sv dn_commit_formal.sv
+read_slang --top dn_commit_formal dn_pkg.sv dn_cfg_if.sv dn_commit_if.sv dn_stat_if.sv dn_abort_if.sv dn_cfg_axil.sv dn_cfg.sv dn_slot.sv dn_seq.sv dn_commit_formal.sv
 prep -top dn_commit_formal
 
 [files]
@@ -20,6 +20,7 @@ prep -top dn_commit_formal
 ../../rtl/dn_cfg_if.sv
 ../../rtl/dn_commit_if.sv
 ../../rtl/dn_stat_if.sv
+../../rtl/dn_abort_if.sv
 ../../rtl/dn_cfg_axil.sv
 ../../rtl/dn_cfg.sv
 ../../rtl/dn_slot.sv

@@ -41,6 +41,7 @@ module dn_commit_formal
   dn_cfg_if cfg_bus ();
   dn_commit_if commit_bus ();
   dn_stat_if stat_bus ();
+  dn_abort_if abort_bus ();
 
   assign stat_bus.ctr = ctr;
   assign stat_bus.irq_status = irq_status;
@@ -72,7 +73,8 @@ module dn_commit_formal
       .cur_ctx(cfg_bus.cur),
       .cfg_bus(cfg_bus.cfg),
       .commit_bus(commit_bus.cfg),
-      .stat_bus(stat_bus.cfg)
+      .stat_bus(stat_bus.cfg),
+      .abort_bus(abort_bus.cfg)
   );
 
   dn_slot u_slot (
@@ -83,7 +85,8 @@ module dn_commit_formal
       .slot_num(slot_num),
       .active_epoch(active_epoch),
       .cfg_bus(cfg_bus.slot),
-      .commit_bus(commit_bus.slot)
+      .commit_bus(commit_bus.slot),
+      .abort_bus(abort_bus.slot)
   );
 
   dn_seq #(

@@ -12,13 +12,14 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang --top dn_wbank_formal dn_pkg.sv dn_cfg_if.sv dn_stat_if.sv dn_wbank_wr_if.sv dn_bank_if.sv dn_ram_1p.sv dn_wbank.sv dn_wbank_formal.sv
+read_slang --top dn_wbank_formal dn_pkg.sv dn_cfg_if.sv dn_stat_if.sv dn_abort_if.sv dn_wbank_wr_if.sv dn_bank_if.sv dn_ram_1p.sv dn_wbank.sv dn_wbank_formal.sv
 prep -flatten -top dn_wbank_formal
 
 [files]
 ../../rtl/dn_pkg.sv
 ../../rtl/dn_cfg_if.sv
 ../../rtl/dn_stat_if.sv
+../../rtl/dn_abort_if.sv
 ../../rtl/dn_wbank_wr_if.sv
 ../../rtl/dn_bank_if.sv
 ../../rtl/dn_ram_1p.sv

@@ -29,6 +29,7 @@ module dn_wbank_formal
 
   dn_cfg_if cfg_bus ();
   dn_stat_if stat_bus ();
+  dn_abort_if abort_bus ();
 
   dn_wbank_wr_if #(
       .NANT(NANT),
@@ -75,6 +76,7 @@ module dn_wbank_formal
     bank_bus.rd_bank = cons_rd_bank;
     bank_bus.rd_gidx = GIDX_W'(cons_rd_gidx);
     bank_bus.rd_word = '0;
+    abort_bus.start = 1'b0;
   end
 
   dn_wbank #(
@@ -88,7 +90,8 @@ module dn_wbank_formal
       .cfg_bus(cfg_bus.user),
       .wbank_wr_bus(wr_bus.bank),
       .bank_bus(bank_bus.bank),
-      .stat_bus(stat_bus.wbank)
+      .stat_bus(stat_bus.wbank),
+      .abort_bus(abort_bus.wbank)
   );
 
   // History registers

@@ -58,6 +58,10 @@ module dn_cfg_test
   dn_cfg_if cfg_bus ();
   dn_commit_if commit_bus ();
   dn_stat_if stat_bus ();
+  dn_abort_if abort_bus ();
+
+  // No output unit here, so an abort stays in progress until reset
+  assign abort_bus.done = 1'b0;
 
   // Units under test
   dn_cfg #(
@@ -87,7 +91,8 @@ module dn_cfg_test
       .cur_ctx(cfg_bus.cur),
       .cfg_bus(cfg_bus.cfg),
       .commit_bus(commit_bus.cfg),
-      .stat_bus(stat_bus.cfg)
+      .stat_bus(stat_bus.cfg),
+      .abort_bus(abort_bus.cfg)
   );
 
   dn_slot u_slot (
@@ -98,7 +103,8 @@ module dn_cfg_test
       .slot_num(slot_num),
       .active_epoch(active_epoch),
       .cfg_bus(cfg_bus.slot),
-      .commit_bus(commit_bus.slot)
+      .commit_bus(commit_bus.slot),
+      .abort_bus(abort_bus.slot)
   );
 
   dn_seq #(

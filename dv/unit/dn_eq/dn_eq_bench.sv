@@ -39,6 +39,10 @@ module dn_eq_bench
 
   dn_re_if #(.NANT(NANT)) re_bus ();
   dn_eqo_if eqo_bus ();
+  dn_abort_if abort_bus ();
+
+  logic abort_start = 1'b0;
+  assign abort_bus.start = abort_start;
   dn_bank_if #(
       .NANT(NANT),
       .NLAYER(NLAYER),
@@ -54,7 +58,8 @@ module dn_eq_bench
       .rst_n(rst_n),
       .re_bus(re_bus.eq),
       .bank_bus(bank_bus.eq),
-      .eqo_bus(eqo_bus.eq)
+      .eqo_bus(eqo_bus.eq),
+      .abort_bus(abort_bus.eq)
   );
 
   int passed;

@@ -148,6 +148,14 @@ module tb_dn_hin_bench
   dn_stat_if stat_bus ();
   dn_deadline_if deadline_bus ();
   dn_close_if close_bus ();
+  dn_abort_if abort_bus ();
+
+  logic abort_start = 1'b0;
+  logic cur_aborted = 1'b0;
+  logic prev_aborted = 1'b0;
+  assign abort_bus.start = abort_start;
+  assign abort_bus.cur_aborted = cur_aborted;
+  assign abort_bus.prev_aborted = prev_aborted;
   dn_gstore_if #(
       .NANT  (NANT),
       .NLAYER(NLAYER)
@@ -174,7 +182,8 @@ module tb_dn_hin_bench
       .hstore_bus(hstore_bus.hin),
       .close_bus(close_bus.hin),
       .deadline_bus(deadline_bus.hin),
-      .stat_bus(stat_bus.hin)
+      .stat_bus(stat_bus.hin),
+      .abort_bus(abort_bus.hin)
   );
 
   logic [31:0] rng = SEED;

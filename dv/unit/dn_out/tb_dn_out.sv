@@ -8,6 +8,9 @@ module tb_dn_out;
 
   localparam longint WATCHDOG = 6_000_000;
   localparam longint CTR_MAX = 64'hFFFF_FFFF;
+  localparam logic [FLAG_W-1:0] ZERO_FLAGS = FLAG_W'((1 << FLAG_EST_MISSING)
+      | (1 << FLAG_EPOCH_MISMATCH) | (1 << FLAG_LATE) | (1 << FLAG_UNKNOWN_SLOT)
+      | (1 << FLAG_ABORTED));
 
   logic clk;
   logic rst_n;
@@ -19,6 +22,14 @@ module tb_dn_out;
 
   dn_eqo_if eqo_bus ();
   dn_stat_if stat_bus ();
+  dn_abort_if abort_bus ();
+
+  logic abort_start = 1'b0;
+  logic rx_old = 1'b0;
+  logic [abort_bus.HELD_W-1:0] eq_held = '0;
+  assign abort_bus.start = abort_start;
+  assign abort_bus.rx_old = rx_old;
+  assign abort_bus.eq_held = eq_held;
 
   logic m_tvalid;
   logic m_tready;
@@ -37,6 +48,7 @@ module tb_dn_out;
       .m_axis_eq_tlast(m_tlast),
       .m_axis_eq_tuser(m_tuser),
       .stat_bus(stat_bus.out),
+      .abort_bus(abort_bus.out),
       .irq(irq)
   );
 
@@ -98,6 +110,7 @@ module tb_dn_out;
     if ($urandom_range(7) == 0) user.flags[FLAG_UNKNOWN_SLOT] = 1'b1;
     if ($urandom_range(4) == 0) user.flags[FLAG_EST_MISSING] = 1'b1;
     if ($urandom_range(4) == 0) user.flags[FLAG_NEAR_SINGULAR] = 1'b1;
+    if ($urandom_range(9) == 0) user.flags[FLAG_ABORTED] = 1'b1;
     beat.user = OUT_TUSER_W'(user);
     beat.last = 1'($urandom_range(1));
     return beat;
@@ -165,6 +178,7 @@ module tb_dn_out;
     stat_bus.ev_gran_old = 1'b0;
     stat_bus.ev_gran_order = 1'b0;
     stat_bus.ev_gran_epoch = 1'b0;
+    stat_bus.ev_gran_aborted = 1'b0;
     stat_bus.ev_gran_missing = '0;
     stat_bus.ev_re_uncovered = 1'b0;
     stat_bus.ev_gran_singular = 1'b0;
@@ -182,6 +196,7 @@ module tb_dn_out;
       stat_bus.ev_gran_old = ($urandom_range(99) < event_pct / 4);
       stat_bus.ev_gran_order = ($urandom_range(99) < event_pct / 4);
       stat_bus.ev_gran_epoch = ($urandom_range(99) < event_pct / 4);
+      stat_bus.ev_gran_aborted = ($urandom_range(99) < event_pct / 4);
       if (missing_flood) stat_bus.ev_gran_missing = '1;
       else if ($urandom_range(99) < event_pct / 4)
         stat_bus.ev_gran_missing = CTR_INC_W'($urandom_range(1023));
@@ -198,6 +213,40 @@ module tb_dn_out;
     end
   end
 
+  // Drive aborts: the symbol buffer holds old REs for a while, then the equalizer reports a
+  // random count of REs that must still leave here
+  int abort_pct;
+  int abort_phase;
+  int abort_left;
+  int model_held;
+  int aborts_done;
+
+  initial begin
+    int hold_cycles;
+    abort_pct = 0;
+    forever begin
+      @(posedge clk);
+      #1;
+      abort_start = 1'b0;
+      if (rst_n && (abort_phase == 0) && ($urandom_range(999) < abort_pct)) begin
+        abort_start = 1'b1;
+        rx_old = 1'b1;
+        hold_cycles = $urandom_range(40);
+        eq_held = '0;
+        @(posedge clk);
+        #1;
+        abort_start = 1'b0;
+        repeat (hold_cycles) @(posedge clk);
+        #1;
+        rx_old  = 1'b0;
+        eq_held = abort_bus.HELD_W'($urandom_range(32));
+        @(posedge clk);
+        #1;
+        eq_held = '0;
+      end
+    end
+  end
+
   // Advance the reference at every edge and compare with the values it predicts
   function automatic longint sat_add(input longint value, input longint inc);
     return (value + inc > CTR_MAX) ? CTR_MAX : value + inc;
@@ -208,11 +257,20 @@ module tb_dn_out;
     logic [IRQ_W-1:0] set;
     dn_out_user_t user;
     bit fire;
+    bit take;
+    bit done;
     model_ok = 0;
     irq_hist_ok = 0;
+    abort_phase = 0;
+    abort_left = 0;
+    model_held = 0;
+    aborts_done = 0;
     forever begin
       @(posedge clk);
       if (!rst_n) begin
+        abort_phase = 0;
+        abort_left = 0;
+        model_held = 0;
         for (int i = 0; i < NCTR; i++) begin
           model_ctr[i] = 0;
           hist1[i] = 0;
@@ -259,6 +317,28 @@ module tb_dn_out;
         inc[CTR_COMMIT_APPLIED] = longint'(stat_bus.ev_commit_applied);
         inc[CTR_COMMIT_REJECTED] = longint'(stat_bus.ev_commit_rejected);
         inc[CTR_BANK_EXPIRED] = longint'(stat_bus.ev_bank_expired);
+        inc[CTR_RE_EQUALIZED] = longint'(fire && ((user.flags & ZERO_FLAGS) == 0));
+        inc[CTR_RE_ABORTED] = longint'(fire && user.flags[FLAG_ABORTED]);
+        inc[CTR_GRAN_ABORTED] = longint'(stat_bus.ev_gran_aborted);
+
+        // The abort is done once the beats held here and those reported by the equalizer
+        // when the symbol buffer ran out of old REs have all left
+        take = eqo_bus.valid && eqo_bus.ready;
+        done = (abort_phase == 2) && (abort_left == 0);
+        inc[CTR_ABORT_DONE] = longint'(done);
+        if (done) aborts_done++;
+        case (abort_phase)
+          0: if (abort_bus.start) abort_phase = 1;
+          1:
+          if (!abort_bus.rx_old) begin
+            abort_left = int'(abort_bus.eq_held) + model_held - int'(fire);
+            abort_phase = 2;
+          end
+          default:
+          if (abort_left == 0) abort_phase = 0;
+          else if (fire) abort_left--;
+        endcase
+        model_held = model_held + int'(take) - int'(fire);
 
         set = '0;
         set[IRQ_COMMIT_APPLIED] = stat_bus.ev_commit_applied;
@@ -270,6 +350,7 @@ module tb_dn_out;
         set[IRQ_EPOCH_MISMATCH] = fire && user.flags[FLAG_EPOCH_MISMATCH];
         set[IRQ_SHADOW_LOCKED] = stat_bus.ev_shadow_locked;
         set[IRQ_UNKNOWN_SLOT] = fire && user.flags[FLAG_UNKNOWN_SLOT];
+        set[IRQ_ABORT_DONE] = done;
 
         // Shift the counter history, then apply this edge
         for (int i = 0; i < NCTR; i++) begin
@@ -331,6 +412,14 @@ module tb_dn_out;
     run_phase("sparse input", 3000, 10, 50, 5, 0);
     run_phase("alternate", 3000, 50, 50, 40, 0);
     quiesce();
+
+    $display("[%0d] aborts under traffic", cycle);
+    abort_pct = 20;
+    run_phase("aborts, full rate", 3000, 100, 100, 20, 0);
+    run_phase("aborts, backpressure", 3000, 80, 30, 20, 5);
+    abort_pct = 0;
+    quiesce();
+    check(aborts_done > 10, $sformatf("%0d aborts completed", aborts_done));
 
     $display("[%0d] clears and interrupts", cycle);
     run_phase("clears", 5000, 80, 60, 30, 20);

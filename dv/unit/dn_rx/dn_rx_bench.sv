@@ -25,6 +25,16 @@ module dn_rx_bench
   dn_cfg_if cfg_bus ();
   dn_stat_if stat_bus ();
   dn_deadline_if deadline_bus ();
+  dn_abort_if abort_bus ();
+
+  logic abort_start = 1'b0;
+  logic abort_gen = 1'b0;
+  logic cur_aborted = 1'b0;
+  logic prev_aborted = 1'b0;
+  assign abort_bus.start = abort_start;
+  assign abort_bus.gen = abort_gen;
+  assign abort_bus.cur_aborted = cur_aborted;
+  assign abort_bus.prev_aborted = prev_aborted;
   dn_re_if #(.NANT(NANT)) re_bus ();
   dn_bank_if #(
       .NANT(NANT),
@@ -53,7 +63,8 @@ module dn_rx_bench
       .bank_status(bank_bus.status),
       .re_bus(re_bus.rx),
       .deadline_bus(deadline_bus.rx),
-      .stat_bus(stat_bus.rx)
+      .stat_bus(stat_bus.rx),
+      .abort_bus(abort_bus.rx)
   );
 
   // Tie off the interface members this unit does not use
@@ -61,6 +72,7 @@ module dn_rx_bench
   assign stat_bus.ev_gran_old = 1'b0;
   assign stat_bus.ev_gran_order = 1'b0;
   assign stat_bus.ev_gran_epoch = 1'b0;
+  assign stat_bus.ev_gran_aborted = 1'b0;
   assign stat_bus.ev_gran_missing = '0;
   assign stat_bus.ev_gran_singular = 1'b0;
   assign stat_bus.ev_bank_expired = 1'b0;
@@ -89,7 +101,7 @@ module dn_rx_bench
   localparam int BANK_RD_LAT = bank_bus.RD_LAT;
   wire unused_tie = ^{cfg_bus.boundary, deadline_bus.slot,
                       stat_bus.ev_gran_accepted, stat_bus.ev_gran_old, stat_bus.ev_gran_order,
-                      stat_bus.ev_gran_epoch, stat_bus.ev_gran_missing, stat_bus.ev_gran_singular,
+                      stat_bus.ev_gran_epoch, stat_bus.ev_gran_aborted, stat_bus.ev_gran_missing, stat_bus.ev_gran_singular,
                       stat_bus.ev_bank_expired, stat_bus.ev_shadow_locked,
                       stat_bus.ev_commit_applied, stat_bus.ev_commit_rejected, stat_bus.ctr,
                       stat_bus.ctr_clear, stat_bus.irq_status, stat_bus.irq_enable,

@@ -39,6 +39,12 @@ module tb_dn_rx_rate;
   dn_cfg_if cfg_bus ();
   dn_stat_if stat_bus ();
   dn_deadline_if deadline_bus ();
+  dn_abort_if abort_bus ();
+
+  assign abort_bus.start = 1'b0;
+  assign abort_bus.gen = 1'b0;
+  assign abort_bus.cur_aborted = 1'b0;
+  assign abort_bus.prev_aborted = 1'b0;
   dn_eqo_if eqo_bus ();
   dn_re_if #(.NANT(NANT)) re_bus ();
   dn_bank_if #(
@@ -74,7 +80,8 @@ module tb_dn_rx_rate;
       .bank_status(bank_bus.status),
       .re_bus(re_bus.rx),
       .deadline_bus(deadline_bus.rx),
-      .stat_bus(stat_bus.rx)
+      .stat_bus(stat_bus.rx),
+      .abort_bus(abort_bus.rx)
   );
 
   dn_eq #(
@@ -86,7 +93,8 @@ module tb_dn_rx_rate;
       .rst_n(rst_n),
       .re_bus(re_bus.eq),
       .bank_bus(bank_bus.eq),
-      .eqo_bus(eqo_bus.eq)
+      .eqo_bus(eqo_bus.eq),
+      .abort_bus(abort_bus.eq)
   );
 
   dn_out u_out (
@@ -99,6 +107,7 @@ module tb_dn_rx_rate;
       .m_axis_eq_tlast(m_tlast),
       .m_axis_eq_tuser(m_tuser),
       .stat_bus(stat_bus.out),
+      .abort_bus(abort_bus.out),
       .irq(irq)
   );
 
@@ -107,6 +116,7 @@ module tb_dn_rx_rate;
   assign stat_bus.ev_gran_old = 1'b0;
   assign stat_bus.ev_gran_order = 1'b0;
   assign stat_bus.ev_gran_epoch = 1'b0;
+  assign stat_bus.ev_gran_aborted = 1'b0;
   assign stat_bus.ev_gran_missing = '0;
   assign stat_bus.ev_gran_singular = 1'b0;
   assign stat_bus.ev_bank_expired = 1'b0;

@@ -24,6 +24,10 @@ module tb_wbank;
 
   dn_cfg_if cfg_bus ();
   dn_stat_if stat_bus ();
+  dn_abort_if abort_bus ();
+
+  logic abort_start = 1'b0;
+  assign abort_bus.start = abort_start;
 
   dn_wbank_wr_if #(
       .NANT(NANT),
@@ -48,7 +52,8 @@ module tb_wbank;
       .cfg_bus(cfg_bus.user),
       .wbank_wr_bus(wr_bus.bank),
       .bank_bus(bank_bus.bank),
-      .stat_bus(stat_bus.wbank)
+      .stat_bus(stat_bus.wbank),
+      .abort_bus(abort_bus.wbank)
   );
 
   // Reference state of both banks
