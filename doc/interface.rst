@@ -636,43 +636,60 @@ Requests that meet
      - The commit goes on unchanged and is applied at a boundary as usual
    * - Abort accepted in a boundary cycle
      - The slots begun before that boundary are aborted, the slot that starts there runs normally
-   * - Abort requested while an abort is in progress
+   * - Write to ``ABORT`` while an abort is in progress
      - ``SLVERR``, no effect
-   * - Abort with no slot begun, or with no data in flight
-     - Completes within the idle bound stated under datapath abort
+   * - Abort with no slot begun, or with no RE in the block
+     - Completes within 6 cycles of ``t``
 
 Datapath abort
 --------------
 
 You stop the work in flight by writing 1 to ``ABORT`` bit 0. The write is
-accepted in cycle ``t`` when no abort is in progress. The slots whose
-boundary came before cycle ``t`` and that are still held as the current or the
-previous slot context are aborted. The tables, a commit that is validating or
-pending, the epoch and the slot timing are not affected, and the slot that
-begins at the next boundary runs normally.
+accepted in cycle ``t`` when no abort is in progress, and ``ABORT`` bit 0 reads
+1 from cycle ``t + 1`` until the abort is complete. The slots whose boundary
+came before cycle ``t`` and that are held as the current or the previous slot
+context in cycle ``t`` are aborted. The tables, a commit that is validating or
+pending, the epoch and the slot timing are not affected, and a slot whose
+boundary is in cycle ``t`` or later runs normally.
 
-In the weight path, the estimate intakes of the aborted slots close, granules
-of those slots held anywhere between the estimate input and the weight banks
-are discarded, and the banks of those slots are freed. An estimate granule of
-an aborted slot that is in progress at ``t``, or that starts later, is consumed
-to its ``tlast``, dropped and counted with counter 18.
+In the weight path, the estimate intakes of the aborted slots close in cycle
+``t + 1`` and do not open again. This close marks no granule missing and is
+not counted. Every granule held between the estimate input and the weight
+banks is discarded in cycle ``t + 1``, and every weight bank that the
+equalizer is not reading is freed in that cycle. A bank that the equalizer is
+reading is never matched to a new RE and is freed once the REs started on it
+have left it. An estimate granule that was being accepted in cycle ``t + 1``,
+and every later granule tagged with an aborted slot, is consumed to its
+``tlast``, dropped and counted with counter 18. A granule that was already
+being dropped for another reason keeps that count only.
 
-In the data path, every RE of an aborted slot that is waiting at ``t``, in the
-equalizer, or accepted later is output zeroed, flagged ``ABORTED``, with SINR 0,
-in arrival order and with its ``tlast``. No RE is dropped, and a multi-beat RE
-is never split. An RE that had already been equalized when the abort reached
-the output stage leaves unchanged. There are at most 16 such REs, and they are
-the first REs of aborted slots to leave after ``t``. An RE of an aborted slot
-that arrives after the abort has completed is still zeroed and flagged, until
-its slot context is gone.
+In the data path, an RE is aborted in either of these cases:
 
-The abort is complete when no granule of an aborted slot is left in the weight
-path and every RE of an aborted slot that was waiting at ``t`` has been output.
-``ABORT`` bit 0 then reads 0, interrupt 8 is raised and counter 19 increments.
-With ``m_axis_eq_tready`` held high, the abort completes within
-``2 x NRB_MAX x 12 x ceil(NANT / 16) + 512`` cycles of ``t``, and within 512
-cycles when no RE is waiting. ``s_axis_est_tready`` is never held low for more
-than 64 cycles by an abort. A reset during an abort ends it.
+* its last sample beat was accepted before cycle ``t``, it had not been output
+  by then, and its slot tag named a slot context when it arrived;
+* its last sample beat is accepted in cycle ``t`` or later, and its slot tag
+  names an aborted slot context at that time.
+
+An aborted RE leaves without waiting for weights, in arrival order and with
+its ``tlast``. It is output zeroed with SINR 0 and the flag ``ABORTED``. It
+keeps ``EPOCH_MISMATCH`` if it had it and carries no other flag. No RE is
+dropped, REs in uncovered PRBs are consumed and counted as usual, and a
+multi-beat RE is never split. The only exception is that the first two REs to
+leave after ``t`` may leave unchanged, because they had already passed the
+output stage's zeroing point. An RE of an aborted slot that arrives after the
+abort has completed is still aborted, until its slot context is gone.
+
+The abort is complete when every RE whose last sample beat was accepted
+before cycle ``t`` has been output or consumed as uncovered. From the second
+cycle after the last of these REs is output, but not before cycle ``t + 4``,
+``ABORT`` bit 0 reads 0 and interrupt status bit 8 is set, and counter 19
+increments one cycle later. When the last of these REs are consumed as
+uncovered, or none is left, this happens by cycle ``t + 6``. With ``m_axis_eq_tready`` held high from cycle ``t``,
+the abort completes within
+``(NANT / EQ_ANT_PER_CYCLE + 1) x NRB_MAX x 12 + 512`` cycles of ``t``, because
+the equalizer spends ``NANT / EQ_ANT_PER_CYCLE`` cycles on every RE, zeroed or
+not. ``s_axis_est_tready`` is never held low for more than 64 cycles by an
+abort. A reset during an abort ends it.
 
 Reset
 -----
