@@ -60,7 +60,12 @@ First review
      - Medium
      - No RE is dropped. REs of an aborted slot leave zeroed and flagged with their
        ``tlast``, and flushing works on RE boundaries.
-     - Not built. The datapath abort is not part of this release.
+     - ``dn_rx/tb_dn_rx*`` (abort mid-allocation and between the beats of a 24- and
+       32-antenna RE, with REs waiting and leaving, and a reset during the drain),
+       ``dn_eq/tb_dn_eq*`` (REs in flight and an RE between its beats),
+       ``dn_hin/tb_dn_hin`` (abort mid-granule with the estimate source paused),
+       ``dn_wbank/tb_wbank``, ``dn_out/tb_dn_out``, ``formal/dn_abort``. The top-level
+       abort tests are not written yet.
    * - DR-7
      - One lost granule keeps its bank from ever becoming ready, so the whole slot is late.
      - Medium

@@ -657,8 +657,7 @@ In the weight path, the estimate intakes of the aborted slots close in cycle
 not counted. Every granule held between the estimate input and the weight
 banks is discarded in cycle ``t + 1``, and every weight bank that the
 equalizer is not reading is freed in that cycle. A bank that the equalizer is
-reading is never matched to a new RE and is freed once the REs started on it
-have left it. An estimate granule that was being accepted in cycle ``t + 1``,
+reading is never matched to a new RE and is freed as an expired bank is. An estimate granule that was being accepted in cycle ``t + 1``,
 and every later granule tagged with an aborted slot, is consumed to its
 ``tlast``, dropped and counted with counter 18. A granule that was already
 being dropped for another reason keeps that count only.
@@ -668,7 +667,7 @@ In the data path, an RE is aborted in either of these cases:
 * its last sample beat was accepted before cycle ``t``, it had not been output
   by then, and its slot tag named a slot context when it arrived;
 * its last sample beat is accepted in cycle ``t`` or later, and its slot tag
-  names an aborted slot context at that time.
+  names an aborted slot context in the cycle after that beat.
 
 An aborted RE leaves without waiting for weights, in arrival order and with
 its ``tlast``. It is output zeroed with SINR 0 and the flag ``ABORTED``. It

@@ -116,6 +116,26 @@ cycles, one allocation at a time against all others, and derives the granule
 counts, list bases, padded sizes and block ends. ``dn_slot`` applies a pending
 commit in the boundary cycle and keeps the two slot contexts.
 
+Datapath abort
+--------------
+
+An accepted ``ABORT`` write reaches every unit one cycle later as a single
+start pulse from ``dn_slot``. ``dn_slot`` marks the current and previous slot
+contexts as aborted and toggles a one-bit abort generation. The weight path is
+cleared by holding ``dn_gram``, ``dn_inv`` and ``dn_filt`` in reset for that
+cycle, while ``dn_hin`` empties its granule store and H store pointers and
+``dn_wbank`` frees the producer bank and every ready bank, so both sides of
+each link restart from empty together. ``dn_hin`` then drops every granule of
+an aborted slot at its first beat.
+
+In the data path, ``dn_rx`` stores the abort generation with every RE. An RE
+whose generation is older than the current one, or that was tagged with an
+aborted context, leaves the buffer at once as aborted. ``dn_eq`` counts the
+REs it holds at the start pulse and zeroes them as they leave its output FIFO,
+so only the two REs already in ``dn_out`` leave unchanged. Completion is
+tracked in ``dn_out``: once ``dn_rx`` reports that no RE from before the abort
+is left, the REs still in ``dn_eq`` and ``dn_out`` are counted down at the
+output.
 
 Memories
 --------

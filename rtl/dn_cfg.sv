@@ -428,7 +428,8 @@ module dn_cfg
   assign stat_bus.ev_commit_rejected = ev_commit_rejected_q;
   assign stat_bus.ctr_clear = wr_en && (wr_kind == KIND_CTR_CLEAR) && wr_strb[0] && wr_data[0];
   assign stat_bus.irq_enable = irq_enable_q;
-  assign stat_bus.irq_clear = (wr_en && (wr_kind == KIND_IRQ_STATUS)) ?
-      IRQ_W'(merge_bytes('0, wr_data, wr_strb)) : '0;
+  assign stat_bus.irq_clear = (wr_en && (wr_kind == KIND_IRQ_STATUS)) ? IRQ_W'(merge_bytes(
+      '0, wr_data, wr_strb
+  )) : '0;
 
 endmodule

@@ -10,9 +10,9 @@ module dn_eq
     input logic clk,
     input logic rst_n,
 
-    dn_re_if.eq   re_bus,
+    dn_re_if.eq re_bus,
     dn_bank_if.eq bank_bus,
-    dn_eqo_if.eq  eqo_bus,
+    dn_eqo_if.eq eqo_bus,
     dn_abort_if.eq abort_bus
 );
 
@@ -165,12 +165,11 @@ module dn_eq
       end
       release_ok[b] = held_q[b] && !bank_busy[b]
           && ((re_bus.valid && (re_bus.slot != bank_bus.slot[b]))
-              || (bank_bus.expired[b] && (!re_bus.valid || first_group)));
+              || (bank_bus.expired[b] && !re_bus.valid));
     end
   end
 
-  // Release a bank once the REs have moved past its slot, or once it expired and no RE is
-  // part way through. An expired bank never matches, so the next RE does not need it.
+  // Release a bank once the REs have moved past its slot, or once it expired and none wait
   assign bank_bus.rel = |release_ok;
   assign bank_bus.rel_bank = !release_ok[0];
 

@@ -166,10 +166,10 @@ module dn_hin
       || (deadline_bus.urgent && (deadline_bus.slot == intake_slot))
       || (cfg_bus.boundary && intake_prev));
 
-  // Open the oldest waiting slot that no abort has ended
-  assign open_prev = prev_waiting && cfg_bus.prev.valid && !abort_bus.prev_aborted;
+  // Open the oldest waiting slot
+  assign open_prev = prev_waiting && cfg_bus.prev.valid;
   assign open_now = !intake_open && !cfg_bus.boundary && !abort_bus.start
-      && (open_prev || (cur_waiting && cfg_bus.cur.valid && !abort_bus.cur_aborted));
+      && (open_prev || (cur_waiting && cfg_bus.cur.valid));
 
   // Decisions wait for a settled slot context
   assign first_beat = front_valid && !in_granule;
@@ -312,6 +312,15 @@ module dn_hin
       // Close it
       if (close_now || abort_bus.start) begin
         intake_open <= 1'b0;
+      end
+
+      // Never open an aborted slot. A slot whose boundary came with the abort request
+      // shows its boundary now and is not aborted.
+      if (abort_bus.start) begin
+        prev_waiting <= 1'b0;
+        if (!cfg_bus.boundary) begin
+          cur_waiting <= 1'b0;
+        end
       end
 
       // Move the list pointer

@@ -486,6 +486,7 @@ module dn_rx
   logic [FLAG_W-1:0] head_flags;
 
   logic open_q;
+  logic open_hold;
   logic [FLAG_W-1:0] open_flags_q;
   logic open_bank_q;
 
@@ -536,10 +537,13 @@ module dn_rx
     end
   end
 
-  // Drive the RE beats, holding the release decision until the last beat leaves
+  // Drive the RE beats, holding the release decision until the last beat leaves. An abort
+  // takes the decision back while the first beat is still offered, because the equalizer
+  // zeroes only the REs it had started.
+  assign open_hold = open_q && !(abort_bus.start && (head_beat_q == '0));
   assign re_bus.valid = open_q || head_go;
-  assign re_bus.flags = open_q ? open_flags_q : head_flags;
-  assign re_bus.bank = open_q ? open_bank_q : !bank_avail[0];
+  assign re_bus.flags = open_hold ? open_flags_q : head_flags;
+  assign re_bus.bank = open_hold ? open_bank_q : !bank_avail[0];
   assign re_bus.beat = head_beat_q;
   assign re_bus.re_last = (head_beat_q == BEAT_IDX_W'(BEATS - 1));
   assign re_bus.slot = head_tag.slot;
@@ -575,7 +579,7 @@ module dn_rx
       if (re_bus.valid && re_bus.ready) begin
         head_beat_q <= re_bus.re_last ? '0 : head_beat_q + 1'b1;
       end
-      if (!open_q) begin
+      if (!open_hold) begin
         open_flags_q <= head_flags;
         open_bank_q  <= !bank_avail[0];
       end

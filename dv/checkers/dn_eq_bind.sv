@@ -25,5 +25,6 @@ bind dn_eq dn_eq_chk #(
     .rel(bank_bus.rel),
     .rel_bank(bank_bus.rel_bank),
     .rd_en(bank_bus.rd_en),
-    .rd_bank(bank_bus.rd_bank)
+    .rd_bank(bank_bus.rd_bank),
+    .abort_start(abort_bus.start)
 );

@@ -30,7 +30,8 @@ module dn_eq_chk
     input logic rel,
     input logic rel_bank,
     input logic rd_en,
-    input logic rd_bank
+    input logic rd_bank,
+    input logic abort_start
 );
 
   // Offer nothing after a reset edge
@@ -43,14 +44,15 @@ module dn_eq_chk
   assert property (@(posedge clk) disable iff (!rst_n) eqo_valid && !eqo_ready |=> eqo_valid)
   else $fatal(1, "dn_eq: output beat withdrawn");
 
+  // The beat offered when an abort starts may turn into an aborted one, and nothing else
   a_out_stable :
   assert property (@(posedge clk) disable iff (!rst_n) eqo_valid && !eqo_ready |=> $stable(
+      eqo_last
+  ) && (($stable(
       eqo_data
   ) && $stable(
       eqo_user
-  ) && $stable(
-      eqo_last
-  ))
+  )) || (abort_start && (eqo_data == '0) && eqo_user.flags[FLAG_ABORTED])))
   else $fatal(1, "dn_eq: output beat changed while stalled");
 
   // Keep the output FIFO within its depth

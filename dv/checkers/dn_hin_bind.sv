@@ -20,5 +20,8 @@ bind dn_hin dn_hin_chk u_hin_chk (
     .prev_waiting(prev_waiting),
     .list_ptr(list_ptr),
     .list_total(list_total),
-    .ev_missing(stat_bus.ev_gran_missing)
+    .ev_missing(stat_bus.ev_gran_missing),
+    .abort_start(abort_bus.start),
+    .aborted_first(first_beat && tag_aborted),
+    .front_take(front_take)
 );

@@ -26,7 +26,11 @@ module dn_hin_chk
     input logic prev_waiting,
     input logic [GIDX_W:0] list_ptr,
     input logic [GIDX_W:0] list_total,
-    input logic [CTR_INC_W-1:0] ev_missing
+    input logic [CTR_INC_W-1:0] ev_missing,
+
+    input logic abort_start,
+    input logic aborted_first,
+    input logic front_take
 );
 
   localparam int HS_DEPTH = 96;
@@ -50,9 +54,21 @@ module dn_hin_chk
   assert property (@(posedge clk) disable iff (!rst_n) gs_take |-> gs_valid);
 
   a_head_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) gs_valid && !gs_take |=> gs_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) gs_valid && !gs_take && !abort_start |=>
+      gs_valid && $stable(
       gs_hdr
   ));
+
+  // An abort empties the store along with the cleared units that read it
+  a_abort_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) abort_start |=> !gs_valid && gs_used == '0
+      && hs_used == '0 && !hs_wr_en && !close_valid)
+  else $fatal(1, "dn_hin: stores not empty after an abort");
+
+  // A granule of an aborted slot never holds the estimate input for long
+  a_abort_consumed :
+  assert property (@(posedge clk) disable iff (!rst_n) aborted_first |-> ##[0:64] front_take)
+  else $fatal(1, "dn_hin: granule of an aborted slot held the input");
 
   a_gs_bound :
   assert property (@(posedge clk) disable iff (!rst_n) gs_used <= 2'd2);

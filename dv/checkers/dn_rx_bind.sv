@@ -18,6 +18,7 @@ bind dn_rx dn_rx_chk #(
     .re_epoch(re_bus.epoch),
     .re_gidx(re_bus.gidx),
     .re_alloc_last(re_bus.alloc_last),
+    .abort_start(abort_bus.start),
     .wr_en(wr_en),
     .rd_go(rd_go),
     .wptr(wptr_q),

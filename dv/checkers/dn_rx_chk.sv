@@ -22,6 +22,7 @@ module dn_rx_chk
     input logic [EPOCH_W-1:0] re_epoch,
     input logic [GIDX_W-1:0] re_gidx,
     input logic re_alloc_last,
+    input logic abort_start,
 
     input logic wr_en,
     input logic rd_go,
@@ -45,10 +46,6 @@ module dn_rx_chk
   assert property (@(posedge clk) disable iff (!rst_n) re_valid && !re_ready |=> $stable(
       re_data
   ) && $stable(
-      re_flags
-  ) && $stable(
-      re_bank
-  ) && $stable(
       re_slot
   ) && $stable(
       re_epoch
@@ -60,6 +57,23 @@ module dn_rx_chk
       re_last
   ))
   else $fatal(1, "dn_rx: RE beat changed while stalled");
+
+  // Only an abort start may turn an offered RE into an aborted one
+  a_re_decision_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) re_valid && !re_ready |=> abort_start || (
+      $stable(
+      re_flags
+  ) && $stable(
+      re_bank
+  )))
+  else $fatal(1, "dn_rx: release decision changed while stalled");
+
+  a_re_abort_flags :
+  assert property (@(posedge clk) disable iff (!rst_n) re_valid && !re_ready ##1 abort_start
+      && !$stable(
+      re_flags
+  ) |-> re_flags[FLAG_ABORTED])
+  else $fatal(1, "dn_rx: stalled RE changed without being aborted");
 
   // Never overrun or underrun the buffer
   a_no_overrun :

@@ -24,7 +24,8 @@ module dn_wbank_chk
     input logic cons_rel,
     input logic cons_rel_bank,
     input logic cons_rd_en,
-    input logic cons_rd_bank
+    input logic cons_rd_bank,
+    input logic abort_start
 );
 
   logic [1:0] writing;
@@ -80,6 +81,20 @@ module dn_wbank_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       cons_acq_gnt |-> cons_acq_req && state[cons_acq_bank] == BANK_READY && !expired[cons_acq_bank]);
 
+  // Mark the banks that hold weights when an abort starts, until they are free again
+  logic [1:0] stale_q;
+
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < 2; b++) begin
+      if (!rst_n || state[b] == BANK_FREE) begin
+        stale_q[b] <= 1'b0;
+      end
+      if (rst_n && abort_start && state[b] != BANK_FREE) begin
+        stale_q[b] <= 1'b1;
+      end
+    end
+  end
+
   a_cons_gnt_read :
   assert property (@(posedge clk) disable iff (!rst_n) cons_acq_gnt |=> state[$past(
       cons_acq_bank
@@ -102,6 +117,28 @@ module dn_wbank_chk
 
     a_expired_read :
     assert property (@(posedge clk) disable iff (!rst_n) expired[b] |-> state[b] == BANK_READ);
+
+    // An abort frees every bank the equalizer is not reading and expires the one it reads
+    a_abort_free :
+    assert property (@(posedge clk) disable iff (!rst_n) abort_start |=> !holding[b])
+    else $fatal(1, "dn_wbank: bank still held after an abort");
+
+    a_abort_expire :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        abort_start && (state[b] == BANK_READ) && !(cons_rel && cons_rel_bank == 1'(b))
+        |=> expired[b])
+    else $fatal(1, "dn_wbank: bank in use not expired by an abort");
+
+    // Weights written before an abort never reach an RE that starts after it
+    a_stale_not_granted :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        stale_q[b] |-> !(cons_acq_gnt && cons_acq_bank == 1'(b)))
+    else $fatal(1, "dn_wbank: bank from before an abort granted");
+
+    a_stale_unusable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        stale_q[b] |-> !(((state[b] == BANK_READY) || (state[b] == BANK_READ)) && !expired[b]))
+    else $fatal(1, "dn_wbank: bank from before an abort usable");
 
     // A held tag is never older than the previous slot between boundaries
     a_fresh_tag :

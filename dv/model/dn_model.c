@@ -88,6 +88,7 @@
 #define CTR_COMMIT_APPLIED 13
 #define CTR_COMMIT_REJECTED 14
 #define CTR_BANK_EXPIRED 15
+#define CTR_RE_EQUALIZED 16
 
 #define NEVER (1LL << 62)
 #define SLOT_RING 8
@@ -1151,6 +1152,7 @@ int dn_m_out_next(long long cycle, int *tdata, int *tlast, int *tuser, int *tuse
     if (g->flags & DN_GFLAG_NEAR_SINGULAR) {
       flags |= FLAG_NEAR_SINGULAR;
     }
+    count(CTR_RE_EQUALIZED, 1);
     pack_user(tuser, g->sinr, re.epoch, flags, re.alloc, re.sym, re.slot_tag, re.layers);
     return DN_M_OUT_EXACT;
   }

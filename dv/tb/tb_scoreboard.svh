@@ -291,6 +291,7 @@ class tb_scoreboard;
           if (l < layers) want.sinr[l] = 16'(res.sinr[l]);
         end
         want.flags[FLAG_NEAR_SINGULAR] = res.flags[0];
+        ctr[CTR_RE_EQUALIZED]++;
         if (accuracy_on) accumulate(item, res, layers, data, got);
       end
     endcase

@@ -60,8 +60,9 @@ module dn_cfg_test
   dn_stat_if stat_bus ();
   dn_abort_if abort_bus ();
 
-  // No output unit here, so an abort stays in progress until reset
-  assign abort_bus.done = 1'b0;
+  // The output unit is not here, so the test ends each abort itself
+  logic abort_done = 1'b0;
+  assign abort_bus.done = abort_done;
 
   // Units under test
   dn_cfg #(
@@ -139,6 +140,9 @@ module dn_cfg_test
   logic [IRQ_W-1:0] irq_clear_last;
   int apply_count;
   int done_cycle;
+  int abort_req_count;
+  int abort_req_cycle;
+  int abort_start_cycle;
 
   always @(posedge clk) begin
     if (cyc == 0) begin
@@ -150,7 +154,17 @@ module dn_cfg_test
       irq_clear_last <= '0;
       apply_count <= 0;
       done_cycle <= -1;
+      abort_req_count <= 0;
+      abort_req_cycle <= -1;
+      abort_start_cycle <= -1;
     end else if (rst_n) begin
+      if (abort_bus.req) begin
+        abort_req_count <= abort_req_count + 1;
+        abort_req_cycle <= cyc;
+      end
+      if (abort_bus.start) begin
+        abort_start_cycle <= cyc;
+      end
       ev_locked_count   <= ev_locked_count + int'(stat_bus.ev_shadow_locked);
       ev_applied_count  <= ev_applied_count + int'(stat_bus.ev_commit_applied);
       ev_rejected_count <= ev_rejected_count + int'(stat_bus.ev_commit_rejected);
@@ -262,7 +276,7 @@ module dn_cfg_test
   localparam int REJECTION_CASES = 18;
   int commit_probe_offset[$] = '{1, 20, VAL_CYCLES - 1, VAL_CYCLES, VAL_CYCLES + 5};
   logic [31:0] strobe_mask[$] = '{
-      32'h0000_00FF,
+      32'h0000_01FF,
       32'h0000_FFFF,
       32'h0000_01FF,
       32'h0000_FFFF,
@@ -742,9 +756,10 @@ module dn_cfg_test
   function automatic bit is_mapped(logic [AXIL_ADDR_W-1:0] addr);
     if (addr[1:0] != 0) return 0;
     if (addr inside {REG_ID, REG_PARAM, REG_COMMIT, REG_COMMIT_STATUS, REG_SLOT_STATUS}) return 1;
-    if (addr inside {REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_CTR_CLEAR, REG_INTAKE_LEAD}) return 1;
+    if (addr inside {REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_CTR_CLEAR, REG_ABORT, REG_INTAKE_LEAD})
+      return 1;
     if (addr >= 12'h040 && addr <= 12'h05C) return 1;
-    if (addr >= 12'h080 && addr <= 12'h0BC) return 1;
+    if (addr >= 12'h080 && addr <= 12'h0CC) return 1;
     if (addr >= 12'h100 && addr <= 12'h2FC) return 1;
     return 0;
   endfunction
@@ -779,7 +794,7 @@ module dn_cfg_test
       check(resp == AXI_SLVERR, $sformatf("unaligned read 0x%03h", unaligned_addr[k]));
       write_expect(unaligned_addr[k], 32'hFFFF_FFFF, AXI_SLVERR, "unaligned write");
     end
-    check(unmapped == 1024 - 9 - 8 - 16 - 128, $sformatf("unmapped word count %0d", unmapped));
+    check(unmapped == 1024 - 10 - 8 - 20 - 128, $sformatf("unmapped word count %0d", unmapped));
     check(bad_read == 0, $sformatf("%0d reads with the wrong response", bad_read));
     check(bad_write == 0, $sformatf("%0d unmapped writes accepted", bad_write));
     check(cfg_bus.active == table_reset() && commit_bus.shadow == table_reset(),
@@ -819,24 +834,125 @@ module dn_cfg_test
   endtask
 
 
+  // End an abort as the output unit would
+  task automatic abort_finish(input string what);
+    @(negedge clk);
+    abort_done = 1'b1;
+    @(negedge clk);
+    abort_done = 1'b0;
+    read_expect(REG_ABORT, 0, $sformatf("%s: ABORT reads 0 after completion", what));
+  endtask
+
+  task automatic test_abort();
+    logic [1:0] resp;
+    int req_before;
+    int accept_cycle;
+    logic gen_before;
+    logic [EPOCH_W-1:0] epoch_before;
+    $display("[%0d] abort register and aborted contexts", cyc);
+    read_expect(REG_ABORT, 0, "ABORT idle");
+
+    // Writes that request nothing
+    req_before = abort_req_count;
+    write_expect(REG_ABORT, 0, AXI_OKAY, "ABORT write of 0");
+    axi_write(REG_ABORT, 32'h1, 4'b1110, resp);
+    check(resp == AXI_OKAY && abort_req_count == req_before, "ABORT write without byte 0");
+
+    // A request ends both contexts, one cycle after the accept cycle
+    boundary_now(8'd40);
+    boundary_now(8'd41);
+    wait_cycles(1);
+    check(!abort_bus.cur_aborted && !abort_bus.prev_aborted, "contexts not aborted before");
+    gen_before = abort_bus.gen;
+    epoch_before = active_epoch;
+    write_expect(REG_ABORT, 32'h1, AXI_OKAY, "ABORT request");
+    wait_cycles(1);
+    check(abort_req_count == req_before + 1, "one abort request");
+    check(abort_start_cycle == abort_req_cycle + 1, $sformatf(
+          "start in cycle %0d, request in %0d", abort_start_cycle, abort_req_cycle));
+    check(abort_bus.cur_aborted && abort_bus.prev_aborted, "both contexts aborted");
+    check(abort_bus.gen != gen_before, "abort generation toggled");
+    check(active_epoch == epoch_before && cfg_bus.cur.slot == 8'd41, "epoch and slot kept");
+    read_expect(REG_ABORT, 1, "ABORT busy");
+    write_expect(REG_ABORT, 32'h1, AXI_SLVERR, "ABORT while busy");
+    write_expect(REG_ABORT, 32'h0, AXI_SLVERR, "ABORT write of 0 while busy");
+    check(abort_req_count == req_before + 1, "no request while busy");
+
+    // The next slot runs normally, and the aborted one leaves with the previous context
+    boundary_now(8'd42);
+    wait_cycles(1);
+    check(!abort_bus.cur_aborted && abort_bus.prev_aborted, "aborted slot moved to previous");
+    boundary_now(8'd43);
+    wait_cycles(1);
+    check(!abort_bus.cur_aborted && !abort_bus.prev_aborted, "aborted slot gone");
+    abort_finish("first abort");
+
+    // An abort accepted in a boundary cycle spares the slot that starts there
+    @(negedge clk);
+    accept_cycle = cyc;
+    s_axil_awvalid = 1'b1;
+    s_axil_awaddr = REG_ABORT;
+    s_axil_wvalid = 1'b1;
+    s_axil_wdata = 32'h1;
+    s_axil_wstrb = 4'h1;
+    slot_counter = slot_counter + 1'b1;
+    next_slot = 8'd44;
+    boundary_at = accept_cycle;
+    #1;
+    check(s_axil_awready && s_axil_wready && abort_bus.req, "abort accepted in the boundary cycle");
+    @(negedge clk);
+    s_axil_awvalid = 1'b0;
+    s_axil_wvalid  = 1'b0;
+    check(s_axil_bvalid && s_axil_bresp == AXI_OKAY, "abort response");
+    check(cfg_bus.cur.slot == 8'd44 && !abort_bus.cur_aborted && abort_bus.prev_aborted,
+          "slot of the boundary cycle runs, the one before is aborted");
+    abort_finish("abort in a boundary cycle");
+
+    // A commit that is pending goes on and is applied at the next boundary
+    begin
+      int applies_before;
+      applies_before = apply_count;
+      commit(accept_cycle, resp);
+      check(resp == AXI_OKAY, "commit accepted before the abort");
+      write_expect(REG_ABORT, 32'h1, AXI_OKAY, "ABORT while a commit validates");
+      wait_cycles(VAL_CYCLES + 2);
+      check(commit_bus.pending, "commit still pending after the abort");
+      boundary_now(8'd45);
+      check(apply_count == applies_before + 1, "commit applied at the boundary after the abort");
+      model_previous = model_active;
+      model_active = cfg_bus.active;
+      model_active_drv = cfg_bus.active_drv;
+      model_epoch = model_epoch + 1'b1;
+      abort_finish("abort with a commit");
+    end
+  endtask
+
   task automatic test_irq_and_counters();
     int old_value;
     $display("[%0d] interrupt and counter controls", cyc);
-    irq_status_value = 8'hA5;
-    read_expect(REG_IRQ_STATUS, 32'hA5, "IRQ_STATUS follows the status");
+    irq_status_value = 9'h1A5;
+    read_expect(REG_IRQ_STATUS, 32'h1A5, "IRQ_STATUS follows the status");
     old_value = irq_clear_count;
     write_expect(REG_IRQ_STATUS, 32'h0000_0F3C, AXI_OKAY, "IRQ_STATUS clear");
     wait_cycles(1);
-    check(irq_clear_count == old_value + 1 && irq_clear_last == 8'h3C, $sformatf(
-          "irq_clear mask 0x%02h", irq_clear_last));
+    check(irq_clear_count == old_value + 1 && irq_clear_last == 9'h13C, $sformatf(
+          "irq_clear mask 0x%03h", irq_clear_last));
     begin
       logic [1:0] resp;
       axi_write(REG_IRQ_STATUS, 32'hFF, 4'b1110, resp);
       check(resp == AXI_OKAY && irq_clear_count == old_value + 1,
             "IRQ_STATUS clear without byte 0");
+      axi_write(REG_IRQ_STATUS, 32'h1FF, 4'b0010, resp);
+      wait_cycles(1);
+      check(resp == AXI_OKAY && irq_clear_count == old_value + 2 && irq_clear_last == 9'h100,
+            $sformatf("IRQ_STATUS clear in byte 1 only, mask 0x%03h", irq_clear_last));
+      axi_write(REG_IRQ_STATUS, 32'h1FF, 4'b0001, resp);
+      wait_cycles(1);
+      check(resp == AXI_OKAY && irq_clear_count == old_value + 3 && irq_clear_last == 9'h0FF,
+            $sformatf("IRQ_STATUS clear in byte 0 only, mask 0x%03h", irq_clear_last));
     end
     write_expect(REG_IRQ_ENABLE, 32'hFFFF_FF5A, AXI_OKAY, "IRQ_ENABLE");
-    check(stat_bus.irq_enable == 8'h5A, "irq_enable on the bus");
+    check(stat_bus.irq_enable == 9'h15A, "irq_enable on the bus");
     write_expect(REG_IRQ_ENABLE, 0, AXI_OKAY, "IRQ_ENABLE");
     old_value = ctr_clear_count;
     write_expect(REG_CTR_CLEAR, 32'h0, AXI_OKAY, "CTR_CLEAR with bit 0 clear");
@@ -1494,6 +1610,7 @@ module dn_cfg_test
     test_unmapped();
     test_strobes();
     test_irq_and_counters();
+    test_abort();
     test_apply();
     test_blocks();
     test_boundary_timing();

@@ -24,6 +24,7 @@ module dn_eq_bench
   localparam int BEATS = smp_beats(NANT);
   localparam int WORDS = NANT / E;
   localparam int NGRAN = 24;
+  localparam int FIRST_BEAT_GROUPS = (BEATS > 1) ? BEAT_LANES / E : NANT / E;
   localparam longint WATCHDOG = 200000;
   localparam logic [FLAG_W-1:0] ZERO_FLAGS = FLAG_W'((1 << FLAG_EST_MISSING)
       | (1 << FLAG_EPOCH_MISMATCH) | (1 << FLAG_LATE) | (1 << FLAG_UNKNOWN_SLOT)
@@ -380,6 +381,29 @@ module dn_eq_bench
     end
   end
 
+  // Record when each RE issued its first group. Later groups of an RE never wait, so that
+  // is a fixed number of cycles before its first beat is taken.
+  longint abort_cycle = -1;
+  longint first_group_q[$];
+  int held_at_abort;
+
+  initial begin
+    forever begin
+      @(posedge clk);
+      if (!rst_n) begin
+        first_group_q.delete();
+      end else begin
+        if (re_bus.valid && re_bus.ready && re_bus.beat == 0) begin
+          first_group_q.push_back(cycle - longint'(FIRST_BEAT_GROUPS) + 1);
+        end
+        if (abort_start) begin
+          abort_cycle = cycle;
+          held_at_abort = int'(abort_bus.eq_held);
+        end
+      end
+    end
+  end
+
   // Take output beats under random backpressure and compare
   initial begin
     eqo_bus.ready = 1'b0;
@@ -387,11 +411,21 @@ module dn_eq_bench
       @(posedge clk);
       if (rst_n && eqo_bus.valid && eqo_bus.ready) begin
         beat_t want;
+        longint first_group;
         received++;
+        first_group = (first_group_q.size() > 0) ? first_group_q.pop_front() : -1;
         if (expect_q.size() == 0) begin
           check(0, "output beat with none expected");
         end else begin
           want = expect_q.pop_front();
+          // An RE started before the abort leaves zeroed, unless its slot was unknown
+          if (abort_cycle >= 0 && first_group < abort_cycle
+              && !want.user.flags[FLAG_UNKNOWN_SLOT]) begin
+            want.data = '0;
+            want.user.sinr = '0;
+            want.user.flags = want.user.flags & FLAG_W'(1 << FLAG_EPOCH_MISMATCH);
+            want.user.flags[FLAG_ABORTED] = 1'b1;
+          end
           check(eqo_bus.data == want.data, $sformatf(
                 "RE %0d data %h, expected %h", received - 1, eqo_bus.data, want.data));
           check(eqo_bus.user == want.user, $sformatf(
@@ -430,6 +464,7 @@ module dn_eq_bench
 
   initial begin
     int reads_before;
+    int received_before;
     re_t re;
     re_t pending[10];
 
@@ -557,6 +592,47 @@ module dn_eq_bench
     check(!owned[0] && releases[0] == 2, "expired bank released after its waiting REs");
 
     // Reset in mid-traffic, then an RE in the first cycle after reset
+    // Abort with REs held in the pipeline and the output FIFO behind a stalled output
+    $display("[%0d] abort with REs in flight", cycle);
+    set_bank(0, BANK_READY, 8'd9, 4'd1);
+    fill_bank(0, -40, -20);
+    ready_pct = 0;
+    valid_pct = 100;
+    received_before = received;
+    for (int i = 0; i < 20; i++) begin
+      re = random_re(8'd9, 4'd1, 1'b0, 0);
+      if (i == 5) re.flags[FLAG_UNKNOWN_SLOT] = 1'b1;
+      if (i == 6) re.flags[FLAG_EPOCH_MISMATCH] = 1'b1;
+      if (i == 7) re.gidx = GIDX_W'(3);
+      send(re);
+    end
+    g_present[0][3] = 1'b0;
+    expect_q[7] = expected(send_q[7]);
+    while (send_q.size() != 0 || cur_active) @(posedge clk);
+    repeat (40) @(posedge clk);
+    @(negedge clk);
+    abort_start = 1'b1;
+    @(negedge clk);
+    abort_start = 1'b0;
+    check(held_at_abort == 20 && received == received_before, $sformatf(
+          "equalizer reports %0d REs held, expected 20", held_at_abort));
+    for (int i = 0; i < 10; i++) send(random_re(8'd9, 4'd1, 1'b0, 0));
+    ready_pct = 100;
+    drain("abort with REs in flight");
+
+    // Abort between the beats of one RE, with REs streaming
+    $display("[%0d] abort in the middle of an RE", cycle);
+    ready_pct = 70;
+    for (int i = 0; i < 60; i++) send(random_re(8'd9, 4'd1, 1'b0, 0));
+    repeat (30) @(posedge clk);
+    @(negedge clk);
+    while (!(cur_active && (BEATS == 1 || cur_beat == BEATS - 1))) @(negedge clk);
+    abort_start = 1'b1;
+    @(negedge clk);
+    abort_start = 1'b0;
+    drain("abort in the middle of an RE");
+    abort_cycle = -1;
+
     $display("[%0d] reset under traffic", cycle);
     set_bank(0, BANK_READY, 8'd9, 4'd1);
     fill_bank(0, -40, -20);

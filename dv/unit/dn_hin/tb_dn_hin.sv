@@ -310,6 +310,10 @@ module tb_dn_hin_bench
   int ev_order = 0;
   int ev_epoch = 0;
   int ev_missing = 0;
+  int ev_aborted = 0;
+  int tready_low_run = 0;
+  int tready_low_max = 0;
+  int hs_writes = 0;
   close_t closes[$];
   int close_cycle[$];
   int cycle = 0;
@@ -323,6 +327,14 @@ module tb_dn_hin_bench
       ev_order <= ev_order + int'(stat_bus.ev_gran_order);
       ev_epoch <= ev_epoch + int'(stat_bus.ev_gran_epoch);
       ev_missing <= ev_missing + int'(stat_bus.ev_gran_missing);
+      ev_aborted <= ev_aborted + int'(stat_bus.ev_gran_aborted);
+      hs_writes <= hs_writes + int'(hstore_bus.wr_en);
+      if (s_axis_est_tvalid && !s_axis_est_tready) begin
+        tready_low_run <= tready_low_run + 1;
+        if (tready_low_run + 1 > tready_low_max) tready_low_max <= tready_low_run + 1;
+      end else begin
+        tready_low_run <= 0;
+      end
       if (close_bus.valid) begin
         closes.push_back('{slot: close_bus.slot, epoch: close_bus.epoch,
                          count: int'(close_bus.count)});
@@ -947,6 +959,69 @@ module tb_dn_hin_bench
     note("reset: traffic resumed after a reset in mid-granule");
   endtask
 
+  // Abort with granules in the stores and one granule paused after its first beat
+  task automatic abort_intake();
+    int aborted_before;
+    int writes_before;
+    boundary(40, 7, tbl_basic);
+    mark();
+    reader_stop = 1'b1;
+    send(40, 7, 0, 0, 0, 1'b0, "abort g0");
+    aborted_before = ev_aborted;
+    fork
+      send(40, 7, 0, 1, 0, 1'b0, "abort g1", 0, 30);
+      begin
+        repeat (8) @(negedge clk);
+        // A one-beat granule is whole before the pause, so only longer ones are cut
+        check(s_axis_est_tvalid == 1'b0 && (u_dut.in_granule == (BEATS > 1)),
+              "abort: source paused after the first beat");
+        abort_start = 1'b1;
+        cur_aborted = 1'b1;
+        prev_aborted = 1'b1;
+        @(negedge clk);
+        abort_start = 1'b0;
+        hs_seq = 0;
+        hs_release.delete();
+        #2;
+        check(!gstore_bus.valid, "abort: granule store emptied");
+        writes_before = hs_writes;
+      end
+    join
+    tready_low_max = 0;
+    send(40, 7, 2, 0, 0, 1'b0, "abort, later granule of the aborted slot");
+    send(40, 7, 3, 1, 0, 1'b0, "abort, second later granule");
+    repeat (10) @(posedge clk);
+    check(ev_aborted - aborted_before == 2 + int'(BEATS > 1), $sformatf(
+          "abort: %0d granules counted as aborted, expected %0d", ev_aborted - aborted_before,
+          2 + int'(BEATS > 1)));
+    check(hs_writes == writes_before, "abort: H store written after the abort");
+    check(!gstore_bus.valid, "abort: no granule reaches the store after the abort");
+    check(tready_low_max <= 64, $sformatf(
+          "abort: tready low for %0d cycles in a row", tready_low_max));
+    expect_no_close("abort closes the intake silently");
+    expect_events("abort", 1 + int'(BEATS == 1), 0, 0, 0, 0);
+
+    // The next slot runs normally from empty stores
+    reader_stop = 1'b0;
+    boundary(41, 7, tbl_basic);
+    cur_aborted = 1'b0;
+    for (int g = 0; g < 3; g++) begin
+      send(41, 7, 0, g, 0, 1'b1, $sformatf("after abort g%0d", g));
+    end
+    send(40, 7, 0, 3, 0, 1'b0, "granule of the aborted previous slot");
+    wait_consumed();
+    expect_events("after abort", 3, 0, 0, 0, 0);
+    check(ev_aborted - aborted_before == 3 + int'(BEATS > 1),
+          "abort: granule of the aborted previous slot counted");
+    prev_aborted = 1'b0;
+    boundary(42, 7, tbl_basic);
+    repeat (10) @(posedge clk);
+    expect_close("slot after the abort", 41, 7, 3);
+    expect_close("slot 42", 42, 7, 0);
+    expect_events("slot after the abort closed", 0, 0, 0, 0, 7);
+    note("abort: stores emptied, aborted granules consumed and counted, next slot normal");
+  endtask
+
   initial begin
     done   = 1'b0;
     passed = 0;
@@ -962,8 +1037,10 @@ module tb_dn_hin_bench
       slot_gate();
       expiry();
       reset_traffic();
+      abort_intake();
     end else begin
       errors();
+      abort_intake();
     end
     note($sformatf("finished, %0d granules read from the store", consumed));
     done = 1'b1;

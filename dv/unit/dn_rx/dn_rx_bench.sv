@@ -400,6 +400,15 @@ module dn_rx_bench
   bit expect_bank_check;
   bit next_first;
   longint sym_start_cycle;
+  longint abort_cycle;
+  longint beat0_cycle;
+  int accepted_total;
+  int accepted_before;
+  int accepted_before_prev;
+  int abort_old;
+  int abort_out_at_start;
+  longint rx_old_fall;
+  int rx_old_fall_out;
 
   initial begin
     cycle = 0;
@@ -413,10 +422,29 @@ module dn_rx_bench
     urgent_first_cycle = -1;
     tready_low_cycles = 0;
     res_at_first_stall = -1;
+    abort_cycle = -1;
+    rx_old_fall = -1;
+    accepted_before = 0;
+    accepted_total = 0;
     re_bus.ready = 1'b0;
     forever begin
       @(posedge clk);
       cycle++;
+
+      // REs whose last beat came two or more cycles before the start were tagged before it
+      accepted_before_prev = accepted_before;
+      accepted_before = accepted_total;
+      if (rst_n && abort_start) begin
+        abort_cycle = cycle;
+        abort_old = accepted_before_prev;
+        abort_out_at_start = res_out + uncovered_seen;
+        rx_old_fall = -1;
+      end
+      if (rst_n && abort_cycle >= 0 && cycle > abort_cycle && rx_old_fall < 0
+          && !abort_bus.rx_old) begin
+        rx_old_fall = cycle;
+        rx_old_fall_out = res_out + uncovered_seen;
+      end
       if (cycle > WATCHDOG) begin
         $display("%0d passed, %0d failed", passed, failed + 1);
         $fatal(1, "watchdog expired at cycle %0d", cycle);
@@ -437,6 +465,7 @@ module dn_rx_bench
         if (s_tlast || (beat_index == BEATS - 1)) begin
           beat_index = 0;
           res_accepted++;
+          accepted_total++;
         end else begin
           beat_index++;
         end
@@ -449,6 +478,7 @@ module dn_rx_bench
         if (re_bus.ready) begin
           re_beats[AXIS_IN_W*int'(re_bus.beat)+:AXIS_IN_W] = re_bus.data;
           if (re_bus.beat == 0) begin
+            beat0_cycle = cycle;
             got.slot = re_bus.slot;
             got.epoch = re_bus.epoch;
             got.sym = re_bus.sym;
@@ -460,7 +490,8 @@ module dn_rx_bench
             got.flags = re_bus.flags;
             got.late = re_bus.flags[FLAG_LATE];
             if (expect_bank_check && !re_bus.flags[FLAG_LATE]
-                && !re_bus.flags[FLAG_UNKNOWN_SLOT] && !re_bus.flags[FLAG_EPOCH_MISMATCH]) begin
+                && !re_bus.flags[FLAG_UNKNOWN_SLOT] && !re_bus.flags[FLAG_EPOCH_MISMATCH]
+                && !re_bus.flags[FLAG_ABORTED]) begin
               if (bank_for(re_bus.slot, re_bus.epoch) != int'(re_bus.bank))
                 check(0, "RE released with the wrong bank index");
             end
@@ -475,6 +506,13 @@ module dn_rx_bench
             end else begin
               want = expect_q.pop_front();
               want.flags[FLAG_LATE] = want.late;
+              // A known RE offered from the abort start on leaves aborted, keeping only an
+              // epoch mismatch
+              if (abort_cycle >= 0 && beat0_cycle >= abort_cycle
+                  && !want.flags[FLAG_UNKNOWN_SLOT]) begin
+                want.flags = want.flags & FLAG_W'(1 << FLAG_EPOCH_MISMATCH);
+                want.flags[FLAG_ABORTED] = 1'b1;
+              end
               check(re_beats[RE_W-1:0] == want.data, $sformatf("RE %0d data", res_out - 1));
               check(
                   {got.slot, got.epoch, got.sym, got.alloc, got.gidx, got.layers,
@@ -658,6 +696,86 @@ module dn_rx_bench
     check(res_accepted == res_at_first_stall, "no RE accepted while the buffer is full");
     set_banks({BANK_READ, BANK_READY});
     drain("full buffer", 20000);
+
+    // Abort with REs waiting and trickling out, between the beats of one RE
+    $display("[%0d] abort mid-symbol", cycle);
+    set_tables(20000, 20000);
+    set_banks({BANK_READ, BANK_READY});
+    valid_pct = 100;
+    ready_pct = 10;
+    make_symbol(8'd9, 4'd2, 4'd1, DEPTH, 0);
+    make_symbol(8'd9, 4'd3, 4'd7, 40, 0);
+    make_symbol(8'd9, 4'd4, 4'd1, DEPTH, 0);
+    repeat (300) @(posedge clk);
+    @(negedge clk);
+    while (BEATS > 1 && beat_index != 1) @(negedge clk);
+    check(res_out > 0, "some REs leave before the abort");
+    abort_start = 1'b1;
+    abort_gen = !abort_gen;
+    cur_aborted = 1'b1;
+    prev_aborted = 1'b1;
+    @(negedge clk);
+    abort_start = 1'b0;
+    ready_pct = 100;
+    drain("abort mid-symbol", 40000);
+    check(abort_old > abort_out_at_start, $sformatf(
+          "%0d old REs, %0d out at the start", abort_old, abort_out_at_start));
+    check(rx_old_fall > 0 && rx_old_fall_out == abort_old, $sformatf(
+          "old REs reported gone after %0d REs left, expected %0d", rx_old_fall_out, abort_old));
+
+    // After the contexts move on, a new slot runs normally under the new generation
+    @(negedge clk);
+    cur_aborted = 1'b0;
+    prev_aborted = 1'b0;
+    abort_cycle = -1;
+    make_symbol(8'd10, 4'd5, 4'd2, DEPTH, 0);
+    drain("symbol after the abort", 20000);
+
+    // Abort with nothing waiting: the old REs are reported gone at once
+    $display("[%0d] abort with no RE waiting", cycle);
+    @(negedge clk);
+    abort_start = 1'b1;
+    abort_gen = !abort_gen;
+    @(negedge clk);
+    abort_start = 1'b0;
+    repeat (4) @(posedge clk);
+    check(rx_old_fall == abort_cycle + 1, $sformatf(
+          "idle abort at %0d reported done at %0d", abort_cycle, rx_old_fall));
+    abort_cycle = -1;
+
+    // Reset during an abort drain ends it
+    $display("[%0d] reset during an abort drain", cycle);
+    set_banks({BANK_FREE, BANK_FREE});
+    make_symbol(8'd9, 4'd6, 4'd1, DEPTH, 0);
+    repeat (200) @(posedge clk);
+    @(negedge clk);
+    abort_start = 1'b1;
+    abort_gen = !abort_gen;
+    cur_aborted = 1'b1;
+    prev_aborted = 1'b1;
+    ready_pct = 5;
+    @(negedge clk);
+    abort_start = 1'b0;
+    repeat (20) @(posedge clk);
+    check(abort_bus.rx_old, "old REs still held before the reset");
+    #2;
+    rst_n = 1'b0;
+    beat_q.delete();
+    expect_q.delete();
+    driver_flush = 1;
+    repeat (3) @(posedge clk);
+    driver_flush = 0;
+    #1;
+    check(!abort_bus.rx_old && !s_tready && !re_bus.valid, "reset ends the drain");
+    cur_aborted = 1'b0;
+    prev_aborted = 1'b0;
+    abort_gen = 1'b0;
+    abort_cycle = -1;
+    rst_n = 1'b1;
+    ready_pct = 100;
+    set_banks({BANK_READ, BANK_READY});
+    make_symbol(8'd10, 4'd7, 4'd2, DEPTH, 0);
+    drain("symbol after the reset in an abort", 20000);
 
     // Reset under traffic, then a beat in the first cycle after reset
     $display("[%0d] reset under traffic", cycle);

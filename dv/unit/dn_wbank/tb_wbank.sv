@@ -69,6 +69,7 @@ module tb_wbank;
   int lost_events = 0;
   int prod_grants = 0;
   int cons_grants = 0;
+  int aborts = 0;
 
   // Pending read results, RD_LAT cycles deep
   typedef struct {
@@ -113,6 +114,7 @@ module tb_wbank;
     bank_bus.rd_gidx = '0;
     bank_bus.rd_word = '0;
     cfg_bus.boundary = 1'b0;
+    abort_start = 1'b0;
   endtask
 
   function automatic logic [SLOT_W-1:0] age_of(input logic [SLOT_W-1:0] tag);
@@ -152,12 +154,13 @@ module tb_wbank;
     for (int b = 0; b < 2; b++) begin
       expire[b] = cfg_bus.boundary && (age_of(ref_slot[b]) >= 2);
     end
-    exp_pgnt = wr_bus.acq_req && (age_of(wr_bus.acq_slot) < 2) && free_found && !write_found;
+    exp_pgnt = wr_bus.acq_req && (age_of(wr_bus.acq_slot) < 2) && free_found && !write_found
+        && !abort_start;
     exp_pbank = free_b;
     exp_lost = (write_found && expire[write_b]) ||
         (wr_bus.acq_req && !write_found && (age_of(wr_bus.acq_slot) >= 2));
     exp_cgnt = bank_bus.acq_req && (ref_state[bank_bus.acq_bank] == BANK_READY) &&
-        !expire[bank_bus.acq_bank];
+        !expire[bank_bus.acq_bank] && !abort_start;
     exp_ev = 1'b0;
     for (int b = 0; b < 2; b++) begin
       if (expire[b] && (ref_state[b] == BANK_WRITE || ref_state[b] == BANK_READY)) begin
@@ -174,6 +177,7 @@ module tb_wbank;
     check("expiry event", stat_bus.ev_bank_expired === exp_ev);
     if (exp_ev) expired_events++;
     if (exp_lost) lost_events++;
+    if (abort_start) aborts++;
     if (exp_pgnt) prod_grants++;
     if (exp_cgnt) cons_grants++;
 
@@ -188,16 +192,16 @@ module tb_wbank;
           next_expired[b] = 1'b0;
         end
         BANK_WRITE:
-        if (expire[b]) next_state[b] = BANK_FREE;
+        if (expire[b] || abort_start) next_state[b] = BANK_FREE;
         else if (wr_bus.rel) next_state[b] = BANK_READY;
         BANK_READY:
-        if (expire[b]) next_state[b] = BANK_FREE;
+        if (expire[b] || abort_start) next_state[b] = BANK_FREE;
         else if (exp_cgnt && bank_bus.acq_bank == 1'(b)) next_state[b] = BANK_READ;
         BANK_READ:
         if (bank_bus.rel && bank_bus.rel_bank == 1'(b)) begin
           next_state[b]   = BANK_FREE;
           next_expired[b] = 1'b0;
-        end else if (expire[b]) begin
+        end else if (expire[b] || abort_start) begin
           next_expired[b] = 1'b1;
         end
         default: next_state[b] = BANK_FREE;
@@ -349,6 +353,60 @@ module tb_wbank;
     check("bank 0 FREE again", ref_state[0] == BANK_FREE);
   endtask
 
+  // Directed: an abort with one bank READ and one WRITE, requests held high
+  task automatic test_abort();
+    logic [SLOT_W-1:0] slot_num;
+    $display("[abort] abort with bank 0 READ and bank 1 WRITE");
+    slot_num = cfg_bus.cur.slot;
+    for (int b = 0; b < 2; b++) begin
+      if (ref_state[b] == BANK_READ) begin
+        bank_bus.rel = 1'b1;
+        bank_bus.rel_bank = 1'(b);
+        step();
+      end
+    end
+    abort_start = 1'b1;
+    step();
+    check("both banks free before the abort test",
+          ref_state[0] == BANK_FREE && ref_state[1] == BANK_FREE);
+    producer_acquire(slot_num);
+    step();
+    fill_bank(-1);
+    wr_bus.rel = 1'b1;
+    step();
+    bank_bus.acq_req  = 1'b1;
+    bank_bus.acq_bank = 1'b0;
+    step();
+    producer_acquire(slot_num);
+    step();
+    check("bank 0 READ and bank 1 WRITE", ref_state[0] == BANK_READ && ref_state[1] == BANK_WRITE);
+    abort_start = 1'b1;
+    write_granule_part(GIDX_W'(0), 1'b0, 1'b1);
+    bank_bus.acq_req  = 1'b1;
+    bank_bus.acq_bank = 1'b1;
+    step();
+    check("abort frees the producer bank and expires the read one",
+          bank_bus.state[1] == BANK_FREE && bank_bus.state[0] == BANK_READ && bank_bus.expired[0]);
+    bank_bus.rd_en = 1'b1;
+    bank_bus.rd_bank = 1'b0;
+    step();
+    bank_bus.rel = 1'b1;
+    bank_bus.rel_bank = 1'b0;
+    step();
+    producer_acquire(slot_num);
+    step();
+    check("new producer bank after the abort", ref_state[0] == BANK_WRITE || ref_state[1] == BANK_WRITE);
+    wr_bus.rel = 1'b1;
+    step();
+    bank_bus.acq_req = 1'b1;
+    bank_bus.acq_bank = ref_state[0] == BANK_READY ? 1'b0 : 1'b1;
+    step();
+    bank_bus.rel = 1'b1;
+    bank_bus.rel_bank = ref_state[0] == BANK_READ ? 1'b0 : 1'b1;
+    step();
+    check("both banks free", ref_state[0] == BANK_FREE && ref_state[1] == BANK_FREE);
+  endtask
+
   // Directed: requests that meet in one cycle
   task automatic test_same_cycle();
     $display("[same cycle] producer release meets consumer acquire, two acquires meet");
@@ -477,6 +535,9 @@ module tb_wbank;
         boundary_to(slot_num);
       end
 
+      // Abort now and then, with whatever else happens in that cycle
+      if ($urandom_range(0, 99) == 0) abort_start = 1'b1;
+
       // Producer side
       if (write_b < 0) begin
         if ($urandom_range(0, 3) == 0) begin
@@ -526,8 +587,9 @@ module tb_wbank;
     end
     $display("[random] producer grants %0d, consumer grants %0d, expiries %0d, losses %0d",
              prod_grants, cons_grants, expired_events, lost_events);
-    check("random run exercised grants, expiry and loss",
-          prod_grants > 100 && cons_grants > 100 && expired_events > 10 && lost_events > 10);
+    check("random run exercised grants, expiry, loss and abort",
+          prod_grants > 100 && cons_grants > 100 && expired_events > 10 && lost_events > 10
+          && aborts > 10);
   endtask
 
   // Reset in the middle of traffic, with both sides requesting
@@ -638,6 +700,7 @@ module tb_wbank;
     test_same_cycle();
     test_expiry_wrap();
     test_expiry_read();
+    test_abort();
     test_random();
     test_reset();
 

@@ -43,7 +43,7 @@ against the C reference model, at the full size and the layout size.
 | Symbol buffer, late release, equalizer, output with TUSER, counters, interrupt | Works |
 | 3 to 8 layers (P = 4 and P = 8) | The inverter and the C model run the programs, the filter does not yet |
 | Cycle estimate and over-budget rejection (code 5) | Not built |
-| Datapath abort | Not built |
+| Datapath abort, counters 16 to 19, interrupt 8 | Works in the unit tests and proofs, no top-level abort test yet |
 | Coverage target, mutants in CI, synthesis and layout | Not run |
 
 Every open point is listed in `dv/known_issues.txt` with its reason.
@@ -67,7 +67,7 @@ the tools and installs what it can.
 | `make test` | Every unit test, the model self-tests and the top-level tests, at fixed seeds, with assertions on and random initial state |
 | `make test-dn_<unit>` | The unit tests of one unit |
 | `make test-top` | The top-level tests at both sizes |
-| `make formal` | The SymbiYosys proofs of the commit, epoch and bank handshake |
+| `make formal` | The SymbiYosys proofs of the commit, epoch, bank handshake and abort |
 | `make synth`, `make pnr` | ASAP7 synthesis at full size and layout at layout size (not run in CI) |
 | `make mutants` | The mutant table in `dv/mutants/` against its tests |
 
@@ -100,8 +100,10 @@ their line had changed (4) or they did not build (2). The mutant runs are not
 yet part of `make ci`.
 
 The proofs in `make formal` cover the commit and epoch logic (k-induction, 9
-assertions, 8 antennas, 4 layers, 25 PRBs) and the bank handshake (abc pdr,
-unbounded).
+assertions, 8 antennas, 4 layers, 25 PRBs), the bank handshake (abc pdr,
+unbounded) and the abort's effect on the slot contexts and the banks (abc pdr,
+unbounded), which shows that weights written before an abort never reach an RE
+that starts after it.
 
 ## Repository
 
