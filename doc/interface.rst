@@ -653,14 +653,15 @@ pending, the epoch and the slot timing are not affected, and a slot whose
 boundary is in cycle ``t`` or later runs normally.
 
 In the weight path, the estimate intakes of the aborted slots close in cycle
-``t + 1`` and do not open again. This close marks no granule missing and is
-not counted. Every granule held between the estimate input and the weight
-banks is discarded in cycle ``t + 1``, and every weight bank that the
-equalizer is not reading is freed in that cycle. A bank that the equalizer is
-reading is never matched to a new RE and is freed as an expired bank is. An estimate granule that was being accepted in cycle ``t + 1``,
-and every later granule tagged with an aborted slot, is consumed to its
-``tlast``, dropped and counted with counter 18. A granule that was already
-being dropped for another reason keeps that count only.
+``t + 1`` and do not open again. This close marks no granule missing and is not
+counted. Every granule held between the estimate input and the weight banks is
+discarded in cycle ``t + 1``, and every weight bank that the equalizer is not
+reading is freed in that cycle. A bank that the equalizer is reading is never
+matched to a new RE and is freed in the same way as an expired bank. An
+estimate granule that was being accepted in cycle ``t + 1``, and every later
+granule tagged with an aborted slot, is consumed to its ``tlast``, dropped and
+counted with counter 18. A granule that was already being dropped for another
+reason keeps that count only.
 
 In the data path, an RE is aborted in either of these cases:
 
@@ -669,22 +670,22 @@ In the data path, an RE is aborted in either of these cases:
 * its last sample beat is accepted in cycle ``t`` or later, and its slot tag
   names an aborted slot context in the cycle after that beat.
 
-An aborted RE leaves without waiting for weights, in arrival order and with
-its ``tlast``. It is output zeroed with SINR 0 and the flag ``ABORTED``. It
-keeps ``EPOCH_MISMATCH`` if it had it and carries no other flag. No RE is
-dropped, REs in uncovered PRBs are consumed and counted as usual, and a
-multi-beat RE is never split. The only exception is that the first two REs to
-leave after ``t`` may leave unchanged, because they had already passed the
-output stage's zeroing point. An RE of an aborted slot that arrives after the
-abort has completed is still aborted, until its slot context is gone.
+An aborted RE leaves without waiting for weights, in arrival order and with its
+``tlast``. It is output zeroed with SINR 0 and the flag ``ABORTED``. It keeps
+``EPOCH_MISMATCH`` if it had it and carries no other flag. No RE is dropped,
+REs in uncovered PRBs are consumed and counted as usual, and a multi-beat RE is
+never split. Up to two REs, the first to leave after ``t``, can leave unchanged,
+because they had already passed the point where the output stage zeroes REs. An
+RE of an aborted slot that arrives after the abort has completed is still
+aborted, until its slot context is gone.
 
-The abort is complete when every RE whose last sample beat was accepted
-before cycle ``t`` has been output or consumed as uncovered. From the second
-cycle after the last of these REs is output, but not before cycle ``t + 4``,
+The abort is complete when every RE whose last sample beat was accepted before
+cycle ``t`` has been output or consumed as uncovered. From the second cycle
+after the last of these REs is output, but not before cycle ``t + 4``,
 ``ABORT`` bit 0 reads 0 and interrupt status bit 8 is set, and counter 19
 increments one cycle later. When the last of these REs are consumed as
-uncovered, or none is left, this happens by cycle ``t + 6``. With ``m_axis_eq_tready`` held high from cycle ``t``,
-the abort completes within
+uncovered, or none is left, this happens by cycle ``t + 6``. With
+``m_axis_eq_tready`` held high from cycle ``t``, the abort completes within
 ``(NANT / EQ_ANT_PER_CYCLE + 1) x NRB_MAX x 12 + 512`` cycles of ``t``, because
 the equalizer spends ``NANT / EQ_ANT_PER_CYCLE`` cycles on every RE, zeroed or
 not. ``s_axis_est_tready`` is never held low for more than 64 cycles by an

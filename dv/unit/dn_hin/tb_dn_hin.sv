@@ -963,7 +963,12 @@ module tb_dn_hin_bench
   task automatic abort_intake();
     int aborted_before;
     int writes_before;
+    // Close any intake left open by earlier scenarios, then start from slot 40
+    boundary(39, 7, empty_table(1000));
     boundary(40, 7, tbl_basic);
+    repeat (10) @(posedge clk);
+    closes.delete();
+    close_cycle.delete();
     mark();
     reader_stop = 1'b1;
     send(40, 7, 0, 0, 0, 1'b0, "abort g0");
@@ -1005,20 +1010,21 @@ module tb_dn_hin_bench
     reader_stop = 1'b0;
     boundary(41, 7, tbl_basic);
     cur_aborted = 1'b0;
-    for (int g = 0; g < 3; g++) begin
-      send(41, 7, 0, g, 0, 1'b1, $sformatf("after abort g%0d", g));
-    end
     send(40, 7, 0, 3, 0, 1'b0, "granule of the aborted previous slot");
+    for (int g = 0; g < 5; g++) begin
+      send(41, 7, 0, g, 0, 1'b1, $sformatf("after abort a0 g%0d", g));
+    end
+    for (int g = 0; g < 3; g++) begin
+      send(41, 7, 2, g, 0, 1'b1, $sformatf("after abort a2 g%0d", g));
+    end
+    send(41, 7, 3, 0, 0, 1'b1, "after abort a3 g0");
+    send(41, 7, 3, 1, 0, 1'b1, "after abort a3 g1");
     wait_consumed();
-    expect_events("after abort", 3, 0, 0, 0, 0);
+    expect_events("after abort", 10, 0, 0, 0, 0);
+    expect_close("slot after the abort, last listed granule", 41, 7, 10);
     check(ev_aborted - aborted_before == 3 + int'(BEATS > 1),
           "abort: granule of the aborted previous slot counted");
     prev_aborted = 1'b0;
-    boundary(42, 7, tbl_basic);
-    repeat (10) @(posedge clk);
-    expect_close("slot after the abort", 41, 7, 3);
-    expect_close("slot 42", 42, 7, 0);
-    expect_events("slot after the abort closed", 0, 0, 0, 0, 7);
     note("abort: stores emptied, aborted granules consumed and counted, next slot normal");
   endtask
 
