@@ -10,5 +10,8 @@ bind dn_slot dn_slot_chk u_dn_slot_chk (
     .pending(commit_bus.pending),
     .apply(commit_bus.apply),
     .cur(cur_q),
-    .boundary_out(boundary_q)
+    .boundary_out(boundary_q),
+    .abort_req(abort_bus.req),
+    .cur_aborted(cur_aborted_q),
+    .prev_aborted(prev_aborted_q)
 );

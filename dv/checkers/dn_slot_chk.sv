@@ -14,7 +14,11 @@ module dn_slot_chk
     input logic pending,
     input logic apply,
     input dn_slot_ctx_t cur,
-    input logic boundary_out
+    input logic boundary_out,
+
+    input logic abort_req,
+    input logic cur_aborted,
+    input logic prev_aborted
 );
 
   logic boundary_now;
@@ -49,5 +53,24 @@ module dn_slot_chk
 
   a_context_stable :
   assert property (@(posedge clk) disable iff (!rst_n) !boundary_now |=> $stable(cur));
+
+  // An abort ends the contexts of its accept cycle and spares a slot that starts in it
+  a_abort_marks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      abort_req && !boundary_now |=> cur_aborted == cur.valid)
+  else $fatal(1, "dn_slot: current context not aborted by the request");
+
+  a_abort_new_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) boundary_now |=> !cur_aborted)
+  else $fatal(1, "dn_slot: slot aborted as it starts");
+
+  a_abort_rolls :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      boundary_now && (cur_aborted || (abort_req && cur.valid)) |=> prev_aborted)
+  else $fatal(1, "dn_slot: aborted slot lost its mark at the boundary");
+
+  a_abort_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) cur_aborted && !boundary_now |=> cur_aborted)
+  else $fatal(1, "dn_slot: aborted mark dropped within the slot");
 
 endmodule

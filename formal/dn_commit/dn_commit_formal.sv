@@ -25,7 +25,8 @@ module dn_commit_formal
     input logic [SLOT_W-1:0] slot_num,
 
     input logic [ NCTR-1:0][CTR_W-1:0] ctr,
-    input logic [IRQ_W-1:0]            irq_status
+    input logic [IRQ_W-1:0]            irq_status,
+    input logic                        abort_done
 );
 
   logic s_axil_awready;
@@ -44,6 +45,7 @@ module dn_commit_formal
   dn_abort_if abort_bus ();
 
   assign stat_bus.ctr = ctr;
+  assign abort_bus.done = abort_done;
   assign stat_bus.irq_status = irq_status;
 
   dn_cfg #(
@@ -103,6 +105,7 @@ module dn_commit_formal
   logic past_valid = 1'b0;
   logic prev_rst_n;
   logic prev_apply;
+  logic prev_pending;
   logic prev_boundary;
   logic prev_locked;
   logic [EPOCH_W-1:0] prev_epoch;
@@ -145,6 +148,7 @@ module dn_commit_formal
     past_valid <= 1'b1;
     prev_rst_n <= rst_n;
     prev_apply <= commit_bus.apply;
+    prev_pending <= commit_bus.pending;
     prev_boundary <= boundary;
     prev_locked <= locked;
     prev_epoch <= active_epoch;
@@ -228,7 +232,18 @@ module dn_commit_formal
   assert property (@(posedge clk)
       !past_valid || !prev_rst_n || !locked || (commit_bus.shadow == snapshot));
 
+  // One abort at a time, and an abort leaves a pending commit to its boundary
+  p_abort_single :
+  assert property (@(posedge clk) !past_valid || !rst_n || !(u_cfg.abort_busy_q && abort_bus.req));
+
+  p_abort_pending :
+  assert property (@(posedge clk)
+      !past_valid || !prev_rst_n || !prev_pending || prev_apply || commit_bus.pending);
+
   // Reachability
+  c_abort_pending :
+  cover property (@(posedge clk) past_valid && rst_n && abort_bus.req && commit_bus.pending);
+
   c_apply :
   cover property (@(posedge clk) past_valid && rst_n && commit_bus.apply);
 

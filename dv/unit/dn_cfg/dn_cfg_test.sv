@@ -863,7 +863,7 @@ module dn_cfg_test
     boundary_now(8'd41);
     wait_cycles(1);
     check(!abort_bus.cur_aborted && !abort_bus.prev_aborted, "contexts not aborted before");
-    gen_before = abort_bus.gen;
+    gen_before   = abort_bus.gen;
     epoch_before = active_epoch;
     write_expect(REG_ABORT, 32'h1, AXI_OKAY, "ABORT request");
     wait_cycles(1);

@@ -397,7 +397,7 @@ module dn_eq_bench
           first_group_q.push_back(cycle - longint'(FIRST_BEAT_GROUPS) + 1);
         end
         if (abort_start) begin
-          abort_cycle = cycle;
+          abort_cycle   = cycle;
           held_at_abort = int'(abort_bus.eq_held);
         end
       end
@@ -410,7 +410,7 @@ module dn_eq_bench
     forever begin
       @(posedge clk);
       if (rst_n && eqo_bus.valid && eqo_bus.ready) begin
-        beat_t want;
+        beat_t  want;
         longint first_group;
         received++;
         first_group = (first_group_q.size() > 0) ? first_group_q.pop_front() : -1;

@@ -980,8 +980,8 @@ module tb_dn_hin_bench
         // A one-beat granule is whole before the pause, so only longer ones are cut
         check(s_axis_est_tvalid == 1'b0 && (u_dut.in_granule == (BEATS > 1)),
               "abort: source paused after the first beat");
-        abort_start = 1'b1;
-        cur_aborted = 1'b1;
+        abort_start  = 1'b1;
+        cur_aborted  = 1'b1;
         prev_aborted = 1'b1;
         @(negedge clk);
         abort_start = 1'b0;
@@ -997,8 +997,10 @@ module tb_dn_hin_bench
     send(40, 7, 3, 1, 0, 1'b0, "abort, second later granule");
     repeat (10) @(posedge clk);
     check(ev_aborted - aborted_before == 2 + int'(BEATS > 1), $sformatf(
-          "abort: %0d granules counted as aborted, expected %0d", ev_aborted - aborted_before,
-          2 + int'(BEATS > 1)));
+          "abort: %0d granules counted as aborted, expected %0d",
+          ev_aborted - aborted_before,
+          2 + int'(BEATS > 1)
+          ));
     check(hs_writes == writes_before, "abort: H store written after the abort");
     check(!gstore_bus.valid, "abort: no granule reaches the store after the abort");
     check(tready_low_max <= 64, $sformatf(

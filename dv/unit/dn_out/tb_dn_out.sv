@@ -27,8 +27,8 @@ module tb_dn_out;
   logic abort_start = 1'b0;
   logic rx_old = 1'b0;
   logic [abort_bus.HELD_W-1:0] eq_held = '0;
-  assign abort_bus.start = abort_start;
-  assign abort_bus.rx_old = rx_old;
+  assign abort_bus.start   = abort_start;
+  assign abort_bus.rx_old  = rx_old;
   assign abort_bus.eq_held = eq_held;
 
   logic m_tvalid;
@@ -220,6 +220,7 @@ module tb_dn_out;
   int abort_left;
   int model_held;
   int aborts_done;
+  int aborts_before_reset;
 
   initial begin
     int hold_cycles;
@@ -269,8 +270,8 @@ module tb_dn_out;
       @(posedge clk);
       if (!rst_n) begin
         abort_phase = 0;
-        abort_left = 0;
-        model_held = 0;
+        abort_left  = 0;
+        model_held  = 0;
         for (int i = 0; i < NCTR; i++) begin
           model_ctr[i] = 0;
           hist1[i] = 0;
@@ -331,7 +332,7 @@ module tb_dn_out;
           0: if (abort_bus.start) abort_phase = 1;
           1:
           if (!abort_bus.rx_old) begin
-            abort_left = int'(abort_bus.eq_held) + model_held - int'(fire);
+            abort_left  = int'(abort_bus.eq_held) + model_held - int'(fire);
             abort_phase = 2;
           end
           default:
@@ -473,8 +474,19 @@ module tb_dn_out;
 
     // Reset in mid-traffic, then a beat in the first cycle after reset
     $display("[%0d] reset under traffic", cycle);
-    run_phase("before reset", 500, 80, 40, 30, 0);
+    abort_pct = 30;
+    run_phase("before reset, with aborts", 500, 80, 40, 30, 0);
+    abort_pct = 0;
+
+    // Reset while an abort waits for the symbol buffer
+    while (abort_phase != 0 || rx_old) @(negedge clk);
+    abort_start = 1'b1;
+    rx_old = 1'b1;
     @(negedge clk);
+    abort_start = 1'b0;
+    repeat (3) @(negedge clk);
+    check(abort_phase == 1 && !abort_bus.done, "abort waiting for the symbol buffer at the reset");
+    aborts_before_reset = aborts_done;
     rst_n = 1'b0;
     @(posedge clk);
     #1;
@@ -483,10 +495,13 @@ module tb_dn_out;
     check(!m_tvalid && !irq && !eqo_bus.ready, "quiet in reset under traffic");
     for (int i = 0; i < NCTR; i++) check(stat_bus.ctr[i] == '0, "counter cleared by reset");
     check(stat_bus.irq_status == '0, "interrupt status cleared by reset");
+    rx_old = 1'b0;
     @(negedge clk);
     rst_n = 1'b1;
     #1;
     check(eqo_bus.ready, "ready in the first cycle after reset");
+    repeat (10) @(posedge clk);
+    check(aborts_done == aborts_before_reset, "no abort completes after a reset ended it");
     run_phase("after reset", 2000, 60, 60, 20, 5);
     quiesce();
 

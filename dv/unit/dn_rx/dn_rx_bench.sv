@@ -716,7 +716,7 @@ module dn_rx_bench
     prev_aborted = 1'b1;
     @(negedge clk);
     abort_start = 1'b0;
-    ready_pct = 100;
+    ready_pct   = 100;
     drain("abort mid-symbol", 40000);
     check(abort_old > abort_out_at_start, $sformatf(
           "%0d old REs, %0d out at the start", abort_old, abort_out_at_start));
@@ -725,9 +725,9 @@ module dn_rx_bench
 
     // After the contexts move on, a new slot runs normally under the new generation
     @(negedge clk);
-    cur_aborted = 1'b0;
+    cur_aborted  = 1'b0;
     prev_aborted = 1'b0;
-    abort_cycle = -1;
+    abort_cycle  = -1;
     make_symbol(8'd10, 4'd5, 4'd2, DEPTH, 0);
     drain("symbol after the abort", 20000);
 
@@ -735,7 +735,7 @@ module dn_rx_bench
     $display("[%0d] abort with no RE waiting", cycle);
     @(negedge clk);
     abort_start = 1'b1;
-    abort_gen = !abort_gen;
+    abort_gen   = !abort_gen;
     @(negedge clk);
     abort_start = 1'b0;
     repeat (4) @(posedge clk);

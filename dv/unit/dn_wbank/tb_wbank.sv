@@ -154,8 +154,8 @@ module tb_wbank;
     for (int b = 0; b < 2; b++) begin
       expire[b] = cfg_bus.boundary && (age_of(ref_slot[b]) >= 2);
     end
-    exp_pgnt = wr_bus.acq_req && (age_of(wr_bus.acq_slot) < 2) && free_found && !write_found
-        && !abort_start;
+    exp_pgnt = wr_bus.acq_req && (age_of(wr_bus.acq_slot) < 2) && free_found && !write_found &&
+        !abort_start;
     exp_pbank = free_b;
     exp_lost = (write_found && expire[write_b]) ||
         (wr_bus.acq_req && !write_found && (age_of(wr_bus.acq_slot) >= 2));
@@ -387,7 +387,7 @@ module tb_wbank;
     step();
     check("abort frees the producer bank and expires the read one",
           bank_bus.state[1] == BANK_FREE && bank_bus.state[0] == BANK_READ && bank_bus.expired[0]);
-    bank_bus.rd_en = 1'b1;
+    bank_bus.rd_en   = 1'b1;
     bank_bus.rd_bank = 1'b0;
     step();
     bank_bus.rel = 1'b1;
@@ -395,10 +395,11 @@ module tb_wbank;
     step();
     producer_acquire(slot_num);
     step();
-    check("new producer bank after the abort", ref_state[0] == BANK_WRITE || ref_state[1] == BANK_WRITE);
+    check("new producer bank after the abort",
+          ref_state[0] == BANK_WRITE || ref_state[1] == BANK_WRITE);
     wr_bus.rel = 1'b1;
     step();
-    bank_bus.acq_req = 1'b1;
+    bank_bus.acq_req  = 1'b1;
     bank_bus.acq_bank = ref_state[0] == BANK_READY ? 1'b0 : 1'b1;
     step();
     bank_bus.rel = 1'b1;
