@@ -49,6 +49,11 @@ module dn_abort_chk
   assert property (@(posedge clk) disable iff (!rst_n) abort_req |=> abort_start && abort_busy)
   else $fatal(1, "dn_top: abort start does not follow its request");
 
+  // Completion shows from cycle t + 4 at the earliest
+  a_done_not_early :
+  assert property (@(posedge clk) disable iff (!rst_n) abort_done |-> age_q >= COUNT_W'(3))
+  else $fatal(1, "dn_top: abort completed %0d cycles after its accept cycle", age_q);
+
   a_done_busy :
   assert property (@(posedge clk) disable iff (!rst_n) abort_done |-> abort_busy)
   else $fatal(1, "dn_top: abort completed while none was in progress");

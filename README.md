@@ -99,11 +99,12 @@ killed by their unit's tests and 1 (M01) survived, and 6 left the table because
 their line had changed (4) or they did not build (2). The mutant runs are not
 yet part of `make ci`.
 
-The proofs in `make formal` cover the commit and epoch logic (k-induction, 9
+The proofs in `make formal` cover the commit and epoch logic (k-induction, 11
 assertions, 8 antennas, 4 layers, 25 PRBs), the bank handshake (abc pdr,
 unbounded) and the abort's effect on the slot contexts and the banks (abc pdr,
-unbounded), which shows that weights written before an abort never reach an RE
-that starts after it.
+unbounded). The abort proof shows that a bank holding weights when an abort
+starts is never granted to the equalizer afterwards and never offered as usable
+to a later RE.
 
 ## Repository
 
