@@ -268,7 +268,8 @@ blocks and the diagonal imaginary parts are never read. Block ``(c, r)`` with
 
 Each row ``l < L`` is aligned to one exponent. With ``r = l / 2``, the row
 exponent ``Er[l]`` is the largest ``Eb`` over the blocks of block row ``r`` in
-block columns ``c`` with ``2c < L`` whose mantissas are not all zero. Every
+block columns ``c`` with ``2c < L`` whose mantissas are not all zero. For a
+diagonal block only the entries that are read count in that test. Every
 used entry of the row becomes
 
 .. code-block:: text

@@ -517,6 +517,14 @@ uint32_t dn_invert(dn_granule_t *g, uint32_t det_floor) {
 
 // Filter
 
+// A diagonal block counts as zero when the entries the filter reads are zero
+static int read_entries_zero(const int32_t m[8], int diagonal) {
+  if (diagonal) {
+    return m[0] == 0 && m[2] == 0 && m[3] == 0 && m[6] == 0;
+  }
+  return block_is_zero(m);
+}
+
 static void assemble_rows(int layers, dn_granule_t *g) {
   memset(g->inv, 0, sizeof(g->inv));
 
@@ -529,7 +537,7 @@ static void assemble_rows(int layers, dn_granule_t *g) {
     for (int c = 0; 2 * c < layers; c++) {
       int lo = r < c ? r : c;
       int hi = r < c ? c : r;
-      if (block_is_zero(g->inv_blk[lo][hi])) {
+      if (read_entries_zero(g->inv_blk[lo][hi], lo == hi)) {
         continue;
       }
       if (!any || g->inv_bexp[lo][hi] > row_exp) {
@@ -552,7 +560,7 @@ static void assemble_rows(int layers, dn_granule_t *g) {
       dn_wide_t re = blk[e];
       dn_wide_t im = i0 == j0 ? 0 : (l <= j ? blk[e + 1] : -blk[e + 1]);
 
-      if (block_is_zero(blk)) {
+      if (read_entries_zero(blk, i0 / 2 == j0 / 2)) {
         continue;
       }
       g->inv[l][j][0] = (int32_t)dn_rhaz(re, shift);
