@@ -193,7 +193,7 @@ fixed number of cycles, one allocation at a time against all others, and derives
 counts, list bases, padded sizes and block ends. Its estimate unit ``dn_seq_est`` then walks
 the allocations once more, forms the inverter blocks and steps the cycle-estimate recurrence
 in seven cycles per block, with a pointer that only moves forward over the blocks already
-done for the output ring limit. ``dn_slot`` applies a pending
+done for the ring limits. ``dn_slot`` applies a pending
 commit in the boundary cycle and keeps the two slot contexts.
 
 Datapath abort
