@@ -47,7 +47,10 @@ First review
      - High
      - Granule rings between the weight-path units and a finish-time recurrence over
        four stages as the estimate.
-     - Not built. The granule rings are in place, and the cycle estimate and over-budget check are not.
+     - ``dn_cfg/tb_dn_cfg``, ``dn_cfg/tb_dn_cfg_layout`` and ``dn_cfg/tb_dn_cfg_small`` (the
+       estimate of every validation against the bench's own recurrence, code 5 with its allocation
+       index, a budget one cycle below a passing table's estimate, ``ESTIMATE``), ``top/estimate``
+       (measured against estimated cycles, not yet in the tree)
    * - DR-5
      - With fixed array sizes the layout-size build is far beyond what the layout flow
        can route.
@@ -60,7 +63,12 @@ First review
      - Medium
      - No RE is dropped. REs of an aborted slot leave zeroed and flagged with their
        ``tlast``, and flushing works on RE boundaries.
-     - Not built. The datapath abort is not part of this release.
+     - ``dn_rx/tb_dn_rx*`` (abort mid-allocation and between the beats of a 24- and
+       32-antenna RE, with REs waiting and leaving, and a reset during the drain),
+       ``dn_eq/tb_dn_eq*`` (REs in flight and an RE between its beats),
+       ``dn_hin/tb_dn_hin`` (abort mid-granule with the estimate source paused),
+       ``dn_wbank/tb_wbank``, ``dn_out/tb_dn_out``, ``formal/dn_abort``. The top-level
+       abort tests are not written yet.
    * - DR-7
      - One lost granule keeps its bank from ever becoming ready, so the whole slot is late.
      - Medium

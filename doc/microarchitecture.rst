@@ -75,16 +75,93 @@ feedback banks serve the P = 2, 4 and 8 programs, and only P = 2 runs through
 the filter in this release. A build carries only the programs its ``NLAYER``
 can need. Each operand that a step takes from the rings, the feedback banks or
 an earlier unit reaches its unit through a fixed-length circular delay line in
-RAM, so only valid bits and the step number travel through flops. Alpha is 94
-cycles. Inverses go to an output ring of 64 granules.
+RAM, so only valid bits and the step number travel through flops. Inverses go
+to an output ring of 64 granules.
 
-``dn_filt`` keeps up to four granules in flight. The first pass forms
-``G = A^-1 H^H`` and its row exponents, the second forms ``beta = diag(G H)``,
-a gain stage takes both reciprocals and the SINR, and the third pass writes the
-unbiased 18-bit weights and then the granule's meta word into the bank. At full
-size it sustains one granule every 35.3 cycles (measured by
-``make test-dn_filt``). The H store is a ring of 96 granules on a one-read
-one-write RAM.
+Every 24-bit multiply in MUL2 and INV2 is split into two partial products
+against the halves of its second factor, which are added in the next stage.
+``INV_II`` narrows the units as well as the issue rate. At ``INV_II = k`` a
+MUL2 forms its eight complex product terms over k cycles with 8 / k lanes, an
+ADD2 aligns and adds its eight components over k cycles, and an INV2 spreads
+its three determinant products over up to three cycles and its four adjugate
+products over up to four. The results are gathered and normalized once all
+phases are in. Each phase adds one cycle to its unit's latency. Alpha is the
+two fetch cycles plus the latencies of the eight units in chain order, and
+``alpha_of`` in ``dn_inv_pkg`` computes it for a given ``INV_II``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``INV_II``
+     - INV2 latency
+     - MUL2 latency
+     - ADD2 latency
+   * - 1
+     - 19
+     - 9
+     - 9
+   * - 2
+     - 21
+     - 10
+     - 10
+   * - 4
+     - 24
+     - 12
+     - 12
+   * - 8
+     - 24
+     - 16
+     - 16
+
+Because granules enter the datapath at most once every ``INV_II`` cycles, a
+delay line of ``d`` cycles keeps one word per ``INV_II`` cycles of delay
+(``(d + 2 INV_II - 2) / INV_II`` words in integer division, rounded up to a
+power of two).
+
+A new block starts as soon as the block before it has issued its last granule,
+whatever the two programs are. When the next block is already formed and the
+output ring has room for it, its first result write follows the last result
+write of the block before it by at most ``INV_II + 1`` cycles (2 cycles at full
+size and 9 at the layout size, checked on every block change by
+``make test-dn_inv``).
+
+``dn_filt`` keeps up to eight granules in flight (sixteen in builds with fewer
+than eight antenna groups), each in one entry of its context registers and
+row buffers. Its front end (``dn_filt_load``) reads the used upper blocks of
+the inverse from the output ring, one block per cycle, in two sweeps. The
+first sweep finds the row exponent of each block row. The second aligns each
+block to the row exponent of its own rows and, conjugated, to that of its
+mirror rows, so the P x P inverse is assembled in flops. A single block (P =
+2) is read once. The front end loads the next granule while pass one runs the
+previous one.
+
+Pass one (``dn_filt_pass1``) forms ``G = A^-1 H^H`` and the row shifts, pass
+two (``dn_filt_pass2``) the normalized rows and ``beta = diag(G H)``, the gain
+stage (``dn_filt_gain``) both reciprocals and the SINR, one layer per cycle,
+and pass three (``dn_filt_pass3``) writes the unbiased 18-bit weights and then
+the granule's meta word into the bank. Each pass takes one antenna group per
+cycle, which is one antenna at full size. The sustained rate, measured by
+``make test-dn_filt`` with the ring kept full, is given below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Layers
+     - Cycles per granule
+   * - Full size
+     - 1, 2, 3, 4, 6 and 8
+     - 33.0
+   * - Layout size
+     - 1 and 2
+     - 9.1
+   * - Layout size
+     - 3 and 4
+     - 11.0
+
+At the layout size the front end sets the rate of 3- and 4-layer granules,
+because its two sweeps over three blocks outlast the eight antenna groups of
+pass one. The H store is a ring of 96 granules on a one-read one-write RAM.
 
 ``dn_wbank`` holds two banks, each on one-port RAMs with a word of
 ``NLAYER x EQ_ANT_PER_CYCLE`` weights, and a flop bitmap of present granules
@@ -115,11 +192,34 @@ Control plane
 -------------
 
 ``dn_cfg`` holds the shadow, active and previous tables in flops, because the
-whole table is broadcast to the units. ``dn_seq`` validates a commit in 40
-cycles, one allocation at a time against all others, and derives the granule
-counts, list bases, padded sizes and block ends. ``dn_slot`` applies a pending
+whole table is broadcast to the units. ``dn_seq`` validates a commit in a
+fixed number of cycles, one allocation at a time against all others, and derives the granule
+counts, list bases, padded sizes and block ends. Its estimate unit ``dn_seq_est`` then walks
+the allocations once more, forms the inverter blocks and steps the cycle-estimate recurrence
+in seven cycles per block, with a pointer that only moves forward over the blocks already
+done for the ring limits. ``dn_slot`` applies a pending
 commit in the boundary cycle and keeps the two slot contexts.
 
+Datapath abort
+--------------
+
+An accepted ``ABORT`` write reaches every unit one cycle later as a single
+start pulse from ``dn_slot``. ``dn_slot`` marks the current and previous slot
+contexts as aborted and toggles a one-bit abort generation. The weight path is
+cleared by holding ``dn_gram``, ``dn_inv`` and ``dn_filt`` in reset for that
+cycle, while ``dn_hin`` empties its granule store and H store pointers and
+``dn_wbank`` frees the producer bank and every ready bank, so both sides of
+each link restart from empty together. ``dn_hin`` then drops every granule of
+an aborted slot at its first beat.
+
+In the data path, ``dn_rx`` stores the abort generation with every RE. An RE
+whose generation is older than the current one, or that was tagged with an
+aborted context, leaves the buffer at once as aborted. ``dn_eq`` counts the
+REs it holds at the start pulse and zeroes them as they leave its output FIFO,
+so only the two REs already in ``dn_out`` leave unchanged. Completion is
+tracked in ``dn_out``: once ``dn_rx`` reports that no RE from before the abort
+is left, the REs still in ``dn_eq`` and ``dn_out`` are counted down at the
+output.
 
 Memories
 --------
@@ -147,8 +247,8 @@ and one write port). Both have a read latency of one cycle.
      - 64-granule input and output rings, per-matrix banks for 32 granules,
        and one circular delay line per operand path that the step table uses
    * - Filter row buffers (``dn_filt``)
-     - 172 k
-     - ``G`` rows, a copy of the prepared H and the normalized rows for four granules
+     - 344 k
+     - ``G`` rows, a copy of the prepared H and the normalized rows for eight granules
    * - Granule store (``dn_hin``)
      - 16 k
      - Two granules
