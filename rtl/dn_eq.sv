@@ -146,6 +146,7 @@ module dn_eq
   logic [FLAG_W-1:0] issue_flags;
   logic issue_bank;
   logic acquired;
+  logic abort_at_start;
 
   // Walk the antenna groups of each beat
   assign first_group = (re_in.beat == '0) && (group_q == '0);
@@ -164,7 +165,7 @@ module dn_eq
   // The symbol buffer offers an RE only while its bank is usable, so a bank found gone here
   // expired after the offer. Zero such an RE as late instead of waiting for a bank
   // that will not return.
-  assign start_zero = zero_in || !bank_match || !epoch_match;
+  assign start_zero = zero_in || abort_at_start || !bank_match || !epoch_match;
   assign start_held = !start_zero && held_q[re_in.bank];
   assign start_acquire = !start_zero && !held_q[re_in.bank]
       && (bank_bus.state[re_in.bank] == BANK_READY);
@@ -179,6 +180,18 @@ module dn_eq
   assign issue = re_valid && (!first_group || start_ok);
   assign re_take = issue && last_group;
 
+  // REs in the slice when an abort starts have left the symbol buffer but not started here,
+  // so they are aborted as they start, as the buffer would have done.
+  logic [1:0] slice_res_q;
+  logic [1:0] slice_abort_q;
+  logic slice_abort_on;
+  logic slice_first_in;
+
+  assign slice_first_in = re_bus.valid && re_bus.ready && (re_bus.beat == '0);
+  assign slice_abort_on = abort_bus.start ? (slice_res_q != '0) : (slice_abort_q != '0);
+  assign abort_at_start = re_valid && first_group && slice_abort_on
+      && !re_in.flags[FLAG_UNKNOWN_SLOT];
+
   // Decide at the first group whether the RE is equalized
   always_comb begin
     issue_weighted = re_weighted_q;
@@ -188,7 +201,11 @@ module dn_eq
       issue_weighted = !start_zero;
       issue_flags = re_in.flags;
       issue_bank = re_in.bank;
-      if (!zero_in && !bank_match) begin
+      if (abort_at_start) begin
+        issue_flags = '0;
+        issue_flags[FLAG_EPOCH_MISMATCH] = re_in.flags[FLAG_EPOCH_MISMATCH];
+        issue_flags[FLAG_ABORTED] = 1'b1;
+      end else if (!zero_in && !bank_match) begin
         issue_flags[FLAG_LATE] = 1'b1;
       end else if (!zero_in && !epoch_match) begin
         issue_flags[FLAG_EPOCH_MISMATCH] = 1'b1;
@@ -566,7 +583,7 @@ module dn_eq
     end
   end
 
-  assign abort_bus.eq_held = HELD_W'(inflight_q) + HELD_W'(fifo_count_q);
+  assign abort_bus.eq_held = HELD_W'(inflight_q) + HELD_W'(fifo_count_q) + HELD_W'(slice_res_q);
 
   // Count REs from issue to output so that the FIFO never overflows
   logic start_re;
@@ -581,7 +598,15 @@ module dn_eq
       fifo_count_q <= '0;
       inflight_q <= '0;
       mark_q <= '0;
+      slice_res_q <= '0;
+      slice_abort_q <= '0;
     end else begin
+      slice_res_q <= slice_res_q + 2'(slice_first_in) - 2'(start_re);
+      if (abort_bus.start) begin
+        slice_abort_q <= slice_res_q - 2'(start_re);
+      end else if (start_re && (slice_abort_q != '0)) begin
+        slice_abort_q <= slice_abort_q - 1'b1;
+      end
       if (abort_bus.start) begin
         mark_q <= HELD_W'(inflight_q) + HELD_W'(fifo_count_q) - HELD_W'(fifo_pop);
       end else if (fifo_pop && (mark_q != '0)) begin

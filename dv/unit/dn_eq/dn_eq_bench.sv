@@ -24,7 +24,6 @@ module dn_eq_bench
   localparam int BEATS = smp_beats(NANT);
   localparam int WORDS = NANT / E;
   localparam int NGRAN = 24;
-  localparam int FIRST_BEAT_GROUPS = (BEATS > 1) ? BEAT_LANES / E : NANT / E;
   localparam longint WATCHDOG = 200000;
   localparam logic [FLAG_W-1:0] ZERO_FLAGS = FLAG_W'((1 << FLAG_EST_MISSING)
       | (1 << FLAG_EPOCH_MISMATCH) | (1 << FLAG_LATE) | (1 << FLAG_UNKNOWN_SLOT)
@@ -384,17 +383,17 @@ module dn_eq_bench
   // Record when each RE issued its first group. Later groups of an RE never wait, so that
   // is a fixed number of cycles before its first beat is taken.
   longint abort_cycle = -1;
-  longint first_group_q[$];
+  longint first_take_q[$];
   int held_at_abort;
 
   initial begin
     forever begin
       @(posedge clk);
       if (!rst_n) begin
-        first_group_q.delete();
+        first_take_q.delete();
       end else begin
         if (re_bus.valid && re_bus.ready && re_bus.beat == 0) begin
-          first_group_q.push_back(cycle - longint'(FIRST_BEAT_GROUPS) + 1);
+          first_take_q.push_back(cycle);
         end
         if (abort_start) begin
           abort_cycle   = cycle;
@@ -411,15 +410,16 @@ module dn_eq_bench
       @(posedge clk);
       if (rst_n && eqo_bus.valid && eqo_bus.ready) begin
         beat_t  want;
-        longint first_group;
+        longint first_take;
         received++;
-        first_group = (first_group_q.size() > 0) ? first_group_q.pop_front() : -1;
+        first_take = (first_take_q.size() > 0) ? first_take_q.pop_front() : -1;
         if (expect_q.size() == 0) begin
           check(0, "output beat with none expected");
         end else begin
           want = expect_q.pop_front();
-          // An RE started before the abort leaves zeroed, unless its slot was unknown
-          if (abort_cycle >= 0 && first_group < abort_cycle
+          // An RE whose first beat was taken before the abort leaves zeroed, unless its slot
+          // was unknown
+          if (abort_cycle >= 0 && first_take < abort_cycle
               && !want.user.flags[FLAG_UNKNOWN_SLOT]) begin
             want.data = '0;
             want.user.sinr = '0;
