@@ -44,7 +44,8 @@ against the C reference model, at the full size and the layout size.
 | 3 to 8 layers (P = 4 and P = 8) | The inverter and the C model run the programs, the filter does not yet |
 | Cycle estimate, over-budget rejection (code 5) and `ESTIMATE` register | Works against the specification's recurrence; its accuracy against measured cycles is listed in `dv/known_issues.txt` |
 | Datapath abort, counters 16 to 19, interrupt 8 | Works in the unit tests and proofs, no top-level abort test yet |
-| Coverage target, mutants in CI, synthesis and layout | Not run |
+| Synthesis | Part of the units, see `syn/README.rst` |
+| Coverage target, mutants in CI, layout | Not run |
 
 Every open point is listed in `dv/known_issues.txt` with its reason.
 
@@ -107,7 +108,8 @@ requirements.
 | Gram rate, full size, 8 layers | at most 36 cycles per granule | 36.0 | `make test-dn_gram` |
 | RE latency with weights and output ready, full size | fixed | 24 cycles | `make test-dn_rx` |
 | Weight deadline and cycle-estimate accuracy | within one symbol, estimate within 5% | not measured | none |
-| Clock in ASAP7 | 333 MHz | not measured | `make synth` (not run) |
+| Clock in ASAP7, slow corner, before placement | 333 MHz (3.0 ns) | met by dn_cfg, dn_seq, dn_hin and dn_gram (worst slack 1,279 ps), the data path group stopped in ABC, dn_inv and dn_filt not synthesized, all before the abort merge | `make synth` |
+| Clock in ASAP7, slow corner, before placement, layout size | 333 MHz (3.0 ns) | met by dn_rx, dn_eq, dn_wbank and dn_out (worst slack 1,807 ps, ABC area script, before the abort merge) | `make synth-layout` (data path group) |
 
 `make mutants` was run outside CI on the 30 drawn one-line faults: 23 were
 killed by their unit's tests and 1 (M01) survived, and 6 left the table because
