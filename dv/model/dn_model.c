@@ -1167,6 +1167,12 @@ int dn_m_out_next(long long cycle, int *tdata, int *tlast, int *tuser, int *tuse
 
 int dn_m_out_pending(void) { return m.queue_count; }
 
+int dn_m_commit_result(int *code, int *alloc) {
+  *code = m.commit_result;
+  *alloc = m.commit_result == VAL_OK ? 0 : m.result_alloc;
+  return m.commit_state != COMMIT_IDLE || m.result_exists;
+}
+
 // Counters and interrupts
 
 void dn_m_settle(long long cycle) {

@@ -22,6 +22,7 @@ extern "C" {
 //   import "DPI-C" function int dn_m_smp_beat(input longint cycle, input int tdata[16], input int tlast, input int tuser);
 //   import "DPI-C" function int dn_m_out_next(input longint cycle, output int tdata[8], output int tlast, output int tuser[5], output int tuser_known[5]);
 //   import "DPI-C" function int dn_m_out_pending();
+//   import "DPI-C" function int dn_m_commit_result(output int code, output int alloc);
 //   import "DPI-C" function void dn_m_settle(input longint cycle);
 //   import "DPI-C" function int dn_m_counter(input int index, output int known);
 //   import "DPI-C" function int dn_m_irq_status(output int known);
@@ -63,6 +64,10 @@ extern "C" {
 // masked TUSER must match, and DN_M_OUT_AMBIGUOUS when only the RE's identity
 // (slot, symbol, allocation, layers) is decided.
 //
+// dn_m_commit_result gives the validation result of the latest commit write,
+// as the model decided it when the write was taken, with the allocation index
+// that a rejection reports. It returns 0 when no commit has been written.
+//
 // dn_m_settle declares that no sample, estimate or output beat is in flight
 // since the given cycle. Counters and interrupt bits are then decided.
 //
@@ -89,6 +94,7 @@ int dn_m_est_beat(long long cycle, const int *tdata, int tlast, int tuser);
 int dn_m_smp_beat(long long cycle, const int *tdata, int tlast, int tuser);
 int dn_m_out_next(long long cycle, int *tdata, int *tlast, int *tuser, int *tuser_known);
 int dn_m_out_pending(void);
+int dn_m_commit_result(int *code, int *alloc);
 void dn_m_settle(long long cycle);
 int dn_m_counter(int index, int *known);
 int dn_m_irq_status(int *known);

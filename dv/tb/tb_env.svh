@@ -27,6 +27,10 @@ class tb_env;
   int epoch;
   longint slot_index;
   int commits_applied;
+  int commits_rejected;
+  int commit_code;
+  int commit_alloc;
+  int reject_alloc;
   longint progress_cycles;
 
   // Tallies of the sustained-rate test
@@ -66,6 +70,10 @@ class tb_env;
     epoch = 0;
     slot_index = -1;
     commits_applied = 0;
+    commits_rejected = 0;
+    commit_code = VAL_OK;
+    commit_alloc = 0;
+    reject_alloc = 0;
     sb.clear();
     model.reset();
     smp_mon.restart();
@@ -177,11 +185,44 @@ class tb_env;
     logic [1:0] resp;
     axil.write(REG_COMMIT, 32'd1, resp, order);
     state.check(resp == AXI_OKAY, $sformatf("commit write got bresp %0d", resp));
-    commit_cfg = cfg.copy();
-    commit_pending = 1'b1;
     commit_ready = axil.last_write_cycle + VAL_CYCLES;
-    $display("[%0d] commit accepted, may apply from cycle %0d", axil.last_write_cycle,
-             commit_ready);
+
+    // Take the verdict from the model, which validates by the interface rules alone
+    state.check(dn_m_commit_result(commit_code, commit_alloc) != 0,
+                "model saw no commit write");
+    if (commit_code == VAL_OK) begin
+      commit_cfg = cfg.copy();
+      commit_pending = 1'b1;
+      $display("[%0d] commit accepted, may apply from cycle %0d", axil.last_write_cycle,
+               commit_ready);
+    end else begin
+      commits_rejected++;
+      reject_alloc = commit_alloc;
+      sb.ctr[CTR_COMMIT_REJECTED]++;
+      $display("[%0d] commit accepted, rejection with code %0d at allocation %0d due in cycle %0d",
+               axil.last_write_cycle, commit_code, commit_alloc, commit_ready);
+    end
+  endtask
+
+  // Read the validation result once it has landed
+  task check_commit_status();
+    logic [31:0] status;
+    state.wait_until(commit_ready + 1);
+    axil.read_check(REG_COMMIT_STATUS, status);
+    state.check(status[7:4] == 4'(commit_code) && status[11:8] == 4'(reject_alloc) && status[16],
+                $sformatf(
+                "COMMIT_STATUS 0x%08h, expected code %0d and allocation %0d",
+                status,
+                commit_code,
+                reject_alloc
+                ));
+    if (commit_code != VAL_OK) begin
+      state.check(status[1:0] == COMMIT_IDLE, $sformatf(
+                  "COMMIT_STATUS 0x%08h after a rejection, expected idle", status));
+    end else begin
+      state.check(status[1:0] == COMMIT_PENDING || status[1:0] == COMMIT_IDLE, $sformatf(
+                  "COMMIT_STATUS 0x%08h after a clean validation", status));
+    end
   endtask
 
   // Configure, commit and check that validation passed

@@ -115,6 +115,10 @@ package tb_pkg;
     output int tuser_known[5]
   );
   import "DPI-C" function int dn_m_out_pending();
+  import "DPI-C" function int dn_m_commit_result(
+    output int code,
+    output int alloc
+  );
   import "DPI-C" function void dn_m_settle(input longint cycle);
   import "DPI-C" function int dn_m_counter(
     input  int index,
@@ -125,6 +129,7 @@ package tb_pkg;
   import "DPI-C" function string dn_m_message();
 
   `include "tb_run_state.svh"
+  `include "tb_bank_log.svh"
   `include "tb_slot_cfg.svh"
   `include "tb_granule.svh"
   `include "tb_re.svh"
@@ -155,6 +160,11 @@ package tb_pkg;
   `include "tb_test_commit.svh"
   `include "tb_test_epoch.svh"
   `include "tb_test_reset.svh"
+  `include "tb_test_traffic.svh"
+  `include "tb_test_reject.svh"
+  `include "tb_test_reconfig.svh"
+  `include "tb_test_mask.svh"
+  `include "tb_test_late_est.svh"
 endpackage
 
 // verilator lint_on VARHIDDEN

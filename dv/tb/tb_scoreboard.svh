@@ -20,6 +20,7 @@ class tb_scoreboard;
   // Statistics
   longint outputs;
   longint res_accepted;
+  longint other_epoch;
   longint peak_occupancy;
   longint late_delay_min;
   longint late_delay_max;
@@ -41,6 +42,7 @@ class tb_scoreboard;
     expected.delete();
     foreach (ctr[i]) ctr[i] = 0;
     res_accepted = 0;
+    other_epoch = 0;
     late_delay_min = -1;
     late_delay_max = -1;
     intake_lead = int'(LEAD_RESET);
@@ -295,6 +297,7 @@ class tb_scoreboard;
       end
     endcase
 
+    if (data != want_data) check_other_epoch(item, data, where);
     state.check(user == 160'(want), $sformatf(
                 "%s alloc %0d granule %0d: tuser\n  got  %h\n  want %h",
                 where,
@@ -313,6 +316,39 @@ class tb_scoreboard;
                 ));
     state.check(last == want_last, $sformatf("%s: tlast %0d, expected %0d", where, last, want_last
                 ));
+  endfunction
+
+  // Fail on an RE that carries the equalization of another epoch's weights
+  function void check_other_epoch(tb_re_item item, logic [255:0] data, string where);
+    int out[16];
+    if (data == '0) return;
+    foreach (recs[i]) begin
+      tb_slot_rec rec = recs[i];
+      logic [255:0] other = '0;
+      int a;
+      int p;
+      if (rec.epoch == item.rec.epoch) continue;
+      a = rec.cfg.alloc_of_prb(item.sc / SC_PER_PRB);
+      if (a < 0) continue;
+      p = rec.pos_of(a, (item.sc / SC_PER_PRB - rec.cfg.prb_start[a]) / rec.cfg.gran[a]);
+      if (rec.result[p] == null) continue;
+      dn_c_equalize(nant, rec.cfg.layers[a], rec.result[p].w, rec.result[p].wexp,
+                    rec.cfg.out_shift, item.re.y, out);
+      for (int l = 0; l < 8; l++) begin
+        other[32*l+:16] = 16'(out[2*l]);
+        other[32*l+16+:16] = 16'(out[2*l+1]);
+      end
+      if (other == data) begin
+        other_epoch++;
+        state.check(0, $sformatf(
+                    "%s: equalized with the weights of slot %0d epoch %0d, its own epoch is %0d",
+                    where,
+                    rec.slot_num,
+                    rec.epoch,
+                    item.rec.epoch
+                    ));
+      end
+    end
   endfunction
 
   // Decide how an RE must leave: 0 equalized, else the flag that zeroes it

@@ -163,6 +163,7 @@ module tb_top
     string  name;
 
     ctl.rst_n = 1'b0;
+    tb_bank_log::clear();
     env = new(NANT, NLAYER, NRB_MAX, ctl, axil, smp, est, eq);
     if (!$value$plusargs("test=%s", name)) name = "carrier";
     $display("test %s: NANT %0d NLAYER %0d NRB_MAX %0d", name, NANT, NLAYER, NRB_MAX);
@@ -205,6 +206,22 @@ module tb_top
       end
       "reset": begin
         automatic tb_test_reset t = new(env, name);
+        test = t;
+      end
+      "reject": begin
+        automatic tb_test_reject t = new(env, name);
+        test = t;
+      end
+      "reconfig": begin
+        automatic tb_test_reconfig t = new(env, name);
+        test = t;
+      end
+      "mask": begin
+        automatic tb_test_mask t = new(env, name);
+        test = t;
+      end
+      "late_est": begin
+        automatic tb_test_late_est t = new(env, name);
         test = t;
       end
       default: $fatal(1, "unknown test %s", name);
