@@ -31,6 +31,7 @@
 #define REG_COMMIT 0x010
 #define REG_COMMIT_STATUS 0x014
 #define REG_SLOT_STATUS 0x018
+#define REG_ESTIMATE 0x01C
 #define REG_IRQ_STATUS 0x020
 #define REG_IRQ_ENABLE 0x024
 #define REG_CTR_CLEAR 0x028
@@ -47,6 +48,14 @@
 #define VAL_PRB_RANGE 2
 #define VAL_LAYERS_ANT 3
 #define VAL_OVERLAP 4
+#define VAL_OVER_BUDGET 5
+
+// Cycle estimate constants
+#define EST_ALPHA 94
+#define EST_KG 40
+#define EST_KI 8
+#define EST_BLOCK 32
+#define ESTIMATE_MAX 0xFFFFF
 
 // Commit states
 #define COMMIT_IDLE 0
@@ -187,6 +196,10 @@ static struct {
   int nant;
   int nlayer;
   int nrb_max;
+  int eq_ant_per_cycle;
+  int gram_macs;
+  int filt_macs;
+  int inv_ii;
   int weight_latency;
   int guard;
 
@@ -209,6 +222,9 @@ static struct {
   int commit_alloc;
   int result_alloc;
   int result_exists;
+  int estimate_reached;
+  long long estimate_result;
+  uint32_t estimate;
 
   // Slot timing
   int epoch;
@@ -373,9 +389,98 @@ static void global_write(table_t *t, int index, uint32_t value) {
 
 static int gran_prbs(int code) { return 1 << code; }
 
+static int psize_of(int layers) { return layers <= 2 ? 2 : layers <= 4 ? 4 : 8; }
+
+static long long max2(long long a, long long b) { return a > b ? a : b; }
+
+static long long max3(long long a, long long b, long long c) { return max2(max2(a, b), c); }
+
+// Cycle estimate of the weight path. *over_alloc is the allocation of the last granule of the
+// first block whose running estimate is above the budget, or -1.
+static long long estimate_cycles(const table_t *t, int *over_alloc) {
+  int list_layers[LIST_LIMIT];
+  int list_alloc[LIST_LIMIT];
+  int count = 0;
+  int bt = m.nant * m.nlayer / BEAT_LANES;
+  int ga = m.filt_macs / (m.nlayer * m.nlayer);
+  long long fcost;
+  long long kf;
+  long long a_prev = 0;
+  long long t_prev[2] = {0, 0};
+  long long u_prev[2] = {0, 0};
+  long long f_prev[3] = {0, 0, 0};
+  long long e = 0;
+
+  *over_alloc = -1;
+  if (16 / m.nlayer < ga) {
+    ga = 16 / m.nlayer;
+  }
+  if (m.eq_ant_per_cycle < ga) {
+    ga = m.eq_ant_per_cycle;
+  }
+  if (ga < 1 || m.gram_macs < 1 || m.inv_ii < 1) {
+    model_error("the cycle estimate needs the build parameters from dn_m_set_build");
+    return 0;
+  }
+  fcost = m.nant / ga + 4;
+  kf = 2LL * m.nant / ga + 40;
+
+  // Granule list
+  for (int a = 0; a < NALLOC; a++) {
+    const alloc_t *d = &t->alloc[a];
+    int granules = d->enable ? (d->prb_count + gran_prbs(d->gran) - 1) / gran_prbs(d->gran) : 0;
+    for (int g = 0; g < granules && count < LIST_LIMIT; g++) {
+      list_layers[count] = d->layers;
+      list_alloc[count] = a;
+      count++;
+    }
+  }
+
+  // Blocks of up to 32 granules of one P, through the recurrence
+  for (int start = 0; start < count;) {
+    int p = psize_of(list_layers[start]);
+    int steps = p == 8 ? 10 : 1;
+    int n = 0;
+    long long q_sum = 0;
+    long long w, u, r, a_now, t_now, f_now;
+
+    while (start + n < count && n < EST_BLOCK && psize_of(list_layers[start + n]) == p) {
+      int layers = list_layers[start + n];
+      long long front = (long long)(m.nant / m.gram_macs) * layers * (layers + 1) / 2;
+      q_sum += max3(bt, front, p * (p + 1) / 2);
+      n++;
+    }
+    w = ((long long)n * m.inv_ii + EST_ALPHA) * (steps - 1) + EST_ALPHA;
+    u = (long long)steps * ((long long)n * m.inv_ii + EST_ALPHA) - EST_ALPHA + 1;
+    r = max3(a_prev, t_prev[1] + u_prev[1], f_prev[2]);
+    a_now = r + q_sum;
+    t_now = max3(t_prev[0] + u_prev[0], a_now + EST_KG, f_prev[1]);
+    f_now = max2(f_prev[0], t_now + w + m.inv_ii + EST_KI) + n * fcost;
+    e = f_now + kf;
+    if (e > t->budget && *over_alloc < 0) {
+      *over_alloc = list_alloc[start + n - 1];
+    }
+
+    // Shift the history by one block
+    a_prev = a_now;
+    t_prev[1] = t_prev[0];
+    u_prev[1] = u_prev[0];
+    t_prev[0] = t_now;
+    u_prev[0] = u;
+    f_prev[2] = f_prev[1];
+    f_prev[1] = f_prev[0];
+    f_prev[0] = f_now;
+    start += n;
+  }
+  return e;
+}
+
 static void validate(const table_t *t, int *code, int *alloc_index) {
+  int over_alloc;
+
   *code = VAL_OK;
   *alloc_index = 0;
+  m.estimate_reached = 0;
 
   // Global fields
   if (t->nrb == 0 || t->nrb > m.nrb_max || t->budget == 0 || t->det_floor == 0 ||
@@ -413,6 +518,14 @@ static void validate(const table_t *t, int *code, int *alloc_index) {
     }
   }
   *alloc_index = 0;
+
+  // Cycle estimate against the budget
+  m.estimate_reached = 1;
+  m.estimate_result = estimate_cycles(t, &over_alloc);
+  if (over_alloc >= 0) {
+    *code = VAL_OVER_BUDGET;
+    *alloc_index = over_alloc;
+  }
 }
 
 // Commit state at a cycle, after the validation result has landed
@@ -422,6 +535,9 @@ static void commit_advance(long long cycle) {
   }
   m.result_exists = 1;
   m.commit_code = m.commit_result;
+  if (m.estimate_reached) {
+    m.estimate = m.estimate_result > ESTIMATE_MAX ? ESTIMATE_MAX : (uint32_t)m.estimate_result;
+  }
   if (m.commit_result == VAL_OK) {
     m.commit_state = COMMIT_PENDING;
     return;
@@ -652,6 +768,13 @@ int dn_m_axil_read(long long cycle, int addr, int *data, int *known) {
       case REG_COMMIT_STATUS:
         value = (uint32_t)m.commit_state | (uint32_t)m.commit_code << 4 |
                 (uint32_t)m.commit_alloc << 8 | (uint32_t)m.result_exists << 16;
+        break;
+      case REG_ESTIMATE:
+        // The register may change at any point of a validation
+        value = m.estimate;
+        if (m.commit_state == COMMIT_VALIDATING) {
+          mask = 0;
+        }
         break;
       case REG_SLOT_STATUS:
         value = (uint32_t)m.epoch | (uint32_t)(m.current.valid ? m.current.slot : 0) << 8 |
@@ -1167,6 +1290,8 @@ int dn_m_out_next(long long cycle, int *tdata, int *tlast, int *tuser, int *tuse
 
 int dn_m_out_pending(void) { return m.queue_count; }
 
+long long dn_m_estimate(void) { return m.estimate_reached ? m.estimate_result : -1; }
+
 int dn_m_commit_result(int *code, int *alloc) {
   *code = m.commit_result;
   *alloc = m.commit_result == VAL_OK ? 0 : m.result_alloc;
@@ -1205,6 +1330,13 @@ const char *dn_m_message(void) { return m.message; }
 
 // Setup
 
+void dn_m_set_build(int eq_ant_per_cycle, int gram_macs, int filt_macs, int inv_ii) {
+  m.eq_ant_per_cycle = eq_ant_per_cycle;
+  m.gram_macs = gram_macs;
+  m.filt_macs = filt_macs;
+  m.inv_ii = inv_ii;
+}
+
 void dn_m_set_latency(int weight_latency, int guard) {
   m.weight_latency = weight_latency;
   m.guard = guard;
@@ -1234,6 +1366,9 @@ void dn_m_reset(void) {
   m.commit_alloc = 0;
   m.result_alloc = 0;
   m.result_exists = 0;
+  m.estimate_reached = 0;
+  m.estimate_result = 0;
+  m.estimate = 0;
   m.epoch = 0;
   m.epoch_before = 0;
   m.boundary_seen = 0;

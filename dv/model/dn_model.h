@@ -13,6 +13,7 @@ extern "C" {
 //
 //   import "DPI-C" function int dn_m_init(input int nant, input int nlayer, input int nrb_max);
 //   import "DPI-C" function void dn_m_reset();
+//   import "DPI-C" function void dn_m_set_build(input int eq_ant_per_cycle, input int gram_macs, input int filt_macs, input int inv_ii);
 //   import "DPI-C" function void dn_m_set_latency(input int weight_latency, input int guard);
 //   import "DPI-C" function void dn_m_strobe(input longint cycle, input int sym_index, input int slot_num);
 //   import "DPI-C" function int dn_m_active_epoch(input longint cycle);
@@ -23,6 +24,7 @@ extern "C" {
 //   import "DPI-C" function int dn_m_out_next(input longint cycle, output int tdata[8], output int tlast, output int tuser[5], output int tuser_known[5]);
 //   import "DPI-C" function int dn_m_out_pending();
 //   import "DPI-C" function int dn_m_commit_result(output int code, output int alloc);
+//   import "DPI-C" function longint dn_m_estimate();
 //   import "DPI-C" function void dn_m_settle(input longint cycle);
 //   import "DPI-C" function int dn_m_counter(input int index, output int known);
 //   import "DPI-C" function int dn_m_irq_status(output int known);
@@ -38,6 +40,9 @@ extern "C" {
 //
 // dn_m_init sets the build parameters and resets the model. dn_m_reset is
 // called for every cycle range with rst_n low (once is enough).
+//
+// dn_m_set_build gives the parallelism parameters that the cycle estimate
+// needs. Call it after dn_m_init and before the first commit.
 //
 // dn_m_set_latency gives the bounds that the interface does not fix.
 // weight_latency is the most cycles from the close of a slot's intake to its
@@ -68,6 +73,9 @@ extern "C" {
 // as the model decided it when the write was taken, with the allocation index
 // that a rejection reports. It returns 0 when no commit has been written.
 //
+// dn_m_estimate gives the cycle estimate of the latest commit write before
+// saturation, or -1 when its validation stopped ahead of the budget check.
+//
 // dn_m_settle declares that no sample, estimate or output beat is in flight
 // since the given cycle. Counters and interrupt bits are then decided.
 //
@@ -85,6 +93,7 @@ extern "C" {
 
 int dn_m_init(int nant, int nlayer, int nrb_max);
 void dn_m_reset(void);
+void dn_m_set_build(int eq_ant_per_cycle, int gram_macs, int filt_macs, int inv_ii);
 void dn_m_set_latency(int weight_latency, int guard);
 void dn_m_strobe(long long cycle, int sym_index, int slot_num);
 int dn_m_active_epoch(long long cycle);
@@ -95,6 +104,7 @@ int dn_m_smp_beat(long long cycle, const int *tdata, int tlast, int tuser);
 int dn_m_out_next(long long cycle, int *tdata, int *tlast, int *tuser, int *tuser_known);
 int dn_m_out_pending(void);
 int dn_m_commit_result(int *code, int *alloc);
+long long dn_m_estimate(void);
 void dn_m_settle(long long cycle);
 int dn_m_counter(int index, int *known);
 int dn_m_irq_status(int *known);

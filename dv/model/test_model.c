@@ -118,6 +118,7 @@ static void test_commit(void) {
 
   printf("commit\n");
   dn_m_init(NANT, NLAYER, NRB);
+  dn_m_set_build(4, 4, 16, 8);
   now = 100;
   reg_write(0x044, BUDGET);
 
@@ -412,9 +413,53 @@ static void test_datapath(void) {
   check("late irq", dn_m_irq_status(&value) & 0x04, 0x04);
 }
 
+// Cycle estimate at the full size, against the worked example of the arithmetic chapter
+
+static void estimate_case(const char *name, int layers, int budget, int code, int estimate) {
+  char label[80];
+
+  reg_write(0x044, budget);
+  shadow_config(0, layers, 1, 0, 273, 100, -1);
+  check(name, reg_write(0x010, 1), 0);
+  now += 40;
+  snprintf(label, sizeof(label), "%s status", name);
+  check(label, (reg_read(0x014, NULL) >> 4) & 0xF, code);
+  snprintf(label, sizeof(label), "%s ESTIMATE", name);
+  check(label, reg_read(0x01C, NULL), estimate);
+  if (code == 0) {
+    boundary(1);
+  }
+  now += 10;
+}
+
+static void test_estimate(void) {
+  int known;
+
+  printf("estimate\n");
+  dn_m_init(32, 8, 273);
+  dn_m_set_build(16, 32, 64, 1);
+  now = 100;
+  check("ESTIMATE at reset", reg_read(0x01C, NULL), 0);
+  estimate_case("8 layers, 2-PRB", 8, 65535, 0, 7590);
+  estimate_case("1 layer, 2-PRB", 1, 65535, 0, 5691);
+  estimate_case("8 layers at the budget", 8, 7590, 0, 7590);
+  estimate_case("8 layers one above the budget", 8, 7589, 5, 7590);
+
+  // A fault ahead of the budget check leaves the register alone
+  reg_write(0x040, 0);
+  check("illegal field", reg_write(0x010, 1), 0);
+  now += 20;
+  reg_read(0x01C, &known);
+  check("ESTIMATE undecided while validating", known, 0);
+  now += 20;
+  check("ESTIMATE kept", reg_read(0x01C, NULL), 7590);
+  check("model errors", dn_m_errors(), 0);
+}
+
 int main(void) {
   test_registers();
   test_commit();
+  test_estimate();
   test_datapath();
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;

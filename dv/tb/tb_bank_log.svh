@@ -1,26 +1,20 @@
-// Weight bank releases seen inside the block
+// Weight banks seen becoming ready inside the block
 
 class tb_bank_log;
   static int slot[$];
   static longint cycle[$];
-  static int lost;
 
   static function void ready(int slot_num, longint at);
     slot.push_back(slot_num);
     cycle.push_back(at);
   endfunction
 
-  static function void bank_lost();
-    lost++;
-  endfunction
-
   static function void clear();
     slot.delete();
     cycle.delete();
-    lost = 0;
   endfunction
 
-  // Cycle of the first release of a slot at or after a cycle, or -1
+  // First cycle at or after a given one in which a bank of the slot reads ready, or -1
   static function longint ready_cycle(int slot_num, longint after);
     foreach (slot[i]) if (slot[i] == slot_num && cycle[i] >= after) return cycle[i];
     return -1;

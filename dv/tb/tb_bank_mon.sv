@@ -1,28 +1,28 @@
-// Weight bank release monitor
+// Weight bank ready monitor
 
 module tb_bank_mon
   import dn_pkg::*;
 (
     input logic clk,
     input logic rst_n,
-    input logic acq_req,
-    input logic acq_gnt,
-    input logic [SLOT_W-1:0] acq_slot,
-    input logic rel,
-    input logic lost
+    input logic [1:0][1:0] state,
+    input logic [1:0][SLOT_W-1:0] slot
 );
 
   // Count edges as tb_top does, so both name a cycle alike
   longint cycle;
   initial cycle = 0;
 
-  logic [SLOT_W-1:0] held_slot;
+  logic [1:0] was_ready;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (rst_n && acq_req && acq_gnt) held_slot <= acq_slot;
-    if (rst_n && rel) tb_pkg::tb_bank_log::ready(int'(held_slot), cycle);
-    if (rst_n && lost) tb_pkg::tb_bank_log::bank_lost();
+    for (int b = 0; b < 2; b++) begin
+      was_ready[b] <= rst_n && state[b] == BANK_READY;
+      if (rst_n && state[b] == BANK_READY && !was_ready[b]) begin
+        tb_pkg::tb_bank_log::ready(int'(slot[b]), cycle);
+      end
+    end
   end
 
 endmodule
@@ -30,9 +30,6 @@ endmodule
 bind dn_wbank tb_bank_mon u_tb_bank_mon (
     .clk(clk),
     .rst_n(rst_n),
-    .acq_req(wbank_wr_bus.acq_req),
-    .acq_gnt(wbank_wr_bus.acq_gnt),
-    .acq_slot(wbank_wr_bus.acq_slot),
-    .rel(wbank_wr_bus.rel),
-    .lost(wbank_wr_bus.lost)
+    .state(bank_bus.state),
+    .slot(bank_bus.slot)
 );

@@ -73,6 +73,12 @@ package tb_pkg;
     input int nrb_max
   );
   import "DPI-C" function void dn_m_reset();
+  import "DPI-C" function void dn_m_set_build(
+    input int eq_ant_per_cycle,
+    input int gram_macs,
+    input int filt_macs,
+    input int inv_ii
+  );
   import "DPI-C" function void dn_m_set_latency(
     input int weight_latency,
     input int out_latency
@@ -115,6 +121,7 @@ package tb_pkg;
     output int tuser_known[5]
   );
   import "DPI-C" function int dn_m_out_pending();
+  import "DPI-C" function longint dn_m_estimate();
   import "DPI-C" function int dn_m_commit_result(
     output int code,
     output int alloc
@@ -165,6 +172,7 @@ package tb_pkg;
   `include "tb_test_reconfig.svh"
   `include "tb_test_mask.svh"
   `include "tb_test_late_est.svh"
+  `include "tb_test_estimate.svh"
 endpackage
 
 // verilator lint_on VARHIDDEN

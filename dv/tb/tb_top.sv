@@ -165,6 +165,7 @@ module tb_top
     ctl.rst_n = 1'b0;
     tb_bank_log::clear();
     env = new(NANT, NLAYER, NRB_MAX, ctl, axil, smp, est, eq);
+    dn_m_set_build(EQ_ANT_PER_CYCLE, GRAM_MACS, FILT_MACS, INV_II);
     if (!$value$plusargs("test=%s", name)) name = "carrier";
     $display("test %s: NANT %0d NLAYER %0d NRB_MAX %0d", name, NANT, NLAYER, NRB_MAX);
     case (name)
@@ -222,6 +223,10 @@ module tb_top
       end
       "late_est": begin
         automatic tb_test_late_est t = new(env, name);
+        test = t;
+      end
+      "estimate": begin
+        automatic tb_test_estimate t = new(env, name);
         test = t;
       end
       default: $fatal(1, "unknown test %s", name);

@@ -1,0 +1,151 @@
+// Cycle estimate against the measured weight path
+
+class tb_test_estimate extends tb_test_traffic;
+  string names[$];
+  longint measured[$];
+  longint estimate[$];
+  bit read_register;
+
+  function new(tb_env env, string name);
+    super.new(env, name);
+    if (!$value$plusargs("read_register=%d", read_register)) read_register = 1'b1;
+  endfunction
+
+  // One allocation over the whole carrier
+  function tb_slot_cfg whole(int layer_count, int gran_prbs);
+    tb_slot_cfg cfg = base_cfg();
+    cfg.set_alloc(0, layer_count, gran_prbs, 0, env.nrb_max, stim.noise_for(snr_db),
+                  all_antennas());
+    return cfg;
+  endfunction
+
+  // Sixteen allocations with the given layer counts, repeated in turn
+  function tb_slot_cfg sixteen(int pattern[$], int gran_prbs);
+    tb_slot_cfg cfg = base_cfg();
+    int width = env.nrb_max / NALLOC;
+    for (int a = 0; a < NALLOC; a++) begin
+      int count = (a == NALLOC - 1) ? env.nrb_max - a * width : width;
+      cfg.set_alloc(a, pattern[a%pattern.size()], gran_prbs, a * width, count,
+                    stim.noise_for(snr_db), all_antennas());
+    end
+    return cfg;
+  endfunction
+
+  // One layer beside the largest layer count
+  function tb_slot_cfg pair();
+    tb_slot_cfg cfg = base_cfg();
+    int half = env.nrb_max / 2;
+    cfg.set_alloc(0, 1, 2, 0, half, stim.noise_for(snr_db), all_antennas());
+    cfg.set_alloc(1, env.nlayer, 2, half, env.nrb_max - half, stim.noise_for(snr_db),
+                  all_antennas());
+    return cfg;
+  endfunction
+
+  // Commit a table, stream its estimates from the next boundary and time its bank
+  task measure(string what, tb_slot_cfg cfg);
+    tb_granule list[$];
+    logic [31:0] value;
+    longint model_estimate;
+    longint first;
+    longint ready;
+    longint limit;
+    int tag;
+
+    cfg.budget = 65535;
+    $display("[%0d] configuration %s", env.state.cycle(), what);
+    show_cfg(cfg);
+    env.write_cfg(cfg);
+    env.commit(cfg);
+    env.check_commit_status();
+    env.state.check(env.commit_pending, $sformatf("%s was not accepted", what));
+    model_estimate = dn_m_estimate();
+    env.state.check(model_estimate > 0, $sformatf("model has no estimate for %s", what));
+
+    // Queue the estimates so that they wait for their slot and then stream at full rate
+    tag = (env.sb.current().slot_num + 1) % 256;
+    stim.make_granules(cfg, tag, (env.epoch + 1) % 16, list);
+    foreach (list[i]) env.est.send(list[i]);
+    env.wait_boundary();
+    env.state.check(env.sb.current().slot_num == tag && env.active_cfg.enable[0], $sformatf(
+                    "%s did not apply at the boundary of slot %0d", what, tag));
+
+    // Time from the first accepted beat to the first cycle the bank reads ready
+    while (!(env.est_vif.tvalid && env.est_vif.tready)) @(posedge env.ctl.clk);
+    first = env.state.cycle();
+    limit = first + 4 * model_estimate + 20000;
+    do begin
+      @(posedge env.ctl.clk);
+      ready = tb_bank_log::ready_cycle(tag, first);
+    end while (ready < 0 && env.state.cycle() < limit);
+    env.state.check(ready >= 0, $sformatf("%s: no bank of slot %0d became ready", what, tag));
+    env.state.check(env.est.busy == 0, $sformatf(
+                    "%s: bank ready before every estimate was sent", what));
+
+    $display("[%0d] %s: %0d granules, measured %0d cycles, estimate %0d (%0.3f)",
+             env.state.cycle(), what, list.size(), ready - first, model_estimate,
+             $itor(model_estimate) / $itor(ready - first));
+
+    // The register is read after the measurement, so that a missing register still leaves
+    // this configuration's figures in the log
+    if (read_register) begin
+      env.axil.read_check(REG_ESTIMATE, value);
+      env.state.check(longint'(value[19:0]) == model_estimate, $sformatf(
+                      "%s: ESTIMATE %0d, specification %0d", what, value[19:0], model_estimate));
+    end
+    names.push_back(what);
+    measured.push_back(ready - first);
+    estimate.push_back(model_estimate);
+  endtask
+
+  virtual task run();
+    int mixed[$] = '{1, 2, 3, 4, 5, 6, 7, 8};
+    int alternate[$] = '{8, 1};
+    int two[$] = '{2};
+    int low[$] = '{1, 2};
+
+    for (int i = 0; i < mixed.size(); i++) if (mixed[i] > env.nlayer) mixed[i] = env.nlayer;
+    for (int i = 0; i < alternate.size(); i++) begin
+      if (alternate[i] > env.nlayer) alternate[i] = env.nlayer;
+    end
+    setup();
+    env.strobe.start(first_slot, 20);
+    env.wait_boundary();
+
+    // One and two layers first, because they also run where more layers do not
+    if (full_size) begin
+      measure("1 allocation, 1 layer, 2-PRB", whole(1, 2));
+      measure("1 allocation, 2 layers, 1-PRB", whole(2, 1));
+      measure("16 allocations, 2 layers, 2-PRB", sixteen(two, 2));
+      measure("16 allocations, 1 and 2 layers, 4-PRB", sixteen(low, 4));
+      measure("1 allocation, 8 layers, 1-PRB", whole(8, 1));
+      measure("1 allocation, 8 layers, 2-PRB", whole(8, 2));
+      measure("1 allocation, 8 layers, 4-PRB", whole(8, 4));
+      measure("16 allocations, 1 to 8 layers, 2-PRB", sixteen(mixed, 2));
+      measure("16 allocations, 8 and 1 layers, 1-PRB", sixteen(alternate, 1));
+      measure("1 and 8 layers, 2-PRB", pair());
+    end else begin
+      measure("1 allocation, 2 layers, 2-PRB", whole(2, 2));
+      measure("16 allocations, 1 and 2 layers, 1-PRB", sixteen(low, 1));
+      measure("1 allocation, 4 layers, 1-PRB", whole(env.nlayer, 1));
+      measure("16 allocations, 1 to 4 layers, 1-PRB", sixteen(mixed, 1));
+    end
+
+    // Every estimate is an upper bound within 5%
+    $display("estimate table: configuration, measured cycles, estimate, ratio");
+    foreach (names[i]) begin
+      $display("  %s | %0d | %0d | %0.3f", names[i], measured[i], estimate[i],
+               $itor(estimate[i]) / $itor(measured[i]));
+    end
+    foreach (names[i]) begin
+      env.state.check(estimate[i] >= measured[i] && 100 * estimate[i] <= 105 * measured[i],
+                      $sformatf(
+                      "%s: estimate %0d outside %0d to 1.05 x %0d",
+                      names[i],
+                      estimate[i],
+                      measured[i],
+                      measured[i]
+                      ));
+    end
+    report();
+  endtask
+endclass
