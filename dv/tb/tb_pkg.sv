@@ -173,6 +173,7 @@ package tb_pkg;
   `include "tb_test_mask.svh"
   `include "tb_test_late_est.svh"
   `include "tb_test_estimate.svh"
+  `include "tb_test_budget.svh"
 endpackage
 
 // verilator lint_on VARHIDDEN

@@ -229,6 +229,10 @@ module tb_top
         automatic tb_test_estimate t = new(env, name);
         test = t;
       end
+      "budget": begin
+        automatic tb_test_budget t = new(env, name);
+        test = t;
+      end
       default: $fatal(1, "unknown test %s", name);
     endcase
 
