@@ -47,7 +47,9 @@ First review
      - High
      - Granule rings between the weight-path units and a finish-time recurrence over
        four stages as the estimate.
-     - Not built. The granule rings are in place, and the cycle estimate and over-budget check are not.
+     - ``top/estimate`` (ESTIMATE against the measured weight path), ``top/estimate_timing``,
+       ``top/budget`` and ``top/reject``. The RTL estimate and check are not built, and the layout
+       size measures above the estimate (``dv/known_issues.txt``).
    * - DR-5
      - With fixed array sizes the layout-size build is far beyond what the layout flow
        can route.

@@ -42,7 +42,7 @@ against the C reference model, at the full size and the layout size.
 | Weight banks with exclusive handshake and expiry at slot `s + 2` | Works |
 | Symbol buffer, late release, equalizer, output with TUSER, counters, interrupt | Works |
 | 3 to 8 layers (P = 4 and P = 8) | The inverter and the C model run the programs, the filter does not yet |
-| Cycle estimate and over-budget rejection (code 5) | Not built |
+| Cycle estimate, over-budget rejection (code 5) and `ESTIMATE` register | Defined in the arithmetic chapter and computed by the C model, not built in the RTL |
 | Datapath abort | Not built |
 | Coverage target, mutants in CI, synthesis and layout | Not run |
 
@@ -91,7 +91,9 @@ requirements.
 | Filter rate, full size | at most 40 cycles per granule | 35.3 | `make test-dn_filt` |
 | Gram rate, full size, 8 layers | at most 36 cycles per granule | 36.0 | `make test-dn_gram` |
 | RE latency with weights and output ready, full size | fixed | 23 cycles | `make test-dn_rx` |
-| Weight deadline and cycle-estimate accuracy | within one symbol, estimate within 5% | not measured | none |
+| Weight deadline | within one symbol | not measured | none |
+| Cycle estimate against the measured weight path, full size, 1 and 2 layers | measured <= estimate <= 1.05 x measured | 1.014 to 1.017 x measured (4 tables) | `make test-top` (`top/estimate_timing/full`) |
+| Cycle estimate against the measured weight path, layout size, 1 and 2 layers | measured <= estimate <= 1.05 x measured | 0.883 and 0.934 x measured (2 tables), missed | `make test-top` (`top/estimate_timing/layout`) |
 | Clock in ASAP7 | 333 MHz | not measured | `make synth` (not run) |
 
 `make mutants` was run outside CI on the 30 drawn one-line faults: 23 were
@@ -102,6 +104,30 @@ yet part of `make ci`.
 The proofs in `make formal` cover the commit and epoch logic (k-induction, 9
 assertions, 8 antennas, 4 layers, 25 PRBs) and the bank handshake (abc pdr,
 unbounded).
+
+### Cycle estimate
+
+The estimate of each table below is the one the arithmetic chapter defines,
+computed by the C model. The measured cycles run from the cycle in which the
+slot's first estimate beat is accepted to the first cycle in which its weight
+bank reads ready on the bank status signals of `dn_bank_if`, with the estimates
+streaming at one beat per cycle and no samples. Tables above 2 layers stop at
+the filter checker and have not been measured. The `ESTIMATE` register is not
+built, so only `top/estimate_timing` gives these figures and `top/estimate`,
+which also compares the register, fails.
+
+| Build | Table | Granules | Measured | Estimate | Ratio |
+|---|---|---|---|---|---|
+| Full | 1 allocation, 1 layer, 2-PRB | 137 | 5,607 | 5,691 | 1.015 |
+| Full | 1 allocation, 2 layers, 1-PRB | 273 | 10,437 | 10,587 | 1.014 |
+| Full | 16 allocations, 2 layers, 2-PRB | 144 | 5,853 | 5,943 | 1.015 |
+| Full | 16 allocations, 1 and 2 layers, 4-PRB | 80 | 3,579 | 3,639 | 1.017 |
+| Layout | 1 allocation, 2 layers, 2-PRB | 13 | 471 | 440 | 0.934 |
+| Layout | 16 allocations, 1 and 2 layers, 1-PRB | 25 | 716 | 632 | 0.883 |
+
+The figures are printed by `top/estimate_timing` (`make test-top
+ONLY='top/estimate_timing/*'`), which then stops at the first table above 2
+layers.
 
 ## Repository
 
