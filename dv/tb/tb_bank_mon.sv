@@ -28,8 +28,8 @@ module tb_bank_mon
 endmodule
 
 bind dn_wbank tb_bank_mon u_tb_bank_mon (
-    .clk(clk),
+    .clk  (clk),
     .rst_n(rst_n),
     .state(bank_bus.state),
-    .slot(bank_bus.slot)
+    .slot (bank_bus.slot)
 );

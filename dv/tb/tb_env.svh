@@ -188,8 +188,7 @@ class tb_env;
     commit_ready = axil.last_write_cycle + VAL_CYCLES;
 
     // Take the verdict from the model, which validates by the interface rules alone
-    state.check(dn_m_commit_result(commit_code, commit_alloc) != 0,
-                "model saw no commit write");
+    state.check(dn_m_commit_result(commit_code, commit_alloc) != 0, "model saw no commit write");
     if (commit_code == VAL_OK) begin
       commit_cfg = cfg.copy();
       commit_pending = 1'b1;

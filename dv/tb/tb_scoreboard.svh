@@ -332,8 +332,8 @@ class tb_scoreboard;
       if (a < 0) continue;
       p = rec.pos_of(a, (item.sc / SC_PER_PRB - rec.cfg.prb_start[a]) / rec.cfg.gran[a]);
       if (rec.result[p] == null) continue;
-      dn_c_equalize(nant, rec.cfg.layers[a], rec.result[p].w, rec.result[p].wexp,
-                    rec.cfg.out_shift, item.re.y, out);
+      dn_c_equalize(nant, rec.cfg.layers[a], rec.result[p].w, rec.result[p].wexp, rec.cfg.out_shift,
+                    item.re.y, out);
       for (int l = 0; l < 8; l++) begin
         other[32*l+:16] = 16'(out[2*l]);
         other[32*l+16+:16] = 16'(out[2*l+1]);

@@ -95,12 +95,10 @@ class tb_test_budget extends tb_test_traffic;
     env.drain();
     env.check_counters();
     check_accounting();
-    env.state.check(env.commits_rejected == rejects && env.commits_applied == 2 && rejects == 3,
-                    $sformatf(
-                    "%0d rejected and %0d applied, expected 3 and 2",
-                    env.commits_rejected,
-                    env.commits_applied
-                    ));
+    env.state.check(
+        env.commits_rejected == rejects && env.commits_applied == 2 && rejects == 3, $sformatf(
+        "%0d rejected and %0d applied, expected 3 and 2", env.commits_rejected, env.commits_applied
+        ));
     report();
   endtask
 endclass

@@ -25,8 +25,8 @@ class tb_test_estimate extends tb_test_traffic;
     int width = env.nrb_max / NALLOC;
     for (int a = 0; a < NALLOC; a++) begin
       int count = (a == NALLOC - 1) ? env.nrb_max - a * width : width;
-      cfg.set_alloc(a, pattern[a%pattern.size()], gran_prbs, a * width, count,
-                    stim.noise_for(snr_db), all_antennas());
+      cfg.set_alloc(a, pattern[a%pattern.size()], gran_prbs, a * width, count, stim.noise_for(snr_db
+                    ), all_antennas());
     end
     return cfg;
   endfunction
@@ -82,8 +82,8 @@ class tb_test_estimate extends tb_test_traffic;
                     "%s: bank ready before every estimate was sent", what));
 
     $display("[%0d] %s: %0d granules, measured %0d cycles, estimate %0d (%0.3f)",
-             env.state.cycle(), what, list.size(), ready - first, model_estimate,
-             $itor(model_estimate) / $itor(ready - first));
+             env.state.cycle(), what, list.size(), ready - first, model_estimate, $itor
+             (model_estimate) / $itor(ready - first));
 
     // The register is read after the measurement, so that a missing register still leaves
     // this configuration's figures in the log
@@ -133,8 +133,8 @@ class tb_test_estimate extends tb_test_traffic;
     // Every estimate is an upper bound within 5%
     $display("estimate table: configuration, measured cycles, estimate, ratio");
     foreach (names[i]) begin
-      $display("  %s | %0d | %0d | %0.3f", names[i], measured[i], estimate[i],
-               $itor(estimate[i]) / $itor(measured[i]));
+      $display("  %s | %0d | %0d | %0.3f", names[i], measured[i], estimate[i], $itor(estimate[i])
+               / $itor(measured[i]));
     end
     foreach (names[i]) begin
       env.state.check(estimate[i] >= measured[i] && 100 * estimate[i] <= 105 * measured[i],

@@ -62,13 +62,15 @@ class tb_test_late_est extends tb_test_traffic;
     env.drain();
     env.check_counters();
     check_accounting();
-    env.state.check(env.sb.ctr[CTR_RE_LATE] == covered && env.sb.ctr[CTR_RE_MISSING] == 0 &&
-                    env.sb.outputs == longint'(syms_per_slot) * covered, $sformatf(
-                    "%0d late and %0d missing of %0d REs, expected symbol 0 late and no missing",
-                    env.sb.ctr[CTR_RE_LATE],
-                    env.sb.ctr[CTR_RE_MISSING],
-                    env.sb.outputs
-                    ));
+    env.state.check(
+        env.sb.ctr[CTR_RE_LATE] == covered && env.sb.ctr[CTR_RE_MISSING] == 0 &&
+                    env.sb.outputs == longint'(syms_per_slot) * covered,
+        $sformatf(
+        "%0d late and %0d missing of %0d REs, expected symbol 0 late and no missing",
+        env.sb.ctr[CTR_RE_LATE],
+        env.sb.ctr[CTR_RE_MISSING],
+        env.sb.outputs
+        ));
     env.axil.read_check(REG_IRQ_STATUS, value);
     env.state.check(value[IRQ_LATE] && env.ctl.irq, $sformatf(
                     "interrupt status 0x%03h lacks the late bit or irq is low", value));

@@ -14,8 +14,7 @@ class tb_test_mask extends tb_test_traffic;
 
     // Keep the last symbol of a slot waiting into the next slot
     cfg.budget = 2 * sym_cycles;
-    cfg.set_alloc(0, layers, 2, 0, split, stim.noise_for(snr_db),
-                  half ? low_half : all_antennas());
+    cfg.set_alloc(0, layers, 2, 0, split, stim.noise_for(snr_db), half ? low_half : all_antennas());
     cfg.set_alloc(1, other, 1, split, env.nrb_max - split, stim.noise_for(snr_db),
                   half ? alternate : all_antennas());
     return cfg;
@@ -75,13 +74,15 @@ class tb_test_mask extends tb_test_traffic;
     env.drain();
     env.check_counters();
     check_accounting();
-    env.state.check(env.sb.ctr[CTR_RE_LATE] == 0 && env.sb.ctr[CTR_RE_MISSING] == 0 &&
-                    env.sb.ctr[CTR_RE_EPOCH] == 0 && env.sb.ctr[CTR_RE_UNKNOWN] == 0, $sformatf(
-                    "%0d REs out, %0d late, %0d missing, expected every one equalized",
-                    env.sb.outputs,
-                    env.sb.ctr[CTR_RE_LATE],
-                    env.sb.ctr[CTR_RE_MISSING]
-                    ));
+    env.state.check(
+        env.sb.ctr[CTR_RE_LATE] == 0 && env.sb.ctr[CTR_RE_MISSING] == 0 &&
+                    env.sb.ctr[CTR_RE_EPOCH] == 0 && env.sb.ctr[CTR_RE_UNKNOWN] == 0,
+        $sformatf(
+        "%0d REs out, %0d late, %0d missing, expected every one equalized",
+        env.sb.outputs,
+        env.sb.ctr[CTR_RE_LATE],
+        env.sb.ctr[CTR_RE_MISSING]
+        ));
     report();
   endtask
 endclass

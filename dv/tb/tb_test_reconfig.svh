@@ -3,7 +3,7 @@
 class tb_test_reconfig extends tb_test_traffic;
   int nrb_min;
   int cut_pct;
-  int placed[4];
+  int placed  [4];
 
   function new(tb_env env, string name);
     super.new(env, name);
@@ -71,7 +71,8 @@ class tb_test_reconfig extends tb_test_traffic;
     env.drain(400000);
     env.check_counters();
     check_accounting();
-    env.state.check(placed[0] > 0 && placed[1] > 0, "no commit placed at or just before a boundary");
+    env.state.check(placed[0] > 0 && placed[1] > 0,
+                    "no commit placed at or just before a boundary");
     $display("[%0d] %0d commits applied, %0d rejected, placed %0d at the boundary, %0d one before",
              env.state.cycle(), env.commits_applied, env.commits_rejected, placed[0], placed[1]);
     $display("[%0d] REs equalized with another epoch's weights: %0d", env.state.cycle(),

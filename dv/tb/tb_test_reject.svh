@@ -23,8 +23,8 @@ class tb_test_reject extends tb_test_traffic;
     logic [31:0] value;
     int epoch = env.epoch;
 
-    $display("[%0d] reject case: %s, expected code %0d at allocation %0d", env.state.cycle(),
-             what, code, alloc);
+    $display("[%0d] reject case: %s, expected code %0d at allocation %0d", env.state.cycle(), what,
+             code, alloc);
     env.write_cfg(cfg);
     if (raw_alloc >= 0) begin
       env.axil.write_check(REG_SH_DESC_BASE + 12'(16 * raw_alloc), raw_word);
@@ -81,8 +81,8 @@ class tb_test_reject extends tb_test_traffic;
     // Illegal descriptor fields
     cfg = good.copy();
     cfg.set_alloc(4, 1, 1, n - 3, 2, 0, all_antennas());
-    expect_reject(cfg, VAL_ILLEGAL_FIELD, 4, "GRAN 3", 4, {7'd0, 9'(n - 3), 6'd0, 2'd3, 4'd1, 3'd0,
-                                                           1'b1});
+    expect_reject(cfg, VAL_ILLEGAL_FIELD, 4, "GRAN 3", 4, {
+                  7'd0, 9'(n - 3), 6'd0, 2'd3, 4'd1, 3'd0, 1'b1});
     cfg = good.copy();
     cfg.set_alloc(6, env.nlayer + 1, 1, n - 3, 2, 0, all_antennas());
     expect_reject(cfg, VAL_ILLEGAL_FIELD, 6, "LAYERS above NLAYER");

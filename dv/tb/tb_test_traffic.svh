@@ -78,7 +78,9 @@ class tb_test_traffic extends tb_test;
     do begin
       mask = $urandom() & all_antennas();
       if ($urandom_range(3) == 0) mask = all_antennas();
-    end while ($countones(mask) < layers);
+    end while ($countones(
+        mask
+    ) < layers);
     return mask;
   endfunction
 
@@ -115,9 +117,9 @@ class tb_test_traffic extends tb_test;
       int layers = 1 + $urandom_range(max_layers - 1);
       int gran_prbs = 1 << $urandom_range(2);
       start = cut[r] + skip;
-      cfg.set_alloc(a, layers, gran_prbs, start, width - skip - ((width - skip > 1) ?
-                    $urandom_range(1) : 0), stim.noise_for(10.0 + $urandom_range(20)),
-                    random_mask(layers));
+      cfg.set_alloc(a, layers, gran_prbs, start,
+                    width - skip - ((width - skip > 1) ? $urandom_range(1) : 0), stim.noise_for(
+                    10.0 + $urandom_range(20)), random_mask(layers));
     end
 
     // A disabled descriptor may hold anything
@@ -145,8 +147,7 @@ class tb_test_traffic extends tb_test;
   function void check_accounting();
     env.state.check(env.sb.res_accepted == res_sent, $sformatf(
                     "%0d REs accepted, %0d sent", env.sb.res_accepted, res_sent));
-    env.state.check(env.sb.outputs + env.sb.ctr[CTR_RE_UNCOVERED] == env.sb.res_accepted,
-                    $sformatf(
+    env.state.check(env.sb.outputs + env.sb.ctr[CTR_RE_UNCOVERED] == env.sb.res_accepted, $sformatf(
                     "%0d REs out and %0d uncovered, %0d accepted",
                     env.sb.outputs,
                     env.sb.ctr[CTR_RE_UNCOVERED],
