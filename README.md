@@ -94,6 +94,7 @@ requirements.
 | Weight deadline | within one symbol | not measured | none |
 | Cycle estimate against the measured weight path, full size, 1 and 2 layers | measured <= estimate <= 1.05 x measured | 1.014 to 1.017 x measured (4 tables) | `make test-top` (`top/estimate_timing/full`) |
 | Cycle estimate against the measured weight path, layout size, 1 and 2 layers | measured <= estimate <= 1.05 x measured | 0.883 and 0.934 x measured (2 tables), missed | `make test-top` (`top/estimate_timing/layout`) |
+| REs equalized with another epoch's weights under random commits, full size, 1 and 2 layers, 12 slots, 7 random commits (2 in a boundary cycle, 2 one cycle before) | zero | 0 of 55,320 output REs | `make test-top` (`top/reconfig/full`) |
 | Clock in ASAP7 | 333 MHz | not measured | `make synth` (not run) |
 
 `make mutants` was run outside CI on the 30 drawn one-line faults: 23 were
