@@ -51,7 +51,6 @@
 #define VAL_OVER_BUDGET 5
 
 // Cycle estimate constants
-#define EST_ALPHA 94
 #define EST_KG 40
 #define EST_KI 8
 #define EST_BLOCK 32
@@ -393,6 +392,22 @@ static int psize_of(int layers) { return layers <= 2 ? 2 : layers <= 4 ? 4 : 8; 
 
 static long long max2(long long a, long long b) { return a > b ? a : b; }
 
+// Inverter step latency for INV_II = 1, 2, 4 and 8
+static int inv_alpha(int inv_ii) {
+  switch (inv_ii) {
+    case 1:
+      return 94;
+    case 2:
+      return 104;
+    case 4:
+      return 122;
+    case 8:
+      return 146;
+    default:
+      return -1;
+  }
+}
+
 static long long max3(long long a, long long b, long long c) { return max2(max2(a, b), c); }
 
 // Cycle estimate of the weight path. *over_alloc is the allocation of the last granule of the
@@ -410,6 +425,7 @@ static long long estimate_cycles(const table_t *t, int *over_alloc) {
   long long u_prev[2] = {0, 0};
   long long f_prev[3] = {0, 0, 0};
   long long e = 0;
+  int alpha = inv_alpha(m.inv_ii);
 
   *over_alloc = -1;
   if (16 / m.nlayer < ga) {
@@ -418,7 +434,7 @@ static long long estimate_cycles(const table_t *t, int *over_alloc) {
   if (m.eq_ant_per_cycle < ga) {
     ga = m.eq_ant_per_cycle;
   }
-  if (ga < 1 || m.gram_macs < 1 || m.inv_ii < 1) {
+  if (ga < 1 || m.gram_macs < 1 || alpha < 0) {
     model_error("the cycle estimate needs the build parameters from dn_m_set_build");
     return 0;
   }
@@ -450,8 +466,8 @@ static long long estimate_cycles(const table_t *t, int *over_alloc) {
       q_sum += max3(bt, front, p * (p + 1) / 2);
       n++;
     }
-    w = ((long long)n * m.inv_ii + EST_ALPHA) * (steps - 1) + EST_ALPHA;
-    u = (long long)steps * ((long long)n * m.inv_ii + EST_ALPHA) - EST_ALPHA + 1;
+    w = ((long long)n * m.inv_ii + alpha) * (steps - 1) + alpha;
+    u = (long long)steps * ((long long)n * m.inv_ii + alpha) - alpha + 1;
     r = max3(a_prev, t_prev[1] + u_prev[1], f_prev[2]);
     a_now = r + q_sum;
     t_now = max3(t_prev[0] + u_prev[0], a_now + EST_KG, f_prev[1]);

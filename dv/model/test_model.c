@@ -14,6 +14,7 @@
 #define NLAYER 2
 #define NRB 25
 #define BUDGET 11880
+#define NRB_FULL 273
 
 static int passed;
 static int failed;
@@ -419,7 +420,7 @@ static void estimate_case(const char *name, int layers, int budget, int code, in
   char label[80];
 
   reg_write(0x044, budget);
-  shadow_config(0, layers, 1, 0, 273, 100, -1);
+  shadow_config(0, layers, 1, 0, NRB_FULL, 100, -1);
   check(name, reg_write(0x010, 1), 0);
   now += 40;
   snprintf(label, sizeof(label), "%s status", name);
@@ -454,6 +455,18 @@ static void test_estimate(void) {
   now += 20;
   check("ESTIMATE kept", reg_read(0x01C, NULL), 7590);
   check("model errors", dn_m_errors(), 0);
+
+  // Layout size by hand: 13 granules in one block, q = 6, f = 12, alpha = 146, KF = 56, so
+  // A = 78, T = 118, F = 118 + 146 + 8 + 8 + 156 = 436 and E = 492
+  dn_m_init(8, 4, 25);
+  dn_m_set_build(4, 4, 16, 8);
+  now = 100;
+  reg_write(0x044, 3000);
+  shadow_config(0, 2, 1, 0, 25, 100, 0xFF);
+  check("layout commit", reg_write(0x010, 1), 0);
+  now += 40;
+  check("layout ESTIMATE", reg_read(0x01C, NULL), 492);
+  check("layout model errors", dn_m_errors(), 0);
 }
 
 int main(void) {

@@ -93,7 +93,7 @@ requirements.
 | RE latency with weights and output ready, full size | fixed | 23 cycles | `make test-dn_rx` |
 | Weight deadline | within one symbol | not measured | none |
 | Cycle estimate against the measured weight path, full size, 1 and 2 layers | measured <= estimate <= 1.05 x measured | 1.014 to 1.017 x measured (4 tables) | `make test-top` (`top/estimate_timing/full`) |
-| Cycle estimate against the measured weight path, layout size, 1 and 2 layers | measured <= estimate <= 1.05 x measured | 0.883 and 0.934 x measured (2 tables), missed | `make test-top` (`top/estimate_timing/layout`) |
+| Cycle estimate against the measured weight path, layout size, 1 and 2 layers | measured <= estimate <= 1.05 x measured | 0.891 and 0.941 x measured (2 tables), missed | `make test-top` (`top/estimate_timing/layout`) |
 | REs equalized with another epoch's weights under random commits, full size, 1 and 2 layers, 12 slots, 7 random commits (2 in a boundary cycle, 2 one cycle before) | zero | 0 of 55,320 output REs | `make test-top` (`top/reconfig/full`) |
 | Clock in ASAP7 | 333 MHz | not measured | `make synth` (not run) |
 
@@ -123,8 +123,8 @@ which also compares the register, fails.
 | Full | 1 allocation, 2 layers, 1-PRB | 273 | 10,437 | 10,587 | 1.014 |
 | Full | 16 allocations, 2 layers, 2-PRB | 144 | 5,853 | 5,943 | 1.015 |
 | Full | 16 allocations, 1 and 2 layers, 4-PRB | 80 | 3,579 | 3,639 | 1.017 |
-| Layout | 1 allocation, 2 layers, 2-PRB | 13 | 471 | 440 | 0.934 |
-| Layout | 16 allocations, 1 and 2 layers, 1-PRB | 25 | 716 | 632 | 0.883 |
+| Layout | 1 allocation, 2 layers, 2-PRB | 13 | 523 | 492 | 0.941 |
+| Layout | 16 allocations, 1 and 2 layers, 1-PRB | 25 | 768 | 684 | 0.891 |
 
 The figures are printed by `top/estimate_timing` (`make test-top
 ONLY='top/estimate_timing/*'`), which then stops at the first table above 2
