@@ -47,8 +47,10 @@ class tb_test_estimate extends tb_test_traffic;
     logic [31:0] value;
     longint model_estimate;
     longint first;
+    longint last;
     longint ready;
     longint limit;
+    real ratio;
     int tag;
 
     cfg.budget = 65535;
@@ -72,18 +74,21 @@ class tb_test_estimate extends tb_test_traffic;
     // Time from the first accepted beat to the first cycle the bank reads ready
     while (!(env.est_vif.tvalid && env.est_vif.tready)) @(posedge env.ctl.clk);
     first = env.state.cycle();
+    last  = first;
     limit = first + 4 * model_estimate + 20000;
     do begin
       @(posedge env.ctl.clk);
+      if (env.est_vif.tvalid && env.est_vif.tready) last = env.state.cycle();
       ready = tb_bank_log::ready_cycle(tag, first);
     end while (ready < 0 && env.state.cycle() < limit);
     env.state.check(ready >= 0, $sformatf("%s: no bank of slot %0d became ready", what, tag));
     env.state.check(env.est.busy == 0, $sformatf(
                     "%s: bank ready before every estimate was sent", what));
 
-    $display("[%0d] %s: %0d granules, measured %0d cycles, estimate %0d (%0.3f)",
-             env.state.cycle(), what, list.size(), ready - first, model_estimate, $itor
-             (model_estimate) / $itor(ready - first));
+    ratio = $itor(model_estimate) / $itor(ready - first);
+    $display(
+        "[%0d] %s: %0d granules, measured %0d cycles, estimate %0d (%0.3f), ready %0d after the last beat",
+        env.state.cycle(), what, list.size(), ready - first, model_estimate, ratio, ready - last);
 
     // The register is read after the measurement, so that a missing register still leaves
     // this configuration's figures in the log

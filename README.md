@@ -91,7 +91,7 @@ requirements.
 | Filter rate, full size | at most 40 cycles per granule | 35.3 | `make test-dn_filt` |
 | Gram rate, full size, 8 layers | at most 36 cycles per granule | 36.0 | `make test-dn_gram` |
 | RE latency with weights and output ready, full size | fixed | 23 cycles | `make test-dn_rx` |
-| Weight deadline | within one symbol | not measured | none |
+| Weight deadline at 2-PRB granularity, full size, 1 and 2 layers (bank ready after the last estimate beat) | within one symbol (11,880 cycles) | 3,415 and 3,503 cycles (2 tables), 8 layers not measured | `make test-top` (`top/estimate_timing/full`) |
 | Cycle estimate against the measured weight path, full size, 1 and 2 layers | measured <= estimate <= 1.05 x measured | 1.014 to 1.017 x measured (4 tables) | `make test-top` (`top/estimate_timing/full`) |
 | Cycle estimate against the measured weight path, layout size, 1 and 2 layers | measured <= estimate <= 1.05 x measured | 0.891 and 0.941 x measured (2 tables), missed | `make test-top` (`top/estimate_timing/layout`) |
 | REs equalized with another epoch's weights under random commits, full size, 1 and 2 layers, 12 slots, 7 random commits (2 in a boundary cycle, 2 one cycle before) | zero | 0 of 55,320 output REs | `make test-top` (`top/reconfig/full`) |
