@@ -87,8 +87,9 @@ class tb_test_estimate extends tb_test_traffic;
 
     ratio = $itor(model_estimate) / $itor(ready - first);
     $display(
-        "[%0d] %s: %0d granules, measured %0d cycles, estimate %0d (%0.3f), ready %0d after the last beat",
-        env.state.cycle(), what, list.size(), ready - first, model_estimate, ratio, ready - last);
+        "[%0d] %s: %0d granules, first beat %0d, bank ready %0d, measured %0d cycles, estimate %0d (%0.3f), ready %0d after the last beat",
+        env.state.cycle(), what, list.size(), first, ready, ready - first, model_estimate, ratio,
+        ready - last);
 
     // The register is read after the measurement, so that a missing register still leaves
     // this configuration's figures in the log

@@ -58,6 +58,7 @@ class tb_test_reconfig extends tb_test_traffic;
   virtual task run();
     tb_slot_cfg first = base_cfg();
     first.set_alloc(0, 1, 2, 0, env.nrb_max, stim.noise_for(snr_db), all_antennas());
+
     // Close intakes only at the late release, so that an accepted table never loses granules
     intake_lead = 0;
     setup();
