@@ -38,6 +38,21 @@ import "DPI-C" function void dn_c_inv2(
   output int flag
 );
 
+import "DPI-C" function void dn_c_filter(
+  input int nant,
+  input int layers,
+  input int hn[512],
+  input int hexp,
+  input int inv_blk[128],
+  input int inv_bexp[16],
+  input int aexp,
+  input int unsigned sigma_m,
+  output int w[512],
+  output int wexp[8],
+  output int sinr[8],
+  output int flags
+);
+
 /* verilator lint_off DECLFILENAME */
 module filt_bench #(
     parameter int NANT = 8,
@@ -45,7 +60,8 @@ module filt_bench #(
     parameter int FILT_MACS = 16,
     parameter int EQ_ANT_PER_CYCLE = 4,
     parameter int SEED = 1,
-    parameter int RATE_TARGET = 40
+    parameter int RATE_TARGET = 40,
+    parameter bit UNREAD_NOISE = 1'b0
 ) (
     input  logic clk,
     input  logic rst_n,
@@ -81,6 +97,7 @@ module filt_bench #(
     int inv_flag;
     int ready_cycle;
     bit words_seen[2];
+    bit blocks_read[16];
     string kind;
     int inv2[4];
     int inv2_exp;
@@ -116,8 +133,78 @@ module filt_bench #(
       end
       dn_c_granule(nant, nlayer, layers, mask, noise_var, det_floor, h, hexp, a24, aexp, sigma_m,
                    inv_blk, inv_bexp, w, wexp, sinr, flags);
-      dn_c_inv2(a24[0], a24[2], a24[3], a24[18], 0, det_floor, inv2[0], inv2[1], inv2[2], inv2[3],
-                inv2_exp, inv_flag);
+      if (layers <= 2) begin
+        dn_c_inv2(a24[0], a24[2], a24[3], a24[18], 0, det_floor, inv2[0], inv2[1], inv2[2],
+                  inv2[3], inv2_exp, inv_flag);
+      end else begin
+        inv_flag = flags & 1;
+      end
+      if (kind == "random inverse" || kind == "unread noise") begin
+        random_inverse(nant, nlayer);
+      end
+    endfunction
+
+    // Replace the inverse with random Hermitian blocks and ask the filter model alone. Blocks
+    // the filter must not read, and entry (1,0) and the diagonal imaginary parts of diagonal
+    // blocks, hold noise.
+    function void random_inverse(input int nant, input int nlayer);
+      int hn[512];
+      int base;
+      int filter_flags;
+      base = $urandom_range(0, 80) - 60;
+      for (int b = 0; b < 16; b++) begin
+        int size;
+        size = $urandom_range(1, 23);
+        for (int e = 0; e < 8; e++) begin
+          inv_blk[8*b+e] = int'($signed(24'($urandom))) >>> (23 - size);
+        end
+        inv_bexp[b] = base + $urandom_range(0, 80) - 40;
+        case ($urandom_range(0, 9))
+          0: begin
+            for (int e = 0; e < 8; e++) inv_blk[8*b+e] = 0;
+            inv_bexp[b] = -512;
+          end
+          1: begin
+            for (int e = 0; e < 8; e++) inv_blk[8*b+e] = 0;
+          end
+          2: inv_bexp[b] = -512;
+          3: inv_bexp[b] = base + $urandom_range(0, 400) - 200;
+          default: ;
+        endcase
+        if (b / 4 == b % 4 && $urandom_range(0, 3) != 0 && inv_blk[8*b] != 0) begin
+          inv_blk[8*b] = $urandom_range(0, 8388607);
+          inv_blk[8*b+6] = $urandom_range(0, 8388607);
+        end
+      end
+      if (kind == "unread noise") begin
+        int d;
+        d = $urandom_range(0, (layers - 1) / 2);
+        // Leave nonzero only the entries of a diagonal block that the filter never reads
+        inv_blk[8*(5*d)] = 0;
+        inv_blk[8*(5*d)+2] = 0;
+        inv_blk[8*(5*d)+3] = 0;
+        inv_blk[8*(5*d)+6] = 0;
+        inv_blk[8*(5*d)+1] = 1 + $urandom_range(0, 8388606);
+        inv_bexp[5*d] = base + 100;
+      end
+      for (int i = 0; i < 512; i++) hn[i] = 0;
+      for (int k = 0; k < nant; k++) begin
+        for (int l = 0; l < layers; l++) begin
+          if (mask[k]) begin
+            hn[2*(k*8+l)]   = int'($signed(16'(h[2*(k*nlayer+l)] << hexp)));
+            hn[2*(k*8+l)+1] = int'($signed(16'(h[2*(k*nlayer+l)+1] << hexp)));
+          end
+        end
+      end
+      case ($urandom_range(0, 3))
+        0: sigma_m = 0;
+        1: sigma_m = $urandom_range(0, 8388607);
+        default: ;
+      endcase
+      inv_flag = int'($urandom_range(0, 3) == 0);
+      dn_c_filter(nant, layers, hn, hexp, inv_blk, inv_bexp, aexp, sigma_m, w, wexp, sinr,
+                  filter_flags);
+      flags = (filter_flags & 1) | inv_flag;
     endfunction
 
     // One H store beat, with the rows of disabled antennas zeroed
@@ -139,6 +226,13 @@ module filt_bench #(
   localparam int BEAT_IDX_W = (BEATS > 1) ? $clog2(BEATS) : 1;
   localparam int WORDS = NANT / EQ_ANT_PER_CYCLE;
   localparam int HSTORE_DEPTH = 96;
+
+  // Filter cycles per granule in the weight-path cycle estimate, NANT / Ga + 4
+  localparam int GA_MACS = FILT_MACS / (NLAYER * NLAYER);
+  localparam int GA_BEAT = 16 / NLAYER;
+  localparam int GA_MIN = (GA_MACS < GA_BEAT) ? GA_MACS : GA_BEAT;
+  localparam int GA = (GA_MIN < EQ_ANT_PER_CYCLE) ? GA_MIN : EQ_ANT_PER_CYCLE;
+  localparam int ESTIMATE_CYCLES = NANT / GA + 4;
 
   dn_iring_if iring_bus ();
   dn_close_if close_bus ();
@@ -229,7 +323,8 @@ module filt_bench #(
       iring_bus.hdr.epoch = 4'(ring_q[0].epoch);
       iring_bus.hdr.gidx = 9'(ring_q[0].gidx);
       iring_bus.hdr.layers = 4'(ring_q[0].layers);
-      iring_bus.hdr.psize = PSIZE_2;
+      iring_bus.hdr.psize = (ring_q[0].layers <= 2) ? PSIZE_2 :
+          ((ring_q[0].layers <= 4) ? PSIZE_4 : PSIZE_8);
       iring_bus.hdr.hexp = 4'(ring_q[0].hexp);
       iring_bus.hdr.noise_var = ring_q[0].noise_var;
       iring_bus.hdr.det_floor = 24'(ring_q[0].det_floor);
@@ -239,12 +334,19 @@ module filt_bench #(
     end
   end
 
-  function automatic logic [2*MANT_W-1:0] inv_entry(input filt_granule g, input int i, input int j);
+  // Upper block as the output ring returns it, with entry (1,0) of a diagonal block mirrored
+  function automatic logic [3:0][2*MANT_W-1:0] ring_block(input filt_granule g, input int r,
+                                                         input int c);
+    logic [3:0][2*MANT_W-1:0] block;
     int b;
-    int e;
-    b = (i / 2) * 4 + j / 2;
-    e = (i % 2) * 2 + j % 2;
-    return {24'(g.inv_blk[8*b+2*e+1]), 24'(g.inv_blk[8*b+2*e])};
+    b = 4 * r + c;
+    for (int e = 0; e < 4; e++) begin
+      block[e] = {24'(g.inv_blk[8*b+2*e+1]), 24'(g.inv_blk[8*b+2*e])};
+    end
+    if (r == c) begin
+      block[2] = {-24'(g.inv_blk[8*b+3]), 24'(g.inv_blk[8*b+2])};
+    end
+    return block;
   endfunction
 
   // Ring reads, releases and the bank handshake. The scoreboard objects and counters are
@@ -263,18 +365,32 @@ module filt_bench #(
     end else begin
       if (iring_bus.rd_en) begin
         check("ring read with a granule present", iring_bus.avail);
-        check("ring read of block 0", iring_bus.rd_blk == '0);
         if (ring_q.size() > 0) begin
-          iring_bus.rd_data[0] <= inv_entry(ring_q[0], 0, 0);
-          iring_bus.rd_data[1] <= inv_entry(ring_q[0], 0, 1);
-          iring_bus.rd_data[2] <= inv_entry(ring_q[0], 1, 0);
-          iring_bus.rd_data[3] <= inv_entry(ring_q[0], 1, 1);
-          iring_bus.rd_exp <= 10'(ring_q[0].inv_bexp[0]);
+          int r;
+          int c;
+          r = int'(iring_bus.rd_blk[3:2]);
+          c = int'(iring_bus.rd_blk[1:0]);
+          check($sformatf("ring read of block (%0d, %0d) at %0d layers", r, c, ring_q[0].layers),
+                r <= c && 2 * c < ring_q[0].layers);
+          iring_bus.rd_data <= ring_block(ring_q[0], r, c);
+          iring_bus.rd_exp <= 10'(ring_q[0].inv_bexp[4*r+c]);
+          ring_q[0].blocks_read[4*r+c] = 1'b1;
         end
       end
       if (iring_bus.rel) begin
         check("ring release with a granule present", iring_bus.avail);
-        if (ring_q.size() > 0) void'(ring_q.pop_front());
+        if (ring_q.size() > 0) begin
+          filt_granule g;
+          g = ring_q.pop_front();
+          // A dropped granule is released unread, any other after all its used blocks
+          if (g.blocks_read.or() != 0) begin
+            for (int c = 0; 2 * c < g.layers; c++) begin
+              for (int r = 0; r <= c; r++) begin
+                check("every used upper block read before the release", g.blocks_read[4*r+c]);
+              end
+            end
+          end
+        end
       end
       if (hstore_bus.rel) begin
         hstore_released <= hstore_released + 1;
@@ -399,10 +515,13 @@ module filt_bench #(
     g.mask = mask;
     g.det_floor = det_floor;
     g.compute(NANT, NLAYER);
-    check($sformatf("model accepts the %s granule", kind), (g.flags & 32'hC000_0000) == 0);
-    check("INV2 agrees with the granule model",
-          g.inv2_exp == g.inv_bexp[0] && g.inv2[0] == g.inv_blk[0] &&
-        g.inv2[1] == g.inv_blk[2] && g.inv2[2] == g.inv_blk[3] && g.inv2[3] == g.inv_blk[6]);
+    check($sformatf("model accepts the %s granule of %0d layers", kind, layers),
+          (g.flags & 32'hC000_0000) == 0);
+    if (layers <= 2 && kind == "random") begin
+      check("INV2 agrees with the granule model",
+            g.inv2_exp == g.inv_bexp[0] && g.inv2[0] == g.inv_blk[0] &&
+          g.inv2[1] == g.inv_blk[2] && g.inv2[2] == g.inv_blk[3] && g.inv2[3] == g.inv_blk[6]);
+    end
     for (int w = 0; w < WORDS; w++) g.words_seen[w] = 1'b0;
     return g;
   endfunction
@@ -484,7 +603,7 @@ module filt_bench #(
     return mask;
   endfunction
 
-  // Fill one slot with random granules of one or two layers
+  // Fill one slot with random granules of up to layers_max layers
   task automatic random_slot(input int slot, input int count, input int layers_max,
                              input int gap_max);
     for (int i = 0; i < count; i++) begin
@@ -528,6 +647,8 @@ module filt_bench #(
             "%.2f cycles per %0d-layer granule within %0d", per_granule, layers, RATE_TARGET),
             per_granule <= real'(RATE_TARGET));
     end
+    check($sformatf("%.2f cycles per %0d-layer granule within the estimate's %0d", per_granule,
+                    layers, ESTIMATE_CYCLES), per_granule <= real'(ESTIMATE_CYCLES));
     rate_slot = -1;
   endtask
 
@@ -536,7 +657,8 @@ module filt_bench #(
     $display("%s slot %0d: filter reset after a few granules", name, slot);
     for (int i = 0; i < count; i++) begin
       push_granule(make_granule(
-                   slot, i, $urandom_range(1, 2), "random", random_noise(), random_mask(), 16), 0);
+                   slot, i, $urandom_range(1, NLAYER), "random", random_noise(), random_mask(), 16),
+                   0);
     end
     send_close(slot, count);
     while (metas_in_slot < 3) @(posedge clk);
@@ -569,101 +691,135 @@ module filt_bench #(
     @(posedge rst_n);
     @(posedge clk);
 
-    // Random channels at one, then at two layers
-    slot = 10;
-    $display("%s slot %0d: 24 random one-layer granules", name, slot);
-    for (int i = 0; i < 24; i++) begin
-      push_granule(make_granule(slot, i, 1, "random", random_noise(), random_mask(), 16), 0);
-    end
-    send_close(slot, 24);
-    expected_releases = 1;
-    wait_idle(expected_releases);
+    if (UNREAD_NOISE) begin
+      // Diagonal blocks whose only nonzero entries are those the filter never reads
+      expected_releases = 0;
+      for (int layers = 3; layers <= NLAYER; layers++) begin
+        slot = 60 + layers;
+        $display("%s slot %0d: 12 %0d-layer granules with noise in unread entries", name, slot,
+                 layers);
+        for (int i = 0; i < 12; i++) begin
+          push_granule(make_granule(
+                       slot, i, layers, "unread noise", random_noise(), random_mask(), 16), 0);
+        end
+        send_close(slot, 12);
+        expected_releases++;
+        wait_idle(expected_releases);
+      end
+    end else begin
+      // Random channels at every layer count
+      expected_releases = 0;
+      for (int layers = 1; layers <= NLAYER; layers++) begin
+        slot = 30 + layers;
+        $display("%s slot %0d: 16 random %0d-layer granules", name, slot, layers);
+        for (int i = 0; i < 16; i++) begin
+          push_granule(make_granule(slot, i, layers, "random", random_noise(), random_mask(), 16),
+                       0);
+        end
+        send_close(slot, 16);
+        expected_releases++;
+        wait_idle(expected_releases);
+      end
 
-    slot = 11;
-    $display("%s slot %0d: 24 random two-layer granules", name, slot);
-    for (int i = 0; i < 24; i++) begin
-      push_granule(make_granule(slot, i, 2, "random", random_noise(), random_mask(), 16), 0);
-    end
-    send_close(slot, 24);
-    expected_releases++;
-    wait_idle(expected_releases);
+      // Random inverse blocks with wide exponent spreads, zero blocks and empty exponents
+      for (int layers = 1; layers <= NLAYER; layers++) begin
+        slot = 40 + layers;
+        $display("%s slot %0d: 16 %0d-layer granules with random inverse blocks", name, slot,
+                 layers);
+        for (int i = 0; i < 16; i++) begin
+          push_granule(make_granule(
+                       slot, i, layers, "random inverse", random_noise(), random_mask(), 16), 0);
+        end
+        send_close(slot, 16);
+        expected_releases++;
+        wait_idle(expected_releases);
+      end
 
-    // Rank-deficient and degenerate channels
-    slot = 12;
-    $display("%s slot %0d: zero column, all-zero H, equal columns, full scale", name, slot);
-    push_granule(make_granule(slot, 0, 2, "zero column", 0, random_mask(), 16), 0);
-    push_granule(make_granule(slot, 1, 1, "all-zero H", 0, random_mask(), 16), 0);
-    push_granule(make_granule(slot, 2, 1, "all-zero H", 1000, random_mask(), 16), 0);
-    push_granule(make_granule(slot, 3, 2, "equal columns", 0, random_mask(), 16), 0);
-    push_granule(make_granule(slot, 4, 2, "equal columns", 5, random_mask(), 16), 0);
-    push_granule(make_granule(slot, 5, 2, "zero column", 0, random_mask(), 8388607), 0);
-    push_granule(make_granule(slot, 6, 2, "full scale", 0, random_mask(), 16), 0);
-    push_granule(make_granule(slot, 7, 1, "full scale", 1, random_mask(), 1), 0);
-    send_close(slot, 8);
-    expected_releases++;
-    wait_idle(expected_releases);
-
-    // A slot whose close names no granule still gets a bank, released at once
-    slot = 13;
-    $display("%s slot %0d: close with count 0", name, slot);
-    send_close(slot, 0);
-    expected_releases++;
-    wait_idle(expected_releases);
-
-    // Bank expires while the slot is being written
-    slot = 14;
-    $display("%s slot %0d: bank lost after a few granules, the rest are dropped", name, slot);
-    dropped_before = granules_dropped;
-    for (int i = 0; i < 16; i++) begin
-      push_granule(make_granule(
-                   slot, i, $urandom_range(1, 2), "random", random_noise(), random_mask(), 16), 0);
-    end
-    while (metas_in_slot < 5) @(posedge clk);
-    repeat ($urandom_range(0, 20)) @(posedge clk);
-    lose_now <= 1'b1;
-    @(posedge clk);
-    lose_now <= 1'b0;
-    send_close(slot, 16);
-    begin
-      int limit;
-      limit = cycle + 100000;
-      while (ring_q.size() > 0 && cycle < limit) @(posedge clk);
-    end
-    repeat (200) @(posedge clk);
-    check("lost slot drained from the ring", ring_q.size() == 0);
-    check("granules of the lost slot dropped", granules_dropped > dropped_before);
-    check("no bank held after the loss", !bank_held);
-
-    // Reset in the middle of a slot, then a full slot must still come out exact
-    reset_midway(21, 12);
-    $display("%s slot 22: 12 random granules after the reset", name);
-    random_slot(22, 12, 2, 4);
-    expected_releases++;
-    wait_idle(expected_releases);
-
-    // Throughput with the ring full
-    measure_rate(23, 24, 1, expected_releases);
-    measure_rate(24, 24, 2, expected_releases);
-
-    // Random traffic with gaps in the ring and a close sent ahead of the granules
-    for (int s = 15; s < 19; s++) begin
-      $display("%s slot %0d: 30 random granules, mixed layers and gaps", name, s);
-      random_slot(s, 30, 2, 40);
+      // Rank-deficient and degenerate channels
+      slot = 12;
+      $display("%s slot %0d: zero column, all-zero H, equal columns, full scale", name, slot);
+      push_granule(make_granule(slot, 0, 2, "zero column", 0, random_mask(), 16), 0);
+      push_granule(make_granule(slot, 1, 1, "all-zero H", 0, random_mask(), 16), 0);
+      push_granule(make_granule(slot, 2, 1, "all-zero H", 1000, random_mask(), 16), 0);
+      push_granule(make_granule(slot, 3, 2, "equal columns", 0, random_mask(), 16), 0);
+      push_granule(make_granule(slot, 4, 2, "equal columns", 5, random_mask(), 16), 0);
+      push_granule(make_granule(slot, 5, 2, "zero column", 0, random_mask(), 8388607), 0);
+      push_granule(make_granule(slot, 6, 2, "full scale", 0, random_mask(), 16), 0);
+      push_granule(make_granule(slot, 7, 1, "full scale", 1, random_mask(), 1), 0);
+      push_granule(make_granule(slot, 8, NLAYER, "equal columns", 0, random_mask(), 16), 0);
+      push_granule(make_granule(slot, 9, NLAYER, "zero column", 0, random_mask(), 16), 0);
+      push_granule(make_granule(slot, 10, NLAYER, "all-zero H", 7, random_mask(), 16), 0);
+      push_granule(make_granule(slot, 11, NLAYER, "full scale", 0, random_mask(), 16), 0);
+      send_close(slot, 12);
       expected_releases++;
       wait_idle(expected_releases);
-    end
 
-    // Two slots queued back to back, so the second waits for the first release
-    $display("%s slots 19 and 20: back to back, both closes queued", name);
-    random_slot(19, 20, 2, 4);
-    random_slot(20, 20, 2, 4);
-    expected_releases += 2;
-    wait_idle(expected_releases);
+      // A slot whose close names no granule still gets a bank, released at once
+      slot = 13;
+      $display("%s slot %0d: close with count 0", name, slot);
+      send_close(slot, 0);
+      expected_releases++;
+      wait_idle(expected_releases);
+
+      // Bank expires while the slot is being written
+      slot = 14;
+      $display("%s slot %0d: bank lost after a few granules, the rest are dropped", name, slot);
+      dropped_before = granules_dropped;
+      for (int i = 0; i < 16; i++) begin
+        push_granule(make_granule(
+                     slot, i, $urandom_range(1, NLAYER), "random", random_noise(), random_mask(), 16),
+                     0);
+      end
+      while (metas_in_slot < 5) @(posedge clk);
+      repeat ($urandom_range(0, 20)) @(posedge clk);
+      lose_now <= 1'b1;
+      @(posedge clk);
+      lose_now <= 1'b0;
+      send_close(slot, 16);
+      begin
+        int limit;
+        limit = cycle + 100000;
+        while (ring_q.size() > 0 && cycle < limit) @(posedge clk);
+      end
+      repeat (200) @(posedge clk);
+      check("lost slot drained from the ring", ring_q.size() == 0);
+      check("granules of the lost slot dropped", granules_dropped > dropped_before);
+      check("no bank held after the loss", !bank_held);
+
+      // Reset in the middle of a slot, then a full slot must still come out exact
+      reset_midway(21, 12);
+      $display("%s slot 22: 12 random granules after the reset", name);
+      random_slot(22, 12, NLAYER, 4);
+      expected_releases++;
+      wait_idle(expected_releases);
+
+      // Throughput with the ring full, at the layer counts of the rate target
+      for (int layers = 1; layers <= NLAYER; layers++) begin
+        if (layers != 5 && layers != 7) begin
+          measure_rate(50 + layers, 24, layers, expected_releases);
+        end
+      end
+
+      // Random traffic with gaps in the ring and a close sent ahead of the granules
+      for (int s = 15; s < 19; s++) begin
+        $display("%s slot %0d: 30 random granules, mixed layers and gaps", name, s);
+        random_slot(s, 30, NLAYER, 40);
+        expected_releases++;
+        wait_idle(expected_releases);
+      end
+
+      // Two slots queued back to back, so the second waits for the first release
+      $display("%s slots 19 and 20: back to back, both closes queued", name);
+      random_slot(19, 20, NLAYER, 4);
+      random_slot(20, 20, NLAYER, 4);
+      expected_releases += 2;
+      wait_idle(expected_releases);
+      check("directed cases flagged", flagged_expected >= 6);
+    end
 
     check("H store fully released", hstore_released == hstore_written);
     check("near-singular events counted once per flagged granule",
           flagged_counted == flagged_expected);
-    check("directed cases flagged", flagged_expected >= 6);
     $display(
         "%s %0d granules checked, %0d dropped, %0d flagged, %0d cycles per granule on average",
         name, granules_checked, granules_dropped, flagged_expected,
