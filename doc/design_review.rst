@@ -48,8 +48,8 @@ First review
      - Granule rings between the weight-path units and a finish-time recurrence over
        four stages as the estimate.
      - ``top/estimate`` (ESTIMATE against the measured weight path), ``top/estimate_timing``,
-       ``top/budget`` and ``top/reject``. The RTL estimate and check are not built, and the layout
-       size measures above the estimate (``dv/known_issues.txt``).
+       ``top/budget`` and ``top/reject``. The RTL estimate and check are not built, and the estimate
+       is more than 5% above the measured cycles in most tables (``dv/known_issues.txt``).
    * - DR-5
      - With fixed array sizes the layout-size build is far beyond what the layout flow
        can route.

@@ -91,9 +91,9 @@ requirements.
 | Filter rate, full size | at most 40 cycles per granule | 35.3 | `make test-dn_filt` |
 | Gram rate, full size, 8 layers | at most 36 cycles per granule | 36.0 | `make test-dn_gram` |
 | RE latency with weights and output ready, full size | fixed | 23 cycles | `make test-dn_rx` |
-| Weight deadline at 2-PRB granularity, full size, 1 and 2 layers (bank ready after the last estimate beat) | within one symbol (11,880 cycles) | 3,415 and 3,503 cycles (2 tables), 8 layers not measured | `make test-top` (`top/estimate_timing/full`) |
-| Cycle estimate against the measured weight path, full size, 1 and 2 layers | measured <= estimate <= 1.05 x measured | 1.014 to 1.017 x measured (4 tables) | `make test-top` (`top/estimate_timing/full`) |
-| Cycle estimate against the measured weight path, layout size, 1 and 2 layers | measured <= estimate <= 1.05 x measured | 0.891 and 0.941 x measured (2 tables), missed | `make test-top` (`top/estimate_timing/layout`) |
+| Weight deadline at 2-PRB granularity, full size (bank ready after the last estimate beat) | within one symbol (11,880 cycles) | 2,470 to 3,203 cycles (5 tables, 1 to 8 layers) | `make test-top` (`top/estimate_timing/full`) |
+| Cycle estimate against the measured weight path, full size | measured <= estimate <= 1.05 x measured | 1.008 to 1.383 x measured, 3 of 10 tables within the target | `make test-top` (`top/estimate_timing/full`) |
+| Cycle estimate against the measured weight path, layout size | measured <= estimate <= 1.05 x measured | 1.027 to 1.147 x measured, 1 of 4 tables within the target | `make test-top` (`top/estimate_timing/layout`) |
 | REs equalized with another epoch's weights under random commits, full size, 1 and 2 layers, 12 slots, 7 random commits (2 in a boundary cycle, 2 one cycle before) | zero | 0 of 55,320 output REs | `make test-top` (`top/reconfig/full`) |
 | Clock in ASAP7 | 333 MHz | not measured | `make synth` (not run) |
 
@@ -112,23 +112,31 @@ The estimate of each table below is the one the arithmetic chapter defines,
 computed by the C model. The measured cycles run from the cycle in which the
 slot's first estimate beat is accepted to the first cycle in which its weight
 bank reads ready on the bank status signals of `dn_bank_if`, with the estimates
-streaming at one beat per cycle and no samples. Tables above 2 layers stop at
-the filter checker and have not been measured. The `ESTIMATE` register is not
-built, so only `top/estimate_timing` gives these figures and `top/estimate`,
-which also compares the register, fails.
+streaming at one beat per cycle and no samples. The estimate is an upper bound
+in every table, but only the whole-carrier tables of the largest layer count
+are within 5% of the measured cycles. The `ESTIMATE` register is not built, so
+only `top/estimate_timing` gives these figures and `top/estimate`, which also
+compares the register, fails.
 
 | Build | Table | Granules | Measured | Estimate | Ratio |
 |---|---|---|---|---|---|
-| Full | 1 allocation, 1 layer, 2-PRB | 137 | 5,607 | 5,691 | 1.015 |
-| Full | 1 allocation, 2 layers, 1-PRB | 273 | 10,437 | 10,587 | 1.014 |
-| Full | 16 allocations, 2 layers, 2-PRB | 144 | 5,853 | 5,943 | 1.015 |
-| Full | 16 allocations, 1 and 2 layers, 4-PRB | 80 | 3,579 | 3,639 | 1.017 |
-| Layout | 1 allocation, 2 layers, 2-PRB | 13 | 523 | 492 | 0.941 |
-| Layout | 16 allocations, 1 and 2 layers, 1-PRB | 25 | 768 | 684 | 0.891 |
+| Full | 1 allocation, 1 layer, 2-PRB | 137 | 5,274 | 5,691 | 1.079 |
+| Full | 1 allocation, 2 layers, 1-PRB | 273 | 9,764 | 10,587 | 1.084 |
+| Full | 16 allocations, 2 layers, 2-PRB | 144 | 5,507 | 5,943 | 1.079 |
+| Full | 16 allocations, 1 and 2 layers, 4-PRB | 80 | 3,393 | 3,639 | 1.073 |
+| Full | 1 allocation, 8 layers, 1-PRB | 273 | 12,550 | 12,656 | 1.008 |
+| Full | 1 allocation, 8 layers, 2-PRB | 137 | 7,504 | 7,590 | 1.011 |
+| Full | 1 allocation, 8 layers, 4-PRB | 69 | 4,981 | 5,032 | 1.010 |
+| Full | 16 allocations, 1 to 8 layers, 2-PRB | 144 | 6,833 | 8,274 | 1.211 |
+| Full | 16 allocations, 8 and 1 layers in turn, 1-PRB | 273 | 10,928 | 15,116 | 1.383 |
+| Full | 1 and 8 layers, 2-PRB | 137 | 6,069 | 6,839 | 1.127 |
+| Layout | 1 allocation, 2 layers, 2-PRB | 13 | 441 | 492 | 1.116 |
+| Layout | 16 allocations, 1 and 2 layers, 1-PRB | 25 | 598 | 684 | 1.144 |
+| Layout | 1 allocation, 4 layers, 1-PRB | 25 | 1,030 | 1,058 | 1.027 |
+| Layout | 16 allocations, 1 to 4 layers, 1-PRB | 25 | 841 | 965 | 1.147 |
 
 The figures are printed by `top/estimate_timing` (`make test-top
-ONLY='top/estimate_timing/*'`), which then stops at the first table above 2
-layers.
+ONLY='top/estimate_timing/*'`), which then fails on the tables outside 5%.
 
 ## Repository
 
