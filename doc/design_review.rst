@@ -47,9 +47,11 @@ First review
      - High
      - Granule rings between the weight-path units and a finish-time recurrence over
        four stages as the estimate.
-     - ``top/estimate`` (ESTIMATE against the measured weight path), ``top/estimate_timing``,
-       ``top/budget`` and ``top/reject``. The RTL estimate and check are not built, and the estimate
-       is more than 5% above the measured cycles in most tables (``dv/known_issues.txt``).
+     - ``dn_cfg/tb_dn_cfg``, ``dn_cfg/tb_dn_cfg_layout`` and ``dn_cfg/tb_dn_cfg_small`` (the
+       estimate of every validation against the bench's own recurrence, code 5 with its allocation
+       index, a budget one cycle below a passing table's estimate, ``ESTIMATE``), ``top/estimate``
+       and ``top/estimate_timing`` (measured against estimated cycles), ``top/budget`` and
+       ``top/reject``
    * - DR-5
      - With fixed array sizes the layout-size build is far beyond what the layout flow
        can route.

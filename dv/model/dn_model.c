@@ -14,7 +14,7 @@
 #define NCTR 20
 #define NRB_LIMIT 273
 #define LIST_LIMIT 512
-#define VAL_CYCLES 40
+#define VAL_CYCLES 320
 #define BEAT_LANES 16
 #define SC_PER_PRB 12
 #define ID_VALUE 0x444E4D31u
@@ -51,8 +51,6 @@
 #define VAL_OVER_BUDGET 5
 
 // Cycle estimate constants
-#define EST_KG 40
-#define EST_KI 8
 #define EST_BLOCK 32
 #define ESTIMATE_MAX 0xFFFFF
 
@@ -411,22 +409,54 @@ static int inv_alpha(int inv_ii) {
 
 static long long max3(long long a, long long b, long long c) { return max2(max2(a, b), c); }
 
+static long long sat20(long long v) { return v > ESTIMATE_MAX ? ESTIMATE_MAX : v; }
+
+// Per-granule costs of the cycle estimate for a layer count
+typedef struct {
+  long long q;
+  long long f;
+  long long kf;
+} est_cost_t;
+
+static est_cost_t est_cost(int layers, int ga) {
+  est_cost_t c;
+  int p = psize_of(layers);
+  int bt = m.nant * m.nlayer / BEAT_LANES;
+  int ch = m.nant / m.gram_macs;
+  int ng = m.nant / ga;
+  int ne = ng < 8 ? 16 : 8;
+  int half = (layers + 1) / 2;
+  int ld = layers <= 2 ? 6 : half * (half + 1) + 5;
+  int lf = 4 * ng + m.nlayer + 39 + (ld - 6) / 2;
+
+  c.q = max3(bt, (long long)ch * layers * (layers + 1) / 2, p * (p + 1) / 2);
+  c.f = max3(ng + 1, ld, (lf + 1 + ne - 1) / ne);
+  c.kf = lf + 2 - c.f;
+  return c;
+}
+
 // Cycle estimate of the weight path. *over_alloc is the allocation of the last granule of the
 // first block whose running estimate is above the budget, or -1.
 static long long estimate_cycles(const table_t *t, int *over_alloc) {
   int list_layers[LIST_LIMIT];
   int list_alloc[LIST_LIMIT];
   int count = 0;
-  int bt = m.nant * m.nlayer / BEAT_LANES;
   int ga = m.filt_macs / (m.nlayer * m.nlayer);
-  long long fcost;
-  long long kf;
-  long long a_prev = 0;
-  long long t_prev[2] = {0, 0};
-  long long u_prev[2] = {0, 0};
-  long long f_prev[3] = {0, 0, 0};
-  long long e = 0;
   int alpha = inv_alpha(m.inv_ii);
+  int ch;
+  int lg = 0;
+
+  // Per-block history, indexed by block
+  int b_start[LIST_LIMIT];
+  int b_end[LIST_LIMIT];
+  int b_last_layers[LIST_LIMIT];
+  long long b_v[LIST_LIMIT];
+  long long b_d[LIST_LIMIT];
+  int blocks = 0;
+  long long a_prev = 0;
+  long long v_prev = 0;
+  long long f_prev = 0;
+  long long e = 0;
 
   *over_alloc = -1;
   if (16 / m.nlayer < ga) {
@@ -439,8 +469,10 @@ static long long estimate_cycles(const table_t *t, int *over_alloc) {
     model_error("the cycle estimate needs the build parameters from dn_m_set_build");
     return 0;
   }
-  fcost = m.nant / ga + 4;
-  kf = 2LL * m.nant / ga + 40;
+  ch = m.nant / m.gram_macs;
+  while ((1 << lg) < m.gram_macs) {
+    lg++;
+  }
 
   // Granule list
   for (int a = 0; a < NALLOC; a++) {
@@ -454,40 +486,63 @@ static long long estimate_cycles(const table_t *t, int *over_alloc) {
   }
 
   // Blocks of up to 32 granules of one P, through the recurrence
-  for (int start = 0; start < count;) {
+  for (int start = 0; start < count; blocks++) {
     int p = psize_of(list_layers[start]);
     int steps = p == 8 ? 10 : 1;
     int n = 0;
+    int end;
+    int j;
     long long q_sum = 0;
-    long long w, u, r, a_now, t_now, f_now;
+    long long s_sum = 0;
+    long long w, u, a_now, r, t_now, v_now, d_now, f_now;
+    est_cost_t last;
 
     while (start + n < count && n < EST_BLOCK && psize_of(list_layers[start + n]) == p) {
-      int layers = list_layers[start + n];
-      long long front = (long long)(m.nant / m.gram_macs) * layers * (layers + 1) / 2;
-      q_sum += max3(bt, front, p * (p + 1) / 2);
+      est_cost_t c = est_cost(list_layers[start + n], ga);
+      q_sum += c.q;
+      s_sum += c.f;
       n++;
     }
+    end = start + n;
+    last = est_cost(list_layers[end - 1], ga);
     w = ((long long)n * m.inv_ii + alpha) * (steps - 1) + alpha;
     u = (long long)steps * ((long long)n * m.inv_ii + alpha) - alpha + 1;
-    r = max3(a_prev, t_prev[1] + u_prev[1], f_prev[2]);
-    a_now = r + q_sum;
-    t_now = max3(t_prev[0] + u_prev[0], a_now + EST_KG, f_prev[1]);
-    f_now = max2(f_prev[0], t_now + w + m.inv_ii + EST_KI) + n * fcost;
-    e = f_now + kf;
+
+    // Ring terms against the earlier block that holds list position j
+    j = end - 65;
+    a_now = a_prev + q_sum;
+    r = 0;
+    if (j >= 0) {
+      int d = 0;
+      int c;
+      while (!(b_start[d] <= j && j < b_end[d])) {
+        d++;
+      }
+      c = end - (start > b_start[d] + 64 ? start : b_start[d] + 64);
+      a_now = max2(a_now, b_v[d] + (long long)c * last.q);
+      r = b_d[d] + (long long)(j - b_start[d]) * est_cost(b_last_layers[d], ga).f;
+    }
+    a_now = sat20(a_now);
+    r = sat20(r);
+    t_now = sat20(max3(v_prev, a_now + 17 + lg + (long long)(ch + 1) * p * (p + 1) / 2, r));
+    v_now = sat20(t_now + u);
+    d_now = sat20(max2(f_prev, t_now + w + m.inv_ii + 2));
+    f_now = sat20(d_now + s_sum);
+    e = sat20(f_now + last.kf + f_now / 64);
     if (e > t->budget && *over_alloc < 0) {
-      *over_alloc = list_alloc[start + n - 1];
+      *over_alloc = list_alloc[end - 1];
     }
 
-    // Shift the history by one block
+    // Keep the block for later ring terms
+    b_start[blocks] = start;
+    b_end[blocks] = end;
+    b_last_layers[blocks] = list_layers[end - 1];
+    b_v[blocks] = v_now;
+    b_d[blocks] = d_now;
     a_prev = a_now;
-    t_prev[1] = t_prev[0];
-    u_prev[1] = u_prev[0];
-    t_prev[0] = t_now;
-    u_prev[0] = u;
-    f_prev[2] = f_prev[1];
-    f_prev[1] = f_prev[0];
-    f_prev[0] = f_now;
-    start += n;
+    v_prev = v_now;
+    f_prev = f_now;
+    start = end;
   }
   return e;
 }
@@ -553,7 +608,7 @@ static void commit_advance(long long cycle) {
   m.result_exists = 1;
   m.commit_code = m.commit_result;
   if (m.estimate_reached) {
-    m.estimate = m.estimate_result > ESTIMATE_MAX ? ESTIMATE_MAX : (uint32_t)m.estimate_result;
+    m.estimate = (uint32_t)m.estimate_result;
   }
   if (m.commit_result == VAL_OK) {
     m.commit_state = COMMIT_PENDING;

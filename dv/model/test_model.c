@@ -15,6 +15,7 @@
 #define NRB 25
 #define BUDGET 11880
 #define NRB_FULL 273
+#define VAL 320
 
 static int passed;
 static int failed;
@@ -104,13 +105,13 @@ static void expect_reject(const char *name, int code, int alloc) {
   char label[80];
 
   check(name, reg_write(0x010, 1), 0);
-  now = start + 39;
+  now = start + VAL - 1;
   snprintf(label, sizeof(label), "%s validating", name);
   check(label, reg_read(0x014, NULL) & 3, 1);
-  now = start + 40;
+  now = start + VAL;
   snprintf(label, sizeof(label), "%s status", name);
   check(label, reg_read(0x014, NULL), code << 4 | alloc << 8 | 1 << 16);
-  now = start + 50;
+  now = start + VAL + 10;
 }
 
 static void test_commit(void) {
@@ -155,11 +156,11 @@ static void test_commit(void) {
   check("shadow write locked", reg_write(0x040, 20), 2);
   check("commit while validating", reg_write(0x010, 1), 2);
   check("locked writes counted", dn_m_counter(12, &known), 1);
-  now = 1039;
+  now = 1000 + VAL - 1;
   boundary(7);
-  check("early boundary keeps epoch", dn_m_active_epoch(1040), 0);
+  check("early boundary keeps epoch", dn_m_active_epoch(1000 + VAL), 0);
   check("still validating", reg_read(0x014, NULL) & 3, 1);
-  now = 1040;
+  now = 1000 + VAL;
   check("pending", reg_read(0x014, NULL), 2 | 0 << 4 | 3 << 8 | 1 << 16);
   check("shadow write while pending", reg_write(0x100, 0), 2);
   check("shadow unchanged", reg_read(0x100, NULL), 1 | 1 << 4 | 0 << 16);
@@ -188,9 +189,9 @@ static void test_commit(void) {
   reg_write(0x040, 0);
   now = 6000;
   reg_write(0x010, 1);
-  now = 6040;
+  now = 6000 + VAL;
   check("write in reject cycle", reg_write(0x040, NRB), 2);
-  now = 6041;
+  now = 6000 + VAL + 1;
   check("write after reject", reg_write(0x040, NRB), 0);
   check("read data", dn_m_axil_read(now, 0x040, &data, &known), 0);
 }
@@ -330,12 +331,12 @@ static void test_datapath(void) {
   dn_m_set_latency(1000, 16);
   now = 100;
   configure_slot_table();
-  now = 200;
+  now = 200 + VAL;
   boundary(5);
-  check("epoch 1", dn_m_active_epoch(201), 1);
+  check("epoch 1", dn_m_active_epoch(201 + VAL), 1);
 
   // Estimates then samples, every granule present
-  now = 300;
+  now = 300 + VAL;
   send_granule(5, 1, 0, 0, 1);
   send_granule(5, 1, 0, 1, 2);
   send_granule(5, 1, 1, 0, 3);
@@ -422,7 +423,7 @@ static void estimate_case(const char *name, int layers, int budget, int code, in
   reg_write(0x044, budget);
   shadow_config(0, layers, 1, 0, NRB_FULL, 100, -1);
   check(name, reg_write(0x010, 1), 0);
-  now += 40;
+  now += VAL;
   snprintf(label, sizeof(label), "%s status", name);
   check(label, (reg_read(0x014, NULL) >> 4) & 0xF, code);
   snprintf(label, sizeof(label), "%s ESTIMATE", name);
@@ -441,31 +442,31 @@ static void test_estimate(void) {
   dn_m_set_build(16, 32, 64, 1);
   now = 100;
   check("ESTIMATE at reset", reg_read(0x01C, NULL), 0);
-  estimate_case("8 layers, 2-PRB", 8, 65535, 0, 7590);
-  estimate_case("1 layer, 2-PRB", 1, 65535, 0, 5691);
-  estimate_case("8 layers at the budget", 8, 7590, 0, 7590);
-  estimate_case("8 layers one above the budget", 8, 7589, 5, 7590);
+  estimate_case("8 layers, 2-PRB", 8, 65535, 0, 7678);
+  estimate_case("1 layer, 2-PRB", 1, 65535, 0, 5382);
+  estimate_case("8 layers at the budget", 8, 7678, 0, 7678);
+  estimate_case("8 layers one above the budget", 8, 7677, 5, 7678);
 
   // A fault ahead of the budget check leaves the register alone
   reg_write(0x040, 0);
   check("illegal field", reg_write(0x010, 1), 0);
-  now += 20;
+  now += VAL / 2;
   reg_read(0x01C, &known);
   check("ESTIMATE undecided while validating", known, 0);
-  now += 20;
-  check("ESTIMATE kept", reg_read(0x01C, NULL), 7590);
+  now += VAL / 2;
+  check("ESTIMATE kept", reg_read(0x01C, NULL), 7678);
   check("model errors", dn_m_errors(), 0);
 
-  // Layout size by hand: 13 granules in one block, q = 6, f = 12, alpha = 146, KF = 56, so
-  // A = 78, T = 118, F = 118 + 146 + 8 + 8 + 156 = 436 and E = 492
+  // Layout size by hand: 13 granules in one block, q = 6, KG = 28, f = 10, KF = 67 and
+  // alpha = 146, so A = 78, T = 106, D = 262, F = 392 and E = 392 + 67 + 6 = 465
   dn_m_init(8, 4, 25);
   dn_m_set_build(4, 4, 16, 8);
   now = 100;
   reg_write(0x044, 3000);
   shadow_config(0, 2, 1, 0, 25, 100, 0xFF);
   check("layout commit", reg_write(0x010, 1), 0);
-  now += 40;
-  check("layout ESTIMATE", reg_read(0x01C, NULL), 492);
+  now += VAL;
+  check("layout ESTIMATE", reg_read(0x01C, NULL), 465);
   check("layout model errors", dn_m_errors(), 0);
 }
 

@@ -42,7 +42,7 @@ against the C reference model, at the full size and the layout size.
 | Weight banks with exclusive handshake and expiry at slot `s + 2` | Works |
 | Symbol buffer, late release, equalizer, output with TUSER, counters, interrupt | Works |
 | 3 to 8 layers (P = 4 and P = 8) | The inverter and the C model run the programs, the filter does not yet |
-| Cycle estimate, over-budget rejection (code 5) and `ESTIMATE` register | Defined in the arithmetic chapter and computed by the C model, not built in the RTL |
+| Cycle estimate, over-budget rejection (code 5) and `ESTIMATE` register | Works against the specification's recurrence; its accuracy against measured cycles is listed in `dv/known_issues.txt` |
 | Datapath abort, counters 16 to 19, interrupt 8 | Works in the unit tests and proofs, no top-level abort test yet |
 | Coverage target, mutants in CI, synthesis and layout | Not run |
 
