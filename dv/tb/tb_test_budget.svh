@@ -23,23 +23,6 @@ class tb_test_budget extends tb_test_traffic;
     return cfg;
   endfunction
 
-  // Allocation of the last granule of the first block, where a budget of 1 is exceeded
-  function int first_block_alloc(tb_slot_cfg cfg);
-    int p = 0;
-    int n = 0;
-    int last = 0;
-    for (int a = 0; a < NALLOC; a++) begin
-      int next_p = (cfg.layers[a] <= 2) ? 2 : (cfg.layers[a] <= 4) ? 4 : 8;
-      for (int g = 0; g < cfg.gran_count(a); g++) begin
-        if (n > 0 && (next_p != p || n == GRAN_BLOCK)) return last;
-        p = next_p;
-        n++;
-        last = a;
-      end
-    end
-    return last;
-  endfunction
-
   task commit_budget(tb_slot_cfg cfg, int budget, int code, int alloc, string what);
     tb_slot_cfg next = cfg.copy();
     int epoch = env.epoch;

@@ -123,7 +123,7 @@ class tb_test_reject extends tb_test_traffic;
     // Over budget
     cfg = good.copy();
     cfg.budget = 1;
-    expect_reject(cfg, VAL_OVER_BUDGET, 0, "BUDGET 1");
+    expect_reject(cfg, VAL_OVER_BUDGET, first_block_alloc(cfg), "BUDGET 1");
 
     // A disabled descriptor with illegal fields is ignored
     last = good.copy();

@@ -133,6 +133,23 @@ class tb_test_traffic extends tb_test;
     return cfg;
   endfunction
 
+  // Allocation of the last granule of the first block, where a budget of 1 is exceeded
+  function int first_block_alloc(tb_slot_cfg cfg);
+    int p = 0;
+    int n = 0;
+    int last = 0;
+    for (int a = 0; a < NALLOC; a++) begin
+      int next_p = (cfg.layers[a] <= 2) ? 2 : (cfg.layers[a] <= 4) ? 4 : 8;
+      for (int g = 0; g < cfg.gran_count(a); g++) begin
+        if (n > 0 && (next_p != p || n == GRAN_BLOCK)) return last;
+        p = next_p;
+        n++;
+        last = a;
+      end
+    end
+    return last;
+  endfunction
+
   function void show_cfg(tb_slot_cfg cfg);
     $display("table: %0d PRBs, budget %0d", cfg.nrb, cfg.budget);
     for (int a = 0; a < NALLOC; a++) begin

@@ -92,9 +92,9 @@ requirements.
 | Gram rate, full size, 8 layers | at most 36 cycles per granule | 36.0 | `make test-dn_gram` |
 | RE latency with weights and output ready, full size | fixed | 23 cycles | `make test-dn_rx` |
 | Weight deadline at 2-PRB granularity, full size (bank ready after the last estimate beat) | within one symbol (11,880 cycles) | 2,470 to 3,203 cycles (5 tables, 1 to 8 layers) | `make test-top` (`top/estimate_timing/full`) |
-| Cycle estimate against the measured weight path, full size | measured <= estimate <= 1.05 x measured | 1.008 to 1.383 x measured, 3 of 10 tables within the target | `make test-top` (`top/estimate_timing/full`) |
-| Cycle estimate against the measured weight path, layout size | measured <= estimate <= 1.05 x measured | 1.027 to 1.147 x measured, 1 of 4 tables within the target | `make test-top` (`top/estimate_timing/layout`) |
-| REs equalized with another epoch's weights under random commits, full size, 1 and 2 layers, 12 slots, 7 random commits (2 in a boundary cycle, 2 one cycle before) | zero | 0 of 55,320 output REs | `make test-top` (`top/reconfig/full`) |
+| Cycle estimate against the measured weight path, full size | measured <= estimate <= 1.05 x measured | 1.018 to 1.030 x measured, 10 of 10 tables within | `make test-top` (`top/estimate/full`) |
+| Cycle estimate against the measured weight path, layout size | measured <= estimate <= 1.05 x measured | 1.032 to 1.062 x measured, 2 of 4 tables within, missed | `make test-top` (`top/estimate/layout`) |
+| REs equalized with another epoch's weights under random commits, 1 to 8 layers, output backpressure | zero | 0 of 57,576 output REs over 12 slots at full size (6 random commits applied, 2 in a boundary cycle, 2 one cycle before), 0 of 32,592 over 40 slots at layout size (24 applied) | `make test-top` (`top/reconfig_all/*`) |
 | Clock in ASAP7 | 333 MHz | not measured | `make synth` (not run) |
 
 `make mutants` was run outside CI on the 30 drawn one-line faults: 23 were
@@ -111,35 +111,31 @@ to a later RE.
 
 ### Cycle estimate
 
-The estimate of each table below is the one the arithmetic chapter defines,
-computed by the C model. The measured cycles run from the cycle in which the
-slot's first estimate beat is accepted to the first cycle in which its weight
-bank reads ready on the bank status signals of `dn_bank_if`, with the estimates
-streaming at one beat per cycle and no samples. The estimate is an upper bound
-in every table, but only the whole-carrier tables of the largest layer count
-are within 5% of the measured cycles. The `ESTIMATE` register is not built, so
-only `top/estimate_timing` gives these figures and `top/estimate`, which also
-compares the register, fails.
+The measured cycles run from the cycle in which the slot's first estimate beat
+is accepted to the first cycle in which its weight bank reads ready on the bank
+status signals of `dn_bank_if`, with the estimates streaming at one beat per
+cycle and no samples. The estimate is the `ESTIMATE` register, which
+`top/estimate` also compares with the C model's value for every table.
 
 | Build | Table | Granules | Measured | Estimate | Ratio |
 |---|---|---|---|---|---|
-| Full | 1 allocation, 1 layer, 2-PRB | 137 | 5,274 | 5,691 | 1.079 |
-| Full | 1 allocation, 2 layers, 1-PRB | 273 | 9,764 | 10,587 | 1.084 |
-| Full | 16 allocations, 2 layers, 2-PRB | 144 | 5,507 | 5,943 | 1.079 |
-| Full | 16 allocations, 1 and 2 layers, 4-PRB | 80 | 3,393 | 3,639 | 1.073 |
-| Full | 1 allocation, 8 layers, 1-PRB | 273 | 12,550 | 12,656 | 1.008 |
-| Full | 1 allocation, 8 layers, 2-PRB | 137 | 7,504 | 7,590 | 1.011 |
-| Full | 1 allocation, 8 layers, 4-PRB | 69 | 4,981 | 5,032 | 1.010 |
-| Full | 16 allocations, 1 to 8 layers, 2-PRB | 144 | 6,833 | 8,274 | 1.211 |
-| Full | 16 allocations, 8 and 1 layers in turn, 1-PRB | 273 | 10,928 | 15,116 | 1.383 |
-| Full | 1 and 8 layers, 2-PRB | 137 | 6,069 | 6,839 | 1.127 |
-| Layout | 1 allocation, 2 layers, 2-PRB | 13 | 441 | 492 | 1.116 |
-| Layout | 16 allocations, 1 and 2 layers, 1-PRB | 25 | 598 | 684 | 1.144 |
-| Layout | 1 allocation, 4 layers, 1-PRB | 25 | 1,030 | 1,058 | 1.027 |
-| Layout | 16 allocations, 1 to 4 layers, 1-PRB | 25 | 841 | 965 | 1.147 |
+| Full | 1 allocation, 1 layer, 2-PRB | 137 | 5,274 | 5,382 | 1.020 |
+| Full | 1 allocation, 2 layers, 1-PRB | 273 | 9,764 | 9,940 | 1.018 |
+| Full | 16 allocations, 2 layers, 2-PRB | 144 | 5,507 | 5,617 | 1.020 |
+| Full | 16 allocations, 1 and 2 layers, 4-PRB | 80 | 3,393 | 3,472 | 1.023 |
+| Full | 1 allocation, 8 layers, 1-PRB | 273 | 12,550 | 12,848 | 1.024 |
+| Full | 1 allocation, 8 layers, 2-PRB | 137 | 7,504 | 7,678 | 1.023 |
+| Full | 1 allocation, 8 layers, 4-PRB | 69 | 4,981 | 5,094 | 1.023 |
+| Full | 16 allocations, 1 to 8 layers, 2-PRB | 144 | 6,833 | 7,040 | 1.030 |
+| Full | 16 allocations, 8 and 1 layers in turn, 1-PRB | 273 | 10,928 | 11,123 | 1.018 |
+| Full | 1 and 8 layers, 2-PRB | 137 | 6,069 | 6,199 | 1.021 |
+| Layout | 1 allocation, 2 layers, 2-PRB | 13 | 441 | 465 | 1.054 |
+| Layout | 16 allocations, 1 and 2 layers, 1-PRB | 25 | 598 | 635 | 1.062 |
+| Layout | 1 allocation, 4 layers, 1-PRB | 25 | 1,030 | 1,063 | 1.032 |
+| Layout | 16 allocations, 1 to 4 layers, 1-PRB | 25 | 841 | 872 | 1.037 |
 
-The figures are printed by `top/estimate_timing` (`make test-top
-ONLY='top/estimate_timing/*'`), which then fails on the tables outside 5%.
+The figures come from `make test-top ONLY='top/estimate/*'`. The layout-size
+test fails on the two tables above 5%.
 
 ## Repository
 
