@@ -50,8 +50,8 @@ First review
      - ``dn_cfg/tb_dn_cfg``, ``dn_cfg/tb_dn_cfg_layout`` and ``dn_cfg/tb_dn_cfg_small`` (the
        estimate of every validation against the bench's own recurrence, code 5 with its allocation
        index, a budget one cycle below a passing table's estimate, ``ESTIMATE``), ``top/estimate``
-       and ``top/estimate_timing`` (measured against estimated cycles, two layout-size tables above
-       5%), ``top/budget`` and ``top/reject``
+       (measured against estimated cycles, two layout-size tables above 5%), ``top/budget`` and
+       ``top/reject``
    * - DR-5
      - With fixed array sizes the layout-size build is far beyond what the layout flow
        can route.

@@ -4,11 +4,9 @@ class tb_test_estimate extends tb_test_traffic;
   string names[$];
   longint measured[$];
   longint estimate[$];
-  bit read_register;
 
   function new(tb_env env, string name);
     super.new(env, name);
-    if (!$value$plusargs("read_register=%d", read_register)) read_register = 1'b1;
   endfunction
 
   // One allocation over the whole carrier
@@ -91,13 +89,11 @@ class tb_test_estimate extends tb_test_traffic;
         env.state.cycle(), what, list.size(), first, ready, ready - first, model_estimate, ratio,
         ready - last);
 
-    // The register is read after the measurement, so that a missing register still leaves
-    // this configuration's figures in the log
-    if (read_register) begin
-      env.axil.read_check(REG_ESTIMATE, value);
-      env.state.check(longint'(value[19:0]) == model_estimate, $sformatf(
-                      "%s: ESTIMATE %0d, specification %0d", what, value[19:0], model_estimate));
-    end
+    // Read the register after the measurement, so that a wrong value still leaves this table's
+    // figures in the log
+    env.axil.read_check(REG_ESTIMATE, value);
+    env.state.check(longint'(value[19:0]) == model_estimate, $sformatf(
+                    "%s: ESTIMATE %0d, specification %0d", what, value[19:0], model_estimate));
     names.push_back(what);
     measured.push_back(ready - first);
     estimate.push_back(model_estimate);

@@ -91,7 +91,7 @@ requirements.
 | Filter rate, full size | at most 40 cycles per granule | 35.3 | `make test-dn_filt` |
 | Gram rate, full size, 8 layers | at most 36 cycles per granule | 36.0 | `make test-dn_gram` |
 | RE latency with weights and output ready, full size | fixed | 23 cycles | `make test-dn_rx` |
-| Weight deadline at 2-PRB granularity, full size (bank ready after the last estimate beat) | within one symbol (11,880 cycles) | 2,470 to 3,203 cycles (5 tables, 1 to 8 layers) | `make test-top` (`top/estimate_timing/full`) |
+| Weight deadline at 2-PRB granularity, full size (bank ready after the last estimate beat) | within one symbol (11,880 cycles) | 2,470 to 3,203 cycles (5 tables, 1 to 8 layers) | `make test-top` (`top/estimate/full`) |
 | Cycle estimate against the measured weight path, full size | measured <= estimate <= 1.05 x measured | 1.018 to 1.030 x measured, 10 of 10 tables within | `make test-top` (`top/estimate/full`) |
 | Cycle estimate against the measured weight path, layout size | measured <= estimate <= 1.05 x measured | 1.032 to 1.062 x measured, 2 of 4 tables within, missed | `make test-top` (`top/estimate/layout`) |
 | REs equalized with another epoch's weights under random commits, 1 to 8 layers, output backpressure | zero | 0 of 57,576 output REs over 12 slots at full size (6 random commits applied, 2 in a boundary cycle, 2 one cycle before), 0 of 32,592 over 40 slots at layout size (24 applied) | `make test-top` (`top/reconfig_all/*`) |
