@@ -31,6 +31,7 @@
 #define REG_COMMIT 0x010
 #define REG_COMMIT_STATUS 0x014
 #define REG_SLOT_STATUS 0x018
+#define REG_ESTIMATE 0x01C
 #define REG_IRQ_STATUS 0x020
 #define REG_IRQ_ENABLE 0x024
 #define REG_CTR_CLEAR 0x028
@@ -47,6 +48,11 @@
 #define VAL_PRB_RANGE 2
 #define VAL_LAYERS_ANT 3
 #define VAL_OVERLAP 4
+#define VAL_OVER_BUDGET 5
+
+// Cycle estimate constants
+#define EST_BLOCK 32
+#define ESTIMATE_MAX 0xFFFFF
 
 // Commit states
 #define COMMIT_IDLE 0
@@ -188,6 +194,10 @@ static struct {
   int nant;
   int nlayer;
   int nrb_max;
+  int eq_ant_per_cycle;
+  int gram_macs;
+  int filt_macs;
+  int inv_ii;
   int weight_latency;
   int guard;
 
@@ -210,6 +220,9 @@ static struct {
   int commit_alloc;
   int result_alloc;
   int result_exists;
+  int estimate_reached;
+  long long estimate_result;
+  uint32_t estimate;
 
   // Slot timing
   int epoch;
@@ -374,9 +387,172 @@ static void global_write(table_t *t, int index, uint32_t value) {
 
 static int gran_prbs(int code) { return 1 << code; }
 
+static int psize_of(int layers) { return layers <= 2 ? 2 : layers <= 4 ? 4 : 8; }
+
+static long long max2(long long a, long long b) { return a > b ? a : b; }
+
+// Inverter step latency for INV_II = 1, 2, 4 and 8
+static int inv_alpha(int inv_ii) {
+  switch (inv_ii) {
+    case 1:
+      return 94;
+    case 2:
+      return 104;
+    case 4:
+      return 122;
+    case 8:
+      return 146;
+    default:
+      return -1;
+  }
+}
+
+static long long max3(long long a, long long b, long long c) { return max2(max2(a, b), c); }
+
+static long long sat20(long long v) { return v > ESTIMATE_MAX ? ESTIMATE_MAX : v; }
+
+// Per-granule costs of the cycle estimate for a layer count
+typedef struct {
+  long long q;
+  long long f;
+  long long kf;
+} est_cost_t;
+
+static est_cost_t est_cost(int layers, int ga) {
+  est_cost_t c;
+  int p = psize_of(layers);
+  int bt = m.nant * m.nlayer / BEAT_LANES;
+  int ch = m.nant / m.gram_macs;
+  int ng = m.nant / ga;
+  int ne = ng < 8 ? 16 : 8;
+  int half = (layers + 1) / 2;
+  int ld = layers <= 2 ? 6 : half * (half + 1) + 5;
+  int lf = 4 * ng + m.nlayer + 39 + (ld - 6) / 2;
+
+  c.q = max3(bt, (long long)ch * layers * (layers + 1) / 2, p * (p + 1) / 2);
+  c.f = max3(ng + 1, ld, (lf + 1 + ne - 1) / ne);
+  c.kf = lf + 2 - c.f;
+  return c;
+}
+
+// Cycle estimate of the weight path. *over_alloc is the allocation of the last granule of the
+// first block whose running estimate is above the budget, or -1.
+static long long estimate_cycles(const table_t *t, int *over_alloc) {
+  int list_layers[LIST_LIMIT];
+  int list_alloc[LIST_LIMIT];
+  int count = 0;
+  int ga = m.filt_macs / (m.nlayer * m.nlayer);
+  int alpha = inv_alpha(m.inv_ii);
+  int ch;
+  int lg = 0;
+
+  // Per-block history, indexed by block
+  int b_start[LIST_LIMIT];
+  int b_end[LIST_LIMIT];
+  int b_last_layers[LIST_LIMIT];
+  long long b_v[LIST_LIMIT];
+  long long b_d[LIST_LIMIT];
+  int blocks = 0;
+  long long a_prev = 0;
+  long long v_prev = 0;
+  long long f_prev = 0;
+  long long e = 0;
+
+  *over_alloc = -1;
+  if (16 / m.nlayer < ga) {
+    ga = 16 / m.nlayer;
+  }
+  if (m.eq_ant_per_cycle < ga) {
+    ga = m.eq_ant_per_cycle;
+  }
+  if (ga < 1 || m.gram_macs < 1 || alpha < 0) {
+    model_error("the cycle estimate needs the build parameters from dn_m_set_build");
+    return 0;
+  }
+  ch = m.nant / m.gram_macs;
+  while ((1 << lg) < m.gram_macs) {
+    lg++;
+  }
+
+  // Granule list
+  for (int a = 0; a < NALLOC; a++) {
+    const alloc_t *d = &t->alloc[a];
+    int granules = d->enable ? (d->prb_count + gran_prbs(d->gran) - 1) / gran_prbs(d->gran) : 0;
+    for (int g = 0; g < granules && count < LIST_LIMIT; g++) {
+      list_layers[count] = d->layers;
+      list_alloc[count] = a;
+      count++;
+    }
+  }
+
+  // Blocks of up to 32 granules of one P, through the recurrence
+  for (int start = 0; start < count; blocks++) {
+    int p = psize_of(list_layers[start]);
+    int steps = p == 8 ? 10 : 1;
+    int n = 0;
+    int end;
+    int j;
+    long long q_sum = 0;
+    long long s_sum = 0;
+    long long w, u, a_now, r, t_now, v_now, d_now, f_now;
+    est_cost_t last;
+
+    while (start + n < count && n < EST_BLOCK && psize_of(list_layers[start + n]) == p) {
+      est_cost_t c = est_cost(list_layers[start + n], ga);
+      q_sum += c.q;
+      s_sum += c.f;
+      n++;
+    }
+    end = start + n;
+    last = est_cost(list_layers[end - 1], ga);
+    w = ((long long)n * m.inv_ii + alpha) * (steps - 1) + alpha;
+    u = (long long)steps * ((long long)n * m.inv_ii + alpha) - alpha + 1;
+
+    // Ring terms against the earlier block that holds list position j
+    j = end - 65;
+    a_now = a_prev + q_sum;
+    r = 0;
+    if (j >= 0) {
+      int d = 0;
+      int c;
+      while (!(b_start[d] <= j && j < b_end[d])) {
+        d++;
+      }
+      c = end - (start > b_start[d] + 64 ? start : b_start[d] + 64);
+      a_now = max2(a_now, b_v[d] + (long long)c * last.q);
+      r = b_d[d] + (long long)(j - b_start[d]) * est_cost(b_last_layers[d], ga).f;
+    }
+    a_now = sat20(a_now);
+    r = sat20(r);
+    t_now = sat20(max3(v_prev, a_now + 17 + lg + (long long)(ch + 1) * p * (p + 1) / 2, r));
+    v_now = sat20(t_now + u);
+    d_now = sat20(max2(f_prev, t_now + w + m.inv_ii + 2));
+    f_now = sat20(d_now + s_sum);
+    e = sat20(f_now + last.kf + f_now / 64);
+    if (e > t->budget && *over_alloc < 0) {
+      *over_alloc = list_alloc[end - 1];
+    }
+
+    // Keep the block for later ring terms
+    b_start[blocks] = start;
+    b_end[blocks] = end;
+    b_last_layers[blocks] = list_layers[end - 1];
+    b_v[blocks] = v_now;
+    b_d[blocks] = d_now;
+    a_prev = a_now;
+    v_prev = v_now;
+    f_prev = f_now;
+    start = end;
+  }
+  return e;
+}
+
 static void validate(const table_t *t, int *code, int *alloc_index) {
+  int over_alloc;
+
   *code = VAL_OK;
   *alloc_index = 0;
+  m.estimate_reached = 0;
 
   // Global fields
   if (t->nrb == 0 || t->nrb > m.nrb_max || t->budget == 0 || t->det_floor == 0 ||
@@ -414,6 +590,14 @@ static void validate(const table_t *t, int *code, int *alloc_index) {
     }
   }
   *alloc_index = 0;
+
+  // Cycle estimate against the budget
+  m.estimate_reached = 1;
+  m.estimate_result = estimate_cycles(t, &over_alloc);
+  if (over_alloc >= 0) {
+    *code = VAL_OVER_BUDGET;
+    *alloc_index = over_alloc;
+  }
 }
 
 // Commit state at a cycle, after the validation result has landed
@@ -423,6 +607,9 @@ static void commit_advance(long long cycle) {
   }
   m.result_exists = 1;
   m.commit_code = m.commit_result;
+  if (m.estimate_reached) {
+    m.estimate = (uint32_t)m.estimate_result;
+  }
   if (m.commit_result == VAL_OK) {
     m.commit_state = COMMIT_PENDING;
     return;
@@ -653,6 +840,13 @@ int dn_m_axil_read(long long cycle, int addr, int *data, int *known) {
       case REG_COMMIT_STATUS:
         value = (uint32_t)m.commit_state | (uint32_t)m.commit_code << 4 |
                 (uint32_t)m.commit_alloc << 8 | (uint32_t)m.result_exists << 16;
+        break;
+      case REG_ESTIMATE:
+        // The register may change at any point of a validation
+        value = m.estimate;
+        if (m.commit_state == COMMIT_VALIDATING) {
+          mask = 0;
+        }
         break;
       case REG_SLOT_STATUS:
         value = (uint32_t)m.epoch | (uint32_t)(m.current.valid ? m.current.slot : 0) << 8 |
@@ -1169,6 +1363,14 @@ int dn_m_out_next(long long cycle, int *tdata, int *tlast, int *tuser, int *tuse
 
 int dn_m_out_pending(void) { return m.queue_count; }
 
+long long dn_m_estimate(void) { return m.estimate_reached ? m.estimate_result : -1; }
+
+int dn_m_commit_result(int *code, int *alloc) {
+  *code = m.commit_result;
+  *alloc = m.commit_result == VAL_OK ? 0 : m.result_alloc;
+  return m.commit_state != COMMIT_IDLE || m.result_exists;
+}
+
 // Counters and interrupts
 
 void dn_m_settle(long long cycle) {
@@ -1201,6 +1403,13 @@ const char *dn_m_message(void) { return m.message; }
 
 // Setup
 
+void dn_m_set_build(int eq_ant_per_cycle, int gram_macs, int filt_macs, int inv_ii) {
+  m.eq_ant_per_cycle = eq_ant_per_cycle;
+  m.gram_macs = gram_macs;
+  m.filt_macs = filt_macs;
+  m.inv_ii = inv_ii;
+}
+
 void dn_m_set_latency(int weight_latency, int guard) {
   m.weight_latency = weight_latency;
   m.guard = guard;
@@ -1230,6 +1439,9 @@ void dn_m_reset(void) {
   m.commit_alloc = 0;
   m.result_alloc = 0;
   m.result_exists = 0;
+  m.estimate_reached = 0;
+  m.estimate_result = 0;
+  m.estimate = 0;
   m.epoch = 0;
   m.epoch_before = 0;
   m.boundary_seen = 0;
