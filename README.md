@@ -107,7 +107,10 @@ requirements.
 | Filter rate, full size | at most 40 cycles per granule | 35.3 | `make test-dn_filt` |
 | Gram rate, full size, 8 layers | at most 36 cycles per granule | 36.0 | `make test-dn_gram` |
 | RE latency with weights and output ready, full size | fixed | 24 cycles | `make test-dn_rx` |
-| Weight deadline and cycle-estimate accuracy | within one symbol, estimate within 5% | not measured | none |
+| Weight deadline at 2-PRB granularity, full size (bank ready after the last estimate beat) | within one symbol (11,880 cycles) | 2,470 to 3,203 cycles (5 tables, 1 to 8 layers) | `make test-top` (`top/estimate/full`) |
+| Cycle estimate against the measured weight path, full size | measured <= estimate <= 1.05 x measured | 1.018 to 1.030 x measured, 10 of 10 tables within | `make test-top` (`top/estimate/full`) |
+| Cycle estimate against the measured weight path, layout size | measured <= estimate <= 1.05 x measured | 1.032 to 1.062 x measured, 2 of 4 tables within, missed | `make test-top` (`top/estimate/layout`) |
+| REs equalized with another epoch's weights under random commits, 1 to 8 layers, output backpressure | zero | 0 of 57,576 output REs over 12 slots at full size (6 random commits applied, 2 in a boundary cycle, 2 one cycle before), 0 of 32,592 over 40 slots at layout size (24 applied) | `make test-top` (`top/reconfig_all/*`) |
 | Clock in ASAP7, slow corner, before placement | 333 MHz (3.0 ns) | met by dn_cfg, dn_seq, dn_hin and dn_gram (worst slack 1,279 ps), the data path group stopped in ABC, dn_inv and dn_filt not synthesized, all before the abort merge | `make synth` |
 | Clock in ASAP7, slow corner, before placement, layout size | 333 MHz (3.0 ns) | met by dn_rx, dn_eq, dn_wbank and dn_out (worst slack 1,807 ps, ABC area script, before the abort merge) | `make synth-layout` (data path group) |
 
@@ -122,6 +125,34 @@ unbounded) and the abort's effect on the slot contexts and the banks (abc pdr,
 unbounded). The abort proof shows that a bank holding weights when an abort
 starts is never granted to the equalizer afterwards and never offered as usable
 to a later RE.
+
+### Cycle estimate
+
+The measured cycles run from the cycle in which the slot's first estimate beat
+is accepted to the first cycle in which its weight bank reads ready on the bank
+status signals of `dn_bank_if`, with the estimates streaming at one beat per
+cycle and no samples. The estimate is the `ESTIMATE` register, which
+`top/estimate` also compares with the C model's value for every table.
+
+| Build | Table | Granules | Measured | Estimate | Ratio |
+|---|---|---|---|---|---|
+| Full | 1 allocation, 1 layer, 2-PRB | 137 | 5,274 | 5,382 | 1.020 |
+| Full | 1 allocation, 2 layers, 1-PRB | 273 | 9,764 | 9,940 | 1.018 |
+| Full | 16 allocations, 2 layers, 2-PRB | 144 | 5,507 | 5,617 | 1.020 |
+| Full | 16 allocations, 1 and 2 layers, 4-PRB | 80 | 3,393 | 3,472 | 1.023 |
+| Full | 1 allocation, 8 layers, 1-PRB | 273 | 12,550 | 12,848 | 1.024 |
+| Full | 1 allocation, 8 layers, 2-PRB | 137 | 7,504 | 7,678 | 1.023 |
+| Full | 1 allocation, 8 layers, 4-PRB | 69 | 4,981 | 5,094 | 1.023 |
+| Full | 16 allocations, 1 to 8 layers, 2-PRB | 144 | 6,833 | 7,040 | 1.030 |
+| Full | 16 allocations, 8 and 1 layers in turn, 1-PRB | 273 | 10,928 | 11,123 | 1.018 |
+| Full | 1 and 8 layers, 2-PRB | 137 | 6,069 | 6,199 | 1.021 |
+| Layout | 1 allocation, 2 layers, 2-PRB | 13 | 441 | 465 | 1.054 |
+| Layout | 16 allocations, 1 and 2 layers, 1-PRB | 25 | 598 | 635 | 1.062 |
+| Layout | 1 allocation, 4 layers, 1-PRB | 25 | 1,030 | 1,063 | 1.032 |
+| Layout | 16 allocations, 1 to 4 layers, 1-PRB | 25 | 841 | 872 | 1.037 |
+
+The figures come from `make test-top ONLY='top/estimate/*'`. The layout-size
+test fails on the two tables above 5%.
 
 ## Repository
 
