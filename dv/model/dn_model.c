@@ -34,6 +34,7 @@
 #define REG_IRQ_STATUS 0x020
 #define REG_IRQ_ENABLE 0x024
 #define REG_CTR_CLEAR 0x028
+#define REG_ABORT 0x02C
 #define REG_INTAKE_LEAD 0x030
 #define REG_SH_NRB 0x040
 #define REG_ACT_NRB 0x050
@@ -59,6 +60,7 @@
 #define FLAG_EPOCH_MISMATCH 0x04
 #define FLAG_LATE 0x08
 #define FLAG_UNKNOWN_SLOT 0x10
+#define FLAG_ABORTED 0x20
 
 // Interrupt bits
 #define IRQ_COMMIT_APPLIED 0
@@ -69,6 +71,9 @@
 #define IRQ_EPOCH_MISMATCH 5
 #define IRQ_SHADOW_LOCKED 6
 #define IRQ_UNKNOWN_SLOT 7
+#define IRQ_ABORT_DONE 8
+#define NIRQ 9
+#define IRQ_ALL 0x1FF
 #define IRQ_CONTROL_MASK 0x43
 
 // Counters
@@ -88,10 +93,22 @@
 #define CTR_COMMIT_APPLIED 13
 #define CTR_COMMIT_REJECTED 14
 #define CTR_BANK_EXPIRED 15
+#define CTR_RE_EQUALIZED 16
+#define CTR_RE_ABORTED 17
+#define CTR_GRAN_ABORTED 18
+#define CTR_ABORT_DONE 19
 
 #define NEVER (1LL << 62)
 #define SLOT_RING 8
 #define RE_QUEUE 8192
+
+// Abort timing
+#define ABORT_GRACE 16
+#define ABORT_IDLE_CYCLES 512
+
+// REs that may already be past the symbol buffer when an abort arrives. Only REs behind these are
+// known to have been waiting, so only they prove the abort is still in progress.
+#define ABORT_PIPE_RES 64
 
 // Granule states within a slot's list
 #define GRAN_PENDING 0
@@ -159,6 +176,10 @@ typedef struct {
   int res_waiting;
   int res_seen;
   long long last_re_serial;
+
+  // Abort
+  int aborted;
+  long long abort_cycle;
 } slot_rec_t;
 
 typedef struct {
@@ -173,8 +194,20 @@ typedef struct {
   int epoch;
   long long deadline;
   long long serial;
+  long long accept_cycle;
   int32_t y[2 * DN_NANT_LIMIT];
 } re_t;
+
+// Expected output beat and the counts it makes
+typedef struct {
+  int kind;
+  int tdata[8];
+  int tlast;
+  int tuser[5];
+  int tuser_known[5];
+  uint32_t counters;
+  uint32_t irqs;
+} outcome_t;
 
 typedef struct {
   int valid;
@@ -194,12 +227,27 @@ static struct {
   table_t shadow;
   table_t active;
   uint32_t irq_status;
-  long long irq_set_cycle[8];
+  long long irq_set_cycle[NIRQ];
   uint32_t irq_enable;
   int intake_lead;
   uint32_t counter[NCTR];
   int data_unsure;
+  uint32_t counter_unsure;
+  uint32_t irq_unsure;
   int settled;
+
+  // Abort
+  int abort_active;
+  long long abort_cycle;
+  long long abort_limit;
+  long long abort_hold_serial;
+  long long out_stall_cycle;
+  int abort_grace_left;
+  int abort_grace_open;
+  outcome_t either_normal;
+  outcome_t either_aborted;
+  long long either_cycle;
+  int either_open;
 
   // Commit
   int commit_state;
@@ -476,7 +524,12 @@ static void intake_close(slot_rec_t *rec, long long cycle) {
     rec->state[pos] = GRAN_MISSING;
     missing++;
   }
-  if (missing) {
+
+  // The interface does not say whether an abort marks the outstanding granules missing
+  if (missing && rec->aborted) {
+    m.counter_unsure |= 1u << CTR_GRAN_MISSING;
+    m.irq_unsure |= 1u << IRQ_EST_ERROR;
+  } else if (missing) {
     count(CTR_GRAN_MISSING, (uint32_t)missing);
     raise_irq(IRQ_EST_ERROR, cycle);
   }
@@ -523,10 +576,19 @@ static long long intake_deadline(const slot_rec_t *rec) {
   return deadline != NEVER && deadline < rec->open_cycle ? rec->open_cycle : deadline;
 }
 
+static void abort_finish(void);
+static int abort_state(void);
+
 static void advance(long long cycle) {
   slot_rec_t *rec;
 
   commit_advance(cycle);
+
+  // Past its bound with the output ready throughout, an abort must have completed
+  if (m.abort_active && cycle > m.abort_limit && m.out_stall_cycle < m.abort_cycle &&
+      abort_state() < 0) {
+    abort_finish();
+  }
   while ((rec = open_intake()) != NULL) {
     long long deadline = intake_deadline(rec);
     if (deadline > cycle) {
@@ -535,6 +597,89 @@ static void advance(long long cycle) {
     intake_close(rec, deadline);
     rec->timed_close = 1;
   }
+}
+
+// Datapath abort
+
+// Whether an abort is in progress: 1 yes, 0 no, -1 not decided by the interface
+static int abort_state(void) {
+  if (!m.abort_active) {
+    return 0;
+  }
+  if (m.queue_count > 0 && m.queue[m.queue_head].serial <= m.abort_hold_serial) {
+    return 1;
+  }
+  return -1;
+}
+
+static void abort_finish(void) {
+  m.abort_active = 0;
+  count(CTR_ABORT_DONE, 1);
+  m.irq_status |= 1u << IRQ_ABORT_DONE;
+  m.irq_set_cycle[IRQ_ABORT_DONE] = -1;
+}
+
+static void abort_start(long long cycle) {
+  context_t *contexts[2] = {&m.previous, &m.current};
+  int beats = (m.nant + BEAT_LANES - 1) / BEAT_LANES;
+
+  m.abort_active = 1;
+  m.abort_cycle = cycle;
+  m.abort_limit = cycle + ABORT_IDLE_CYCLES;
+  if (m.queue_count > 0) {
+    m.abort_limit += 2LL * m.nrb_max * SC_PER_PRB * beats;
+  }
+  m.abort_grace_left = ABORT_GRACE;
+  m.abort_grace_open = 1;
+
+  // Mark the slots begun before the abort and close their intakes. Take the oldest first, because
+  // a waiting intake opens when the one before it closes.
+  for (int i = 0; i < 2; i++) {
+    slot_rec_t *rec = contexts[i]->valid ? slot_by_serial(contexts[i]->serial) : NULL;
+    if (rec && rec->start_cycle < cycle) {
+      rec->aborted = 1;
+      rec->abort_cycle = cycle;
+      intake_close(rec, cycle);
+    }
+  }
+
+  // Find the last RE that must leave before the abort can complete
+  m.abort_hold_serial = -1;
+  for (int i = ABORT_PIPE_RES; i < m.queue_count; i++) {
+    const re_t *re = &m.queue[(m.queue_head + i) % RE_QUEUE];
+    const slot_rec_t *rec = slot_by_serial(re->slot_serial);
+    if (re->kind == RE_WAITING && rec && rec->aborted && rec->abort_cycle == cycle) {
+      m.abort_hold_serial = re->serial;
+    }
+  }
+}
+
+// Aborted slot still held as a context
+static slot_rec_t *aborted_context(int slot_tag) {
+  context_t *contexts[2] = {&m.current, &m.previous};
+
+  for (int i = 0; i < 2; i++) {
+    slot_rec_t *rec = contexts[i]->valid ? slot_by_serial(contexts[i]->serial) : NULL;
+    if (rec && rec->aborted && rec->slot == slot_tag) {
+      return rec;
+    }
+  }
+  return NULL;
+}
+
+void dn_m_out_stall(long long cycle) { m.out_stall_cycle = cycle; }
+
+void dn_m_abort_done(long long cycle) {
+  advance(cycle);
+  if (!m.abort_active) {
+    return;
+  }
+  if (abort_state() > 0) {
+    model_error("abort reported complete in cycle %lld while REs waiting at the abort remain",
+                cycle);
+    return;
+  }
+  abort_finish();
 }
 
 // Register port
@@ -587,21 +732,43 @@ int dn_m_axil_write(long long cycle, int addr, int data, int strb) {
       }
       return AXI_OKAY;
     case REG_IRQ_STATUS:
-      for (int bit = 0; bit < 8; bit++) {
+      for (int bit = 0; bit < NIRQ; bit++) {
         if (((value & bytes) >> bit) & 1 && m.irq_set_cycle[bit] != cycle) {
           m.irq_status &= ~(1u << bit);
         }
       }
+
+      // A completion in the cycle of the clear would keep the bit
+      if ((value & bytes) >> IRQ_ABORT_DONE & 1 && m.abort_active) {
+        m.irq_unsure |= 1u << IRQ_ABORT_DONE;
+      }
       return AXI_OKAY;
     case REG_IRQ_ENABLE:
-      m.irq_enable = ((m.irq_enable & ~bytes) | (value & bytes)) & 0xFF;
+      m.irq_enable = ((m.irq_enable & ~bytes) | (value & bytes)) & IRQ_ALL;
       return AXI_OKAY;
     case REG_CTR_CLEAR:
       if (value & 1) {
         memset(m.counter, 0, sizeof(m.counter));
         m.data_unsure = m.queue_count > 0;
+        m.counter_unsure = 0;
       }
       return AXI_OKAY;
+    case REG_ABORT: {
+      int state;
+      if (!(value & bytes & 1)) {
+        return AXI_OKAY;
+      }
+      state = abort_state();
+      if (state < 0) {
+        model_error("abort write in cycle %lld while the previous abort may still run", cycle);
+        return AXI_OKAY;
+      }
+      if (state > 0) {
+        return AXI_SLVERR;
+      }
+      abort_start(cycle);
+      return AXI_OKAY;
+    }
     case REG_INTAKE_LEAD:
       m.intake_lead = (int)(((uint32_t)m.intake_lead & ~bytes) | (value & bytes)) & 0xFFFF;
       return AXI_OKAY;
@@ -669,6 +836,12 @@ int dn_m_axil_read(long long cycle, int addr, int *data, int *known) {
         break;
       case REG_INTAKE_LEAD:
         value = (uint32_t)m.intake_lead;
+        break;
+      case REG_ABORT:
+        value = abort_state() > 0;
+        if (abort_state() < 0) {
+          mask = 0xFFFFFFFEu;
+        }
         break;
       default:
         return AXI_SLVERR;
@@ -739,16 +912,18 @@ void dn_m_strobe(long long cycle, int sym_index, int slot_num) {
     int was_open = expired->intake == INTAKE_OPEN;
     intake_close(expired, cycle);
     expired->expire_cycle = cycle;
-    if (expired->last_pos >= 0 && (was_open || expired->res_seen > 0)) {
+
+    // A bank freed by an abort does not expire
+    if (expired->last_pos >= 0 && !expired->aborted && (was_open || expired->res_seen > 0)) {
       m.data_unsure = 1;
-    } else if (expired->last_pos >= 0) {
+    } else if (expired->last_pos >= 0 && !expired->aborted) {
       count(CTR_BANK_EXPIRED, 1);
     }
   }
 
   // A bank still held by slot s - 2 may stall the producer of this slot
   before = slot_by_serial(m.boundary_serial - 2);
-  if (before && before->res_waiting > 0) {
+  if (before && !before->aborted && before->res_waiting > 0) {
     rec->stall_unsure = 1;
   }
 
@@ -772,7 +947,7 @@ static void late_granule(int slot_tag, int alloc, int index, long long first_cyc
   for (long long serial = m.boundary_serial - 2; serial <= m.boundary_serial; serial++) {
     slot_rec_t *rec = slot_by_serial(serial);
     int pos;
-    if (!rec || rec->slot != slot_tag || !rec->timed_close ||
+    if (!rec || rec->aborted || rec->slot != slot_tag || !rec->timed_close ||
         first_cycle > rec->close_cycle + m.guard || !rec->table.alloc[alloc].enable ||
         index >= rec->gran_count[alloc]) {
       continue;
@@ -796,6 +971,13 @@ static void granule_done(long long first_cycle, long long last_cycle, int tuser)
   const alloc_t *d;
   int pos;
   int unsure = 0;
+
+  // Drop a granule of an aborted slot
+  if (aborted_context(slot_tag)) {
+    count(CTR_GRAN_ABORTED, 1);
+    raise_irq(IRQ_EST_ERROR, first_cycle);
+    return;
+  }
 
   // Match the slot tag
   if (current && slot_tag == current->slot && rec != current &&
@@ -928,7 +1110,7 @@ static void queue_push(const re_t *re) {
   m.queue_count++;
 }
 
-static void re_done(int tlast) {
+static void re_done(long long cycle, int tlast) {
   int slot_tag = m.smp_tuser & 0xFF;
   int sym = (m.smp_tuser >> 8) & 0xF;
   int epoch = (m.smp_tuser >> 12) & 0xF;
@@ -942,6 +1124,7 @@ static void re_done(int tlast) {
   re.slot_tag = slot_tag;
   re.sym = sym;
   re.serial = m.re_serial++;
+  re.accept_cycle = cycle;
   memcpy(re.y, m.smp_y, sizeof(re.y));
 
   // Match a slot context
@@ -1040,7 +1223,7 @@ int dn_m_smp_beat(long long cycle, const int *tdata, int tlast, int tuser) {
     return status;
   }
 
-  re_done(tlast);
+  re_done(cycle, tlast);
   m.smp_beat = 0;
   m.smp_re_index = tlast ? 0 : m.smp_re_index + 1;
   return status;
@@ -1074,19 +1257,108 @@ static int re_late(const re_t *re, const slot_rec_t *rec, long long out_cycle) {
   return rec->close_cycle + m.weight_latency < limit ? 0 : -1;
 }
 
-int dn_m_out_next(long long cycle, int *tdata, int *tlast, int *tuser, int *tuser_known) {
+static void outcome_zero(outcome_t *o, const re_t *re, int flags) {
   static const uint32_t no_sinr[DN_NLAYER_LIMIT] = {0};
-  re_t re;
-  slot_rec_t *rec;
+
+  memset(o, 0, sizeof(*o));
+  o->kind = DN_M_OUT_EXACT;
+  o->tlast = re->tlast;
+  for (int i = 0; i < 5; i++) {
+    o->tuser_known[i] = -1;
+  }
+  pack_user(o->tuser, no_sinr, re->epoch, flags, re->alloc, re->sym, re->slot_tag, re->layers);
+}
+
+// Outcome of an RE as if no abort had happened
+static void normal_outcome(const re_t *re, slot_rec_t *rec, long long cycle, outcome_t *o) {
   int late;
   int state;
-  int flags = 0;
+
+  if (re->kind == RE_MISMATCH) {
+    outcome_zero(o, re, FLAG_EPOCH_MISMATCH);
+    o->counters = 1u << CTR_RE_EPOCH;
+    o->irqs = 1u << IRQ_EPOCH_MISMATCH;
+    return;
+  }
+
+  late = rec ? re_late(re, rec, cycle) : -1;
+  state = rec && late == 0 ? rec->state[re->pos] : GRAN_UNSURE;
+
+  // Late, missing or equalized
+  if (late == 1) {
+    outcome_zero(o, re, FLAG_LATE);
+    o->counters = 1u << CTR_RE_LATE;
+    o->irqs = 1u << IRQ_LATE;
+    return;
+  }
+  if (late == 0 && state == GRAN_MISSING) {
+    outcome_zero(o, re, FLAG_EST_MISSING);
+    o->counters = 1u << CTR_RE_MISSING;
+    return;
+  }
+  if (late == 0 && state == GRAN_ACCEPTED) {
+    const dn_granule_t *g = rec->weights[re->pos];
+    int32_t out[2 * DN_NLAYER_LIMIT];
+    int flags = 0;
+    outcome_zero(o, re, 0);
+    dn_equalize(m.nant, re->layers, &g->w[0][0][0], g->wexp, rec->table.out_shift, re->y, out);
+    for (int l = 0; l < DN_NLAYER_LIMIT; l++) {
+      o->tdata[l] = (int)(((uint32_t)out[2 * l] & 0xFFFF) | ((uint32_t)out[2 * l + 1] << 16));
+    }
+    if (g->flags & DN_GFLAG_NEAR_SINGULAR) {
+      flags |= FLAG_NEAR_SINGULAR;
+    }
+    pack_user(o->tuser, g->sinr, re->epoch, flags, re->alloc, re->sym, re->slot_tag, re->layers);
+    o->counters = 1u << CTR_RE_EQUALIZED;
+    return;
+  }
+
+  // Outcome depends on a latency the interface leaves open
+  outcome_zero(o, re, 0);
+  o->kind = DN_M_OUT_AMBIGUOUS;
+  for (int i = 0; i < 4; i++) {
+    o->tuser_known[i] = 0;
+  }
+  o->tuser_known[4] = (int)0xFFFFF00Fu;
+}
+
+static int outcome_take(const outcome_t *o, long long cycle, int *tdata, int *tlast, int *tuser,
+                        int *tuser_known) {
+  count(CTR_RE_OUT, 1);
+  for (int i = 0; i < NCTR; i++) {
+    if (o->counters >> i & 1) {
+      count(i, 1);
+    }
+  }
+  for (int bit = 0; bit < NIRQ; bit++) {
+    if (o->irqs >> bit & 1) {
+      raise_irq(bit, cycle);
+    }
+  }
+  if (o->kind == DN_M_OUT_AMBIGUOUS) {
+    m.data_unsure = 1;
+  }
+  memcpy(tdata, o->tdata, sizeof(o->tdata));
+  memcpy(tuser, o->tuser, sizeof(o->tuser));
+  memcpy(tuser_known, o->tuser_known, sizeof(o->tuser_known));
+  *tlast = o->tlast;
+  return o->kind;
+}
+
+int dn_m_out_next(long long cycle, int *tdata, int *tlast, int *tuser, int *tuser_known) {
+  static const uint32_t no_sinr[DN_NLAYER_LIMIT] = {0};
+  outcome_t outcome;
+  re_t re;
+  slot_rec_t *rec;
 
   advance(cycle);
   memset(tdata, 0, 8 * sizeof(int));
   memset(tuser, 0, 5 * sizeof(int));
   memset(tuser_known, 0, 5 * sizeof(int));
   *tlast = -1;
+  if (m.either_open) {
+    model_error("output beat in cycle %lld before the previous one was resolved", cycle);
+  }
   if (m.queue_count == 0) {
     model_error("output beat in cycle %lld with no RE expected", cycle);
     return DN_M_OUT_NONE;
@@ -1094,75 +1366,66 @@ int dn_m_out_next(long long cycle, int *tdata, int *tlast, int *tuser, int *tuse
   re = m.queue[m.queue_head];
   m.queue_head = (m.queue_head + 1) % RE_QUEUE;
   m.queue_count--;
-  count(CTR_RE_OUT, 1);
 
   // Unknown slot: only the sample's own fields are decided
   if (re.kind == RE_UNKNOWN) {
-    count(CTR_RE_UNKNOWN, 1);
-    raise_irq(IRQ_UNKNOWN_SLOT, cycle);
-    pack_user(tuser, no_sinr, 0, FLAG_UNKNOWN_SLOT, 0, re.sym, re.slot_tag, 0);
+    memset(&outcome, 0, sizeof(outcome));
+    outcome.kind = DN_M_OUT_EXACT;
+    outcome.tlast = -1;
+    outcome.counters = 1u << CTR_RE_UNKNOWN;
+    outcome.irqs = 1u << IRQ_UNKNOWN_SLOT;
+    pack_user(outcome.tuser, no_sinr, 0, FLAG_UNKNOWN_SLOT, 0, re.sym, re.slot_tag, 0);
     for (int i = 0; i < 4; i++) {
-      tuser_known[i] = -1;
+      outcome.tuser_known[i] = -1;
     }
-    tuser_known[4] = 0x0FFF0FF0;
-    return DN_M_OUT_EXACT;
+    outcome.tuser_known[4] = 0x0FFF0FF0;
+    return outcome_take(&outcome, cycle, tdata, tlast, tuser, tuser_known);
   }
 
   rec = slot_by_serial(re.slot_serial);
-  for (int i = 0; i < 5; i++) {
-    tuser_known[i] = -1;
-  }
-  *tlast = re.tlast;
-
-  if (re.kind == RE_MISMATCH) {
-    count(CTR_RE_EPOCH, 1);
-    raise_irq(IRQ_EPOCH_MISMATCH, cycle);
-    pack_user(tuser, no_sinr, re.epoch, FLAG_EPOCH_MISMATCH, re.alloc, re.sym, re.slot_tag,
-              re.layers);
-    return DN_M_OUT_EXACT;
-  }
-
-  if (rec) {
+  if (rec && re.kind == RE_WAITING) {
     rec->res_waiting--;
   }
-  late = rec ? re_late(&re, rec, cycle) : -1;
-  state = rec && late == 0 ? rec->state[re.pos] : GRAN_UNSURE;
-
-  // Late, missing or equalized
-  if (late == 1) {
-    count(CTR_RE_LATE, 1);
-    raise_irq(IRQ_LATE, cycle);
-    pack_user(tuser, no_sinr, re.epoch, FLAG_LATE, re.alloc, re.sym, re.slot_tag, re.layers);
-    return DN_M_OUT_EXACT;
-  }
-  if (late == 0 && state == GRAN_MISSING) {
-    count(CTR_RE_MISSING, 1);
-    pack_user(tuser, no_sinr, re.epoch, FLAG_EST_MISSING, re.alloc, re.sym, re.slot_tag,
-              re.layers);
-    return DN_M_OUT_EXACT;
-  }
-  if (late == 0 && state == GRAN_ACCEPTED) {
-    const dn_granule_t *g = rec->weights[re.pos];
-    int32_t out[2 * DN_NLAYER_LIMIT];
-    dn_equalize(m.nant, re.layers, &g->w[0][0][0], g->wexp, rec->table.out_shift, re.y, out);
-    for (int l = 0; l < DN_NLAYER_LIMIT; l++) {
-      tdata[l] = (int)(((uint32_t)out[2 * l] & 0xFFFF) | ((uint32_t)out[2 * l + 1] << 16));
-    }
-    if (g->flags & DN_GFLAG_NEAR_SINGULAR) {
-      flags |= FLAG_NEAR_SINGULAR;
-    }
-    pack_user(tuser, g->sinr, re.epoch, flags, re.alloc, re.sym, re.slot_tag, re.layers);
-    return DN_M_OUT_EXACT;
+  if (!rec || !rec->aborted) {
+    normal_outcome(&re, rec, cycle, &outcome);
+    return outcome_take(&outcome, cycle, tdata, tlast, tuser, tuser_known);
   }
 
-  // Outcome depends on a latency the interface leaves open
-  m.data_unsure = 1;
-  pack_user(tuser, no_sinr, re.epoch, 0, re.alloc, re.sym, re.slot_tag, re.layers);
-  for (int i = 0; i < 4; i++) {
-    tuser_known[i] = 0;
+  // An aborted slot's RE with a wrong source epoch may carry either flag or both
+  if (re.kind == RE_MISMATCH) {
+    outcome_zero(&outcome, &re, 0);
+    outcome.tuser_known[4] &= ~((FLAG_EPOCH_MISMATCH | FLAG_ABORTED) << 4);
+    m.counter_unsure |= 1u << CTR_RE_EPOCH | 1u << CTR_RE_ABORTED;
+    m.irq_unsure |= 1u << IRQ_EPOCH_MISMATCH;
+    return outcome_take(&outcome, cycle, tdata, tlast, tuser, tuser_known);
   }
-  tuser_known[4] = (int)0xFFFFF00Fu;
-  return DN_M_OUT_AMBIGUOUS;
+
+  // The first REs to leave after the abort may already have been equalized
+  outcome_zero(&outcome, &re, FLAG_ABORTED);
+  outcome.counters = 1u << CTR_RE_ABORTED;
+  if (m.abort_grace_open && m.abort_grace_left > 0 && re.accept_cycle < rec->abort_cycle) {
+    normal_outcome(&re, rec, cycle, &m.either_normal);
+    m.either_aborted = outcome;
+    m.either_cycle = cycle;
+    m.either_open = 1;
+    return DN_M_OUT_EITHER;
+  }
+  m.abort_grace_open = 0;
+  return outcome_take(&outcome, cycle, tdata, tlast, tuser, tuser_known);
+}
+
+int dn_m_out_resolve(int aborted, int *tdata, int *tlast, int *tuser, int *tuser_known) {
+  if (!m.either_open) {
+    model_error("output resolved with no open choice");
+    return DN_M_OUT_NONE;
+  }
+  m.either_open = 0;
+  if (aborted) {
+    m.abort_grace_open = 0;
+    return outcome_take(&m.either_aborted, m.either_cycle, tdata, tlast, tuser, tuser_known);
+  }
+  m.abort_grace_left--;
+  return outcome_take(&m.either_normal, m.either_cycle, tdata, tlast, tuser, tuser_known);
 }
 
 int dn_m_out_pending(void) { return m.queue_count; }
@@ -1182,14 +1445,22 @@ int dn_m_counter(int index, int *known) {
     return 0;
   }
   *known = index >= CTR_SHADOW_LOCKED && index <= CTR_COMMIT_REJECTED ? -1 : 0;
-  if (data_known()) {
+  if (data_known() || (index == CTR_ABORT_DONE && !m.abort_active)) {
     *known = -1;
+  }
+  if (m.counter_unsure >> index & 1 || (index == CTR_ABORT_DONE && m.abort_active)) {
+    *known = 0;
   }
   return (int)m.counter[index];
 }
 
 int dn_m_irq_status(int *known) {
-  *known = data_known() ? 0xFF : IRQ_CONTROL_MASK;
+  uint32_t bits = data_known() ? IRQ_ALL : IRQ_CONTROL_MASK;
+
+  if (!m.abort_active) {
+    bits |= 1u << IRQ_ABORT_DONE;
+  }
+  *known = (int)(bits & ~m.irq_unsure & ~(m.abort_active ? 1u << IRQ_ABORT_DONE : 0));
   return (int)m.irq_status;
 }
 
@@ -1214,13 +1485,23 @@ void dn_m_reset(void) {
   table_reset(&m.active);
   m.irq_status = 0;
   m.irq_enable = 0;
-  for (int bit = 0; bit < 8; bit++) {
+  for (int bit = 0; bit < NIRQ; bit++) {
     m.irq_set_cycle[bit] = -1;
   }
   m.intake_lead = LEAD_RESET;
   memset(m.counter, 0, sizeof(m.counter));
   m.data_unsure = 0;
+  m.counter_unsure = 0;
+  m.irq_unsure = 0;
   m.settled = 0;
+  m.abort_active = 0;
+  m.abort_cycle = -1;
+  m.abort_limit = -1;
+  m.abort_hold_serial = -1;
+  m.out_stall_cycle = -1;
+  m.abort_grace_left = 0;
+  m.abort_grace_open = 0;
+  m.either_open = 0;
   m.commit_state = COMMIT_IDLE;
   m.commit_cycle = 0;
   m.commit_code = 0;

@@ -21,7 +21,10 @@ extern "C" {
 //   import "DPI-C" function int dn_m_est_beat(input longint cycle, input int tdata[16], input int tlast, input int tuser);
 //   import "DPI-C" function int dn_m_smp_beat(input longint cycle, input int tdata[16], input int tlast, input int tuser);
 //   import "DPI-C" function int dn_m_out_next(input longint cycle, output int tdata[8], output int tlast, output int tuser[5], output int tuser_known[5]);
+//   import "DPI-C" function int dn_m_out_resolve(input int aborted, output int tdata[8], output int tlast, output int tuser[5], output int tuser_known[5]);
 //   import "DPI-C" function int dn_m_out_pending();
+//   import "DPI-C" function void dn_m_out_stall(input longint cycle);
+//   import "DPI-C" function void dn_m_abort_done(input longint cycle);
 //   import "DPI-C" function void dn_m_settle(input longint cycle);
 //   import "DPI-C" function int dn_m_counter(input int index, output int known);
 //   import "DPI-C" function int dn_m_irq_status(output int known);
@@ -63,6 +66,18 @@ extern "C" {
 // masked TUSER must match, and DN_M_OUT_AMBIGUOUS when only the RE's identity
 // (slot, symbol, allocation, layers) is decided.
 //
+// An RE of an aborted slot that may still carry its normal outcome returns
+// DN_M_OUT_EITHER with nothing decided. Call dn_m_out_resolve at once with 1
+// when the beat carries ABORTED and 0 when not, and compare the beat with what
+// it returns as for dn_m_out_next.
+//
+// dn_m_out_stall is called for every cycle with m_axis_eq_tready low, because
+// the abort bound holds only while the output is ready. dn_m_abort_done
+// reports that the block showed a completed abort by the given cycle (ABORT
+// read 0 or interrupt 8), which the model cannot place itself once the output
+// has stalled. A write to ABORT while the model cannot tell whether the
+// previous abort has completed is an error.
+//
 // dn_m_settle declares that no sample, estimate or output beat is in flight
 // since the given cycle. Counters and interrupt bits are then decided.
 //
@@ -77,6 +92,7 @@ extern "C" {
 #define DN_M_OUT_NONE 0
 #define DN_M_OUT_EXACT 1
 #define DN_M_OUT_AMBIGUOUS 2
+#define DN_M_OUT_EITHER 3
 
 int dn_m_init(int nant, int nlayer, int nrb_max);
 void dn_m_reset(void);
@@ -88,7 +104,10 @@ int dn_m_axil_read(long long cycle, int addr, int *data, int *known);
 int dn_m_est_beat(long long cycle, const int *tdata, int tlast, int tuser);
 int dn_m_smp_beat(long long cycle, const int *tdata, int tlast, int tuser);
 int dn_m_out_next(long long cycle, int *tdata, int *tlast, int *tuser, int *tuser_known);
+int dn_m_out_resolve(int aborted, int *tdata, int *tlast, int *tuser, int *tuser_known);
 int dn_m_out_pending(void);
+void dn_m_out_stall(long long cycle);
+void dn_m_abort_done(long long cycle);
 void dn_m_settle(long long cycle);
 int dn_m_counter(int index, int *known);
 int dn_m_irq_status(int *known);

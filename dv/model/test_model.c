@@ -84,7 +84,7 @@ static void test_registers(void) {
   reg_write(0x104, -1);
   check("desc word 1 fields", reg_read(0x104, NULL), 0x1FF);
   reg_write(0x024, 0x1FF);
-  check("IRQ_ENABLE", reg_read(0x024, NULL), 0xFF);
+  check("IRQ_ENABLE", reg_read(0x024, NULL), 0x1FF);
 }
 
 // Commit validation, lock and apply
@@ -362,6 +362,7 @@ static void test_datapath(void) {
   dn_m_settle(now);
   check("RE out", dn_m_counter(0, &value), 48 + 300 + 48);
   check("RE out known", value, -1);
+  check("equalized", dn_m_counter(16, &value), 48);
   check("uncovered", dn_m_counter(1, &value), 2 * 252);
   check("unknown", dn_m_counter(4, &value), 300);
   check("epoch", dn_m_counter(3, &value), 48);
@@ -412,10 +413,156 @@ static void test_datapath(void) {
   check("late irq", dn_m_irq_status(&value) & 0x04, 0x04);
 }
 
+// Datapath abort
+
+// Check the covered REs of one symbol from the given one on
+static void check_aborted(const char *name, int slot, int sym, int first) {
+  int tdata[8], tuser[5], known[5], tlast;
+  char label[96];
+
+  for (int re = first; re < 48; re++) {
+    snprintf(label, sizeof(label), "%s RE %d status", name, re);
+    check(label, dn_m_out_next(now++, tdata, &tlast, tuser, known), DN_M_OUT_EXACT);
+    snprintf(label, sizeof(label), "%s RE %d", name, re);
+    check(label, tdata[0] | tdata[1] | tuser[0], 0);
+    check(label, tuser[4] >> 4 & 0xFF, 0x20);
+    check(label, tuser[4] >> 16 & 0xFFF, sym | slot << 4);
+    check(label, tlast, re == 23 || re == 47);
+  }
+}
+
+static void test_abort(void) {
+  const expect_t normal[3] = {
+      {0, 1, 5000, 0xFF, 1, 0}, {0, 1, 5000, 0xFF, 2, 0}, {1, 2, 3000, 0x0F, 3, 0}};
+  int tdata[8], tuser[5], known[5], tlast;
+  int value;
+  int mask;
+
+  printf("abort\n");
+  dn_m_init(NANT, NLAYER, NRB);
+  dn_m_set_latency(1000, 16);
+
+  // Abort with no slot begun completes within the idle bound
+  now = 50;
+  check("idle abort", reg_write(0x02C, 1), 0);
+  check("idle abort undecided", reg_read(0x02C, &mask) & mask, 0);
+  check("idle abort mask", mask, (int)0xFFFFFFFEu);
+  now = 50 + 513;
+  check("idle abort done", reg_read(0x02C, &mask), 0);
+  check("idle abort decided", mask, -1);
+  check("idle abort counted", dn_m_counter(19, &value), 1);
+  check("idle abort irq", dn_m_irq_status(&value) & 0x100, 0x100);
+  check("idle abort irq known", value & 0x100, 0x100);
+  reg_write(0x020, 0x100);
+  check("irq 8 cleared", dn_m_irq_status(&value) & 0x100, 0);
+
+  now = 100;
+  configure_slot_table();
+  now = 200;
+  boundary(5);
+
+  // Two symbols wait, more than the pipeline can hold
+  now = 300;
+  send_granule(5, 1, 0, 0, 1);
+  send_granule(5, 1, 0, 1, 2);
+  send_granule(5, 1, 1, 0, 3);
+  send_symbol(5, 3, 1);
+  send_symbol(5, 4, 1);
+  check("waiting", dn_m_out_pending(), 96);
+  now = 1000;
+  check("abort read before", reg_read(0x02C, &mask), 0);
+  check("abort accepted", reg_write(0x02C, 1), 0);
+  now++;
+  check("abort in progress", reg_read(0x02C, &mask), 1);
+  check("abort in progress known", mask, -1);
+  check("abort during abort", reg_write(0x02C, 1), 2);
+  check("abort without lane 0", dn_m_axil_write(now, 0x02C, 1, 0xE), 0);
+  check("done undecided", dn_m_counter(19, &value) == 1 && value == 0, 1);
+
+  // The first REs may be equalized, and after the first aborted one none may be
+  for (int re = 0; re < 3; re++) {
+    check("grace", dn_m_out_next(now, tdata, &tlast, tuser, known), DN_M_OUT_EITHER);
+    check("grace normal", dn_m_out_resolve(0, tdata, &tlast, tuser, known), DN_M_OUT_EXACT);
+    check("grace flags", tuser[4] >> 4 & 0xFF, 0);
+    now++;
+  }
+  check("grace ends", dn_m_out_next(now, tdata, &tlast, tuser, known), DN_M_OUT_EITHER);
+  check("grace aborted", dn_m_out_resolve(1, tdata, &tlast, tuser, known), DN_M_OUT_EXACT);
+  check("grace aborted flags", tuser[4] >> 4 & 0xFF, 0x20);
+  now++;
+  check("still waiting", reg_read(0x02C, &mask), 1);
+  check_aborted("aborted", 5, 3, 4);
+  check_aborted("aborted", 5, 4, 0);
+
+  // With the output ready throughout, the abort has completed by its bound
+  now = 1000 + 2 * NRB * 12 + 512 + 1;
+  check("abort done", reg_read(0x02C, &mask), 0);
+  check("abort done known", mask, -1);
+  check("abort done again", reg_write(0x02C, 0), 0);
+
+  // Granules and samples of the aborted slot after completion
+  send_granule(5, 1, 1, 0, 3);
+  send_symbol(5, 5, 1);
+  check_aborted("after", 5, 5, 0);
+  dn_m_settle(now);
+  check("equalized", dn_m_counter(16, &value), 3);
+  check("aborted", dn_m_counter(17, &value), 1 + 44 + 48 + 48);
+  check("aborted granules", dn_m_counter(18, &value), 1);
+  check("aborts done", dn_m_counter(19, &value), 2);
+  check("aborts done known", value, -1);
+  check("granules accepted", dn_m_counter(6, &value), 3);
+  check("irq 8", dn_m_irq_status(&value) & 0x110, 0x110);
+
+  // The next slot runs normally
+  now = 20000;
+  boundary(6);
+  now = 20100;
+  send_granule(6, 1, 0, 0, 1);
+  send_granule(6, 1, 0, 1, 2);
+  send_granule(6, 1, 1, 0, 3);
+  send_symbol(6, 2, 1);
+  check_symbol("after abort", 6, 2, 1, normal, 0);
+
+  // A stalled output leaves the completion to the block
+  now = 30000;
+  check("stalled abort", reg_write(0x02C, 1), 0);
+  dn_m_out_stall(30010);
+  now = 31000;
+  reg_read(0x02C, &mask);
+  check("stalled abort undecided", mask, (int)0xFFFFFFFEu);
+  dn_m_counter(19, &value);
+  check("stalled count undecided", value, 0);
+  dn_m_abort_done(now);
+  check("stalled abort done", reg_read(0x02C, &mask), 0);
+  check("stalled count", dn_m_counter(19, &value), 3);
+
+  // An abort in a boundary cycle spares the slot that starts there
+  now = 40000;
+  check("boundary abort", reg_write(0x02C, 1), 0);
+  boundary(7);
+  now = 40100;
+  send_granule(7, 1, 0, 0, 1);
+  send_granule(7, 1, 0, 1, 2);
+  send_granule(7, 1, 1, 0, 3);
+  send_symbol(7, 1, 1);
+  check_symbol("boundary abort", 7, 1, 1, normal, 0);
+  send_symbol(6, 3, 1);
+  check_aborted("previous slot", 6, 3, 0);
+
+  // Reset ends an abort
+  now = 50000;
+  reg_write(0x02C, 1);
+  dn_m_reset();
+  check("reset ends abort", reg_read(0x02C, &mask), 0);
+  check("reset ends abort known", mask, -1);
+  check("model errors", dn_m_errors(), 0);
+}
+
 int main(void) {
   test_registers();
   test_commit();
   test_datapath();
+  test_abort();
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }
