@@ -99,6 +99,7 @@ class tb_env;
         longint cycle = state.cycle();
         model.check_epoch(cycle);
         model.sample(cycle);
+        if (model.abort_accepted) sb.abort(cycle);
         if (slot_index >= 0) begin
           state.check(ctl.active_epoch == 4'(epoch), $sformatf(
                       "active_epoch %0d, expected %0d", ctl.active_epoch, epoch));
@@ -251,13 +252,14 @@ class tb_env;
     end
     axil.read_check(REG_COMMIT_STATUS, value);
     axil.read_check(REG_IRQ_STATUS, value);
-    $display("[%0d] interrupt status 0x%02h", state.cycle(), value[7:0]);
+    $display("[%0d] interrupt status 0x%03h", state.cycle(), value[IRQ_W-1:0]);
   endtask
 
   // Compare the counters with the expected tallies
   task check_counters(bit check_missing = 1'b1);
     logic [31:0] value;
-    longint open_gran = 0;
+    longint open_gran = sb.missing_slack;
+    string open_counters = "";
     foreach (sb.recs[i]) open_gran += sb.recs[i].count_unresolved();
     model.settle(state.cycle());
     for (int i = 0; i < NCTR; i++) begin
@@ -273,8 +275,11 @@ class tb_env;
         state.check(value == sb.ctr[i], $sformatf(
                     "counter %0d is %0d, expected %0d", i, value, sb.ctr[i]));
       end
-      model.check_counter(i, value);
+      if (!model.check_counter(i, value)) open_counters = {open_counters, $sformatf(" %0d", i)};
       $display("[%0d] counter %0d = %0d", state.cycle(), i, value);
+    end
+    if (open_counters != "") begin
+      $display("[%0d] counters left open by the model:%s", state.cycle(), open_counters);
     end
     check_registers();
   endtask

@@ -18,10 +18,15 @@ class tb_model_check;
   int rresp_due[$];
   int rdata_due[$];
   int rknown_due[$];
+  int raddr_due[$];
+  longint rcycle_due[$];
+  bit abort_accepted;
 
   longint exact;
   longint ambiguous;
   longint epoch_checks;
+  longint either;
+  int ambiguous_by_slot[int];
 
   function new(tb_run_state state, virtual tb_ctl_if ctl, virtual tb_axil_if axil,
                virtual tb_axis_if smp, virtual tb_axis_if est, virtual tb_axis_if out, int nant,
@@ -43,6 +48,8 @@ class tb_model_check;
     rresp_due.delete();
     rdata_due.delete();
     rknown_due.delete();
+    raddr_due.delete();
+    rcycle_due.delete();
   endfunction
 
   function void model_ok(int rc, string what);
@@ -56,10 +63,13 @@ class tb_model_check;
     int data, known, rc;
 
     // Register reads, then writes
+    abort_accepted = 1'b0;
     if (axil.arvalid && axil.arready) begin
       rresp_due.push_back(dn_m_axil_read(cycle, int'(axil.araddr), data, known));
       rdata_due.push_back(data);
       rknown_due.push_back(known);
+      raddr_due.push_back(int'(axil.araddr));
+      rcycle_due.push_back(cycle);
     end
     if (axil.awvalid && axil.awready) begin
       aw_seen = 1'b1;
@@ -71,9 +81,12 @@ class tb_model_check;
       w_strb = axil.wstrb;
     end
     if (aw_seen && w_seen) begin
-      bresp_due.push_back(dn_m_axil_write(cycle, int'(aw_addr), int'(w_data), int'(w_strb)));
+      rc = dn_m_axil_write(cycle, int'(aw_addr), int'(w_data), int'(w_strb));
+      model_ok(0, "a register write");
+      bresp_due.push_back(rc);
+      abort_accepted = aw_addr == REG_ABORT && w_data[0] && w_strb[0] && rc == int'(AXI_OKAY);
       aw_seen = 1'b0;
-      w_seen  = 1'b0;
+      w_seen = 1'b0;
     end
 
     // Estimate and sample beats
@@ -92,6 +105,7 @@ class tb_model_check;
 
     if (ctl.sym_strobe) dn_m_strobe(cycle, int'(ctl.sym_index), int'(ctl.slot_num));
     if (out.tvalid && out.tready) check_out(cycle);
+    if (!out.tready) dn_m_out_stall(cycle);
 
     // Responses
     if (axil.bvalid && axil.bready) begin
@@ -103,11 +117,17 @@ class tb_model_check;
       end
     end
     if (axil.rvalid && axil.rready) begin
-      int want_resp, want_data, mask;
+      int want_resp, want_data, mask, addr;
+      longint accepted;
       state.check(rresp_due.size() > 0, "read response with no read");
       want_resp = rresp_due.pop_front();
       want_data = rdata_due.pop_front();
       mask = rknown_due.pop_front();
+      addr = raddr_due.pop_front();
+      accepted = rcycle_due.pop_front();
+
+      // An ABORT read of 0 that the model left open places the completion for it
+      if (addr == int'(REG_ABORT) && !mask[0] && !axil.rdata[0]) dn_m_abort_done(accepted);
       state.check(int'(axil.rresp) == want_resp, $sformatf(
                   "rresp %0d, model expects %0d", axil.rresp, want_resp));
       state.check(
@@ -132,6 +152,13 @@ class tb_model_check;
     logic [159:0] want_user;
     logic [159:0] user_mask;
     int kind = dn_m_out_next(cycle, data, last, user, mask);
+    dn_out_user_t got = dn_out_user_t'(out.tuser);
+
+    // Either outcome is allowed, so the beat tells the model which one the block took
+    if (kind == DN_M_OUT_EITHER) begin
+      either++;
+      kind = dn_m_out_resolve(int'(got.flags[FLAG_ABORTED]), data, last, user, mask);
+    end
 
     // The output return codes are not error codes, so only the model's own error count is read
     model_ok(0, "an output beat");
@@ -153,6 +180,8 @@ class tb_model_check;
       end
     end else begin
       ambiguous++;
+      if (ambiguous_by_slot.exists(int'(got.slot))) ambiguous_by_slot[int'(got.slot)]++;
+      else ambiguous_by_slot[int'(got.slot)] = 1;
     end
   endfunction
 
@@ -161,12 +190,13 @@ class tb_model_check;
     dn_m_settle(cycle);
   endfunction
 
-  function void check_counter(int index, logic [31:0] value);
+  // Return 0 when the model leaves the counter open
+  function bit check_counter(int index, logic [31:0] value);
     int known;
     int want = dn_m_counter(index, known);
-    if (known != 0) begin
-      state.check(value == want, $sformatf(
-                  "counter %0d is %0d, model expects %0d", index, value, want));
-    end
+    if (known == 0) return 1'b0;
+    state.check(value == want, $sformatf(
+                "counter %0d is %0d, model expects %0d", index, value, want));
+    return 1'b1;
   endfunction
 endclass

@@ -66,6 +66,7 @@ package tb_pkg;
   localparam int DN_M_ERROR = 2;
   localparam int DN_M_OUT_NONE = 0;
   localparam int DN_M_OUT_EXACT = 1;
+  localparam int DN_M_OUT_EITHER = 3;
 
   import "DPI-C" function int dn_m_init(
     input int nant,
@@ -114,7 +115,16 @@ package tb_pkg;
     output int tuser[5],
     output int tuser_known[5]
   );
+  import "DPI-C" function int dn_m_out_resolve(
+    input int aborted,
+    output int tdata[8],
+    output int tlast,
+    output int tuser[5],
+    output int tuser_known[5]
+  );
   import "DPI-C" function int dn_m_out_pending();
+  import "DPI-C" function void dn_m_out_stall(input longint cycle);
+  import "DPI-C" function void dn_m_abort_done(input longint cycle);
   import "DPI-C" function void dn_m_settle(input longint cycle);
   import "DPI-C" function int dn_m_counter(
     input  int index,
@@ -155,6 +165,8 @@ package tb_pkg;
   `include "tb_test_commit.svh"
   `include "tb_test_epoch.svh"
   `include "tb_test_reset.svh"
+  `include "tb_test_abort.svh"
+  `include "tb_test_irq.svh"
 endpackage
 
 // verilator lint_on VARHIDDEN

@@ -9,5 +9,6 @@ class tb_re_item;
   int alloc;
   int pos;
   longint sym_start;
+  longint accepted;
   tb_re re;
 endclass

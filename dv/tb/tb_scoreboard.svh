@@ -13,6 +13,13 @@ class tb_scoreboard;
   // Intake lead register as last written
   int intake_lead;
 
+  // Latest abort, the REs that may still leave with their normal outcome, and the granules that
+  // the abort may or may not have counted missing
+  longint abort_cycle;
+  int grace_left;
+  bit grace_open;
+  longint missing_slack;
+
   // Test plans keyed by slot index
   bit plan_late[longint][int];
   bit plan_skip[longint][int];
@@ -44,10 +51,33 @@ class tb_scoreboard;
     late_delay_min = -1;
     late_delay_max = -1;
     intake_lead = int'(LEAD_RESET);
+    abort_cycle = -1;
+    grace_open = 1'b0;
+    missing_slack = 0;
   endfunction
 
   function void clear_counters();
     foreach (ctr[i]) ctr[i] = 0;
+    missing_slack = 0;
+  endfunction
+
+  // Abort the current and previous slots
+  function void abort(longint cycle);
+    for (int i = recs.size() - 1; i >= 0 && i >= recs.size() - 2; i--) begin
+      recs[i].aborted = 1'b1;
+      recs[i].abort_cycle = cycle;
+      missing_slack += recs[i].close_intake();
+    end
+    abort_cycle = cycle;
+    grace_left = 16;
+    grace_open = 1'b1;
+    $display("[%0d] abort of slots%s", cycle, aborted_slots());
+  endfunction
+
+  function string aborted_slots();
+    string text = "";
+    foreach (recs[i]) if (recs[i].aborted) text = {text, $sformatf(" %0d", recs[i].slot_num)};
+    return text;
   endfunction
 
   function tb_slot_rec current();
@@ -121,6 +151,10 @@ class tb_scoreboard;
       state.check(!(ahead >= 1 && ahead <= 127), $sformatf(
                   "estimate for slot %0d accepted before its slot began", g.slot_tag));
       ctr[CTR_GRAN_OLD]++;
+      return;
+    end
+    if (rec.aborted) begin
+      ctr[CTR_GRAN_ABORTED]++;
       return;
     end
     if (rec.intake_closed) begin
@@ -199,6 +233,7 @@ class tb_scoreboard;
     item.src_epoch = src_epoch;
     item.sc = sc;
     item.sym_start = sym_start;
+    item.accepted = state.cycle();
     item.re = re;
     item.alloc = -1;
     item.pos = -1;
@@ -256,6 +291,7 @@ class tb_scoreboard;
     want.alloc = 4'(item.alloc);
     want.epoch = 4'(item.rec.epoch);
     want_last = (item.sc == item.rec.cfg.last_sc(item.alloc));
+    if (item.rec.aborted && check_aborted(item, data, got, last, where)) return;
     reason = expected_reason(item, where);
     ctr[CTR_RE_OUT]++;
 
@@ -291,6 +327,8 @@ class tb_scoreboard;
           if (l < layers) want.sinr[l] = 16'(res.sinr[l]);
         end
         want.flags[FLAG_NEAR_SINGULAR] = res.flags[0];
+        ctr[CTR_RE_EQUALIZED]++;
+        item.rec.equalized++;
         if (accuracy_on) accumulate(item, res, layers, data, got);
       end
     endcase
@@ -313,6 +351,46 @@ class tb_scoreboard;
                 ));
     state.check(last == want_last, $sformatf("%s: tlast %0d, expected %0d", where, last, want_last
                 ));
+  endfunction
+
+  // Check an RE of an aborted slot and return 1, or return 0 when it may keep its normal outcome
+  function bit check_aborted(tb_re_item item, logic [255:0] data, dn_out_user_t got, logic last,
+                             string where);
+    logic [FLAG_W-1:0] allowed = FLAG_W'(1 << FLAG_ABORTED);
+    if (!got.flags[FLAG_ABORTED]) begin
+      state.check(grace_open && grace_left > 0 && item.accepted < item.rec.abort_cycle, $sformatf(
+                  "%s: left after the abort of cycle %0d without ABORTED", where, abort_cycle));
+      grace_left--;
+      return 1'b0;
+    end
+    grace_open = 1'b0;
+
+    // The interface leaves open whether a wrong source epoch is flagged beside ABORTED
+    if (item.src_epoch != item.rec.epoch) allowed[FLAG_EPOCH_MISMATCH] = 1'b1;
+    ctr[CTR_RE_OUT]++;
+    ctr[CTR_RE_ABORTED]++;
+    if (got.flags[FLAG_EPOCH_MISMATCH]) ctr[CTR_RE_EPOCH]++;
+    state.check(data == '0 && got.sinr == '0 && (got.flags & ~allowed) == '0, $sformatf(
+                "%s: aborted RE with flags 0x%02h data %0s sinr %0s",
+                where,
+                got.flags,
+                data == '0 ? "zero" : "nonzero",
+                got.sinr == '0 ? "zero" : "nonzero"
+                ));
+    state.check(got.layers == 4'(item.rec.cfg.layers[item.alloc]) && got.slot == 8'(item.slot_tag)
+                && got.sym == 4'(item.sym) && got.alloc == 4'(item.alloc)
+                && got.epoch == 4'(item.rec.epoch), $sformatf(
+                "%s: aborted RE tuser names slot %0d sym %0d alloc %0d epoch %0d layers %0d",
+                where,
+                got.slot,
+                got.sym,
+                got.alloc,
+                got.epoch,
+                got.layers
+                ));
+    state.check(last == (item.sc == item.rec.cfg.last_sc(item.alloc)), $sformatf(
+                "%s: aborted RE tlast %0d", where, last));
+    return 1'b1;
   endfunction
 
   // Decide how an RE must leave: 0 equalized, else the flag that zeroes it

@@ -16,6 +16,9 @@ class tb_slot_rec;
   int last_pos;
   longint last_beat;
   bit intake_closed;
+  bit aborted;
+  longint abort_cycle;
+  longint equalized;
 
   function new(longint index, int slot_num, int epoch, longint boundary, tb_slot_cfg cfg);
     int pos = 0;

@@ -207,6 +207,14 @@ module tb_top
         automatic tb_test_reset t = new(env, name);
         test = t;
       end
+      "abort": begin
+        automatic tb_test_abort t = new(env, name);
+        test = t;
+      end
+      "irq": begin
+        automatic tb_test_irq t = new(env, name);
+        test = t;
+      end
       default: $fatal(1, "unknown test %s", name);
     endcase
 
