@@ -913,11 +913,14 @@ void dn_m_strobe(long long cycle, int sym_index, int slot_num) {
     intake_close(expired, cycle);
     expired->expire_cycle = cycle;
 
-    // A bank freed by an abort does not expire
+    // A bank freed by an abort does not expire. The interface does not say whether a slot with
+    // no accepted granule holds a bank.
     if (expired->last_pos >= 0 && !expired->aborted && (was_open || expired->res_seen > 0)) {
       m.data_unsure = 1;
     } else if (expired->last_pos >= 0 && !expired->aborted) {
       count(CTR_BANK_EXPIRED, 1);
+    } else if (!expired->aborted) {
+      m.counter_unsure |= 1u << CTR_BANK_EXPIRED;
     }
   }
 

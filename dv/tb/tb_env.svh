@@ -99,7 +99,11 @@ class tb_env;
         longint cycle = state.cycle();
         model.check_epoch(cycle);
         model.sample(cycle);
-        if (model.abort_accepted) sb.abort(cycle);
+        if (model.abort_accepted) begin
+          sb.abort(cycle);
+          $display("[%0d] abort accepted at sample beat %0d of an RE, estimate beat %0d of a granule",
+                   cycle, smp_mon.beat, est_mon.beat);
+        end
         if (slot_index >= 0) begin
           state.check(ctl.active_epoch == 4'(epoch), $sformatf(
                       "active_epoch %0d, expected %0d", ctl.active_epoch, epoch));

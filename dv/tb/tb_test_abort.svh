@@ -75,8 +75,8 @@ class tb_test_abort extends tb_test;
   task request_abort(output longint t, input logic [1:0] expect_resp = AXI_OKAY);
     env.axil.write_check(REG_ABORT, 32'd1, expect_resp, 0);
     t = env.axil.last_write_cycle;
-    $display("[%0d] abort written in cycle %0d with %0d REs in flight, sample beat %0d of an RE",
-             env.state.cycle(), t, env.sb.expected.size(), env.smp_mon.beat);
+    $display("[%0d] abort written in cycle %0d, %0d REs in flight", env.state.cycle(), t,
+             env.sb.expected.size());
   endtask
 
   // Poll ABORT until it reads 0, and check the drain bound when the output stayed ready
@@ -102,6 +102,7 @@ class tb_test_abort extends tb_test;
     env.axil.read_check(REG_IRQ_STATUS, value);
     env.state.check(value[IRQ_ABORT_DONE], $sformatf(
                     "interrupt status 0x%03h lacks the abort bit after completion", value));
+    env.axil.write_check(REG_IRQ_STATUS, 32'(1 << IRQ_ABORT_DONE));
     stall = longest_stall(t, done);
     env.state.check(stall <= 64, $sformatf(
                     "estimate input held for %0d cycles during the abort of cycle %0d", stall, t));
@@ -210,10 +211,12 @@ class tb_test_abort extends tb_test;
     join_none
     boundary = env.strobe.next_boundary();
 
-    // Measure how many cycles the slave takes to accept a write issued now
+    // Measure how many cycles the slave takes to accept a write issued from an idle port
+    env.state.wait_cycles(4);
     latency = env.state.cycle();
     env.axil.write_check(REG_IRQ_ENABLE, 32'(1 << IRQ_ABORT_DONE), AXI_OKAY, 0);
     latency = env.axil.last_write_cycle - latency;
+    env.state.wait_cycles(4);
     env.state.wait_until(boundary - latency);
     request_abort(t);
     env.state.check(t == boundary, $sformatf("abort landed in cycle %0d, not on the boundary %0d",
@@ -235,7 +238,7 @@ class tb_test_abort extends tb_test;
     tb_slot_cfg cfg = split_cfg();
     tb_granule list[$];
     logic [31:0] value;
-    longint t, done;
+    longint t, refused, done;
     int tag;
 
     abort_and_wait(1'b1, 1'b1);
@@ -253,7 +256,7 @@ class tb_test_abort extends tb_test;
     request_abort(t);
     env.axil.read_check(REG_ABORT, value);
     env.state.check(value == 32'd1, $sformatf("ABORT reads 0x%08h during the abort", value));
-    request_abort(t, AXI_SLVERR);
+    request_abort(refused, AXI_SLVERR);
     env.out_mon.ready_pct = 100;
     wait_done(t, 1'b0, 1'b0, done);
     env.drain();

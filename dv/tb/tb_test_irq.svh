@@ -5,18 +5,31 @@ class tb_test_irq extends tb_test;
   tb_slot_cfg cfg;
   tb_granule list[$];
   int write_latency;
+  int sources;
 
   function new(tb_env env, string name);
     super.new(env, name);
+    if (!$value$plusargs("sources=%h", sources)) sources = int'(ALL_SOURCES);
   endfunction
 
   // Write the status register so that the write is accepted in a given cycle
   task clear_at(int bit_index, longint target);
+    measure_latency();
     env.state.check(env.state.cycle() < target - write_latency, "no time left to place the clear");
     env.state.wait_until(target - write_latency);
     env.axil.write_check(REG_IRQ_STATUS, 32'(1 << bit_index), AXI_OKAY, 0);
     env.state.check(env.axil.last_write_cycle == target, $sformatf(
                     "status clear landed in cycle %0d, not %0d", env.axil.last_write_cycle, target));
+  endtask
+
+  // Measure how many cycles the slave takes to accept a write issued from an idle port
+  task measure_latency();
+    longint start;
+    env.state.wait_cycles(4);
+    start = env.state.cycle();
+    env.axil.write_check(REG_IRQ_ENABLE, 32'd0, AXI_OKAY, 0);
+    write_latency = int'(env.axil.last_write_cycle - start);
+    env.state.wait_cycles(4);
   endtask
 
   task read_status(output logic [31:0] value);
@@ -201,21 +214,16 @@ class tb_test_irq extends tb_test;
         IRQ_ABORT_DONE,
         IRQ_LATE
     };
-    longint start;
 
     // One allocation with no noise for the near-singular granule, one regular
     cfg = base_cfg();
     cfg.set_alloc(0, 2, 1, 0, 4, 0, all_antennas());
     cfg.set_alloc(1, layers, 2, 4, env.nrb_max - 4, stim.noise_for(snr_db), all_antennas());
     setup();
-
-    // Measure how many cycles the slave takes to accept a write issued now
-    start = env.state.cycle();
-    env.axil.write_check(REG_IRQ_ENABLE, 32'd0, AXI_OKAY, 0);
-    write_latency = int'(env.axil.last_write_cycle - start);
     env.strobe.start(first_slot, 20);
 
     foreach (order[i]) begin
+      if (!sources[order[i]]) continue;
       check_source(order[i]);
       if (order[i] == IRQ_COMMIT_APPLIED || order[i] == IRQ_COMMIT_REJECTED) begin
         check_same_cycle(order[i]);
