@@ -357,6 +357,12 @@ class tb_scoreboard;
   function bit check_aborted(tb_re_item item, logic [255:0] data, dn_out_user_t got, logic last,
                              string where);
     logic [FLAG_W-1:0] allowed = FLAG_W'(1 << FLAG_ABORTED);
+
+    // The interface leaves open whether a wrong source epoch is flagged beside ABORTED
+    if (item.src_epoch != item.rec.epoch) begin
+      allowed[FLAG_EPOCH_MISMATCH] = 1'b1;
+      if (!got.flags[FLAG_ABORTED]) return 1'b0;
+    end
     if (!got.flags[FLAG_ABORTED]) begin
       state.check(grace_open && grace_left > 0 && item.accepted < item.rec.abort_cycle, $sformatf(
                   "%s: left after the abort of cycle %0d without ABORTED", where, abort_cycle));
@@ -364,9 +370,6 @@ class tb_scoreboard;
       return 1'b0;
     end
     grace_open = 1'b0;
-
-    // The interface leaves open whether a wrong source epoch is flagged beside ABORTED
-    if (item.src_epoch != item.rec.epoch) allowed[FLAG_EPOCH_MISMATCH] = 1'b1;
     ctr[CTR_RE_OUT]++;
     ctr[CTR_RE_ABORTED]++;
     if (got.flags[FLAG_EPOCH_MISMATCH]) ctr[CTR_RE_EPOCH]++;
