@@ -205,11 +205,14 @@ class tb_test_abort extends tb_test;
     env.wait_boundary();
     env.state.check(env.epoch == (epoch + 1) % 16, "commit not applied after the abort");
 
-    // Abort in the cycle of the next boundary
+    // Abort in the cycle of the next boundary, which also applies a pending commit
     fork
       run_slot(second, 0, data_syms);
     join_none
     boundary = env.strobe.next_boundary();
+    env.write_cfg(first);
+    env.commit(first, 0);
+    env.state.check(env.commit_ready <= boundary, "commit cannot be ready by the boundary");
 
     // Measure how many cycles the slave takes to accept a write issued from an idle port
     env.state.wait_cycles(4);
@@ -224,10 +227,11 @@ class tb_test_abort extends tb_test;
 
     // The slot that starts there runs normally, and late samples of the one before are aborted
     rec = env.sb.current();
-    stim.make_granules(second, env.sb.previous().slot_num, env.epoch, list);
+    env.state.check(env.epoch == (epoch + 2) % 16, "commit not applied at the boundary of the abort");
+    stim.make_granules(second, env.sb.previous().slot_num, env.sb.previous().epoch, list);
     env.smp.send(stim.make_symbol(second, list, env.sb.previous().slot_num, syms_per_slot - 1,
-                                  env.epoch));
-    run_slot(second, 0, data_syms);
+                                  env.sb.previous().epoch));
+    run_slot(first, 0, data_syms);
     wait_done(t, 1'b0, 1'b0, done);
     env.drain();
     check_clean(rec);
