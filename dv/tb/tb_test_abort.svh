@@ -11,7 +11,7 @@ class tb_test_abort extends tb_test;
   function new(tb_env env, string name);
     super.new(env, name);
     if (!$value$plusargs("mode=%s", mode)) mode = "random";
-    if (!$value$plusargs("aborts=%d", aborts)) aborts = full_size ? 1 : 4;
+    if (!$value$plusargs("aborts=%d", aborts)) aborts = full_size ? 2 : 4;
     if (!$value$plusargs("window=%d", window)) window = full_size ? 8000 : 700;
   endfunction
 
