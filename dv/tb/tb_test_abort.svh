@@ -106,9 +106,9 @@ class tb_test_abort extends tb_test;
     stall = longest_stall(t, done);
     env.state.check(stall <= 64, $sformatf(
                     "estimate input held for %0d cycles during the abort of cycle %0d", stall, t));
-    $display("[%0d] abort of cycle %0d read complete in cycle %0d, %0d cycles (bound %0d%0s), longest estimate stall %0d",
-             env.state.cycle(), t, done, done - t, bound, ready_held ? "" : ", output stalling",
-             stall);
+    $display("[%0d] abort of cycle %0d read complete in cycle %0d, %0d cycles (%0s), longest estimate stall %0d",
+             env.state.cycle(), t, done, done - t,
+             ready_held ? $sformatf("bound %0d", bound) : "output stalling", stall);
   endtask
 
   task abort_and_wait(bit ready_held, bit idle = 1'b0);
@@ -145,14 +145,15 @@ class tb_test_abort extends tb_test;
     check_clean(rec);
   endtask
 
-  // Aborts at random cycles of slots under traffic
+  // Aborts at random cycles of slots under traffic, every other one while granules arrive
   task run_random();
     tb_slot_cfg cfg = split_cfg();
+    int est_cycles = cfg.list_total() * est_beats(env.nant, env.nlayer) * 100 / (100 - env.est.gap_pct);
     setup();
     env.configure(cfg);
     env.strobe.start(first_slot, 20);
     for (int n = 0; n < aborts; n++) begin
-      int delay = $urandom_range(window);
+      int delay = (n % 2 == 0) ? $urandom_range(est_cycles / 2) : $urandom_range(window);
       env.wait_boundary();
       fork
         run_slot(cfg, 0, data_syms);
@@ -160,6 +161,7 @@ class tb_test_abort extends tb_test;
       env.state.wait_cycles(delay);
       abort_and_wait(n % 2 == 0);
     end
+    env.state.check(env.sb.ctr[CTR_GRAN_ABORTED] > 0, "no granule of an aborted slot arrived after an abort");
     clean_slot(cfg);
   endtask
 
