@@ -64,8 +64,9 @@ First review
        32-antenna RE, with REs waiting and leaving, and a reset during the drain),
        ``dn_eq/tb_dn_eq*`` (REs in flight and an RE between its beats),
        ``dn_hin/tb_dn_hin`` (abort mid-granule with the estimate source paused),
-       ``dn_wbank/tb_wbank``, ``dn_out/tb_dn_out``, ``formal/dn_abort``. The top-level
-       abort tests are not written yet.
+       ``dn_wbank/tb_wbank``, ``dn_out/tb_dn_out``, ``formal/dn_abort``, ``top/abort_*``
+       (aborts at random cycles and mid-granule, during validation, on a boundary, idle
+       and across a reset, with RE conservation, ``tlast`` framing and the drain bound).
    * - DR-7
      - One lost granule keeps its bank from ever becoming ready, so the whole slot is late.
      - Medium
