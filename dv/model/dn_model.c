@@ -103,12 +103,9 @@
 #define RE_QUEUE 8192
 
 // Abort timing
-#define ABORT_GRACE 16
-#define ABORT_IDLE_CYCLES 512
-
-// REs that may already be past the symbol buffer when an abort arrives. Only REs behind these are
-// known to have been waiting, so only they prove the abort is still in progress.
-#define ABORT_PIPE_RES 64
+#define ABORT_GRACE 2
+#define ABORT_DONE_EARLIEST 4
+#define ABORT_DONE_IDLE 6
 
 // Granule states within a slot's list
 #define GRAN_PENDING 0
@@ -179,6 +176,7 @@ typedef struct {
 
   // Abort
   int aborted;
+  int abort_closed;
   long long abort_cycle;
 } slot_rec_t;
 
@@ -195,6 +193,7 @@ typedef struct {
   long long deadline;
   long long serial;
   long long accept_cycle;
+  int aborted;
   int32_t y[2 * DN_NANT_LIMIT];
 } re_t;
 
@@ -239,9 +238,11 @@ static struct {
   // Abort
   int abort_active;
   long long abort_cycle;
-  long long abort_limit;
-  long long abort_hold_serial;
-  long long out_stall_cycle;
+  long long abort_last_serial;
+  long long abort_done_first;
+  long long abort_done_last;
+  int last_re_uncovered;
+  int abort_uncovered_tail;
   int abort_grace_left;
   int abort_grace_open;
   outcome_t either_normal;
@@ -520,16 +521,13 @@ static void intake_close(slot_rec_t *rec, long long cycle) {
   if (rec->intake != INTAKE_OPEN) {
     return;
   }
-  for (int pos = rec->last_pos + 1; pos < rec->gran_total; pos++) {
+
+  // An abort closes the intake without marking granules missing
+  for (int pos = rec->last_pos + 1; pos < rec->gran_total && !rec->aborted; pos++) {
     rec->state[pos] = GRAN_MISSING;
     missing++;
   }
-
-  // The interface does not say whether an abort marks the outstanding granules missing
-  if (missing && rec->aborted) {
-    m.counter_unsure |= 1u << CTR_GRAN_MISSING;
-    m.irq_unsure |= 1u << IRQ_EST_ERROR;
-  } else if (missing) {
+  if (missing) {
     count(CTR_GRAN_MISSING, (uint32_t)missing);
     raise_irq(IRQ_EST_ERROR, cycle);
   }
@@ -576,19 +574,13 @@ static long long intake_deadline(const slot_rec_t *rec) {
   return deadline != NEVER && deadline < rec->open_cycle ? rec->open_cycle : deadline;
 }
 
-static void abort_finish(void);
-static int abort_state(void);
+static void abort_advance(long long cycle);
 
 static void advance(long long cycle) {
   slot_rec_t *rec;
 
   commit_advance(cycle);
-
-  // Past its bound with the output ready throughout, an abort must have completed
-  if (m.abort_active && cycle > m.abort_limit && m.out_stall_cycle < m.abort_cycle &&
-      abort_state() < 0) {
-    abort_finish();
-  }
+  abort_advance(cycle);
   while ((rec = open_intake()) != NULL) {
     long long deadline = intake_deadline(rec);
     if (deadline > cycle) {
@@ -601,56 +593,89 @@ static void advance(long long cycle) {
 
 // Datapath abort
 
-// Whether an abort is in progress: 1 yes, 0 no, -1 not decided by the interface
-static int abort_state(void) {
+// Whether an abort is in progress in a cycle after its write: 1 yes, 0 no, -1 not decided
+static int abort_state(long long cycle) {
   if (!m.abort_active) {
     return 0;
   }
-  if (m.queue_count > 0 && m.queue[m.queue_head].serial <= m.abort_hold_serial) {
+  if (m.abort_done_first < 0 || cycle < m.abort_done_first) {
     return 1;
   }
-  return -1;
+  return cycle >= m.abort_done_last ? 0 : -1;
 }
 
 static void abort_finish(void) {
   m.abort_active = 0;
   count(CTR_ABORT_DONE, 1);
   m.irq_status |= 1u << IRQ_ABORT_DONE;
-  m.irq_set_cycle[IRQ_ABORT_DONE] = -1;
+  m.irq_set_cycle[IRQ_ABORT_DONE] = m.abort_done_first;
+  if (m.abort_done_first != m.abort_done_last) {
+    m.irq_set_cycle[IRQ_ABORT_DONE] = -1;
+  }
+}
+
+// Set the completion window once the last RE that holds the abort has left
+static void abort_hold_done(long long cycle, int uncovered_after) {
+  long long first = cycle + 2;
+  long long last;
+
+  if (first < m.abort_cycle + ABORT_DONE_EARLIEST) {
+    first = m.abort_cycle + ABORT_DONE_EARLIEST;
+  }
+  last = first;
+  if (uncovered_after && last < m.abort_cycle + ABORT_DONE_IDLE) {
+    last = m.abort_cycle + ABORT_DONE_IDLE;
+  }
+  m.abort_done_first = first;
+  m.abort_done_last = last;
+}
+
+static void abort_advance(long long cycle) {
+  // Close the intakes of the aborted slots in the cycle after the abort
+  for (long long serial = m.boundary_serial - 2; serial <= m.boundary_serial; serial++) {
+    slot_rec_t *rec = slot_by_serial(serial);
+    if (rec && rec->aborted && !rec->abort_closed && cycle > rec->abort_cycle) {
+      rec->abort_closed = 1;
+      intake_close(rec, rec->abort_cycle + 1);
+    }
+  }
+  if (m.abort_active && m.abort_done_first >= 0 && cycle >= m.abort_done_last) {
+    abort_finish();
+  }
 }
 
 static void abort_start(long long cycle) {
   context_t *contexts[2] = {&m.previous, &m.current};
-  int beats = (m.nant + BEAT_LANES - 1) / BEAT_LANES;
 
   m.abort_active = 1;
   m.abort_cycle = cycle;
-  m.abort_limit = cycle + ABORT_IDLE_CYCLES;
-  if (m.queue_count > 0) {
-    m.abort_limit += 2LL * m.nrb_max * SC_PER_PRB * beats;
-  }
   m.abort_grace_left = ABORT_GRACE;
   m.abort_grace_open = 1;
 
-  // Mark the slots begun before the abort and close their intakes. Take the oldest first, because
-  // a waiting intake opens when the one before it closes.
+  // Mark the slots begun before the abort, oldest first, because a waiting intake opens when the
+  // one before it closes
   for (int i = 0; i < 2; i++) {
     slot_rec_t *rec = contexts[i]->valid ? slot_by_serial(contexts[i]->serial) : NULL;
     if (rec && rec->start_cycle < cycle) {
       rec->aborted = 1;
+      rec->abort_closed = 0;
       rec->abort_cycle = cycle;
-      intake_close(rec, cycle);
     }
   }
 
-  // Find the last RE that must leave before the abort can complete
-  m.abort_hold_serial = -1;
-  for (int i = ABORT_PIPE_RES; i < m.queue_count; i++) {
-    const re_t *re = &m.queue[(m.queue_head + i) % RE_QUEUE];
-    const slot_rec_t *rec = slot_by_serial(re->slot_serial);
-    if (re->kind == RE_WAITING && rec && rec->aborted && rec->abort_cycle == cycle) {
-      m.abort_hold_serial = re->serial;
+  // Every RE in the block that matched a slot context is aborted, and the last one holds the abort
+  m.abort_last_serial = -1;
+  m.abort_done_first = -1;
+  m.abort_uncovered_tail = m.last_re_uncovered;
+  for (int i = 0; i < m.queue_count; i++) {
+    re_t *re = &m.queue[(m.queue_head + i) % RE_QUEUE];
+    if (re->kind != RE_UNKNOWN) {
+      re->aborted = 1;
     }
+    m.abort_last_serial = re->serial;
+  }
+  if (m.queue_count == 0) {
+    abort_hold_done(cycle - 2, 1);
   }
 }
 
@@ -667,16 +692,13 @@ static slot_rec_t *aborted_context(int slot_tag) {
   return NULL;
 }
 
-void dn_m_out_stall(long long cycle) { m.out_stall_cycle = cycle; }
-
 void dn_m_abort_done(long long cycle) {
   advance(cycle);
   if (!m.abort_active) {
     return;
   }
-  if (abort_state() > 0) {
-    model_error("abort reported complete in cycle %lld while REs waiting at the abort remain",
-                cycle);
+  if (abort_state(cycle) > 0) {
+    model_error("abort reported complete in cycle %lld, before its REs have left", cycle);
     return;
   }
   abort_finish();
@@ -739,7 +761,7 @@ int dn_m_axil_write(long long cycle, int addr, int data, int strb) {
       }
 
       // A completion in the cycle of the clear would keep the bit
-      if ((value & bytes) >> IRQ_ABORT_DONE & 1 && m.abort_active) {
+      if ((value & bytes) >> IRQ_ABORT_DONE & 1 && m.abort_active && abort_state(cycle) < 0) {
         m.irq_unsure |= 1u << IRQ_ABORT_DONE;
       }
       return AXI_OKAY;
@@ -754,19 +776,17 @@ int dn_m_axil_write(long long cycle, int addr, int data, int strb) {
       }
       return AXI_OKAY;
     case REG_ABORT: {
-      int state;
-      if (!(value & bytes & 1)) {
-        return AXI_OKAY;
-      }
-      state = abort_state();
+      int state = abort_state(cycle);
       if (state < 0) {
-        model_error("abort write in cycle %lld while the previous abort may still run", cycle);
+        model_error("ABORT written in cycle %lld while the previous abort may still run", cycle);
         return AXI_OKAY;
       }
       if (state > 0) {
         return AXI_SLVERR;
       }
-      abort_start(cycle);
+      if (value & bytes & 1) {
+        abort_start(cycle);
+      }
       return AXI_OKAY;
     }
     case REG_INTAKE_LEAD:
@@ -838,8 +858,8 @@ int dn_m_axil_read(long long cycle, int addr, int *data, int *known) {
         value = (uint32_t)m.intake_lead;
         break;
       case REG_ABORT:
-        value = abort_state() > 0;
-        if (abort_state() < 0) {
+        value = abort_state(cycle) > 0;
+        if (abort_state(cycle) < 0) {
           mask = 0xFFFFFFFEu;
         }
         break;
@@ -971,13 +991,30 @@ static void granule_done(long long first_cycle, long long last_cycle, int tuser)
   int index = (tuser >> 16) & 0x1FF;
   slot_rec_t *rec = open_intake();
   slot_rec_t *current = slot_by_serial(m.current.serial);
+  slot_rec_t *gone;
   const alloc_t *d;
   int pos;
   int unsure = 0;
+  int in_progress;
 
-  // Drop a granule of an aborted slot
-  if (aborted_context(slot_tag)) {
-    count(CTR_GRAN_ABORTED, 1);
+  // A granule in progress in the cycle after an abort was decided at its first beat
+  in_progress = m.abort_cycle >= 0 && first_cycle <= m.abort_cycle + 1 &&
+                last_cycle >= m.abort_cycle + 1;
+  gone = aborted_context(slot_tag);
+  if (gone && last_cycle > gone->abort_cycle) {
+    d = &gone->table.alloc[alloc];
+    if (!in_progress) {
+      count(CTR_GRAN_ABORTED, 1);
+    } else if (gone->intake == INTAKE_CLOSED && gone->close_cycle < gone->abort_cycle) {
+      count(CTR_GRAN_OLD, 1);
+    } else if (epoch != gone->epoch) {
+      count(CTR_GRAN_EPOCH, 1);
+    } else if (!d->enable || index >= gone->gran_count[alloc] ||
+               gone->gran_base[alloc] + index <= gone->last_pos) {
+      count(CTR_GRAN_ORDER, 1);
+    } else {
+      count(CTR_GRAN_ABORTED, 1);
+    }
     raise_irq(IRQ_EST_ERROR, first_cycle);
     return;
   }
@@ -1012,6 +1049,13 @@ static void granule_done(long long first_cycle, long long last_cycle, int tuser)
   pos = rec->gran_base[alloc] + index;
   if (pos <= rec->last_pos) {
     count(CTR_GRAN_ORDER, 1);
+    raise_irq(IRQ_EST_ERROR, first_cycle);
+    return;
+  }
+
+  // A granule being accepted across an abort is discarded
+  if (in_progress) {
+    count(CTR_GRAN_ABORTED, 1);
     raise_irq(IRQ_EST_ERROR, first_cycle);
     return;
   }
@@ -1137,12 +1181,14 @@ static void re_done(long long cycle, int tlast) {
     ctx = &m.previous;
   }
   rec = ctx ? slot_by_serial(ctx->serial) : NULL;
+  m.last_re_uncovered = 0;
   if (!rec) {
     re.kind = RE_UNKNOWN;
     re.tlast = -1;
     queue_push(&re);
     return;
   }
+  re.aborted = rec->aborted;
 
   // Find the allocation that covers the RE
   prb = m.smp_re_index / SC_PER_PRB;
@@ -1164,6 +1210,7 @@ static void re_done(long long cycle, int tlast) {
   }
   if (alloc < 0) {
     count(CTR_RE_UNCOVERED, 1);
+    m.last_re_uncovered = 1;
     return;
   }
 
@@ -1353,6 +1400,7 @@ int dn_m_out_next(long long cycle, int *tdata, int *tlast, int *tuser, int *tuse
   outcome_t outcome;
   re_t re;
   slot_rec_t *rec;
+  int grace;
 
   advance(cycle);
   memset(tdata, 0, 8 * sizeof(int));
@@ -1369,6 +1417,18 @@ int dn_m_out_next(long long cycle, int *tdata, int *tlast, int *tuser, int *tuse
   re = m.queue[m.queue_head];
   m.queue_head = (m.queue_head + 1) % RE_QUEUE;
   m.queue_count--;
+
+  // The last RE in the block at an abort sets its completion
+  if (m.abort_active && re.serial == m.abort_last_serial) {
+    abort_hold_done(cycle, m.abort_uncovered_tail);
+  }
+
+  // Up to two REs, the first to leave after an abort, may already be past the zeroing point. A
+  // beat in the cycle of the abort write is on the port already and does not use one up.
+  grace = m.abort_grace_open && (m.abort_grace_left > 0 || cycle == m.abort_cycle);
+  if (m.abort_grace_left > 0 && cycle > m.abort_cycle) {
+    m.abort_grace_left--;
+  }
 
   // Unknown slot: only the sample's own fields are decided
   if (re.kind == RE_UNKNOWN) {
@@ -1389,24 +1449,21 @@ int dn_m_out_next(long long cycle, int *tdata, int *tlast, int *tuser, int *tuse
   if (rec && re.kind == RE_WAITING) {
     rec->res_waiting--;
   }
-  if (!rec || !rec->aborted) {
+  if (!re.aborted) {
     normal_outcome(&re, rec, cycle, &outcome);
     return outcome_take(&outcome, cycle, tdata, tlast, tuser, tuser_known);
   }
 
-  // An aborted slot's RE with a wrong source epoch may carry either flag or both
+  // An aborted RE keeps only EPOCH_MISMATCH beside ABORTED
   if (re.kind == RE_MISMATCH) {
-    outcome_zero(&outcome, &re, 0);
-    outcome.tuser_known[4] &= ~((FLAG_EPOCH_MISMATCH | FLAG_ABORTED) << 4);
-    m.counter_unsure |= 1u << CTR_RE_EPOCH | 1u << CTR_RE_ABORTED;
-    m.irq_unsure |= 1u << IRQ_EPOCH_MISMATCH;
-    return outcome_take(&outcome, cycle, tdata, tlast, tuser, tuser_known);
+    outcome_zero(&outcome, &re, FLAG_ABORTED | FLAG_EPOCH_MISMATCH);
+    outcome.counters = 1u << CTR_RE_ABORTED | 1u << CTR_RE_EPOCH;
+    outcome.irqs = 1u << IRQ_EPOCH_MISMATCH;
+  } else {
+    outcome_zero(&outcome, &re, FLAG_ABORTED);
+    outcome.counters = 1u << CTR_RE_ABORTED;
   }
-
-  // The first REs to leave after the abort may already have been equalized
-  outcome_zero(&outcome, &re, FLAG_ABORTED);
-  outcome.counters = 1u << CTR_RE_ABORTED;
-  if (m.abort_grace_open && m.abort_grace_left > 0 && re.accept_cycle < rec->abort_cycle) {
+  if (grace && re.accept_cycle < m.abort_cycle) {
     normal_outcome(&re, rec, cycle, &m.either_normal);
     m.either_aborted = outcome;
     m.either_cycle = cycle;
@@ -1427,7 +1484,6 @@ int dn_m_out_resolve(int aborted, int *tdata, int *tlast, int *tuser, int *tuser
     m.abort_grace_open = 0;
     return outcome_take(&m.either_aborted, m.either_cycle, tdata, tlast, tuser, tuser_known);
   }
-  m.abort_grace_left--;
   return outcome_take(&m.either_normal, m.either_cycle, tdata, tlast, tuser, tuser_known);
 }
 
@@ -1499,9 +1555,11 @@ void dn_m_reset(void) {
   m.settled = 0;
   m.abort_active = 0;
   m.abort_cycle = -1;
-  m.abort_limit = -1;
-  m.abort_hold_serial = -1;
-  m.out_stall_cycle = -1;
+  m.abort_last_serial = -1;
+  m.abort_done_first = -1;
+  m.abort_done_last = -1;
+  m.last_re_uncovered = 0;
+  m.abort_uncovered_tail = 0;
   m.abort_grace_left = 0;
   m.abort_grace_open = 0;
   m.either_open = 0;

@@ -23,7 +23,6 @@ extern "C" {
 //   import "DPI-C" function int dn_m_out_next(input longint cycle, output int tdata[8], output int tlast, output int tuser[5], output int tuser_known[5]);
 //   import "DPI-C" function int dn_m_out_resolve(input int aborted, output int tdata[8], output int tlast, output int tuser[5], output int tuser_known[5]);
 //   import "DPI-C" function int dn_m_out_pending();
-//   import "DPI-C" function void dn_m_out_stall(input longint cycle);
 //   import "DPI-C" function void dn_m_abort_done(input longint cycle);
 //   import "DPI-C" function void dn_m_settle(input longint cycle);
 //   import "DPI-C" function int dn_m_counter(input int index, output int known);
@@ -71,12 +70,9 @@ extern "C" {
 // when the beat carries ABORTED and 0 when not, and compare the beat with what
 // it returns as for dn_m_out_next.
 //
-// dn_m_out_stall is called for every cycle with m_axis_eq_tready low, because
-// the abort bound holds only while the output is ready. dn_m_abort_done
-// reports that the block showed a completed abort by the given cycle (ABORT
-// read 0 or interrupt 8), which the model cannot place itself once the output
-// has stalled. A write to ABORT while the model cannot tell whether the
-// previous abort has completed is an error.
+// dn_m_abort_done reports that the block showed a completed abort by the given
+// cycle (ABORT read 0 or interrupt 8), for the cycles in which the interface
+// leaves the completion open. A write to ABORT in such a cycle is an error.
 //
 // dn_m_settle declares that no sample, estimate or output beat is in flight
 // since the given cycle. Counters and interrupt bits are then decided.
@@ -106,7 +102,6 @@ int dn_m_smp_beat(long long cycle, const int *tdata, int tlast, int tuser);
 int dn_m_out_next(long long cycle, int *tdata, int *tlast, int *tuser, int *tuser_known);
 int dn_m_out_resolve(int aborted, int *tdata, int *tlast, int *tuser, int *tuser_known);
 int dn_m_out_pending(void);
-void dn_m_out_stall(long long cycle);
 void dn_m_abort_done(long long cycle);
 void dn_m_settle(long long cycle);
 int dn_m_counter(int index, int *known);

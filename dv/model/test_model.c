@@ -442,12 +442,16 @@ static void test_abort(void) {
   dn_m_init(NANT, NLAYER, NRB);
   dn_m_set_latency(1000, 16);
 
-  // Abort with no slot begun completes within the idle bound
+  // Abort with no slot begun completes from t + 4 to t + 6
   now = 50;
   check("idle abort", reg_write(0x02C, 1), 0);
-  check("idle abort undecided", reg_read(0x02C, &mask) & mask, 0);
-  check("idle abort mask", mask, (int)0xFFFFFFFEu);
-  now = 50 + 513;
+  now = 51;
+  check("idle abort in progress", reg_read(0x02C, &mask), 1);
+  check("idle abort known", mask, -1);
+  now = 54;
+  reg_read(0x02C, &mask);
+  check("idle abort window", mask, (int)0xFFFFFFFEu);
+  now = 56;
   check("idle abort done", reg_read(0x02C, &mask), 0);
   check("idle abort decided", mask, -1);
   check("idle abort counted", dn_m_counter(19, &value), 1);
@@ -461,7 +465,7 @@ static void test_abort(void) {
   now = 200;
   boundary(5);
 
-  // Two symbols wait, more than the pipeline can hold
+  // Two symbols wait, then an abort
   now = 300;
   send_granule(5, 1, 0, 0, 1);
   send_granule(5, 1, 0, 1, 2);
@@ -476,37 +480,30 @@ static void test_abort(void) {
   check("abort in progress", reg_read(0x02C, &mask), 1);
   check("abort in progress known", mask, -1);
   check("abort during abort", reg_write(0x02C, 1), 2);
-  check("abort without lane 0", dn_m_axil_write(now, 0x02C, 1, 0xE), 0);
+  check("any write during abort", dn_m_axil_write(now, 0x02C, 0, 0xF), 2);
   check("done undecided", dn_m_counter(19, &value) == 1 && value == 0, 1);
 
-  // The first REs may be equalized, and after the first aborted one none may be
-  for (int re = 0; re < 3; re++) {
+  // The first two REs to leave may be unchanged, the rest are aborted
+  for (int re = 0; re < 2; re++) {
     check("grace", dn_m_out_next(now, tdata, &tlast, tuser, known), DN_M_OUT_EITHER);
     check("grace normal", dn_m_out_resolve(0, tdata, &tlast, tuser, known), DN_M_OUT_EXACT);
     check("grace flags", tuser[4] >> 4 & 0xFF, 0);
     now++;
   }
-  check("grace ends", dn_m_out_next(now, tdata, &tlast, tuser, known), DN_M_OUT_EITHER);
-  check("grace aborted", dn_m_out_resolve(1, tdata, &tlast, tuser, known), DN_M_OUT_EXACT);
-  check("grace aborted flags", tuser[4] >> 4 & 0xFF, 0x20);
-  now++;
-  check("still waiting", reg_read(0x02C, &mask), 1);
-  check_aborted("aborted", 5, 3, 4);
+  check_aborted("aborted", 5, 3, 2);
   check_aborted("aborted", 5, 4, 0);
-
-  // With the output ready throughout, the abort has completed by its bound
-  now = 1000 + 2 * NRB * 12 + 512 + 1;
-  check("abort done", reg_read(0x02C, &mask), 0);
-  check("abort done known", mask, -1);
-  check("abort done again", reg_write(0x02C, 0), 0);
+  check("still in progress", reg_read(0x02C, &mask), 1);
+  now++;
+  check("done two cycles after the last RE", reg_read(0x02C, &mask), 0);
+  check("done known", mask, -1);
 
   // Granules and samples of the aborted slot after completion
   send_granule(5, 1, 1, 0, 3);
   send_symbol(5, 5, 1);
   check_aborted("after", 5, 5, 0);
   dn_m_settle(now);
-  check("equalized", dn_m_counter(16, &value), 3);
-  check("aborted", dn_m_counter(17, &value), 1 + 44 + 48 + 48);
+  check("equalized", dn_m_counter(16, &value), 2);
+  check("aborted", dn_m_counter(17, &value), 46 + 48 + 48);
   check("aborted granules", dn_m_counter(18, &value), 1);
   check("aborts done", dn_m_counter(19, &value), 2);
   check("aborts done known", value, -1);
@@ -523,23 +520,14 @@ static void test_abort(void) {
   send_symbol(6, 2, 1);
   check_symbol("after abort", 6, 2, 1, normal, 0);
 
-  // A stalled output leaves the completion to the block
-  now = 30000;
-  check("stalled abort", reg_write(0x02C, 1), 0);
-  dn_m_out_stall(30010);
-  now = 31000;
-  reg_read(0x02C, &mask);
-  check("stalled abort undecided", mask, (int)0xFFFFFFFEu);
-  dn_m_counter(19, &value);
-  check("stalled count undecided", value, 0);
-  dn_m_abort_done(now);
-  check("stalled abort done", reg_read(0x02C, &mask), 0);
-  check("stalled count", dn_m_counter(19, &value), 3);
-
-  // An abort in a boundary cycle spares the slot that starts there
+  // An abort in a boundary cycle spares the slot that starts there, but not a granule in progress
   now = 40000;
   check("boundary abort", reg_write(0x02C, 1), 0);
   boundary(7);
+  now = 40001;
+  send_granule(7, 1, 0, 0, 1);
+  dn_m_settle(now);
+  check("granule across the abort", dn_m_counter(18, &value), 2);
   now = 40100;
   send_granule(7, 1, 0, 0, 1);
   send_granule(7, 1, 0, 1, 2);
@@ -549,8 +537,20 @@ static void test_abort(void) {
   send_symbol(6, 3, 1);
   check_aborted("previous slot", 6, 3, 0);
 
+  // The intake an abort closes marks no granule missing
+  now = 60000;
+  boundary(8);
+  now = 60100;
+  send_granule(8, 1, 0, 0, 1);
+  check("partial intake abort", reg_write(0x02C, 1), 0);
+  now = 60200;
+  dn_m_settle(now);
+  check("no granule missing", dn_m_counter(9, &value), 0);
+  check("missing known", value, -1);
+
   // Reset ends an abort
-  now = 50000;
+  now = 70000;
+  send_symbol(8, 1, 1);
   reg_write(0x02C, 1);
   dn_m_reset();
   check("reset ends abort", reg_read(0x02C, &mask), 0);

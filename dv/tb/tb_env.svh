@@ -4,6 +4,7 @@ class tb_env;
   int nant;
   int nlayer;
   int nrb_max;
+  int eq_ant_per_cycle;
   virtual tb_ctl_if ctl;
   virtual tb_axis_if smp_vif;
   virtual tb_axis_if est_vif;
@@ -262,7 +263,7 @@ class tb_env;
   // Compare the counters with the expected tallies
   task check_counters(bit check_missing = 1'b1);
     logic [31:0] value;
-    longint open_gran = sb.missing_slack;
+    longint open_gran = 0;
     string open_counters = "";
     foreach (sb.recs[i]) open_gran += sb.recs[i].count_unresolved();
     model.settle(state.cycle());

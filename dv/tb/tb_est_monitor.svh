@@ -32,6 +32,7 @@ class tb_est_monitor;
           int'(vif.tuser[15:12]),
           int'(vif.tuser[24:16])
       );
+      granule.first_beat = cycle;
     end
     for (int lane = 0; lane < BEAT_LANES; lane++) begin
       int entry = beat * BEAT_LANES + lane;

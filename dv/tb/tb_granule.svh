@@ -5,6 +5,7 @@ class tb_granule;
   int epoch;
   int alloc;
   int gidx;
+  longint first_beat;
   int h[512];
 
   function new(int slot_tag, int epoch, int alloc, int gidx);

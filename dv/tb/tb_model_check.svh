@@ -105,7 +105,6 @@ class tb_model_check;
 
     if (ctl.sym_strobe) dn_m_strobe(cycle, int'(ctl.sym_index), int'(ctl.slot_num));
     if (out.tvalid && out.tready) check_out(cycle);
-    if (!out.tready) dn_m_out_stall(cycle);
 
     // Responses
     if (axil.bvalid && axil.bready) begin

@@ -123,7 +123,6 @@ package tb_pkg;
     output int tuser_known[5]
   );
   import "DPI-C" function int dn_m_out_pending();
-  import "DPI-C" function void dn_m_out_stall(input longint cycle);
   import "DPI-C" function void dn_m_abort_done(input longint cycle);
   import "DPI-C" function void dn_m_settle(input longint cycle);
   import "DPI-C" function int dn_m_counter(

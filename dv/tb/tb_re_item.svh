@@ -10,5 +10,6 @@ class tb_re_item;
   int pos;
   longint sym_start;
   longint accepted;
+  bit aborted;
   tb_re re;
 endclass

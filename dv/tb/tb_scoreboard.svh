@@ -13,12 +13,10 @@ class tb_scoreboard;
   // Intake lead register as last written
   int intake_lead;
 
-  // Latest abort, the REs that may still leave with their normal outcome, and the granules that
-  // the abort may or may not have counted missing
+  // Latest abort and the REs that may still leave with their normal outcome
   longint abort_cycle;
   int grace_left;
   bit grace_open;
-  longint missing_slack;
 
   // Test plans keyed by slot index
   bit plan_late[longint][int];
@@ -53,25 +51,35 @@ class tb_scoreboard;
     intake_lead = int'(LEAD_RESET);
     abort_cycle = -1;
     grace_open = 1'b0;
-    missing_slack = 0;
   endfunction
 
   function void clear_counters();
     foreach (ctr[i]) ctr[i] = 0;
-    missing_slack = 0;
   endfunction
 
-  // Abort the current and previous slots
+  // Abort the current and previous slots and every RE in the block that matched a context
   function void abort(longint cycle);
     for (int i = recs.size() - 1; i >= 0 && i >= recs.size() - 2; i--) begin
       recs[i].aborted = 1'b1;
+      recs[i].abort_closed = 1'b0;
+      recs[i].closed_at_abort = recs[i].intake_closed;
       recs[i].abort_cycle = cycle;
-      missing_slack += recs[i].close_intake();
     end
+    foreach (expected[i]) if (expected[i].rec != null) expected[i].aborted = 1'b1;
     abort_cycle = cycle;
-    grace_left = 16;
+    grace_left = 2;
     grace_open = 1'b1;
     $display("[%0d] abort of slots%s", cycle, aborted_slots());
+  endfunction
+
+  // Close the intakes of aborted slots in the cycle after the abort, marking nothing missing
+  function void abort_close(longint cycle);
+    foreach (recs[i]) begin
+      if (recs[i].aborted && !recs[i].abort_closed && cycle > recs[i].abort_cycle) begin
+        recs[i].abort_closed = 1'b1;
+        recs[i].intake_closed = 1'b1;
+      end
+    end
   endfunction
 
   function string aborted_slots();
@@ -105,6 +113,7 @@ class tb_scoreboard;
   // Open a new slot context at a boundary
   function void boundary(longint index, int slot_num, int epoch, longint cycle, tb_slot_cfg cfg);
     tb_slot_rec rec = new(index, slot_num, epoch, cycle, cfg);
+    abort_close(cycle);
     foreach (recs[i]) begin
       if (recs[i].index <= index - 2) ctr[CTR_GRAN_MISSING] += recs[i].close_intake();
     end
@@ -125,6 +134,7 @@ class tb_scoreboard;
 
   // Close intakes on their two timers
   function void tick(longint cycle);
+    abort_close(cycle);
     foreach (recs[i]) begin
       tb_slot_rec rec = recs[i];
       if (!rec.intake_closed && rec.last_beat >= 0 && cycle >= rec.last_beat + rec.cfg.budget)
@@ -141,9 +151,25 @@ class tb_scoreboard;
     tb_slot_rec rec = lookup(g.slot_tag);
     tb_slot_rec cur = current();
     int pos;
+    bit in_progress = abort_cycle >= 0 && g.first_beat <= abort_cycle + 1 &&
+        cycle >= abort_cycle + 1;
 
+    abort_close(cycle);
     if (beats != est_beats(nant, nlayer)) begin
       ctr[CTR_GRAN_ORDER]++;
+      return;
+    end
+
+    // A granule of an aborted slot that starts after the abort is dropped, one in progress across
+    // it was judged at its first beat
+    if (rec != null && rec.aborted && cycle > rec.abort_cycle) begin
+      if (!in_progress) ctr[CTR_GRAN_ABORTED]++;
+      else if (rec.closed_at_abort) ctr[CTR_GRAN_OLD]++;
+      else if (g.epoch != rec.epoch) ctr[CTR_GRAN_EPOCH]++;
+      else if (g.alloc >= NALLOC || !rec.cfg.enable[g.alloc] ||
+               g.gidx >= rec.cfg.gran_count(g.alloc) || rec.pos_of(g.alloc, g.gidx) <= rec.last_pos)
+        ctr[CTR_GRAN_ORDER]++;
+      else ctr[CTR_GRAN_ABORTED]++;
       return;
     end
     if (rec == null) begin
@@ -151,10 +177,6 @@ class tb_scoreboard;
       state.check(!(ahead >= 1 && ahead <= 127), $sformatf(
                   "estimate for slot %0d accepted before its slot began", g.slot_tag));
       ctr[CTR_GRAN_OLD]++;
-      return;
-    end
-    if (rec.aborted) begin
-      ctr[CTR_GRAN_ABORTED]++;
       return;
     end
     if (rec.intake_closed) begin
@@ -182,6 +204,10 @@ class tb_scoreboard;
     pos = rec.pos_of(g.alloc, g.gidx);
     if (pos <= rec.last_pos) begin
       ctr[CTR_GRAN_ORDER]++;
+      return;
+    end
+    if (in_progress) begin
+      ctr[CTR_GRAN_ABORTED]++;
       return;
     end
 
@@ -234,6 +260,7 @@ class tb_scoreboard;
     item.sc = sc;
     item.sym_start = sym_start;
     item.accepted = state.cycle();
+    item.aborted = rec != null && rec.aborted;
     item.re = re;
     item.alloc = -1;
     item.pos = -1;
@@ -261,10 +288,16 @@ class tb_scoreboard;
     string where;
     int out[16];
     int reason;
+    bit grace;
 
     state.check(expected.size() > 0, "output beat with no RE outstanding");
     item = expected.pop_front();
     outputs++;
+
+    // Up to two REs, the first to leave after an abort, may leave unchanged. A beat in the cycle of
+    // the abort write is already on the port and does not use one up.
+    grace = grace_open && (grace_left > 0 || cycle == abort_cycle);
+    if (abort_cycle >= 0 && cycle > abort_cycle && grace_left > 0) grace_left--;
     got   = dn_out_user_t'(user);
     where = $sformatf("RE slot %0d sym %0d sc %0d", item.slot_tag, item.sym, item.sc);
 
@@ -291,7 +324,7 @@ class tb_scoreboard;
     want.alloc = 4'(item.alloc);
     want.epoch = 4'(item.rec.epoch);
     want_last = (item.sc == item.rec.cfg.last_sc(item.alloc));
-    if (item.rec.aborted && check_aborted(item, data, got, last, where)) return;
+    if (item.aborted && check_aborted(item, data, got, last, grace, where)) return;
     reason = expected_reason(item, where);
     ctr[CTR_RE_OUT]++;
 
@@ -355,25 +388,21 @@ class tb_scoreboard;
 
   // Check an RE of an aborted slot and return 1, or return 0 when it may keep its normal outcome
   function bit check_aborted(tb_re_item item, logic [255:0] data, dn_out_user_t got, logic last,
-                             string where);
-    logic [FLAG_W-1:0] allowed = FLAG_W'(1 << FLAG_ABORTED);
-
-    // The interface leaves open whether a wrong source epoch is flagged beside ABORTED
-    if (item.src_epoch != item.rec.epoch) begin
-      allowed[FLAG_EPOCH_MISMATCH] = 1'b1;
-      if (!got.flags[FLAG_ABORTED]) return 1'b0;
-    end
+                             bit grace, string where);
+    logic [FLAG_W-1:0] want = FLAG_W'(1 << FLAG_ABORTED);
     if (!got.flags[FLAG_ABORTED]) begin
-      state.check(grace_open && grace_left > 0 && item.accepted < item.rec.abort_cycle, $sformatf(
+      state.check(grace && item.accepted < abort_cycle, $sformatf(
                   "%s: left after the abort of cycle %0d without ABORTED", where, abort_cycle));
-      grace_left--;
       return 1'b0;
     end
     grace_open = 1'b0;
     ctr[CTR_RE_OUT]++;
     ctr[CTR_RE_ABORTED]++;
-    if (got.flags[FLAG_EPOCH_MISMATCH]) ctr[CTR_RE_EPOCH]++;
-    state.check(data == '0 && got.sinr == '0 && (got.flags & ~allowed) == '0, $sformatf(
+    if (item.src_epoch != item.rec.epoch) begin
+      want[FLAG_EPOCH_MISMATCH] = 1'b1;
+      ctr[CTR_RE_EPOCH]++;
+    end
+    state.check(data == '0 && got.sinr == '0 && got.flags == want, $sformatf(
                 "%s: aborted RE with flags 0x%02h data %0s sinr %0s",
                 where,
                 got.flags,

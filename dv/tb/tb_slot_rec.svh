@@ -17,6 +17,8 @@ class tb_slot_rec;
   longint last_beat;
   bit intake_closed;
   bit aborted;
+  bit abort_closed;
+  bit closed_at_abort;
   longint abort_cycle;
   longint equalized;
 

@@ -65,10 +65,10 @@ class tb_test_abort extends tb_test;
     return longest;
   endfunction
 
+  // An abort with no RE in the block completes by t + 6
   function longint drain_bound(bit idle);
-    longint bound = 512;
-    if (!idle) bound += 2 * env.nrb_max * SC_PER_PRB * smp_beats(env.nant);
-    return bound;
+    if (idle) return 6;
+    return longint'(env.nant / env.eq_ant_per_cycle + 1) * env.nrb_max * SC_PER_PRB + 512;
   endfunction
 
   // Write ABORT so that it is accepted now and return its cycle

@@ -164,6 +164,7 @@ module tb_top
 
     ctl.rst_n = 1'b0;
     env = new(NANT, NLAYER, NRB_MAX, ctl, axil, smp, est, eq);
+    env.eq_ant_per_cycle = EQ_ANT_PER_CYCLE;
     if (!$value$plusargs("test=%s", name)) name = "carrier";
     $display("test %s: NANT %0d NLAYER %0d NRB_MAX %0d", name, NANT, NLAYER, NRB_MAX);
     case (name)
