@@ -462,18 +462,18 @@ static void test_abort(void) {
 
   now = 100;
   configure_slot_table();
-  now = 200;
+  now = 500;
   boundary(5);
 
   // Two symbols wait, then an abort
-  now = 300;
+  now = 600;
   send_granule(5, 1, 0, 0, 1);
   send_granule(5, 1, 0, 1, 2);
   send_granule(5, 1, 1, 0, 3);
   send_symbol(5, 3, 1);
   send_symbol(5, 4, 1);
   check("waiting", dn_m_out_pending(), 96);
-  now = 1000;
+  now = 1300;
   check("abort read before", reg_read(0x02C, &mask), 0);
   check("abort accepted", reg_write(0x02C, 1), 0);
   now++;
