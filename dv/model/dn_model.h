@@ -22,9 +22,11 @@ extern "C" {
 //   import "DPI-C" function int dn_m_est_beat(input longint cycle, input int tdata[16], input int tlast, input int tuser);
 //   import "DPI-C" function int dn_m_smp_beat(input longint cycle, input int tdata[16], input int tlast, input int tuser);
 //   import "DPI-C" function int dn_m_out_next(input longint cycle, output int tdata[8], output int tlast, output int tuser[5], output int tuser_known[5]);
+//   import "DPI-C" function int dn_m_out_resolve(input int aborted, output int tdata[8], output int tlast, output int tuser[5], output int tuser_known[5]);
 //   import "DPI-C" function int dn_m_out_pending();
 //   import "DPI-C" function int dn_m_commit_result(output int code, output int alloc);
 //   import "DPI-C" function longint dn_m_estimate();
+//   import "DPI-C" function void dn_m_abort_done(input longint cycle);
 //   import "DPI-C" function void dn_m_settle(input longint cycle);
 //   import "DPI-C" function int dn_m_counter(input int index, output int known);
 //   import "DPI-C" function int dn_m_irq_status(output int known);
@@ -75,6 +77,14 @@ extern "C" {
 //
 // dn_m_estimate gives the cycle estimate of the latest commit write before
 // saturation, or -1 when its validation stopped ahead of the budget check.
+// An RE of an aborted slot that may still carry its normal outcome returns
+// DN_M_OUT_EITHER with nothing decided. Call dn_m_out_resolve at once with 1
+// when the beat carries ABORTED and 0 when not, and compare the beat with what
+// it returns as for dn_m_out_next.
+//
+// dn_m_abort_done reports that the block showed a completed abort by the given
+// cycle (ABORT read 0 or interrupt 8), for the cycles in which the interface
+// leaves the completion open. A write to ABORT in such a cycle is an error.
 //
 // dn_m_settle declares that no sample, estimate or output beat is in flight
 // since the given cycle. Counters and interrupt bits are then decided.
@@ -90,6 +100,7 @@ extern "C" {
 #define DN_M_OUT_NONE 0
 #define DN_M_OUT_EXACT 1
 #define DN_M_OUT_AMBIGUOUS 2
+#define DN_M_OUT_EITHER 3
 
 int dn_m_init(int nant, int nlayer, int nrb_max);
 void dn_m_reset(void);
@@ -102,9 +113,11 @@ int dn_m_axil_read(long long cycle, int addr, int *data, int *known);
 int dn_m_est_beat(long long cycle, const int *tdata, int tlast, int tuser);
 int dn_m_smp_beat(long long cycle, const int *tdata, int tlast, int tuser);
 int dn_m_out_next(long long cycle, int *tdata, int *tlast, int *tuser, int *tuser_known);
+int dn_m_out_resolve(int aborted, int *tdata, int *tlast, int *tuser, int *tuser_known);
 int dn_m_out_pending(void);
 int dn_m_commit_result(int *code, int *alloc);
 long long dn_m_estimate(void);
+void dn_m_abort_done(long long cycle);
 void dn_m_settle(long long cycle);
 int dn_m_counter(int index, int *known);
 int dn_m_irq_status(int *known);
