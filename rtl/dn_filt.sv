@@ -23,8 +23,6 @@ module dn_filt
   localparam int GROUP_MIN = (GROUP_MACS < GROUP_BEAT) ? GROUP_MACS : GROUP_BEAT;
   localparam int GROUP = (GROUP_MIN < EQ_ANT_PER_CYCLE) ? GROUP_MIN : EQ_ANT_PER_CYCLE;
   localparam int NGROUP = NANT / GROUP;
-  localparam int GROUP_IDX_W = (NGROUP > 1) ? $clog2(NGROUP) : 1;
-  localparam int GROUPS_PER_BEAT = BEAT_LANES / (GROUP * NLAYER);
   localparam int WORDS = NANT / EQ_ANT_PER_CYCLE;
   localparam int WORD_IDX_W = (WORDS > 1) ? $clog2(WORDS) : 1;
 
@@ -43,8 +41,11 @@ module dn_filt
   localparam int ROW_W = GROUP * NLAYER * 2 * GW_W;
 
   // Elaboration limits of this datapath
-  if ((NLAYER != 2) && (NLAYER != 4) && (NLAYER != 8)) begin : g_bad_nlayer
-    $error("dn_filt supports NLAYER 2, 4 and 8");
+  if ((NLAYER < 2) || (NLAYER > 8) || ((NLAYER % 2) != 0)) begin : g_bad_nlayer
+    $error("dn_filt supports NLAYER 2, 4, 6 and 8");
+  end
+  if (((NANT * NLAYER) % BEAT_LANES) != 0) begin : g_bad_beats
+    $error("dn_filt needs NANT * NLAYER to fill whole estimate beats");
   end
   if (GROUP_MACS < 1) begin : g_bad_macs
     $error("dn_filt needs FILT_MACS of at least NLAYER squared");
@@ -114,7 +115,7 @@ module dn_filt
   logic p1_start;
   logic p1_taken;
   logic p1_hstore_rd_en;
-  logic [GROUP_IDX_W-1:0] p1_hstore_group;
+  logic [BEAT_IDX_W-1:0] p1_hstore_beat;
   logic p1_hstore_done;
   logic p1_shift_valid;
   logic [ENTRY_W-1:0] p1_shift_entry;
@@ -132,8 +133,7 @@ module dn_filt
 
   assign hram_wr_addr = HRAM_ADDR_W'(hstore_bus.wr_slot) * HRAM_ADDR_W'(BEATS) +
       HRAM_ADDR_W'(hstore_bus.wr_beat);
-  assign hram_rd_addr = HRAM_ADDR_W'(hslot_q) * HRAM_ADDR_W'(BEATS) +
-      HRAM_ADDR_W'(int'(p1_hstore_group) / GROUPS_PER_BEAT);
+  assign hram_rd_addr = HRAM_ADDR_W'(hslot_q) * HRAM_ADDR_W'(BEATS) + HRAM_ADDR_W'(p1_hstore_beat);
   assign hram_last_beat = hstore_bus.wr_en && (hstore_bus.wr_beat == BEAT_IDX_W'(BEATS - 1));
 
   dn_ram_1r1w #(
@@ -385,7 +385,7 @@ module dn_filt
       .idle(p1_idle),
       .mi_taken(p1_taken),
       .hstore_rd_en(p1_hstore_rd_en),
-      .hstore_group(p1_hstore_group),
+      .hstore_beat(p1_hstore_beat),
       .hstore_done(p1_hstore_done),
       .hstore_rd_data(hram_rd_data),
       .row_rd_en(row_rd_en),

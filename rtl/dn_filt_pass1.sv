@@ -11,6 +11,8 @@ module dn_filt_pass1
     parameter int EXP_W = 14,
     localparam int ENTRY_W = $clog2(NENTRY),
     localparam int GROUP_IDX_W = (NGROUP > 1) ? $clog2(NGROUP) : 1,
+    localparam int BEATS = (NGROUP * GROUP * NLAYER) / BEAT_LANES,
+    localparam int BEAT_IDX_W = (BEATS > 1) ? $clog2(BEATS) : 1,
     localparam int ROW_ADDR_W = $clog2(NENTRY * NGROUP),
     localparam int HROW_W = GROUP * NLAYER * 2 * SMP_W,
     localparam int ROW_W = GROUP * NLAYER * 2 * GW_W
@@ -28,10 +30,10 @@ module dn_filt_pass1
     output logic                                            mi_taken,
 
     // H store reads
-    output logic                   hstore_rd_en,
-    output logic [GROUP_IDX_W-1:0] hstore_group,
-    output logic                   hstore_done,
-    input  logic [  AXIS_IN_W-1:0] hstore_rd_data,
+    output logic                  hstore_rd_en,
+    output logic [BEAT_IDX_W-1:0] hstore_beat,
+    output logic                  hstore_done,
+    input  logic [ AXIS_IN_W-1:0] hstore_rd_data,
 
     // Rows for pass two
     input  logic                  row_rd_en,
@@ -45,7 +47,13 @@ module dn_filt_pass1
     output logic [ NLAYER-1:0][EXP_W-1:0] shift
 );
 
-  localparam int GROUPS_PER_BEAT = BEAT_LANES / (GROUP * NLAYER);
+  localparam int GROUP_LANES = GROUP * NLAYER;
+  localparam int GROUPS_PER_BEAT = BEAT_LANES / GROUP_LANES;
+  localparam bit STRADDLE = (BEAT_LANES % GROUP_LANES) != 0;
+  localparam int LANE_W = $clog2(BEAT_LANES);
+  localparam int WINDOW_LANES = STRADDLE ? 2 * BEAT_LANES : BEAT_LANES;
+  localparam int OFFSET_W = $clog2(WINDOW_LANES);
+  localparam int HENTRY_W = $clog2(BEATS * BEAT_LANES);
   localparam int LEN_W = 7;
   localparam int RE = 0;
   localparam int IM = 1;
@@ -101,7 +109,6 @@ module dn_filt_pass1
   assign idle = !active_q && !take_q;
   assign mi_taken = take_q;
   assign hstore_rd_en = issue.valid;
-  assign hstore_group = count_q;
   assign hstore_done = issue.valid && issue.last;
 
   // Issue every antenna group of one granule
@@ -145,14 +152,49 @@ module dn_filt_pass1
     end
   end
 
+  // Find the H store beat of each group
+  logic [WINDOW_LANES-1:0][CPLX_W-1:0] window;
+  logic [OFFSET_W-1:0] offset;
+
+  if (!STRADDLE) begin : g_whole_beat
+    assign hstore_beat = BEAT_IDX_W'(int'(count_q) / GROUPS_PER_BEAT);
+    assign window = hstore_rd_data;
+    assign offset = OFFSET_W'((int'(tag_q[0].group) % GROUPS_PER_BEAT) * GROUP_LANES);
+  end else begin : g_split_beat
+    // A group that runs over a beat boundary reads the beat holding its last entry and takes
+    // its first entries from the previous read. Groups issue back to back and group 0 starts a
+    // beat, so the previous read always holds the beat it starts in.
+    logic [ HENTRY_W-1:0] last_q;
+    logic [AXIS_IN_W-1:0] previous_q;
+    logic [ OFFSET_W-1:0] offset_q;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        last_q <= HENTRY_W'(GROUP_LANES - 1);
+      end else if (start) begin
+        last_q <= HENTRY_W'(GROUP_LANES - 1);
+      end else if (active_q) begin
+        last_q <= last_q + HENTRY_W'(GROUP_LANES);
+      end
+    end
+
+    assign hstore_beat = BEAT_IDX_W'(last_q >> LANE_W);
+
+    always_ff @(posedge clk) begin
+      offset_q   <= OFFSET_W'(BEAT_LANES + 1 - GROUP_LANES) + OFFSET_W'(last_q[LANE_W-1:0]);
+      previous_q <= hstore_rd_data;
+    end
+
+    assign window = {hstore_rd_data, previous_q};
+    assign offset = offset_q;
+  end
+
   // Select the group, apply the block exponent, clear unused layers
   always_ff @(posedge clk) begin
     for (int a = 0; a < GROUP; a++) begin
       for (int l = 0; l < NLAYER; l++) begin
-        int lane;
         logic [CPLX_W-1:0] entry;
-        lane  = (int'(tag_q[0].group) % GROUPS_PER_BEAT) * GROUP * NLAYER + a * NLAYER + l;
-        entry = hstore_rd_data[lane*CPLX_W+:CPLX_W];
+        entry = window[int'(offset)+a*NLAYER+l];
         if (LAYER_W'(l) < layers_q) begin
           hgroup_q[a][l][RE] <= entry[SMP_W-1:0] << hexp_q;
           hgroup_q[a][l][IM] <= entry[CPLX_W-1:SMP_W] << hexp_q;

@@ -19,7 +19,7 @@ module dn_filt_row
   localparam int PROD_W = MANT_W + SMP_W;
   localparam int TERM_W = PROD_W + 1;
   localparam int CHUNK = (NLAYER < 4) ? NLAYER : 4;
-  localparam int NCHUNK = NLAYER / CHUNK;
+  localparam int NCHUNK = (NLAYER + CHUNK - 1) / CHUNK;
   localparam int RE = 0;
   localparam int IM = 1;
 
@@ -65,7 +65,8 @@ module dn_filt_row
     end
   end
 
-  // Sum over layers in chunks of four, then across chunks
+  // Sum over layers in chunks of four, then across chunks. The last chunk is short when
+  // NLAYER is not a multiple of four.
   always_ff @(posedge clk) begin
     for (int a = 0; a < GROUP; a++) begin
       for (int l = 0; l < NLAYER; l++) begin
@@ -74,7 +75,9 @@ module dn_filt_row
             logic signed [GW_W-1:0] sum;
             sum = '0;
             for (int j = 0; j < CHUNK; j++) begin
-              sum = sum + GW_W'($signed(term_q[a][l][c*CHUNK+j][p]));
+              if (c * CHUNK + j < NLAYER) begin
+                sum = sum + GW_W'($signed(term_q[a][l][c*CHUNK+j][p]));
+              end
             end
             chunk_q[a][l][c][p] <= sum;
           end

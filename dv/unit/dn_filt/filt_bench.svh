@@ -96,7 +96,7 @@ module filt_bench #(
     int flags;
     int inv_flag;
     int ready_cycle;
-    bit words_seen[2];
+    bit words_seen[8];
     bit blocks_read[16];
     string kind;
     int inv2[4];
@@ -440,8 +440,8 @@ module filt_bench #(
             end
           end
           check($sformatf("weights of %s granule", g.kind), wr_bus.wr_wgt === want);
-          check("word written once", !g.words_seen[wr_bus.wr_word]);
-          g.words_seen[wr_bus.wr_word] = 1'b1;
+          check("word written once", !g.words_seen[3'(wr_bus.wr_word)]);
+          g.words_seen[3'(wr_bus.wr_word)] = 1'b1;
         end
       end
       if (wr_bus.meta_en) begin
