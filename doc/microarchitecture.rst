@@ -140,7 +140,11 @@ two (``dn_filt_pass2``) the normalized rows and ``beta = diag(G H)``, the gain
 stage (``dn_filt_gain``) both reciprocals and the SINR, one layer per cycle,
 and pass three (``dn_filt_pass3``) writes the unbiased 18-bit weights and then
 the granule's meta word into the bank. Each pass takes one antenna group per
-cycle, which is one antenna at full size. The sustained rate, measured by
+cycle, which is one antenna at full size. When the entries of a group do not
+divide the 16-entry estimate beat (``NLAYER`` = 6), a group can run over a
+beat boundary. Pass one then reads the beat that holds the group's last entry
+and takes its first entries from the beat read in the cycle before, so the
+rate stays at one group per cycle. The sustained rate, measured by
 ``make test-dn_filt`` with the ring kept full, is given below.
 
 .. list-table::
@@ -158,6 +162,9 @@ cycle, which is one antenna at full size. The sustained rate, measured by
    * - Layout size
      - 3 and 4
      - 11.0
+   * - 24 antennas, 6 layers
+     - 1, 2, 3, 4 and 6
+     - 25.0
 
 At the layout size the front end sets the rate of 3- and 4-layer granules,
 because its two sweeps over three blocks outlast the eight antenna groups of
