@@ -4,6 +4,7 @@ class tb_env;
   int nant;
   int nlayer;
   int nrb_max;
+  int eq_ant_per_cycle;
   virtual tb_ctl_if ctl;
   virtual tb_axis_if smp_vif;
   virtual tb_axis_if est_vif;
@@ -107,6 +108,11 @@ class tb_env;
         longint cycle = state.cycle();
         model.check_epoch(cycle);
         model.sample(cycle);
+        if (model.abort_accepted) begin
+          sb.abort(cycle);
+          $display("[%0d] abort accepted at sample beat %0d of an RE, estimate beat %0d of a granule",
+                   cycle, smp_mon.beat, est_mon.beat);
+        end
         if (slot_index >= 0) begin
           state.check(ctl.active_epoch == 4'(epoch), $sformatf(
                       "active_epoch %0d, expected %0d", ctl.active_epoch, epoch));
@@ -291,13 +297,14 @@ class tb_env;
     end
     axil.read_check(REG_COMMIT_STATUS, value);
     axil.read_check(REG_IRQ_STATUS, value);
-    $display("[%0d] interrupt status 0x%02h", state.cycle(), value[7:0]);
+    $display("[%0d] interrupt status 0x%03h", state.cycle(), value[IRQ_W-1:0]);
   endtask
 
   // Compare the counters with the expected tallies
   task check_counters(bit check_missing = 1'b1);
     logic [31:0] value;
     longint open_gran = 0;
+    string open_counters = "";
     foreach (sb.recs[i]) open_gran += sb.recs[i].count_unresolved();
     model.settle(state.cycle());
     for (int i = 0; i < NCTR; i++) begin
@@ -313,8 +320,11 @@ class tb_env;
         state.check(value == sb.ctr[i], $sformatf(
                     "counter %0d is %0d, expected %0d", i, value, sb.ctr[i]));
       end
-      model.check_counter(i, value);
+      if (!model.check_counter(i, value)) open_counters = {open_counters, $sformatf(" %0d", i)};
       $display("[%0d] counter %0d = %0d", state.cycle(), i, value);
+    end
+    if (open_counters != "") begin
+      $display("[%0d] counters left open by the model:%s", state.cycle(), open_counters);
     end
     check_registers();
   endtask

@@ -13,6 +13,11 @@ class tb_scoreboard;
   // Intake lead register as last written
   int intake_lead;
 
+  // Latest abort and the REs that may still leave with their normal outcome
+  longint abort_cycle;
+  int grace_left;
+  bit grace_open;
+
   // Test plans keyed by slot index
   bit plan_late[longint][int];
   bit plan_skip[longint][int];
@@ -46,10 +51,43 @@ class tb_scoreboard;
     late_delay_min = -1;
     late_delay_max = -1;
     intake_lead = int'(LEAD_RESET);
+    abort_cycle = -1;
+    grace_open = 1'b0;
   endfunction
 
   function void clear_counters();
     foreach (ctr[i]) ctr[i] = 0;
+  endfunction
+
+  // Abort the current and previous slots and every RE in the block that matched a context
+  function void abort(longint cycle);
+    for (int i = recs.size() - 1; i >= 0 && i >= recs.size() - 2; i--) begin
+      recs[i].aborted = 1'b1;
+      recs[i].abort_closed = 1'b0;
+      recs[i].closed_at_abort = recs[i].intake_closed;
+      recs[i].abort_cycle = cycle;
+    end
+    foreach (expected[i]) if (expected[i].rec != null) expected[i].aborted = 1'b1;
+    abort_cycle = cycle;
+    grace_left = 2;
+    grace_open = 1'b1;
+    $display("[%0d] abort of slots%s", cycle, aborted_slots());
+  endfunction
+
+  // Close the intakes of aborted slots in the cycle after the abort, marking nothing missing
+  function void abort_close(longint cycle);
+    foreach (recs[i]) begin
+      if (recs[i].aborted && !recs[i].abort_closed && cycle > recs[i].abort_cycle) begin
+        recs[i].abort_closed = 1'b1;
+        recs[i].intake_closed = 1'b1;
+      end
+    end
+  endfunction
+
+  function string aborted_slots();
+    string text = "";
+    foreach (recs[i]) if (recs[i].aborted) text = {text, $sformatf(" %0d", recs[i].slot_num)};
+    return text;
   endfunction
 
   function tb_slot_rec current();
@@ -77,6 +115,7 @@ class tb_scoreboard;
   // Open a new slot context at a boundary
   function void boundary(longint index, int slot_num, int epoch, longint cycle, tb_slot_cfg cfg);
     tb_slot_rec rec = new(index, slot_num, epoch, cycle, cfg);
+    abort_close(cycle);
     foreach (recs[i]) begin
       if (recs[i].index <= index - 2) ctr[CTR_GRAN_MISSING] += recs[i].close_intake();
     end
@@ -97,6 +136,7 @@ class tb_scoreboard;
 
   // Close intakes on their two timers
   function void tick(longint cycle);
+    abort_close(cycle);
     foreach (recs[i]) begin
       tb_slot_rec rec = recs[i];
       if (!rec.intake_closed && rec.last_beat >= 0 && cycle >= rec.last_beat + rec.cfg.budget)
@@ -113,9 +153,25 @@ class tb_scoreboard;
     tb_slot_rec rec = lookup(g.slot_tag);
     tb_slot_rec cur = current();
     int pos;
+    bit in_progress = abort_cycle >= 0 && g.first_beat <= abort_cycle + 1 &&
+        cycle >= abort_cycle + 1;
 
+    abort_close(cycle);
     if (beats != est_beats(nant, nlayer)) begin
       ctr[CTR_GRAN_ORDER]++;
+      return;
+    end
+
+    // A granule of an aborted slot that starts after the abort is dropped, one in progress across
+    // it was judged at its first beat
+    if (rec != null && rec.aborted && cycle > rec.abort_cycle) begin
+      if (!in_progress) ctr[CTR_GRAN_ABORTED]++;
+      else if (rec.closed_at_abort) ctr[CTR_GRAN_OLD]++;
+      else if (g.epoch != rec.epoch) ctr[CTR_GRAN_EPOCH]++;
+      else if (g.alloc >= NALLOC || !rec.cfg.enable[g.alloc] ||
+               g.gidx >= rec.cfg.gran_count(g.alloc) || rec.pos_of(g.alloc, g.gidx) <= rec.last_pos)
+        ctr[CTR_GRAN_ORDER]++;
+      else ctr[CTR_GRAN_ABORTED]++;
       return;
     end
     if (rec == null) begin
@@ -150,6 +206,10 @@ class tb_scoreboard;
     pos = rec.pos_of(g.alloc, g.gidx);
     if (pos <= rec.last_pos) begin
       ctr[CTR_GRAN_ORDER]++;
+      return;
+    end
+    if (in_progress) begin
+      ctr[CTR_GRAN_ABORTED]++;
       return;
     end
 
@@ -201,6 +261,8 @@ class tb_scoreboard;
     item.src_epoch = src_epoch;
     item.sc = sc;
     item.sym_start = sym_start;
+    item.accepted = state.cycle();
+    item.aborted = rec != null && rec.aborted;
     item.re = re;
     item.alloc = -1;
     item.pos = -1;
@@ -228,10 +290,16 @@ class tb_scoreboard;
     string where;
     int out[16];
     int reason;
+    bit grace;
 
     state.check(expected.size() > 0, "output beat with no RE outstanding");
     item = expected.pop_front();
     outputs++;
+
+    // Up to two REs, the first to leave after an abort, may leave unchanged. A beat in the cycle of
+    // the abort write is already on the port and does not use one up.
+    grace = grace_open && (grace_left > 0 || cycle == abort_cycle);
+    if (abort_cycle >= 0 && cycle > abort_cycle && grace_left > 0) grace_left--;
     got   = dn_out_user_t'(user);
     where = $sformatf("RE slot %0d sym %0d sc %0d", item.slot_tag, item.sym, item.sc);
 
@@ -258,6 +326,7 @@ class tb_scoreboard;
     want.alloc = 4'(item.alloc);
     want.epoch = 4'(item.rec.epoch);
     want_last = (item.sc == item.rec.cfg.last_sc(item.alloc));
+    if (item.aborted && check_aborted(item, data, got, last, grace, where)) return;
     reason = expected_reason(item, where);
     ctr[CTR_RE_OUT]++;
 
@@ -294,6 +363,7 @@ class tb_scoreboard;
         end
         want.flags[FLAG_NEAR_SINGULAR] = res.flags[0];
         ctr[CTR_RE_EQUALIZED]++;
+        item.rec.equalized++;
         if (accuracy_on) accumulate(item, res, layers, data, got);
       end
     endcase
@@ -350,6 +420,45 @@ class tb_scoreboard;
                     ));
       end
     end
+  endfunction
+
+  // Check an RE of an aborted slot and return 1, or return 0 when it may keep its normal outcome
+  function bit check_aborted(tb_re_item item, logic [255:0] data, dn_out_user_t got, logic last,
+                             bit grace, string where);
+    logic [FLAG_W-1:0] want = FLAG_W'(1 << FLAG_ABORTED);
+    if (!got.flags[FLAG_ABORTED]) begin
+      state.check(grace && item.accepted < abort_cycle, $sformatf(
+                  "%s: left after the abort of cycle %0d without ABORTED", where, abort_cycle));
+      return 1'b0;
+    end
+    grace_open = 1'b0;
+    ctr[CTR_RE_OUT]++;
+    ctr[CTR_RE_ABORTED]++;
+    if (item.src_epoch != item.rec.epoch) begin
+      want[FLAG_EPOCH_MISMATCH] = 1'b1;
+      ctr[CTR_RE_EPOCH]++;
+    end
+    state.check(data == '0 && got.sinr == '0 && got.flags == want, $sformatf(
+                "%s: aborted RE with flags 0x%02h data %0s sinr %0s",
+                where,
+                got.flags,
+                data == '0 ? "zero" : "nonzero",
+                got.sinr == '0 ? "zero" : "nonzero"
+                ));
+    state.check(got.layers == 4'(item.rec.cfg.layers[item.alloc]) && got.slot == 8'(item.slot_tag)
+                && got.sym == 4'(item.sym) && got.alloc == 4'(item.alloc)
+                && got.epoch == 4'(item.rec.epoch), $sformatf(
+                "%s: aborted RE tuser names slot %0d sym %0d alloc %0d epoch %0d layers %0d",
+                where,
+                got.slot,
+                got.sym,
+                got.alloc,
+                got.epoch,
+                got.layers
+                ));
+    state.check(last == (item.sc == item.rec.cfg.last_sc(item.alloc)), $sformatf(
+                "%s: aborted RE tlast %0d", where, last));
+    return 1'b1;
   endfunction
 
   // Decide how an RE must leave: 0 equalized, else the flag that zeroes it

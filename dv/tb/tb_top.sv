@@ -166,6 +166,7 @@ module tb_top
     tb_bank_log::clear();
     env = new(NANT, NLAYER, NRB_MAX, ctl, axil, smp, est, eq);
     dn_m_set_build(EQ_ANT_PER_CYCLE, GRAM_MACS, FILT_MACS, INV_II);
+    env.eq_ant_per_cycle = EQ_ANT_PER_CYCLE;
     if (!$value$plusargs("test=%s", name)) name = "carrier";
     $display("test %s: NANT %0d NLAYER %0d NRB_MAX %0d", name, NANT, NLAYER, NRB_MAX);
     case (name)
@@ -231,6 +232,14 @@ module tb_top
       end
       "budget": begin
         automatic tb_test_budget t = new(env, name);
+        test = t;
+      end
+      "abort": begin
+        automatic tb_test_abort t = new(env, name);
+        test = t;
+      end
+      "irq": begin
+        automatic tb_test_irq t = new(env, name);
         test = t;
       end
       default: $fatal(1, "unknown test %s", name);
