@@ -89,10 +89,9 @@ one whole-carrier test (`range_l*`) on each at its largest layer count.
 |---|---|---|---|---|---|
 | `m8x2x25` | 8 | 2 | 25 | 4, 4, 4, 8 | Lint, elaboration and the 2-layer test pass |
 | `m16x4x106` | 16 | 4 | 106 | 8, 8, 16, 4 | Lint, elaboration and the 4-layer test pass |
-| `m24x6x273` | 24 | 6 | 273 | 8, 8, 36, 2 | Does not elaborate, because dn_filt supports 2, 4 and 8 layers |
+| `m24x6x273` | 24 | 6 | 273 | 8, 8, 36, 2 | Lint, elaboration and the 6-layer test pass |
 | `m32x8x106` | 32 | 8 | 106 | 16, 32, 64, 1 | Lint, elaboration and the 8-layer test pass |
 
-The 6-layer build is listed in `dv/known_issues.txt`, so it does not fail CI.
 The 8-layer test runs 11,880-cycle symbols, because the 3,000-cycle symbols
 that the testbench picks below the full size are shorter than the weight path
 of 53 eight-layer granules.
