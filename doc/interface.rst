@@ -438,7 +438,7 @@ clear. An RE with several flags increments each matching counter.
    * - 3
      - A near-singular granule
    * - 4
-     - An estimate granule dropped or marked missing
+     - An estimate granule dropped or marked missing (counters 7 to 10)
    * - 5
      - An RE with ``EPOCH_MISMATCH``
    * - 6
@@ -667,9 +667,9 @@ counted. Every granule held between the estimate input and the weight banks is
 discarded in cycle ``t + 1``, and every weight bank that the equalizer is not
 reading is freed in that cycle. A bank that the equalizer is reading is never
 matched to a new RE and is freed in the same way as an expired bank. An
-estimate granule that was being accepted in cycle ``t + 1``, and every later
-granule tagged with an aborted slot, is consumed to its ``tlast``, dropped and
-counted with counter 18. A granule that was already being dropped for another
+estimate granule whose last beat is accepted in cycle ``t`` or later, and every
+later granule tagged with an aborted slot, is consumed to its ``tlast``, dropped
+and counted with counter 18, and raises no interrupt. A granule that was already being dropped for another
 reason keeps that count only.
 
 In the data path, an RE is aborted in either of these cases:

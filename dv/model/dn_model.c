@@ -1191,15 +1191,17 @@ static void granule_done(long long first_cycle, long long last_cycle, int tuser)
   int unsure = 0;
   int in_progress;
 
-  // A granule in progress in the cycle after an abort was decided at its first beat
-  in_progress = m.abort_cycle >= 0 && first_cycle <= m.abort_cycle + 1 &&
-                last_cycle >= m.abort_cycle + 1;
+  // A granule in progress in the abort cycle was decided at its first beat
+  in_progress = m.abort_cycle >= 0 && first_cycle <= m.abort_cycle &&
+                last_cycle >= m.abort_cycle;
   gone = aborted_context(slot_tag);
-  if (gone && last_cycle > gone->abort_cycle) {
+  if (gone && last_cycle >= gone->abort_cycle) {
     d = &gone->table.alloc[alloc];
     if (!in_progress) {
       count(CTR_GRAN_ABORTED, 1);
-    } else if (gone->intake == INTAKE_CLOSED && gone->close_cycle < gone->abort_cycle) {
+      return;
+    }
+    if (gone->intake == INTAKE_CLOSED && gone->close_cycle < gone->abort_cycle) {
       count(CTR_GRAN_OLD, 1);
     } else if (epoch != gone->epoch) {
       count(CTR_GRAN_EPOCH, 1);
@@ -1208,6 +1210,7 @@ static void granule_done(long long first_cycle, long long last_cycle, int tuser)
       count(CTR_GRAN_ORDER, 1);
     } else {
       count(CTR_GRAN_ABORTED, 1);
+      return;
     }
     raise_irq(IRQ_EST_ERROR, first_cycle);
     return;

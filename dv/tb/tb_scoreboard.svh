@@ -153,8 +153,7 @@ class tb_scoreboard;
     tb_slot_rec rec = lookup(g.slot_tag);
     tb_slot_rec cur = current();
     int pos;
-    bit in_progress = abort_cycle >= 0 && g.first_beat <= abort_cycle + 1 &&
-        cycle >= abort_cycle + 1;
+    bit in_progress = abort_cycle >= 0 && g.first_beat <= abort_cycle && cycle >= abort_cycle;
 
     abort_close(cycle);
     if (beats != est_beats(nant, nlayer)) begin
@@ -162,9 +161,9 @@ class tb_scoreboard;
       return;
     end
 
-    // A granule of an aborted slot that starts after the abort is dropped, one in progress across
-    // it was judged at its first beat
-    if (rec != null && rec.aborted && cycle > rec.abort_cycle) begin
+    // A granule of an aborted slot whose last beat comes in the abort cycle or later is dropped.
+    // One in progress in the abort cycle was judged at its first beat.
+    if (rec != null && rec.aborted && cycle >= rec.abort_cycle) begin
       if (!in_progress) ctr[CTR_GRAN_ABORTED]++;
       else if (rec.closed_at_abort) ctr[CTR_GRAN_OLD]++;
       else if (g.epoch != rec.epoch) ctr[CTR_GRAN_EPOCH]++;

@@ -43,7 +43,7 @@ against the C reference model, at the full size and the layout size.
 | Symbol buffer, late release, equalizer, output with TUSER, counters, interrupt | Works |
 | 3 to 8 layers (P = 4 and P = 8) | The inverter and the C model run the programs, the filter does not yet |
 | Cycle estimate, over-budget rejection (code 5) and `ESTIMATE` register | Works against the specification's recurrence; its accuracy against measured cycles is listed in `dv/known_issues.txt` |
-| Datapath abort, counters 16 to 19, interrupt 8 | Works, checked against the C model by the top-level tests at both sizes, except two estimate-granule cases listed in `dv/known_issues.txt` |
+| Datapath abort, counters 16 to 19, interrupt 8 | Works, checked against the C model by the top-level abort and interrupt tests at both sizes |
 | Coverage target, mutants in CI, synthesis and layout | Not run |
 
 Every open point is listed in `dv/known_issues.txt` with its reason.
