@@ -2,8 +2,10 @@
 
 class tb_test_accuracy extends tb_test;
   string case_dir;
+  string group;
   string names[$];
   tb_channel_set sets[$];
+  int cond_steps[4] = '{0, 10, 20, 30};
   real err_db[$];
   real sinr_err_db[$];
   int sinr_count[$];
@@ -11,10 +13,15 @@ class tb_test_accuracy extends tb_test;
   function new(tb_env env, string name);
     super.new(env, name);
     if (!$value$plusargs("cases=%s", case_dir)) case_dir = "dv/tests/cases";
+    if (!$value$plusargs("group=%s", group)) group = "p2";
   endfunction
 
   function void pick_sets();
     string a = $sformatf("a%0d", env.nant);
+    if (group == "p48") begin
+      pick_wide_sets();
+      return;
+    end
     names = '{
         {"rayleigh_", a, "_l1_s30"},
         {"rayleigh_", a, "_l2_s30"},
@@ -28,6 +35,21 @@ class tb_test_accuracy extends tb_test;
       names.push_back({"rayleigh_", a, "_l2_s10"});
       names.push_back({"rayleigh_", a, "_l2_s20"});
     end
+  endfunction
+
+  // The 4- and 8-layer sets that the build can carry
+  function void pick_wide_sets();
+    string a = $sformatf("a%0d", env.nant);
+    int counts[$] = '{4, 8};
+    foreach (counts[i]) begin
+      string l = $sformatf("_l%0d", counts[i]);
+      if (counts[i] > env.nlayer) continue;
+      names.push_back({"rayleigh_", a, l, "_s30"});
+      foreach (cond_steps[c]) begin
+        names.push_back({"correlated_", a, l, $sformatf("_c%0d_s30", cond_steps[c])});
+      end
+    end
+    names.push_back({"rayleigh_", a, "_l4_s30_masked"});
   endfunction
 
   // Run the sets from first up to the carrier size in one slot, and return the next one

@@ -13,10 +13,24 @@ class tb_test_carrier extends tb_test;
     tb_slot_cfg cfg = base_cfg();
     int unsigned noise = stim.noise_for(snr_db);
     int n = env.nrb_max;
+
+    // Mix in a second layer count at 4 PRBs only for the P = 2 tests
+    int layers_4prb = (layers > 2) ? layers : (layers == 1) ? 2 : 1;
+
     cfg.set_alloc(0, layers, 1, 0, n / 5, noise, all_antennas());
     cfg.set_alloc(2, layers, 2, n / 5 + 1, n / 4 | 1, noise, all_antennas());
-    cfg.set_alloc(5, (layers == 1) ? 2 : 1, 4, n / 5 + 1 + (n / 4 | 1),
-                  n - (n / 5 + 1 + (n / 4 | 1)) - 2, noise, all_antennas());
+    cfg.set_alloc(5, layers_4prb, 4, n / 5 + 1 + (n / 4 | 1), n - (n / 5 + 1 + (n / 4 | 1)) - 2,
+                  noise, all_antennas());
+    return cfg;
+  endfunction
+
+  // The widest allocation of the build beside a 1-layer one
+  function tb_slot_cfg mix_cfg();
+    tb_slot_cfg cfg = base_cfg();
+    int unsigned noise = stim.noise_for(snr_db);
+    int n = env.nrb_max;
+    cfg.set_alloc(0, env.nlayer, 2, 0, n / 2, noise, all_antennas());
+    cfg.set_alloc(1, 1, 1, n / 2, n - n / 2, noise, all_antennas());
     return cfg;
   endfunction
 
@@ -24,6 +38,8 @@ class tb_test_carrier extends tb_test;
     tb_slot_cfg cfg;
     if (mode == "gran") begin
       cfg = gran_cfg();
+    end else if (mode == "mix") begin
+      cfg = mix_cfg();
     end else begin
       cfg = base_cfg();
       cfg.set_alloc(0, layers, 2, 0, env.nrb_max, stim.noise_for(snr_db), all_antennas());

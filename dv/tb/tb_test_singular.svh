@@ -1,4 +1,4 @@
-// Near-singular granules at P = 2
+// Near-singular granules
 
 class tb_test_singular extends tb_test;
   function new(tb_env env, string name);
@@ -11,11 +11,16 @@ class tb_test_singular extends tb_test;
     tb_slot_rec rec;
     int tag;
 
+    // P = 2 by default, every case at the requested count above two layers
+    int wide = (layers > 2) ? layers : 2;
+    int zero = (layers > 2) ? layers : 1;
+
     // Noise-free allocations, one per case, beside a regular one
-    cfg.set_alloc(0, 2, 1, 0, 4, 0, all_antennas());
-    cfg.set_alloc(1, 2, 1, 5, 4, 0, all_antennas());
-    cfg.set_alloc(2, 1, 1, 10, 4, 0, all_antennas());
-    cfg.set_alloc(3, 2, 2, 15, 6, stim.noise_for(snr_db), all_antennas());
+    cfg.set_alloc(0, wide, 1, 0, 4, 0, all_antennas());
+    cfg.set_alloc(1, wide, 1, 5, 4, 0, all_antennas());
+    cfg.set_alloc(2, zero, 1, 10, 4, 0, all_antennas());
+    cfg.set_alloc(3, wide, 2, 15, 6, stim.noise_for(snr_db), all_antennas());
+    $display("singular cases at %0d layers, zero matrix at %0d", wide, zero);
     setup();
     env.configure(cfg);
     env.strobe.start(first_slot, 20);

@@ -1,0 +1,274 @@
+// Inverter ring monitor
+
+// Waived: the monitor keeps its state in blocking assignments because it calls
+// functions on it within the same edge, and it reads only some header fields.
+// verilator lint_off BLKSEQ
+// verilator lint_off UNUSEDSIGNAL
+
+module tb_inv_mon
+  import dn_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Input ring
+    input logic                        aring_wr_en,
+    input logic         [         5:0] aring_wr_slot,
+    input logic         [         5:0] aring_wr_entry,
+    input logic         [2*MANT_W-1:0] aring_wr_data,
+    input logic                        aring_commit,
+    input dn_gran_hdr_t                aring_hdr,
+
+    // Output ring
+    input logic                                    iring_rd_en,
+    input logic         [       3:0]               iring_rd_blk,
+    input logic         [       3:0][2*MANT_W-1:0] iring_rd_data,
+    input logic signed  [BEXP_W-1:0]               iring_rd_exp,
+    input logic                                    iring_rel,
+    input dn_gran_hdr_t                            iring_hdr
+);
+
+  import "DPI-C" function real dn_c_residual(
+    input int layers,
+    input int a24[128],
+    input int inv_blk[128],
+    input int inv_bexp[16],
+    input int unsigned det_floor,
+    output real kappa,
+    output int flags
+  );
+
+  localparam int FULL = 2 ** (MANT_W - 1) - 1;
+  localparam int PAD = 2 ** (MANT_W - 2);
+  localparam real KAPPA_LIMIT = 1000.0;
+
+  typedef struct {
+    dn_gran_hdr_t hdr;
+    int a24[128];
+    int blk[128];
+    int bexp[16];
+    bit read[16];
+  } granule_t;
+
+  // Ring slots as the Gram unit writes them
+  logic [2*MANT_W-1:0] entry_data[64][64];
+  bit entry_written[64][64];
+
+  // Granules between the two rings, by slot, epoch, allocation and list index
+  granule_t open[int];
+
+  // Reads and releases whose data arrives one cycle later
+  bit pending_read;
+  int pending_key;
+  int pending_blk;
+  bit pending_release;
+  int release_key;
+
+  // Tallies
+  int granules;
+  int bounded;
+  int flagged;
+  int ill_conditioned;
+  real worst_ratio;
+
+  function automatic int key_of(dn_gran_hdr_t hdr);
+    return int'({hdr.slot, hdr.epoch, hdr.alloc, hdr.gidx});
+  endfunction
+
+  function automatic string name_of(dn_gran_hdr_t hdr);
+    return $sformatf(
+        "granule slot %0d alloc %0d index %0d (%0d layers)",
+        hdr.slot,
+        hdr.alloc,
+        hdr.gidx,
+        hdr.layers
+    );
+  endfunction
+
+  function automatic int psize_of(int layers);
+    return (layers <= 2) ? 2 : (layers <= 4) ? 4 : 8;
+  endfunction
+
+  function automatic int re_of(logic [2*MANT_W-1:0] value);
+    return int'(signed'(value[MANT_W-1:0]));
+  endfunction
+
+  function automatic int im_of(logic [2*MANT_W-1:0] value);
+    return int'(signed'(value[2*MANT_W-1:MANT_W]));
+  endfunction
+
+  // Take a committed A: Hermitian, complete, padded, with its largest entry on the diagonal
+  function automatic void take_matrix(int slot, dn_gran_hdr_t hdr);
+    granule_t g;
+    int layers = int'(hdr.layers);
+    int psize = psize_of(layers);
+    int code = (psize == 2) ? int'(PSIZE_2) : (psize == 4) ? int'(PSIZE_4) : int'(PSIZE_8);
+    int largest = 0;
+    int largest_diag = 0;
+    string name = name_of(hdr);
+
+    g.hdr = hdr;
+    foreach (g.a24[i]) g.a24[i] = 0;
+    foreach (g.blk[i]) g.blk[i] = 0;
+    foreach (g.bexp[i]) g.bexp[i] = int'(BEXP_MIN);
+    foreach (g.read[i]) g.read[i] = 1'b0;
+
+    if (layers < 1 || layers > NLAYER_LIMIT || int'(hdr.psize) != code) begin
+      $fatal(1, "inverter monitor: %s committed with padded size code %0d", name, hdr.psize);
+    end
+
+    for (int i = 0; i < psize; i++) begin
+      for (int j = 0; j < psize; j++) begin
+        int e = 8 * i + j;
+        int re, im;
+
+        // Fill from the upper triangle or the padding
+        if (i < layers && j < layers) begin
+          int u = (i <= j) ? 8 * i + j : 8 * j + i;
+          if (!entry_written[slot][u]) begin
+            $fatal(1, "inverter monitor: %s entry (%0d, %0d) never written", name, u / 8, u % 8);
+          end
+          re = re_of(entry_data[slot][u]);
+          im = (i <= j) ? im_of(entry_data[slot][u]) : -im_of(entry_data[slot][u]);
+        end else begin
+          re = (i == j) ? PAD : 0;
+          im = 0;
+        end
+
+        // Check every written copy against it
+        if (entry_written[slot][e] && (re_of(
+                entry_data[slot][e]
+            ) != re || im_of(
+                entry_data[slot][e]
+            ) != im)) begin
+          $fatal(1, "inverter monitor: %s entry (%0d, %0d) is (%0d, %0d), expected (%0d, %0d)",
+                 name, i, j, re_of(entry_data[slot][e]), im_of(entry_data[slot][e]), re, im);
+        end
+        if (i == j && im != 0) begin
+          $fatal(1, "inverter monitor: %s diagonal entry %0d has imaginary part %0d", name, i, im);
+        end
+
+        g.a24[2*e]   = re;
+        g.a24[2*e+1] = im;
+        if (i < layers && j < layers) begin
+          largest = (re > largest) ? re : (-re > largest) ? -re : largest;
+          largest = (im > largest) ? im : (-im > largest) ? -im : largest;
+          if (i == j && re > largest_diag) largest_diag = re;
+        end
+      end
+    end
+
+    if (largest != largest_diag || (largest != 0 && (largest < PAD || largest > FULL))) begin
+      $fatal(1, "inverter monitor: %s largest entry %0d, largest diagonal %0d", name, largest,
+             largest_diag);
+    end
+
+    for (int e = 0; e < 64; e++) entry_written[slot][e] = 1'b0;
+    if (open.exists(key_of(hdr))) begin
+      $fatal(1, "inverter monitor: %s committed again before its inverse was released", name);
+    end
+    open[key_of(hdr)] = g;
+  endfunction
+
+  // Keep one block as the filter read it
+  function automatic void take_block(int key, int b);
+    if (!open.exists(key)) begin
+      $fatal(1, "inverter monitor: block read of a granule the inverter never received (key %0h)",
+             key);
+    end
+    for (int e = 0; e < 4; e++) begin
+      int re = re_of(iring_rd_data[e]);
+      int im = im_of(iring_rd_data[e]);
+      if (open[key].read[b] && (open[key].blk[8*b+2*e] != re || open[key].blk[8*b+2*e+1] != im))
+      begin
+        $fatal(1, "inverter monitor: %s block %0d changed between reads", name_of(open[key].hdr),
+               b);
+      end
+      open[key].blk[8*b+2*e]   = re;
+      open[key].blk[8*b+2*e+1] = im;
+    end
+    if (open[key].read[b] && open[key].bexp[b] != int'(iring_rd_exp)) begin
+      $fatal(1, "inverter monitor: %s block %0d exponent changed between reads", name_of(
+             open[key].hdr), b);
+    end
+    open[key].bexp[b] = int'(iring_rd_exp);
+    open[key].read[b] = 1'b1;
+  endfunction
+
+  // Check the residual of a released inverse where the bound applies
+  function automatic void finish(int key);
+    granule_t g;
+    string name;
+    real residual, kappa, bound;
+    int flags;
+    int layers;
+
+    if (!open.exists(key)) begin
+      $fatal(1, "inverter monitor: release of a granule the inverter never received (key %0h)",
+             key);
+    end
+    g = open[key];
+    open.delete(key);
+    name   = name_of(g.hdr);
+    layers = int'(g.hdr.layers);
+
+    for (int r = 0; 2 * r < layers; r++) begin
+      for (int c = r; 2 * c < layers; c++) begin
+        if (!g.read[4*r+c]) begin
+          $fatal(1, "inverter monitor: %s released with block (%0d, %0d) never read", name, r, c);
+        end
+      end
+    end
+
+    residual = dn_c_residual(layers, g.a24, g.blk, g.bexp, int'(g.hdr.det_floor), kappa, flags);
+    granules++;
+    if (flags[0]) begin
+      flagged++;
+      return;
+    end
+    if (kappa > KAPPA_LIMIT) begin
+      ill_conditioned++;
+      return;
+    end
+    bound = kappa * (2.0 ** -20);
+    bounded++;
+    if (residual / bound > worst_ratio) worst_ratio = residual / bound;
+    if (residual > bound) begin
+      $fatal(1, "inverter monitor: %s residual %e above kappa 2^-20 = %e (kappa %.1f)", name,
+             residual, bound, kappa);
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      open.delete();
+      foreach (entry_written[s, e]) entry_written[s][e] = 1'b0;
+      pending_read = 1'b0;
+      pending_release = 1'b0;
+    end else begin
+      // Take last cycle's read data, then its release
+      if (pending_read) take_block(pending_key, pending_blk);
+      if (pending_release) finish(release_key);
+
+      pending_read = iring_rd_en;
+      pending_key = key_of(iring_hdr);
+      pending_blk = int'(iring_rd_blk);
+      pending_release = iring_rel;
+      release_key = key_of(iring_hdr);
+
+      // Collect entries, then commit
+      if (aring_wr_en) begin
+        entry_data[aring_wr_slot][aring_wr_entry] = aring_wr_data;
+        entry_written[aring_wr_slot][aring_wr_entry] = 1'b1;
+      end
+      if (aring_commit) take_matrix(int'(aring_wr_slot), aring_hdr);
+    end
+  end
+
+  final begin
+    $display(
+        "inverter monitor: %0d inverses checked, residual bound on %0d (worst %.3f of kappa 2^-20), %0d near-singular, %0d above kappa 1000, %0d left in the inverter",
+        granules, bounded, worst_ratio, flagged, ill_conditioned, open.size());
+  end
+
+endmodule

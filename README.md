@@ -87,6 +87,9 @@ requirements.
 |---|---|---|---|
 | Equalized error against double-precision MMSE, 1 and 2 layers, 30 dB SNR, Gram condition up to 30 dB | at most -40 dB | -78.1 to -80.1 dB (full size) | `make test-top` (`top/accuracy/full`) |
 | Reported SINR error, up to 30 dB | within 0.3 dB | at most 0.003 dB | `make test-top` (`top/accuracy/full`) |
+| Equalized error of the C model's bit-accurate path against double-precision MMSE, 4 and 8 layers, 30 dB SNR, Gram condition up to 30 dB | at most -40 dB | -75.1 dB (4 layers), -77.3 dB (8 layers) | `make test-model` (`tests/check_double`) |
+| Reported SINR error of the C model, 4 and 8 layers, up to 30 dB | within 0.3 dB | at most 0.032 dB (4 and 8 layers) | `make test-model` (`tests/check_double`) |
+| Equalized error and SINR error of the RTL, 4 and 8 layers | as above | not measured, `top/accuracy_p48` stops at the filter (listed) | `make test-top` |
 | Sample input stall over two continuous slots, full size, 1 layer, output ready | never | 0 cycles, peak buffer 2,812 of 3,276 REs | `make test-top` (`top/rate_l1/full`) |
 | Filter rate, full size | at most 40 cycles per granule | 35.3 | `make test-dn_filt` |
 | Gram rate, full size, 8 layers | at most 36 cycles per granule | 36.0 | `make test-dn_gram` |
