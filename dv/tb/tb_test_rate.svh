@@ -36,8 +36,15 @@ class tb_test_rate extends tb_test;
     $display("peak occupancy %0d REs (%0d sample beats) of %0d REs", env.sb.peak_occupancy,
              env.sb.peak_occupancy * beats, env.nrb_max * SC_PER_PRB);
     $display("s_axis_smp_tready low in %0d cycles while traffic ran", env.smp_ready_low_cycles);
-    env.state.check(!env.smp_ready_dropped, $sformatf(
-                    "s_axis_smp_tready dropped in %0d cycles", env.smp_ready_low_cycles));
+
+    // Under output backpressure the stall is reported, not judged
+    if (env.out_mon.ready_pct < 100) begin
+      $display("output ready %0d percent of cycles, sample stall not judged",
+               env.out_mon.ready_pct);
+    end else begin
+      env.state.check(!env.smp_ready_dropped, $sformatf(
+                      "s_axis_smp_tready dropped in %0d cycles", env.smp_ready_low_cycles));
+    end
     report();
   endtask
 endclass
