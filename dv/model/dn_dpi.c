@@ -129,6 +129,32 @@ void dn_c_filter(int nant, int layers, const int *hn, int hexp, const int *inv_b
   }
 }
 
+int dn_c_invert(int layers, const int *a24, unsigned int det_floor, int *inv_blk, int *inv_bexp) {
+  dn_granule_t g;
+  int flags;
+
+  memset(&g, 0, sizeof(g));
+  if (layers < 1 || layers > DN_NLAYER_LIMIT) {
+    return (int)DN_GFLAG_BAD_ARGS;
+  }
+  g.psize = layers <= 2 ? 2 : (layers <= 4 ? 4 : 8);
+  for (int i = 0; i < DN_NLAYER_LIMIT; i++) {
+    for (int j = 0; j < DN_NLAYER_LIMIT; j++) {
+      g.a24[i][j][0] = dn_sext(a24[2 * (i * 8 + j)], DN_MANT_W);
+      g.a24[i][j][1] = dn_sext(a24[2 * (i * 8 + j) + 1], DN_MANT_W);
+    }
+  }
+
+  flags = (int)dn_invert(&g, det_floor & 0xFFFFFFu);
+  for (int b = 0; b < 16; b++) {
+    inv_bexp[b] = g.inv_bexp[b / 4][b % 4];
+    for (int e = 0; e < 8; e++) {
+      inv_blk[8 * b + e] = g.inv_blk[b / 4][b % 4][e];
+    }
+  }
+  return flags;
+}
+
 double dn_c_residual(int layers, const int *a24, const int *inv_blk, const int *inv_bexp,
                      unsigned int det_floor, double *kappa, int *flags) {
   dn_granule_t g;

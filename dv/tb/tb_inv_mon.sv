@@ -28,6 +28,13 @@ module tb_inv_mon
     input dn_gran_hdr_t                            iring_hdr
 );
 
+  import "DPI-C" function int dn_c_invert(
+    input int layers,
+    input int a24[128],
+    input int unsigned det_floor,
+    output int inv_blk[128],
+    output int inv_bexp[16]
+  );
   import "DPI-C" function real dn_c_residual(
     input int layers,
     input int a24[128],
@@ -48,6 +55,8 @@ module tb_inv_mon
     int blk[128];
     int bexp[16];
     bit read[16];
+    int want_blk[128];
+    int want_bexp[16];
   } granule_t;
 
   // Ring slots as the Gram unit writes them
@@ -112,6 +121,8 @@ module tb_inv_mon
     foreach (g.blk[i]) g.blk[i] = 0;
     foreach (g.bexp[i]) g.bexp[i] = int'(BEXP_MIN);
     foreach (g.read[i]) g.read[i] = 1'b0;
+    foreach (g.want_blk[i]) g.want_blk[i] = 0;
+    foreach (g.want_bexp[i]) g.want_bexp[i] = int'(BEXP_MIN);
 
     if (layers < 1 || layers > NLAYER_LIMIT || int'(hdr.psize) != code) begin
       $fatal(1, "inverter monitor: %s committed with padded size code %0d", name, hdr.psize);
@@ -163,6 +174,7 @@ module tb_inv_mon
              largest_diag);
     end
 
+    void'(dn_c_invert(layers, g.a24, int'(hdr.det_floor), g.want_blk, g.want_bexp));
     for (int e = 0; e < 64; e++) entry_written[slot][e] = 1'b0;
     if (open.exists(key_of(hdr))) begin
       $fatal(1, "inverter monitor: %s committed again before its inverse was released", name);
@@ -193,6 +205,31 @@ module tb_inv_mon
     end
     open[key].bexp[b] = int'(iring_rd_exp);
     open[key].read[b] = 1'b1;
+
+    // Compare with the model's inverse of the same A
+    for (int e = 0; e < 8; e++) begin
+      if (open[key].blk[8*b+e] != open[key].want_blk[8*b+e] ||
+          open[key].bexp[b] != open[key].want_bexp[b]) begin
+        $fatal(1, "inverter monitor: %s block (%0d, %0d) read as %s, model gives %s", name_of(
+               open[key].hdr), b / 4, b % 4, block_text(open[key].blk, open[key].bexp, b),
+               block_text(open[key].want_blk, open[key].want_bexp, b));
+      end
+    end
+  endfunction
+
+  function automatic string block_text(int blk[128], int bexp[16], int b);
+    return $sformatf(
+        "{%0d %0d %0d %0d %0d %0d %0d %0d} exp %0d",
+        blk[8*b],
+        blk[8*b+1],
+        blk[8*b+2],
+        blk[8*b+3],
+        blk[8*b+4],
+        blk[8*b+5],
+        blk[8*b+6],
+        blk[8*b+7],
+        bexp[b]
+    );
   endfunction
 
   // Check the residual of a released inverse where the bound applies

@@ -380,8 +380,14 @@ def c_granule(lib, case, flat):
     lib.dn_c_granule(nant, layers, layers, case["mask"], case["noise_var"], DET_FLOOR, h,
                      ctypes.byref(hexp), a24, ctypes.byref(aexp), ctypes.byref(sigma_m), inv_blk,
                      inv_bexp, w, wexp, sinr, ctypes.byref(flags))
+
+    # The monitor's inverter entry point must give the same blocks from A24 alone
+    alone_blk, alone_bexp = (ctypes.c_int * 128)(), (ctypes.c_int * 16)()
+    lib.dn_c_invert(layers, a24, DET_FLOOR, alone_blk, alone_bexp)
+
     got = dict(hexp=hexp.value, aexp=aexp.value, sigma_m=sigma_m.value,
                inv_blk=list(inv_blk), inv_bexp=list(inv_bexp), flags=flags.value,
+               inverse_from_a24=(list(alone_blk), list(alone_bexp)),
                sinr=list(sinr[:layers]),
                w=[list(w[64 * l: 64 * l + 2 * nant]) for l in range(layers)],
                wexp=list(wexp[:layers]))
@@ -411,6 +417,7 @@ def compare_sets(lib, cases):
             h = [[Z(int(g["h"][k][l].real), int(g["h"][k][l].imag)) for l in range(layers)]
                  for k in range(nant)]
             expected = granule(h, nant, layers, case["mask"], case["noise_var"], DET_FLOOR)
+            expected["inverse_from_a24"] = (expected["inv_blk"], expected["inv_bexp"])
             got, w, wexp = c_granule(lib, case, g["h_flat"])
             mismatch = [key for key in expected if expected[key] != got[key]]
             for y in g["y"]:
