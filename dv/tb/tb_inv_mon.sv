@@ -206,10 +206,13 @@ module tb_inv_mon
     open[key].bexp[b] = int'(iring_rd_exp);
     open[key].read[b] = 1'b1;
 
-    // Compare with the model's inverse of the same A
+    // Compare with the model's inverse of the same A, on the entries the filter reads. Entry (1,0)
+    // and the diagonal imaginary parts of a diagonal block are left open by the arithmetic.
     for (int e = 0; e < 8; e++) begin
-      if (open[key].blk[8*b+e] != open[key].want_blk[8*b+e] ||
-          open[key].bexp[b] != open[key].want_bexp[b]) begin
+      bit unread;
+      unread = (b / 4 == b % 4) && (e == 1 || e == 4 || e == 5 || e == 7);
+      if (!unread && (open[key].blk[8*b+e] != open[key].want_blk[8*b+e] ||
+                      open[key].bexp[b] != open[key].want_bexp[b])) begin
         $fatal(1, "inverter monitor: %s block (%0d, %0d) read as %s, model gives %s", name_of(
                open[key].hdr), b / 4, b % 4, block_text(open[key].blk, open[key].bexp, b),
                block_text(open[key].want_blk, open[key].want_bexp, b));
