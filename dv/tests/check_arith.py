@@ -230,18 +230,22 @@ def filter_rows(blocks, layers):
     def block(r, c):
         return blocks.get((min(r, c), max(r, c)), ([0] * 8, -512))
 
+    def nonzero(r, c):
+        m, _ = block(r, c)
+        return any(m[i] for i in (0, 2, 3, 6)) if r == c else any(m)
+
     mi = [[Z(0)] * layers for _ in range(layers)]
     er = [-512] * layers
     for l in range(layers):
-        used = [block(l // 2, c) for c in range(4) if 2 * c < layers]
-        exponents = [e for m, e in used if any(m)]
+        r = l // 2
+        exponents = [block(r, c)[1] for c in range(4) if 2 * c < layers and nonzero(r, c)]
         if not exponents:
             continue
         er[l] = max(exponents)
         for j in range(layers):
             i0, j0 = min(l, j), max(l, j)
             m, e = block(i0 // 2, j0 // 2)
-            if not any(m):
+            if not nonzero(i0 // 2, j0 // 2):
                 continue
             index = 2 * (2 * (i0 % 2) + j0 % 2)
             re, im = m[index], 0 if i0 == j0 else m[index + 1]
@@ -530,7 +534,9 @@ def compare_filter(lib):
                 if rng.random() < 0.1:
                     continue
                 m = [random_mantissa(rng) for _ in range(8)]
-                if r == c:
+                if r == c and rng.random() < 0.1:
+                    m[0] = m[2] = m[3] = m[6] = 0
+                elif r == c:
                     m[0], m[6] = abs(m[0]) + 1, abs(m[6]) + 1
                 blocks[r, c] = (m, base + rng.randint(-12, 12))
         inv_blk = [0] * 128

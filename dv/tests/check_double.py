@@ -293,17 +293,21 @@ def assembled_inverse(inv_blk, inv_bexp, layers):
         magnitude = (abs(x) + (1 << (k - 1))) >> k
         return -magnitude if x < 0 else magnitude
 
+    def nonzero(r, c):
+        m, _ = block(r, c)
+        return any(m[i] for i in (0, 2, 3, 6)) if r == c else any(m)
+
     minv = np.zeros((layers, layers), dtype=complex)
     for l in range(layers):
-        used = [block(l // 2, c) for c in range(4) if 2 * c < layers]
-        exponents = [e for m, e in used if any(m)]
+        r = l // 2
+        exponents = [block(r, c)[1] for c in range(4) if 2 * c < layers and nonzero(r, c)]
         if not exponents:
             continue
         row_exp = max(exponents)
         for j in range(layers):
             i0, j0 = min(l, j), max(l, j)
             m, e = block(i0 // 2, j0 // 2)
-            if not any(m):
+            if not nonzero(i0 // 2, j0 // 2):
                 continue
             index = 2 * (2 * (i0 % 2) + j0 % 2)
             re, im = m[index], 0 if i0 == j0 else m[index + 1]
