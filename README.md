@@ -30,18 +30,18 @@ while traffic runs. The target is one 333 MHz clock in ASAP7.
 
 ## Status
 
-The full path from samples to output runs at 1 and 2 layers, bit-exact
-against the C reference model, at the full size and the layout size.
+The full path from samples to output runs at 1 to 8 layers, bit-exact
+against the C reference model. The top-level tests run 1, 2, 3, 4, 6 and 8
+layers at the full size and 1 to 4 layers at the layout size.
 
 | Feature | State |
 |---|---|
 | AXI4-Lite registers, shadow, active and previous tables, commit lock, validation codes 1 to 4 | Works |
 | Slot boundaries, commit at the boundary, 4-bit epoch, `active_epoch` output | Works |
 | Estimate intake by slot with source-epoch check, placement, missing and dropped granules, intake close rules | Works |
-| Gram matrix, P = 2 inversion, filter, unbiased weights, SINR (1 and 2 layers) | Works |
+| Gram matrix, P = 2, 4 and 8 inversion, filter, unbiased weights, SINR (1 to 8 layers) | Works |
 | Weight banks with exclusive handshake and expiry at slot `s + 2` | Works |
 | Symbol buffer, late release, equalizer, output with TUSER, counters, interrupt | Works |
-| 3 to 8 layers (P = 4 and P = 8) | The inverter and the C model run the programs, the filter does not yet |
 | Cycle estimate and over-budget rejection (code 5) | Not built |
 | Datapath abort, counters 16 to 19, interrupt 8 | Works in the unit tests and proofs, no top-level abort test yet |
 | Coverage target, mutants in CI, synthesis and layout | Not run |
@@ -87,10 +87,11 @@ requirements.
 |---|---|---|---|
 | Equalized error against double-precision MMSE, 1 and 2 layers, 30 dB SNR, Gram condition up to 30 dB | at most -40 dB | -78.1 to -80.1 dB (full size) | `make test-top` (`top/accuracy/full`) |
 | Reported SINR error, up to 30 dB | within 0.3 dB | at most 0.003 dB | `make test-top` (`top/accuracy/full`) |
-| Equalized error of the C model's bit-accurate path against double-precision MMSE, 4 and 8 layers, 30 dB SNR, Gram condition up to 30 dB | at most -40 dB | -75.1 dB (4 layers), -77.3 dB (8 layers) | `make test-model` (`tests/check_double`) |
-| Reported SINR error of the C model, 4 and 8 layers, up to 30 dB | within 0.3 dB | at most 0.032 dB (4 and 8 layers) | `make test-model` (`tests/check_double`) |
-| Equalized error and SINR error of the RTL, 4 and 8 layers | as above | not measured, `top/accuracy_p48` stops at the filter (listed) | `make test-top` |
-| Sample input stall over two continuous slots, full size, 1 layer, output ready | never | 0 cycles, peak buffer 2,812 of 3,276 REs | `make test-top` (`top/rate_l1/full`) |
+| Equalized error, 4 and 8 layers, 30 dB SNR, Gram condition up to 30 dB | at most -40 dB | -78.3 dB (4 layers) and -77.6 dB (8 layers) at full size, -75.7 dB (4 layers) at layout size | `make test-top` (`top/accuracy_p48`) |
+| Reported SINR error, 4 and 8 layers, up to 30 dB | within 0.3 dB | at most 0.032 dB (4 and 8 layers) | `make test-top` (`top/accuracy_p48`) |
+| Sample input stall over two continuous slots, full size, 1 layer, output ready | never | 0 cycles, peak buffer 2,646 of 3,276 REs | `make test-top` (`top/rate_l1/full`) |
+| Sample input stall over two continuous slots, full size, 8 layers, output ready | never | 0 cycles, peak buffer 3,276 of 3,276 REs | `make test-top` (`top/rate_l8/full`) |
+| Sample input stall as above with the output ready in 70 percent of cycles | reported, no target | 0 cycles, peak buffer 3,276 of 3,276 REs | `make test-top` (`top/rate_l8_bp/full`) |
 | Filter rate, full size | at most 40 cycles per granule | 35.3 | `make test-dn_filt` |
 | Gram rate, full size, 8 layers | at most 36 cycles per granule | 36.0 | `make test-dn_gram` |
 | RE latency with weights and output ready, full size | fixed | 23 cycles | `make test-dn_rx` |
