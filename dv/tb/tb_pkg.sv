@@ -124,6 +124,9 @@ package tb_pkg;
   import "DPI-C" function int dn_m_errors();
   import "DPI-C" function string dn_m_message();
 
+  // Cycle in which the weight bank of each slot tag was released as READY
+  longint bank_ready_cycle[int];
+
   `include "tb_run_state.svh"
   `include "tb_slot_cfg.svh"
   `include "tb_granule.svh"

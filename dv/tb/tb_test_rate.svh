@@ -10,6 +10,7 @@ class tb_test_rate extends tb_test;
     int beats = smp_beats(env.nant);
     cfg.set_alloc(0, layers, 2, 0, env.nrb_max, stim.noise_for(snr_db), all_antennas());
     setup();
+    bank_ready_cycle.delete();
     env.configure(cfg);
     env.strobe.start(first_slot, 20);
 
@@ -45,6 +46,27 @@ class tb_test_rate extends tb_test;
       env.state.check(!env.smp_ready_dropped, $sformatf(
                       "s_axis_smp_tready dropped in %0d cycles", env.smp_ready_low_cycles));
     end
+    check_deadline();
     report();
   endtask
+
+  // Weights of every slot must be READY within one symbol of its last estimate beat
+  function void check_deadline();
+    foreach (env.sb.recs[i]) begin
+      tb_slot_rec rec = env.sb.recs[i];
+      longint cycles;
+      if (rec.last_beat < 0) continue;
+      env.state.check(bank_ready_cycle.exists(rec.slot_num), $sformatf(
+                      "slot %0d: weight bank never released as READY", rec.slot_num));
+      cycles = bank_ready_cycle[rec.slot_num] - rec.last_beat;
+      $display("slot %0d: last estimate beat at %0d, bank READY at %0d, %0d cycles of %0d",
+               rec.slot_num, rec.last_beat, bank_ready_cycle[rec.slot_num], cycles, sym_cycles);
+      env.state.check(cycles <= sym_cycles, $sformatf(
+                      "slot %0d: weights READY %0d cycles after the last estimate beat, budget %0d",
+                      rec.slot_num,
+                      cycles,
+                      sym_cycles
+                      ));
+    end
+  endfunction
 endclass

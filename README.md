@@ -95,7 +95,8 @@ requirements.
 | Filter rate, full size | at most 40 cycles per granule | 35.3 | `make test-dn_filt` |
 | Gram rate, full size, 8 layers | at most 36 cycles per granule | 36.0 | `make test-dn_gram` |
 | RE latency with weights and output ready, full size | fixed | 23 cycles | `make test-dn_rx` |
-| Weight deadline and cycle-estimate accuracy | within one symbol, estimate within 5% | not measured | none |
+| Weight deadline, full size, 2-PRB granularity, from the slot's last estimate beat to bank READY | within one symbol (11,880 cycles) | 3,081 cycles (1 layer), 2,469 cycles (8 layers) | `make test-top` (`top/rate_l1/full`, `top/rate_l8/full`) |
+| Cycle-estimate accuracy | estimate within 5% | not measured | none |
 | Clock in ASAP7 | 333 MHz | not measured | `make synth` (not run) |
 
 `make mutants` was run outside CI on the 30 drawn one-line faults: 23 were
