@@ -37,13 +37,14 @@ module dn_cfg
     dn_abort_if.cfg  abort_bus
 );
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     KIND_NONE,
     KIND_ID,
     KIND_PARAM,
     KIND_COMMIT,
     KIND_COMMIT_STATUS,
     KIND_SLOT_STATUS,
+    KIND_ESTIMATE,
     KIND_IRQ_STATUS,
     KIND_IRQ_ENABLE,
     KIND_CTR_CLEAR,
@@ -71,6 +72,7 @@ module dn_cfg
       REG_COMMIT: return KIND_COMMIT;
       REG_COMMIT_STATUS: return KIND_COMMIT_STATUS;
       REG_SLOT_STATUS: return KIND_SLOT_STATUS;
+      REG_ESTIMATE: return KIND_ESTIMATE;
       REG_IRQ_STATUS: return KIND_IRQ_STATUS;
       REG_IRQ_ENABLE: return KIND_IRQ_ENABLE;
       REG_CTR_CLEAR: return KIND_CTR_CLEAR;
@@ -213,6 +215,7 @@ module dn_cfg
   dn_val_code_e last_code_q;
   logic [ALLOC_W-1:0] last_index_q;
   logic result_valid_q;
+  logic [ESTIMATE_W-1:0] estimate_q;
   logic ev_shadow_locked_q;
   logic ev_commit_applied_q;
   logic ev_commit_rejected_q;
@@ -297,6 +300,7 @@ module dn_cfg
       last_code_q <= VAL_OK;
       last_index_q <= '0;
       result_valid_q <= 1'b0;
+      estimate_q <= '0;
     end else begin
       case (state_q)
         COMMIT_IDLE: begin
@@ -311,6 +315,9 @@ module dn_cfg
             result_valid_q <= 1'b1;
             if (!commit_bus.ok) begin
               last_index_q <= commit_bus.alloc_idx;
+            end
+            if (commit_bus.ok || (commit_bus.code == VAL_OVER_BUDGET)) begin
+              estimate_q <= commit_bus.estimate;
             end
           end
         end
@@ -393,6 +400,7 @@ module dn_cfg
         rd_data[8+:SLOT_W] = cur_ctx.slot;
         rd_data[16] = cur_ctx.valid;
       end
+      KIND_ESTIMATE: rd_data[ESTIMATE_W-1:0] = estimate_q;
       KIND_IRQ_STATUS: rd_data[IRQ_W-1:0] = stat_bus.irq_status;
       KIND_IRQ_ENABLE: rd_data[IRQ_W-1:0] = irq_enable_q;
       KIND_INTAKE_LEAD: rd_data[LEAD_W-1:0] = intake_lead_q;

@@ -50,7 +50,7 @@ package dn_pkg;
   localparam logic signed [BEXP_W-1:0] BEXP_MAX = 2 ** (BEXP_W - 1) - 1;
 
   // Commit validation takes exactly this many cycles after the commit write
-  localparam int VAL_CYCLES = 40;
+  localparam int VAL_CYCLES = 320;
 
   // Reset values of the slot configuration
   localparam logic [BUDGET_W-1:0] BUDGET_RESET = 16'd11880;
@@ -284,6 +284,54 @@ package dn_pkg;
 
   function automatic int est_beats(int nant, int nlayer);
     return (nant * nlayer) / BEAT_LANES;
+  endfunction
+
+  // Filter timing for the cycle estimate
+  function automatic int filt_antennas(int nant, int nlayer, int filt_macs, int eq_ant_per_cycle);
+    int group;
+    group = filt_macs / (nlayer * nlayer);
+    if (BEAT_LANES / nlayer < group) begin
+      group = BEAT_LANES / nlayer;
+    end
+    if (eq_ant_per_cycle < group) begin
+      group = eq_ant_per_cycle;
+    end
+    return (group < 1 || group > nant) ? 1 : group;
+  endfunction
+
+  // Front-end cycles of one granule, two sweeps over the used upper blocks of the inverse
+  function automatic int filt_load_cycles(int layers);
+    int rows;
+    rows = (layers + 1) / 2;
+    return (rows <= 1) ? 6 : rows * (rows + 1) + 5;
+  endfunction
+
+  // Cycles from a granule's start in the filter to its last bank write, at most
+  function automatic int filt_latency(int nant, int nlayer, int filt_macs, int eq_ant_per_cycle,
+                                      int layers);
+    return 4 * (nant / filt_antennas(nant, nlayer, filt_macs, eq_ant_per_cycle)) + nlayer + 39 +
+        (filt_load_cycles(layers) - 6) / 2;
+  endfunction
+
+  // Cycles between granule starts in the filter: one antenna group per cycle in pass one, the
+  // front end, or the granules in flight over the latency
+  function automatic int filt_cycles(int nant, int nlayer, int filt_macs, int eq_ant_per_cycle,
+                                     int layers);
+    int groups;
+    int entries;
+    int latency;
+    int cycles;
+    groups = nant / filt_antennas(nant, nlayer, filt_macs, eq_ant_per_cycle);
+    entries = (groups < 8) ? 16 : 8;
+    latency = filt_latency(nant, nlayer, filt_macs, eq_ant_per_cycle, layers);
+    cycles = groups + 1;
+    if (filt_load_cycles(layers) > cycles) begin
+      cycles = filt_load_cycles(layers);
+    end
+    if ((latency + entries) / entries > cycles) begin
+      cycles = (latency + entries) / entries;
+    end
+    return cycles;
   endfunction
 
   // Padded size for a layer count

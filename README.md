@@ -42,7 +42,7 @@ layers at the full size and 1 to 4 layers at the layout size.
 | Gram matrix, P = 2, 4 and 8 inversion, filter, unbiased weights, SINR (1 to 8 layers) | Works |
 | Weight banks with exclusive handshake and expiry at slot `s + 2` | Works |
 | Symbol buffer, late release, equalizer, output with TUSER, counters, interrupt | Works |
-| Cycle estimate and over-budget rejection (code 5) | Not built |
+| Cycle estimate, over-budget rejection (code 5) and `ESTIMATE` register | Works against the specification's recurrence; its accuracy against measured cycles is listed in `dv/known_issues.txt` |
 | Datapath abort, counters 16 to 19, interrupt 8 | Works in the unit tests and proofs, no top-level abort test yet |
 | Coverage target, mutants in CI, synthesis and layout | Not run |
 
