@@ -14,6 +14,7 @@
 #define NLAYER 2
 #define NRB 25
 #define BUDGET 11880
+#define VALIDATION 320
 
 static int passed;
 static int failed;
@@ -103,13 +104,13 @@ static void expect_reject(const char *name, int code, int alloc) {
   char label[80];
 
   check(name, reg_write(0x010, 1), 0);
-  now = start + 39;
+  now = start + VALIDATION - 1;
   snprintf(label, sizeof(label), "%s validating", name);
   check(label, reg_read(0x014, NULL) & 3, 1);
-  now = start + 40;
+  now = start + VALIDATION;
   snprintf(label, sizeof(label), "%s status", name);
   check(label, reg_read(0x014, NULL), code << 4 | alloc << 8 | 1 << 16);
-  now = start + 50;
+  now = start + VALIDATION + 10;
 }
 
 static void test_commit(void) {
@@ -153,11 +154,11 @@ static void test_commit(void) {
   check("shadow write locked", reg_write(0x040, 20), 2);
   check("commit while validating", reg_write(0x010, 1), 2);
   check("locked writes counted", dn_m_counter(12, &known), 1);
-  now = 1039;
+  now = 1000 + VALIDATION - 1;
   boundary(7);
-  check("early boundary keeps epoch", dn_m_active_epoch(1040), 0);
+  check("early boundary keeps epoch", dn_m_active_epoch(1000 + VALIDATION), 0);
   check("still validating", reg_read(0x014, NULL) & 3, 1);
-  now = 1040;
+  now = 1000 + VALIDATION;
   check("pending", reg_read(0x014, NULL), 2 | 0 << 4 | 3 << 8 | 1 << 16);
   check("shadow write while pending", reg_write(0x100, 0), 2);
   check("shadow unchanged", reg_read(0x100, NULL), 1 | 1 << 4 | 0 << 16);
@@ -186,9 +187,9 @@ static void test_commit(void) {
   reg_write(0x040, 0);
   now = 6000;
   reg_write(0x010, 1);
-  now = 6040;
+  now = 6000 + VALIDATION;
   check("write in reject cycle", reg_write(0x040, NRB), 2);
-  now = 6041;
+  now = 6000 + VALIDATION + 1;
   check("write after reject", reg_write(0x040, NRB), 0);
   check("read data", dn_m_axil_read(now, 0x040, &data, &known), 0);
 }
@@ -328,12 +329,12 @@ static void test_datapath(void) {
   dn_m_set_latency(1000, 16);
   now = 100;
   configure_slot_table();
-  now = 200;
+  now = 200 + VALIDATION;
   boundary(5);
-  check("epoch 1", dn_m_active_epoch(201), 1);
+  check("epoch 1", dn_m_active_epoch(now + 1), 1);
 
   // Estimates then samples, every granule present
-  now = 300;
+  now = 300 + VALIDATION;
   send_granule(5, 1, 0, 0, 1);
   send_granule(5, 1, 0, 1, 2);
   send_granule(5, 1, 1, 0, 3);
