@@ -1,32 +1,35 @@
-// Weight bank READY monitor
-
-// Waived: the READY cycle goes into a package array that the tests read in the same run.
-// verilator lint_off BLKSEQ
+// Weight bank ready monitor
 
 module tb_bank_mon
   import dn_pkg::*;
-  import tb_pkg::*;
 (
-    input logic              clk,
-    input logic              rst_n,
-    input logic              acq_req,
-    input logic [SLOT_W-1:0] acq_slot,
-    input logic              acq_gnt,
-    input logic              rel
+    input logic clk,
+    input logic rst_n,
+    input logic [1:0][1:0] state,
+    input logic [1:0][SLOT_W-1:0] slot
 );
 
-  // Count cycles as the testbench does
+  // Count edges as tb_top does, so both name a cycle alike
   longint cycle;
   initial cycle = 0;
-  always @(posedge clk) cycle <= cycle + 1;
 
-  logic [SLOT_W-1:0] held_slot;
+  logic [1:0] was_ready;
 
   always @(posedge clk) begin
-    if (rst_n) begin
-      if (acq_req && acq_gnt) held_slot <= acq_slot;
-      if (rel) bank_ready_cycle[int'(held_slot)] = cycle;
+    cycle <= cycle + 1;
+    for (int b = 0; b < 2; b++) begin
+      was_ready[b] <= rst_n && state[b] == BANK_READY;
+      if (rst_n && state[b] == BANK_READY && !was_ready[b]) begin
+        tb_pkg::tb_bank_log::ready(int'(slot[b]), cycle);
+      end
     end
   end
 
 endmodule
+
+bind dn_wbank tb_bank_mon u_tb_bank_mon (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .state(bank_bus.state),
+    .slot (bank_bus.slot)
+);

@@ -10,7 +10,7 @@ class tb_test_rate extends tb_test;
     int beats = smp_beats(env.nant);
     cfg.set_alloc(0, layers, 2, 0, env.nrb_max, stim.noise_for(snr_db), all_antennas());
     setup();
-    bank_ready_cycle.delete();
+    tb_bank_log::clear();
     env.configure(cfg);
     env.strobe.start(first_slot, 20);
 
@@ -54,17 +54,17 @@ class tb_test_rate extends tb_test;
   function void check_deadline();
     foreach (env.sb.recs[i]) begin
       tb_slot_rec rec = env.sb.recs[i];
-      longint cycles;
+      longint ready;
       if (rec.last_beat < 0) continue;
-      env.state.check(bank_ready_cycle.exists(rec.slot_num), $sformatf(
-                      "slot %0d: weight bank never released as READY", rec.slot_num));
-      cycles = bank_ready_cycle[rec.slot_num] - rec.last_beat;
+      ready = tb_bank_log::ready_cycle(rec.slot_num, rec.last_beat);
+      env.state.check(ready >= 0, $sformatf(
+                      "slot %0d: no weight bank READY after the last estimate beat", rec.slot_num));
       $display("slot %0d: last estimate beat at %0d, bank READY at %0d, %0d cycles of %0d",
-               rec.slot_num, rec.last_beat, bank_ready_cycle[rec.slot_num], cycles, sym_cycles);
-      env.state.check(cycles <= sym_cycles, $sformatf(
+               rec.slot_num, rec.last_beat, ready, ready - rec.last_beat, sym_cycles);
+      env.state.check(ready - rec.last_beat <= sym_cycles, $sformatf(
                       "slot %0d: weights READY %0d cycles after the last estimate beat, budget %0d",
                       rec.slot_num,
-                      cycles,
+                      ready - rec.last_beat,
                       sym_cycles
                       ));
     end
