@@ -9,5 +9,7 @@ class tb_re_item;
   int alloc;
   int pos;
   longint sym_start;
+  longint accepted;
+  bit aborted;
   tb_re re;
 endclass

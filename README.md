@@ -43,7 +43,7 @@ layers at the full size and 1 to 4 layers at the layout size.
 | Weight banks with exclusive handshake and expiry at slot `s + 2` | Works |
 | Symbol buffer, late release, equalizer, output with TUSER, counters, interrupt | Works |
 | Cycle estimate, over-budget rejection (code 5) and `ESTIMATE` register | Works against the specification's recurrence; its accuracy against measured cycles is listed in `dv/known_issues.txt` |
-| Datapath abort, counters 16 to 19, interrupt 8 | Works in the unit tests and proofs, no top-level abort test yet |
+| Datapath abort, counters 16 to 19, interrupt 8 | Works, checked against the C model by the top-level tests at both sizes, except two estimate-granule cases listed in `dv/known_issues.txt` |
 | Coverage target, mutants in CI, synthesis and layout | Not run |
 
 Every open point is listed in `dv/known_issues.txt` with its reason.
