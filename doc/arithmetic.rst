@@ -241,8 +241,9 @@ omega21^H symmetry of the paper is why only these upper blocks are formed.
 The granule is flagged near-singular if any INV2 of its program flags it.
 
 The 2x2 blocks of ``C8`` on the diagonal come out of ADD2, so their diagonal
-imaginary parts and their entry (1,0) are not forced. The filter never reads
-them, as described below.
+imaginary parts and their entry (1,0) are not forced. The inverter output
+leaves these entries undefined, and the filter never reads them, as described
+below.
 
 Inverse residual
 ~~~~~~~~~~~~~~~~

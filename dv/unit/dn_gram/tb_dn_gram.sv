@@ -117,8 +117,8 @@ module tb_dn_gram_bench
     output int a24[128],
     output int aexp,
     output int sigma_m,
-    output int inv[128],
-    output int inv_exp,
+    output int inv_blk[128],
+    output int inv_bexp[16],
     output int w[512],
     output int wexp[8],
     output int sinr[8],
@@ -189,8 +189,8 @@ module tb_dn_gram_bench
                               input logic [31:0] noise_var, input int kind, input string name);
     int h[512];
     int hexp;
-    int inv[128];
-    int inv_exp;
+    int inv_blk[128];
+    int inv_bexp[16];
     int w[512];
     int wexp[8];
     int sinr[8];
@@ -246,7 +246,7 @@ module tb_dn_gram_bench
     g.name = name;
 
     dn_c_granule(NANT, NLAYER, layers, mask, noise_var, 32'(g.hdr.det_floor), h, hexp, g.a24,
-                 g.aexp, g.sigma_m, inv, inv_exp, w, wexp, sinr, flags);
+                 g.aexp, g.sigma_m, inv_blk, inv_bexp, w, wexp, sinr, flags);
     g.hdr.hexp = HEXP_W'(hexp);
 
     // Mask and normalize as the ingress unit does

@@ -109,8 +109,8 @@ module tb_dn_hin_bench
     output int a24[128],
     output int aexp,
     output int sigma_m,
-    output int inv[128],
-    output int inv_exp,
+    output int inv_blk[128],
+    output int inv_bexp[16],
     output int w[512],
     output int wexp[8],
     output int sinr[8],
@@ -576,8 +576,8 @@ module tb_dn_hin_bench
       int a24[128];
       int aexp;
       int sigma_m;
-      int inv[128];
-      int inv_exp;
+      int inv_blk[128];
+      int inv_bexp[16];
       int w[512];
       int wexp[8];
       int sinr[8];
@@ -587,7 +587,7 @@ module tb_dn_hin_bench
       d = drv_of[slot].alloc[alloc];
       gidx = int'(d.gran_base) + gran;
       dn_c_granule(NANT, NLAYER, int'(a.layers), a.ant_mask, a.noise_var,
-                   32'(table_of[slot].det_floor), h, hexp, a24, aexp, sigma_m, inv, inv_exp, w,
+                   32'(table_of[slot].det_floor), h, hexp, a24, aexp, sigma_m, inv_blk, inv_bexp, w,
                    wexp, sinr, flags);
       e.name = name;
       e.hdr.slot = SLOT_W'(slot);
