@@ -71,7 +71,9 @@ the tools and installs what it can.
 | `make synth`, `make pnr` | ASAP7 synthesis at full size and layout at layout size (not run in CI) |
 | `make mutants` | The mutant table in `dv/mutants/` against its tests |
 
-Set `BUILD_DIR` to keep builds apart, and `JOBS` for parallel test runs.
+Set `BUILD_DIR` to keep builds apart, `JOBS` for parallel test runs, and
+`ONLY` to a comma-separated list of test-name globs (such as
+`ONLY='top/abort_*/layout'`) to run part of a test target.
 
 The shipped builds are the full size (`NANT=32 NLAYER=8 NRB_MAX=273
 EQ_ANT_PER_CYCLE=16 GRAM_MACS=32 FILT_MACS=64 INV_II=1`) and the layout size
@@ -92,7 +94,7 @@ requirements.
 | Sample input stall over two continuous slots, full size, 1 layer, output ready | never | 0 cycles, peak buffer 2,646 of 3,276 REs | `make test-top` (`top/rate_l1/full`) |
 | Sample input stall over two continuous slots, full size, 8 layers, output ready | never | 0 cycles, peak buffer 3,276 of 3,276 REs | `make test-top` (`top/rate_l8/full`) |
 | Sample input stall as above with the output ready in 70 percent of cycles | reported, no target | 0 cycles, peak buffer 3,276 of 3,276 REs | `make test-top` (`top/rate_l8_bp/full`) |
-| Filter rate, full size | at most 40 cycles per granule | 35.3 | `make test-dn_filt` |
+| Filter rate, full size, 1 to 8 layers | at most 40 cycles per granule | 33.0 at every layer count | `make test-dn_filt` |
 | Gram rate, full size, 8 layers | at most 36 cycles per granule | 36.0 | `make test-dn_gram` |
 | RE latency with weights and output ready, full size | fixed | 23 cycles | `make test-dn_rx` |
 | Weight deadline at 2-PRB granularity, full size (bank ready after the last estimate beat) | within one symbol (11,880 cycles) | 2,470 to 3,203 cycles (5 tables, 1 to 8 layers) | `make test-top` (`top/estimate/full`) |
@@ -101,10 +103,12 @@ requirements.
 | REs equalized with another epoch's weights under random commits, 1 to 8 layers, output backpressure | zero | 0 of 57,576 output REs over 12 slots at full size (6 random commits applied, 2 in a boundary cycle, 2 one cycle before), 0 of 32,592 over 40 slots at layout size (24 applied) | `make test-top` (`top/reconfig_all/*`) |
 | Clock in ASAP7 | 333 MHz | not measured | `make synth` (not run) |
 
-`make mutants` was run outside CI on the 30 drawn one-line faults: 23 were
-killed by their unit's tests and 1 (M01) survived, and 6 left the table because
-their line had changed (4) or they did not build (2). The mutant runs are not
-yet part of `make ci`.
+`make mutants` was last run outside CI on the 30 drawn one-line faults against
+an earlier state of the RTL, before the 3 to 8 layer filter, the narrowed
+inverter, the cycle estimate and the abort: 23 were killed by their unit's
+tests and 1 (M01) survived, and 6 left the table because their line had
+changed (4) or they did not build (2). It has not been run on the current RTL,
+and the mutant runs are not yet part of `make ci`.
 
 The proofs in `make formal` cover the commit and epoch logic (k-induction, 11
 assertions, 8 antennas, 4 layers, 25 PRBs), the bank handshake (abc pdr,
