@@ -10,6 +10,7 @@ class tb_test_rate extends tb_test;
     int beats = smp_beats(env.nant);
     cfg.set_alloc(0, layers, 2, 0, env.nrb_max, stim.noise_for(snr_db), all_antennas());
     setup();
+    tb_bank_log::clear();
     env.configure(cfg);
     env.strobe.start(first_slot, 20);
 
@@ -36,8 +37,36 @@ class tb_test_rate extends tb_test;
     $display("peak occupancy %0d REs (%0d sample beats) of %0d REs", env.sb.peak_occupancy,
              env.sb.peak_occupancy * beats, env.nrb_max * SC_PER_PRB);
     $display("s_axis_smp_tready low in %0d cycles while traffic ran", env.smp_ready_low_cycles);
-    env.state.check(!env.smp_ready_dropped, $sformatf(
-                    "s_axis_smp_tready dropped in %0d cycles", env.smp_ready_low_cycles));
+
+    // Under output backpressure the stall is reported, not judged
+    if (env.out_mon.ready_pct < 100) begin
+      $display("output ready %0d percent of cycles, sample stall not judged",
+               env.out_mon.ready_pct);
+    end else begin
+      env.state.check(!env.smp_ready_dropped, $sformatf(
+                      "s_axis_smp_tready dropped in %0d cycles", env.smp_ready_low_cycles));
+    end
+    check_deadline();
     report();
   endtask
+
+  // Weights of every slot must be READY within one symbol of its last estimate beat
+  function void check_deadline();
+    foreach (env.sb.recs[i]) begin
+      tb_slot_rec rec = env.sb.recs[i];
+      longint ready;
+      if (rec.last_beat < 0) continue;
+      ready = tb_bank_log::ready_cycle(rec.slot_num, rec.last_beat);
+      env.state.check(ready >= 0, $sformatf(
+                      "slot %0d: no weight bank READY after the last estimate beat", rec.slot_num));
+      $display("slot %0d: last estimate beat at %0d, bank READY at %0d, %0d cycles of %0d",
+               rec.slot_num, rec.last_beat, ready, ready - rec.last_beat, sym_cycles);
+      env.state.check(ready - rec.last_beat <= sym_cycles, $sformatf(
+                      "slot %0d: weights READY %0d cycles after the last estimate beat, budget %0d",
+                      rec.slot_num,
+                      ready - rec.last_beat,
+                      sym_cycles
+                      ));
+    end
+  endfunction
 endclass

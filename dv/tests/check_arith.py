@@ -230,18 +230,22 @@ def filter_rows(blocks, layers):
     def block(r, c):
         return blocks.get((min(r, c), max(r, c)), ([0] * 8, -512))
 
+    def nonzero(r, c):
+        m, _ = block(r, c)
+        return any(m[i] for i in (0, 2, 3, 6)) if r == c else any(m)
+
     mi = [[Z(0)] * layers for _ in range(layers)]
     er = [-512] * layers
     for l in range(layers):
-        used = [block(l // 2, c) for c in range(4) if 2 * c < layers]
-        exponents = [e for m, e in used if any(m)]
+        r = l // 2
+        exponents = [block(r, c)[1] for c in range(4) if 2 * c < layers and nonzero(r, c)]
         if not exponents:
             continue
         er[l] = max(exponents)
         for j in range(layers):
             i0, j0 = min(l, j), max(l, j)
             m, e = block(i0 // 2, j0 // 2)
-            if not any(m):
+            if not nonzero(i0 // 2, j0 // 2):
                 continue
             index = 2 * (2 * (i0 % 2) + j0 % 2)
             re, im = m[index], 0 if i0 == j0 else m[index + 1]
@@ -380,8 +384,14 @@ def c_granule(lib, case, flat):
     lib.dn_c_granule(nant, layers, layers, case["mask"], case["noise_var"], DET_FLOOR, h,
                      ctypes.byref(hexp), a24, ctypes.byref(aexp), ctypes.byref(sigma_m), inv_blk,
                      inv_bexp, w, wexp, sinr, ctypes.byref(flags))
+
+    # The monitor's inverter entry point must give the same blocks from A24 alone
+    alone_blk, alone_bexp = (ctypes.c_int * 128)(), (ctypes.c_int * 16)()
+    lib.dn_c_invert(layers, a24, DET_FLOOR, alone_blk, alone_bexp)
+
     got = dict(hexp=hexp.value, aexp=aexp.value, sigma_m=sigma_m.value,
                inv_blk=list(inv_blk), inv_bexp=list(inv_bexp), flags=flags.value,
+               inverse_from_a24=(list(alone_blk), list(alone_bexp)),
                sinr=list(sinr[:layers]),
                w=[list(w[64 * l: 64 * l + 2 * nant]) for l in range(layers)],
                wexp=list(wexp[:layers]))
@@ -411,6 +421,7 @@ def compare_sets(lib, cases):
             h = [[Z(int(g["h"][k][l].real), int(g["h"][k][l].imag)) for l in range(layers)]
                  for k in range(nant)]
             expected = granule(h, nant, layers, case["mask"], case["noise_var"], DET_FLOOR)
+            expected["inverse_from_a24"] = (expected["inv_blk"], expected["inv_bexp"])
             got, w, wexp = c_granule(lib, case, g["h_flat"])
             mismatch = [key for key in expected if expected[key] != got[key]]
             for y in g["y"]:
@@ -523,7 +534,9 @@ def compare_filter(lib):
                 if rng.random() < 0.1:
                     continue
                 m = [random_mantissa(rng) for _ in range(8)]
-                if r == c:
+                if r == c and rng.random() < 0.1:
+                    m[0] = m[2] = m[3] = m[6] = 0
+                elif r == c:
                     m[0], m[6] = abs(m[0]) + 1, abs(m[6]) + 1
                 blocks[r, c] = (m, base + rng.randint(-12, 12))
         inv_blk = [0] * 128

@@ -30,20 +30,20 @@ while traffic runs. The target is one 333 MHz clock in ASAP7.
 
 ## Status
 
-The full path from samples to output runs at 1 and 2 layers, bit-exact
-against the C reference model, at the full size and the layout size.
+The full path from samples to output runs at 1 to 8 layers, bit-exact
+against the C reference model. The top-level tests run 1, 2, 3, 4, 6 and 8
+layers at the full size and 1 to 4 layers at the layout size.
 
 | Feature | State |
 |---|---|
 | AXI4-Lite registers, shadow, active and previous tables, commit lock, validation codes 1 to 4 | Works |
 | Slot boundaries, commit at the boundary, 4-bit epoch, `active_epoch` output | Works |
 | Estimate intake by slot with source-epoch check, placement, missing and dropped granules, intake close rules | Works |
-| Gram matrix, P = 2 inversion, filter, unbiased weights, SINR (1 and 2 layers) | Works |
+| Gram matrix, P = 2, 4 and 8 inversion, filter, unbiased weights, SINR (1 to 8 layers) | Works |
 | Weight banks with exclusive handshake and expiry at slot `s + 2` | Works |
 | Symbol buffer, late release, equalizer, output with TUSER, counters, interrupt | Works |
-| 3 to 8 layers (P = 4 and P = 8) | The inverter and the C model run the programs, the filter does not yet |
 | Cycle estimate, over-budget rejection (code 5) and `ESTIMATE` register | Works against the specification's recurrence; its accuracy against measured cycles is listed in `dv/known_issues.txt` |
-| Datapath abort, counters 16 to 19, interrupt 8 | Works, checked against the C model by the top-level tests at both sizes, except two estimate-granule cases listed in `dv/known_issues.txt` |
+| Datapath abort, counters 16 to 19, interrupt 8 | Works, checked against the C model by the top-level abort and interrupt tests at both sizes |
 | Synthesis | Part of the units, see `syn/README.rst` |
 | Coverage target, mutants in CI, layout | Not run |
 
@@ -73,7 +73,9 @@ the tools and installs what it can.
 | `make synth-layout`, `make pnr` | ASAP7 synthesis and layout of the whole design at layout size (not run in CI) |
 | `make mutants` | The mutant table in `dv/mutants/` against its tests |
 
-Set `BUILD_DIR` to keep builds apart, and `JOBS` for parallel test runs.
+Set `BUILD_DIR` to keep builds apart, `JOBS` for parallel test runs, and
+`ONLY` to a comma-separated list of test-name globs (such as
+`ONLY='top/abort_*/layout'`) to run part of a test target.
 
 The shipped builds are the full size (`NANT=32 NLAYER=8 NRB_MAX=273
 EQ_ANT_PER_CYCLE=16 GRAM_MACS=32 FILT_MACS=64 INV_II=1`) and the layout size
@@ -105,8 +107,12 @@ requirements.
 |---|---|---|---|
 | Equalized error against double-precision MMSE, 1 and 2 layers, 30 dB SNR, Gram condition up to 30 dB | at most -40 dB | -78.1 to -80.1 dB (full size) | `make test-top` (`top/accuracy/full`) |
 | Reported SINR error, up to 30 dB | within 0.3 dB | at most 0.003 dB | `make test-top` (`top/accuracy/full`) |
-| Sample input stall over two continuous slots, full size, 1 layer, output ready | never | 0 cycles, peak buffer 2,812 of 3,276 REs | `make test-top` (`top/rate_l1/full`) |
-| Filter rate, full size | at most 40 cycles per granule | 35.3 | `make test-dn_filt` |
+| Equalized error, 4 and 8 layers, 30 dB SNR, Gram condition up to 30 dB | at most -40 dB | -78.3 dB (4 layers) and -77.6 dB (8 layers) at full size, -75.7 dB (4 layers) at layout size | `make test-top` (`top/accuracy_p48`) |
+| Reported SINR error, 4 and 8 layers, up to 30 dB | within 0.3 dB | at most 0.032 dB (4 and 8 layers) | `make test-top` (`top/accuracy_p48`) |
+| Sample input stall over two continuous slots, full size, 1 layer, output ready | never | 0 cycles, peak buffer 2,646 of 3,276 REs | `make test-top` (`top/rate_l1/full`) |
+| Sample input stall over two continuous slots, full size, 8 layers, output ready | never | 0 cycles, peak buffer 3,276 of 3,276 REs | `make test-top` (`top/rate_l8/full`) |
+| Sample input stall as above with the output ready in 70 percent of cycles | reported, no target | 0 cycles, peak buffer 3,276 of 3,276 REs | `make test-top` (`top/rate_l8_bp/full`) |
+| Filter rate, full size, 1 to 8 layers | at most 40 cycles per granule | 33.0 at every layer count | `make test-dn_filt` |
 | Gram rate, full size, 8 layers | at most 36 cycles per granule | 36.0 | `make test-dn_gram` |
 | RE latency with weights and output ready, full size | fixed | 24 cycles | `make test-dn_rx` |
 | Weight deadline at 2-PRB granularity, full size (bank ready after the last estimate beat) | within one symbol (11,880 cycles) | 2,470 to 3,203 cycles (5 tables, 1 to 8 layers) | `make test-top` (`top/estimate/full`) |
@@ -116,10 +122,12 @@ requirements.
 | Clock in ASAP7, slow corner, before placement | 333 MHz (3.0 ns) | met by dn_cfg, dn_seq, dn_hin and dn_gram (worst slack 1,279 ps), the data path group stopped in ABC, dn_inv and dn_filt not synthesized, all before the abort merge | `make synth` |
 | Clock in ASAP7, slow corner, before placement, layout size | 333 MHz (3.0 ns) | met by dn_rx, dn_eq, dn_wbank and dn_out (worst slack 1,807 ps, ABC area script, before the abort merge) | `make synth-layout` (data path group) |
 
-`make mutants` was run outside CI on the 30 drawn one-line faults: 23 were
-killed by their unit's tests and 1 (M01) survived, and 6 left the table because
-their line had changed (4) or they did not build (2). The mutant runs are not
-yet part of `make ci`.
+`make mutants` was last run outside CI on the 30 drawn one-line faults against
+an earlier state of the RTL, before the 3 to 8 layer filter, the narrowed
+inverter, the cycle estimate and the abort: 23 were killed by their unit's
+tests and 1 (M01) survived, and 6 left the table because their line had
+changed (4) or they did not build (2). It has not been run on the current RTL,
+and the mutant runs are not yet part of `make ci`.
 
 The proofs in `make formal` cover the commit and epoch logic (k-induction, 11
 assertions, 8 antennas, 4 layers, 25 PRBs), the bank handshake (abc pdr,
