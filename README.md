@@ -44,7 +44,8 @@ layers at the full size and 1 to 4 layers at the layout size.
 | Symbol buffer, late release, equalizer, output with TUSER, counters, interrupt | Works |
 | Cycle estimate, over-budget rejection (code 5) and `ESTIMATE` register | Works against the specification's recurrence; its accuracy against measured cycles is listed in `dv/known_issues.txt` |
 | Datapath abort, counters 16 to 19, interrupt 8 | Works, checked against the C model by the top-level abort and interrupt tests at both sizes |
-| Coverage target, mutants in CI, synthesis and layout | Not run |
+| Synthesis | Part of the units, see `syn/README.rst` |
+| Coverage target, mutants in CI, layout | Not run |
 
 Every open point is listed in `dv/known_issues.txt` with its reason.
 
@@ -68,7 +69,8 @@ the tools and installs what it can.
 | `make test-dn_<unit>` | The unit tests of one unit |
 | `make test-top` | The top-level tests at both sizes |
 | `make formal` | The SymbiYosys proofs of the commit, epoch, bank handshake and abort |
-| `make synth`, `make pnr` | ASAP7 synthesis at full size and layout at layout size (not run in CI) |
+| `make synth` | ASAP7 synthesis at full size, unit by unit, with the worst paths of each unit (not run in CI) |
+| `make synth-layout`, `make pnr` | ASAP7 synthesis and layout of the whole design at layout size (not run in CI) |
 | `make mutants` | The mutant table in `dv/mutants/` against its tests |
 
 Set `BUILD_DIR` to keep builds apart, `JOBS` for parallel test runs, and
@@ -79,6 +81,22 @@ The shipped builds are the full size (`NANT=32 NLAYER=8 NRB_MAX=273
 EQ_ANT_PER_CYCLE=16 GRAM_MACS=32 FILT_MACS=64 INV_II=1`) and the layout size
 (`NANT=8 NLAYER=4 NRB_MAX=25 EQ_ANT_PER_CYCLE=4 GRAM_MACS=4 FILT_MACS=16
 INV_II=8`).
+
+Four parameter-range builds cover the rest of the requirements' range of
+`NANT`, `NLAYER` and `NRB_MAX` together with the two shipped sizes. `make lint`
+and `make elab` check them like the shipped sizes, and `make test-top` runs
+one whole-carrier test (`range_l*`) on each at its largest layer count.
+
+| Build | NANT | NLAYER | NRB_MAX | EQ_ANT_PER_CYCLE, GRAM_MACS, FILT_MACS, INV_II | State |
+|---|---|---|---|---|---|
+| `m8x2x25` | 8 | 2 | 25 | 4, 4, 4, 8 | Lint, elaboration and the 2-layer test pass |
+| `m16x4x106` | 16 | 4 | 106 | 8, 8, 16, 4 | Lint, elaboration and the 4-layer test pass |
+| `m24x6x273` | 24 | 6 | 273 | 8, 8, 36, 2 | Lint, elaboration and the 6-layer test pass |
+| `m32x8x106` | 32 | 8 | 106 | 16, 32, 64, 1 | Lint, elaboration and the 8-layer test pass |
+
+The 8-layer test runs 11,880-cycle symbols, because the 3,000-cycle symbols
+that the testbench picks below the full size are shorter than the weight path
+of 53 eight-layer granules.
 
 ## Measured results
 
@@ -96,12 +114,13 @@ requirements.
 | Sample input stall as above with the output ready in 70 percent of cycles | reported, no target | 0 cycles, peak buffer 3,276 of 3,276 REs | `make test-top` (`top/rate_l8_bp/full`) |
 | Filter rate, full size, 1 to 8 layers | at most 40 cycles per granule | 33.0 at every layer count | `make test-dn_filt` |
 | Gram rate, full size, 8 layers | at most 36 cycles per granule | 36.0 | `make test-dn_gram` |
-| RE latency with weights and output ready, full size | fixed | 23 cycles | `make test-dn_rx` |
+| RE latency with weights and output ready, full size | fixed | 24 cycles | `make test-dn_rx` |
 | Weight deadline at 2-PRB granularity, full size (bank ready after the last estimate beat) | within one symbol (11,880 cycles) | 2,470 to 3,203 cycles (5 tables, 1 to 8 layers) | `make test-top` (`top/estimate/full`) |
 | Cycle estimate against the measured weight path, full size | measured <= estimate <= 1.05 x measured | 1.018 to 1.030 x measured, 10 of 10 tables within | `make test-top` (`top/estimate/full`) |
 | Cycle estimate against the measured weight path, layout size | measured <= estimate <= 1.05 x measured | 1.032 to 1.062 x measured, 2 of 4 tables within, missed | `make test-top` (`top/estimate/layout`) |
 | REs equalized with another epoch's weights under random commits, 1 to 8 layers, output backpressure | zero | 0 of 57,576 output REs over 12 slots at full size (6 random commits applied, 2 in a boundary cycle, 2 one cycle before), 0 of 32,592 over 40 slots at layout size (24 applied) | `make test-top` (`top/reconfig_all/*`) |
-| Clock in ASAP7 | 333 MHz | not measured | `make synth` (not run) |
+| Clock in ASAP7, slow corner, before placement | 333 MHz (3.0 ns) | met by dn_cfg, dn_seq, dn_hin and dn_gram (worst slack 1,279 ps), the data path group stopped in ABC, dn_inv and dn_filt not synthesized, all before the abort merge | `make synth` |
+| Clock in ASAP7, slow corner, before placement, layout size | 333 MHz (3.0 ns) | met by dn_rx, dn_eq, dn_wbank and dn_out (worst slack 1,807 ps, ABC area script, before the abort merge) | `make synth-layout` (data path group) |
 
 `make mutants` was last run outside CI on the 30 drawn one-line faults against
 an earlier state of the RTL, before the 3 to 8 layer filter, the narrowed
