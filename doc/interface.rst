@@ -667,9 +667,11 @@ counted. Every granule held between the estimate input and the weight banks is
 discarded in cycle ``t + 1``, and every weight bank that the equalizer is not
 reading is freed in that cycle. A bank that the equalizer is reading is never
 matched to a new RE and is freed in the same way as an expired bank. An
-estimate granule whose last beat is accepted in cycle ``t`` or later, and every
-later granule tagged with an aborted slot, is consumed to its ``tlast``, dropped
-and counted with counter 18, and raises no interrupt. A granule that was already being dropped for another
+estimate granule of an aborted slot whose last beat is accepted in cycle ``t``
+or later is consumed to its ``tlast``, dropped and counted with counter 18, and
+raises no interrupt. A granule whose first beat comes in cycle ``t`` or later is
+judged after the abort, so a granule of a slot that is not aborted is accepted
+as usual. A granule that was already being dropped for another
 reason keeps that count only.
 
 In the data path, an RE is aborted in either of these cases:

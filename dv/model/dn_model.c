@@ -1191,8 +1191,9 @@ static void granule_done(long long first_cycle, long long last_cycle, int tuser)
   int unsure = 0;
   int in_progress;
 
-  // A granule in progress in the abort cycle was decided at its first beat
-  in_progress = m.abort_cycle >= 0 && first_cycle <= m.abort_cycle &&
+  // A granule that started before the abort cycle and ends in it or later was decided at its
+  // first beat
+  in_progress = m.abort_cycle >= 0 && first_cycle < m.abort_cycle &&
                 last_cycle >= m.abort_cycle;
   gone = aborted_context(slot_tag);
   if (gone && last_cycle >= gone->abort_cycle) {
@@ -1253,7 +1254,6 @@ static void granule_done(long long first_cycle, long long last_cycle, int tuser)
   // A granule being accepted across an abort is discarded
   if (in_progress) {
     count(CTR_GRAN_ABORTED, 1);
-    raise_irq(IRQ_EST_ERROR, first_cycle);
     return;
   }
 

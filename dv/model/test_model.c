@@ -566,7 +566,7 @@ static void test_abort(void) {
   check("aborts done", dn_m_counter(19, &value), 2);
   check("aborts done known", value, -1);
   check("granules accepted", dn_m_counter(6, &value), 3);
-  check("irq 8", dn_m_irq_status(&value) & 0x110, 0x110);
+  check("irq 8 without irq 4", dn_m_irq_status(&value) & 0x110, 0x100);
 
   // The next slot runs normally
   now = 20000;
@@ -578,16 +578,15 @@ static void test_abort(void) {
   send_symbol(6, 2, 1);
   check_symbol("after abort", 6, 2, 1, normal, 0);
 
-  // An abort in a boundary cycle spares the slot that starts there, but not a granule in progress
+  // An abort in a boundary cycle spares the slot that starts there and its granules
   now = 40000;
   check("boundary abort", reg_write(0x02C, 1), 0);
   boundary(7);
   now = 40001;
   send_granule(7, 1, 0, 0, 1);
   dn_m_settle(now);
-  check("granule across the abort", dn_m_counter(18, &value), 2);
+  check("granule after a boundary abort", dn_m_counter(18, &value), 1);
   now = 40100;
-  send_granule(7, 1, 0, 0, 1);
   send_granule(7, 1, 0, 1, 2);
   send_granule(7, 1, 1, 0, 3);
   send_symbol(7, 1, 1);

@@ -153,7 +153,7 @@ class tb_scoreboard;
     tb_slot_rec rec = lookup(g.slot_tag);
     tb_slot_rec cur = current();
     int pos;
-    bit in_progress = abort_cycle >= 0 && g.first_beat <= abort_cycle && cycle >= abort_cycle;
+    bit in_progress = abort_cycle >= 0 && g.first_beat < abort_cycle && cycle >= abort_cycle;
 
     abort_close(cycle);
     if (beats != est_beats(nant, nlayer)) begin
