@@ -50,17 +50,6 @@ module dn_filt_gain
     logic [TAG_W-1:0] tag;
   } ctx_t;
 
-  function automatic logic [LEN_W-1:0] bitlen(input logic [63:0] value);
-    logic [LEN_W-1:0] length;
-    length = '0;
-    for (int i = 0; i < 64; i++) begin
-      if (value[i]) begin
-        length = LEN_W'(i + 1);
-      end
-    end
-    return length;
-  endfunction
-
   // Normalized mantissa of a positive value, trunc(v, bitlen(v) - 24)
   function automatic logic [MANT_W-1:0] mantissa(input logic [63:0] value,
                                                  input logic [LEN_W-1:0] length);
@@ -123,8 +112,8 @@ module dn_filt_gain
     inv_exp2_q <= inv_exp1_q;
     bw_pos2_q <= (bw1_q > 0);
     ow_pos2_q <= (ow1_q > 0);
-    len_bw2_q <= bitlen(64'(bw1_q));
-    len_ow2_q <= bitlen(64'(ow1_q));
+    len_bw2_q <= bit_length(64'(bw1_q));
+    len_ow2_q <= bit_length(64'(ow1_q));
   end
 
   // Normalize to [2^23, 2^24) with their exponents
@@ -223,8 +212,8 @@ module dn_filt_gain
     ctx7_q <= ctx6_q;
     rb7_q <= rb6_q;
     ps7_q <= ps6_q;
-    len_ps7_q <= bitlen(64'(ps6_q));
-    len_mw7_q <= bitlen(64'(mw6_q));
+    len_ps7_q <= bit_length(64'(ps6_q));
+    len_mw7_q <= bit_length(64'(mw6_q));
   end
 
   // Round the SINR mantissa and form both exponents

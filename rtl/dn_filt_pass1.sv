@@ -74,17 +74,6 @@ module dn_filt_pass1
     return ROW_ADDR_W'(entry) * ROW_ADDR_W'(NGROUP) + ROW_ADDR_W'(group);
   endfunction
 
-  function automatic logic [LEN_W-1:0] bitlen(input logic [GW_W-1:0] value);
-    logic [LEN_W-1:0] length;
-    length = '0;
-    for (int i = 0; i < GW_W; i++) begin
-      if (value[i]) begin
-        length = LEN_W'(i + 1);
-      end
-    end
-    return length;
-  endfunction
-
   logic active_q;
   logic take_q;
   logic [GROUP_IDX_W-1:0] count_q;
@@ -293,7 +282,7 @@ module dn_filt_pass1
     final_or_q <= (tag_q[6].first ? '0 : row_or_q) | abs_or_q;
     final_entry_q <= tag_q[6].entry;
     for (int l = 0; l < NLAYER; l++) begin
-      length_q[l] <= bitlen(final_or_q[l]);
+      length_q[l] <= bit_length(64'(final_or_q[l]));
       shift_q[l]  <= (length_q[l] == '0) ? '0 : EXP_W'(length_q[l]) - EXP_W'(MANT_W - 1);
     end
     length_entry_q <= final_entry_q;

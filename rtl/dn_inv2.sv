@@ -98,17 +98,6 @@ module dn_inv2
   logic signed [7:0] norm_shift;
   logic norm_zero;
 
-  function automatic logic [K_W-1:0] bitlen(input logic [DET_W-1:0] v);
-    logic [K_W-1:0] n;
-    n = '0;
-    for (int b = 0; b < DET_W; b++) begin
-      if (v[b]) begin
-        n = K_W'(b + 1);
-      end
-    end
-    return n;
-  endfunction
-
   // Floor mantissa rhaz(F, E), limited to [1, full scale]
   function automatic logic [MANT_W-1:0] floor_mant(input logic [FLOOR_W-1:0] f,
                                                    input logic signed [BEXP_W-1:0] e);
@@ -340,7 +329,7 @@ module dn_inv2
   always_ff @(posedge clk) begin
     if (valid_q[DET_STAGE+1]) begin
       det7_q <= det6_q;
-      k7_q   <= $signed(bitlen(det6_q)) - K_W'(MANT_W);
+      k7_q   <= $signed(bit_length(64'(det6_q))) - K_W'(MANT_W);
     end
     if (valid_q[DET_STAGE+2]) begin
       dn8_q <= MANT_W'(det7_q >> k7_q);

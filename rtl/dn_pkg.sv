@@ -344,4 +344,16 @@ package dn_pkg;
     return PSIZE_8;
   endfunction
 
+  // Bits needed to write an unsigned value, 0 for 0
+  function automatic logic [6:0] bit_length(logic [63:0] value);
+    logic [6:0] length;
+    length = '0;
+    for (int i = 0; i < 64; i++) begin
+      if (value[i]) begin
+        length = 7'(i + 1);
+      end
+    end
+    return length;
+  endfunction
+
 endpackage
