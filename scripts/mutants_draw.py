@@ -19,8 +19,21 @@ SHARED = re.compile(r"^dn_(pkg|top|recip|recip_seed|ram_1p|ram_1r1w|rtl)$|_if$")
 # Sub-modules whose unit is not their name prefix
 UNIT_OF = {"dn_mul2": "dn_inv", "dn_add2": "dn_inv", "dn_inv2": "dn_inv"}
 
-# Units whose unit tests live with another unit
-TESTED_IN = {"dn_slot": "dn_cfg", "dn_seq": "dn_cfg"}
+# Test that a new row of each unit runs against, by its name in scripts/run_tests.py
+DEFAULT_TEST = {
+    "dn_cfg": "dn_cfg/tb_dn_cfg_small",
+    "dn_slot": "dn_cfg/tb_dn_cfg_small",
+    "dn_seq": "dn_cfg/tb_dn_cfg_small",
+    "dn_hin": "dn_hin/tb_dn_hin",
+    "dn_gram": "dn_gram/tb_dn_gram",
+    "dn_inv": "dn_inv/tb_dn_inv_psize8",
+    "dn_filt": "dn_filt/tb_filt",
+    "dn_wbank": "dn_wbank/tb_wbank",
+    "dn_rx": "dn_rx/tb_dn_rx",
+    "dn_eq": "dn_eq/tb_dn_eq_layout",
+    "dn_out": "dn_out/tb_dn_out",
+    "top": "top/carrier_l2/layout",
+}
 
 CONTROL = re.compile(
     r"state|valid|ready|busy|enable|_en\b|\ben\b|count|cnt|acquire|release|done|start|"
@@ -156,45 +169,75 @@ def write_source():
     SOURCE.write_text("\n".join(lines) + "\n")
 
 
+def read_rows(path):
+    lines = [l for l in path.read_text().splitlines() if l.strip() and not l.startswith("#")]
+    return [dict(zip(COLUMNS, l.split("\t"))) for l in lines[1:]]
+
+
+def make_row(number, entry, kind):
+    file, line = entry.rsplit(":", 1)
+    text = (ROOT / file).read_text().splitlines()[int(line) - 1]
+    applicable = [(name, op(text)) for name, op in OPERATORS if op(text)]
+    name, new = applicable[number % len(applicable)]
+    unit = unit_of(pathlib.Path(file))
+    test = DEFAULT_TEST.get(unit, DEFAULT_TEST["top"])
+    print(f"M{number:02d} {kind:8} {file}:{line} {name} -> {test}")
+    return [f"M{number:02d}", file, line, text.strip(), new.strip(), unit, test]
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--add", action="store_true", help="add rows to bring the table back to --count")
+    parser.add_argument("--table", type=pathlib.Path, default=TABLE)
     args = parser.parse_args()
+    table = args.table.resolve()
 
-    if TABLE.exists():
-        print(f"{TABLE.relative_to(ROOT)} exists, and the draw is made once", file=sys.stderr)
+    if table.exists() and not args.add:
+        print(f"{table.name} exists, and the draw is made once (use --add to top it up)", file=sys.stderr)
+        return 1
+    if args.add and not table.exists():
+        print(f"{table.name} does not exist, so there is nothing to add to", file=sys.stderr)
         return 1
     if not SOURCE.is_file():
         write_source()
         print(f"wrote {SOURCE.relative_to(ROOT)}")
 
-    # Draw half the lines from control logic and half from the datapath
-    control, datapath = candidates()
-    print(f"candidates: {len(control)} control lines, {len(datapath)} datapath lines")
-    drawn = shuf(control, args.count // 2) + shuf(datapath, args.count - args.count // 2)
+    # Count the rows kept and leave their lines out of the draw
+    rows = read_rows(table) if args.add else []
+    taken = {(r["file"], r["old"]) for r in rows}
+    kept_control = sum(1 for r in rows if CONTROL.search(r["old"]))
+    need = args.count - len(rows)
+    if need <= 0:
+        print(f"{table.name} holds {len(rows)} rows, none to add")
+        return 0
+    need_control = min(need, max(0, args.count // 2 - kept_control))
+    print(f"kept: {kept_control} control and {len(rows) - kept_control} datapath rows, "
+          f"adding {need_control} control and {need - need_control} datapath rows")
 
-    rows = []
-    for index, entry in enumerate(drawn, start=1):
-        file, number = entry.rsplit(":", 1)
-        text = (ROOT / file).read_text().splitlines()[int(number) - 1]
-        applicable = [(name, op(text)) for name, op in OPERATORS if op(text)]
-        name, new = applicable[index % len(applicable)]
-        unit = unit_of(pathlib.Path(file))
-        test = f"test-{TESTED_IN.get(unit, unit)}"
-        if not (ROOT / "dv/unit" / TESTED_IN.get(unit, unit)).is_dir():
-            test = "test-top"
-        kind = "control" if entry in control else "datapath"
-        rows.append([f"M{index:02d}", file, number, text.strip(), new.strip(), unit, test])
-        print(f"M{index:02d} {kind:8} {file}:{number} {name} -> {test}")
+    # Draw the lines from control logic and the datapath
+    control, datapath = candidates()
+    line_text = lambda e: (ROOT / e.rsplit(":", 1)[0]).read_text().splitlines()[int(e.rsplit(":", 1)[1]) - 1]
+    control = [e for e in control if (e.rsplit(":", 1)[0], line_text(e).strip()) not in taken]
+    datapath = [e for e in datapath if (e.rsplit(":", 1)[0], line_text(e).strip()) not in taken]
+    print(f"candidates: {len(control)} control lines, {len(datapath)} datapath lines")
+    drawn = [(e, "control") for e in shuf(control, need_control)]
+    drawn += [(e, "datapath") for e in shuf(datapath, need - need_control)]
+
+    # Number new rows after every id drawn before, so that no id is used twice
+    first = max([int(r["id"][1:]) for r in rows] + [args.count if args.add else 0]) + 1
+    added = [make_row(number, entry, kind) for number, (entry, kind) in enumerate(drawn, start=first)]
 
     # Write the table with a generated-file header
-    TABLE.parent.mkdir(parents=True, exist_ok=True)
-    with TABLE.open("w") as table:
-        table.write("# Generated by scripts/mutants_draw.py. Rows are only ever added.\n")
-        table.write("\t".join(COLUMNS) + "\n")
+    table.parent.mkdir(parents=True, exist_ok=True)
+    with table.open("w") as out:
+        out.write("# Generated by scripts/mutants_draw.py. The test column names the test run against each row.\n")
+        out.write("\t".join(COLUMNS) + "\n")
         for row in rows:
-            table.write("\t".join(row) + "\n")
-    print(f"wrote {TABLE.relative_to(ROOT)} with {len(rows)} rows")
+            out.write("\t".join(row[c] for c in COLUMNS) + "\n")
+        for row in added:
+            out.write("\t".join(row) + "\n")
+    print(f"wrote {table.name} with {len(rows) + len(added)} rows, {len(added)} of them new")
     return 0
 
 
