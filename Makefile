@@ -56,7 +56,7 @@ known_or_fail = name=$(1); \
 	$(LINT_TARGETS) $(ELAB_TARGETS) $(addprefix test-,$(UNITS))
 
 help:
-	@echo "make ci          lint, elab, test and formal, as CI runs them"
+	@echo "make ci          lint, elab, test, formal and mutants, as CI runs them"
 	@echo "make lint        Verilator -Wall and slang at both build sizes"
 	@echo "make elab        Yosys elaboration check at both build sizes"
 	@echo "make test        every unit, model and top-level test"
@@ -75,6 +75,7 @@ ci:
 	$(MAKE) --no-print-directory -k -j$(JOBS) --output-sync=target lint elab || failed="$$failed lint/elab"; \
 	$(MAKE) --no-print-directory test || failed="$$failed test"; \
 	$(MAKE) --no-print-directory formal || failed="$$failed formal"; \
+	$(MAKE) --no-print-directory mutants || failed="$$failed mutants"; \
 	if [ -n "$$failed" ]; then echo "ci: FAILED in$$failed"; exit 1; fi; \
 	echo "ci: passed"
 
@@ -176,7 +177,8 @@ pnr:
 	TMPDIR=/tmp $(MAKE) $(ORFS_ARGS) DN_SIZE=layout
 
 mutants:
-	$(PYTHON) scripts/mutants_run.py --build $(BUILD_DIR)/mutants --table dv/mutants/table.tsv --jobs $(JOBS)
+	$(PYTHON) scripts/mutants_run.py --build $(BUILD_DIR)/mutants --table dv/mutants/table.tsv \
+		--waivers dv/mutants/waivers.tsv --jobs $(JOBS)
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -52,14 +52,15 @@ Every open point is listed in `dv/known_issues.txt` with its reason.
 ## Build and test
 
 You need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, a C
-compiler and Python 3 with NumPy. The test command is
+compiler, ccache and Python 3 with NumPy. The test command is
 
 ```
 make ci
 ```
 
-It runs `lint`, `elab`, `test` and `formal`. CI runs it through `.ci/run`, which checks
-the tools and installs what it can.
+It runs `lint`, `elab`, `test`, `formal` and `mutants`. CI runs it through `.ci/run`,
+which checks the tools and installs what it can (ccache for the mutant builds among
+them).
 
 | Target | What it does |
 |---|---|
@@ -71,7 +72,7 @@ the tools and installs what it can.
 | `make formal` | The SymbiYosys proofs of the commit, epoch, bank handshake and abort |
 | `make synth` | ASAP7 synthesis at full size, unit by unit, with the worst paths of each unit (not run in CI) |
 | `make synth-layout`, `make pnr` | ASAP7 synthesis and layout of the whole design at layout size (not run in CI) |
-| `make mutants` | The mutant table in `dv/mutants/` against its tests |
+| `make mutants` | Each row of `dv/mutants/table.tsv` applied to a copy of the tree and run against its test; a survivor or a row that cannot be judged fails it unless waived |
 
 Set `BUILD_DIR` to keep builds apart, `JOBS` for parallel test runs, and
 `ONLY` to a comma-separated list of test-name globs (such as
