@@ -40,7 +40,10 @@ First review
      - High
      - An absolute floor in the granule's normalized scale. Pivots and determinants
        below it are raised to it and the granule is flagged. The gain and its complement are clamped.
-     - ``dn_filt/tb_filt``, ``dn_gram/tb_dn_gram``, ``dn_inv/tb_dn_inv_units`` and ``top/singular`` at P = 2. The P = 4 and P = 8 Schur cases are not built.
+     - ``dn_filt/tb_filt``, ``dn_gram/tb_dn_gram``, ``dn_inv/tb_dn_inv_units``, ``top/singular``
+       at P = 2, and ``top/singular_l4`` and ``top/singular_l8`` at P = 4 and 8 (a zero column, a
+       repeated column and a zero matrix in the first block, and a first column copied into the last,
+       so that only the Schur complement is singular)
    * - DR-4
      - The cycle estimate omits ingress, buffer serialization and the last step, so
        an over-budget commit is accepted.

@@ -20,6 +20,7 @@ class tb_test_singular extends tb_test;
     cfg.set_alloc(1, wide, 1, 5, 4, 0, all_antennas());
     cfg.set_alloc(2, zero, 1, 10, 4, 0, all_antennas());
     cfg.set_alloc(3, wide, 2, 15, 6, stim.noise_for(snr_db), all_antennas());
+    if (layers > 2) cfg.set_alloc(4, wide, 1, 21, 4, 0, all_antennas());
     $display("singular cases at %0d layers, zero matrix at %0d", wide, zero);
     setup();
     env.configure(cfg);
@@ -28,7 +29,8 @@ class tb_test_singular extends tb_test;
     tag = env.sb.current().slot_num;
     stim.make_granules(cfg, tag, env.epoch, list);
 
-    // Zero the second column, copy the first into the second, zero the whole matrix
+    // Zero the second column, copy the first into the second, zero the whole matrix, and
+    // above P = 2 copy the first column into the last, so that only the Schur complement is singular
     foreach (list[p]) begin
       for (int k = 0; k < env.nant; k++) begin
         int e = k * env.nlayer;
@@ -47,6 +49,10 @@ class tb_test_singular extends tb_test;
               list[p].h[2*(e+l)+1] = 0;
             end
           end
+          4: begin
+            list[p].h[2*(e+wide-1)]   = list[p].h[2*e];
+            list[p].h[2*(e+wide-1)+1] = list[p].h[2*e+1];
+          end
           default: ;
         endcase
       end
@@ -62,7 +68,7 @@ class tb_test_singular extends tb_test;
       tb_weights res = rec.result[p];
       int a = rec.list_alloc[p];
       env.state.check(res != null, $sformatf("granule %0d not received", p));
-      if (a < 3) begin
+      if (a < 3 || a == 4) begin
         env.state.check(res.flags[0] == 1'b1, $sformatf(
                         "allocation %0d granule %0d not near-singular in the model", a, p));
       end
