@@ -61,6 +61,7 @@ def apply(tree, row):
     indent = lines[number][: len(lines[number]) - len(lines[number].lstrip())]
     lines[number] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
+    return number + 1
 
 
 def run_test(tree, test, timeout, log):
@@ -210,8 +211,8 @@ def main():
             return row["id"], ("not judged", f"{row['test']} does not pass unmutated")
         tree = build / row["id"]
         copy_tree(tree)
-        apply(tree, row)
-        say(f"{row['id']} {row['file']}:{row['line']} against {row['test']}")
+        line = apply(tree, row)
+        say(f"{row['id']} {row['file']}:{line} against {row['test']}")
 
         # Allow three times the baseline, so that only a hang without a watchdog runs out
         timeout = max(300, int(3 * seconds))
