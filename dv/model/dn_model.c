@@ -934,7 +934,7 @@ int dn_m_axil_write(long long cycle, int addr, int data, int strb) {
       if (m.commit_state != COMMIT_IDLE || shadow_locked(cycle)) {
         return AXI_SLVERR;
       }
-      if (value & 1) {
+      if (value & bytes & 1) {
         m.commit_state = COMMIT_VALIDATING;
         m.commit_cycle = cycle;
         validate(&m.shadow, &m.commit_result, &m.result_alloc);
@@ -956,7 +956,7 @@ int dn_m_axil_write(long long cycle, int addr, int data, int strb) {
       m.irq_enable = ((m.irq_enable & ~bytes) | (value & bytes)) & IRQ_ALL;
       return AXI_OKAY;
     case REG_CTR_CLEAR:
-      if (value & 1) {
+      if (value & bytes & 1) {
         memset(m.counter, 0, sizeof(m.counter));
         m.data_unsure = m.queue_count > 0;
         m.counter_unsure = 0;

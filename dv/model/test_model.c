@@ -185,6 +185,22 @@ static void test_commit(void) {
   check("irq cleared", reg_read(0x020, &known) & 0x43, 0x02);
   check("control irq bits known", known & 0x43, 0x43);
 
+  // COMMIT and CTR_CLEAR act only with byte lane 0 strobed
+  now = 5100;
+  check("commit without lane 0", dn_m_axil_write(now, 0x010, 1, 0xE), 0);
+  check("no commit without lane 0", reg_read(0x014, NULL) & 3, 0);
+  check("shadow open without lane 0", reg_write(0x040, NRB), 0);
+  check("clear without lane 0", dn_m_axil_write(now, 0x028, 1, 0xE), 0);
+  check("counters kept without lane 0", dn_m_counter(13, &known), 1);
+  check("clear with lane 0", dn_m_axil_write(now, 0x028, 1, 0x1), 0);
+  check("counters cleared with lane 0", dn_m_counter(13, &known), 0);
+  check("commit with lane 0 only", dn_m_axil_write(now, 0x010, 1, 0x1), 0);
+  check("commit started by lane 0", reg_read(0x014, NULL) & 3, 1);
+  now = 5100 + VAL + 1;
+  boundary(9);
+  now++;
+  check("lane 0 commit applied", dn_m_counter(13, &known), 1);
+
   // Rejection unlocks the shadow copy from the next cycle
   reg_write(0x040, 0);
   now = 6000;

@@ -83,11 +83,18 @@ class tb_axil_master;
 
   // Write and insist on an expected response
   task write_check(input logic [11:0] addr, input logic [31:0] data,
-                   input logic [1:0] expect_resp = 2'b00, input int order = -1);
+                   input logic [1:0] expect_resp = 2'b00, input int order = -1,
+                   input logic [3:0] strb = 4'hF);
     logic [1:0] resp;
-    write(addr, data, resp, order);
+    write(addr, data, resp, order, strb);
     state.check(resp == expect_resp, $sformatf(
-                "write 0x%03h = 0x%08h: bresp %0d, expected %0d", addr, data, resp, expect_resp));
+                "write 0x%03h = 0x%08h strobe %04b: bresp %0d, expected %0d",
+                addr,
+                data,
+                strb,
+                resp,
+                expect_resp
+                ));
   endtask
 
   task read_check(input logic [11:0] addr, output logic [31:0] data,

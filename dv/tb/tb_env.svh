@@ -187,9 +187,9 @@ class tb_env;
   endtask
 
   // Request a commit of what was written and note when it may apply
-  task commit(tb_slot_cfg cfg, int order = -1);
+  task commit(tb_slot_cfg cfg, int order = -1, logic [3:0] strb = 4'hF);
     logic [1:0] resp;
-    axil.write(REG_COMMIT, 32'd1, resp, order);
+    axil.write(REG_COMMIT, 32'd1, resp, order, strb);
     state.check(resp == AXI_OKAY, $sformatf("commit write got bresp %0d", resp));
     commit_ready = axil.last_write_cycle + VAL_CYCLES;
 

@@ -185,6 +185,7 @@ package tb_pkg;
   `include "tb_test_budget.svh"
   `include "tb_test_abort.svh"
   `include "tb_test_irq.svh"
+  `include "tb_test_strobe.svh"
 endpackage
 
 // verilator lint_on VARHIDDEN

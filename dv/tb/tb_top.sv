@@ -242,6 +242,10 @@ module tb_top
         automatic tb_test_irq t = new(env, name);
         test = t;
       end
+      "strobe": begin
+        automatic tb_test_strobe t = new(env, name);
+        test = t;
+      end
       default: $fatal(1, "unknown test %s", name);
     endcase
 
