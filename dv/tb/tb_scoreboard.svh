@@ -26,6 +26,7 @@ class tb_scoreboard;
   longint outputs;
   longint res_accepted;
   longint other_epoch;
+  longint aborted_mismatch;
   longint peak_occupancy;
   longint late_delay_min;
   longint late_delay_max;
@@ -48,6 +49,7 @@ class tb_scoreboard;
     foreach (ctr[i]) ctr[i] = 0;
     res_accepted = 0;
     other_epoch = 0;
+    aborted_mismatch = 0;
     late_delay_min = -1;
     late_delay_max = -1;
     intake_lead = int'(LEAD_RESET);
@@ -436,6 +438,7 @@ class tb_scoreboard;
     if (item.src_epoch != item.rec.epoch) begin
       want[FLAG_EPOCH_MISMATCH] = 1'b1;
       ctr[CTR_RE_EPOCH]++;
+      aborted_mismatch++;
     end
     state.check(data == '0 && got.sinr == '0 && got.flags == want, $sformatf(
                 "%s: aborted RE with flags 0x%02h data %0s sinr %0s",

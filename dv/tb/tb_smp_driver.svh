@@ -8,11 +8,26 @@ class tb_smp_driver;
   mailbox #(tb_symbol) pending;
   int unsigned busy;
 
+  // Hold before one beat of one RE until it can be accepted in a set cycle
+  int hold_re;
+  int hold_beat;
+  longint release_at;
+  bit held;
+
   function new(virtual tb_axis_if vif, tb_run_state state, int nant);
     this.vif = vif;
     this.state = state;
     this.nant = nant;
     pending = new();
+    hold_re = -1;
+    release_at = -1;
+  endfunction
+
+  function void hold(int re_index, int beat);
+    hold_re = re_index;
+    hold_beat = beat;
+    release_at = -1;
+    held = 1'b0;
   endfunction
 
   function void idle();
@@ -54,6 +69,14 @@ class tb_smp_driver;
         for (int b = 0; b < beats; b++) begin
           if (state.in_reset) break;
           while (gap_pct > 0 && $urandom_range(99) < gap_pct) @(posedge vif.clk);
+          if (r == hold_re && b == hold_beat) begin
+            held = 1'b1;
+            while (!state.in_reset && (release_at < 0 || state.cycle() + 1 < release_at)) begin
+              @(posedge vif.clk);
+            end
+            held = 1'b0;
+            hold_re = -1;
+          end
           vif.tvalid <= 1'b1;
           vif.tdata  <= beat_data(symbol.re[r], b);
           vif.tlast  <= (r == symbol.re.size() - 1) && (b == beats - 1);

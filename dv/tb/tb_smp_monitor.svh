@@ -14,6 +14,12 @@ class tb_smp_monitor;
   longint beats;
   tb_re re;
 
+  // Beat cycles of the next RE at one subcarrier
+  int watch_sc;
+  longint re_first;
+  longint watch_first;
+  longint watch_last;
+
   function new(virtual tb_axis_if vif, tb_scoreboard sb, int nant);
     this.vif = vif;
     this.sb = sb;
@@ -22,7 +28,14 @@ class tb_smp_monitor;
     restart();
   endfunction
 
+  function void watch(int index);
+    watch_sc = index;
+    watch_first = -1;
+    watch_last = -1;
+  endfunction
+
   function void restart();
+    watch(-1);
     beat = 0;
     sc = 0;
     sym_start = -1;
@@ -37,6 +50,7 @@ class tb_smp_monitor;
       sym = int'(vif.tuser[11:8]);
       src_epoch = int'(vif.tuser[15:12]);
       if (sc == 0) sym_start = cycle;
+      re_first = cycle;
     end
     for (int lane = 0; lane < BEAT_LANES; lane++) begin
       int ant = beat * BEAT_LANES + lane;
@@ -49,6 +63,11 @@ class tb_smp_monitor;
     beat++;
     if (beat == beats_per_re) begin
       sb.add_re(slot_tag, sym, src_epoch, sc, sym_start, re);
+      if (sc == watch_sc) begin
+        watch_first = re_first;
+        watch_last = cycle;
+        watch_sc = -1;
+      end
       beat = 0;
       sc   = vif.tlast ? 0 : sc + 1;
     end

@@ -7,12 +7,15 @@ class tb_test_abort extends tb_test;
   longint stall_start[$];
   longint stall_length[$];
   longint est_stall_open;
+  int nrb_short;
+  longint aborted_before;
 
   function new(tb_env env, string name);
     super.new(env, name);
     if (!$value$plusargs("mode=%s", mode)) mode = "random";
     if (!$value$plusargs("aborts=%d", aborts)) aborts = full_size ? 2 : 4;
     if (!$value$plusargs("window=%d", window)) window = full_size ? 8000 : 700;
+    if (!$value$plusargs("nrb=%d", nrb_short)) nrb_short = env.nrb_max / 3;
   endfunction
 
   // Two allocations, so that an abort can land inside either
@@ -21,6 +24,16 @@ class tb_test_abort extends tb_test;
     int half = env.nrb_max / 2;
     cfg.set_alloc(0, layers, 2, 0, half, stim.noise_for(snr_db), all_antennas());
     cfg.set_alloc(1, (layers == 1) ? 2 : 1, 1, half, env.nrb_max - half, stim.noise_for(snr_db),
+                  all_antennas());
+    return cfg;
+  endfunction
+
+  // Two allocations over a short carrier, for slots that hold only a few REs
+  function tb_slot_cfg short_cfg(int nrb);
+    tb_slot_cfg cfg = base_cfg();
+    cfg.nrb = nrb;
+    cfg.set_alloc(0, layers, 2, 0, nrb / 2, stim.noise_for(snr_db), all_antennas());
+    cfg.set_alloc(1, (layers == 1) ? 2 : 1, 1, nrb / 2, nrb - nrb / 2, stim.noise_for(snr_db),
                   all_antennas());
     return cfg;
   endfunction
@@ -162,6 +175,136 @@ class tb_test_abort extends tb_test;
       abort_and_wait(n % 2 == 0);
     end
     env.state.check(env.sb.ctr[CTR_GRAN_ABORTED] > 0, "no granule of an aborted slot arrived after an abort");
+    clean_slot(cfg);
+  endtask
+
+  // Measure how many cycles the slave takes to accept a write issued from an idle port
+  task write_latency(output longint latency);
+    longint start;
+    env.state.wait_cycles(4);
+    start = env.state.cycle();
+    env.axil.write_check(REG_IRQ_ENABLE, 32'(1 << IRQ_ABORT_DONE), AXI_OKAY, 0);
+    latency = env.axil.last_write_cycle - start;
+    env.state.wait_cycles(4);
+  endtask
+
+  // Abort in cycle t with one beat of RE index accepted in cycle t + offset. Holding beat 0 puts
+  // beat 1 in the cycle after it.
+  task mid_re_case(tb_slot_cfg cfg, int index, int beat, int offset);
+    tb_granule list[$];
+    tb_slot_rec rec;
+    longint latency, target, t, done, first, last;
+    int tag;
+
+    // Equalize one symbol of a new slot, so that its weights are in use
+    env.wait_boundary();
+    rec = env.sb.current();
+    tag = rec.slot_num;
+    stim.make_granules(cfg, tag, env.epoch, list);
+    foreach (list[i]) env.est.send(list[i]);
+    env.state.wait_cycles(sym_cycles / 4);
+    env.smp.send(stim.make_symbol(cfg, list, tag, 0, env.epoch));
+    while (env.smp.busy > 0 || env.sb.expected.size() > 0) @(posedge env.ctl.clk);
+    env.state.check(rec.equalized > 0 && !rec.aborted, $sformatf(
+                    "slot %0d equalized %0d REs before the abort", tag, rec.equalized));
+
+    // Hold the next symbol before the chosen beat, then place the abort and the beat around it
+    env.smp.hold(index, beat);
+    env.smp_mon.watch(index);
+    env.smp.send(stim.make_symbol(cfg, list, tag, 1, env.epoch));
+    while (!env.smp.held) @(posedge env.ctl.clk);
+    write_latency(latency);
+    target = env.state.cycle() + latency + 16;
+    env.smp.release_at = target + offset;
+    first = (beat == 0) ? target + offset : -1;
+    last = (beat == 0) ? target + offset + 1 : target + offset;
+    env.state.wait_until(target - latency);
+    request_abort(t);
+    env.state.check(t == target, $sformatf("abort landed in cycle %0d, not %0d", t, target));
+    env.state.wait_until(last + 2);
+    env.state.check(
+        env.smp_mon.watch_last == last && (first < 0 || env.smp_mon.watch_first == first),
+        $sformatf(
+        "RE %0d took beats in cycles %0d and %0d, aimed at %0d and %0d",
+        index,
+        env.smp_mon.watch_first,
+        env.smp_mon.watch_last,
+        first,
+        last
+        ));
+    $display("[%0d] abort in cycle %0d, RE %0d of slot %0d symbol 1 took beats in cycles %0d and %0d",
+             env.state.cycle(), t, index, tag, env.smp_mon.watch_first, env.smp_mon.watch_last);
+    wait_done(t, 1'b0, 1'b0, done);
+    env.drain();
+  endtask
+
+  // Aim aborts between, at and around the two beats of one RE
+  task run_mid_re();
+    tb_slot_cfg cfg = short_cfg(nrb_short);
+    int beats = smp_beats(env.nant);
+    int index = nrb_short * SC_PER_PRB / 2 + 3;
+    aborted_before = env.sb.ctr[CTR_RE_ABORTED];
+    env.state.check(beats == 2, $sformatf("an RE takes %0d beats at this size, the test needs 2", beats));
+    setup();
+    env.configure(cfg);
+    env.strobe.start(first_slot, 20);
+
+    // Beat 1 in the abort cycle, a cycle after it, and at it after a long gap
+    mid_re_case(cfg, index, 0, -1);
+    mid_re_case(cfg, index, 1, 1);
+    mid_re_case(cfg, index, 1, 0);
+
+    // The whole RE after the abort and the whole RE just before it
+    mid_re_case(cfg, index, 0, 0);
+    mid_re_case(cfg, index, 0, -2);
+    env.state.check(env.sb.ctr[CTR_RE_ABORTED] > aborted_before, "no RE left with ABORTED");
+    clean_slot(cfg);
+  endtask
+
+  // REs with another source epoch in an aborted slot, in the block at the abort and after it
+  task run_epoch();
+    tb_slot_cfg cfg = short_cfg(nrb_short);
+    tb_granule list[$];
+    longint sent, t, done, covered, wrong;
+    int tag, epoch;
+
+    setup();
+    env.configure(cfg);
+    env.strobe.start(first_slot, 20);
+    env.wait_boundary();
+    tag = env.sb.current().slot_num;
+    epoch = env.epoch;
+    covered = covered_res(cfg);
+    stim.make_granules(cfg, tag, epoch, list);
+    foreach (list[i]) env.est.send(list[i]);
+
+    // Stop the output so that a symbol of another epoch and one of the slot's own wait
+    env.out_mon.ready_pct = 0;
+    sent = env.sb.res_accepted;
+    env.smp.send(stim.make_symbol(cfg, list, tag, 0, (epoch + 5) % 16));
+    env.smp.send(stim.make_symbol(cfg, list, tag, 1, epoch));
+    while (env.sb.res_accepted < sent + 2 * cfg.nrb * SC_PER_PRB) @(posedge env.ctl.clk);
+    request_abort(t);
+    env.out_mon.ready_pct = 100;
+    wait_done(t, 1'b0, 1'b0, done);
+
+    // Both again after the abort has completed, while the slot is still held
+    env.state.check(env.sb.lookup(tag) != null && env.sb.lookup(tag).aborted, $sformatf(
+                    "slot %0d is no longer held after the abort", tag));
+    env.smp.send(stim.make_symbol(cfg, list, tag, 2, (epoch + 9) % 16));
+    env.smp.send(stim.make_symbol(cfg, list, tag, 3, epoch));
+    env.drain();
+
+    // Every RE of another epoch but the two that may leave unchanged carries both flags
+    wrong = env.sb.aborted_mismatch;
+    env.state.check(wrong >= 2 * covered - 2 && wrong <= 2 * covered, $sformatf(
+                    "%0d REs carried ABORTED and EPOCH_MISMATCH, expected %0d to %0d",
+                    wrong,
+                    2 * covered - 2,
+                    2 * covered
+                    ));
+    $display("[%0d] %0d REs of another epoch left with ABORTED and EPOCH_MISMATCH", env.state.cycle(),
+             wrong);
     clean_slot(cfg);
   endtask
 
@@ -366,6 +509,8 @@ class tb_test_abort extends tb_test;
       "commit": run_commit();
       "idle": run_idle();
       "reset": run_reset();
+      "mid_re": run_mid_re();
+      "epoch": run_epoch();
       default: env.state.check(0, $sformatf("unknown abort mode %s", mode));
     endcase
     env.drain();
