@@ -202,6 +202,69 @@ class tb_test_irq extends tb_test;
              bit_index, event_cycle);
   endtask
 
+  // Release the last RE held by an abort in a set cycle X, then clear bit 8 in cycle X + offset.
+  // The completion sets the bit in cycle X + 2, so a clear there or earlier leaves it set.
+  task check_abort_cycle(int offset);
+    logic [31:0] value;
+    longint t, last_out, clear;
+    int held;
+    int tag;
+
+    // Fill the block with one symbol while the output is stopped
+    if (env.active_cfg.list_total() == 0) begin
+      env.configure(cfg);
+      env.wait_boundary();
+      env.state.wait_cycles(4);
+    end
+    env.axil.write_check(REG_IRQ_STATUS, ALL_SOURCES);
+    tag = env.sb.current().slot_num;
+    env.out_mon.ready_pct = 0;
+    env.smp.send(stim.make_symbol(env.active_cfg, list, tag, 2, env.epoch));
+    while (env.smp.busy > 0) @(posedge env.ctl.clk);
+    env.state.wait_cycles(64);
+    held = env.sb.expected.size();
+    env.state.check(held > 1, $sformatf("%0d REs in the block before the abort", held));
+
+    // Abort, then let every RE but the last leave
+    env.axil.write_check(REG_ABORT, 32'd1, AXI_OKAY, 0);
+    t = env.axil.last_write_cycle;
+    last_out = t + longint'(env.nant / env.eq_ant_per_cycle + 1) * env.nrb_max * SC_PER_PRB + 512;
+    env.out_mon.hold(env.out_mon.beats + held - 1, last_out);
+    env.out_mon.ready_pct = 100;
+    clear = last_out + offset;
+
+    // The abort is still in progress while its last RE waits at the output
+    env.state.wait_until(last_out - 40);
+    env.axil.read_check(REG_ABORT, value);
+    env.state.check(value == 32'd1 && env.out_mon.beats == env.out_mon.hold_after, $sformatf(
+                    "ABORT reads 0x%08h with %0d REs out, the last still held",
+                    value,
+                    env.out_mon.beats - env.out_mon.hold_after + held - 1
+                    ));
+    read_status(value);
+    env.state.check(!value[IRQ_ABORT_DONE], $sformatf(
+                    "interrupt status 0x%03h while the last RE of the abort waits", value));
+    clear_at(IRQ_ABORT_DONE, clear);
+    env.state.check(
+        env.out_mon.beats == env.out_mon.hold_after + 1 && env.out_mon.last_cycle == last_out,
+        $sformatf(
+        "last RE held by the abort left in cycle %0d, aimed at %0d", env.out_mon.last_cycle, last_out
+        ));
+    env.out_mon.hold(-1, 0);
+    read_status(value);
+    env.state.check(value[IRQ_ABORT_DONE] == (offset <= 2), $sformatf(
+                    "interrupt status 0x%03h after a clear in cycle %0d, last RE out in cycle %0d",
+                    value,
+                    clear,
+                    last_out
+                    ));
+    do env.axil.read_check(REG_ABORT, value); while (value[0]);
+    env.sb.ctr[CTR_ABORT_DONE]++;
+    env.axil.write_check(REG_IRQ_STATUS, ALL_SOURCES);
+    $display("[%0d] last RE out in cycle %0d, bit 8 cleared in cycle %0d: %0s", env.state.cycle(),
+             last_out, clear, offset <= 2 ? "stayed set" : "cleared");
+  endtask
+
   virtual task run();
     int order[IRQ_W] = '{
         IRQ_COMMIT_APPLIED,
@@ -227,6 +290,10 @@ class tb_test_irq extends tb_test;
       check_source(order[i]);
       if (order[i] == IRQ_COMMIT_APPLIED || order[i] == IRQ_COMMIT_REJECTED) begin
         check_same_cycle(order[i]);
+      end
+      if (order[i] == IRQ_ABORT_DONE && $test$plusargs("abort_cycle")) begin
+        check_abort_cycle(3);
+        check_abort_cycle(2);
       end
     end
     env.drain(400000);
