@@ -172,7 +172,9 @@ typedef struct {
   int last_pos;
   long long last_beat_cycle;
   long long oldest_wait_c0;
+  long long oldest_wait_from;
   unsigned char state[LIST_LIMIT];
+  long long beat_cycle[LIST_LIMIT];
   dn_granule_t *weights[LIST_LIMIT];
 
   // Data path
@@ -754,6 +756,11 @@ static long long intake_deadline(const slot_rec_t *rec) {
   }
   if (rec->oldest_wait_c0 >= 0) {
     long long lead = rec->oldest_wait_c0 + rec->table.budget - m.intake_lead;
+
+    // The symbol is within the lead no earlier than its first waiting RE
+    if (lead < rec->oldest_wait_from) {
+      lead = rec->oldest_wait_from;
+    }
     if (lead < deadline) {
       deadline = lead;
     }
@@ -1117,6 +1124,7 @@ void dn_m_strobe(long long cycle, int sym_index, int slot_num) {
   rec->last_pos = -1;
   rec->last_beat_cycle = -1;
   rec->oldest_wait_c0 = -1;
+  rec->oldest_wait_from = -1;
   rec->last_re_serial = -1;
   build_list(rec);
 
@@ -1175,6 +1183,24 @@ static void late_granule(int slot_tag, int alloc, int index, long long first_cyc
     }
     rec->close_unsure = 1;
     m.data_unsure = 1;
+  }
+}
+
+// The first waiting RE can set a lead close in its own cycle, after granules of that cycle were
+// taken, so leave those within the guard of the close undecided.
+static void lead_unsure(slot_rec_t *rec) {
+  long long deadline;
+
+  if (rec->intake != INTAKE_OPEN) {
+    return;
+  }
+  deadline = intake_deadline(rec);
+  for (int pos = 0; pos <= rec->last_pos; pos++) {
+    if (rec->state[pos] == GRAN_ACCEPTED && rec->beat_cycle[pos] + m.guard >= deadline) {
+      rec->state[pos] = GRAN_UNSURE;
+      rec->close_unsure = 1;
+      m.data_unsure = 1;
+    }
   }
 }
 
@@ -1276,6 +1302,7 @@ static void granule_done(long long first_cycle, long long last_cycle, int tuser)
   }
   rec->last_pos = pos;
   rec->last_beat_cycle = last_cycle;
+  rec->beat_cycle[pos] = last_cycle;
   count(CTR_GRAN_ACCEPTED, 1);
 
   // Weights through the bit-accurate path
@@ -1429,6 +1456,8 @@ static void re_done(long long cycle, int tlast) {
     rec->res_waiting++;
     if (rec->oldest_wait_c0 < 0) {
       rec->oldest_wait_c0 = m.smp_symbol_c0;
+      rec->oldest_wait_from = cycle;
+      lead_unsure(rec);
     }
   }
   rec->res_seen++;

@@ -631,12 +631,64 @@ static void test_abort(void) {
   check("model errors", dn_m_errors(), 0);
 }
 
+// A lead close at the first waiting RE, with the lead above the budget
+
+static void test_lead(void) {
+  int32_t y[2 * NANT];
+  int tdata[16], out[8], tuser[5], known[5], tlast;
+  int granule_sent = 0;
+  char label[64];
+
+  printf("intake lead\n");
+  dn_m_init(NANT, NLAYER, NRB);
+  dn_m_set_latency(1000, 16);
+  now = 100;
+  configure_slot_table();
+  reg_write(0x030, BUDGET + 1000);
+  now = 500;
+  boundary(5);
+  now = 600;
+  send_granule(5, 1, 0, 0, 1);
+
+  // The symbol starts in cycle 610 and closes the intake there, so a granule 5 cycles later and
+  // the one 10 cycles before are both undecided
+  now = 610;
+  for (int re = 0; re < NRB * 12; re++) {
+    if (now == 615 && !granule_sent) {
+      send_granule(5, 1, 0, 1, 2);
+      now--;
+      granule_sent = 1;
+    }
+    make_sample(y, re);
+    pack_beat(tdata, y, NANT);
+    dn_m_smp_beat(now, tdata, re == NRB * 12 - 1, 5 | 1 << 12);
+    now++;
+  }
+  for (int re = 0; re < NRB * 12; re++) {
+    int prb = re / 12;
+    int status;
+    if (!(prb < 2 || (prb >= 4 && prb < 6))) {
+      continue;
+    }
+    status = dn_m_out_next(now, out, &tlast, tuser, known);
+    snprintf(label, sizeof(label), "lead close RE %d", re);
+    check(label, status, prb < 2 ? DN_M_OUT_AMBIGUOUS : DN_M_OUT_EXACT);
+    if (prb >= 4) {
+      snprintf(label, sizeof(label), "lead close RE %d missing", re);
+      check(label, tuser[4] >> 4 & 0xFF, 2);
+    }
+    now++;
+  }
+  check("lead model errors", dn_m_errors(), 0);
+}
+
 int main(void) {
   test_registers();
   test_commit();
   test_estimate();
   test_datapath();
   test_abort();
+  test_lead();
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }
