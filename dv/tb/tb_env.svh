@@ -311,14 +311,16 @@ class tb_env;
       axil.read_check(REG_CTR_BASE + 12'(4 * i), value);
       if (i == CTR_GRAN_MISSING) begin
         if (check_missing) begin
-          state.check(
-              value >= sb.ctr[i] && value <= sb.ctr[i] + open_gran, $sformatf(
-              "counter %0d is %0d, expected %0d to %0d", i, value, sb.ctr[i], sb.ctr[i] + open_gran
-              ));
+          longint lo, hi;
+          sb.ctr_range(i, lo, hi);
+          state.check(value >= lo && value <= hi + open_gran, $sformatf(
+                      "counter %0d is %0d, expected %0d to %0d", i, value, lo, hi + open_gran));
         end
       end else if (i != CTR_BANK_EXPIRED) begin
-        state.check(value == sb.ctr[i], $sformatf(
-                    "counter %0d is %0d, expected %0d", i, value, sb.ctr[i]));
+        longint lo, hi;
+        sb.ctr_range(i, lo, hi);
+        state.check(value >= lo && value <= hi, $sformatf(
+                    "counter %0d is %0d, expected %0d to %0d", i, value, lo, hi));
       end
       if (!model.check_counter(i, value)) open_counters = {open_counters, $sformatf(" %0d", i)};
       $display("[%0d] counter %0d = %0d", state.cycle(), i, value);

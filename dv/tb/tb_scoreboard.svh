@@ -13,6 +13,10 @@ class tb_scoreboard;
   // Intake lead register as last written
   int intake_lead;
 
+  // Granules near a timed close whose side no output RE has shown yet
+  int either_open;
+  longint either_total;
+
   // Latest abort and the REs that may still leave with their normal outcome
   longint abort_cycle;
   int grace_left;
@@ -53,6 +57,8 @@ class tb_scoreboard;
     late_delay_min = -1;
     late_delay_max = -1;
     intake_lead = int'(LEAD_RESET);
+    either_open = 0;
+    either_total = 0;
     abort_cycle = -1;
     grace_open = 1'b0;
   endfunction
@@ -119,7 +125,10 @@ class tb_scoreboard;
     tb_slot_rec rec = new(index, slot_num, epoch, cycle, cfg);
     abort_close(cycle);
     foreach (recs[i]) begin
-      if (recs[i].index <= index - 2) ctr[CTR_GRAN_MISSING] += recs[i].close_intake();
+      if (recs[i].index <= index - 2) begin
+        ctr[CTR_GRAN_MISSING] += recs[i].close_intake();
+        recs[i].timed_close = -1;
+      end
     end
     if (plan_skip.exists(index)) begin
       foreach (plan_skip[index][p]) if (p < rec.nlist) rec.unplanned[p] = 1'b1;
@@ -136,18 +145,71 @@ class tb_scoreboard;
     return 1'b0;
   endfunction
 
+  // Earliest timed close of an intake, by the budget timer or by the intake lead. The lead close
+  // comes no earlier than the first waiting RE of the symbol, and it wins a tie.
+  function longint close_at(tb_slot_rec rec, output bit by_timer);
+    longint at = -1;
+    by_timer = 1'b0;
+    if (rec.last_beat >= 0) begin
+      at = rec.last_beat + rec.cfg.budget;
+      by_timer = 1'b1;
+    end
+    if (rec.wait_c0 >= 0) begin
+      longint lead_at = rec.wait_c0 + rec.cfg.budget - intake_lead;
+      if (lead_at < rec.wait_from) lead_at = rec.wait_from;
+      if (at < 0 || lead_at <= at) begin
+        at = lead_at;
+        by_timer = 1'b0;
+      end
+    end
+    return at;
+  endfunction
+
   // Close intakes on their two timers
   function void tick(longint cycle);
     abort_close(cycle);
     foreach (recs[i]) begin
       tb_slot_rec rec = recs[i];
-      if (!rec.intake_closed && rec.last_beat >= 0 && cycle >= rec.last_beat + rec.cfg.budget)
+      bit by_timer;
+      longint at = close_at(rec, by_timer);
+      if (!rec.intake_closed && at >= 0 && cycle >= at) begin
         ctr[CTR_GRAN_MISSING] += rec.close_intake();
+        rec.timed_close = at;
+        rec.timer_close = by_timer;
+      end
     end
-    if (expected.size() > 0 && expected[0].rec != null && !expected[0].rec.intake_closed
-        && cycle >= expected[0].sym_start + expected[0].rec.cfg.budget - intake_lead) begin
-      ctr[CTR_GRAN_MISSING] += expected[0].rec.close_intake();
+  endfunction
+
+  // A granule whose last beat comes in the cycle of a timed close or the cycle after may have been
+  // taken or dropped. After one such granule at a budget timer close, so may any later granule.
+  function bit near_close(tb_slot_rec rec, longint cycle);
+    if (rec.aborted || rec.timed_close < 0) return 1'b0;
+    return cycle <= rec.timed_close + 1 || (rec.timer_close && rec.timer_unsure);
+  endfunction
+
+  // Take the side of an undecided granule from the first of its REs to leave
+  function void resolve(tb_slot_rec rec, int p, bit accepted);
+    rec.taken[p] = accepted;
+    either_open--;
+    if (accepted) begin
+      ctr[CTR_GRAN_ACCEPTED]++;
+      ctr[CTR_GRAN_MISSING]--;
+      if (rec.result[p].flags[0]) ctr[CTR_GRAN_SINGULAR]++;
+    end else begin
+      ctr[CTR_GRAN_OLD]++;
     end
+  endfunction
+
+  // Range of a counter while undecided granules remain
+  function void ctr_range(int i, output longint lo, output longint hi);
+    lo = ctr[i];
+    hi = ctr[i];
+    case (i)
+      CTR_GRAN_MISSING: lo -= either_open;
+      CTR_GRAN_ACCEPTED, CTR_GRAN_OLD, CTR_GRAN_ORDER, CTR_GRAN_EPOCH, CTR_GRAN_SINGULAR:
+      hi += either_open;
+      default: ;
+    endcase
   endfunction
 
   // Run one accepted granule through the intake rules and the model
@@ -155,6 +217,7 @@ class tb_scoreboard;
     tb_slot_rec rec = lookup(g.slot_tag);
     tb_slot_rec cur = current();
     int pos;
+    bit undecided;
     bit in_progress = abort_cycle >= 0 && g.first_beat < abort_cycle && cycle >= abort_cycle;
 
     abort_close(cycle);
@@ -182,35 +245,49 @@ class tb_scoreboard;
       ctr[CTR_GRAN_OLD]++;
       return;
     end
-    if (rec.intake_closed) begin
+    if (rec.intake_closed && !near_close(rec, cycle)) begin
+      if (rec.timed_close >= 0 && cycle < rec.timed_close + 64) begin
+        $display("[%0d] granule of slot %0d allocation %0d index %0d ended %0d cycles after the timed close of cycle %0d, dropped",
+                 cycle, rec.slot_num, g.alloc, g.gidx, cycle - rec.timed_close, rec.timed_close);
+      end
       ctr[CTR_GRAN_OLD]++;
       return;
     end
+    undecided = rec.intake_closed;
 
     // A granule of the current slot closes the previous intake
     if (rec == cur) begin
       foreach (recs[i]) begin
-        if (recs[i] != cur) ctr[CTR_GRAN_MISSING] += recs[i].close_intake();
+        if (recs[i] != cur) begin
+          ctr[CTR_GRAN_MISSING] += recs[i].close_intake();
+          recs[i].timed_close = -1;
+        end
       end
     end
 
-    if (g.epoch != rec.epoch) begin
-      ctr[CTR_GRAN_EPOCH]++;
-      return;
-    end
-    if (g.alloc >= NALLOC || !rec.cfg.enable[g.alloc] || g.gidx >= rec.cfg.gran_count(
-            g.alloc
-        )) begin
-      ctr[CTR_GRAN_ORDER]++;
+    // A granule that would be dropped anyway counts on one counter or the other
+    if (g.epoch != rec.epoch || g.alloc >= NALLOC || !rec.cfg.enable[g.alloc] ||
+        g.gidx >= rec.cfg.gran_count(g.alloc) || rec.pos_of(g.alloc, g.gidx) <= rec.last_pos) begin
+      if (undecided) either_open++;
+      else if (g.epoch != rec.epoch) ctr[CTR_GRAN_EPOCH]++;
+      else ctr[CTR_GRAN_ORDER]++;
       return;
     end
     pos = rec.pos_of(g.alloc, g.gidx);
-    if (pos <= rec.last_pos) begin
-      ctr[CTR_GRAN_ORDER]++;
-      return;
-    end
     if (in_progress) begin
       ctr[CTR_GRAN_ABORTED]++;
+      return;
+    end
+
+    // Keep the weights of an undecided granule, and let its REs show the side
+    if (undecided) begin
+      rec.result[pos] = compute(rec, g);
+      rec.either[pos] = 1'b1;
+      if (rec.timer_close) rec.timer_unsure = 1'b1;
+      either_open++;
+      either_total++;
+      $display("[%0d] granule %0d of slot %0d ended %0d cycles after the timed close of cycle %0d, either side",
+               cycle, pos, rec.slot_num, cycle - rec.timed_close, rec.timed_close);
       return;
     end
 
@@ -276,6 +353,12 @@ class tb_scoreboard;
       end
       item.pos = rec.pos_of(
           item.alloc, (sc / SC_PER_PRB - rec.cfg.prb_start[item.alloc]) / rec.cfg.gran[item.alloc]);
+
+      // The first RE that waits for weights makes its symbol the oldest waiting one
+      if (!rec.aborted && src_epoch == rec.epoch && rec.wait_c0 < 0) begin
+        rec.wait_c0 = sym_start;
+        rec.wait_from = item.accepted;
+      end
     end
     expected.push_back(item);
     if (longint'(expected.size()) > peak_occupancy) peak_occupancy = expected.size();
@@ -328,7 +411,7 @@ class tb_scoreboard;
     want.epoch = 4'(item.rec.epoch);
     want_last = (item.sc == item.rec.cfg.last_sc(item.alloc));
     if (item.aborted && check_aborted(item, data, got, last, grace, where)) return;
-    reason = expected_reason(item, where);
+    reason = expected_reason(item, got, where);
     ctr[CTR_RE_OUT]++;
 
     case (reason)
@@ -464,11 +547,19 @@ class tb_scoreboard;
   endfunction
 
   // Decide how an RE must leave: 0 equalized, else the flag that zeroes it
-  function int expected_reason(tb_re_item item, string where);
+  function int expected_reason(tb_re_item item, dn_out_user_t got, string where);
     tb_slot_rec rec = item.rec;
     int p = item.pos;
     if (item.src_epoch != rec.epoch) return FLAG_EPOCH_MISMATCH;
     if (rec.late_sym[item.sym]) return FLAG_LATE;
+    if (rec.either[p]) begin
+      if (rec.taken[p] < 0) begin
+        resolve(rec, p, !got.flags[FLAG_EST_MISSING]);
+        $display("%s: granule %0d near the timed close was %0s", where, p,
+                 rec.taken[p] == 1 ? "taken" : "dropped");
+      end
+      return rec.taken[p] == 1 ? 0 : FLAG_EST_MISSING;
+    end
     if (rec.result[p] != null) return 0;
     if (rec.missing[p] || rec.unplanned[p] || rec.intake_closed) return FLAG_EST_MISSING;
     state.check(0, $sformatf("%s: RE left before its granule %0d was received", where, p));

@@ -22,6 +22,17 @@ class tb_slot_rec;
   longint abort_cycle;
   longint equalized;
 
+  // Oldest symbol with a waiting RE, and the timed close of the intake
+  longint wait_c0;
+  longint wait_from;
+  longint timed_close;
+  bit timer_close;
+  bit timer_unsure;
+
+  // Granules that may land on either side of a timed close, and the side the block took
+  bit either[];
+  int taken[];
+
   function new(longint index, int slot_num, int epoch, longint boundary, tb_slot_cfg cfg);
     int pos = 0;
     this.index = index;
@@ -35,6 +46,9 @@ class tb_slot_rec;
     result = new[nlist];
     missing = new[nlist];
     unplanned = new[nlist];
+    either = new[nlist];
+    taken = new[nlist];
+    foreach (taken[p]) taken[p] = -1;
     for (int a = 0; a < NALLOC; a++) begin
       for (int g = 0; g < cfg.gran_count(a); g++) begin
         list_alloc[pos] = a;
@@ -44,6 +58,9 @@ class tb_slot_rec;
     end
     last_pos = -1;
     last_beat = -1;
+    wait_c0 = -1;
+    wait_from = -1;
+    timed_close = -1;
     intake_closed = (nlist == 0);
   endfunction
 

@@ -59,8 +59,8 @@ class tb_test_reconfig extends tb_test_traffic;
     tb_slot_cfg first = base_cfg();
     first.set_alloc(0, 1, 2, 0, env.nrb_max, stim.noise_for(snr_db), all_antennas());
 
-    // Close intakes only at the late release, so that an accepted table never loses granules
-    intake_lead = 0;
+    // Without a lead given, close intakes only at the late release
+    if (!$test$plusargs("lead=")) intake_lead = 0;
     setup();
     env.configure(first);
     env.strobe.start(first_slot, 20);
