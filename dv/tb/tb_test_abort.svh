@@ -249,7 +249,8 @@ class tb_test_abort extends tb_test;
     env.configure(cfg);
     env.strobe.start(first_slot, 20);
 
-    // Beat 1 in the abort cycle, a cycle after it, and at it after a long gap
+    // Beat 1 in the abort cycle just after beat 0, then after a long gap in the cycle after the
+    // abort and in the abort cycle
     mid_re_case(cfg, index, 0, -1);
     mid_re_case(cfg, index, 1, 1);
     mid_re_case(cfg, index, 1, 0);
