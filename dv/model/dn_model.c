@@ -1167,13 +1167,14 @@ int dn_m_active_epoch(long long cycle) {
 
 // Estimates
 
-// A granule just after a timed close of its slot may have been taken by the block.
-static void late_granule(int slot_tag, int alloc, int index, long long first_cycle) {
+// A granule whose last beat comes up to guard cycles after a timed close of its slot may have been
+// taken by the block.
+static void late_granule(int slot_tag, int alloc, int index, long long last_cycle) {
   for (long long serial = m.boundary_serial - 2; serial <= m.boundary_serial; serial++) {
     slot_rec_t *rec = slot_by_serial(serial);
     int pos;
     if (!rec || rec->aborted || rec->slot != slot_tag || !rec->timed_close ||
-        first_cycle > rec->close_cycle + m.guard || !rec->table.alloc[alloc].enable ||
+        last_cycle > rec->close_cycle + m.guard || !rec->table.alloc[alloc].enable ||
         index >= rec->gran_count[alloc]) {
       continue;
     }
@@ -1186,8 +1187,8 @@ static void late_granule(int slot_tag, int alloc, int index, long long first_cyc
   }
 }
 
-// The first waiting RE can set a lead close in its own cycle, after granules of that cycle were
-// taken, so leave those within the guard of the close undecided.
+// The first waiting RE can set a lead close in its own cycle, after a granule that ends in that
+// cycle was taken, so leave that granule undecided.
 static void lead_unsure(slot_rec_t *rec) {
   long long deadline;
 
@@ -1196,7 +1197,7 @@ static void lead_unsure(slot_rec_t *rec) {
   }
   deadline = intake_deadline(rec);
   for (int pos = 0; pos <= rec->last_pos; pos++) {
-    if (rec->state[pos] == GRAN_ACCEPTED && rec->beat_cycle[pos] + m.guard >= deadline) {
+    if (rec->state[pos] == GRAN_ACCEPTED && rec->beat_cycle[pos] >= deadline) {
       rec->state[pos] = GRAN_UNSURE;
       rec->close_unsure = 1;
       m.data_unsure = 1;
@@ -1252,7 +1253,7 @@ static void granule_done(long long first_cycle, long long last_cycle, int tuser)
     rec = open_intake();
   }
   if (!rec || slot_tag != rec->slot) {
-    late_granule(slot_tag, alloc, index, first_cycle);
+    late_granule(slot_tag, alloc, index, last_cycle);
     count(CTR_GRAN_OLD, 1);
     raise_irq(IRQ_EST_ERROR, first_cycle);
     return;
@@ -1281,16 +1282,6 @@ static void granule_done(long long first_cycle, long long last_cycle, int tuser)
   if (in_progress) {
     count(CTR_GRAN_ABORTED, 1);
     return;
-  }
-
-  // A granule near a timed close may or may not have made it
-  {
-    long long deadline = intake_deadline(rec);
-    if (deadline != NEVER && first_cycle + m.guard >= deadline) {
-      unsure = 1;
-      rec->close_unsure = 1;
-      m.data_unsure = 1;
-    }
   }
 
   if (pos > rec->last_pos + 1) {
@@ -1841,7 +1832,7 @@ int dn_m_init(int nant, int nlayer, int nrb_max) {
   m.nlayer = nlayer;
   m.nrb_max = nrb_max;
   m.weight_latency = 4096;
-  m.guard = 16;
+  m.guard = 1;
   m.errors = 0;
   m.message[0] = 0;
   if (!m.queue) {

@@ -48,10 +48,12 @@ extern "C" {
 //
 // dn_m_set_latency gives the bounds that the interface does not fix.
 // weight_latency is the most cycles from the close of a slot's intake to its
-// weights being usable. guard is the tolerance in cycles around the intake
-// close events, which the interface states to the cycle but which the ports
-// see through pipeline delays. An RE whose outcome depends on a latency
-// inside these bounds is reported as ambiguous. Defaults: 4096 and 16.
+// weights being usable. guard is the number of cycles after a timed intake
+// close in which a granule's last beat leaves it undecided, because the
+// interface does not say whether a granule that ends in the close cycle was in
+// progress, nor whether a symbol waits from the cycle its first RE is
+// accepted. An RE whose outcome depends on a latency inside these bounds is
+// reported as ambiguous. Defaults: 4096 and 1.
 //
 // dn_m_axil_write takes the cycle both address and data were accepted and
 // returns BRESP. dn_m_axil_read takes the cycle the address was accepted,

@@ -636,28 +636,25 @@ static void test_abort(void) {
 static void test_lead(void) {
   int32_t y[2 * NANT];
   int tdata[16], out[8], tuser[5], known[5], tlast;
-  int granule_sent = 0;
   char label[64];
 
   printf("intake lead\n");
   dn_m_init(NANT, NLAYER, NRB);
-  dn_m_set_latency(1000, 16);
+  dn_m_set_latency(1000, 1);
   now = 100;
   configure_slot_table();
   reg_write(0x030, BUDGET + 1000);
   now = 500;
   boundary(5);
-  now = 600;
-  send_granule(5, 1, 0, 0, 1);
 
-  // The symbol starts in cycle 610 and closes the intake there, so a granule 5 cycles later and
-  // the one 10 cycles before are both undecided
+  // The symbol starts in cycle 610 and closes the intake there. Granules that end in that cycle
+  // and the next are undecided, one that ends a cycle later is dropped.
   now = 610;
   for (int re = 0; re < NRB * 12; re++) {
-    if (now == 615 && !granule_sent) {
-      send_granule(5, 1, 0, 1, 2);
+    if (now >= 610 && now <= 612) {
+      int pos = (int)(now - 610);
+      send_granule(5, 1, pos / 2, pos % 2, pos + 1);
       now--;
-      granule_sent = 1;
     }
     make_sample(y, re);
     pack_beat(tdata, y, NANT);

@@ -46,8 +46,8 @@ class tb_test_late_est extends tb_test_traffic;
       end
     join_none
 
-    // Send the last granule 60 cycles before the first symbol's deadline, past the model's
-    // 16-cycle guard, so the intake closes on it while the weights cannot be ready in time
+    // Send the last granule 60 cycles before the first symbol's deadline, well clear of the
+    // close, so the intake closes on it while the weights cannot be ready in time
     while (env.smp_mon.sym_start < 0 || env.smp_mon.slot_tag != tag) @(posedge env.ctl.clk);
     deadline = env.smp_mon.sym_start + cfg.budget;
     $display("[%0d] slot %0d symbol 0 began in cycle %0d, deadline %0d", env.state.cycle(), tag,
