@@ -448,8 +448,9 @@ clear. An RE with several flags increments each matching counter.
    * - 8
      - An abort completed
 
-Writing 1 to a status bit clears it. A bit that is set and cleared in the same
-cycle stays set. ``irq`` is registered and is the OR of the enabled status bits.
+Writing 1 to a status bit clears it. An event sets a bit in the cycle before
+the bit first reads 1, and a clear accepted in that cycle leaves the bit set. A
+clear accepted in the first cycle in which the bit reads 1 clears it. ``irq`` is registered and is the OR of the enabled status bits.
 
 Configuration and commit
 ------------------------
@@ -693,7 +694,7 @@ aborted, until its slot context is gone.
 The abort is complete when every RE whose last sample beat was accepted before
 cycle ``t`` has been output or consumed as uncovered. From the second cycle
 after the last of these REs is output, but not before cycle ``t + 4``,
-``ABORT`` bit 0 reads 0 and interrupt status bit 8 is set, and counter 19
+``ABORT`` bit 0 reads 0 and interrupt status bit 8 reads 1, and counter 19
 increments one cycle later. When the last of these REs are consumed as
 uncovered, or none is left, this happens by cycle ``t + 6``. With
 ``m_axis_eq_tready`` held high from cycle ``t``, the abort completes within

@@ -802,7 +802,7 @@ static void abort_finish(void) {
   m.abort_active = 0;
   count(CTR_ABORT_DONE, 1);
   m.irq_status |= 1u << IRQ_ABORT_DONE;
-  m.irq_set_cycle[IRQ_ABORT_DONE] = m.abort_done_first;
+  m.irq_set_cycle[IRQ_ABORT_DONE] = m.abort_done_first - 1;
   if (m.abort_done_first != m.abort_done_last) {
     m.irq_set_cycle[IRQ_ABORT_DONE] = -1;
   }
@@ -954,8 +954,10 @@ int dn_m_axil_write(long long cycle, int addr, int data, int strb) {
         }
       }
 
-      // A completion in the cycle of the clear would keep the bit
-      if ((value & bytes) >> IRQ_ABORT_DONE & 1 && m.abort_active && abort_state(cycle) < 0) {
+      // A completion that reads 1 in the cycle after the clear would keep the bit
+      if ((value & bytes) >> IRQ_ABORT_DONE & 1 && m.abort_active && m.abort_done_first >= 0 &&
+          m.abort_done_first != m.abort_done_last && cycle + 1 >= m.abort_done_first &&
+          cycle + 1 <= m.abort_done_last) {
         m.irq_unsure |= 1u << IRQ_ABORT_DONE;
       }
       return AXI_OKAY;

@@ -203,7 +203,7 @@ class tb_test_irq extends tb_test;
   endtask
 
   // Release the last RE held by an abort in a set cycle X, then clear bit 8 in cycle X + offset.
-  // The completion sets the bit in cycle X + 2, so a clear there or earlier leaves it set.
+  // The bit reads 1 from cycle X + 2, so it is set in cycle X + 1 and a clear there leaves it set.
   task check_abort_cycle(int offset);
     logic [31:0] value;
     longint t, last_out, clear;
@@ -252,7 +252,7 @@ class tb_test_irq extends tb_test;
         ));
     env.out_mon.hold(-1, 0);
     read_status(value);
-    env.state.check(value[IRQ_ABORT_DONE] == (offset <= 2), $sformatf(
+    env.state.check(value[IRQ_ABORT_DONE] == (offset <= 1), $sformatf(
                     "interrupt status 0x%03h after a clear in cycle %0d, last RE out in cycle %0d",
                     value,
                     clear,
@@ -262,7 +262,7 @@ class tb_test_irq extends tb_test;
     env.sb.ctr[CTR_ABORT_DONE]++;
     env.axil.write_check(REG_IRQ_STATUS, ALL_SOURCES);
     $display("[%0d] last RE out in cycle %0d, bit 8 cleared in cycle %0d: %0s", env.state.cycle(),
-             last_out, clear, offset <= 2 ? "stayed set" : "cleared");
+             last_out, clear, offset <= 1 ? "stayed set" : "cleared");
   endtask
 
   virtual task run();
@@ -292,8 +292,8 @@ class tb_test_irq extends tb_test;
         check_same_cycle(order[i]);
       end
       if (order[i] == IRQ_ABORT_DONE && $test$plusargs("abort_cycle")) begin
-        check_abort_cycle(3);
         check_abort_cycle(2);
+        check_abort_cycle(1);
       end
     end
     env.drain(400000);
