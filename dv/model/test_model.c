@@ -185,6 +185,22 @@ static void test_commit(void) {
   check("irq cleared", reg_read(0x020, &known) & 0x43, 0x02);
   check("control irq bits known", known & 0x43, 0x43);
 
+  // COMMIT and CTR_CLEAR act only with byte lane 0 strobed
+  now = 5100;
+  check("commit without lane 0", dn_m_axil_write(now, 0x010, 1, 0xE), 0);
+  check("no commit without lane 0", reg_read(0x014, NULL) & 3, 0);
+  check("shadow open without lane 0", reg_write(0x040, NRB), 0);
+  check("clear without lane 0", dn_m_axil_write(now, 0x028, 1, 0xE), 0);
+  check("counters kept without lane 0", dn_m_counter(13, &known), 1);
+  check("clear with lane 0", dn_m_axil_write(now, 0x028, 1, 0x1), 0);
+  check("counters cleared with lane 0", dn_m_counter(13, &known), 0);
+  check("commit with lane 0 only", dn_m_axil_write(now, 0x010, 1, 0x1), 0);
+  check("commit started by lane 0", reg_read(0x014, NULL) & 3, 1);
+  now = 5100 + VAL + 1;
+  boundary(9);
+  now++;
+  check("lane 0 commit applied", dn_m_counter(13, &known), 1);
+
   // Rejection unlocks the shadow copy from the next cycle
   reg_write(0x040, 0);
   now = 6000;
@@ -615,12 +631,61 @@ static void test_abort(void) {
   check("model errors", dn_m_errors(), 0);
 }
 
+// A lead close at the first waiting RE, with the lead above the budget
+
+static void test_lead(void) {
+  int32_t y[2 * NANT];
+  int tdata[16], out[8], tuser[5], known[5], tlast;
+  char label[64];
+
+  printf("intake lead\n");
+  dn_m_init(NANT, NLAYER, NRB);
+  dn_m_set_latency(1000, 1);
+  now = 100;
+  configure_slot_table();
+  reg_write(0x030, BUDGET + 1000);
+  now = 500;
+  boundary(5);
+
+  // The symbol starts in cycle 610 and closes the intake there. Granules that end in that cycle
+  // and the next are undecided, one that ends a cycle later is dropped.
+  now = 610;
+  for (int re = 0; re < NRB * 12; re++) {
+    if (now >= 610 && now <= 612) {
+      int pos = (int)(now - 610);
+      send_granule(5, 1, pos / 2, pos % 2, pos + 1);
+      now--;
+    }
+    make_sample(y, re);
+    pack_beat(tdata, y, NANT);
+    dn_m_smp_beat(now, tdata, re == NRB * 12 - 1, 5 | 1 << 12);
+    now++;
+  }
+  for (int re = 0; re < NRB * 12; re++) {
+    int prb = re / 12;
+    int status;
+    if (!(prb < 2 || (prb >= 4 && prb < 6))) {
+      continue;
+    }
+    status = dn_m_out_next(now, out, &tlast, tuser, known);
+    snprintf(label, sizeof(label), "lead close RE %d", re);
+    check(label, status, prb < 2 ? DN_M_OUT_AMBIGUOUS : DN_M_OUT_EXACT);
+    if (prb >= 4) {
+      snprintf(label, sizeof(label), "lead close RE %d missing", re);
+      check(label, tuser[4] >> 4 & 0xFF, 2);
+    }
+    now++;
+  }
+  check("lead model errors", dn_m_errors(), 0);
+}
+
 int main(void) {
   test_registers();
   test_commit();
   test_estimate();
   test_datapath();
   test_abort();
+  test_lead();
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }
