@@ -144,21 +144,33 @@ space := $() $()
 DN_SIZE ?= full
 DN_TAG = dunite_$(DN_SIZE)$(if $(DN_UNITS),_$(subst $(space),_,$(strip $(DN_UNITS:dn_%=%))))
 
+# Synthesize the unit groups $(1) one after another at size $(2), each with its worst paths
+define synth_groups
+	@for group in $(1); do \
+		units=$$(echo $$group | tr , ' ' | sed 's/[a-z]\+/dn_&/g'); \
+		echo "synth: $(2) size, units $$units"; \
+		TMPDIR=/tmp $(MAKE) $(ORFS_ARGS) DN_SIZE=$(2) DN_UNITS="$$units" do-yosys-canonicalize do-yosys || exit 1; \
+		$(MAKE) --no-print-directory synth-paths DN_SIZE=$(2) DN_UNITS="$$units" || exit 1; \
+	done
+endef
+
 synth:
 	@if [ -z "$${FLOW_HOME:-}" ]; then echo "synth: FLOW_HOME is not set"; exit 1; fi
-	@for group in $(SYNTH_GROUPS); do \
-		units=$$(echo $$group | tr , ' ' | sed 's/[a-z]\+/dn_&/g'); \
-		echo "synth: full size, units $$units"; \
-		TMPDIR=/tmp $(MAKE) $(ORFS_ARGS) DN_SIZE=full DN_UNITS="$$units" do-yosys-canonicalize do-yosys || exit 1; \
-		$(MAKE) --no-print-directory synth-paths DN_SIZE=full DN_UNITS="$$units" || exit 1; \
-	done
+	$(call synth_groups,$(SYNTH_GROUPS),full)
 
-# The whole design fits at layout size. DN_UNITS limits the run to some units here too.
+# The whole design fits at layout size. DN_UNITS limits the run to some units, and
+# LAYOUT_GROUPS (groups as in SYNTH_GROUPS) runs the groups one after another instead.
+LAYOUT_GROUPS ?=
+
 synth-layout:
 	@if [ -z "$${FLOW_HOME:-}" ]; then echo "synth-layout: FLOW_HOME is not set"; exit 1; fi
+ifeq ($(strip $(LAYOUT_GROUPS)),)
 	TMPDIR=/tmp $(MAKE) $(ORFS_ARGS) DN_SIZE=layout $(if $(DN_UNITS),DN_UNITS="$(DN_UNITS)") \
 		do-yosys-canonicalize do-yosys
 	$(MAKE) --no-print-directory synth-paths DN_SIZE=layout
+else
+	$(call synth_groups,$(LAYOUT_GROUPS),layout)
+endif
 
 # Report the worst setup paths of each unit from a synthesized netlist
 synth-paths:

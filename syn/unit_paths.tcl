@@ -7,7 +7,9 @@ read_verilog $::env(DN_NETLIST)
 link_design dn_top
 read_sdc $::env(DN_SDC)
 
-set units {u_cfg u_slot u_seq u_hin u_gram u_inv u_filt u_wbank u_rx u_eq u_out}
+# The flow merges dn_slot into the top level, so its cells and registers are
+# counted with the top-level glue under "top".
+set units {u_cfg u_seq u_hin u_gram u_inv u_filt u_wbank u_rx u_eq u_out top}
 set per_unit $::env(DN_PATHS_PER_UNIT)
 
 # Collect the data pins of registers and the input pins of macros. Clock pins
@@ -27,7 +29,8 @@ foreach unit $units {
   set unit_pins($unit) {}
 }
 foreach pin $endpoints {
-  set unit [lindex [split [get_full_name $pin] /] 0]
+  set path [split [get_full_name $pin] /]
+  set unit [expr {[llength $path] > 2 ? [lindex $path 0] : "top"}]
   if {[info exists unit_pins($unit)]} {
     lappend unit_pins($unit) $pin
   }
@@ -65,8 +68,8 @@ foreach unit $units {
 set flops [all_registers -cells]
 foreach cell [get_cells -hierarchical *] {
   set path [split [get_full_name $cell] /]
-  set unit [lindex $path 0]
-  if {[llength $path] < 2 || ![info exists cell_count($unit)]} {
+  set unit [expr {[llength $path] > 1 ? [lindex $path 0] : "top"}]
+  if {![info exists cell_count($unit)]} {
     continue
   }
   set ref [get_property $cell ref_name]
@@ -84,7 +87,8 @@ foreach cell [get_cells -hierarchical *] {
   }
 }
 foreach cell $flops {
-  set unit [lindex [split [get_full_name $cell] /] 0]
+  set path [split [get_full_name $cell] /]
+  set unit [expr {[llength $path] > 1 ? [lindex $path 0] : "top"}]
   if {[info exists flop_count($unit)]} {
     incr flop_count($unit)
   }
