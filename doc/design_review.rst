@@ -61,7 +61,12 @@ First review
      - High
      - Parallelism parameters ``EQ_ANT_PER_CYCLE``, ``GRAM_MACS``, ``FILT_MACS`` and
        ``INV_II`` with narrow values at the layout size.
-     - The parameters exist, and every ``top/*/layout`` test passes. The layout-size synthesis has not been run, and ``dn_inv`` is known to be far above its share.
+     - The parameters exist, and every ``top/*/layout`` test passes. ``make synth-layout``
+       gives the cell count of every unit (``syn/README.rst``). ``dn_cfg``, ``dn_slot``,
+       ``dn_seq``, ``dn_hin``, ``dn_wbank``, ``dn_rx`` and ``dn_out`` are within about
+       40,000 cells, and ``dn_gram`` (61k), ``dn_eq`` (160k), ``dn_filt`` (349k) and
+       ``dn_inv`` (440k) are not, so the fix is not complete (listed in
+       ``dv/known_issues.txt``). ``make pnr`` has not been run.
    * - DR-6
      - An abort drops REs without ``tlast`` or splits an RE between its beats.
      - Medium
