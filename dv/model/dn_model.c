@@ -172,7 +172,9 @@ typedef struct {
   int last_pos;
   long long last_beat_cycle;
   long long oldest_wait_c0;
+  long long oldest_wait_from;
   unsigned char state[LIST_LIMIT];
+  long long beat_cycle[LIST_LIMIT];
   dn_granule_t *weights[LIST_LIMIT];
 
   // Data path
@@ -754,6 +756,11 @@ static long long intake_deadline(const slot_rec_t *rec) {
   }
   if (rec->oldest_wait_c0 >= 0) {
     long long lead = rec->oldest_wait_c0 + rec->table.budget - m.intake_lead;
+
+    // The symbol is within the lead no earlier than its first waiting RE
+    if (lead < rec->oldest_wait_from) {
+      lead = rec->oldest_wait_from;
+    }
     if (lead < deadline) {
       deadline = lead;
     }
@@ -795,7 +802,7 @@ static void abort_finish(void) {
   m.abort_active = 0;
   count(CTR_ABORT_DONE, 1);
   m.irq_status |= 1u << IRQ_ABORT_DONE;
-  m.irq_set_cycle[IRQ_ABORT_DONE] = m.abort_done_first;
+  m.irq_set_cycle[IRQ_ABORT_DONE] = m.abort_done_first - 1;
   if (m.abort_done_first != m.abort_done_last) {
     m.irq_set_cycle[IRQ_ABORT_DONE] = -1;
   }
@@ -934,7 +941,7 @@ int dn_m_axil_write(long long cycle, int addr, int data, int strb) {
       if (m.commit_state != COMMIT_IDLE || shadow_locked(cycle)) {
         return AXI_SLVERR;
       }
-      if (value & 1) {
+      if (value & bytes & 1) {
         m.commit_state = COMMIT_VALIDATING;
         m.commit_cycle = cycle;
         validate(&m.shadow, &m.commit_result, &m.result_alloc);
@@ -947,8 +954,10 @@ int dn_m_axil_write(long long cycle, int addr, int data, int strb) {
         }
       }
 
-      // A completion in the cycle of the clear would keep the bit
-      if ((value & bytes) >> IRQ_ABORT_DONE & 1 && m.abort_active && abort_state(cycle) < 0) {
+      // A completion that reads 1 in the cycle after the clear would keep the bit
+      if ((value & bytes) >> IRQ_ABORT_DONE & 1 && m.abort_active && m.abort_done_first >= 0 &&
+          m.abort_done_first != m.abort_done_last && cycle + 1 >= m.abort_done_first &&
+          cycle + 1 <= m.abort_done_last) {
         m.irq_unsure |= 1u << IRQ_ABORT_DONE;
       }
       return AXI_OKAY;
@@ -956,7 +965,7 @@ int dn_m_axil_write(long long cycle, int addr, int data, int strb) {
       m.irq_enable = ((m.irq_enable & ~bytes) | (value & bytes)) & IRQ_ALL;
       return AXI_OKAY;
     case REG_CTR_CLEAR:
-      if (value & 1) {
+      if (value & bytes & 1) {
         memset(m.counter, 0, sizeof(m.counter));
         m.data_unsure = m.queue_count > 0;
         m.counter_unsure = 0;
@@ -1117,6 +1126,7 @@ void dn_m_strobe(long long cycle, int sym_index, int slot_num) {
   rec->last_pos = -1;
   rec->last_beat_cycle = -1;
   rec->oldest_wait_c0 = -1;
+  rec->oldest_wait_from = -1;
   rec->last_re_serial = -1;
   build_list(rec);
 
@@ -1159,13 +1169,14 @@ int dn_m_active_epoch(long long cycle) {
 
 // Estimates
 
-// A granule just after a timed close of its slot may have been taken by the block.
-static void late_granule(int slot_tag, int alloc, int index, long long first_cycle) {
+// A granule whose last beat comes up to guard cycles after a timed close of its slot may have been
+// taken by the block.
+static void late_granule(int slot_tag, int alloc, int index, long long last_cycle) {
   for (long long serial = m.boundary_serial - 2; serial <= m.boundary_serial; serial++) {
     slot_rec_t *rec = slot_by_serial(serial);
     int pos;
     if (!rec || rec->aborted || rec->slot != slot_tag || !rec->timed_close ||
-        first_cycle > rec->close_cycle + m.guard || !rec->table.alloc[alloc].enable ||
+        last_cycle > rec->close_cycle + m.guard || !rec->table.alloc[alloc].enable ||
         index >= rec->gran_count[alloc]) {
       continue;
     }
@@ -1175,6 +1186,24 @@ static void late_granule(int slot_tag, int alloc, int index, long long first_cyc
     }
     rec->close_unsure = 1;
     m.data_unsure = 1;
+  }
+}
+
+// The first waiting RE can set a lead close in its own cycle, after a granule that ends in that
+// cycle was taken, so leave that granule undecided.
+static void lead_unsure(slot_rec_t *rec) {
+  long long deadline;
+
+  if (rec->intake != INTAKE_OPEN) {
+    return;
+  }
+  deadline = intake_deadline(rec);
+  for (int pos = 0; pos <= rec->last_pos; pos++) {
+    if (rec->state[pos] == GRAN_ACCEPTED && rec->beat_cycle[pos] >= deadline) {
+      rec->state[pos] = GRAN_UNSURE;
+      rec->close_unsure = 1;
+      m.data_unsure = 1;
+    }
   }
 }
 
@@ -1226,7 +1255,7 @@ static void granule_done(long long first_cycle, long long last_cycle, int tuser)
     rec = open_intake();
   }
   if (!rec || slot_tag != rec->slot) {
-    late_granule(slot_tag, alloc, index, first_cycle);
+    late_granule(slot_tag, alloc, index, last_cycle);
     count(CTR_GRAN_OLD, 1);
     raise_irq(IRQ_EST_ERROR, first_cycle);
     return;
@@ -1257,16 +1286,6 @@ static void granule_done(long long first_cycle, long long last_cycle, int tuser)
     return;
   }
 
-  // A granule near a timed close may or may not have made it
-  {
-    long long deadline = intake_deadline(rec);
-    if (deadline != NEVER && first_cycle + m.guard >= deadline) {
-      unsure = 1;
-      rec->close_unsure = 1;
-      m.data_unsure = 1;
-    }
-  }
-
   if (pos > rec->last_pos + 1) {
     count(CTR_GRAN_MISSING, (uint32_t)(pos - rec->last_pos - 1));
     raise_irq(IRQ_EST_ERROR, first_cycle);
@@ -1276,6 +1295,7 @@ static void granule_done(long long first_cycle, long long last_cycle, int tuser)
   }
   rec->last_pos = pos;
   rec->last_beat_cycle = last_cycle;
+  rec->beat_cycle[pos] = last_cycle;
   count(CTR_GRAN_ACCEPTED, 1);
 
   // Weights through the bit-accurate path
@@ -1429,6 +1449,8 @@ static void re_done(long long cycle, int tlast) {
     rec->res_waiting++;
     if (rec->oldest_wait_c0 < 0) {
       rec->oldest_wait_c0 = m.smp_symbol_c0;
+      rec->oldest_wait_from = cycle;
+      lead_unsure(rec);
     }
   }
   rec->res_seen++;
@@ -1812,7 +1834,7 @@ int dn_m_init(int nant, int nlayer, int nrb_max) {
   m.nlayer = nlayer;
   m.nrb_max = nrb_max;
   m.weight_latency = 4096;
-  m.guard = 16;
+  m.guard = 1;
   m.errors = 0;
   m.message[0] = 0;
   if (!m.queue) {
