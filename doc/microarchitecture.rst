@@ -116,7 +116,10 @@ two fetch cycles plus the latencies of the eight units in chain order, and
 Because granules enter the datapath at most once every ``INV_II`` cycles, a
 delay line of ``d`` cycles keeps one word per ``INV_II`` cycles of delay
 (``(d + 2 INV_II - 2) / INV_II`` words in integer division, rounded up to a
-power of two).
+power of two). Each delay line keeps its own read and write address counters,
+and the interconnect decodes every operand select, result select and write
+enable from the step number one stage before it is used. No shared counter or
+step register therefore drives a wide select or a delay-line address directly.
 
 A new block starts as soon as the block before it has issued its last granule,
 whatever the two programs are. When the next block is already formed and the

@@ -3,18 +3,17 @@
 module dn_inv_dline #(
     parameter int WIDTH   = 32,
     parameter int DELAY   = 2,
-    parameter int SPACING = 1,
-    parameter int TICK_W  = 7
+    parameter int SPACING = 1
 ) (
-    input  logic              clk,
-    input  logic [TICK_W-1:0] tick,
-    input  logic              wr_en,
-    input  logic [ WIDTH-1:0] wr_data,
-    output logic [ WIDTH-1:0] rd_data
+    input  logic             clk,
+    input  logic             rst_n,
+    input  logic             wr_en,
+    input  logic [WIDTH-1:0] wr_data,
+    output logic [WIDTH-1:0] rd_data
 );
 
   // Writes come at least SPACING cycles apart, so one word serves SPACING
-  // ticks. A word is written again only after its read, which needs
+  // cycles. A word is written again only after its read, which needs
   // (DELAY + SPACING - 1) / SPACING words, rounded up.
   localparam int SHIFT = $clog2(SPACING);
   localparam int WORDS = (DELAY + 2 * SPACING - 2) / SPACING;
@@ -29,33 +28,39 @@ module dn_inv_dline #(
       && NEED_W < MACRO_ADDR_W;
   localparam int ADDR_W = TO_MACRO ? MACRO_ADDR_W : NEED_W;
   localparam int DEPTH = 2 ** ADDR_W;
+  localparam int COUNT_W = ADDR_W + SHIFT;
 
-  if (DELAY < 1 || ADDR_W + SHIFT > TICK_W || SPACING != 2 ** SHIFT) begin : g_delay_check
-    $error(
-        "dn_inv_dline: delay %0d at spacing %0d does not fit a %0d-bit tick", DELAY, SPACING, TICK_W
-    );
+  if (DELAY < 1 || SPACING != 2 ** SHIFT) begin : g_delay_check
+    $error("dn_inv_dline: delay %0d at spacing %0d is not supported", DELAY, SPACING);
   end
 
   if (DELAY == 1) begin : g_reg
-    logic unused_tick;
-    assign unused_tick = ^{tick, wr_en};
+    logic unused_inputs;
+    assign unused_inputs = ^{rst_n, wr_en};
     always_ff @(posedge clk) begin
       rd_data <= wr_data;
     end
   end else begin : g_ram
-    logic [ADDR_W-1:0] wr_addr;
-    logic [ADDR_W-1:0] rd_addr;
+    logic [COUNT_W-1:0] wr_count_q;
+    logic [COUNT_W-1:0] rd_count_q;
 
-    logic [TICK_W-1:0] rd_tick;
+    // Count both ends locally. Each line keeps its own pair of counters, reset
+    // together with the other lines, so that no shared cycle counter fans out
+    // into the address decode of every line. The read end trails the write
+    // end by DELAY - 1 cycles, so a word is read the cycle before it is due.
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        wr_count_q <= '0;
+        rd_count_q <= COUNT_W'(-(DELAY - 1));
+      end else begin
+        wr_count_q <= wr_count_q + 1'b1;
+        rd_count_q <= rd_count_q + 1'b1;
+      end
+    end
 
-    // Read the word written DELAY cycles before the read data is due
-    assign rd_tick = tick - TICK_W'(DELAY - 1);
-    assign wr_addr = tick[SHIFT+:ADDR_W];
-    assign rd_addr = rd_tick[SHIFT+:ADDR_W];
-
-    if (ADDR_W + SHIFT < TICK_W || SHIFT > 0) begin : g_tick_unused
-      logic unused_tick;
-      assign unused_tick = ^{tick, rd_tick};
+    if (SHIFT > 0) begin : g_count_unused
+      logic unused_count;
+      assign unused_count = ^{wr_count_q[SHIFT-1:0], rd_count_q[SHIFT-1:0]};
     end
 
     dn_ram_1r1w #(
@@ -64,10 +69,10 @@ module dn_inv_dline #(
     ) u_ram (
         .clk    (clk),
         .wr_en  (wr_en),
-        .wr_addr(wr_addr),
+        .wr_addr(wr_count_q[SHIFT+:ADDR_W]),
         .wr_data(wr_data),
         .rd_en  (1'b1),
-        .rd_addr(rd_addr),
+        .rd_addr(rd_count_q[SHIFT+:ADDR_W]),
         .rd_data(rd_data)
     );
   end

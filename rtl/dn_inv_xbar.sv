@@ -33,7 +33,6 @@ module dn_inv_xbar
   localparam int G_FETCH = NUNIT;
   localparam int NCAND = NB + 4 * NBANK;
   localparam int ALPHA = alpha_of(INV_II);
-  localparam int TICK_W = $clog2(ALPHA + 1) + 1;
   localparam int SIDE_W = GSLOT_W + 2 * RSLOT_W + 1;
   localparam dn_blk_t ZERO_BLK = '{exp: BEXP_MIN, ent: '0};
 
@@ -142,9 +141,10 @@ module dn_inv_xbar
     return operand_groups(u, 0) != '0;
   endfunction
 
-  logic [TICK_W-1:0] tick_q;
   logic [ALPHA:1] valid_q;
   logic [ALPHA:1][STEP_W-1:0] step_q;
+  logic [ALPHA:0] valid_at;
+  logic [ALPHA:0][STEP_W-1:0] step_at;
   logic [SIDE_W-1:0] side_pre;
   logic [SIDE_W-1:0] side_q;
   dn_blk_t fetch_blk[NFETCH];
@@ -155,15 +155,6 @@ module dn_inv_xbar
   logic [1:0] inv_flag;
   logic [ALPHA:unit_done(U_INV_A, INV_II)+1] flag_a_q;
   logic [ALPHA:unit_done(U_INV_B, INV_II)+1] flag_b_q;
-
-  // Count cycles for the delay-line addresses
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      tick_q <= '0;
-    end else begin
-      tick_q <= tick_q + 1'b1;
-    end
-  end
 
   // Carry valid and step number down the datapath
   always_ff @(posedge clk) begin
@@ -178,15 +169,20 @@ module dn_inv_xbar
     step_q <= {step_q[ALPHA-1:1], issue.step};
   end
 
+  // Every step decode below is registered from the stage before its use, so
+  // the step registers drive only table lookups and never a wide select or a
+  // delay-line write enable directly.
+  assign valid_at = {valid_q, issue.valid};
+  assign step_at  = {step_q, issue.step};
+
   // Delay the slot fields to the write, which alone reads them
   dn_inv_dline #(
       .WIDTH  (SIDE_W),
       .DELAY  (ALPHA - 1),
-      .SPACING(INV_II),
-      .TICK_W (TICK_W)
+      .SPACING(INV_II)
   ) u_side (
       .clk    (clk),
-      .tick   (tick_q),
+      .rst_n  (rst_n),
       .wr_en  (issue.valid),
       .wr_data({issue.gidx, issue.in_slot, issue.out_slot, issue.step_last}),
       .rd_data(side_pre)
@@ -201,6 +197,7 @@ module dn_inv_xbar
     localparam dn_fetch_t [NSTEP-1:0] FETCH_ROM = fetch_rom(k);
     localparam logic [NCAND-1:0] CANDS = fetch_cands(k);
     dn_blk_t cand[NCAND];
+    logic [NCAND-1:0] pick_q;
 
     for (genvar j = 0; j < NB; j++) begin : g_ring
       assign cand[j] = ring_blk[j];
@@ -209,12 +206,19 @@ module dn_inv_xbar
       assign cand[NB+j] = bank_blk[j/4][j%4];
     end
 
+    // Decode the candidate at issue
     always_ff @(posedge clk) begin
       int sel;
-      sel = fetch_cand(FETCH_ROM[step_q[1]]);
+      sel = fetch_cand(FETCH_ROM[issue.step]);
+      for (int j = 0; j < NCAND; j++) begin
+        pick_q[j] <= CANDS[j] && sel == j;
+      end
+    end
+
+    always_ff @(posedge clk) begin
       fetch_blk[k] <= ZERO_BLK;
       for (int j = 0; j < NCAND; j++) begin
-        if (CANDS[j] && sel == j) begin
+        if (pick_q[j]) begin
           fetch_blk[k] <= cand[j];
         end
       end
@@ -232,6 +236,7 @@ module dn_inv_xbar
     dn_blk_t unit_in[NOPND];
     logic [NOPND-1:0][1:0] unit_op;
     logic unit_valid;
+    logic first_used;
 
     for (genvar p = 0; p < NOPND; p++) begin : g_opnd
       localparam dn_src_t [NSTEP-1:0] SRC_ROM = src_rom(u, p);
@@ -253,18 +258,27 @@ module dn_inv_xbar
           dn_blk_t source;
           logic source_en;
 
-          if (TW > T) begin : g_order_check
+          if (TW > T || TW < 1) begin : g_order_check
             $error("dn_inv_xbar: operand of unit %0d needs a later result", u);
           end
 
           // Pick the fetch slot this operand reads
           if (g == G_FETCH) begin : g_src_fetch
             dn_src_t fsrc;
-            assign fsrc = SRC_ROM[step_q[TW]];
+            logic [NFETCH-1:0] slot_q;
+
+            assign fsrc = SRC_ROM[step_at[TW-1]];
+
+            always_ff @(posedge clk) begin
+              for (int k = 0; k < NFETCH; k++) begin
+                slot_q[k] <= SLOTS[k] && fsrc.kind == SRC_FETCH && int'(fsrc.idx) == k;
+              end
+            end
+
             always_comb begin
               source = ZERO_BLK;
               for (int k = 0; k < NFETCH; k++) begin
-                if (SLOTS[k] && int'(fsrc.idx) == k) begin
+                if (slot_q[k]) begin
                   source = fetch_blk[k];
                 end
               end
@@ -272,7 +286,7 @@ module dn_inv_xbar
             assign source_en = fsrc.kind == SRC_FETCH;
           end else begin : g_src_unit
             dn_src_t usrc;
-            assign usrc = SRC_ROM[step_q[TW]];
+            assign usrc = SRC_ROM[step_at[TW-1]];
             assign source = unit_out[g];
             assign source_en = usrc.kind == SRC_UNIT && int'(usrc.idx) == g;
           end
@@ -282,15 +296,25 @@ module dn_inv_xbar
             assign unused_enable = source_en;
             assign path[g] = source;
           end else begin : g_delay
+            logic write_q;
+
+            // Decode the write enable one stage ahead
+            always_ff @(posedge clk) begin
+              if (!rst_n) begin
+                write_q <= 1'b0;
+              end else begin
+                write_q <= valid_at[TW-1] && source_en;
+              end
+            end
+
             dn_inv_dline #(
                 .WIDTH  (BLK_W),
                 .DELAY  (T - TW),
-                .SPACING(INV_II),
-                .TICK_W (TICK_W)
+                .SPACING(INV_II)
             ) u_dline (
                 .clk    (clk),
-                .tick   (tick_q),
-                .wr_en  (valid_q[TW] && source_en),
+                .rst_n  (rst_n),
+                .wr_en  (write_q),
                 .wr_data(source),
                 .rd_data(path[g])
             );
@@ -298,24 +322,44 @@ module dn_inv_xbar
         end
       end
 
-      assign src = SRC_ROM[step_q[T]];
-      assign unit_op[p] = OP_ROM[step_q[T]];
+      logic [NGROUP-1:0] pick_q;
+      logic [1:0] op_q;
+
+      // Decode the operand select and sign one stage ahead
+      assign src = SRC_ROM[step_at[T-1]];
+
+      always_ff @(posedge clk) begin
+        for (int g = 0; g < NGROUP; g++) begin
+          if (g == G_FETCH) begin
+            pick_q[g] <= src.kind == SRC_FETCH;
+          end else begin
+            pick_q[g] <= GROUPS[g] && src.kind == SRC_UNIT && int'(src.idx) == g;
+          end
+        end
+        op_q <= OP_ROM[step_at[T-1]];
+      end
+
+      assign unit_op[p] = op_q;
 
       always_comb begin
         unit_in[p] = ZERO_BLK;
-        if (src.kind == SRC_FETCH) begin
-          unit_in[p] = path[G_FETCH];
-        end else if (src.kind == SRC_UNIT) begin
-          for (int v = 0; v < NUNIT; v++) begin
-            if (GROUPS[v] && int'(src.idx) == v) begin
-              unit_in[p] = path[v];
-            end
+        for (int g = 0; g < NGROUP; g++) begin
+          if (pick_q[g]) begin
+            unit_in[p] = path[g];
           end
         end
       end
     end
 
-    assign unit_valid = valid_q[T] && g_opnd[0].src.kind != SRC_NONE;
+    assign first_used = g_opnd[0].src.kind != SRC_NONE;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        unit_valid <= 1'b0;
+      end else begin
+        unit_valid <= valid_at[T-1] && first_used;
+      end
+    end
 
     if (!unit_used(u)) begin : g_unused
       logic unused_inputs;
@@ -382,11 +426,10 @@ module dn_inv_xbar
     dn_inv_dline #(
         .WIDTH  (FLOOR_W),
         .DELAY  (unit_start(U_INV_B, INV_II) - FETCH_LAT),
-        .SPACING(INV_II),
-        .TICK_W (TICK_W)
+        .SPACING(INV_II)
     ) u_floor (
         .clk    (clk),
-        .tick   (tick_q),
+        .rst_n  (rst_n),
         .wr_en  (valid_q[FETCH_LAT]),
         .wr_data(floor_a_q),
         .rd_data(floor_b)
@@ -412,6 +455,7 @@ module dn_inv_xbar
     dn_blk_t path[NUNIT];
     dn_dest_kind_e kind;
     logic [2:0] unit;
+    logic [NUNIT-1:0] pick_q;
 
     for (genvar v = 0; v < NUNIT; v++) begin : g_group
       localparam int TW = unit_done(v, INV_II);
@@ -422,30 +466,48 @@ module dn_inv_xbar
       end else begin : g_delay
         dn_dest_kind_e src_kind;
         logic [2:0] src_unit;
-        assign src_kind = WRITE_ROM[step_q[TW]].kind;
-        assign src_unit = WRITE_ROM[step_q[TW]].unit;
+        logic write_q;
+
+        // Decode the write enable one stage ahead
+        assign src_kind = WRITE_ROM[step_at[TW-1]].kind;
+        assign src_unit = WRITE_ROM[step_at[TW-1]].unit;
+
+        always_ff @(posedge clk) begin
+          if (!rst_n) begin
+            write_q <= 1'b0;
+          end else begin
+            write_q <= valid_at[TW-1] && src_kind != DEST_NONE && int'(src_unit) == v;
+          end
+        end
+
         dn_inv_dline #(
             .WIDTH  (BLK_W),
             .DELAY  (ALPHA - TW),
-            .SPACING(INV_II),
-            .TICK_W (TICK_W)
+            .SPACING(INV_II)
         ) u_dline (
             .clk    (clk),
-            .tick   (tick_q),
-            .wr_en  (valid_q[TW] && src_kind != DEST_NONE && int'(src_unit) == v),
+            .rst_n  (rst_n),
+            .wr_en  (write_q),
             .wr_data(unit_out[v]),
             .rd_data(path[v])
         );
       end
     end
 
-    assign kind = WRITE_ROM[step_q[ALPHA]].kind;
-    assign unit = WRITE_ROM[step_q[ALPHA]].unit;
+    // Decode the result select one stage ahead
+    assign kind = WRITE_ROM[step_at[ALPHA-1]].kind;
+    assign unit = WRITE_ROM[step_at[ALPHA-1]].unit;
+
+    always_ff @(posedge clk) begin
+      for (int v = 0; v < NUNIT; v++) begin
+        pick_q[v] <= GROUPS[v] && kind != DEST_NONE && int'(unit) == v;
+      end
+    end
 
     always_comb begin
       done_blk[w] = ZERO_BLK;
       for (int v = 0; v < NUNIT; v++) begin
-        if (GROUPS[v] && kind != DEST_NONE && int'(unit) == v) begin
+        if (pick_q[v]) begin
           done_blk[w] = path[v];
         end
       end
