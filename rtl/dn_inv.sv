@@ -63,6 +63,13 @@ module dn_inv
   logic [NB-1:0] out_we;
   dn_blk_t [NB-1:0] out_wblk;
 
+  // Result write decodes, registered from the control one cycle ahead
+  logic [NBANK-1:0][3:0] bank_lane_we_q;
+  logic [NBANK-1:0][3:0][NWRITE-1:0] bank_pick_q;
+  logic [NB-1:0][NWRITE-1:0] out_pick_q;
+  logic gran_done_q;
+  logic first_q;
+
   dn_inv_seq #(
       .INV_II(INV_II)
   ) u_seq (
@@ -125,20 +132,62 @@ module dn_inv
       .pre_done  (pre_done)
   );
 
-  // Read banks at issue, write them with the results
+  // Decode the result writes from the step one cycle before the results, so
+  // that the step register does not drive the wide write selects directly
   /* verilator lint_off UNUSEDSIGNAL */
-  always_comb begin
-    bank_rd = issue.valid ? STEP_BANK_RD[issue.step] : '0;
-    bank_we = '0;
-    bank_lane_we = '0;
-    bank_wdata = '0;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bank_lane_we_q <= '0;
+      out_pick_q <= '0;
+      gran_done_q <= 1'b0;
+    end else begin
+      bank_lane_we_q <= '0;
+      out_pick_q <= '0;
+      for (int w = 0; w < NWRITE; w++) begin
+        dn_write_t wr;
+        int r;
+        int c;
+        wr = STEP_WRITE[w][pre_done.step];
+        r  = int'(wr.blk[3:2]);
+        c  = int'(wr.blk[1:0]);
+        if (pre_done.valid && wr.kind == DEST_BANK && int'(wr.bank) < NBANK) begin
+          bank_lane_we_q[wr.bank][{wr.blk[2], wr.blk[0]}] <= 1'b1;
+        end
+        if (pre_done.valid && wr.kind == DEST_OUT && r <= c && c < PB) begin
+          out_pick_q[upper_index(PB, r, c)][w] <= 1'b1;
+        end
+      end
+      gran_done_q <= pre_done.valid && STEP_LAST[pre_done.step];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    bank_pick_q <= '0;
     for (int w = 0; w < NWRITE; w++) begin
       dn_write_t wr;
-      wr = STEP_WRITE[w][done.step];
-      if (done.valid && wr.kind == DEST_BANK && int'(wr.bank) < NBANK) begin
-        bank_we[wr.bank] = 1'b1;
-        bank_lane_we[wr.bank][{wr.blk[2], wr.blk[0]}] = 1'b1;
-        bank_wdata[wr.bank][{wr.blk[2], wr.blk[0]}] = done_blk[w];
+      wr = STEP_WRITE[w][pre_done.step];
+      if (wr.kind == DEST_BANK && int'(wr.bank) < NBANK) begin
+        bank_pick_q[wr.bank][{wr.blk[2], wr.blk[0]}][w] <= 1'b1;
+      end
+    end
+    first_q <= (pre_done.step == STEP_P2) || (pre_done.step == STEP_P4) ||
+        (pre_done.step == STEP_P8);
+  end
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Read banks at issue, write them with the results
+  always_comb begin
+    bank_rd = issue.valid ? STEP_BANK_RD[issue.step] : '0;
+    bank_lane_we = bank_lane_we_q;
+    bank_wdata = '0;
+    for (int b = 0; b < NBANK; b++) begin
+      bank_we[b] = bank_lane_we_q[b] != '0;
+      for (int l = 0; l < 4; l++) begin
+        for (int w = 0; w < NWRITE; w++) begin
+          if (bank_pick_q[b][l][w]) begin
+            bank_wdata[b][l] = done_blk[w];
+          end
+        end
       end
     end
     bank_en = bank_rd | bank_we;
@@ -146,7 +195,6 @@ module dn_inv
       bank_addr[b] = bank_we[b] ? done.gidx : issue.gidx;
     end
   end
-  /* verilator lint_on UNUSEDSIGNAL */
 
   if (PB == 4) begin : g_banks
     dn_inv_fbank u_fbank (
@@ -166,38 +214,29 @@ module dn_inv
   end
 
   // Write output blocks
-  /* verilator lint_off UNUSEDSIGNAL */
   always_comb begin
-    out_we   = '0;
     out_wblk = '0;
-    for (int w = 0; w < NWRITE; w++) begin
-      dn_write_t wr;
-      int r;
-      int c;
-      wr = STEP_WRITE[w][done.step];
-      r  = int'(wr.blk[3:2]);
-      c  = int'(wr.blk[1:0]);
-      if (done.valid && wr.kind == DEST_OUT && r <= c && c < PB) begin
-        out_we[upper_index(PB, r, c)]   = 1'b1;
-        out_wblk[upper_index(PB, r, c)] = done_blk[w];
+    for (int j = 0; j < NB; j++) begin
+      out_we[j] = out_pick_q[j] != '0;
+      for (int w = 0; w < NWRITE; w++) begin
+        if (out_pick_q[j][w]) begin
+          out_wblk[j] = done_blk[w];
+        end
       end
     end
   end
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Near-singular flags gathered over the steps of a block
-  assign gran_done = done.valid && STEP_LAST[done.step];
+  assign gran_done = gran_done_q;
 
   always_comb begin
-    logic first;
-    first = (done.step == STEP_P2) || (done.step == STEP_P4) || (done.step == STEP_P8);
     out_info = meta_info;
-    out_info.near_singular = meta_info.near_singular || done_flag || (!first && near_q[done.gidx]);
+    out_info.near_singular = meta_info.near_singular || done_flag || (!first_q && near_q[done.gidx]);
   end
 
   always_ff @(posedge clk) begin
     if (done.valid) begin
-      if ((done.step == STEP_P2) || (done.step == STEP_P4) || (done.step == STEP_P8)) begin
+      if (first_q) begin
         near_q[done.gidx] <= done_flag;
       end else begin
         near_q[done.gidx] <= near_q[done.gidx] || done_flag;
