@@ -6,10 +6,12 @@ class tb_axil_master;
   longint last_write_cycle;
   longint last_read_cycle;
   int unsigned max_delay = 3;
+  bit scramble;
 
   function new(virtual tb_axil_if vif, tb_run_state state);
     this.vif   = vif;
     this.state = state;
+    scramble   = $test$plusargs("axil_scramble");
   endfunction
 
   function void idle();
@@ -43,6 +45,9 @@ class tb_axil_master;
         do @(posedge vif.clk); while (!vif.awready && !state.in_reset);
         aw_cycle = state.cycle();
         vif.awvalid <= 1'b0;
+
+        // Drive another address once AWVALID is low, which AXI4-Lite allows
+        if (scramble) vif.awaddr <= 12'($urandom);
       end
       begin
         repeat (w_delay) @(posedge vif.clk);
@@ -52,6 +57,10 @@ class tb_axil_master;
         do @(posedge vif.clk); while (!vif.wready && !state.in_reset);
         w_cycle = state.cycle();
         vif.wvalid <= 1'b0;
+        if (scramble) begin
+          vif.wdata <= $urandom;
+          vif.wstrb <= 4'($urandom);
+        end
       end
     join
     if (state.in_reset) return;
@@ -72,6 +81,7 @@ class tb_axil_master;
     do @(posedge vif.clk); while (!vif.arready && !state.in_reset);
     last_read_cycle = state.cycle();
     vif.arvalid <= 1'b0;
+    if (scramble) vif.araddr <= 12'($urandom);
     if (state.in_reset) return;
 
     vif.rready <= 1'b1;
