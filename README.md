@@ -45,7 +45,8 @@ layers at the full size and 1 to 4 layers at the layout size.
 | Cycle estimate, over-budget rejection (code 5) and `ESTIMATE` register | Works against the specification's recurrence; its accuracy against measured cycles is listed in `dv/known_issues.txt` |
 | Datapath abort, counters 16 to 19, interrupt 8 | Works, checked against the C model by the top-level abort and interrupt tests at both sizes |
 | Synthesis | Whole design at layout size, part of the units at full size, see `syn/README.rst` |
-| Coverage target, mutants in CI, layout | Not run |
+| Mutants | 30 rows in `make ci`, see Mutants below |
+| Coverage target, layout | Not run |
 
 Every open point is listed in `dv/known_issues.txt` with its reason.
 
@@ -124,19 +125,37 @@ requirements.
 | Clock in ASAP7, slow corner, before placement, layout size | 333 MHz (3.0 ns) | met by every unit of the whole design, paths between units included (worst slack 856 ps, in dn_filt), and by dn_inv alone after its delay-line change (worst slack 1,120 ps, 442,481 cells) | `make synth-layout` (and `DN_UNITS=dn_inv`) |
 | Leaf cells at layout size | reported, no target (past 40,000 cells, layout runs unit by unit or at reduced size) | 1,158,190 in all: dn_inv 440,381, dn_filt 349,142, dn_eq 159,661, dn_gram 61,355, dn_wbank 35,692, dn_cfg 35,679, dn_hin 30,548, dn_seq 24,148, dn_rx 13,933, dn_out 7,488, dn_slot and top level 163 | `make synth-layout` |
 
-`make mutants` was last run outside CI on the 30 drawn one-line faults against
-an earlier state of the RTL, before the 3 to 8 layer filter, the narrowed
-inverter, the cycle estimate and the abort: 23 were killed by their unit's
-tests and 1 (M01) survived, and 6 left the table because their line had
-changed (4) or they did not build (2). It has not been run on the current RTL,
-and the mutant runs are not yet part of `make ci`.
-
 The proofs in `make formal` cover the commit and epoch logic (k-induction, 11
 assertions, 8 antennas, 4 layers, 25 PRBs), the bank handshake (abc pdr,
 unbounded) and the abort's effect on the slot contexts and the banks (abc pdr,
 unbounded). The abort proof shows that a bank holding weights when an abort
 starts is never granted to the equalizer afterwards and never offered as usable
 to a later RE.
+
+### Mutants
+
+The mutant table `dv/mutants/table.tsv` holds one-line faults on RTL lines that
+`scripts/mutants_draw.py` drew with `shuf` from a committed random source, half
+in control logic and half in the datapath. Each row gives the old and new text
+of its line and the one test that it runs against, named as for `ONLY=`.
+`make mutants` first runs each named test on the unchanged tree, then applies
+each row to a copy of the tree and runs its test there.
+
+A row is killed only by a failing check, a failing assertion or the bench's
+cycle watchdog. A build error, a crash or a wall-clock time-out leaves the row
+not judged. A survivor or a row not judged fails the target unless it is one of
+at most two rows waived with a reason in `dv/mutants/waivers.tsv`. A row finds
+its line at the table's line number or, failing that, as the only line of its
+file with the same text. A row whose line is gone or that does not build leaves
+the table in a commit of its own, and `scripts/mutants_draw.py --add` then draws
+replacement rows, numbered after the highest id so far.
+
+The mutant builds go through ccache, with Verilator's output in separate files,
+so that a mutant recompiles only the files it changes. Lint and style warnings
+are off in these builds, because a mutant that leaves a signal unused still
+builds, but an elaboration-time `$error` stops the build as usual.
+
+RESULTS_PLACEHOLDER
 
 ### Cycle estimate
 
