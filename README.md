@@ -155,7 +155,28 @@ so that a mutant recompiles only the files it changes. Lint and style warnings
 are off in these builds, because a mutant that leaves a signal unused still
 builds, but an elaboration-time `$error` stops the build as usual.
 
-RESULTS_PLACEHOLDER
+On the current RTL the table holds 30 rows, 15 in control logic and 15 in the
+datapath. M01 and M07 left it because their lines are gone and M38 because it
+does not build, and M31 to M37 and M39 were drawn with `--add` in their place
+and in place of the six rows that left earlier. `make mutants` with `JOBS=2` and
+an empty ccache killed 29 rows, and M39 survived every dn_inv bench and is
+waived (see `dv/known_issues.txt`). The run took 17.1 minutes of wall time and 1,851 CPU seconds on the shared build machine, 29 rows killed, 1 waived and 0 open.
+
+| Test | Rows killed |
+|---|---|
+| `dn_cfg/tb_dn_cfg_small` | M02, M04, M09, M10, M11, M21, M22, M29, M34, M35, M37 |
+| `top/axil_scramble/layout` | M36 |
+| `dn_inv/tb_dn_inv_psize8` | M03, M05, M12, M23, M25, M27, M28, M30 (M39 survives) |
+| `dn_eq/tb_dn_eq_serial` | M14, M16, M26 |
+| `dn_eq/tb_dn_eq_layout` | M18, M32 |
+| `dn_rx/tb_dn_rx` | M08, M33 |
+| `dn_filt/tb_filt` | M24 |
+| `dn_hin/tb_dn_hin` | M31 |
+
+M36 survived the dn_cfg benches and `top/commit`, whose AXI4-Lite master holds
+the last address after a handshake. `top/axil_scramble` runs the commit test
+with a master that drives other address, data and strobe values while the
+valids are low (`+axil_scramble`), and kills it.
 
 ### Cycle estimate
 
