@@ -25,11 +25,12 @@ module dn_eq
   localparam int GROUP_W = (FULL_GROUPS > 1) ? $clog2(FULL_GROUPS) : 1;
   localparam int BEAT_IDX_W = (BEATS > 1) ? $clog2(BEATS) : 1;
   localparam int RD_LAT = bank_bus.RD_LAT;
-  localparam int PROD_W = SMP_W + WGT_W;
-  localparam int CPROD_W = PROD_W + 1;
+  localparam int PROD_W = SMP_W + WGT_W + 1;
   localparam int TREE_LEVELS = (E > 1) ? $clog2(E) : 0;
-  localparam int ACC_W = CPROD_W + $clog2(NANT_LIMIT);
+  localparam int ACC_W = PROD_W + $clog2(NANT_LIMIT);
   localparam int SHIFT_W = WEXP_W + 2;
+  localparam int ROUND_PASSES = (WORDS > 1) ? 2 : 1;
+  localparam int ROUND_LANES = 2 * NLAYER / ROUND_PASSES;
   localparam int ROUND_LAT = 4;
   localparam int FIFO_DEPTH = 32;
   localparam int FIFO_PTR_W = $clog2(FIFO_DEPTH);
@@ -82,9 +83,18 @@ module dn_eq
     logic bank;
   } eq_re_t;
 
+  // Samples with the sum and difference of their parts
+  typedef struct packed {
+    logic signed [SMP_W:0]   im_minus_re;
+    logic signed [SMP_W:0]   re_plus_im;
+    logic signed [SMP_W-1:0] re;
+  } eq_smp_t;
+
   initial begin
     assert ((BEAT_LANES % E == 0) && (NANT % E == 0))
     else $fatal(1, "EQ_ANT_PER_CYCLE must divide 16 and NANT");
+    assert (RD_LAT >= 2)
+    else $fatal(1, "the sample sums need a weight read latency of two cycles or more");
   end
 
   // Register the RE beats ahead of the acquire decision. This cuts the path
@@ -301,7 +311,8 @@ module dn_eq
 
   logic [ACC_STAGE:1] pipe_valid_q;
   eq_tag_t pipe_tag_q[ACC_STAGE:1];
-  logic [E-1:0][CPLX_W-1:0] smp_q[MUL_STAGE:1];
+  logic [E-1:0][CPLX_W-1:0] smp_q[MUL_STAGE-1:1];
+  eq_smp_t [E-1:0] smp_mul_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -317,8 +328,21 @@ module dn_eq
     for (int s = 2; s <= ACC_STAGE; s++) begin
       pipe_tag_q[s] <= pipe_tag_q[s-1];
     end
-    for (int s = 2; s <= MUL_STAGE; s++) begin
+    for (int s = 2; s < MUL_STAGE; s++) begin
       smp_q[s] <= smp_q[s-1];
+    end
+    for (int k = 0; k < E; k++) begin
+      smp_mul_q[k].re <= smp_q[MUL_STAGE-1][k][SMP_W-1:0];
+      smp_mul_q[k].re_plus_im <= (SMP_W + 1)'($signed(
+          smp_q[MUL_STAGE-1][k][SMP_W-1:0]
+      )) + (SMP_W + 1)'($signed(
+          smp_q[MUL_STAGE-1][k][CPLX_W-1:SMP_W]
+      ));
+      smp_mul_q[k].im_minus_re <= (SMP_W + 1)'($signed(
+          smp_q[MUL_STAGE-1][k][CPLX_W-1:SMP_W]
+      )) - (SMP_W + 1)'($signed(
+          smp_q[MUL_STAGE-1][k][SMP_W-1:0]
+      ));
     end
   end
 
@@ -337,24 +361,23 @@ module dn_eq
     end
   end
 
-  // Multiply each weight by its antenna sample
-  logic signed [NLAYER-1:0][E-1:0][PROD_W-1:0] prod_rr_q;
-  logic signed [NLAYER-1:0][E-1:0][PROD_W-1:0] prod_ii_q;
-  logic signed [NLAYER-1:0][E-1:0][PROD_W-1:0] prod_ri_q;
-  logic signed [NLAYER-1:0][E-1:0][PROD_W-1:0] prod_ir_q;
+  // Multiply each weight by its antenna sample with three products
+  // For weight a + jb and sample c + jd the real part is c(a + b) - b(c + d) and the
+  // imaginary part c(a + b) + a(d - c), which is exact and saves a quarter of the multipliers.
+  logic signed [NLAYER-1:0][E-1:0][PROD_W-1:0] prod_common_q;
+  logic signed [NLAYER-1:0][E-1:0][PROD_W-1:0] prod_re_q;
+  logic signed [NLAYER-1:0][E-1:0][PROD_W-1:0] prod_im_q;
 
   logic signed [NLAYER-1:0][E-1:0][WGT_W-1:0] w_re;
   logic signed [NLAYER-1:0][E-1:0][WGT_W-1:0] w_im;
-  logic signed [E-1:0][SMP_W-1:0] y_re;
-  logic signed [E-1:0][SMP_W-1:0] y_im;
+  logic signed [NLAYER-1:0][E-1:0][WGT_W:0] w_sum;
 
   always_comb begin
-    for (int k = 0; k < E; k++) begin
-      y_re[k] = smp_q[MUL_STAGE][k][SMP_W-1:0];
-      y_im[k] = smp_q[MUL_STAGE][k][CPLX_W-1:SMP_W];
-      for (int l = 0; l < NLAYER; l++) begin
-        w_re[l][k] = bank_bus.rd_wgt[l][k][WGT_W-1:0];
-        w_im[l][k] = bank_bus.rd_wgt[l][k][2*WGT_W-1:WGT_W];
+    for (int l = 0; l < NLAYER; l++) begin
+      for (int k = 0; k < E; k++) begin
+        w_re[l][k]  = bank_bus.rd_wgt[l][k][WGT_W-1:0];
+        w_im[l][k]  = bank_bus.rd_wgt[l][k][2*WGT_W-1:WGT_W];
+        w_sum[l][k] = (WGT_W + 1)'($signed(w_re[l][k])) + (WGT_W + 1)'($signed(w_im[l][k]));
       end
     end
   end
@@ -362,23 +385,22 @@ module dn_eq
   always_ff @(posedge clk) begin
     for (int l = 0; l < NLAYER; l++) begin
       for (int k = 0; k < E; k++) begin
-        prod_rr_q[l][k] <= PROD_W'($signed(w_re[l][k]) * $signed(y_re[k]));
-        prod_ii_q[l][k] <= PROD_W'($signed(w_im[l][k]) * $signed(y_im[k]));
-        prod_ri_q[l][k] <= PROD_W'($signed(w_re[l][k]) * $signed(y_im[k]));
-        prod_ir_q[l][k] <= PROD_W'($signed(w_im[l][k]) * $signed(y_re[k]));
+        prod_common_q[l][k] <= PROD_W'($signed(w_sum[l][k]) * $signed(smp_mul_q[k].re));
+        prod_re_q[l][k] <= PROD_W'($signed(w_im[l][k]) * $signed(smp_mul_q[k].re_plus_im));
+        prod_im_q[l][k] <= PROD_W'($signed(w_re[l][k]) * $signed(smp_mul_q[k].im_minus_re));
       end
     end
   end
 
-  // Combine the four products of each complex multiply
+  // Combine the products of each complex multiply
   logic signed [NLAYER-1:0][E-1:0][ACC_W-1:0] lane_re_q;
   logic signed [NLAYER-1:0][E-1:0][ACC_W-1:0] lane_im_q;
 
   always_ff @(posedge clk) begin
     for (int l = 0; l < NLAYER; l++) begin
       for (int k = 0; k < E; k++) begin
-        lane_re_q[l][k] <= ACC_W'($signed(prod_rr_q[l][k])) - ACC_W'($signed(prod_ii_q[l][k]));
-        lane_im_q[l][k] <= ACC_W'($signed(prod_ri_q[l][k])) + ACC_W'($signed(prod_ir_q[l][k]));
+        lane_re_q[l][k] <= ACC_W'($signed(prod_common_q[l][k])) - ACC_W'($signed(prod_re_q[l][k]));
+        lane_im_q[l][k] <= ACC_W'($signed(prod_common_q[l][k])) + ACC_W'($signed(prod_im_q[l][k]));
       end
     end
   end
@@ -434,33 +456,69 @@ module dn_eq
     end
   end
 
-  // Round every layer
+  // Round the real parts, and the imaginary parts one cycle later through the same rounders
+  // The accumulator is overwritten by the next RE in the cycle after it finishes, so the
+  // imaginary parts wait in a register. An RE spans NANT / EQ_ANT_PER_CYCLE cycles, so a
+  // build with two or more takes both passes before the next RE finishes.
+  logic signed [NLAYER-1:0][SHIFT_W-1:0] layer_shift;
+  logic signed [ROUND_LANES-1:0][ACC_W-1:0] lane_acc;
+  logic signed [ROUND_LANES-1:0][SHIFT_W-1:0] lane_shift;
+  logic [ROUND_LANES-1:0][OUT_W-1:0] lane_result;
+  logic [ROUND_LANES-1:0][OUT_W-1:0] lane_result_q;
   logic [NLAYER-1:0][OUT_W-1:0] round_re;
   logic [NLAYER-1:0][OUT_W-1:0] round_im;
 
-  for (genvar l = 0; l < NLAYER; l++) begin : g_round
-    logic signed [SHIFT_W-1:0] shift;
-    assign shift = -(SHIFT_W'($signed(acc_gran_q.wexp[l])) + SHIFT_W'(acc_tag_q.out_shift));
+  always_comb begin
+    for (int l = 0; l < NLAYER; l++) begin
+      layer_shift[l] = -(SHIFT_W'($signed(acc_gran_q.wexp[l])) + SHIFT_W'(acc_tag_q.out_shift));
+    end
+  end
 
+  if (ROUND_PASSES == 2) begin : g_two_pass
+    logic second_q;
+    logic signed [NLAYER-1:0][ACC_W-1:0] im_hold_q;
+    logic signed [NLAYER-1:0][SHIFT_W-1:0] shift_hold_q;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        second_q <= 1'b0;
+      end else begin
+        second_q <= acc_done_q;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (acc_done_q) begin
+        im_hold_q <= acc_im_q;
+        shift_hold_q <= layer_shift;
+      end
+    end
+
+    assign lane_acc   = second_q ? im_hold_q : acc_re_q;
+    assign lane_shift = second_q ? shift_hold_q : layer_shift;
+    assign round_re   = lane_result_q;
+    assign round_im   = lane_result;
+  end else begin : g_one_pass
+    assign lane_acc = {acc_im_q, acc_re_q};
+    assign lane_shift = {layer_shift, layer_shift};
+    assign {round_im, round_re} = lane_result_q;
+  end
+
+  for (genvar r = 0; r < ROUND_LANES; r++) begin : g_round
     dn_eq_round #(
         .ACC_W  (ACC_W),
         .SHIFT_W(SHIFT_W)
-    ) u_round_re (
+    ) u_round (
         .clk(clk),
-        .acc(acc_re_q[l]),
-        .shift(shift),
-        .result(round_re[l])
+        .acc(lane_acc[r]),
+        .shift(lane_shift[r]),
+        .result(lane_result[r])
     );
+  end
 
-    dn_eq_round #(
-        .ACC_W  (ACC_W),
-        .SHIFT_W(SHIFT_W)
-    ) u_round_im (
-        .clk(clk),
-        .acc(acc_im_q[l]),
-        .shift(shift),
-        .result(round_im[l])
-    );
+  // Hold the first pass until the second is out
+  always_ff @(posedge clk) begin
+    lane_result_q <= lane_result;
   end
 
   // Decide zeroing and build TUSER beside the rounding stages

@@ -13,72 +13,73 @@ module dn_eq_round
 );
 
   localparam int MAG_W = OUT_W - 1;
-  localparam logic [MAG_W-1:0] MAG_MAX = '1;
+  localparam int WIDE_W = ACC_W + 1 + OUT_W;
+  localparam int AMOUNT_W = $clog2(WIDE_W);
+  localparam logic signed [OUT_W-1:0] OUT_MAX = OUT_W'(2 ** MAG_W - 1);
+  localparam logic signed [SHIFT_W-1:0] RIGHT_LIMIT = SHIFT_W'(ACC_W);
+  localparam logic signed [SHIFT_W-1:0] LEFT_LIMIT = -SHIFT_W'(OUT_W);
 
-  // Split sign and magnitude
-  logic sign_1;
-  logic [ACC_W-1:0] mag_1;
-  logic signed [SHIFT_W-1:0] shift_1;
+  // Add the rounding offset of a right shift
+  // Adding 2^(s-1) - 1, and one more unless the value is negative, makes the arithmetic
+  // shift below round half away from zero on the two's complement value.
+  logic right;
+  logic far_left;
+  logic [ACC_W-1:0] offset;
+  logic carry;
 
-  always_ff @(posedge clk) begin
-    sign_1  <= acc[ACC_W-1];
-    mag_1   <= acc[ACC_W-1] ? ACC_W'(-acc) : ACC_W'(acc);
-    shift_1 <= shift;
-  end
-
-  // Add the rounding half, or shift left for a negative shift
-  logic right_1;
-  logic [ACC_W:0] half_1;
-  logic [ACC_W+MAG_W:0] left_wide_1;
-  logic [SHIFT_W-1:0] left_amount_1;
-
-  assign right_1 = (shift_1 > 0);
-  assign left_amount_1 = SHIFT_W'(-shift_1);
+  assign right = shift > 0;
+  assign far_left = shift < LEFT_LIMIT;
+  assign carry = right && !acc[ACC_W-1];
 
   always_comb begin
-    half_1 = '0;
-    if (right_1 && (shift_1 <= SHIFT_W'(ACC_W + 1))) begin
-      half_1[shift_1-1] = 1'b1;
+    for (int i = 0; i < ACC_W; i++) begin
+      offset[i] = right && ($signed(SHIFT_W'(i + 1)) < shift);
     end
-    left_wide_1 = (ACC_W + MAG_W + 1)'(mag_1) << left_amount_1[3:0];
   end
 
+  logic signed [ACC_W:0] sum_1;
+  logic [AMOUNT_W-1:0] amount_1;
+  logic sign_1;
+  logic zero_1;
+  logic over_1;
+
+  always_ff @(posedge clk) begin
+    sum_1 <= (ACC_W + 1)'(acc) + (ACC_W + 1)'(offset) + (ACC_W + 1)'(carry);
+    amount_1 <= far_left ? '0 : AMOUNT_W'(shift - LEFT_LIMIT);
+    sign_1 <= acc[ACC_W-1];
+    zero_1 <= shift > RIGHT_LIMIT;
+    over_1 <= far_left && (acc != '0);
+  end
+
+  // Shift the sum placed above OUT_W zero bits, which also covers left shifts up to OUT_W
+  logic signed [WIDE_W-1:0] wide;
+  logic fits;
+
+  assign wide = $signed({sum_1, OUT_W'(0)}) >>> amount_1;
+  assign fits = (wide[WIDE_W-1:MAG_W] == '0)
+      || ((wide[WIDE_W-1:MAG_W] == '1) && (wide[MAG_W-1:0] != '0));
+
+  logic [OUT_W-1:0] low_2;
   logic sign_2;
-  logic right_2;
-  logic [ACC_W:0] sum_2;
-  logic [SHIFT_W-1:0] shift_2;
-  logic left_over_2;
-  logic [MAG_W-1:0] left_2;
+  logic zero_2;
+  logic over_2;
 
   always_ff @(posedge clk) begin
+    low_2  <= wide[OUT_W-1:0];
     sign_2 <= sign_1;
-    right_2 <= right_1;
-    sum_2 <= {1'b0, mag_1} + half_1;
-    shift_2 <= shift_1;
-    left_over_2 <= (mag_1 != '0)
-        && ((left_amount_1 >= SHIFT_W'(MAG_W + 1)) || (left_wide_1[ACC_W+MAG_W:MAG_W] != '0));
-    left_2 <= left_wide_1[MAG_W-1:0];
+    zero_2 <= zero_1;
+    over_2 <= over_1 || !fits;
   end
 
-  // Shift right and saturate
-  logic [ACC_W:0] right_val_2;
-  assign right_val_2 = (shift_2 > SHIFT_W'(ACC_W)) ? '0 : (sum_2 >> shift_2);
-
-  logic sign_3;
-  logic [MAG_W-1:0] mag_3;
-
+  // Saturate symmetrically
   always_ff @(posedge clk) begin
-    sign_3 <= sign_2;
-    if (right_2) begin
-      mag_3 <= (right_val_2 > (ACC_W + 1)'(MAG_MAX)) ? MAG_MAX : right_val_2[MAG_W-1:0];
+    if (zero_2) begin
+      result <= '0;
+    end else if (over_2) begin
+      result <= sign_2 ? -OUT_MAX : OUT_MAX;
     end else begin
-      mag_3 <= left_over_2 ? MAG_MAX : left_2;
+      result <= low_2;
     end
-  end
-
-  // Restore the sign
-  always_ff @(posedge clk) begin
-    result <= sign_3 ? -OUT_W'(mag_3) : OUT_W'(mag_3);
   end
 
 endmodule
