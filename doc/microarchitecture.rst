@@ -186,7 +186,14 @@ released when its bank is ready, or as late at its deadline.
 acquire decision starts from registers and its ready never reaches the symbol
 buffer's read enable in the same cycle. It has ``NLAYER x EQ_ANT_PER_CYCLE``
 complex multipliers, an adder tree per layer and an accumulator over the beats
-of an RE, followed by the exponent shift, rounding and saturation. It acquires
+of an RE, followed by the exponent shift, rounding and saturation. Each complex
+multiplier forms three real products, ``c(a + b)``, ``b(c + d)`` and
+``a(d - c)`` for weight ``a + jb`` and sample ``c + jd``, and the sample sums
+are taken while the samples wait for their weights. The multipliers are most of
+the unit's area. The rounders take the real parts of an RE in one cycle and
+the imaginary parts in the next, because an RE spans at least two cycles in
+every build with ``NANT / EQ_ANT_PER_CYCLE`` of two or more. A build with one
+cycle per RE has a rounder for every part. It acquires
 the bank of the head RE's slot and reads one antenna group of weights per
 cycle, two cycles ahead of the samples. A bank is not released while an RE of
 its slot is offered to the slice.
