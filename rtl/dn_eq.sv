@@ -392,19 +392,6 @@ module dn_eq
     end
   end
 
-  // Combine the products of each complex multiply
-  logic signed [NLAYER-1:0][E-1:0][ACC_W-1:0] lane_re_q;
-  logic signed [NLAYER-1:0][E-1:0][ACC_W-1:0] lane_im_q;
-
-  always_ff @(posedge clk) begin
-    for (int l = 0; l < NLAYER; l++) begin
-      for (int k = 0; k < E; k++) begin
-        lane_re_q[l][k] <= ACC_W'($signed(prod_common_q[l][k])) - ACC_W'($signed(prod_re_q[l][k]));
-        lane_im_q[l][k] <= ACC_W'($signed(prod_common_q[l][k])) + ACC_W'($signed(prod_im_q[l][k]));
-      end
-    end
-  end
-
   // Sum the antennas of a group, one adder level per stage
   logic signed [NLAYER-1:0][ACC_W-1:0] group_re;
   logic signed [NLAYER-1:0][ACC_W-1:0] group_im;
@@ -413,11 +400,13 @@ module dn_eq
       .NLAYER(NLAYER),
       .TERMS (E),
       .LEVELS(TREE_LEVELS),
+      .PROD_W(PROD_W),
       .ACC_W (ACC_W)
   ) u_tree (
       .clk(clk),
-      .in_re(lane_re_q),
-      .in_im(lane_im_q),
+      .in_common(prod_common_q),
+      .in_re(prod_re_q),
+      .in_im(prod_im_q),
       .sum_re(group_re),
       .sum_im(group_im)
   );
