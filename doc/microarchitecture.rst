@@ -189,8 +189,9 @@ complex multipliers, an adder tree per layer and an accumulator over the beats
 of an RE, followed by the exponent shift, rounding and saturation. Each complex
 multiplier forms three real products, ``c(a + b)``, ``b(c + d)`` and
 ``a(d - c)`` for weight ``a + jb`` and sample ``c + jd``, and the sample sums
-are taken while the samples wait for their weights. The multipliers are most of
-the unit's area. The rounders take the real parts of an RE in one cycle and
+are taken while the samples wait for their weights. With two or more antennas
+per cycle, the first level of the adder tree sums the products of two antennas
+in one add. The multipliers are most of the unit's area. The rounders take the real parts of an RE in one cycle and
 the imaginary parts in the next, because an RE spans at least two cycles in
 every build with ``NANT / EQ_ANT_PER_CYCLE`` of two or more. A build with one
 cycle per RE has a rounder for every part. It acquires
