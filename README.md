@@ -119,7 +119,7 @@ requirements.
 | Cycle estimate against the measured weight path, full size | measured <= estimate <= 1.05 x measured | 1.018 to 1.030 x measured, 10 of 10 tables within | `make test-top` (`top/estimate/full`) |
 | Cycle estimate against the measured weight path, layout size | measured <= estimate <= 1.05 x measured | 1.032 to 1.062 x measured, 2 of 4 tables within, missed | `make test-top` (`top/estimate/layout`) |
 | REs equalized with another epoch's weights under random commits, 1 to 8 layers, output backpressure | zero | 0 of 57,576 output REs over 12 slots at full size (6 random commits applied, 2 in a boundary cycle, 2 one cycle before), 0 of 32,592 over 40 slots at layout size (24 applied) | `make test-top` (`top/reconfig_all/*`) |
-| Clock in ASAP7, slow corner, before placement | 333 MHz (3.0 ns) | met by dn_cfg, dn_seq, dn_hin and dn_gram (worst slack 1,279 ps, before the abort merge); missed by dn_inv (worst slack -2,376 ps, 1.47 M cells); the data path group stopped in ABC; dn_filt not synthesized | `make synth` |
+| Clock in ASAP7, slow corner, before placement | 333 MHz (3.0 ns) | met by dn_cfg, dn_seq, dn_hin and dn_gram (worst slack 1,279 ps, before the abort merge); missed by dn_inv (worst slack -2,376 ps, 1.47 M cells); met by dn_rx and dn_out and missed by dn_wbank (-194 ps) with dn_eq as a black box, dn_eq not finished; dn_filt not synthesized | `make synth` |
 | Clock in ASAP7, slow corner, before placement, layout size | 333 MHz (3.0 ns) | met by dn_rx, dn_eq, dn_wbank and dn_out (worst slack 1,670 ps, ABC area script) | `make synth-layout` (data path group) |
 
 `make mutants` was last run outside CI on the 30 drawn one-line faults against
