@@ -119,7 +119,7 @@ requirements.
 | Cycle estimate against the measured weight path, full size | measured <= estimate <= 1.05 x measured | 1.018 to 1.030 x measured, 10 of 10 tables within | `make test-top` (`top/estimate/full`) |
 | Cycle estimate against the measured weight path, layout size | measured <= estimate <= 1.05 x measured | 1.032 to 1.062 x measured, 2 of 4 tables within, missed | `make test-top` (`top/estimate/layout`) |
 | REs equalized with another epoch's weights under random commits, 1 to 8 layers, output backpressure | zero | 0 of 57,576 output REs over 12 slots at full size (6 random commits applied, 2 in a boundary cycle, 2 one cycle before), 0 of 32,592 over 40 slots at layout size (24 applied) | `make test-top` (`top/reconfig_all/*`) |
-| Clock in ASAP7, slow corner, before placement | 333 MHz (3.0 ns) | met by dn_cfg, dn_slot, dn_seq with dn_seq_est, dn_hin and dn_gram (worst slack 1,284 ps, with the abort); missed by dn_inv (worst slack -2,376 ps, 1.47 M cells); met by dn_rx and dn_out and missed by dn_wbank (-194 ps) with dn_eq as a black box, dn_eq not finished; dn_filt not synthesized | `make synth` |
+| Clock in ASAP7, slow corner, before placement | 333 MHz (3.0 ns) | met by dn_cfg, dn_slot, dn_seq with dn_seq_est, dn_hin and dn_gram (worst slack 1,284 ps, with the abort); missed by dn_inv (worst slack -2,376 ps, 1.47 M cells); met by dn_rx, dn_eq and dn_out and missed by dn_wbank (-212 ps) in the data path group before the three-product dn_eq multiply, which has not finished full-size synthesis; dn_filt not synthesized | `make synth` |
 | Clock in ASAP7, slow corner, before placement, layout size | 333 MHz (3.0 ns) | met by every unit of the whole design, paths between units included (worst slack 856 ps, in dn_filt) | `make synth-layout` |
 | Clock in ASAP7, slow corner, before placement, layout size, data path group with the three-product dn_eq | 333 MHz (3.0 ns) | met by dn_rx, dn_eq, dn_wbank and dn_out (worst slack 1,670 ps, ABC area script), dn_eq 183,307 cells against 294,474 before with the same script | `make synth-layout` (`DN_UNITS` data path group, `ABC_AREA=1`) |
 | Leaf cells at layout size | reported, no target (past 40,000 cells, layout runs unit by unit or at reduced size) | 1,158,190 in all: dn_inv 440,381, dn_filt 349,142, dn_eq 159,661 (before the three-product multiply), dn_gram 61,355, dn_wbank 35,692, dn_cfg 35,679, dn_hin 30,548, dn_seq 24,148, dn_rx 13,933, dn_out 7,488, dn_slot and top level 163 | `make synth-layout` |
