@@ -207,6 +207,21 @@ module dn_wbank
   assign meta_in_range = wbank_wr_bus.meta_gidx < GIDX_W'(NRB_MAX);
   assign rd_in_range = bank_bus.rd_gidx < GIDX_W'(NRB_MAX);
 
+  // Register every RAM request, so that the RAM pins are driven straight from flops. The
+  // address of a weight RAM reaches every macro of its bank, which is too much load to sit
+  // behind the bank select logic. The output register moves in front of the RAMs for this,
+  // so the read latency stays RD_LAT. A write lands one cycle later than it is offered, which
+  // is still before any read of its bank, because the bank becomes ready only after the
+  // producer's release and the consumer reads it only after its own acquire.
+  logic [NBANK-1:0] wgt_en_q;
+  logic [NBANK-1:0] wgt_we_q;
+  logic [NBANK-1:0][WGT_ADDR_W-1:0] wgt_addr_q;
+  logic [NBANK-1:0] meta_en_q;
+  logic [NBANK-1:0] meta_we_q;
+  logic [NBANK-1:0][META_ADDR_W-1:0] meta_addr_q;
+  wgt_word_t wgt_wdata_q;
+  meta_word_t meta_wdata_q;
+
   for (genvar b = 0; b < NBANK; b++) begin : g_bank
     // Write only into the producer bank, read for the consumer otherwise
     assign wgt_we[b] = wbank_wr_bus.wr_en && wr_in_range && (state_q[b] == BANK_WRITE);
@@ -214,15 +229,40 @@ module dn_wbank
     assign meta_we[b] = wbank_wr_bus.meta_en && meta_in_range && (state_q[b] == BANK_WRITE);
     assign meta_en[b] = meta_we[b] || (bank_bus.rd_en && rd_in_range && (bank_bus.rd_bank == 1'(b)));
 
+    // Request registers
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        wgt_en_q[b]  <= 1'b0;
+        wgt_we_q[b]  <= 1'b0;
+        meta_en_q[b] <= 1'b0;
+        meta_we_q[b] <= 1'b0;
+      end else begin
+        wgt_en_q[b]  <= wgt_en[b];
+        wgt_we_q[b]  <= wgt_we[b];
+        meta_en_q[b] <= meta_en[b];
+        meta_we_q[b] <= meta_we[b];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (wgt_en[b]) begin
+        wgt_addr_q[b] <= wgt_we[b] ? wgt_wr_addr : wgt_rd_addr;
+      end
+      if (meta_en[b]) begin
+        meta_addr_q[b] <= meta_we[b] ? META_ADDR_W'(wbank_wr_bus.meta_gidx) :
+            META_ADDR_W'(bank_bus.rd_gidx);
+      end
+    end
+
     dn_ram_1p #(
         .WIDTH(WGT_WORD_W),
         .DEPTH(WGT_DEPTH)
     ) u_wgt_ram (
         .clk  (clk),
-        .en   (wgt_en[b]),
-        .we   (wgt_we[b]),
-        .addr (wgt_we[b] ? wgt_wr_addr : wgt_rd_addr),
-        .wdata(wbank_wr_bus.wr_wgt),
+        .en   (wgt_en_q[b]),
+        .we   (wgt_we_q[b]),
+        .addr (wgt_addr_q[b]),
+        .wdata(wgt_wdata_q),
         .rdata(wgt_rdata[b])
     );
 
@@ -231,18 +271,30 @@ module dn_wbank
         .DEPTH(NRB_MAX)
     ) u_meta_ram (
         .clk  (clk),
-        .en   (meta_en[b]),
-        .we   (meta_we[b]),
-        .addr (meta_we[b] ? META_ADDR_W'(wbank_wr_bus.meta_gidx) : META_ADDR_W'(bank_bus.rd_gidx)),
-        .wdata(meta_wdata),
+        .en   (meta_en_q[b]),
+        .we   (meta_we_q[b]),
+        .addr (meta_addr_q[b]),
+        .wdata(meta_wdata_q),
         .rdata(meta_rdata[b])
     );
   end
 
-  // Read pipeline, RAM stage then output register
+  // Write data registers, shared by both banks
+  always_ff @(posedge clk) begin
+    if (wbank_wr_bus.wr_en) begin
+      wgt_wdata_q <= wbank_wr_bus.wr_wgt;
+    end
+    if (wbank_wr_bus.meta_en) begin
+      meta_wdata_q <= meta_wdata;
+    end
+  end
+
+  // Read pipeline, request registers then RAM stage
   logic rd_valid_q;
   logic rd_bank_q;
   logic rd_present_q;
+  logic rd_bank_ram_q;
+  logic rd_present_ram_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -258,12 +310,16 @@ module dn_wbank
       rd_present_q <= rd_in_range && present_q[bank_bus.rd_bank][META_ADDR_W'(bank_bus.rd_gidx)];
     end
     if (rd_valid_q) begin
-      bank_bus.rd_wgt <= wgt_rdata[rd_bank_q];
-      bank_bus.rd_wexp <= meta_rdata[rd_bank_q].wexp;
-      bank_bus.rd_sinr <= meta_rdata[rd_bank_q].sinr;
-      bank_bus.rd_flags <= meta_rdata[rd_bank_q].flags;
-      bank_bus.rd_present <= rd_present_q;
+      rd_bank_ram_q <= rd_bank_q;
+      rd_present_ram_q <= rd_present_q;
     end
   end
+
+  // Select the bank that was read
+  assign bank_bus.rd_wgt = wgt_rdata[rd_bank_ram_q];
+  assign bank_bus.rd_wexp = meta_rdata[rd_bank_ram_q].wexp;
+  assign bank_bus.rd_sinr = meta_rdata[rd_bank_ram_q].sinr;
+  assign bank_bus.rd_flags = meta_rdata[rd_bank_ram_q].flags;
+  assign bank_bus.rd_present = rd_present_ram_q;
 
 endmodule
