@@ -175,7 +175,13 @@ pass one. The H store is a ring of 96 granules on a one-read one-write RAM.
 
 ``dn_wbank`` holds two banks, each on one-port RAMs with a word of
 ``NLAYER x EQ_ANT_PER_CYCLE`` weights, and a flop bitmap of present granules
-that is cleared in one cycle when the producer acquires the bank.
+that is cleared in one cycle when the producer acquires the bank. Every RAM
+request (enable, write enable, address and write data) is registered in front
+of the RAMs, and the read data goes to ``dn_eq`` straight from the RAM through
+the bank select, so the read latency stays two cycles. At full size a weight
+RAM address reaches the 54 macros of a bank, and the register keeps the bank
+select logic off that net. A write reaches its RAM one cycle after the producer
+offers it, which is still before the bank can be read.
 
 Data path
 ---------
