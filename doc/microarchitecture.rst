@@ -175,7 +175,13 @@ pass one. The H store is a ring of 96 granules on a one-read one-write RAM.
 
 ``dn_wbank`` holds two banks, each on one-port RAMs with a word of
 ``NLAYER x EQ_ANT_PER_CYCLE`` weights, and a flop bitmap of present granules
-that is cleared in one cycle when the producer acquires the bank.
+that is cleared in one cycle when the producer acquires the bank. Every RAM
+request (enable, write enable, address and write data) is registered in front
+of the RAMs, and the read data goes to ``dn_eq`` straight from the RAM through
+the bank select, so the read latency stays two cycles. At full size a weight
+RAM address reaches the 54 macros of a bank, and the register keeps the bank
+select logic off that net. A write reaches its RAM one cycle after the producer
+offers it, which is still before the bank can be read.
 
 Data path
 ---------
@@ -189,7 +195,15 @@ released when its bank is ready, or as late at its deadline.
 acquire decision starts from registers and its ready never reaches the symbol
 buffer's read enable in the same cycle. It has ``NLAYER x EQ_ANT_PER_CYCLE``
 complex multipliers, an adder tree per layer and an accumulator over the beats
-of an RE, followed by the exponent shift, rounding and saturation. It acquires
+of an RE, followed by the exponent shift, rounding and saturation. Each complex
+multiplier forms three real products, ``c(a + b)``, ``b(c + d)`` and
+``a(d - c)`` for weight ``a + jb`` and sample ``c + jd``, and the sample sums
+are taken while the samples wait for their weights. With two or more antennas
+per cycle, the first level of the adder tree sums the products of two antennas
+in one add. The multipliers are most of the unit's area. The rounders take the real parts of an RE in one cycle and
+the imaginary parts in the next, because an RE spans at least two cycles in
+every build with ``NANT / EQ_ANT_PER_CYCLE`` of two or more. A build with one
+cycle per RE has a rounder for every part. It acquires
 the bank of the head RE's slot and reads one antenna group of weights per
 cycle, two cycles ahead of the samples. A bank is not released while an RE of
 its slot is offered to the slice.
