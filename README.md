@@ -45,7 +45,7 @@ layers at the full size and 1 to 4 layers at the layout size.
 | Cycle estimate, over-budget rejection (code 5) and `ESTIMATE` register | Works against the specification's recurrence; its accuracy against measured cycles is listed in `dv/known_issues.txt` |
 | Datapath abort, counters 16 to 19, interrupt 8 | Works, checked against the C model by the top-level abort and interrupt tests at both sizes |
 | Synthesis | Whole design at layout size, part of the units at full size, see `syn/README.rst` |
-| Mutants | 30 rows in `make ci`, see Mutants below |
+| Mutants | 28 rows in `make ci`, see Mutants below |
 | Coverage target, layout | Not run |
 
 Every open point is listed in `dv/known_issues.txt` with its reason.
@@ -156,8 +156,10 @@ so that a mutant recompiles only the files it changes. Lint and style warnings
 are off in these builds, because a mutant that leaves a signal unused still
 builds, but an elaboration-time `$error` stops the build as usual.
 
-On the current RTL the table holds 30 rows, 15 in control logic and 15 in the
-datapath. M01 and M07 left it because their lines are gone and M38 because it
+The figures below are from the RTL before the dn_eq area change, when the table
+held 30 rows, 15 in control logic and 15 in the datapath. That change removed
+the lines of M18 and M32, which have left the table, and the 28 rows left have
+not been run since. M01 and M07 left it because their lines are gone and M38 because it
 does not build, and M31 to M37 and M39 were drawn with `--add` in their place
 and in place of the six rows that left earlier. `make mutants` with `JOBS=2` and
 an empty ccache killed 29 rows, and M39 survived every dn_inv bench and is
