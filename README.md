@@ -45,21 +45,23 @@ layers at the full size and 1 to 4 layers at the layout size.
 | Cycle estimate, over-budget rejection (code 5) and `ESTIMATE` register | Works against the specification's recurrence; its accuracy against measured cycles is listed in `dv/known_issues.txt` |
 | Datapath abort, counters 16 to 19, interrupt 8 | Works, checked against the C model by the top-level abort and interrupt tests at both sizes |
 | Synthesis | Whole design at layout size, part of the units at full size, see `syn/README.rst` |
-| Coverage target, mutants in CI, layout | Not run |
+| Mutants | 28 rows in `make ci`, see Mutants below |
+| Coverage target, layout | Not run |
 
 Every open point is listed in `dv/known_issues.txt` with its reason.
 
 ## Build and test
 
 You need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, a C
-compiler and Python 3 with NumPy. The test command is
+compiler, ccache and Python 3 with NumPy. The test command is
 
 ```
 make ci
 ```
 
-It runs `lint`, `elab`, `test` and `formal`. CI runs it through `.ci/run`, which checks
-the tools and installs what it can.
+It runs `lint`, `elab`, `test`, `formal` and `mutants`. CI runs it through `.ci/run`,
+which checks the tools and installs what it can (ccache for the mutant builds among
+them).
 
 | Target | What it does |
 |---|---|
@@ -71,7 +73,7 @@ the tools and installs what it can.
 | `make formal` | The SymbiYosys proofs of the commit, epoch, bank handshake and abort |
 | `make synth` | ASAP7 synthesis at full size, unit by unit, with the worst paths of each unit (not run in CI) |
 | `make synth-layout`, `make pnr` | ASAP7 synthesis and layout of the whole design at layout size (not run in CI) |
-| `make mutants` | The mutant table in `dv/mutants/` against its tests |
+| `make mutants` | Each row of `dv/mutants/table.tsv` applied to a copy of the tree and run against its test; a survivor or a row that cannot be judged fails it unless waived |
 
 Set `BUILD_DIR` to keep builds apart, `JOBS` for parallel test runs, and
 `ONLY` to a comma-separated list of test-name globs (such as
@@ -124,19 +126,60 @@ requirements.
 | Clock in ASAP7, slow corner, before placement, layout size, data path group with the three-product dn_eq | 333 MHz (3.0 ns) | met by dn_rx, dn_eq, dn_wbank and dn_out (worst slack 1,670 ps, ABC area script), dn_eq 183,307 cells against 294,474 before with the same script | `make synth-layout` (`DN_UNITS` data path group, `ABC_AREA=1`) |
 | Leaf cells at layout size | reported, no target (past 40,000 cells, layout runs unit by unit or at reduced size) | 1,158,190 in all: dn_inv 440,381, dn_filt 349,142, dn_eq 159,661 (before the three-product multiply), dn_gram 61,355, dn_wbank 35,692, dn_cfg 35,679, dn_hin 30,548, dn_seq 24,148, dn_rx 13,933, dn_out 7,488, dn_slot and top level 163 | `make synth-layout` |
 
-`make mutants` was last run outside CI on the 30 drawn one-line faults against
-an earlier state of the RTL, before the 3 to 8 layer filter, the narrowed
-inverter, the cycle estimate and the abort: 23 were killed by their unit's
-tests and 1 (M01) survived, and 6 left the table because their line had
-changed (4) or they did not build (2). It has not been run on the current RTL,
-and the mutant runs are not yet part of `make ci`.
-
 The proofs in `make formal` cover the commit and epoch logic (k-induction, 11
 assertions, 8 antennas, 4 layers, 25 PRBs), the bank handshake (abc pdr,
 unbounded) and the abort's effect on the slot contexts and the banks (abc pdr,
 unbounded). The abort proof shows that a bank holding weights when an abort
 starts is never granted to the equalizer afterwards and never offered as usable
 to a later RE.
+
+### Mutants
+
+The mutant table `dv/mutants/table.tsv` holds one-line faults on RTL lines that
+`scripts/mutants_draw.py` drew with `shuf` from a committed random source, half
+in control logic and half in the datapath. Each row gives the old and new text
+of its line and the one test that it runs against, named as for `ONLY=`.
+`make mutants` first runs each named test on the unchanged tree, then applies
+each row to a copy of the tree and runs its test there.
+
+A row is killed only by a failing check, a failing assertion or the bench's
+cycle watchdog. A build error, a crash or a wall-clock time-out leaves the row
+not judged. A survivor or a row not judged fails the target unless it is one of
+at most two rows waived with a reason in `dv/mutants/waivers.tsv`. A row finds
+its line at the table's line number or, failing that, as the only line of its
+file with the same text. A row whose line is gone or that does not build leaves
+the table in a commit of its own, and `scripts/mutants_draw.py --add` then draws
+replacement rows, numbered after the highest id so far.
+
+The mutant builds go through ccache, with Verilator's output in separate files,
+so that a mutant recompiles only the files it changes. Lint and style warnings
+are off in these builds, because a mutant that leaves a signal unused still
+builds, but an elaboration-time `$error` stops the build as usual.
+
+The figures below are from the RTL before the dn_eq area change, when the table
+held 30 rows, 15 in control logic and 15 in the datapath. That change removed
+the lines of M18 and M32, which have left the table, and the 28 rows left have
+not been run since. M01 and M07 left it because their lines are gone and M38 because it
+does not build, and M31 to M37 and M39 were drawn with `--add` in their place
+and in place of the six rows that left earlier. `make mutants` with `JOBS=2` and
+an empty ccache killed 29 rows, and M39 survived every dn_inv bench and is
+waived (see `dv/known_issues.txt`). The run took 17.1 minutes of wall time and 1,851 CPU seconds on the shared build machine, 29 rows killed, 1 waived and 0 open.
+
+| Test | Rows killed |
+|---|---|
+| `dn_cfg/tb_dn_cfg_small` | M02, M04, M09, M10, M11, M21, M22, M29, M34, M35, M37 |
+| `top/axil_scramble/layout` | M36 |
+| `dn_inv/tb_dn_inv_psize8` | M03, M05, M12, M23, M25, M27, M28, M30 (M39 survives) |
+| `dn_eq/tb_dn_eq_serial` | M14, M16, M26 |
+| `dn_eq/tb_dn_eq_layout` | M18, M32 |
+| `dn_rx/tb_dn_rx` | M08, M33 |
+| `dn_filt/tb_filt` | M24 |
+| `dn_hin/tb_dn_hin` | M31 |
+
+M36 survived the dn_cfg benches and `top/commit`, whose AXI4-Lite master holds
+the last address after a handshake. `top/axil_scramble` runs the commit test
+with a master that drives other address, data and strobe values while the
+valids are low (`+axil_scramble`), and kills it.
 
 ### Cycle estimate
 
