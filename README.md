@@ -156,14 +156,16 @@ so that a mutant recompiles only the files it changes. Lint and style warnings
 are off in these builds, because a mutant that leaves a signal unused still
 builds, but an elaboration-time `$error` stops the build as usual.
 
-The figures below are from the RTL before the dn_eq area change, when the table
-held 30 rows, 15 in control logic and 15 in the datapath. That change removed
-the lines of M18 and M32, which have left the table, and the 28 rows left have
-not been run since. M01 and M07 left it because their lines are gone and M38 because it
-does not build, and M31 to M37 and M39 were drawn with `--add` in their place
-and in place of the six rows that left earlier. `make mutants` with `JOBS=2` and
-an empty ccache killed 29 rows, and M39 survived every dn_inv bench and is
-waived (see `dv/known_issues.txt`). The run took 17.1 minutes of wall time and 1,851 CPU seconds on the shared build machine, 29 rows killed, 1 waived and 0 open.
+The table holds 30 rows, 15 in control logic and 15 in the datapath. M01 and
+M07 left it because their lines are gone and M38 because it does not build, and
+M31 to M37 and M39 were drawn with `--add` in their place and in place of the
+six rows that left earlier. The dn_eq area change then removed the lines of M18
+and M32, and M40 and M41 were drawn in their place. On the RTL before that
+change `make mutants` with `JOBS=2` and an empty ccache killed 29 rows and
+M39 survived every dn_inv bench and is waived (see `dv/known_issues.txt`), in
+17.1 minutes of wall time and 1,851 CPU seconds on the shared build machine.
+M40 and M41 were then run alone and killed by `dn_hin/tb_dn_hin`. The whole
+table runs in `make ci`.
 
 | Test | Rows killed |
 |---|---|
@@ -171,10 +173,9 @@ waived (see `dv/known_issues.txt`). The run took 17.1 minutes of wall time and 1
 | `top/axil_scramble/layout` | M36 |
 | `dn_inv/tb_dn_inv_psize8` | M03, M05, M12, M23, M25, M27, M28, M30 (M39 survives) |
 | `dn_eq/tb_dn_eq_serial` | M14, M16, M26 |
-| `dn_eq/tb_dn_eq_layout` | M18, M32 |
 | `dn_rx/tb_dn_rx` | M08, M33 |
 | `dn_filt/tb_filt` | M24 |
-| `dn_hin/tb_dn_hin` | M31 |
+| `dn_hin/tb_dn_hin` | M31, M40, M41 |
 
 M36 survived the dn_cfg benches and `top/commit`, whose AXI4-Lite master holds
 the last address after a handshake. `top/axil_scramble` runs the commit test
