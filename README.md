@@ -121,7 +121,7 @@ requirements.
 | Cycle estimate against the measured weight path, full size | measured <= estimate <= 1.05 x measured | 1.018 to 1.030 x measured, 10 of 10 tables within | `make test-top` (`top/estimate/full`) |
 | Cycle estimate against the measured weight path, layout size | measured <= estimate <= 1.05 x measured | 1.032 to 1.062 x measured, 2 of 4 tables within, missed | `make test-top` (`top/estimate/layout`) |
 | REs equalized with another epoch's weights under random commits, 1 to 8 layers, output backpressure | zero | 0 of 57,576 output REs over 12 slots at full size (6 random commits applied, 2 in a boundary cycle, 2 one cycle before), 0 of 32,592 over 40 slots at layout size (24 applied) | `make test-top` (`top/reconfig_all/*`) |
-| Clock in ASAP7, slow corner, before placement | 333 MHz (3.0 ns) | met by dn_cfg, dn_slot, dn_seq with dn_seq_est, dn_hin and dn_gram (worst slack 1,284 ps, with the abort) and by dn_filt (worst slack 784 ps, 0.997 M cells); missed by dn_inv (worst slack -2,376 ps, 1.47 M cells, before its delay lines got their own address counters, not run since); met by dn_rx, dn_eq and dn_out and missed by dn_wbank (-212 ps) in the data path group before the three-product dn_eq multiply, which has not finished full-size synthesis | `make synth` |
+| Clock in ASAP7, slow corner, before placement | 333 MHz (3.0 ns) | met by every unit: dn_cfg, dn_slot, dn_seq with dn_seq_est, dn_hin and dn_gram (worst slack 1,284 ps), dn_inv (1,047 ps, 1.51 M cells), dn_filt (784 ps, 1.00 M cells), dn_rx, dn_wbank and dn_out (488 ps); dn_eq met with 978 ps (1.10 M cells) on the RTL before its three-product multiply and has not finished full-size synthesis since; paths between unit groups not timed | `make synth` |
 | Clock in ASAP7, slow corner, before placement, layout size | 333 MHz (3.0 ns) | met by every unit of the whole design, paths between units included (worst slack 856 ps, in dn_filt), and by dn_inv alone after its delay-line change (worst slack 1,120 ps, 442,481 cells) | `make synth-layout` (and `DN_UNITS=dn_inv`) |
 | Clock in ASAP7, slow corner, before placement, layout size, data path group with the three-product dn_eq and the registered weight RAM requests | 333 MHz (3.0 ns) | met by dn_rx, dn_eq, dn_wbank and dn_out (worst slack 696 ps, weight RAM output into the dn_eq multiply), dn_eq 130,212 cells | `make synth-layout` (`DN_UNITS` data path group) |
 | Leaf cells at layout size | reported, no target (past 40,000 cells, layout runs unit by unit or at reduced size) | 1,158,190 in all: dn_inv 440,381, dn_filt 349,142, dn_eq 159,661 (before the three-product multiply), dn_gram 61,355, dn_wbank 35,692, dn_cfg 35,679, dn_hin 30,548, dn_seq 24,148, dn_rx 13,933, dn_out 7,488, dn_slot and top level 163 | `make synth-layout` |
