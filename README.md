@@ -38,14 +38,14 @@ layers at the full size and 1 to 4 layers at the layout size.
 |---|---|
 | AXI4-Lite registers, shadow, active and previous tables, commit lock, validation codes 1 to 4 | Works |
 | Slot boundaries, commit at the boundary, 4-bit epoch, `active_epoch` output | Works |
-| Estimate intake by slot with source-epoch check, placement, missing and dropped granules, intake close rules | Works |
+| Estimate intake by slot with source-epoch check, placement, missing and dropped granules, intake close rules | Works, except that at layout size the close by `INTAKE_LEAD` comes a few cycles late (listed) |
 | Gram matrix, P = 2, 4 and 8 inversion, filter, unbiased weights, SINR (1 to 8 layers) | Works |
 | Weight banks with exclusive handshake and expiry at slot `s + 2` | Works |
 | Symbol buffer, late release, equalizer, output with TUSER, counters, interrupt | Works |
 | Cycle estimate, over-budget rejection (code 5) and `ESTIMATE` register | Works against the specification's recurrence; its accuracy against measured cycles is listed in `dv/known_issues.txt` |
 | Datapath abort, counters 16 to 19, interrupt 8 | Works, checked against the C model by the top-level abort and interrupt tests at both sizes |
-| Synthesis | Whole design at layout size, part of the units at full size, see `syn/README.rst` |
-| Mutants | 28 rows in `make ci`, see Mutants below |
+| Synthesis | Every unit at full size (dn_eq on its earlier RTL) and the whole design at layout size, all within 3.0 ns before placement, see `syn/README.rst` |
+| Mutants | 30 rows in `make ci`, one waived, see Mutants below |
 | Coverage target, layout | Not run |
 
 Every open point is listed in `dv/known_issues.txt` with its reason.
