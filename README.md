@@ -165,7 +165,8 @@ change `make mutants` with `JOBS=2` and an empty ccache killed 29 rows and
 M39 survived every dn_inv bench and is waived (see `dv/known_issues.txt`), in
 17.1 minutes of wall time and 1,851 CPU seconds on the shared build machine.
 M40 and M41 were then run alone and killed by `dn_hin/tb_dn_hin`. The whole
-table runs in `make ci`.
+table runs in `make ci`, where on a clean clone with 8 jobs it killed 29 rows
+and waived M39, in 361 s of wall time and 1,545 CPU seconds.
 
 | Test | Rows killed |
 |---|---|
