@@ -20,20 +20,24 @@ module dn_gram
   localparam int NENT = NLAYER * (NLAYER + 1) / 2;
   localparam int REC_DEPTH = 8;
   localparam int REC_W = 3;
-  localparam int ENT_DEPTH = 3 * NENT + 8;
-  localparam int ENT_W = $clog2(ENT_DEPTH);
   localparam int LEVELS = $clog2(GRAM_MACS);
   localparam int TREE = 2 ** LEVELS;
   localparam int PROD_W = 2 * SMP_W;
   localparam int LANE_W = PROD_W + 1;
   localparam int ACC_W = 38;
+  localparam int ENT_FLOP_BITS = 4096;
+  localparam int ENT_NEED = 3 * NENT + 8;
+  // Deepen an entry FIFO that would stay in flops until it maps to the 64-word register-file
+  // macros, because in flops it costs some 16,000 cells at the layout size.
+  localparam int ENT_DEPTH = (ENT_NEED * 2 * ACC_W > ENT_FLOP_BITS) ? ENT_NEED : 64;
+  localparam int ENT_W = $clog2(ENT_DEPTH);
   localparam int WIDE_W = 64;
   localparam int TSH_W = 6;
   localparam int RING_DEPTH = 64;
   localparam int RING_W = $clog2(RING_DEPTH);
   localparam logic [2*MANT_W-1:0] PAD_DIAG = 2 ** (MANT_W - 2);
 
-  if ((NANT % GRAM_MACS) != 0 || GRAM_MACS < 2) begin : g_macs_check
+  if ((NANT % GRAM_MACS) != 0) begin : g_macs_check
     $error("GRAM_MACS must divide NANT");
   end
 

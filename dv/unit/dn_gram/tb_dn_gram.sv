@@ -19,10 +19,13 @@ module tb_dn_gram;
     end
   end
 
-  // Small build with two antenna chunks and a ring held full, a two-layer build and the full size
-  logic [2:0] done;
-  int passed[3];
-  int failed[3];
+  // Small build with two antenna chunks and a ring held full, a two-layer build, the full size,
+  // and the layout size at one and two MACs
+  localparam int NBENCH = 5;
+
+  logic [NBENCH-1:0] done;
+  int passed[NBENCH];
+  int failed[NBENCH];
 
   tb_dn_gram_bench #(
       .NANT(8),
@@ -66,13 +69,48 @@ module tb_dn_gram;
       .failed(failed[2])
   );
 
+  tb_dn_gram_bench #(
+      .NANT(8),
+      .NLAYER(4),
+      .GRAM_MACS(1),
+      .GRANULES(240),
+      .SEED(32'h1A70_0001),
+      .HOLD_RING(1)
+  ) u_layout_one (
+      .clk(clk),
+      .done(done[3]),
+      .passed(passed[3]),
+      .failed(failed[3])
+  );
+
+  tb_dn_gram_bench #(
+      .NANT(8),
+      .NLAYER(4),
+      .GRAM_MACS(2),
+      .GRANULES(120),
+      .SEED(32'h1A70_0002),
+      .HOLD_RING(0)
+  ) u_layout_two (
+      .clk(clk),
+      .done(done[4]),
+      .passed(passed[4]),
+      .failed(failed[4])
+  );
+
   initial begin
+    int passed_all;
+    int failed_all;
     @(posedge clk);
     wait (&done);
     repeat (2) @(posedge clk);
-    $display("%0d passed, %0d failed", passed[0] + passed[1] + passed[2],
-             failed[0] + failed[1] + failed[2]);
-    if (failed[0] + failed[1] + failed[2] != 0) begin
+    passed_all = 0;
+    failed_all = 0;
+    for (int b = 0; b < NBENCH; b++) begin
+      passed_all += passed[b];
+      failed_all += failed[b];
+    end
+    $display("%0d passed, %0d failed", passed_all, failed_all);
+    if (failed_all != 0) begin
       $fatal(1, "gram test failed");
     end
     $finish;
@@ -175,7 +213,7 @@ module tb_dn_gram_bench
       passed++;
     end else begin
       failed++;
-      $display("[%0dx%0d] FAIL %s", NANT, NLAYER, what);
+      $display("[%0dx%0d, %0d MACs] FAIL %s", NANT, NLAYER, GRAM_MACS, what);
     end
   endfunction
 
@@ -410,7 +448,8 @@ module tb_dn_gram_bench
       if (hold_ring && release_queue.size() == RING_DEPTH) begin
         hold_ring = 1'b0;
         release_wait = 200;
-        $display("[%0dx%0d] ring full after %0d commits, holding", NANT, NLAYER, committed);
+        $display("[%0dx%0d, %0d MACs] ring full after %0d commits, holding", NANT, NLAYER,
+                 GRAM_MACS, committed);
       end
       if (!hold_ring && release_queue.size() != 0) begin
         if (release_wait > 0) begin
@@ -505,8 +544,9 @@ module tb_dn_gram_bench
     wait (expect_q.size() == 0);
     first = commit_cycles[start_count+2];
     span  = commit_cycles[commit_cycles.size()-1] - first;
-    $display("[%0dx%0d] 13 granules of %0d layers in %0d cycles, %0.1f cycles each, bound %0d",
-             NANT, NLAYER, layers, span, real'(span) / 13.0, bound);
+    $display(
+        "[%0dx%0d, %0d MACs] 13 granules of %0d layers in %0d cycles, %0.1f cycles each, bound %0d",
+        NANT, NLAYER, GRAM_MACS, layers, span, real'(span) / 13.0, bound);
     check(span <= 13 * bound, $sformatf(
           "rate: %0d cycles for 13 granules of %0d layers", span, layers));
     gaps_on = 1'b1;
