@@ -20,7 +20,9 @@ module dn_eq
   localparam int BEATS = smp_beats(NANT);
   localparam int WORDS = NANT / E;
   localparam int WORD_IDX_W = (WORDS > 1) ? $clog2(WORDS) : 1;
-  localparam int FULL_GROUPS = BEAT_LANES / E;
+  localparam int DATA_LANES = (NANT < BEAT_LANES) ? NANT : BEAT_LANES;
+  localparam int DATA_W = DATA_LANES * CPLX_W;
+  localparam int FULL_GROUPS = DATA_LANES / E;
   localparam int LAST_GROUPS = (NANT - BEAT_LANES * (BEATS - 1)) / E;
   localparam int GROUP_W = (FULL_GROUPS > 1) ? $clog2(FULL_GROUPS) : 1;
   localparam int BEAT_IDX_W = (BEATS > 1) ? $clog2(BEATS) : 1;
@@ -29,13 +31,29 @@ module dn_eq
   localparam int TREE_LEVELS = (E > 1) ? $clog2(E) : 0;
   localparam int ACC_W = PROD_W + $clog2(NANT_LIMIT);
   localparam int SHIFT_W = WEXP_W + 2;
-  localparam int ROUND_PASSES = (WORDS > 1) ? 2 : 1;
+  // One antenna per cycle takes the layers in two halves, which halves the multipliers
+  localparam int STEPS = (E == 1 && NLAYER % 2 == 0) ? 2 : 1;
+  localparam int STEP_LAYERS = NLAYER / STEPS;
+  localparam int STEP_W = (STEPS > 1) ? $clog2(STEPS) : 1;
+  localparam int ROUND_PASSES = round_passes();
   localparam int ROUND_LANES = 2 * NLAYER / ROUND_PASSES;
-  localparam int ROUND_LAT = 4;
+  localparam int ROUND_LAT = (ROUND_PASSES > 2) ? ROUND_PASSES + 2 : 4;
   localparam int FIFO_DEPTH = 32;
   localparam int FIFO_PTR_W = $clog2(FIFO_DEPTH);
   localparam int FIFO_CNT_W = FIFO_PTR_W + 1;
-  localparam int FIFO_W = 1 + OUT_TUSER_W + AXIS_OUT_W;
+  localparam int USER_HIGH_W = OUT_TUSER_W - NLAYER_LIMIT * SINR_W;
+  localparam int USER_W = USER_HIGH_W + NLAYER * SINR_W;
+  localparam int FIFO_DATA_W = NLAYER * CPLX_W;
+  localparam int FIFO_W = 1 + USER_W + FIFO_DATA_W;
+
+  // Passes through the rounders, as many as the cycles between two REs allow
+  function automatic int round_passes();
+    int passes = 1;
+    while ((2 * passes <= WORDS) && ((2 * NLAYER) % (2 * passes) == 0)) begin
+      passes = 2 * passes;
+    end
+    return passes;
+  endfunction
 
   // Flags that zero an RE
   localparam logic [FLAG_W-1:0] ZERO_FLAGS = FLAG_W'((1 << FLAG_EST_MISSING)
@@ -46,6 +64,7 @@ module dn_eq
   typedef struct packed {
     logic first;
     logic last;
+    logic [STEP_W-1:0] step;
     logic weighted;
     logic bank;
     logic [SLOT_W-1:0] slot;
@@ -68,7 +87,7 @@ module dn_eq
 
   // RE beat as offered by the symbol buffer
   typedef struct packed {
-    logic [AXIS_IN_W-1:0] data;
+    logic [DATA_W-1:0] data;
     logic [BEAT_IDX_W-1:0] beat;
     logic re_last;
     logic [SLOT_W-1:0] slot;
@@ -101,10 +120,15 @@ module dn_eq
   // from the symbol buffer RAM through the bank grant back to its read enable.
   eq_re_t re_offer;
   eq_re_t re_in;
-  logic   re_valid;
-  logic   re_take;
+  // Lanes above NANT carry nothing in builds of fewer than 16 antennas
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [AXIS_IN_W-1:0] re_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic re_valid;
+  logic re_take;
 
-  assign re_offer.data = re_bus.data;
+  assign re_data = re_bus.data;
+  assign re_offer.data = re_data[DATA_W-1:0];
   assign re_offer.beat = re_bus.beat;
   assign re_offer.re_last = re_bus.re_last;
   assign re_offer.slot = re_bus.slot;
@@ -132,6 +156,7 @@ module dn_eq
   );
 
   logic [GROUP_W-1:0] group_q;
+  logic [STEP_W-1:0] step_q;
   logic [WORD_IDX_W-1:0] word_q;
   logic [1:0] held_q;
   logic re_weighted_q;
@@ -140,8 +165,10 @@ module dn_eq
   logic [FIFO_CNT_W-1:0] inflight_q;
   logic [FIFO_CNT_W-1:0] fifo_count_q;
 
+  logic re_start;
   logic first_group;
   logic last_group;
+  logic last_step;
   logic credit_ok;
   logic bank_live;
   logic bank_match;
@@ -158,8 +185,9 @@ module dn_eq
   logic acquired;
   logic abort_at_start;
 
-  // Walk the antenna groups of each beat
+  // Walk the antenna groups of each beat, and the layer steps of each group
   assign first_group = (re_in.beat == '0) && (group_q == '0);
+  assign re_start = first_group && (step_q == '0);
   assign last_group = (re_in.beat == BEAT_IDX_W'(BEATS - 1))
       ? (group_q == GROUP_W'(LAST_GROUPS - 1)) : (group_q == GROUP_W'(FULL_GROUPS - 1));
   assign credit_ok = (inflight_q + fifo_count_q) < FIFO_CNT_W'(FIFO_DEPTH);
@@ -181,14 +209,15 @@ module dn_eq
       && (bank_bus.state[re_in.bank] == BANK_READY);
 
   // Acquire a ready bank with the first group of its first RE
-  assign bank_bus.acq_req = re_valid && first_group && credit_ok && start_acquire;
+  assign bank_bus.acq_req = re_valid && re_start && credit_ok && start_acquire;
   assign bank_bus.acq_bank = re_in.bank;
   assign acquired = bank_bus.acq_req && bank_bus.acq_gnt;
 
-  // Issue a group once its RE may start
+  // Issue a group once its RE may start. A zeroed RE takes one step per group.
   assign start_ok = credit_ok && (start_zero || start_held || acquired);
-  assign issue = re_valid && (!first_group || start_ok);
-  assign re_take = issue && last_group;
+  assign issue = re_valid && (!re_start || start_ok);
+  assign last_step = (STEPS == 1) || !issue_weighted || (step_q == STEP_W'(STEPS - 1));
+  assign re_take = issue && last_group && last_step;
 
   // REs in the slice when an abort starts have left the symbol buffer but not started here,
   // so they are aborted as they start, as the buffer would have done.
@@ -199,15 +228,14 @@ module dn_eq
 
   assign slice_first_in = re_bus.valid && re_bus.ready && (re_bus.beat == '0);
   assign slice_abort_on = abort_bus.start ? (slice_res_q != '0) : (slice_abort_q != '0);
-  assign abort_at_start = re_valid && first_group && slice_abort_on
-      && !re_in.flags[FLAG_UNKNOWN_SLOT];
+  assign abort_at_start = re_valid && re_start && slice_abort_on && !re_in.flags[FLAG_UNKNOWN_SLOT];
 
   // Decide at the first group whether the RE is equalized
   always_comb begin
     issue_weighted = re_weighted_q;
     issue_flags = re_flags_q;
     issue_bank = re_bank_q;
-    if (first_group) begin
+    if (re_start) begin
       issue_weighted = !start_zero;
       issue_flags = re_in.flags;
       issue_bank = re_in.bank;
@@ -258,6 +286,7 @@ module dn_eq
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       group_q <= '0;
+      step_q <= '0;
       word_q <= '0;
       held_q <= '0;
       re_weighted_q <= 1'b0;
@@ -267,8 +296,11 @@ module dn_eq
       rd_pend_bank_q <= '0;
     end else begin
       if (issue) begin
-        group_q <= last_group ? '0 : group_q + 1'b1;
-        word_q <= (last_group && re_in.re_last) ? '0 : word_q + 1'b1;
+        step_q <= last_step ? '0 : step_q + 1'b1;
+        if (last_step) begin
+          group_q <= last_group ? '0 : group_q + 1'b1;
+          word_q  <= (last_group && re_in.re_last) ? '0 : word_q + 1'b1;
+        end
         re_weighted_q <= issue_weighted;
         re_flags_q <= issue_flags;
         re_bank_q <= issue_bank;
@@ -295,7 +327,8 @@ module dn_eq
 
   always_comb begin
     issue_tag.first = first_group;
-    issue_tag.last = last_group && re_in.re_last;
+    issue_tag.last = last_group && re_in.re_last && last_step;
+    issue_tag.step = step_q;
     issue_tag.weighted = issue_weighted;
     issue_tag.bank = issue_bank;
     issue_tag.slot = re_in.slot;
@@ -364,26 +397,37 @@ module dn_eq
   // Multiply each weight by its antenna sample with three products
   // For weight a + jb and sample c + jd the real part is c(a + b) - b(c + d) and the
   // imaginary part c(a + b) + a(d - c), which is exact and saves a quarter of the multipliers.
-  logic signed [NLAYER-1:0][E-1:0][PROD_W-1:0] prod_common_q;
-  logic signed [NLAYER-1:0][E-1:0][PROD_W-1:0] prod_re_q;
-  logic signed [NLAYER-1:0][E-1:0][PROD_W-1:0] prod_im_q;
+  logic signed [STEP_LAYERS-1:0][E-1:0][PROD_W-1:0] prod_common_q;
+  logic signed [STEP_LAYERS-1:0][E-1:0][PROD_W-1:0] prod_re_q;
+  logic signed [STEP_LAYERS-1:0][E-1:0][PROD_W-1:0] prod_im_q;
 
-  logic signed [NLAYER-1:0][E-1:0][WGT_W-1:0] w_re;
-  logic signed [NLAYER-1:0][E-1:0][WGT_W-1:0] w_im;
-  logic signed [NLAYER-1:0][E-1:0][WGT_W:0] w_sum;
+  logic signed [STEP_LAYERS-1:0][E-1:0][WGT_W-1:0] w_re;
+  logic signed [STEP_LAYERS-1:0][E-1:0][WGT_W-1:0] w_im;
+  logic signed [STEP_LAYERS-1:0][E-1:0][WGT_W:0] w_sum;
+  logic [NLAYER-1:0][E-1:0][2*WGT_W-1:0] w_word;
+  logic [STEP_LAYERS-1:0][E-1:0][2*WGT_W-1:0] w_step;
+
+  // Pick the layers of this step from the weight word
+  assign w_word = bank_bus.rd_wgt;
+
+  if (STEPS > 1) begin : g_step_pick
+    assign w_step = w_word[int'(pipe_tag_q[MUL_STAGE].step)*STEP_LAYERS+:STEP_LAYERS];
+  end else begin : g_all_layers
+    assign w_step = w_word;
+  end
 
   always_comb begin
-    for (int l = 0; l < NLAYER; l++) begin
+    for (int l = 0; l < STEP_LAYERS; l++) begin
       for (int k = 0; k < E; k++) begin
-        w_re[l][k]  = bank_bus.rd_wgt[l][k][WGT_W-1:0];
-        w_im[l][k]  = bank_bus.rd_wgt[l][k][2*WGT_W-1:WGT_W];
+        w_re[l][k]  = w_step[l][k][WGT_W-1:0];
+        w_im[l][k]  = w_step[l][k][2*WGT_W-1:WGT_W];
         w_sum[l][k] = (WGT_W + 1)'($signed(w_re[l][k])) + (WGT_W + 1)'($signed(w_im[l][k]));
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    for (int l = 0; l < NLAYER; l++) begin
+    for (int l = 0; l < STEP_LAYERS; l++) begin
       for (int k = 0; k < E; k++) begin
         prod_common_q[l][k] <= PROD_W'($signed(w_sum[l][k]) * $signed(smp_mul_q[k].re));
         prod_re_q[l][k] <= PROD_W'($signed(w_im[l][k]) * $signed(smp_mul_q[k].re_plus_im));
@@ -393,11 +437,11 @@ module dn_eq
   end
 
   // Sum the antennas of a group, one adder level per stage
-  logic signed [NLAYER-1:0][ACC_W-1:0] group_re;
-  logic signed [NLAYER-1:0][ACC_W-1:0] group_im;
+  logic signed [STEP_LAYERS-1:0][ACC_W-1:0] group_re;
+  logic signed [STEP_LAYERS-1:0][ACC_W-1:0] group_im;
 
   dn_eq_tree #(
-      .NLAYER(NLAYER),
+      .NLAYER(STEP_LAYERS),
       .TERMS (E),
       .LEVELS(TREE_LEVELS),
       .PROD_W(PROD_W),
@@ -411,7 +455,7 @@ module dn_eq
       .sum_im(group_im)
   );
 
-  // Accumulate the groups of one RE
+  // Accumulate the groups of one RE, each step into its own layers
   eq_tag_t acc_tag;
   logic acc_valid;
   logic signed [NLAYER-1:0][ACC_W-1:0] acc_re_q;
@@ -429,8 +473,12 @@ module dn_eq
   always_ff @(posedge clk) begin
     if (acc_valid) begin
       for (int l = 0; l < NLAYER; l++) begin
-        acc_re_q[l] <= acc_tag.first ? group_re[l] : acc_re_q[l] + group_re[l];
-        acc_im_q[l] <= acc_tag.first ? group_im[l] : acc_im_q[l] + group_im[l];
+        if ((STEPS == 1) || (int'(acc_tag.step) == l / STEP_LAYERS)) begin
+          acc_re_q[l] <= acc_tag.first ? group_re[l%STEP_LAYERS]
+              : acc_re_q[l] + group_re[l%STEP_LAYERS];
+          acc_im_q[l] <= acc_tag.first ? group_im[l%STEP_LAYERS]
+              : acc_im_q[l] + group_im[l%STEP_LAYERS];
+        end
       end
       acc_tag_q  <= acc_tag;
       acc_gran_q <= gran_q[ACC_STAGE];
@@ -445,15 +493,17 @@ module dn_eq
     end
   end
 
-  // Round the real parts, and the imaginary parts one cycle later through the same rounders
+  // Round the parts of an RE in passes through shared rounders, real parts first
   // The accumulator is overwritten by the next RE in the cycle after it finishes, so the
-  // imaginary parts wait in a register. An RE spans NANT / EQ_ANT_PER_CYCLE cycles, so a
-  // build with two or more takes both passes before the next RE finishes.
+  // parts of later passes wait in a register. REs finish at least NANT / EQ_ANT_PER_CYCLE
+  // cycles apart, and no build takes more passes than that.
   logic signed [NLAYER-1:0][SHIFT_W-1:0] layer_shift;
+  logic signed [2*NLAYER-1:0][ACC_W-1:0] part_acc;
+  logic signed [2*NLAYER-1:0][SHIFT_W-1:0] part_shift;
   logic signed [ROUND_LANES-1:0][ACC_W-1:0] lane_acc;
   logic signed [ROUND_LANES-1:0][SHIFT_W-1:0] lane_shift;
   logic [ROUND_LANES-1:0][OUT_W-1:0] lane_result;
-  logic [ROUND_LANES-1:0][OUT_W-1:0] lane_result_q;
+  logic [2*NLAYER-1:0][OUT_W-1:0] part_result;
   logic [NLAYER-1:0][OUT_W-1:0] round_re;
   logic [NLAYER-1:0][OUT_W-1:0] round_im;
 
@@ -463,34 +513,52 @@ module dn_eq
     end
   end
 
-  if (ROUND_PASSES == 2) begin : g_two_pass
-    logic second_q;
-    logic signed [NLAYER-1:0][ACC_W-1:0] im_hold_q;
-    logic signed [NLAYER-1:0][SHIFT_W-1:0] shift_hold_q;
+  assign part_acc = {acc_im_q, acc_re_q};
+  assign part_shift = {layer_shift, layer_shift};
+  assign {round_im, round_re} = part_result;
 
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        second_q <= 1'b0;
-      end else begin
-        second_q <= acc_done_q;
-      end
-    end
+  if (ROUND_PASSES > 1) begin : g_passes
+    localparam int HOLD = 2 * NLAYER - ROUND_LANES;
 
+    logic signed [HOLD-1:0][ACC_W-1:0] acc_hold_q;
+    logic signed [HOLD-1:0][SHIFT_W-1:0] shift_hold_q;
+    logic [HOLD-1:0][OUT_W-1:0] result_hold_q;
+
+    // Keep the later passes, moving one pass down each cycle
     always_ff @(posedge clk) begin
       if (acc_done_q) begin
-        im_hold_q <= acc_im_q;
-        shift_hold_q <= layer_shift;
+        acc_hold_q   <= part_acc[2*NLAYER-1:ROUND_LANES];
+        shift_hold_q <= part_shift[2*NLAYER-1:ROUND_LANES];
+      end else begin
+        for (int i = 0; i < HOLD - ROUND_LANES; i++) begin
+          acc_hold_q[i]   <= acc_hold_q[i+ROUND_LANES];
+          shift_hold_q[i] <= shift_hold_q[i+ROUND_LANES];
+        end
       end
     end
 
-    assign lane_acc   = second_q ? im_hold_q : acc_re_q;
-    assign lane_shift = second_q ? shift_hold_q : layer_shift;
-    assign round_re   = lane_result_q;
-    assign round_im   = lane_result;
+    assign lane_acc   = acc_done_q ? part_acc[ROUND_LANES-1:0] : acc_hold_q[ROUND_LANES-1:0];
+    assign lane_shift = acc_done_q ? part_shift[ROUND_LANES-1:0] : shift_hold_q[ROUND_LANES-1:0];
+
+    // Gather the results of the earlier passes until the last is out
+    always_ff @(posedge clk) begin
+      for (int i = 0; i < HOLD - ROUND_LANES; i++) begin
+        result_hold_q[i] <= result_hold_q[i+ROUND_LANES];
+      end
+      result_hold_q[HOLD-1-:ROUND_LANES] <= lane_result;
+    end
+
+    assign part_result = {lane_result, result_hold_q};
   end else begin : g_one_pass
-    assign lane_acc = {acc_im_q, acc_re_q};
-    assign lane_shift = {layer_shift, layer_shift};
-    assign {round_im, round_re} = lane_result_q;
+    logic [ROUND_LANES-1:0][OUT_W-1:0] result_q;
+
+    always_ff @(posedge clk) begin
+      result_q <= lane_result;
+    end
+
+    assign lane_acc = part_acc;
+    assign lane_shift = part_shift;
+    assign part_result = result_q;
   end
 
   for (genvar r = 0; r < ROUND_LANES; r++) begin : g_round
@@ -503,11 +571,6 @@ module dn_eq
         .shift(lane_shift[r]),
         .result(lane_result[r])
     );
-  end
-
-  // Hold the first pass until the second is out
-  always_ff @(posedge clk) begin
-    lane_result_q <= lane_result;
   end
 
   // Decide zeroing and build TUSER beside the rounding stages
@@ -540,11 +603,21 @@ module dn_eq
     end
   end
 
+  typedef struct packed {
+    logic zero;
+    logic [LAYER_W-1:0] layers;
+    logic last;
+    dn_out_user_t user;
+  } eq_side_t;
+
   logic [ROUND_LAT:1] round_valid_q;
-  logic [ROUND_LAT:1] round_zero_q;
-  logic [ROUND_LAT:1][LAYER_W-1:0] round_layers_q;
-  dn_out_user_t round_user_q[ROUND_LAT:1];
-  logic [ROUND_LAT:1] round_last_q;
+  eq_side_t side_in;
+  eq_side_t side_out;
+
+  assign side_in.zero   = out_zero;
+  assign side_in.layers = acc_tag_q.layers;
+  assign side_in.last   = acc_tag_q.alloc_last;
+  assign side_in.user   = out_user;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -554,22 +627,41 @@ module dn_eq
     end
   end
 
-  always_ff @(posedge clk) begin
-    round_zero_q <= {round_zero_q[ROUND_LAT-1:1], out_zero};
-    round_layers_q <= {round_layers_q[ROUND_LAT-1:1], acc_tag_q.layers};
-    round_last_q <= {round_last_q[ROUND_LAT-1:1], acc_tag_q.alloc_last};
-    round_user_q[1] <= out_user;
-    for (int s = 2; s <= ROUND_LAT; s++) begin
-      round_user_q[s] <= round_user_q[s-1];
+  // Carry the side band beside the rounders. With more than two passes the next RE can
+  // finish before this one is out, so a second register takes over from the first.
+  if (ROUND_PASSES > 2) begin : g_side_hold
+    eq_side_t side_first_q;
+    eq_side_t side_second_q;
+
+    always_ff @(posedge clk) begin
+      if (acc_done_q) begin
+        side_first_q <= side_in;
+      end
+      if (round_valid_q[2]) begin
+        side_second_q <= side_first_q;
+      end
     end
+
+    assign side_out = side_second_q;
+  end else begin : g_side_pipe
+    eq_side_t side_q[ROUND_LAT:1];
+
+    always_ff @(posedge clk) begin
+      side_q[1] <= side_in;
+      for (int s = 2; s <= ROUND_LAT; s++) begin
+        side_q[s] <= side_q[s-1];
+      end
+    end
+
+    assign side_out = side_q[ROUND_LAT];
   end
 
-  logic [AXIS_OUT_W-1:0] out_data;
+  logic [FIFO_DATA_W-1:0] out_data;
 
   always_comb begin
     out_data = '0;
     for (int l = 0; l < NLAYER; l++) begin
-      if (!round_zero_q[ROUND_LAT] && (LAYER_W'(l) < round_layers_q[ROUND_LAT])) begin
+      if (!side_out.zero && (LAYER_W'(l) < side_out.layers)) begin
         out_data[l*CPLX_W+:CPLX_W] = {round_im[l], round_re[l]};
       end
     end
@@ -583,11 +675,20 @@ module dn_eq
   logic [FIFO_PTR_W-1:0] fifo_rptr_q;
   logic [FIFO_CNT_W-1:0] fifo_ram_count_q;
   logic fifo_out_valid_q;
+  logic [FIFO_W-1:0] fifo_wdata;
   logic [FIFO_W-1:0] fifo_rdata;
 
-  assign fifo_wr  = round_valid_q[ROUND_LAT];
+  assign fifo_wr = round_valid_q[ROUND_LAT];
+
+  // Store only the data and SINR of the build's layers
+  assign fifo_wdata = {
+    side_out.last,
+    side_out.user[OUT_TUSER_W-1-:USER_HIGH_W],
+    side_out.user[NLAYER*SINR_W-1:0],
+    out_data
+  };
   assign fifo_pop = eqo_bus.valid && eqo_bus.ready;
-  assign fifo_rd  = (fifo_ram_count_q != '0) && (!fifo_out_valid_q || fifo_pop);
+  assign fifo_rd = (fifo_ram_count_q != '0) && (!fifo_out_valid_q || fifo_pop);
 
   dn_ram_1r1w #(
       .WIDTH(FIFO_W),
@@ -596,7 +697,7 @@ module dn_eq
       .clk(clk),
       .wr_en(fifo_wr),
       .wr_addr(fifo_wptr_q),
-      .wr_data({round_last_q[ROUND_LAT], round_user_q[ROUND_LAT], out_data}),
+      .wr_data(fifo_wdata),
       .rd_en(fifo_rd),
       .rd_addr(fifo_rptr_q),
       .rd_data(fifo_rdata)
@@ -612,7 +713,13 @@ module dn_eq
   logic head_last;
   logic head_abort;
 
-  assign {head_last, head_user, head_data} = fifo_rdata;
+  logic [USER_HIGH_W-1:0] head_user_high;
+  logic [NLAYER*SINR_W-1:0] head_sinr;
+  logic [FIFO_DATA_W-1:0] head_layers;
+
+  assign {head_last, head_user_high, head_sinr, head_layers} = fifo_rdata;
+  assign head_user = dn_out_user_t'({head_user_high, (OUT_TUSER_W - USER_HIGH_W)'(head_sinr)});
+  assign head_data = AXIS_OUT_W'(head_layers);
   assign mark_on = abort_bus.start || (mark_q != '0);
   assign head_abort = mark_on && !head_user.flags[FLAG_UNKNOWN_SLOT];
 
@@ -634,7 +741,7 @@ module dn_eq
 
   // Count REs from issue to output so that the FIFO never overflows
   logic start_re;
-  assign start_re = issue && first_group;
+  assign start_re = issue && re_start;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

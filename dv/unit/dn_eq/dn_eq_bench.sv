@@ -23,6 +23,8 @@ module dn_eq_bench
 
   localparam int BEATS = smp_beats(NANT);
   localparam int WORDS = NANT / E;
+  // One antenna per cycle takes the layers of a weighted RE in two steps
+  localparam int STEPS = (E == 1 && NLAYER % 2 == 0) ? 2 : 1;
   localparam int NGRAN = 24;
   localparam longint WATCHDOG = 200000;
   localparam logic [FLAG_W-1:0] ZERO_FLAGS = FLAG_W'((1 << FLAG_EST_MISSING)
@@ -403,6 +405,15 @@ module dn_eq_bench
     end
   end
 
+  // Record the cycle of every output beat for the rate checks
+  longint out_cycles[$];
+
+  always @(posedge clk) begin
+    if (rst_n && eqo_bus.valid && eqo_bus.ready) begin
+      out_cycles.push_back(cycle);
+    end
+  end
+
   // Take output beats under random backpressure and compare
   initial begin
     eqo_bus.ready = 1'b0;
@@ -448,6 +459,34 @@ module dn_eq_bench
     check(expect_q.size() == 0, {what, ": every RE came out"});
     $display("[%0d] %s: %0d REs out, %0d passed, %0d failed", cycle, what, received, passed,
              failed);
+  endtask
+
+  // Stream REs back to back with the output ready and measure the cycles between them
+  task automatic measure_rate(input string what, input bit zeroed, input int bound);
+    localparam int N = 60;
+    localparam int SKIP = 4;
+    re_t re;
+    int  gaps;
+    int  span;
+    valid_pct = 100;
+    ready_pct = 100;
+    out_cycles.delete();
+    for (int i = 0; i < N; i++) begin
+      re = random_re(8'd5, 4'd3, 1'b0, 0);
+      if (zeroed) re.flags[FLAG_LATE] = 1'b1;
+      send(re);
+    end
+    drain(what);
+    if (out_cycles.size() != N) begin
+      check(0, $sformatf("%s: %0d REs out, expected %0d", what, out_cycles.size(), N));
+    end else begin
+      gaps = N - 1 - SKIP;
+      span = int'(out_cycles[N-1] - out_cycles[SKIP]);
+      $display("[%0d] %s: %0d REs in %0d cycles, %0.2f cycles per RE, bound %0d", cycle, what,
+               gaps, span, real'(span) / real'(gaps), bound);
+      check(span <= bound * gaps, $sformatf(
+            "%s: %0d cycles for %0d REs, bound %0d each", what, span, gaps, bound));
+    end
   endtask
 
   task automatic set_bank(input int b, input logic [1:0] state, input logic [SLOT_W-1:0] slot,
@@ -501,6 +540,11 @@ module dn_eq_bench
     end
     check(acquires[0] == 1 && owned[0], "bank 0 acquired once and held");
 
+    // Rate with the output ready, equalized and zeroed
+    $display("[%0d] rate", cycle);
+    measure_rate("rate of equalized REs", 1'b0, WORDS * STEPS);
+    measure_rate("rate of zeroed REs", 1'b1, WORDS);
+
     $display("[%0d] extreme exponents", cycle);
     for (int g = 0; g < NGRAN; g++) begin
       for (int l = 0; l < NLAYER; l++) begin
@@ -526,7 +570,7 @@ module dn_eq_bench
       send(re);
     end
     drain("epoch mismatch and missing granules");
-    check(reads - reads_before == 160 * WORDS, $sformatf(
+    check(reads - reads_before == 160 * WORDS * STEPS, $sformatf(
           "weights read only for REs of the bank epoch (%0d reads)", reads - reads_before));
 
     // Zeroing flags from the symbol buffer pass without a weight read
