@@ -63,8 +63,15 @@ columns from the store.
 
 ``dn_gram`` computes one entry of the upper triangle per cycle over 32 antennas
 at full size, so an 8-layer granule takes 36 cycles and a 1- or 2-layer
-granule 3 cycles. Products are exact, the sums use an adder tree, and the
-normalization shift and rounding have their own stages. A granule's entries
+granule 3 cycles. It has ``GRAM_MACS`` complex multipliers and spends
+``NANT / GRAM_MACS`` cycles on an entry, so with one multiplier at
+``NANT = 8`` a 4-layer granule takes 80 cycles (``make test-dn_gram``).
+Products are exact, the sums use an adder tree, and the
+normalization shift and rounding have their own stages. The entries wait in a
+FIFO of three granules and eight more entries (116 at full size). A build
+whose FIFO would fit under the 4,096-bit flop limit of the layout flow gets
+64 entries instead, so that the FIFO maps to two ``fakeregfile_64x64``
+macros. A granule's entries
 are written row by row into the inverter's input ring of 64 granules.
 
 ``dn_inv`` forms blocks of up to 32 granules and runs each block through the
@@ -193,20 +200,35 @@ released when its bank is ready, or as late at its deadline.
 
 ``dn_eq`` takes the RE beats through a two-entry register slice, so the bank
 acquire decision starts from registers and its ready never reaches the symbol
-buffer's read enable in the same cycle. It has ``NLAYER x EQ_ANT_PER_CYCLE``
+buffer's read enable in the same cycle. Only the lanes of the build's
+antennas pass the slice. It has ``NLAYER x EQ_ANT_PER_CYCLE``
 complex multipliers, an adder tree per layer and an accumulator over the beats
 of an RE, followed by the exponent shift, rounding and saturation. Each complex
 multiplier forms three real products, ``c(a + b)``, ``b(c + d)`` and
 ``a(d - c)`` for weight ``a + jb`` and sample ``c + jd``, and the sample sums
 are taken while the samples wait for their weights. With two or more antennas
 per cycle, the first level of the adder tree sums the products of two antennas
-in one add. The multipliers are most of the unit's area. The rounders take the real parts of an RE in one cycle and
-the imaginary parts in the next, because an RE spans at least two cycles in
-every build with ``NANT / EQ_ANT_PER_CYCLE`` of two or more. A build with one
-cycle per RE has a rounder for every part. It acquires
-the bank of the head RE's slot and reads one antenna group of weights per
-cycle, two cycles ahead of the samples. A bank is not released while an RE of
-its slot is offered to the slice.
+in one add. The multipliers are most of the unit's area.
+
+With one antenna per cycle and an even ``NLAYER``, the unit has half as many
+multipliers and takes each antenna group in two steps, one for each half of
+the layers. The weight word is read in both steps. An equalized RE then takes
+``2 x NANT`` cycles and a zeroed RE ``NANT`` cycles, 16 and 8 at ``NANT = 8``
+(``make test-dn_eq``). Because zeroed REs keep the rate of one antenna per
+cycle, the abort still completes within the bound given in the Interface
+specification, section Datapath abort.
+
+The rounders are shared over as many passes as the cycles between two REs
+allow. At full size the real parts of an RE are rounded in one cycle and the
+imaginary parts in the next, and at one antenna per cycle with four layers a
+single rounder takes the eight parts one after another. A build with one cycle
+per RE has a rounder for every part. The output FIFO keeps the data and SINR
+of ``NLAYER`` layers only.
+
+``dn_eq`` acquires the bank of the head RE's slot and reads one antenna group
+of weights per cycle, two cycles ahead of the samples. A bank is not released
+while an RE of its slot is offered to the slice.
+
 ``dn_out`` is a two-entry skid buffer with the counters and interrupt logic.
 
 With the weights ready and the output ready, an RE leaves 24 cycles after its
