@@ -62,17 +62,16 @@ exponent is found while the granule arrives, and ``dn_gram`` reads normalized
 columns from the store.
 
 ``dn_gram`` computes one entry of the upper triangle per cycle over 32 antennas
-at full size, so an 8-layer granule takes 36 cycles and a 1- or 2-layer
-granule 3 cycles. It has ``GRAM_MACS`` complex multipliers and spends
-``NANT / GRAM_MACS`` cycles on an entry, so with one multiplier at
-``NANT = 8`` a 4-layer granule takes 80 cycles (``make test-dn_gram``).
-Products are exact, the sums use an adder tree, and the
-normalization shift and rounding have their own stages. The entries wait in a
-FIFO of three granules and eight more entries (116 at full size). A build
-whose FIFO would fit under the 4,096-bit flop limit of the layout flow gets
-64 entries instead, so that the FIFO maps to two ``fakeregfile_64x64``
-macros. A granule's entries
-are written row by row into the inverter's input ring of 64 granules.
+at full size, so an 8-layer granule takes 36 cycles and a 1- or 2-layer granule
+3 cycles. It has ``GRAM_MACS`` complex multipliers and spends
+``NANT / GRAM_MACS`` cycles on an entry, so with one multiplier at ``NANT = 8``
+a 4-layer granule takes 80 cycles (``make test-dn_gram``). Products are exact,
+the sums use an adder tree, and the normalization shift and rounding have their
+own stages. The entries wait in a FIFO of three granules and eight more entries
+(116 at full size). A build whose FIFO would fit under the 4,096-bit flop limit
+of the layout flow gets 64 entries instead, so that the FIFO maps to two
+``fakeregfile_64x64`` macros. A granule's entries are written row by row into
+the inverter's input ring of 64 granules.
 
 ``dn_inv`` forms blocks of up to 32 granules and runs each block through the
 steps of its program. A step issues one granule every ``INV_II`` cycles and

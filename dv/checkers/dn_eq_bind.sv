@@ -3,7 +3,10 @@
 bind dn_eq dn_eq_chk #(
     .FIFO_DEPTH(FIFO_DEPTH),
     .FIFO_CNT_W(FIFO_CNT_W),
-    .RD_LAT(RD_LAT)
+    .RD_LAT(RD_LAT),
+    .ROUND_PASSES(ROUND_PASSES),
+    .STEP_W(STEP_W),
+    .WORD_IDX_W(WORD_IDX_W)
 ) u_eq_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -26,5 +29,8 @@ bind dn_eq dn_eq_chk #(
     .rel_bank(bank_bus.rel_bank),
     .rd_en(bank_bus.rd_en),
     .rd_bank(bank_bus.rd_bank),
+    .rd_word(bank_bus.rd_word),
+    .step(step_q),
+    .acc_done(acc_done_q),
     .abort_start(abort_bus.start)
 );

@@ -5,7 +5,10 @@ module dn_eq_chk
 #(
     parameter int FIFO_DEPTH = 32,
     parameter int FIFO_CNT_W = 6,
-    parameter int RD_LAT = 2
+    parameter int RD_LAT = 2,
+    parameter int ROUND_PASSES = 2,
+    parameter int STEP_W = 1,
+    parameter int WORD_IDX_W = 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -31,6 +34,9 @@ module dn_eq_chk
     input logic rel_bank,
     input logic rd_en,
     input logic rd_bank,
+    input logic [WORD_IDX_W-1:0] rd_word,
+    input logic [STEP_W-1:0] step,
+    input logic acc_done,
     input logic abort_start
 );
 
@@ -106,5 +112,34 @@ module dn_eq_chk
   a_release_not_read :
   assert property (@(posedge clk) disable iff (!rst_n) rel |-> !(rd_en && (rd_bank == rel_bank)))
   else $fatal(1, "dn_eq: bank released in the cycle it is read");
+
+  // Read the same weight word in every layer step of a group
+  a_step_word :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_en && (step != '0) |-> $past(
+      rd_en
+  ) && (rd_word == $past(
+      rd_word
+  )))
+  else $fatal(1, "dn_eq: layer step read a different weight word");
+
+  // Finish REs no closer than the shared rounders take them
+  localparam int SINCE_W = $clog2(ROUND_PASSES + 1) + 1;
+
+  logic [SINCE_W-1:0] since_done_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      since_done_q <= SINCE_W'(ROUND_PASSES);
+    end else if (acc_done) begin
+      since_done_q <= SINCE_W'(1);
+    end else if (since_done_q < SINCE_W'(ROUND_PASSES)) begin
+      since_done_q <= since_done_q + 1'b1;
+    end
+  end
+
+  a_round_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      acc_done |-> since_done_q >= SINCE_W'(ROUND_PASSES))
+  else $fatal(1, "dn_eq: RE finished before the rounders took the last one");
 
 endmodule
