@@ -12,6 +12,7 @@ import signal
 import subprocess
 import sys
 import threading
+import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 SUMMARY = re.compile(r"^\s*(\d+) passed, (\d+) failed\s*$")
@@ -240,7 +241,9 @@ def execute(test, args, rtl, models):
             return "fail", f"build failed, log {mdir / 'build.log'}"
         say(f"run {test.name}")
         cmd = [mdir / test.top, "+verilator+rand+reset+2", f"+verilator+seed+{args.seed}"]
+        start = time.monotonic()
         rc = run(cmd + test.plusargs, log, args.timeout)
+        test.seconds = time.monotonic() - start
     elif test.kind == "cprog":
         exe = args.build / "model" / test.program.stem
         say(f"build {test.name}")
@@ -263,6 +266,8 @@ def execute(test, args, rtl, models):
                  log, args.timeout)
 
     status, detail = judge(test, rc, log)
+    if getattr(test, "seconds", None) is not None:
+        detail += f", {test.seconds:.0f} s"
     if status != "pass":
         detail += f", log {log}"
     return status, detail

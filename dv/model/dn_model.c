@@ -1710,6 +1710,20 @@ int dn_m_out_pending(void) { return m.queue_count; }
 
 long long dn_m_estimate(void) { return m.estimate_reached ? m.estimate_result : -1; }
 
+long long dn_m_estimate_whole(int layers, int gran_code, int nrb) {
+  table_t t;
+  int over_alloc;
+
+  memset(&t, 0, sizeof(t));
+  t.nrb = nrb;
+  t.budget = ESTIMATE_MAX;
+  t.alloc[0].enable = 1;
+  t.alloc[0].layers = layers;
+  t.alloc[0].gran = gran_code;
+  t.alloc[0].prb_count = nrb;
+  return estimate_cycles(&t, &over_alloc);
+}
+
 int dn_m_commit_result(int *code, int *alloc) {
   *code = m.commit_result;
   *alloc = m.commit_result == VAL_OK ? 0 : m.result_alloc;

@@ -26,6 +26,7 @@ extern "C" {
 //   import "DPI-C" function int dn_m_out_pending();
 //   import "DPI-C" function int dn_m_commit_result(output int code, output int alloc);
 //   import "DPI-C" function longint dn_m_estimate();
+//   import "DPI-C" function longint dn_m_estimate_whole(input int layers, input int gran_code, input int nrb);
 //   import "DPI-C" function void dn_m_abort_done(input longint cycle);
 //   import "DPI-C" function void dn_m_settle(input longint cycle);
 //   import "DPI-C" function int dn_m_counter(input int index, output int known);
@@ -79,6 +80,9 @@ extern "C" {
 //
 // dn_m_estimate gives the cycle estimate of the latest commit write before
 // saturation, or -1 when its validation stopped ahead of the budget check.
+// dn_m_estimate_whole gives the estimate of a table with one allocation of
+// the given layer count and granularity code over PRBs 0 to nrb - 1, without
+// a commit, so that a bench can size its symbols for the build.
 // An RE of an aborted slot that may still carry its normal outcome returns
 // DN_M_OUT_EITHER with nothing decided. Call dn_m_out_resolve at once with 1
 // when the beat carries ABORTED and 0 when not, and compare the beat with what
@@ -119,6 +123,7 @@ int dn_m_out_resolve(int aborted, int *tdata, int *tlast, int *tuser, int *tuser
 int dn_m_out_pending(void);
 int dn_m_commit_result(int *code, int *alloc);
 long long dn_m_estimate(void);
+long long dn_m_estimate_whole(int layers, int gran_code, int nrb);
 void dn_m_abort_done(long long cycle);
 void dn_m_settle(long long cycle);
 int dn_m_counter(int index, int *known);

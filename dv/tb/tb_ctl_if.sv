@@ -13,6 +13,7 @@ interface tb_ctl_if (
   logic   [3:0] active_epoch;
   logic         irq;
   longint       cycle;
+  longint       watchdog;
 endinterface
 
 // verilator lint_on UNDRIVEN

@@ -130,6 +130,11 @@ package tb_pkg;
   );
   import "DPI-C" function int dn_m_out_pending();
   import "DPI-C" function longint dn_m_estimate();
+  import "DPI-C" function longint dn_m_estimate_whole(
+    input int layers,
+    input int gran_code,
+    input int nrb
+  );
   import "DPI-C" function int dn_m_commit_result(
     output int code,
     output int alloc

@@ -1,6 +1,8 @@
 // Test base with the common traffic sequence
 
 class tb_test;
+  localparam int SHORT_SYMBOL = 3000;
+
   tb_env env;
   tb_stimulus stim;
   string name;
@@ -22,8 +24,16 @@ class tb_test;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     full_size = (env.nrb_max * SC_PER_PRB * smp_beats(env.nant) > 4000);
 
-    // A full carrier needs the real symbol, a small one runs on short symbols
-    if (!$value$plusargs("sym_cycles=%d", sym_cycles)) sym_cycles = full_size ? 11880 : 3000;
+    // A full carrier needs the real symbol, a small one runs on short symbols while the build
+    // keeps up with them
+    if (!$value$plusargs("sym_cycles=%d", sym_cycles)) begin
+      sym_cycles = (full_size || symbol_need() > SHORT_SYMBOL) ? int'(BUDGET_RESET) : SHORT_SYMBOL;
+      if (sym_cycles > SHORT_SYMBOL && !full_size) begin
+        env.ctl.watchdog = env.ctl.watchdog / SHORT_SYMBOL * sym_cycles;
+        $display("symbols of %0d cycles, because the build needs %0d cycles for a carrier, watchdog %0d",
+                 sym_cycles, symbol_need(), env.ctl.watchdog);
+      end
+    end
     if (!$value$plusargs("syms=%d", syms_per_slot)) syms_per_slot = 4;
     if (!$value$plusargs("data_syms=%d", data_syms)) data_syms = full_size ? 1 : 2;
     if (!$value$plusargs("slots=%d", slots)) slots = full_size ? 1 : 3;
@@ -44,6 +54,14 @@ class tb_test;
 
   virtual task run();
   endtask
+
+  // Cycles from a boundary until the last RE of a whole-carrier symbol can leave: the weight path
+  // of NLAYER layers at 2-PRB granularity, then every RE through the equalizer
+  function longint symbol_need();
+    longint weights = dn_m_estimate_whole(env.nlayer, 1, env.nrb_max);
+    longint equalize = longint'(env.nrb_max * SC_PER_PRB) * (env.nant / env.eq_ant_per_cycle);
+    return weights + equalize;
+  endfunction
 
   function int unsigned all_antennas();
     return (env.nant >= 32) ? 32'hFFFF_FFFF : (32'd1 << env.nant) - 1;

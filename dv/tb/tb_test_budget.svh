@@ -50,6 +50,12 @@ class tb_test_budget extends tb_test_traffic;
     tb_slot_cfg running = running_cfg();
     tb_slot_cfg heavy = heavy_cfg();
     longint estimate;
+    int heavy_budget = sym_cycles;
+
+    // Halve the heavy table's budget where the build computes it within one symbol
+    if (dn_m_estimate_whole(env.nlayer, 0, env.nrb_max) <= heavy_budget) begin
+      heavy_budget = int'(dn_m_estimate_whole(env.nlayer, 0, env.nrb_max) / 2);
+    end
 
     show_cfg(running);
     show_cfg(heavy);
@@ -58,6 +64,13 @@ class tb_test_budget extends tb_test_traffic;
     estimate = dn_m_estimate();
     $display("[%0d] running table estimate %0d, budget %0d", env.state.cycle(), estimate,
              running.budget);
+
+    // Keep the intake lead below the smallest budget applied here, because a lead at or above the
+    // budget closes the intake at the first waiting RE, which other tests cover
+    if (intake_lead >= int'(estimate)) begin
+      intake_lead = int'(estimate) / 2;
+      setup();
+    end
     env.strobe.start(first_slot, 20);
     traffic_on = 1'b1;
     fork
@@ -65,8 +78,8 @@ class tb_test_budget extends tb_test_traffic;
       begin
         env.wait_boundary();
 
-        // A table over the symbol budget, then the running table under budgets cut below it
-        commit_budget(heavy, sym_cycles, VAL_OVER_BUDGET, 0, "largest layer count at 1-PRB");
+        // A table over its budget, then the running table under budgets cut below it
+        commit_budget(heavy, heavy_budget, VAL_OVER_BUDGET, 0, "largest layer count at 1-PRB");
         commit_budget(running, int'(estimate) - 1, VAL_OVER_BUDGET, 7, "budget one below");
         commit_budget(running, 1, VAL_OVER_BUDGET, first_block_alloc(running), "budget 1");
 

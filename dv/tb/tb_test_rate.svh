@@ -52,6 +52,8 @@ class tb_test_rate extends tb_test;
 
   // Weights of every slot must be READY within one symbol of its last estimate beat
   function void check_deadline();
+    longint limit = (sym_cycles < int'(BUDGET_RESET)) ? sym_cycles : int'(BUDGET_RESET);
+    longint worst = -1;
     foreach (env.sb.recs[i]) begin
       tb_slot_rec rec = env.sb.recs[i];
       longint ready;
@@ -60,13 +62,17 @@ class tb_test_rate extends tb_test;
       env.state.check(ready >= 0, $sformatf(
                       "slot %0d: no weight bank READY after the last estimate beat", rec.slot_num));
       $display("slot %0d: last estimate beat at %0d, bank READY at %0d, %0d cycles of %0d",
-               rec.slot_num, rec.last_beat, ready, ready - rec.last_beat, sym_cycles);
-      env.state.check(ready - rec.last_beat <= sym_cycles, $sformatf(
-                      "slot %0d: weights READY %0d cycles after the last estimate beat, budget %0d",
+               rec.slot_num, rec.last_beat, ready, ready - rec.last_beat, limit);
+      env.state.check(ready - rec.last_beat <= limit, $sformatf(
+                      "slot %0d: weights READY %0d cycles after the last estimate beat, limit %0d",
                       rec.slot_num,
                       ready - rec.last_beat,
-                      sym_cycles
+                      limit
                       ));
+      if (ready - rec.last_beat > worst) worst = ready - rec.last_beat;
     end
+    env.state.check(worst >= 0, "no slot received estimates");
+    $display("weight deadline: at most %0d cycles after the last estimate beat, limit %0d, symbols of %0d cycles",
+             worst, limit, sym_cycles);
   endfunction
 endclass

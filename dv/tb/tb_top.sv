@@ -146,14 +146,13 @@ module tb_top
   assert property (@(posedge clk) !ctl.rst_n |-> !ctl.irq)
   else $fatal(1, "irq high during reset");
 
-  // Stop a hung test
-  longint watchdog;
+  // Stop a hung test. A test may stretch the limit along with its symbols.
   initial begin
-    if (!$value$plusargs("watchdog=%d", watchdog)) watchdog = 2_000_000;
-    wait (ctl.cycle >= watchdog);
+    @(posedge clk);
+    while (ctl.cycle < ctl.watchdog) @(posedge clk);
     $display("[%0d] watchdog expired", ctl.cycle);
     $display("0 passed, 1 failed");
-    $fatal(1, "watchdog expired after %0d cycles", watchdog);
+    $fatal(1, "watchdog expired after %0d cycles", ctl.watchdog);
   end
 
   // Pick and run the test
@@ -163,6 +162,7 @@ module tb_top
     string  name;
 
     ctl.rst_n = 1'b0;
+    if (!$value$plusargs("watchdog=%d", ctl.watchdog)) ctl.watchdog = 2_000_000;
     tb_bank_log::clear();
     env = new(NANT, NLAYER, NRB_MAX, ctl, axil, smp, est, eq);
     dn_m_set_build(EQ_ANT_PER_CYCLE, GRAM_MACS, FILT_MACS, INV_II);
