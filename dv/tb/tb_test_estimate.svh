@@ -4,9 +4,13 @@ class tb_test_estimate extends tb_test_traffic;
   string names[$];
   longint measured[$];
   longint estimate[$];
+  string mode;
+  int tables;
 
   function new(tb_env env, string name);
     super.new(env, name);
+    if (!$value$plusargs("mode=%s", mode)) mode = "fixed";
+    if (!$value$plusargs("tables=%d", tables)) tables = 10;
   endfunction
 
   // One allocation over the whole carrier
@@ -39,6 +43,34 @@ class tb_test_estimate extends tb_test_traffic;
     return cfg;
   endfunction
 
+  // One to three granules in one or more allocations at random places
+  function tb_slot_cfg few(int granules);
+    tb_slot_cfg cfg = base_cfg();
+    int slots[$];
+    int start = $urandom_range(env.nrb_max / 2);
+    int used = 0;
+    for (int i = 0; i < NALLOC; i++) slots.push_back(i);
+    slots.shuffle();
+    slots = slots[0:granules-1];
+    slots.sort();
+    while (granules > 0) begin
+      int count = 1 + $urandom_range(granules - 1);
+      int gran_prbs = 1 << $urandom_range(2);
+      int layer_count = 1 + $urandom_range(env.nlayer - 1);
+      int prbs = (count - 1) * gran_prbs + 1 + $urandom_range(gran_prbs - 1);
+      if (start + prbs > env.nrb_max) begin
+        gran_prbs = 1;
+        prbs = count;
+      end
+      cfg.set_alloc(slots[used], layer_count, gran_prbs, start, prbs,
+                    stim.noise_for(10.0 + $urandom_range(20)), random_mask(layer_count));
+      start += prbs;
+      used++;
+      granules -= count;
+    end
+    return cfg;
+  endfunction
+
   // Commit a table, stream its estimates from the next boundary and time its bank
   task measure(string what, tb_slot_cfg cfg);
     tb_granule list[$];
@@ -50,6 +82,7 @@ class tb_test_estimate extends tb_test_traffic;
     longint limit;
     real ratio;
     int tag;
+    int epoch;
 
     cfg.budget = 65535;
     $display("[%0d] configuration %s", env.state.cycle(), what);
@@ -63,10 +96,11 @@ class tb_test_estimate extends tb_test_traffic;
 
     // Queue the estimates so that they wait for their slot and then stream at full rate
     tag = (env.sb.current().slot_num + 1) % 256;
-    stim.make_granules(cfg, tag, (env.epoch + 1) % 16, list);
+    epoch = (env.epoch + 1) % 16;
+    stim.make_granules(cfg, tag, epoch, list);
     foreach (list[i]) env.est.send(list[i]);
     env.wait_boundary();
-    env.state.check(env.sb.current().slot_num == tag && env.active_cfg.enable[0], $sformatf(
+    env.state.check(env.sb.current().slot_num == tag && env.epoch == epoch, $sformatf(
                     "%s did not apply at the boundary of slot %0d", what, tag));
 
     // Time from the first accepted beat to the first cycle the bank reads ready
@@ -99,6 +133,21 @@ class tb_test_estimate extends tb_test_traffic;
     estimate.push_back(model_estimate);
   endtask
 
+  // Lowest and highest ratio, and how many tables are within the bound
+  function void show_spread();
+    real low = 1.0e9;
+    real high = 0.0;
+    int passing = 0;
+    foreach (names[i]) begin
+      real ratio = $itor(estimate[i]) / $itor(measured[i]);
+      if (ratio < low) low = ratio;
+      if (ratio > high) high = ratio;
+      if (estimate[i] >= measured[i] && 100 * estimate[i] <= 105 * measured[i]) passing++;
+    end
+    $display("estimate ratio %0.3f to %0.3f, %0d of %0d tables within measured to 1.05 x measured",
+             low, high, passing, names.size());
+  endfunction
+
   virtual task run();
     int mixed[$] = '{1, 2, 3, 4, 5, 6, 7, 8};
     int alternate[$] = '{8, 1};
@@ -113,8 +162,14 @@ class tb_test_estimate extends tb_test_traffic;
     env.strobe.start(first_slot, 20);
     env.wait_boundary();
 
-    // One and two layers first, because they also run where more layers do not
-    if (full_size) begin
+    // Random tables, every third one of one to three granules
+    if (mode == "sweep") begin
+      for (int i = 0; i < tables; i++) begin
+        tb_slot_cfg cfg = (i % 3 == 0) ? few(1 + (i / 3) % 3) : random_cfg(env.nrb_max);
+        measure($sformatf("random table %0d (%0d granules)", i, cfg.list_total()), cfg);
+      end
+    end else if (full_size) begin
+      // One and two layers first, because they also run where more layers do not
       measure("1 allocation, 1 layer, 2-PRB", whole(1, 2));
       measure("1 allocation, 2 layers, 1-PRB", whole(2, 1));
       measure("16 allocations, 2 layers, 2-PRB", sixteen(two, 2));
@@ -138,6 +193,7 @@ class tb_test_estimate extends tb_test_traffic;
       $display("  %s | %0d | %0d | %0.3f", names[i], measured[i], estimate[i], $itor(estimate[i])
                / $itor(measured[i]));
     end
+    show_spread();
     foreach (names[i]) begin
       env.state.check(estimate[i] >= measured[i] && 100 * estimate[i] <= 105 * measured[i],
                       $sformatf(
