@@ -146,9 +146,17 @@ the first beat.
 
 A ``tlast`` ends the symbol, and the next beat is subcarrier 0 of a new symbol.
 The RE that carries ``tlast`` is the last of its allocation in the output. REs
-past the carrier (a missing ``tlast``) are consumed and counted as uncovered. A
-``tlast`` on a beat that is not the last of its RE drops that partial RE and
-counts it as uncovered.
+past the carrier (a missing ``tlast``) are consumed and counted as uncovered.
+
+A ``tlast`` on a beat that is not the last of its RE truncates that RE. A
+truncated RE is tagged like a whole RE, from its slot tag, the PRB and
+subcarrier it would have had, and its source epoch. In a PRB that no enabled
+allocation covers it is consumed and counted as uncovered. Otherwise it is
+output in arrival order without waiting for weights, zeroed and flagged
+``EST_MISSING``, besides ``UNKNOWN_SLOT`` or ``EPOCH_MISMATCH`` where these
+apply. It never carries ``LATE``. Because it carries ``tlast``, it is the last
+RE of its allocation in that symbol and its output beat has ``tlast`` high.
+Counter 5 counts it with the other REs flagged ``EST_MISSING``.
 
 Estimates
 ~~~~~~~~~
@@ -220,7 +228,7 @@ in the order their samples arrived.
      - The granule's determinant or gain floor was applied. The RE is equalized.
    * - 1
      - ``EST_MISSING``
-     - The granule's estimate is missing or was dropped. The RE is zeroed.
+     - The granule's estimate is missing or was dropped, or a sample ``tlast`` truncated the RE. The RE is zeroed.
    * - 2
      - ``EPOCH_MISMATCH``
      - The sample's source epoch, or the bank's epoch, differs from the RE's slot epoch. The RE is zeroed.
@@ -562,12 +570,25 @@ is beyond its allocation is dropped and counted.
 The intake of slot ``s`` closes at the earliest of these events: its last listed
 granule is accepted or skipped; one symbol budget of slot ``s`` has passed since
 the last beat of its last accepted granule (this timer starts with the first
-accepted granule); the oldest waiting symbol of slot ``s`` is within
-``INTAKE_LEAD`` cycles of its late release; a granule of a later slot arrives
-as above; or the boundary of slot ``s + 2``. A slot with no enabled allocation closes its
-intake as soon as it opens. An estimate that arrives before the first boundary
-after reset waits. Granules still outstanding are then marked missing, and the weights of the slot are released to the data path
-once its accepted granules are computed.
+accepted granule); the lead close of slot ``s`` described below; a granule of a
+later slot arrives as above; or the boundary of slot ``s + 2``. A slot with no
+enabled allocation closes its intake as soon as it opens. An estimate that
+arrives before the first boundary after reset waits. Granules still outstanding
+are then marked missing, and the weights of the slot are released to the data
+path once its accepted granules are computed.
+
+The lead close is set by the first RE of slot ``s`` that waits for weights,
+that is the first sample RE tagged with slot ``s`` that is stored in the symbol
+buffer with its source epoch equal to the slot's epoch, is not truncated and is
+not aborted. Let ``c`` be the cycle in which its last sample beat is accepted
+and ``D`` the deadline of its symbol (see Data path). The lead close takes
+effect in cycle ``max(D - INTAKE_LEAD, c + 2)``, whichever REs of slot ``s``
+have left by then. A granule of slot ``s`` whose last beat is accepted before
+that cycle is taken, and one whose last beat is accepted in that cycle or later
+is dropped and counted with counter 7. When ``INTAKE_LEAD`` is not below the
+symbol budget, the lead close is therefore in cycle ``c + 2``. If that cycle
+comes before the intake of slot ``s`` opens, the intake closes as soon as it
+opens.
 
 Weight banks
 ------------
@@ -597,7 +618,9 @@ acceptance cycle plus the symbol budget of its slot's table. If the oldest
 waiting RE reaches its deadline while the weights are not available, that RE
 and every later RE of its symbol are output zeroed, flagged ``LATE``, with SINR
 0, even if the weights arrive while they leave. The first late RE is offered to
-the equalizer in the deadline cycle. REs leave in arrival order.
+the equalizer in the deadline cycle. An RE that reaches the head of the buffer
+after its deadline, for example behind a long output stall, is released late
+at once, however long it has waited. REs leave in arrival order.
 ``s_axis_smp_tready`` is low only in reset and when ``NRB_MAX x 12`` REs are
 waiting, so no RE is ever lost.
 
