@@ -16,6 +16,7 @@ class tb_test;
   int layers;
   real snr_db;
   int intake_lead;
+  bit stretched;
 
   function new(tb_env env, string name);
     this.env = env;
@@ -25,10 +26,11 @@ class tb_test;
     full_size = (env.nrb_max * SC_PER_PRB * smp_beats(env.nant) > 4000);
 
     // A full carrier needs the real symbol, a small one runs on short symbols while the build
-    // keeps up with them
+    // keeps up with them. A lead given for short symbols is stretched with them.
     if (!$value$plusargs("sym_cycles=%d", sym_cycles)) begin
       sym_cycles = (full_size || symbol_need() > SHORT_SYMBOL) ? int'(BUDGET_RESET) : SHORT_SYMBOL;
-      if (sym_cycles > SHORT_SYMBOL && !full_size) begin
+      stretched = sym_cycles > SHORT_SYMBOL && !full_size;
+      if (stretched) begin
         env.ctl.watchdog = env.ctl.watchdog / SHORT_SYMBOL * sym_cycles;
         $display("symbols of %0d cycles, because the build needs %0d cycles for a carrier, watchdog %0d",
                  sym_cycles, symbol_need(), env.ctl.watchdog);
@@ -46,6 +48,8 @@ class tb_test;
     if (!$value$plusargs("est_gap=%d", env.est.gap_pct)) env.est.gap_pct = 0;
     if (!$value$plusargs("lead=%d", intake_lead)) begin
       intake_lead = (sym_cycles >= 4 * int'(LEAD_RESET)) ? int'(LEAD_RESET) : sym_cycles / 4;
+    end else if (stretched) begin
+      intake_lead = int'(longint'(intake_lead) * sym_cycles / SHORT_SYMBOL);
     end
     void'($urandom(seed));
     env.strobe.sym_cycles = sym_cycles;

@@ -96,9 +96,24 @@ one whole-carrier test (`range_l*`) on each at its largest layer count.
 | `m24x6x273` | 24 | 6 | 273 | 8, 8, 36, 2 | Lint, elaboration and the 6-layer test pass |
 | `m32x8x106` | 32 | 8 | 106 | 16, 32, 64, 1 | Lint, elaboration and the 8-layer test pass |
 
-The 8-layer test runs 11,880-cycle symbols, because the 3,000-cycle symbols
-that the testbench picks below the full size are shorter than the weight path
-of 53 eight-layer granules.
+The 8-layer test runs 11,880-cycle symbols, because 3,000-cycle symbols are
+shorter than the weight path of 53 eight-layer granules.
+
+### Symbol length in the top-level tests
+
+The full-size tests run the real symbol of 11,880 cycles. Below the full size
+the testbench runs 3,000-cycle symbols when the build keeps up with them, so
+that the tests stay short. It takes the cycles that a whole carrier needs from
+the build parameters: the cycle estimate of one allocation of `NLAYER` layers
+over `NRB_MAX` PRBs at 2-PRB granularity (from the C model), plus
+`NANT / EQ_ANT_PER_CYCLE` cycles for every RE of the carrier. When this is
+above 3,000 cycles, every symbol is 11,880 cycles long, and the watchdog and a
+`+lead` given on the test line are stretched in the same proportion. A test
+line that gives `+sym_cycles` keeps its own length. The shipped layout size
+needs 1,285 cycles and runs short symbols. With `EQ_ANT_PER_CYCLE=1` it needs
+3,085 cycles and runs the real symbol, because with 3,000-cycle symbols the
+last REs of a carrier leave after their late release, where the C model
+decides them only by their identity.
 
 ## Measured results
 
@@ -114,12 +129,16 @@ requirements.
 | Sample input stall over two continuous slots, full size, 1 layer, output ready | never | 0 cycles, peak buffer 2,646 of 3,276 REs | `make test-top` (`top/rate_l1/full`) |
 | Sample input stall over two continuous slots, full size, 8 layers, output ready | never | 0 cycles, peak buffer 3,276 of 3,276 REs | `make test-top` (`top/rate_l8/full`) |
 | Sample input stall as above with the output ready in 70 percent of cycles | reported, no target | 0 cycles, peak buffer 3,276 of 3,276 REs | `make test-top` (`top/rate_l8_bp/full`) |
+| Sample input stall over two continuous slots, layout size, 4 layers, 2-PRB, output ready | never | 0 cycles, peak buffer 300 of 300 REs, on 3,000-cycle symbols and with `EQ_ANT_PER_CYCLE=1` on 11,880-cycle symbols | `make test-top` (`top/rate_l4/layout`) |
 | Filter rate, full size, 1 to 8 layers | at most 40 cycles per granule | 33.0 at every layer count | `make test-dn_filt` |
 | Gram rate, full size, 8 layers | at most 36 cycles per granule | 36.0 | `make test-dn_gram` |
 | RE latency with weights and output ready, full size | fixed | 24 cycles | `make test-dn_rx` |
 | Weight deadline at 2-PRB granularity, full size (bank ready after the last estimate beat) | within one symbol (11,880 cycles) | 2,470 to 3,203 cycles (5 tables, 1 to 8 layers) | `make test-top` (`top/estimate/full`) |
+| Weight deadline at 2-PRB granularity, layout size, 4 layers, two continuous slots (bank ready after the last estimate beat) | within one symbol (11,880 cycles) | 434 cycles in both slots, also with `EQ_ANT_PER_CYCLE=1` | `make test-top` (`top/rate_l4/layout`) |
 | Cycle estimate against the measured weight path, full size | measured <= estimate <= 1.05 x measured | 1.018 to 1.030 x measured, 10 of 10 tables within | `make test-top` (`top/estimate/full`) |
 | Cycle estimate against the measured weight path, layout size | measured <= estimate <= 1.05 x measured | 1.032 to 1.062 x measured, 2 of 4 tables within, missed | `make test-top` (`top/estimate/layout`) |
+| Cycle estimate against the measured weight path, 30 random layout-size tables of 1 to 24 granules | measured <= estimate <= 1.05 x measured | 1.033 to 1.072 x measured, 9 of 30 tables within, missed | `make test-top` (`top/estimate_sweep/layout`) |
+| Cycle estimate against the measured weight path, 10 random full-size tables of 1 to 215 granules | measured <= estimate <= 1.05 x measured | 1.018 to 1.103 x measured, 7 of 10 tables within, missed (the slots of one and two granules) | `make test-top` (`top/estimate_sweep/full`) |
 | REs equalized with another epoch's weights under random commits, 1 to 8 layers, output backpressure | zero | 0 of 57,576 output REs over 12 slots at full size (6 random commits applied, 2 in a boundary cycle, 2 one cycle before), 0 of 32,592 over 40 slots at layout size (24 applied) | `make test-top` (`top/reconfig_all/*`) |
 | Clock in ASAP7, slow corner, before placement | 333 MHz (3.0 ns) | met by every unit: dn_cfg, dn_slot, dn_seq with dn_seq_est, dn_hin and dn_gram (worst slack 1,284 ps), dn_inv (1,047 ps, 1.51 M cells), dn_filt (784 ps, 1.00 M cells), dn_rx, dn_wbank and dn_out (488 ps); dn_eq met with 978 ps (1.10 M cells) on the RTL before its three-product multiply and has not finished full-size synthesis since; paths between unit groups not timed | `make synth` |
 | Clock in ASAP7, slow corner, before placement, layout size | 333 MHz (3.0 ns) | met by every unit of the whole design, paths between units included (worst slack 856 ps, in dn_filt), and by dn_inv alone after its delay-line change (worst slack 1,120 ps, 442,481 cells) | `make synth-layout` (and `DN_UNITS=dn_inv`) |
@@ -210,6 +229,16 @@ cycle and no samples. The estimate is the `ESTIMATE` register, which
 
 The figures come from `make test-top ONLY='top/estimate/*'`. The layout-size
 test fails on the two tables above 5%.
+
+`top/estimate_sweep` measures random tables in the same way, 30 at the layout
+size and 10 at the full size, from fixed seeds. Every third table is a slot of
+one to three granules in one or more allocations, and the others are tables of
+1 to 16 allocations with random layer counts, granularities, antenna masks and
+uncovered PRBs. The test prints the measured cycles, the estimate and the ratio
+of every table, then the lowest and highest ratio. The slots of a few granules
+are the furthest above their measured cycles (up to 1.072 at the layout size
+and 1.103 at the full size), because the fixed latencies of the estimate
+dominate there.
 
 ## Repository
 
