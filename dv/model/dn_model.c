@@ -128,6 +128,7 @@
 #define RE_UNKNOWN 0
 #define RE_MISMATCH 1
 #define RE_WAITING 2
+#define RE_TRUNCATED 3
 
 typedef struct {
   int enable;
@@ -202,6 +203,7 @@ typedef struct {
   long long serial;
   long long accept_cycle;
   int aborted;
+  int truncated;
   int32_t y[2 * DN_NANT_LIMIT];
 } re_t;
 
@@ -515,8 +517,13 @@ static long long estimate_cycles(const table_t *t, int *over_alloc) {
   if (m.eq_ant_per_cycle < ga) {
     ga = m.eq_ant_per_cycle;
   }
-  if (ga < 1 || m.gram_macs < 1 || alpha < 0) {
+  if (m.gram_macs < 1) {
     model_error("the cycle estimate needs the build parameters from dn_m_set_build");
+    return 0;
+  }
+  if (ga < 1 || alpha < 0) {
+    model_error("the Arithmetic chapter gives no cycle estimate for FILT_MACS %d, NLAYER %d, "
+                "EQ_ANT_PER_CYCLE %d and INV_II %d", m.filt_macs, m.nlayer, m.eq_ant_per_cycle, m.inv_ii);
     return 0;
   }
   ch = m.nant / m.gram_macs;
@@ -1374,7 +1381,9 @@ static void queue_push(const re_t *re) {
   m.queue_count++;
 }
 
-static void re_done(long long cycle, int tlast) {
+// A truncated RE is one whose sample tlast came before its last beat. It ends its symbol, waits
+// for no weights and leaves zeroed with EST_MISSING as the last RE of its allocation.
+static void re_done(long long cycle, int tlast, int truncated) {
   int slot_tag = m.smp_tuser & 0xFF;
   int sym = (m.smp_tuser >> 8) & 0xF;
   int epoch = (m.smp_tuser >> 12) & 0xF;
@@ -1389,6 +1398,7 @@ static void re_done(long long cycle, int tlast) {
   re.sym = sym;
   re.serial = m.re_serial++;
   re.accept_cycle = cycle;
+  re.truncated = truncated;
   memcpy(re.y, m.smp_y, sizeof(re.y));
 
   // Match a slot context
@@ -1401,7 +1411,7 @@ static void re_done(long long cycle, int tlast) {
   m.last_re_uncovered = 0;
   if (!rec) {
     re.kind = RE_UNKNOWN;
-    re.tlast = -1;
+    re.tlast = truncated ? 1 : -1;
     queue_push(&re);
     return;
   }
@@ -1414,7 +1424,7 @@ static void re_done(long long cycle, int tlast) {
                 rec->table.nrb * SC_PER_PRB);
     return;
   }
-  if (tlast && m.smp_re_index != rec->table.nrb * SC_PER_PRB - 1) {
+  if (tlast && !truncated && m.smp_re_index != rec->table.nrb * SC_PER_PRB - 1) {
     model_error("slot %d symbol %d ends after %d of %d REs", slot_tag, sym, m.smp_re_index + 1,
                 rec->table.nrb * SC_PER_PRB);
   }
@@ -1436,7 +1446,7 @@ static void re_done(long long cycle, int tlast) {
     re.alloc = alloc;
     re.layers = d->layers;
     re.pos = rec->gran_base[alloc] + (prb - d->prb_start) / rec->gran_size[alloc];
-    re.tlast = m.smp_re_index == (d->prb_start + d->prb_count) * SC_PER_PRB - 1;
+    re.tlast = truncated || m.smp_re_index == (d->prb_start + d->prb_count) * SC_PER_PRB - 1;
   }
   re.slot_serial = rec->serial;
   re.epoch = rec->epoch;
@@ -1444,6 +1454,8 @@ static void re_done(long long cycle, int tlast) {
 
   if (epoch != rec->epoch) {
     re.kind = RE_MISMATCH;
+  } else if (truncated) {
+    re.kind = RE_TRUNCATED;
   } else {
     re.kind = RE_WAITING;
     rec->res_waiting++;
@@ -1484,15 +1496,18 @@ int dn_m_smp_beat(long long cycle, const int *tdata, int tlast, int tuser) {
   }
   m.smp_beat++;
 
-  if (m.smp_beat < beats) {
-    if (tlast) {
-      model_error("sample TLAST inside an RE in cycle %lld", cycle);
-      status = DN_M_ERROR;
-    }
+  if (m.smp_beat < beats && !tlast) {
     return status;
   }
 
-  re_done(cycle, tlast);
+  // Lanes of the beats that a truncated RE never had read as zero, and its output is zeroed anyway
+  if (m.smp_beat < beats) {
+    for (int antenna = m.smp_beat * BEAT_LANES; antenna < m.nant; antenna++) {
+      m.smp_y[2 * antenna] = 0;
+      m.smp_y[2 * antenna + 1] = 0;
+    }
+  }
+  re_done(cycle, tlast, m.smp_beat < beats);
   m.smp_beat = 0;
   m.smp_re_index = tlast ? 0 : m.smp_re_index + 1;
   return status;
@@ -1544,9 +1559,14 @@ static void normal_outcome(const re_t *re, slot_rec_t *rec, long long cycle, out
   int state;
 
   if (re->kind == RE_MISMATCH) {
-    outcome_zero(o, re, FLAG_EPOCH_MISMATCH);
-    o->counters = 1u << CTR_RE_EPOCH;
+    outcome_zero(o, re, FLAG_EPOCH_MISMATCH | (re->truncated ? FLAG_EST_MISSING : 0));
+    o->counters = 1u << CTR_RE_EPOCH | (re->truncated ? 1u << CTR_RE_MISSING : 0);
     o->irqs = 1u << IRQ_EPOCH_MISMATCH;
+    return;
+  }
+  if (re->kind == RE_TRUNCATED) {
+    outcome_zero(o, re, FLAG_EST_MISSING);
+    o->counters = 1u << CTR_RE_MISSING;
     return;
   }
 
@@ -1654,9 +1674,11 @@ int dn_m_out_next(long long cycle, int *tdata, int *tlast, int *tuser, int *tuse
     memset(&outcome, 0, sizeof(outcome));
     outcome.kind = DN_M_OUT_EXACT;
     outcome.tlast = -1;
-    outcome.counters = 1u << CTR_RE_UNKNOWN;
+    outcome.tlast = re.tlast;
+    outcome.counters = 1u << CTR_RE_UNKNOWN | (re.truncated ? 1u << CTR_RE_MISSING : 0);
     outcome.irqs = 1u << IRQ_UNKNOWN_SLOT;
-    pack_user(outcome.tuser, no_sinr, 0, FLAG_UNKNOWN_SLOT, 0, re.sym, re.slot_tag, 0);
+    pack_user(outcome.tuser, no_sinr, 0, FLAG_UNKNOWN_SLOT | (re.truncated ? FLAG_EST_MISSING : 0),
+              0, re.sym, re.slot_tag, 0);
     for (int i = 0; i < 4; i++) {
       outcome.tuser_known[i] = -1;
     }

@@ -679,6 +679,95 @@ static void test_lead(void) {
   check("lead model errors", dn_m_errors(), 0);
 }
 
+// Truncated REs at 32 antennas, where an RE takes two beats
+
+static void send_re_beats(int re, int beats, int tlast, int tuser) {
+  int32_t y[64];
+  int tdata[16];
+
+  for (int k = 0; k < 32; k++) {
+    y[2 * k] = (int32_t)((re * 37 + k * 1013) % 6001) - 3000;
+    y[2 * k + 1] = (int32_t)((re * 53 + k * 331) % 5001) - 2500;
+  }
+  for (int beat = 0; beat < beats; beat++) {
+    pack_beat(tdata, y + 32 * beat, 16);
+    check("truncated sample beat", dn_m_smp_beat(now, tdata, tlast && beat == beats - 1, tuser),
+          DN_M_OK);
+    now++;
+  }
+}
+
+static void expect_truncated(const char *name, int flags, int alloc, int layers, int sym, int slot,
+                             int epoch) {
+  int tdata[8], tuser[5], known[5], tlast;
+  char label[96];
+
+  snprintf(label, sizeof(label), "%s status", name);
+  check(label, dn_m_out_next(now++, tdata, &tlast, tuser, known), DN_M_OUT_EXACT);
+  snprintf(label, sizeof(label), "%s data", name);
+  check(label, tdata[0] | tdata[1] | tuser[0], 0);
+  snprintf(label, sizeof(label), "%s tlast", name);
+  check(label, tlast, 1);
+  snprintf(label, sizeof(label), "%s user", name);
+  check(label, tuser[4] & known[4],
+        (int)(((uint32_t)epoch | (uint32_t)flags << 4 | (uint32_t)alloc << 12 |
+               (uint32_t)sym << 16 | (uint32_t)slot << 20 | (uint32_t)layers << 28) &
+              (uint32_t)known[4]));
+}
+
+static void test_truncate(void) {
+  int tdata[8], tuser[5], known[5], tlast;
+  int value;
+
+  printf("truncated REs\n");
+  dn_m_init(32, 2, NRB);
+  dn_m_set_latency(1000, 1);
+  now = 100;
+  configure_slot_table();
+  now = 200 + VAL;
+  boundary(5);
+
+  // A symbol that ends in the first beat of its first RE, in allocation 0
+  now = 300 + VAL;
+  send_re_beats(0, 1, 1, 5 | 3 << 8 | 1 << 12);
+  expect_truncated("first RE", 0x02, 0, 1, 3, 5, 1);
+
+  // Another epoch up to PRB 2, then a truncated RE in PRB 2, which no allocation covers
+  for (int re = 0; re < 30; re++) {
+    send_re_beats(re, 2, 0, 5 | 4 << 8 | (re < 24 ? 0 : 1) << 12);
+  }
+  send_re_beats(30, 1, 1, 5 | 4 << 8 | 1 << 12);
+  for (int re = 0; re < 24; re++) {
+    dn_m_out_next(now++, tdata, &tlast, tuser, known);
+    check("mismatch ahead of the uncovered RE", (tuser[4] >> 4) & 0xFF, 0x04);
+  }
+  check("uncovered truncated RE not output", dn_m_out_pending(), 0);
+
+  // A truncated RE of another epoch in allocation 1
+  for (int re = 0; re < 48; re++) {
+    send_re_beats(re, 2, 0, 5 | 5 << 8);
+  }
+  send_re_beats(48, 1, 1, 5 | 5 << 8);
+  for (int re = 0; re < 24; re++) {
+    dn_m_out_next(now++, tdata, &tlast, tuser, known);
+  }
+  expect_truncated("other epoch", 0x06, 1, 2, 5, 5, 1);
+
+  // A truncated RE of an unknown slot
+  send_re_beats(0, 1, 1, 9 | 6 << 8 | 1 << 12);
+  expect_truncated("unknown slot", 0x12, 0, 0, 6, 9, 0);
+
+  // Counters
+  dn_m_settle(now);
+  check("truncated RE out", dn_m_counter(0, &value), 1 + 24 + 25 + 1);
+  check("truncated missing", dn_m_counter(5, &value), 3);
+  check("truncated epoch", dn_m_counter(3, &value), 24 + 25);
+  check("truncated uncovered", dn_m_counter(1, &value), 7 + 24);
+  check("truncated unknown", dn_m_counter(4, &value), 1);
+  check("truncated late", dn_m_counter(2, &value), 0);
+  check("truncated model errors", dn_m_errors(), 0);
+}
+
 int main(void) {
   test_registers();
   test_commit();
@@ -686,6 +775,7 @@ int main(void) {
   test_datapath();
   test_abort();
   test_lead();
+  test_truncate();
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }

@@ -191,6 +191,7 @@ package tb_pkg;
   `include "tb_test_abort.svh"
   `include "tb_test_irq.svh"
   `include "tb_test_strobe.svh"
+  `include "tb_test_truncate.svh"
 endpackage
 
 // verilator lint_on VARHIDDEN

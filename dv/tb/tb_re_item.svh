@@ -11,5 +11,6 @@ class tb_re_item;
   longint sym_start;
   longint accepted;
   bit aborted;
+  bit truncated;
   tb_re re;
 endclass

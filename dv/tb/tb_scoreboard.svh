@@ -31,6 +31,7 @@ class tb_scoreboard;
   longint res_accepted;
   longint other_epoch;
   longint aborted_mismatch;
+  longint truncated_out;
   longint peak_occupancy;
   longint late_delay_min;
   longint late_delay_max;
@@ -54,6 +55,7 @@ class tb_scoreboard;
     res_accepted = 0;
     other_epoch = 0;
     aborted_mismatch = 0;
+    truncated_out = 0;
     late_delay_min = -1;
     late_delay_max = -1;
     intake_lead = int'(LEAD_RESET);
@@ -330,7 +332,8 @@ class tb_scoreboard;
   endfunction
 
   // Queue one accepted RE, or count it when no allocation covers it
-  function void add_re(int slot_tag, int sym, int src_epoch, int sc, longint sym_start, tb_re re);
+  function void add_re(int slot_tag, int sym, int src_epoch, int sc, longint sym_start, tb_re re,
+                       bit truncated = 1'b0);
     tb_re_item  item = new();
     tb_slot_rec rec = lookup(slot_tag);
     item.rec = rec;
@@ -341,6 +344,7 @@ class tb_scoreboard;
     item.sym_start = sym_start;
     item.accepted = state.cycle();
     item.aborted = rec != null && rec.aborted;
+    item.truncated = truncated;
     item.re = re;
     item.alloc = -1;
     item.pos = -1;
@@ -355,7 +359,7 @@ class tb_scoreboard;
           item.alloc, (sc / SC_PER_PRB - rec.cfg.prb_start[item.alloc]) / rec.cfg.gran[item.alloc]);
 
       // The first RE that waits for weights makes its symbol the oldest waiting one
-      if (!rec.aborted && src_epoch == rec.epoch && rec.wait_c0 < 0) begin
+      if (!rec.aborted && !truncated && src_epoch == rec.epoch && rec.wait_c0 < 0) begin
         rec.wait_c0 = sym_start;
         rec.wait_from = item.accepted;
       end
@@ -389,9 +393,16 @@ class tb_scoreboard;
 
     // Unknown slot: only zeroing and the flag are defined
     if (item.rec == null) begin
+      logic [7:0] want_flags = 8'(1 << FLAG_UNKNOWN_SLOT);
       ctr[CTR_RE_OUT]++;
       ctr[CTR_RE_UNKNOWN]++;
-      state.check(data == '0 && got.sinr == '0 && got.flags == 8'(1 << FLAG_UNKNOWN_SLOT),
+      if (item.truncated) begin
+        want_flags[FLAG_EST_MISSING] = 1'b1;
+        ctr[CTR_RE_MISSING]++;
+        truncated_out++;
+        state.check(last, $sformatf("%s: truncated RE of an unknown slot without tlast", where));
+      end
+      state.check(data == '0 && got.sinr == '0 && got.flags == want_flags,
                   $sformatf(
                   "%s: unknown slot, got flags 0x%02h data %0s",
                   where,
@@ -409,10 +420,23 @@ class tb_scoreboard;
     want.sym = 4'(item.sym);
     want.alloc = 4'(item.alloc);
     want.epoch = 4'(item.rec.epoch);
-    want_last = (item.sc == item.rec.cfg.last_sc(item.alloc));
+    want_last = item.truncated || (item.sc == item.rec.cfg.last_sc(item.alloc));
     if (item.aborted && check_aborted(item, data, got, last, grace, where)) return;
-    reason = expected_reason(item, got, where);
     ctr[CTR_RE_OUT]++;
+
+    // A truncated RE is zeroed with EST_MISSING, keeps EPOCH_MISMATCH and ends its allocation
+    if (item.truncated) begin
+      reason = -1;
+      truncated_out++;
+      want.flags[FLAG_EST_MISSING] = 1'b1;
+      ctr[CTR_RE_MISSING]++;
+      if (item.src_epoch != item.rec.epoch) begin
+        want.flags[FLAG_EPOCH_MISMATCH] = 1'b1;
+        ctr[CTR_RE_EPOCH]++;
+      end
+    end else begin
+      reason = expected_reason(item, got, where);
+    end
 
     case (reason)
       FLAG_EPOCH_MISMATCH: begin
@@ -436,6 +460,7 @@ class tb_scoreboard;
         want.flags[FLAG_EST_MISSING] = 1'b1;
         ctr[CTR_RE_MISSING]++;
       end
+      -1: ;
       default: begin
         tb_weights res = item.rec.result[item.pos];
         int layers = item.rec.cfg.layers[item.alloc];
@@ -541,7 +566,7 @@ class tb_scoreboard;
                 got.epoch,
                 got.layers
                 ));
-    state.check(last == (item.sc == item.rec.cfg.last_sc(item.alloc)), $sformatf(
+    state.check(last == (item.truncated || item.sc == item.rec.cfg.last_sc(item.alloc)), $sformatf(
                 "%s: aborted RE tlast %0d", where, last));
     return 1'b1;
   endfunction

@@ -67,6 +67,7 @@ class tb_smp_driver;
       pending.get(symbol);
       foreach (symbol.re[r]) begin
         for (int b = 0; b < beats; b++) begin
+          bit cut = (r == symbol.truncate_at && b == 0);
           if (state.in_reset) break;
           while (gap_pct > 0 && $urandom_range(99) < gap_pct) @(posedge vif.clk);
           if (r == hold_re && b == hold_beat) begin
@@ -79,12 +80,13 @@ class tb_smp_driver;
           end
           vif.tvalid <= 1'b1;
           vif.tdata  <= beat_data(symbol.re[r], b);
-          vif.tlast  <= (r == symbol.re.size() - 1) && (b == beats - 1);
+          vif.tlast  <= cut || ((r == symbol.re.size() - 1) && (b == beats - 1));
           vif.tuser  <= 160'(symbol.user());
           do @(posedge vif.clk); while (!vif.tready && !state.in_reset);
           vif.tvalid <= 1'b0;
+          if (cut) break;
         end
-        if (state.in_reset) break;
+        if (state.in_reset || r == symbol.truncate_at) break;
       end
       idle();
       busy--;

@@ -59,10 +59,11 @@ class tb_smp_monitor;
         re.y[2*ant+1] = int'($signed(vif.tdata[32*lane+16+:16]));
       end
     end
-    sb.state.check(!vif.tlast || beat == beats_per_re - 1, "sample tlast inside an RE");
     beat++;
-    if (beat == beats_per_re) begin
-      sb.add_re(slot_tag, sym, src_epoch, sc, sym_start, re);
+
+    // A tlast before the last beat truncates the RE and ends the symbol
+    if (beat == beats_per_re || vif.tlast) begin
+      sb.add_re(slot_tag, sym, src_epoch, sc, sym_start, re, beat < beats_per_re);
       if (sc == watch_sc) begin
         watch_first = re_first;
         watch_last = cycle;

@@ -4,12 +4,14 @@ class tb_symbol;
   int slot_tag;
   int sym;
   int epoch;
+  int truncate_at;
   tb_re re[$];
 
   function new(int slot_tag, int sym, int epoch);
     this.slot_tag = slot_tag;
     this.sym = sym;
     this.epoch = epoch;
+    truncate_at = -1;
   endfunction
 
   function logic [15:0] user();

@@ -246,6 +246,10 @@ module tb_top
         automatic tb_test_strobe t = new(env, name);
         test = t;
       end
+      "truncate": begin
+        automatic tb_test_truncate t = new(env, name);
+        test = t;
+      end
       default: $fatal(1, "unknown test %s", name);
     endcase
 
