@@ -517,13 +517,8 @@ static long long estimate_cycles(const table_t *t, int *over_alloc) {
   if (m.eq_ant_per_cycle < ga) {
     ga = m.eq_ant_per_cycle;
   }
-  if (m.gram_macs < 1) {
+  if (ga < 1 || m.gram_macs < 1 || alpha < 0) {
     model_error("the cycle estimate needs the build parameters from dn_m_set_build");
-    return 0;
-  }
-  if (ga < 1 || alpha < 0) {
-    model_error("the Arithmetic chapter gives no cycle estimate for FILT_MACS %d, NLAYER %d, "
-                "EQ_ANT_PER_CYCLE %d and INV_II %d", m.filt_macs, m.nlayer, m.eq_ant_per_cycle, m.inv_ii);
     return 0;
   }
   ch = m.nant / m.gram_macs;
