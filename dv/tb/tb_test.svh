@@ -47,7 +47,7 @@ class tb_test;
     if (!$value$plusargs("smp_gap=%d", env.smp.gap_pct)) env.smp.gap_pct = 0;
     if (!$value$plusargs("est_gap=%d", env.est.gap_pct)) env.est.gap_pct = 0;
     if (!$value$plusargs("lead=%d", intake_lead)) begin
-      intake_lead = (sym_cycles >= 4 * int'(LEAD_RESET)) ? int'(LEAD_RESET) : sym_cycles / 4;
+      intake_lead = default_lead();
     end else if (stretched) begin
       intake_lead = int'(longint'(intake_lead) * sym_cycles / SHORT_SYMBOL);
     end
@@ -61,10 +61,22 @@ class tb_test;
 
   // Cycles from a boundary until the last RE of a whole-carrier symbol can leave: the weight path
   // of NLAYER layers at 2-PRB granularity, then every RE through the equalizer
+  function longint weight_need();
+    return dn_m_estimate_whole(env.nlayer, 1, env.nrb_max);
+  endfunction
+
   function longint symbol_need();
-    longint weights = dn_m_estimate_whole(env.nlayer, 1, env.nrb_max);
-    longint equalize = longint'(env.nrb_max * SC_PER_PRB) * (env.nant / env.eq_ant_per_cycle);
-    return weights + equalize;
+    return weight_need() + longint'(env.nrb_max * SC_PER_PRB) * (env.nant / env.eq_ant_per_cycle);
+  endfunction
+
+  // Intake lead for the symbol. On stretched symbols it covers the weight path, because a slot
+  // whose intake closes by the lead can have most of its weight path still ahead of it.
+  function int default_lead();
+    int lead = (sym_cycles >= 4 * int'(LEAD_RESET)) ? int'(LEAD_RESET) : sym_cycles / 4;
+    if (stretched && weight_need() > lead) begin
+      lead = (weight_need() < sym_cycles / 2) ? int'(weight_need()) : sym_cycles / 2;
+    end
+    return lead;
   endfunction
 
   function int unsigned all_antennas();

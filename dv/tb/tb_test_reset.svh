@@ -57,7 +57,7 @@ class tb_test_reset extends tb_test;
     $display("[%0d] unknown-slot symbol returned zeroed", env.state.cycle());
 
     // Normal traffic after the reset
-    intake_lead = (sym_cycles >= 4 * int'(LEAD_RESET)) ? int'(LEAD_RESET) : sym_cycles / 4;
+    intake_lead = default_lead();
     setup();
     env.configure(cfg);
     env.strobe.start(first_slot + 10, 20);

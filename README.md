@@ -109,8 +109,11 @@ the build parameters: the cycle estimate of one allocation of `NLAYER` layers
 over `NRB_MAX` PRBs at 2-PRB granularity (from the C model), plus
 `NANT / EQ_ANT_PER_CYCLE` cycles for every RE of the carrier. When this is
 above 3,000 cycles, every symbol is 11,880 cycles long, and the watchdog and a
-`+lead` given on the test line are stretched in the same proportion. A test
-line that gives `+sym_cycles` keeps its own length. The shipped layout size
+`+lead` given on the test line are stretched in the same proportion. Without a
+`+lead` the intake lead on such symbols is at least that cycle estimate, up to
+half a symbol, because a slot whose intake closes by the lead can have most of
+its weight path still ahead of it. A test line that gives `+sym_cycles` keeps
+its own length. The shipped layout size
 needs 1,285 cycles and runs short symbols. With `EQ_ANT_PER_CYCLE=1` it needs
 3,085 cycles and runs the real symbol, because with 3,000-cycle symbols the
 last REs of a carrier leave after their late release, where the C model
