@@ -1,6 +1,8 @@
 // Test base with the common traffic sequence
 
 class tb_test;
+  localparam int SHORT_SYMBOL = 3000;
+
   tb_env env;
   tb_stimulus stim;
   string name;
@@ -14,6 +16,7 @@ class tb_test;
   int layers;
   real snr_db;
   int intake_lead;
+  bit stretched;
 
   function new(tb_env env, string name);
     this.env = env;
@@ -22,8 +25,17 @@ class tb_test;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     full_size = (env.nrb_max * SC_PER_PRB * smp_beats(env.nant) > 4000);
 
-    // A full carrier needs the real symbol, a small one runs on short symbols
-    if (!$value$plusargs("sym_cycles=%d", sym_cycles)) sym_cycles = full_size ? 11880 : 3000;
+    // A full carrier needs the real symbol, a small one runs on short symbols while the build
+    // keeps up with them. A lead given for short symbols is stretched with them.
+    if (!$value$plusargs("sym_cycles=%d", sym_cycles)) begin
+      sym_cycles = (full_size || symbol_need() > SHORT_SYMBOL) ? int'(BUDGET_RESET) : SHORT_SYMBOL;
+      stretched = sym_cycles > SHORT_SYMBOL && !full_size;
+      if (stretched) begin
+        env.ctl.watchdog = env.ctl.watchdog / SHORT_SYMBOL * sym_cycles;
+        $display("symbols of %0d cycles, because the build needs %0d cycles for a carrier, watchdog %0d",
+                 sym_cycles, symbol_need(), env.ctl.watchdog);
+      end
+    end
     if (!$value$plusargs("syms=%d", syms_per_slot)) syms_per_slot = 4;
     if (!$value$plusargs("data_syms=%d", data_syms)) data_syms = full_size ? 1 : 2;
     if (!$value$plusargs("slots=%d", slots)) slots = full_size ? 1 : 3;
@@ -35,7 +47,9 @@ class tb_test;
     if (!$value$plusargs("smp_gap=%d", env.smp.gap_pct)) env.smp.gap_pct = 0;
     if (!$value$plusargs("est_gap=%d", env.est.gap_pct)) env.est.gap_pct = 0;
     if (!$value$plusargs("lead=%d", intake_lead)) begin
-      intake_lead = (sym_cycles >= 4 * int'(LEAD_RESET)) ? int'(LEAD_RESET) : sym_cycles / 4;
+      intake_lead = default_lead();
+    end else if (stretched) begin
+      intake_lead = int'(longint'(intake_lead) * sym_cycles / SHORT_SYMBOL);
     end
     void'($urandom(seed));
     env.strobe.sym_cycles = sym_cycles;
@@ -44,6 +58,26 @@ class tb_test;
 
   virtual task run();
   endtask
+
+  // Cycles from a boundary until the last RE of a whole-carrier symbol can leave: the weight path
+  // of NLAYER layers at 2-PRB granularity, then every RE through the equalizer
+  function longint weight_need();
+    return dn_m_estimate_whole(env.nlayer, 1, env.nrb_max);
+  endfunction
+
+  function longint symbol_need();
+    return weight_need() + longint'(env.nrb_max * SC_PER_PRB) * (env.nant / env.eq_ant_per_cycle);
+  endfunction
+
+  // Intake lead for the symbol. On stretched symbols it covers the weight path, because a slot
+  // whose intake closes by the lead can have most of its weight path still ahead of it.
+  function int default_lead();
+    int lead = (sym_cycles >= 4 * int'(LEAD_RESET)) ? int'(LEAD_RESET) : sym_cycles / 4;
+    if (stretched && weight_need() > lead) begin
+      lead = (weight_need() < sym_cycles / 2) ? int'(weight_need()) : sym_cycles / 2;
+    end
+    return lead;
+  endfunction
 
   function int unsigned all_antennas();
     return (env.nant >= 32) ? 32'hFFFF_FFFF : (32'd1 << env.nant) - 1;
