@@ -1,10 +1,13 @@
-// Oldest waiting symbol near its late release
+// Oldest waiting symbols near their late release
 
 interface dn_deadline_if;
   import dn_pkg::*;
 
-  logic urgent;
-  logic [SLOT_W-1:0] slot;
+  // One entry for each slot context that can hold waiting REs
+  localparam int SLOTS = 2;
+
+  logic [SLOTS-1:0] urgent;
+  logic [SLOTS-1:0][SLOT_W-1:0] slot;
 
   modport rx(output urgent, output slot);
 

@@ -127,6 +127,7 @@ module dn_hin
   logic open_prev;
   logic close_other;
   logic close_now;
+  logic [deadline_bus.SLOTS-1:0] lead_hit;
   logic beat_accept;
   logic [BEAT_W-1:0] pos;
   logic pos_final;
@@ -160,10 +161,17 @@ module dn_hin
       && (pick_gidx >= list_ptr);
   assign room_ok = (gs_used != 2'd2) && (hs_used != HS_COUNT_W'(HS_DEPTH));
 
+  // Match the waiting symbols near their late release
+  always_comb begin
+    for (int r = 0; r < deadline_bus.SLOTS; r++) begin
+      lead_hit[r] = deadline_bus.urgent[r] && (deadline_bus.slot[r] == intake_slot);
+    end
+  end
+
   // Close conditions other than a newer estimate
   assign close_other = intake_open && ((list_ptr == list_total)
       || (timer_armed && (idle_timer >= TIMER_W'(budget_q)))
-      || (deadline_bus.urgent && (deadline_bus.slot == intake_slot))
+      || (|lead_hit)
       || (cfg_bus.boundary && intake_prev));
 
   // Open the oldest waiting slot

@@ -33,12 +33,14 @@ module dn_rx
   localparam int OLD_W = $clog2(DEPTH + 2);
   localparam int ADDR_W = (BANK_DEPTH > 1) ? $clog2(BANK_DEPTH) : 1;
   localparam int TS_W = BUDGET_W + 4;
+  localparam int AGE_BIT = BUDGET_W;
   localparam logic [PRB_W-1:0] PRB_TOP = '1;
   localparam logic [3:0] SC_TOP = 4'(SC_PER_PRB - 1);
 
   // Tags stored with every RE
   typedef struct packed {
     logic [TS_W-1:0] deadline;
+    logic stale;
     logic [SLOT_W-1:0] slot;
     logic [EPOCH_W-1:0] epoch;
     logic [SYM_W-1:0] sym;
@@ -91,6 +93,8 @@ module dn_rx
   logic [3:0] sc_q;
   logic [PRB_W-1:0] prb_q;
   logic [TS_W-1:0] sym_ts_q;
+  logic [TS_W-1:0] sym_age;
+  logic sym_old_q;
   dn_smp_user_t user_q;
 
   logic first_beat;
@@ -98,6 +102,7 @@ module dn_rx
   logic re_done;
   dn_smp_user_t re_user;
   logic [TS_W-1:0] re_ts;
+  logic re_stale;
   // Lanes past NANT in the last beat are ignored
   /* verilator lint_off UNUSEDSIGNAL */
   logic [BEATS*AXIS_IN_W-1:0] re_beats;
@@ -108,6 +113,21 @@ module dn_rx
   assign re_done = accept && (last_beat || s_axis_smp_tlast);
   assign re_user = first_beat ? tuser_in : user_q;
   assign re_ts = (first_beat && sym_first_q) ? now_q : sym_ts_q;
+  assign re_stale = !(first_beat && sym_first_q) && sym_old_q;
+
+  // Mark a symbol begun more than a budget ago, so its deadline has passed whatever the stamps
+  // read after they wrap
+  assign sym_age = now_q - sym_ts_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sym_old_q <= 1'b0;
+    end else if (accept && first_beat && sym_first_q) begin
+      sym_old_q <= 1'b0;
+    end else if (!sym_first_q && sym_age[AGE_BIT]) begin
+      sym_old_q <= 1'b1;
+    end
+  end
 
   // Hold the earlier beats of a two-beat RE
   if (BEATS > 1) begin : g_two_beats
@@ -163,6 +183,7 @@ module dn_rx
   // Register the assembled RE
   logic t1_valid;
   logic t1_partial;
+  logic t1_stale;
   logic [RE_W-1:0] t1_data;
   dn_smp_user_t t1_user;
   logic [PRB_W-1:0] t1_prb;
@@ -181,7 +202,8 @@ module dn_rx
   always_ff @(posedge clk) begin
     if (re_done) begin
       t1_partial <= !last_beat;
-      t1_data <= re_beats[RE_W-1:0];
+      t1_stale <= re_stale;
+      t1_data <= last_beat ? re_beats[RE_W-1:0] : '0;
       t1_user <= re_user;
       t1_prb <= prb_q;
       t1_sc <= sc_q;
@@ -222,6 +244,7 @@ module dn_rx
 
   logic t2_valid;
   logic t2_partial;
+  logic t2_stale;
   logic t2_known;
   logic t2_aborted;
   logic t2_gen;
@@ -248,6 +271,7 @@ module dn_rx
   always_ff @(posedge clk) begin
     if (t1_valid) begin
       t2_partial <= t1_partial;
+      t2_stale <= t1_stale;
       t2_known <= ctx_cur || ctx_prev;
       t2_aborted <= (ctx_cur && abort_bus.cur_aborted) || (ctx_prev && abort_bus.prev_aborted);
       t2_gen <= abort_bus.gen;
@@ -264,6 +288,14 @@ module dn_rx
       t2_sym_last <= t1_sym_last;
     end
   end
+
+  // Find the REs that will wait for weights
+  logic [TS_W-1:0] t2_deadline;
+  logic t2_wait;
+
+  assign t2_deadline = t2_ts + TS_W'(t2_budget);
+  assign t2_wait = t2_valid && !t2_partial && t2_known && (|t2_hit) && !t2_aborted
+      && (t2_user.epoch == t2_epoch);
 
   // Select the covering allocation
   rx_alloc_t hit_alloc;
@@ -282,6 +314,7 @@ module dn_rx
 
   logic t3_valid;
   logic t3_partial;
+  logic t3_stale;
   logic t3_known;
   logic t3_aborted;
   logic t3_gen;
@@ -311,6 +344,7 @@ module dn_rx
   always_ff @(posedge clk) begin
     if (t2_valid) begin
       t3_partial <= t2_partial;
+      t3_stale <= t2_stale;
       t3_known <= t2_known;
       t3_aborted <= t2_aborted;
       t3_gen <= t2_gen;
@@ -321,7 +355,7 @@ module dn_rx
       t3_gran_base <= hit_alloc.gran_base;
       t3_offset <= t2_prb - hit_alloc.prb_start;
       t3_prb_last <= (t2_prb == hit_alloc.prb_start + hit_alloc.prb_count - 1'b1);
-      t3_deadline <= t2_ts + TS_W'(t2_budget);
+      t3_deadline <= t2_deadline;
       t3_epoch <= t2_epoch;
       t3_out_shift <= t2_out_shift;
       t3_data <= t2_data;
@@ -336,17 +370,19 @@ module dn_rx
   logic [GIDX_W-1:0] t3_gidx;
   rx_tag_t t3_tag;
 
-  assign t3_store = !t3_partial && (!t3_known || t3_covered);
+  assign t3_store = !t3_known || t3_covered;
   assign t3_gidx  = t3_gran_base + (t3_offset >> t3_gran);
 
   always_comb begin
     t3_tag = '0;
     t3_tag.deadline = t3_deadline;
+    t3_tag.stale = t3_stale;
     t3_tag.slot = t3_user.slot;
     t3_tag.epoch = t3_epoch;
     t3_tag.sym = t3_user.sym;
     t3_tag.alloc_last = t3_sym_last;
     t3_tag.gen = t3_gen;
+    t3_tag.flags[FLAG_EST_MISSING] = t3_partial;
     if (!t3_known) begin
       t3_tag.flags[FLAG_UNKNOWN_SLOT] = 1'b1;
     end else begin
@@ -469,6 +505,35 @@ module dn_rx
     end
   end
 
+  // Count the stored REs written before each of the last two age ticks, one tick every 2^16
+  // cycles. An RE counted at the older tick has waited more than a budget.
+  logic age_tick;
+  logic [CNT_W-1:0] stored_next;
+  logic [CNT_W-1:0] aged_a_q;
+  logic [CNT_W-1:0] aged_b_q;
+  logic [CNT_W-1:0] aged_a_next;
+  logic [CNT_W-1:0] aged_b_next;
+  logic head_aged;
+
+  assign age_tick = (now_q[AGE_BIT-1:0] == '0);
+  assign stored_next = ram_count_q + CNT_W'(head_valid_q) + CNT_W'(wr_en) - CNT_W'(head_pop);
+  assign aged_a_next = aged_a_q - CNT_W'(head_pop && (aged_a_q != '0));
+  assign aged_b_next = aged_b_q - CNT_W'(head_pop && (aged_b_q != '0));
+  assign head_aged = (aged_b_q != '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      aged_a_q <= '0;
+      aged_b_q <= '0;
+    end else if (age_tick) begin
+      aged_a_q <= stored_next;
+      aged_b_q <= aged_a_next;
+    end else begin
+      aged_a_q <= aged_a_next;
+      aged_b_q <= aged_b_next;
+    end
+  end
+
   rx_tag_t head_tag;
   logic [RE_W-1:0] head_data;
   logic head_old;
@@ -478,7 +543,6 @@ module dn_rx
   logic [1:0] bank_avail;
   logic head_avail;
   logic [TS_W-1:0] late_diff;
-  logic [TS_W-1:0] urgent_diff;
   logic head_overdue;
   logic head_late_sym;
   logic head_late;
@@ -497,7 +561,8 @@ module dn_rx
 
   // Read the head RE from the output register of its bank
   assign {head_tag, head_data} = bank_rdata[head_bank_q];
-  assign head_zeroed = head_tag.flags[FLAG_UNKNOWN_SLOT] || head_tag.flags[FLAG_EPOCH_MISMATCH];
+  assign head_zeroed = head_tag.flags[FLAG_UNKNOWN_SLOT] || head_tag.flags[FLAG_EPOCH_MISMATCH]
+      || head_tag.flags[FLAG_EST_MISSING];
 
   // A known RE tagged before the latest abort, or tagged with an aborted slot, leaves at once
   assign head_old = (head_tag.gen != abort_bus.gen);
@@ -514,11 +579,10 @@ module dn_rx
   end
   assign head_avail = |bank_avail;
 
-  // Compare deadlines modulo the stamp width. A passed deadline reads as reached for 2^19
-  // cycles, far longer than any wait with the bank present.
+  // Compare deadlines modulo the stamp width only for a head stored less than two age ticks
+  // ago from a symbol begun less than a budget before it. Any older head is past its deadline.
   assign late_diff = now_q - head_tag.deadline;
-  assign urgent_diff = now_q + TS_W'(cfg_bus.intake_lead) - head_tag.deadline;
-  assign head_overdue = !late_diff[TS_W-1];
+  assign head_overdue = head_tag.stale || head_aged || !late_diff[TS_W-1];
 
   assign head_late_sym = late_valid_q && (late_slot_q == head_tag.slot)
       && (late_sym_q == head_tag.sym) && (late_deadline_q == head_tag.deadline);
@@ -597,17 +661,72 @@ module dn_rx
     end
   end
 
-  // Warn the estimate intake before a waiting symbol goes late
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      deadline_bus.urgent <= 1'b0;
-      deadline_bus.slot   <= '0;
-    end else begin
-      deadline_bus.urgent <= head_valid_q && !open_q && !head_zeroed && !head_aborted
-          && !head_avail && !head_late_sym && !urgent_diff[TS_W-1];
-      deadline_bus.slot <= head_tag.slot;
+  // Keep the deadline of the first waiting RE of each slot context. While the intake of a
+  // slot is open its waiting REs can leave only late, so the first one stays the oldest.
+  localparam int NREC = deadline_bus.SLOTS;
+
+  logic [NREC-1:0] rec_valid_q;
+  logic [NREC-1:0][SLOT_W-1:0] rec_slot_q;
+  logic [NREC-1:0][TS_W-1:0] rec_deadline_q;
+  logic [NREC-1:0] rec_urgent_q;
+  logic [NREC-1:0] rec_stale;
+  logic [NREC-1:0] rec_hit;
+  logic [NREC-1:0] rec_alloc;
+  logic [NREC-1:0][TS_W-1:0] rec_lead_diff;
+  logic [TS_W-1:0] new_lead_diff;
+
+  // Drop a record once its slot is neither context
+  always_comb begin
+    for (int r = 0; r < NREC; r++) begin
+      rec_stale[r] = !((cfg_bus.cur.valid && (cfg_bus.cur.slot == rec_slot_q[r]))
+                       || (cfg_bus.prev.valid && (cfg_bus.prev.slot == rec_slot_q[r])));
+      rec_hit[r] = rec_valid_q[r] && !rec_stale[r] && (rec_slot_q[r] == t2_user.slot);
+      rec_lead_diff[r] = now_q + TS_W'(cfg_bus.intake_lead) - rec_deadline_q[r];
     end
   end
+
+  // Take the first free record for a slot without one
+  always_comb begin
+    rec_alloc = '0;
+    if (t2_wait && !(|rec_hit)) begin
+      for (int r = NREC - 1; r >= 0; r--) begin
+        if (!rec_valid_q[r] || rec_stale[r]) begin
+          rec_alloc = '0;
+          rec_alloc[r] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign new_lead_diff = now_q + TS_W'(cfg_bus.intake_lead) - t2_deadline;
+
+  // Compare within the stamp range and hold the result, so a record never wraps back
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rec_valid_q <= '0;
+      rec_urgent_q <= '0;
+      rec_slot_q <= '0;
+      rec_deadline_q <= '0;
+    end else begin
+      for (int r = 0; r < NREC; r++) begin
+        if (rec_alloc[r]) begin
+          rec_valid_q[r] <= 1'b1;
+          rec_urgent_q[r] <= t2_stale || !new_lead_diff[TS_W-1];
+          rec_slot_q[r] <= t2_user.slot;
+          rec_deadline_q[r] <= t2_deadline;
+        end else if (rec_stale[r]) begin
+          rec_valid_q[r]  <= 1'b0;
+          rec_urgent_q[r] <= 1'b0;
+        end else if (rec_valid_q[r] && !rec_lead_diff[r][TS_W-1]) begin
+          rec_urgent_q[r] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Warn the estimate intake before a waiting symbol goes late
+  assign deadline_bus.urgent = rec_valid_q & rec_urgent_q;
+  assign deadline_bus.slot   = rec_slot_q;
 
   // Count the REs tagged before the abort that have not left. An RE still in the first
   // pipeline stage at the start is tagged with the aborted contexts, so it is not counted.

@@ -227,7 +227,7 @@ module tb_dn_hin_bench
     cfg_bus.cur = '0;
     cfg_bus.prev = '0;
     cfg_bus.boundary = 1'b0;
-    deadline_bus.urgent = 1'b0;
+    deadline_bus.urgent = '0;
     deadline_bus.slot = '0;
   end
 
@@ -801,9 +801,9 @@ module tb_dn_hin_bench
     wait_consumed();
     expect_events("framing", 1, 0, (BEATS > 1) ? 2 : 1, 0, 0);
 
-    // Deadline of another slot does nothing, its own slot closes
-    deadline_bus.slot   <= 8'd99;
-    deadline_bus.urgent <= 1'b1;
+    // Deadlines of other slots do nothing, its own slot closes through the second entry
+    deadline_bus.slot   <= {8'd98, 8'd99};
+    deadline_bus.urgent <= 2'b11;
     repeat (20) @(posedge clk);
     expect_no_close("urgent for another slot");
     if (BEATS > 1) begin
@@ -812,15 +812,15 @@ module tb_dn_hin_bench
         send(14, 3, 0, 3, 0, 1'b0, "in flight at close", 0, 40);
         begin
           repeat (20) @(posedge clk);
-          deadline_bus.slot <= 8'd14;
+          deadline_bus.slot[1] <= 8'd14;
         end
       join
-      deadline_bus.urgent <= 1'b0;
+      deadline_bus.urgent <= '0;
       expect_events("deadline close in flight", 0, 1, 0, 0, 7);
     end else begin
-      deadline_bus.slot <= 8'd14;
+      deadline_bus.slot[1] <= 8'd14;
       repeat (5) @(posedge clk);
-      deadline_bus.urgent <= 1'b0;
+      deadline_bus.urgent <= '0;
       expect_events("deadline close", 0, 0, 0, 0, 7);
     end
     expect_close("deadline", 14, 3, 2);

@@ -12,7 +12,9 @@ module dn_rx_bench
   localparam int BEATS = smp_beats(NANT);
   localparam int DEPTH = NRB_MAX * SC_PER_PRB;
   localparam int RE_W = NANT * CPLX_W;
-  localparam longint WATCHDOG = 400000;
+  localparam longint WATCHDOG = 2000000;
+  localparam longint WRAP_HOLD = longint'(1) << 19;
+  localparam int HOLD_DRAIN = BEATS * (DEPTH + 20) + 200;
 
   logic clk;
   logic rst_n;
@@ -275,15 +277,18 @@ module dn_rx_bench
       ctx_epoch = cfg_bus.cur.epoch;
     end
 
-    for (int i = 0; i < n_re; i++) begin
+    // A cut symbol ends with TLAST on the first beat of one more RE, which is truncated
+    for (int i = 0; i < n_re + int'(cut && BEATS > 1); i++) begin
       re_t re;
       int  prb;
       int  hit;
       bit  sym_last;
+      bit  trunc;
+      trunc = (i == n_re);
       for (int w = 0; w < RE_W / 32; w++) re.data[32*w+:32] = $urandom();
       prb = i / SC_PER_PRB;
-      sym_last = (i == n_re - 1) && !cut;
-      for (int b = 0; b < BEATS; b++) begin
+      sym_last = trunc || ((i == n_re - 1) && !cut);
+      for (int b = 0; b < (trunc ? 1 : BEATS); b++) begin
         beat_t beat;
         beat.data = '0;
         for (int j = 0; j < BEAT_LANES; j++) begin
@@ -293,7 +298,7 @@ module dn_rx_bench
             beat.data[32*j+:32] = $urandom();
           end
         end
-        beat.last = sym_last && (b == BEATS - 1);
+        beat.last = sym_last && (trunc || (b == BEATS - 1));
         beat.user = SMP_TUSER_W'(user);
         beat.first_of_symbol = (i == 0) && (b == 0);
         beat_q.push_back(beat);
@@ -307,11 +312,13 @@ module dn_rx_bench
             hit = a;
         end
       end
+      if (trunc) re.data = '0;
       re.slot = slot;
       re.epoch = ctx_epoch;
       re.sym = sym;
       re.flags = '0;
-      re.late = late;
+      re.flags[FLAG_EST_MISSING] = trunc;
+      re.late = late && !trunc;
       re.alloc = '0;
       re.gidx = '0;
       re.layers = '0;
@@ -334,17 +341,6 @@ module dn_rx_bench
         re.flags[FLAG_EPOCH_MISMATCH] = (src_epoch != ctx_epoch);
         expect_q.push_back(re);
       end
-    end
-
-    // End the symbol with TLAST on the first beat of an RE, which drops that RE
-    if (cut && BEATS > 1) begin
-      beat_t beat;
-      for (int w = 0; w < AXIS_IN_W / 32; w++) beat.data[32*w+:32] = $urandom();
-      beat.last = 1'b1;
-      beat.user = SMP_TUSER_W'(user);
-      beat.first_of_symbol = (n_re == 0);
-      beat_q.push_back(beat);
-      uncovered_expected++;
     end
   endtask
 
@@ -394,6 +390,9 @@ module dn_rx_bench
 
   longint late_first_cycle;
   longint urgent_first_cycle;
+  logic urgent_head_valid;
+  logic [SLOT_W-1:0] urgent_head_slot;
+  logic [SLOT_W-1:0] urgent_slot;
   int beat_index;
   logic [2*AXIS_IN_W-1:0] re_beats;
   re_t got;
@@ -471,7 +470,14 @@ module dn_rx_bench
         end
       end
       if (rst_n && stat_bus.ev_re_uncovered) uncovered_seen++;
-      if (rst_n && deadline_bus.urgent && urgent_first_cycle < 0) urgent_first_cycle = cycle;
+      if (rst_n && (|deadline_bus.urgent) && urgent_first_cycle < 0) begin
+        urgent_first_cycle = cycle;
+        urgent_head_valid = re_bus.valid;
+        urgent_head_slot = re_bus.slot;
+        for (int r = 0; r < deadline_bus.SLOTS; r++) begin
+          if (deadline_bus.urgent[r]) urgent_slot = deadline_bus.slot[r];
+        end
+      end
 
       if (rst_n && re_bus.valid) begin
         if (re_bus.flags[FLAG_LATE] && late_first_cycle < 0) late_first_cycle = cycle;
@@ -491,7 +497,7 @@ module dn_rx_bench
             got.late = re_bus.flags[FLAG_LATE];
             if (expect_bank_check && !re_bus.flags[FLAG_LATE]
                 && !re_bus.flags[FLAG_UNKNOWN_SLOT] && !re_bus.flags[FLAG_EPOCH_MISMATCH]
-                && !re_bus.flags[FLAG_ABORTED]) begin
+                && !re_bus.flags[FLAG_ABORTED] && !re_bus.flags[FLAG_EST_MISSING]) begin
               if (bank_for(re_bus.slot, re_bus.epoch) != int'(re_bus.bank))
                 check(0, "RE released with the wrong bank index");
             end
@@ -551,6 +557,20 @@ module dn_rx_bench
       re_bus.ready = ($urandom_range(99) < ready_pct);
     end
   end
+
+  // Take both contexts away for two cycles while idle, so the buffer forgets their deadlines
+  task automatic forget_slots();
+    dn_slot_ctx_t cur;
+    dn_slot_ctx_t prev;
+    @(negedge clk);
+    cur = cfg_bus.cur;
+    prev = cfg_bus.prev;
+    cfg_bus.cur.valid = 1'b0;
+    cfg_bus.prev.valid = 1'b0;
+    repeat (2) @(negedge clk);
+    cfg_bus.cur = cur;
+    cfg_bus.prev = prev;
+  endtask
 
   task automatic drain(input string what, input int limit);
     int guard;
@@ -656,6 +676,7 @@ module dn_rx_bench
     $display("[%0d] late release", cycle);
     set_tables(2000, 8000);
     set_banks({BANK_READ, BANK_FREE});
+    forget_slots();
     ready_pct = 60;
     valid_pct = 100;
     late_first_cycle = -1;
@@ -676,6 +697,96 @@ module dn_rx_bench
     drain("late symbol", 20000);
     make_symbol(8'd10, 4'd10, 4'd2, DEPTH, 0);
     drain("symbol after the late one", 20000);
+
+    // A waiting symbol behind a head that moves slowly with its bank is reported urgent
+    // one lead before its deadline, while the head still belongs to the other slot
+    $display("[%0d] urgent behind a moving head", cycle);
+    set_tables(2000, 20000);
+    set_banks({BANK_READ, BANK_FREE});
+    forget_slots();
+    ready_pct = 3;
+    valid_pct = 100;
+    urgent_first_cycle = -1;
+    make_symbol(8'd9, 4'd1, 4'd1, 150, 0);
+    make_symbol(8'd10, 4'd2, 4'd2, 100, 1);
+    wait (urgent_first_cycle >= 0);
+    t0 = sym_start_cycle;
+    check(urgent_first_cycle - t0 == 2000 - 300 + 1, $sformatf(
+          "urgent behind the head after %0d cycles, expected %0d", urgent_first_cycle - t0,
+          2000 - 300 + 1));
+    check(urgent_slot == 8'd10, $sformatf("urgent for slot %0d, expected 10", urgent_slot));
+    check(urgent_head_valid && urgent_head_slot == 8'd9, "head still in slot 9 when urgent");
+    ready_pct = 100;
+    drain("urgent behind a moving head", 40000);
+
+    // With the lead above the budget the first waiting RE is urgent two cycles after its
+    // last beat, so the intake closes in the third
+    $display("[%0d] lead above the budget", cycle);
+    set_tables(2000, 20000);
+    set_banks({BANK_READ, BANK_READY});
+    forget_slots();
+    @(negedge clk);
+    cfg_bus.intake_lead = 16'd3000;
+    urgent_first_cycle = -1;
+    wait (beat_q.size() == 0);
+    @(posedge clk);
+    #2;
+    make_symbol(8'd10, 4'd3, 4'd2, 20, 0);
+    wait (urgent_first_cycle >= 0);
+    t0 = sym_start_cycle + longint'(BEATS) - 1;
+    check(urgent_first_cycle - t0 == 3, $sformatf(
+          "urgent %0d cycles after the first RE, expected 3", urgent_first_cycle - t0));
+    check(urgent_slot == 8'd10, $sformatf("urgent for slot %0d, expected 10", urgent_slot));
+    drain("lead above the budget", 20000);
+    @(negedge clk);
+    cfg_bus.intake_lead = 16'd300;
+
+    // Truncated REs leave zeroed with EST_MISSING and the TLAST of their allocation, in
+    // covered and uncovered PRBs, as a symbol's first RE, with an unknown slot or a
+    // differing source epoch, and behind a late symbol without LATE
+    if (BEATS > 1) begin
+      $display("[%0d] truncated REs", cycle);
+      set_tables(2000, 20000);
+      set_banks({BANK_READ, BANK_READY});
+      forget_slots();
+      ready_pct = 70;
+      valid_pct = 80;
+      make_symbol(8'd10, 4'd1, 4'd2, 7 * SC_PER_PRB + 5, 0, 1);
+      make_symbol(8'd10, 4'd2, 4'd2, 14 * SC_PER_PRB + 3, 0, 1);
+      make_symbol(8'd10, 4'd3, 4'd2, 0, 0, 1);
+      make_symbol(8'd10, 4'd4, 4'd2, 6 * SC_PER_PRB - 1, 0, 1);
+      make_symbol(8'd10, 4'd5, 4'd2, DEPTH, 0);
+      make_symbol(8'd77, 4'd6, 4'd2, 30, 0, 1);
+      make_symbol(8'd10, 4'd7, 4'd6, 40, 0, 1);
+      make_symbol(8'd9, 4'd8, 4'd1, DEPTH - 1, 0, 1);
+      drain("truncated REs", 40000);
+      set_banks({BANK_READ, BANK_FREE});
+      make_symbol(8'd10, 4'd9, 4'd2, 30, 1, 1);
+      drain("truncated RE after a late symbol", 40000);
+    end
+
+    // Hold a symbol past 2^19 cycles behind a stalled output, with REs still outside the
+    // full buffer, then take its bank away: every RE not yet offered leaves late at once
+    $display("[%0d] late release after a long hold", cycle);
+    set_tables(2000, 20000);
+    set_banks({BANK_READ, BANK_READY});
+    forget_slots();
+    expect_bank_check = 0;
+    ready_pct = 0;
+    valid_pct = 100;
+    wait (beat_q.size() == 0);
+    make_symbol(8'd10, 4'd10, 4'd2, DEPTH + 20, 1);
+    expect_q[0].late = 0;
+    wait (re_bus.valid);
+    t0 = sym_start_cycle;
+    while (cycle < t0 + 2000 + WRAP_HOLD + 1000) @(posedge clk);
+    set_banks({BANK_READ, BANK_FREE});
+    t0 = cycle;
+    ready_pct = 100;
+    drain("late release after a long hold", 40000);
+    check(cycle - t0 < longint'(HOLD_DRAIN), $sformatf(
+          "held symbol left in %0d cycles after the bank went", cycle - t0));
+    expect_bank_check = 1;
 
     // Fill the buffer while the bank is missing: TREADY drops and nothing is lost
     $display("[%0d] full buffer", cycle);
