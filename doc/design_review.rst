@@ -130,7 +130,7 @@ Second review
      - Medium
      - The intake also closes when the oldest waiting symbol of its slot comes within
        ``INTAKE_LEAD`` cycles of its late release.
-     - ``dn_hin/tb_dn_hin`` (close by the deadline signal), ``dn_rx/tb_dn_rx`` (deadline signal timing), ``top/drop`` (last granule lost, only its REs flagged)
+     - ``dn_hin/tb_dn_hin`` (close by either deadline entry), ``dn_rx/tb_dn_rx*`` (deadline signal timing, a waiting symbol behind a moving head, a lead above the budget), ``top/drop`` (last granule lost, only its REs flagged), ``top/reconfig_lead*`` (lead close with the lead not below the budget)
    * - R2-4
      - Estimates that arrive just after the next boundary are dropped as an earlier
        slot's, though their REs may still wait.

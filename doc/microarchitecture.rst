@@ -191,6 +191,26 @@ Data path
 one-port RAM banks that take one write and one read per cycle. The head RE is
 released when its bank is ready, or as late at its deadline.
 
+Each RE carries its deadline as a 20-bit cycle stamp, which is compared with
+the cycle counter modulo 2^20. Two more facts keep the late release exact for
+any hold. The input side marks every RE of a symbol that began more than 2^16
+cycles (the largest budget) before it, and the buffer counts the REs stored
+before each of the last two age ticks, one tick every 2^16 cycles. A head RE
+that is marked, or that is still counted at the older tick, has passed its
+deadline, and for every other head RE the stamps are less than 2^19 cycles
+apart, so the modular comparison is right.
+
+The deadline signal to ``dn_hin`` has one entry per slot context. Two registers
+hold the slot and deadline of the first waiting RE of each slot, written from
+the second tagging stage, and each raises its entry once the cycle count plus
+``INTAKE_LEAD`` reaches that deadline. The entry stays high until its slot is
+neither context, so the stamp never wraps under it. ``dn_hin`` closes the
+intake when either entry names its slot. While an intake is open its waiting
+REs can leave only as late, so the first waiting RE stays the oldest one.
+
+A sample ``tlast`` inside an RE stores the RE with zero data and
+``EST_MISSING``, which sends it out like an RE with a differing source epoch.
+
 ``dn_eq`` takes the RE beats through a two-entry register slice, so the bank
 acquire decision starts from registers and its ready never reaches the symbol
 buffer's read enable in the same cycle. It has ``NLAYER x EQ_ANT_PER_CYCLE``

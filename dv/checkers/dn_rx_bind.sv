@@ -3,7 +3,9 @@
 bind dn_rx dn_rx_chk #(
     .DEPTH(DEPTH),
     .PTR_W(PTR_W),
-    .CNT_W(CNT_W)
+    .CNT_W(CNT_W),
+    .TS_W(TS_W),
+    .BEATS(BEATS)
 ) u_rx_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -24,5 +26,14 @@ bind dn_rx dn_rx_chk #(
     .wptr(wptr_q),
     .rptr(rptr_q),
     .ram_count(ram_count_q),
-    .held(held_q)
+    .held(held_q),
+    .re_done(re_done),
+    .stage_valid({t1_valid, t2_valid, t3_valid, t4_valid}),
+    .t3_valid(t3_valid),
+    .t3_store(t3_store),
+    .t3_stale(t3_stale),
+    .t3_deadline(t3_deadline),
+    .now(now_q),
+    .uncovered(stat_bus.ev_re_uncovered),
+    .head_valid(head_valid_q)
 );

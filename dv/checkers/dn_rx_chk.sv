@@ -5,7 +5,9 @@ module dn_rx_chk
 #(
     parameter int DEPTH = 3276,
     parameter int PTR_W = 12,
-    parameter int CNT_W = 12
+    parameter int CNT_W = 12,
+    parameter int TS_W = 20,
+    parameter int BEATS = 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -29,8 +31,24 @@ module dn_rx_chk
     input logic [PTR_W-1:0] wptr,
     input logic [PTR_W-1:0] rptr,
     input logic [CNT_W-1:0] ram_count,
-    input logic [CNT_W-1:0] held
+    input logic [CNT_W-1:0] held,
+
+    input logic re_done,
+    input logic [3:0] stage_valid,
+    input logic t3_valid,
+    input logic t3_store,
+    input logic t3_stale,
+    input logic [TS_W-1:0] t3_deadline,
+    input logic [TS_W-1:0] now,
+    input logic uncovered,
+    input logic head_valid
 );
+
+  // An RE past its deadline that is the oldest in the block leaves within this many cycles
+  // of the output being ready. formal/dn_rxbuf proves 5 at one beat per RE, and each further
+  // beat adds a cycle. This checker learns the deadline in the third tagging stage, so it may
+  // start counting later than the proof does.
+  localparam int LEAVE_BOUND = 4 + BEATS;
 
   // Keep the sample input closed in reset
   a_reset_tready :
@@ -123,5 +141,85 @@ module dn_rx_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       re_valid && re_ready && re_last |-> head_seq_q == out_seq_q)
   else $fatal(1, "dn_rx: RE left out of order");
+
+  // Account for every RE: in the tagging stages, consumed as uncovered, stored or left
+  logic [63:0] done_q;
+  logic [63:0] uncovered_q;
+  logic [63:0] left_q;
+  logic [63:0] stored_q;
+  logic leave;
+
+  assign leave = re_valid && re_ready && re_last;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      done_q <= '0;
+      uncovered_q <= '0;
+      left_q <= '0;
+      stored_q <= '0;
+    end else begin
+      done_q <= done_q + 64'(re_done);
+      uncovered_q <= uncovered_q + 64'(uncovered);
+      left_q <= left_q + 64'(leave);
+      stored_q <= stored_q + 64'(wr_en);
+    end
+  end
+
+  a_no_loss :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done_q == stored_q + uncovered_q + 64'($countones(stage_valid)))
+  else $fatal(1, "dn_rx: RE lost or duplicated in tagging");
+
+  a_stored_left :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stored_q - left_q == 64'(ram_count) + 64'(head_valid))
+  else $fatal(1, "dn_rx: stored RE lost or duplicated in the buffer");
+
+  // Follow the deadline of every RE that will be stored, in arrival order, rebuilt from the
+  // stamps on a 64-bit cycle count. An RE of a symbol begun a budget before it is already due.
+  localparam int TRACK = 4096;
+  localparam int TRACK_W = $clog2(TRACK);
+
+  logic [63:0] cycle_q;
+  logic [63:0] due_mem[TRACK];
+  logic [TRACK_W-1:0] due_ptr_q;
+  logic [TRACK_W-1:0] old_ptr_q;
+  logic [TRACK_W:0] tagged_q;
+  logic [TS_W-1:0] due_gap;
+  logic oldest_due;
+  int wait_q;
+
+  assign due_gap = now - t3_deadline;
+  assign oldest_due = (tagged_q != '0) && (cycle_q >= due_mem[old_ptr_q]);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cycle_q <= '0;
+      due_ptr_q <= '0;
+      old_ptr_q <= '0;
+      tagged_q <= '0;
+      wait_q <= 0;
+    end else begin
+      cycle_q <= cycle_q + 1;
+      if (t3_valid && t3_store) begin
+        due_mem[due_ptr_q] <= t3_stale ? cycle_q
+            : cycle_q - 64'(signed'(due_gap));
+        due_ptr_q <= due_ptr_q + 1'b1;
+      end
+      if (leave) begin
+        old_ptr_q <= old_ptr_q + 1'b1;
+      end
+      tagged_q <= tagged_q + (TRACK_W + 1)'(t3_valid && t3_store) - (TRACK_W + 1)'(leave);
+      if (leave || !re_ready || !oldest_due) begin
+        wait_q <= 0;
+      end else begin
+        wait_q <= wait_q + 1;
+      end
+    end
+  end
+
+  a_leave_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) wait_q <= LEAVE_BOUND)
+  else $fatal(1, "dn_rx: RE held past its deadline with the output ready");
 
 endmodule
