@@ -211,6 +211,13 @@ REs can leave only as late, so the first waiting RE stays the oldest one.
 A sample ``tlast`` inside an RE stores the RE with zero data and
 ``EST_MISSING``, which sends it out like an RE with a differing source epoch.
 
+``formal/dn_rxbuf`` checks the buffer at one antenna and one PRB (12 REs of one
+beat) with any slot tags, source epochs, bank states and output stalls. Within
+20 cycles of reset no RE is lost, duplicated or reordered, and the oldest RE,
+once past its deadline, leaves after at most 5 cycles in which the output is
+ready. The bound checker of ``dn_rx`` asserts the same three properties in every
+simulation, with a leave bound of ``4 + BEATS`` cycles.
+
 ``dn_eq`` takes the RE beats through a two-entry register slice, so the bank
 acquire decision starts from registers and its ready never reaches the symbol
 buffer's read enable in the same cycle. It has ``NLAYER x EQ_ANT_PER_CYCLE``
