@@ -4,7 +4,7 @@ bind dn_rx dn_rx_chk #(
     .DEPTH(DEPTH),
     .PTR_W(PTR_W),
     .CNT_W(CNT_W),
-    .TS_W(TS_W),
+    .TS_W (TS_W),
     .BEATS(BEATS)
 ) u_rx_chk (
     .clk(clk),

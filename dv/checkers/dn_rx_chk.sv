@@ -6,7 +6,7 @@ module dn_rx_chk
     parameter int DEPTH = 3276,
     parameter int PTR_W = 12,
     parameter int CNT_W = 12,
-    parameter int TS_W = 20,
+    parameter int TS_W  = 20,
     parameter int BEATS = 2
 ) (
     input logic clk,
@@ -167,7 +167,9 @@ module dn_rx_chk
 
   a_no_loss :
   assert property (@(posedge clk) disable iff (!rst_n)
-      done_q == stored_q + uncovered_q + 64'($countones(stage_valid)))
+      done_q == stored_q + uncovered_q + 64'($countones(
+      stage_valid
+  )))
   else $fatal(1, "dn_rx: RE lost or duplicated in tagging");
 
   a_stored_left :
@@ -202,8 +204,7 @@ module dn_rx_chk
     end else begin
       cycle_q <= cycle_q + 1;
       if (t3_valid && t3_store) begin
-        due_mem[due_ptr_q] <= t3_stale ? cycle_q
-            : cycle_q - 64'(signed'(due_gap));
+        due_mem[due_ptr_q] <= t3_stale ? cycle_q : cycle_q - 64'(signed'(due_gap));
         due_ptr_q <= due_ptr_q + 1'b1;
       end
       if (leave) begin

@@ -149,7 +149,7 @@ module dn_rxbuf_formal
           sym_start_q <= now_q;
         end
         sym_first_q <= smp_last;
-        sym_res_q <= smp_last ? '0 : sym_res_q + 1'b1;
+        sym_res_q   <= smp_last ? '0 : sym_res_q + 1'b1;
       end
       if (leave) begin
         out_seq_q <= out_seq_q + 1'b1;

@@ -472,8 +472,8 @@ module dn_rx_bench
       if (rst_n && stat_bus.ev_re_uncovered) uncovered_seen++;
       if (rst_n && (|deadline_bus.urgent) && urgent_first_cycle < 0) begin
         urgent_first_cycle = cycle;
-        urgent_head_valid = re_bus.valid;
-        urgent_head_slot = re_bus.slot;
+        urgent_head_valid  = re_bus.valid;
+        urgent_head_slot   = re_bus.slot;
         for (int r = 0; r < deadline_bus.SLOTS; r++) begin
           if (deadline_bus.urgent[r]) urgent_slot = deadline_bus.slot[r];
         end
@@ -568,7 +568,7 @@ module dn_rx_bench
     cfg_bus.cur.valid = 1'b0;
     cfg_bus.prev.valid = 1'b0;
     repeat (2) @(negedge clk);
-    cfg_bus.cur = cur;
+    cfg_bus.cur  = cur;
     cfg_bus.prev = prev;
   endtask
 
@@ -712,8 +712,10 @@ module dn_rx_bench
     wait (urgent_first_cycle >= 0);
     t0 = sym_start_cycle;
     check(urgent_first_cycle - t0 == 2000 - 300 + 1, $sformatf(
-          "urgent behind the head after %0d cycles, expected %0d", urgent_first_cycle - t0,
-          2000 - 300 + 1));
+          "urgent behind the head after %0d cycles, expected %0d",
+          urgent_first_cycle - t0,
+          2000 - 300 + 1
+          ));
     check(urgent_slot == 8'd10, $sformatf("urgent for slot %0d, expected 10", urgent_slot));
     check(urgent_head_valid && urgent_head_slot == 8'd9, "head still in slot 9 when urgent");
     ready_pct = 100;
@@ -727,7 +729,7 @@ module dn_rx_bench
     forget_slots();
     @(negedge clk);
     cfg_bus.intake_lead = 16'd3000;
-    urgent_first_cycle = -1;
+    urgent_first_cycle  = -1;
     wait (beat_q.size() == 0);
     @(posedge clk);
     #2;
