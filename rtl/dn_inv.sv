@@ -99,6 +99,7 @@ module dn_inv
       .PB(PB)
   ) u_aring (
       .clk         (clk),
+      .rst_n       (rst_n),
       .wr_en       (aring_bus.wr_en),
       .wr_slot     (aring_bus.wr_slot),
       .wr_entry    (aring_bus.wr_entry),
@@ -106,11 +107,9 @@ module dn_inv
       .commit      (aring_bus.commit),
       .commit_hdr  (aring_bus.hdr),
       .commit_info (aring_bus.info),
-      .rd_en       (issue.valid),
       .rd_slot     (issue.in_slot),
       .rd_blk      (ring_blk),
       .rd_floor    (ring_floor),
-      .meta_rd_en  (pre_done.valid && STEP_LAST[pre_done.step]),
       .meta_rd_slot(pre_done.in_slot),
       .meta_hdr    (meta_hdr),
       .meta_info   (meta_info)

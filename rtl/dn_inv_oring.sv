@@ -51,6 +51,8 @@ module dn_inv_oring
   logic diag_q;
   logic none_q;
 
+  // Read the head slot every cycle, so the macro wrapper keeps no copy of the
+  // lanes. The filter takes the data only in the cycle after its read.
   for (genvar b = 0; b < NB; b++) begin : g_lane
     dn_ram_1r1w #(
         .WIDTH(BLK_W),
@@ -60,7 +62,7 @@ module dn_inv_oring
         .wr_en  (wr_en[b]),
         .wr_addr(wr_slot),
         .wr_data(wr_blk[b]),
-        .rd_en  (rd_en),
+        .rd_en  (1'b1),
         .rd_addr(head_q),
         .rd_data(lane_data[b])
     );
