@@ -40,6 +40,15 @@ module dn_inv_dline #(
     always_ff @(posedge clk) begin
       rd_data <= wr_data;
     end
+  end else if (DELAY <= SPACING) begin : g_hold
+    // The next write comes no sooner than the read, so one register holds the word
+    logic unused_reset;
+    assign unused_reset = rst_n;
+    always_ff @(posedge clk) begin
+      if (wr_en) begin
+        rd_data <= wr_data;
+      end
+    end
   end else begin : g_ram
     logic [COUNT_W-1:0] wr_count_q;
     logic [COUNT_W-1:0] rd_count_q;
