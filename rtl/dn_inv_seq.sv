@@ -40,14 +40,14 @@ module dn_inv_seq
   localparam int II_W = (INV_II > 1) ? $clog2(INV_II) : 1;
   localparam int ALPHA = alpha_of(INV_II);
   localparam int WAIT_W = $clog2(ALPHA + 1);
-  localparam int DESC_W = RSLOT_W + N_W + 2;
+  localparam int DESC_W = N_W + 2;
 
-  if (INV_II != 1 && INV_II != 2 && INV_II != 4 && INV_II != 8) begin : g_ii_check
-    $error("INV_II must be 1, 2, 4 or 8");
+  if (INV_II < 1 || INV_II > 64 || INV_II != 2 ** $clog2(INV_II)) begin : g_ii_check
+    $error("INV_II must be a power of two from 1 to 64");
   end
 
+  // Blocks take consecutive ring slots, so a descriptor needs no start slot
   typedef struct packed {
-    logic [RSLOT_W-1:0] start;
     logic [N_W-1:0] count;
     logic [1:0] psize;
   } block_t;
@@ -61,11 +61,9 @@ module dn_inv_seq
   // Open block being formed from commits
   logic open_valid_q;
   logic close_now_q;
-  logic [RSLOT_W-1:0] open_start_q;
   logic [N_W-1:0] open_count_q;
   logic [1:0] open_psize_q;
   logic [SLOT_W-1:0] open_slot_q;
-  logic [RSLOT_W-1:0] commit_slot_q;
 
   // Commits seen for the newest slot, and a close that still waits for some
   logic [SLOT_W-1:0] cur_slot_q;
@@ -88,6 +86,7 @@ module dn_inv_seq
 
   // Step issue
   state_e state_q;
+  logic [RSLOT_W-1:0] next_start_q;
   logic [RSLOT_W-1:0] blk_start_q;
   logic [N_W-1:0] blk_count_q;
   logic [STEP_W-1:0] step_q;
@@ -130,9 +129,9 @@ module dn_inv_seq
 
   always_comb begin
     block_t fresh;
-    fresh = '{start: commit_slot_q, count: N_W'(1), psize: commit_psize};
+    fresh = '{count: N_W'(1), psize: commit_psize};
     push = 1'b0;
-    push_desc = '{start: open_start_q, count: open_count_q, psize: open_psize_q};
+    push_desc = '{count: open_count_q, psize: open_psize_q};
     open_valid_d = open_valid_q;
     open_d = push_desc;
     open_slot_d = open_slot_q;
@@ -174,17 +173,15 @@ module dn_inv_seq
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       open_valid_q <= 1'b0;
-      close_now_q <= 1'b0;
-      commit_slot_q <= '0;
-      cur_slot_q <= '0;
-      cur_count_q <= '0;
+      close_now_q  <= 1'b0;
+      cur_slot_q   <= '0;
+      cur_count_q  <= '0;
       close_pend_q <= 1'b0;
     end else begin
       open_valid_q <= open_valid_d;
       close_now_q  <= close_now_d;
       if (commit) begin
-        commit_slot_q <= commit_slot_q + 1'b1;
-        cur_slot_q <= commit_slot;
+        cur_slot_q  <= commit_slot;
         cur_count_q <= count_after;
       end
 
@@ -200,7 +197,6 @@ module dn_inv_seq
   end
 
   always_ff @(posedge clk) begin
-    open_start_q <= open_d.start;
     open_count_q <= open_d.count;
     open_psize_q <= open_d.psize;
     open_slot_q  <= open_slot_d;
@@ -252,6 +248,7 @@ module dn_inv_seq
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state_q <= ST_IDLE;
+      next_start_q <= '0;
       out_alloc_q <= '0;
       reserved_q <= '0;
       sub_q <= '0;
@@ -263,7 +260,8 @@ module dn_inv_seq
       case (state_q)
         ST_IDLE: begin
           if (pop) begin
-            blk_start_q <= head.start;
+            blk_start_q <= next_start_q;
+            next_start_q <= next_start_q + RSLOT_W'(head.count);
             blk_count_q <= head.count;
             step_q <= first_step(head.psize);
             out_base_q <= out_alloc_q;
