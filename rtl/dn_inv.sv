@@ -64,7 +64,7 @@ module dn_inv
   dn_blk_t [NB-1:0] out_wblk;
 
   // Result write decodes, registered from the control one cycle ahead
-  logic [NBANK-1:0][3:0] bank_lane_we_q;
+  logic write_valid_q;
   logic [NBANK-1:0][3:0][NWRITE-1:0] bank_pick_q;
   logic [NB-1:0][NWRITE-1:0] out_pick_q;
   logic gran_done_q;
@@ -131,16 +131,25 @@ module dn_inv
       .pre_done  (pre_done)
   );
 
+  // The step table names only banks that exist
+  for (genvar s = 0; s < NSTEP; s++) begin : g_bank_check
+    for (genvar w = 0; w < NWRITE; w++) begin : g_write
+      if (STEP_WRITE[w][s].kind == DEST_BANK && int'(STEP_WRITE[w][s].bank) >= NBANK) begin : g_bad
+        $error("dn_inv: step %0d writes bank %0d", s, STEP_WRITE[w][s].bank);
+      end
+    end
+  end
+
   // Decode the result writes from the step one cycle before the results, so
   // that the step register does not drive the wide write selects directly
   /* verilator lint_off UNUSEDSIGNAL */
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      bank_lane_we_q <= '0;
+      write_valid_q <= 1'b0;
       out_pick_q <= '0;
       gran_done_q <= 1'b0;
     end else begin
-      bank_lane_we_q <= '0;
+      write_valid_q <= pre_done.valid;
       out_pick_q <= '0;
       for (int w = 0; w < NWRITE; w++) begin
         dn_write_t wr;
@@ -149,9 +158,6 @@ module dn_inv
         wr = STEP_WRITE[w][pre_done.step];
         r  = int'(wr.blk[3:2]);
         c  = int'(wr.blk[1:0]);
-        if (pre_done.valid && wr.kind == DEST_BANK && int'(wr.bank) < NBANK) begin
-          bank_lane_we_q[wr.bank][{wr.blk[2], wr.blk[0]}] <= 1'b1;
-        end
         if (pre_done.valid && wr.kind == DEST_OUT && r <= c && c < PB) begin
           out_pick_q[upper_index(PB, r, c)][w] <= 1'b1;
         end
@@ -161,14 +167,7 @@ module dn_inv
   end
 
   always_ff @(posedge clk) begin
-    bank_pick_q <= '0;
-    for (int w = 0; w < NWRITE; w++) begin
-      dn_write_t wr;
-      wr = STEP_WRITE[w][pre_done.step];
-      if (wr.kind == DEST_BANK && int'(wr.bank) < NBANK) begin
-        bank_pick_q[wr.bank][{wr.blk[2], wr.blk[0]}][w] <= 1'b1;
-      end
-    end
+    bank_pick_q <= STEP_BANK_PICK[pre_done.step];
     first_q <= (pre_done.step == STEP_P2) || (pre_done.step == STEP_P4) ||
         (pre_done.step == STEP_P8);
   end
@@ -177,10 +176,12 @@ module dn_inv
   // Read banks at issue, write them with the results
   always_comb begin
     bank_rd = issue.valid ? STEP_BANK_RD[issue.step] : '0;
-    bank_lane_we = bank_lane_we_q;
     bank_wdata = '0;
     for (int b = 0; b < NBANK; b++) begin
-      bank_we[b] = bank_lane_we_q[b] != '0;
+      for (int l = 0; l < 4; l++) begin
+        bank_lane_we[b][l] = write_valid_q && bank_pick_q[b][l] != '0;
+      end
+      bank_we[b] = bank_lane_we[b] != '0;
       for (int l = 0; l < 4; l++) begin
         for (int w = 0; w < NWRITE; w++) begin
           if (bank_pick_q[b][l][w]) begin

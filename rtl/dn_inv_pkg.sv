@@ -688,10 +688,29 @@ package dn_inv_pkg;
     return tab;
   endfunction
 
+  // Write slots that feed each bank lane, by step
+  function automatic logic [NSTEP-1:0][NBANK-1:0][3:0][NWRITE-1:0] bank_pick_rom();
+    logic [NSTEP-1:0][NBANK-1:0][3:0][NWRITE-1:0] rom;
+    rom = '0;
+    for (int s = 0; s < NSTEP; s++) begin
+      dn_step_t entry;
+      entry = step_entry(STEP_W'(s));
+      for (int w = 0; w < NWRITE; w++) begin
+        dn_write_t wr;
+        wr = entry.write[w];
+        if (wr.kind == DEST_BANK) begin
+          rom[s][wr.bank][{wr.blk[2], wr.blk[0]}][w] = 1'b1;
+        end
+      end
+    end
+    return rom;
+  endfunction
+
   /* verilator lint_on UNUSEDSIGNAL */
 
   localparam logic [NSTEP-1:0] STEP_LAST = last_rom();
   localparam logic [NSTEP-1:0][NBANK-1:0] STEP_BANK_RD = bank_read_rom();
   localparam dn_write_t [NWRITE-1:0][NSTEP-1:0] STEP_WRITE = write_table();
+  localparam logic [NSTEP-1:0][NBANK-1:0][3:0][NWRITE-1:0] STEP_BANK_PICK = bank_pick_rom();
 
 endpackage
