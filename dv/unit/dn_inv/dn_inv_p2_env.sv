@@ -63,7 +63,7 @@ module dn_inv_p2_env #(
   dn_close_if close_bus ();
 
   dn_inv #(
-      .NLAYER(8),
+      .NLAYER(NLAYER),
       .INV_II(II)
   ) u_dut (
       .clk      (clk),

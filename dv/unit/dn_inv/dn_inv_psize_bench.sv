@@ -1,6 +1,7 @@
 // Inverter programs of every size against the model
 
 module dn_inv_psize_bench #(
+    parameter int NLAYER = 8,
     parameter int INV_II = 1
 );
   import dn_pkg::*;
@@ -30,7 +31,9 @@ module dn_inv_psize_bench #(
   localparam real TOLERANCE = 1.0e-5;
   localparam int SWITCH_BOUND = INV_II + 1;
   localparam int ALPHA = alpha_of(INV_II);
-  localparam string NAME = $sformatf("dn_inv_psize II=%0d", INV_II);
+  localparam string NAME = $sformatf("dn_inv_psize NLAYER=%0d II=%0d", NLAYER, INV_II);
+  localparam int NPROG = (NLAYER <= 2) ? 1 : ((NLAYER <= 4) ? 2 : 3);
+  localparam int LAYERS_RESET = (NLAYER < 7) ? NLAYER : 7;
 
   typedef struct {
     int layers;
@@ -61,7 +64,7 @@ module dn_inv_psize_bench #(
   dn_close_if close_bus ();
 
   dn_inv #(
-      .NLAYER(8),
+      .NLAYER(NLAYER),
       .INV_II(INV_II)
   ) u_dut (
       .clk      (clk),
@@ -405,12 +408,12 @@ module dn_inv_psize_bench #(
     iring.rd_en = 1'b0;
     iring.rd_blk = '0;
     iring.rel = 1'b0;
-    void'($urandom(32'd4488 + 32'(INV_II)));
+    void'($urandom(32'd4488 + 32'(INV_II) + 32'(NLAYER == 8 ? 0 : NLAYER)));
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     repeat (3) @(posedge clk);
 
-    for (int layers = 3; layers <= 8; layers++) begin
+    for (int layers = 3; layers <= NLAYER; layers++) begin
       int n;
       n = (layers % 2 == 0) ? 5 : 1;
       $display("%s: %0d layers, block of %0d granules", NAME, layers, n);
@@ -423,8 +426,8 @@ module dn_inv_psize_bench #(
       $display("%s: worst residual so far %e, %0d blocks bit-exact", NAME, worst, exact_blocks);
     end
 
-    // Program switches: a long P = 8 block, then short blocks of every order
-    // committed while it runs, so each of them is formed before its turn
+    // Program switches: a long block of the largest program, then short blocks
+    // of every order committed while it runs, so each is formed before its turn
     $display("%s: program switches, 4 rounds of 9 blocks", NAME);
     slow_filter  = 1'b0;
     switch_phase = 1'b1;
@@ -436,10 +439,10 @@ module dn_inv_psize_bench #(
       order = '{2, 3, 1, 6, 4, 7, 8, 5};
       total = 0;
       for (int round = 0; round < 4; round++) begin
-        layers_of[round][0] = 8;
+        layers_of[round][0] = NLAYER;
         size_of[round][0] = 4;
         for (int k = 1; k < 9; k++) begin
-          layers_of[round][k] = order[(k - 1 + 3 * round) % 8];
+          layers_of[round][k] = 1 + (order[(k-1+3*round)%8] - 1) % NLAYER;
           size_of[round][k] = 1 + int'($urandom % 3);
         end
         for (int k = 0; k < 9; k++) begin
@@ -463,8 +466,8 @@ module dn_inv_psize_bench #(
     end
     $display("%s: %0d block changes checked, worst %0d cycles between result writes, bound %0d",
              NAME, switch_checked, switch_worst, SWITCH_BOUND);
-    for (int a = 1; a <= 3; a++) begin
-      for (int b = 1; b <= 3; b++) begin
+    for (int a = 1; a <= NPROG; a++) begin
+      for (int b = 1; b <= NPROG; b++) begin
         check(a == b || switch_pairs[a][b], $sformatf("no checked change from P%0d to P%0d",
                                                       2 << (a - 1), 2 << (b - 1)));
       end
@@ -478,10 +481,10 @@ module dn_inv_psize_bench #(
     fork
       begin
         int layers;
-        layers = 8;
+        layers = NLAYER;
         for (int g = 0; g < 120; g++) begin
           if ($urandom % 12 == 0) begin
-            layers = 1 + int'($urandom % 8);
+            layers = 1 + int'($urandom % NLAYER);
           end
           send(2, g, layers, g == 119, layers >= 3 && $urandom % 8 == 0);
         end
@@ -496,7 +499,7 @@ module dn_inv_psize_bench #(
     // Reset in mid-traffic, then a granule written in the first cycle after it
     $display("%s: reset with a block of 12 granules in flight", NAME);
     for (int g = 0; g < 12; g++) begin
-      send(3, g, 8, g == 11, 1'b0);
+      send(3, g, NLAYER, g == 11, 1'b0);
     end
     repeat (300) @(posedge clk);
     rst_n <= 1'b0;
@@ -508,7 +511,7 @@ module dn_inv_psize_bench #(
     releases = 0;
     rst_n <= 1'b1;
     send(4, 0, 2, 1'b1, 1'b0);
-    send(4, 1, 7, 1'b1, 1'b0);
+    send(4, 1, LAYERS_RESET, 1'b1, 1'b0);
     receive();
     receive();
     repeat (10) @(posedge clk);

@@ -1,8 +1,8 @@
-// Inverter P = 2 program through the rings, at INV_II 1, 2 and 8
+// Inverter P = 2 program through the rings, at INV_II 1, 2, 8 and 64
 
 module tb_dn_inv_p2;
 
-  localparam int NENV = 4;
+  localparam int NENV = 5;
   localparam int WATCHDOG = 400000;
 
   logic clk;
@@ -31,8 +31,8 @@ module tb_dn_inv_p2;
 
   for (genvar m = 0; m < NENV; m++) begin : g_env
     dn_inv_p2_env #(
-        .II    ((m == 1) ? 2 : ((m == 3) ? 8 : 1)),
-        .NLAYER((m == 2) ? 2 : ((m == 3) ? 4 : 8))
+        .II    ((m == 1) ? 2 : ((m == 3) ? 8 : ((m == 4) ? 64 : 1))),
+        .NLAYER((m == 2) ? 2 : ((m >= 3) ? 4 : 8))
     ) u_env (
         .clk   (clk),
         .rst_n (rst_n),
@@ -48,11 +48,11 @@ module tb_dn_inv_p2;
     int p;
     int f;
     @(posedge rst_n);
-    while (!(env_done[0] && env_done[1] && env_done[2] && env_done[3])) begin
+    while (!env_done.and()) begin
       @(posedge clk);
     end
-    p = passed[0] + passed[1] + passed[2] + passed[3];
-    f = failed[0] + failed[1] + failed[2] + failed[3];
+    p = passed.sum();
+    f = failed.sum();
     $display("%0d passed, %0d failed", p, f);
     if (f != 0) begin
       $fatal(1, "tb_dn_inv_p2 failed");
