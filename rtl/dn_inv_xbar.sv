@@ -34,6 +34,8 @@ module dn_inv_xbar
   localparam int NCAND = NB + 4 * NBANK;
   localparam int ALPHA = alpha_of(INV_II);
   localparam int SIDE_W = GSLOT_W + 2 * RSLOT_W + 1;
+  localparam int PH_W = (INV_II > 1) ? $clog2(INV_II) : 1;
+  localparam int NWIN = ALPHA / INV_II + 2;
   localparam dn_blk_t ZERO_BLK = '{exp: BEXP_MIN, ent: '0};
 
   // Steps a build of PB block rows can run. Paths used only by larger programs
@@ -141,10 +143,22 @@ module dn_inv_xbar
     return operand_groups(u, 0) != '0;
   endfunction
 
-  logic [ALPHA:1] valid_q;
-  logic [ALPHA:1][STEP_W-1:0] step_q;
+  logic [PH_W-1:0] phase_q;
+  logic win_end;
+  logic [NWIN-1:0] win_valid_q;
+  logic [NWIN-1:0][PH_W-1:0] win_phase_q;
+  logic [NWIN-1:0][STEP_W-1:0] win_step_q;
+  logic [NWIN-1:0][SIDE_W-1:0] win_side_q;
+  logic [SIDE_W-1:0] side_now;
+  logic [SIDE_W-1:0] side_at;
   logic [ALPHA:0] valid_at;
   logic [ALPHA:0][STEP_W-1:0] step_at;
+  logic pre_valid_q;
+  logic [STEP_W-1:0] pre_step_q;
+  logic done_valid_q;
+  logic [STEP_W-1:0] done_step_q;
+  logic flag_a;
+  logic flag_b;
   logic [SIDE_W-1:0] side_pre;
   logic [SIDE_W-1:0] side_q;
   dn_blk_t fetch_blk[NFETCH];
@@ -153,43 +167,91 @@ module dn_inv_xbar
   dn_blk_t unit_out[NUNIT];
   logic [NUNIT-1:0] unit_out_valid;
   logic [1:0] inv_flag;
-  logic [ALPHA:unit_done(U_INV_A, INV_II)+1] flag_a_q;
-  logic [ALPHA:unit_done(U_INV_B, INV_II)+1] flag_b_q;
 
-  // Carry valid and step number down the datapath
+  // Record each issue with its phase in a window of INV_II cycles. Issues come
+  // at least INV_II cycles apart, so a window holds at most one, and a shift
+  // per window carries the issues down the datapath. At INV_II = 1 this is a
+  // plain shift register of valid bits, step numbers and slot fields.
+  assign win_end  = phase_q == PH_W'(INV_II - 1);
+  assign side_now = {issue.gidx, issue.in_slot, issue.out_slot, issue.step_last};
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      valid_q <= '0;
+      phase_q <= '0;
+      win_valid_q <= '0;
     end else begin
-      valid_q <= {valid_q[ALPHA-1:1], issue.valid};
+      phase_q <= win_end ? '0 : phase_q + 1'b1;
+      if (win_end) begin
+        win_valid_q <= {win_valid_q[NWIN-2:1], win_valid_q[0] || issue.valid, 1'b0};
+      end else if (issue.valid) begin
+        win_valid_q[0] <= 1'b1;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    step_q <= {step_q[ALPHA-1:1], issue.step};
+    if (win_end) begin
+      win_phase_q[NWIN-1:2] <= win_phase_q[NWIN-2:1];
+      win_step_q[NWIN-1:2] <= win_step_q[NWIN-2:1];
+      win_side_q[NWIN-1:2] <= win_side_q[NWIN-2:1];
+      win_phase_q[1] <= issue.valid ? phase_q : win_phase_q[0];
+      win_step_q[1] <= issue.valid ? issue.step : win_step_q[0];
+      win_side_q[1] <= issue.valid ? side_now : win_side_q[0];
+    end else if (issue.valid) begin
+      win_phase_q[0] <= phase_q;
+      win_step_q[0]  <= issue.step;
+      win_side_q[0]  <= side_now;
+    end
+  end
+
+  // Find the issue of k cycles ago in the window that holds it
+  assign valid_at[0] = issue.valid;
+  assign step_at[0]  = issue.step;
+
+  for (genvar k = 1; k <= ALPHA; k++) begin : g_tap
+    localparam int WIN = k / INV_II;
+    localparam int BACK = k % INV_II;
+
+    if (BACK == 0) begin : g_aligned
+      assign valid_at[k] = win_valid_q[WIN] && (INV_II == 1 || win_phase_q[WIN] == phase_q);
+      assign step_at[k]  = win_step_q[WIN];
+    end else begin : g_split
+      logic [PH_W-1:0] then_phase;
+      logic earlier;
+      assign then_phase = phase_q - PH_W'(BACK);
+      assign earlier = phase_q < PH_W'(BACK);
+      assign valid_at[k] = earlier ? win_valid_q[WIN+1] && win_phase_q[WIN+1] == then_phase
+          : win_valid_q[WIN] && win_phase_q[WIN] == then_phase;
+      assign step_at[k] = earlier ? win_step_q[WIN+1] : win_step_q[WIN];
+    end
+  end
+
+  // Take the slot fields at the write, which alone reads them
+  if ((ALPHA - 2) % INV_II == 0) begin : g_side_aligned
+    assign side_at = win_side_q[(ALPHA-2)/INV_II];
+  end else begin : g_side_split
+    assign side_at = (phase_q < PH_W'((ALPHA - 2) % INV_II)) ? win_side_q[(ALPHA-2)/INV_II+1]
+        : win_side_q[(ALPHA-2)/INV_II];
   end
 
   // Every step decode below is registered from the stage before its use, so
-  // the step registers drive only table lookups and never a wide select or a
+  // the step taps drive only table lookups and never a wide select or a
   // delay-line write enable directly.
-  assign valid_at = {valid_q, issue.valid};
-  assign step_at  = {step_q, issue.step};
-
-  // Delay the slot fields to the write, which alone reads them
-  dn_inv_dline #(
-      .WIDTH  (SIDE_W),
-      .DELAY  (ALPHA - 1),
-      .SPACING(INV_II)
-  ) u_side (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .wr_en  (issue.valid),
-      .wr_data({issue.gidx, issue.in_slot, issue.out_slot, issue.step_last}),
-      .rd_data(side_pre)
-  );
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pre_valid_q  <= 1'b0;
+      done_valid_q <= 1'b0;
+    end else begin
+      pre_valid_q  <= valid_at[ALPHA-2];
+      done_valid_q <= pre_valid_q;
+    end
+  end
 
   always_ff @(posedge clk) begin
-    side_q <= side_pre;
+    pre_step_q  <= step_at[ALPHA-2];
+    done_step_q <= pre_step_q;
+    side_pre    <= side_at;
+    side_q      <= side_pre;
   end
 
   // Select the fetched operands of each slot
@@ -423,6 +485,16 @@ module dn_inv_xbar
 
   // Delay the floor to the second inverter
   if (unit_used(U_INV_B)) begin : g_floor_b
+    logic floor_wr_q;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        floor_wr_q <= 1'b0;
+      end else begin
+        floor_wr_q <= valid_at[FETCH_LAT-1];
+      end
+    end
+
     dn_inv_dline #(
         .WIDTH  (FLOOR_W),
         .DELAY  (unit_start(U_INV_B, INV_II) - FETCH_LAT),
@@ -430,7 +502,7 @@ module dn_inv_xbar
     ) u_floor (
         .clk    (clk),
         .rst_n  (rst_n),
-        .wr_en  (valid_q[FETCH_LAT]),
+        .wr_en  (floor_wr_q),
         .wr_data(floor_a_q),
         .rd_data(floor_b)
     );
@@ -439,13 +511,39 @@ module dn_inv_xbar
   end
 
   // Carry the near-singular flags of both inverters to the write
-  always_ff @(posedge clk) begin
-    flag_a_q <= {
-      flag_a_q[ALPHA-1:unit_done(U_INV_A, INV_II)+1], inv_flag[0] && unit_out_valid[U_INV_A]
-    };
-    flag_b_q <= {
-      flag_b_q[ALPHA-1:unit_done(U_INV_B, INV_II)+1], inv_flag[1] && unit_out_valid[U_INV_B]
-    };
+  for (genvar f = 0; f < 2; f++) begin : g_flag
+    localparam int U = (f == 0) ? U_INV_A : U_INV_B;
+    localparam int TF = unit_done(U, INV_II);
+    logic flag_in;
+    logic flag_out;
+    assign flag_in = inv_flag[f] && unit_out_valid[U];
+
+    if (INV_II == 1) begin : g_shift
+      logic [ALPHA:TF+1] flag_q;
+      always_ff @(posedge clk) begin
+        flag_q <= {flag_q[ALPHA-1:TF+1], flag_in};
+      end
+      assign flag_out = flag_q[ALPHA];
+    end else begin : g_line
+      // Write a word for every granule, so that a step without this unit reads zero
+      dn_inv_dline #(
+          .WIDTH  (1),
+          .DELAY  (ALPHA - TF),
+          .SPACING(INV_II)
+      ) u_flag (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .wr_en  (valid_at[TF]),
+          .wr_data(flag_in),
+          .rd_data(flag_out)
+      );
+    end
+
+    if (f == 0) begin : g_a
+      assign flag_a = flag_out;
+    end else begin : g_b
+      assign flag_b = flag_out;
+    end
   end
 
   // Delay the results each write slot can take
@@ -515,21 +613,21 @@ module dn_inv_xbar
   end
 
   assign done = '{
-          valid: valid_q[ALPHA],
-          step: step_q[ALPHA],
+          valid: done_valid_q,
+          step: done_step_q,
           gidx: side_q[SIDE_W-1-:GSLOT_W],
           in_slot: side_q[2*RSLOT_W:RSLOT_W+1],
           out_slot: side_q[RSLOT_W:1],
           step_last: side_q[0]
       };
   assign pre_done = '{
-          valid: valid_q[ALPHA-1],
-          step: step_q[ALPHA-1],
+          valid: pre_valid_q,
+          step: pre_step_q,
           gidx: side_pre[SIDE_W-1-:GSLOT_W],
           in_slot: side_pre[2*RSLOT_W:RSLOT_W+1],
           out_slot: side_pre[RSLOT_W:1],
           step_last: side_pre[0]
       };
-  assign done_flag = flag_a_q[ALPHA] || flag_b_q[ALPHA];
+  assign done_flag = flag_a || flag_b;
 
 endmodule
