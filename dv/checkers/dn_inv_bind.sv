@@ -5,6 +5,7 @@ bind dn_inv dn_inv_chk #(
 ) u_dn_inv_chk (
     .clk         (clk),
     .rst_n       (rst_n),
+    .issue_valid (issue.valid),
     .step_start  (step_start),
     .step_count  (step_count),
     .step_end    (step_end),

@@ -10,6 +10,7 @@ module dn_inv_chk
     input logic rst_n,
 
     // Step timing
+    input logic             issue_valid,
     input logic             step_start,
     input logic [GSLOT_W:0] step_count,
     input logic             step_end,
@@ -35,6 +36,7 @@ module dn_inv_chk
   localparam int MAX_OPEN = ALPHA + 2;
 
   int cycle;
+  int last_issue;
   int due[$];
   int ring_fill;
   logic [RSLOT_W-1:0] next_slot;
@@ -68,6 +70,18 @@ module dn_inv_chk
       end
       assert (due.size() <= MAX_OPEN)
       else $error("dn_inv_chk: %0d steps in flight", due.size());
+    end
+  end
+
+  // Issues come at least INV_II cycles apart, which the delay lines and the
+  // issue windows of the interconnect rely on
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_issue <= -INV_II;
+    end else if (issue_valid) begin
+      last_issue <= cycle;
+      assert (cycle - last_issue >= INV_II)
+      else $error("dn_inv_chk: issue %0d cycles after the one before", cycle - last_issue);
     end
   end
 
