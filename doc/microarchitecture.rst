@@ -74,9 +74,23 @@ fixed depth of the unit chain. The step table, the interconnect and the
 feedback banks serve the P = 2, 4 and 8 programs, and only P = 2 runs through
 the filter in this release. A build carries only the programs its ``NLAYER``
 can need. Each operand that a step takes from the rings, the feedback banks or
-an earlier unit reaches its unit through a fixed-length circular delay line in
-RAM, so only valid bits and the step number travel through flops. Inverses go
-to an output ring of 64 granules.
+an earlier unit reaches its unit through a fixed-length delay line, so only
+valid bits and the step number travel through flops. They move once per
+window of ``INV_II`` cycles, each with the phase of its issue in the window,
+because issues are at least ``INV_II`` cycles apart and a window holds at most
+one. A stage of the datapath finds its granule by window and phase, so the
+control of a datapath of alpha cycles takes about alpha / ``INV_II`` words of
+flops. Inverses go to an output ring of 64 granules.
+
+The input ring keeps one row per granule slot. The inverter gathers the
+entries of a granule in a staging register as ``dn_gram`` writes them, one
+granule at a time, and writes the whole row, with the determinant floor, in
+the cycle after the commit. The row is read in one cycle at issue. Both rings
+stay 64 granules deep at every size, because ``dn_gram`` and ``dn_seq`` count
+the input ring at that depth and the output ring is then never the tighter of
+the two. Their rows are far wider than 64 bits, so they always map to
+register-file macros. Both rings are read in every cycle, because the fetch
+and the filter take read data only in the cycle after the read.
 
 Every 24-bit multiply in MUL2 and INV2 is split into two partial products
 against the halves of its second factor, which are added in the next stage.
@@ -114,12 +128,16 @@ two fetch cycles plus the latencies of the eight units in chain order, and
      - 16
 
 Because granules enter the datapath at most once every ``INV_II`` cycles, a
-delay line of ``d`` cycles keeps one word per ``INV_II`` cycles of delay
-(``(d + 2 INV_II - 2) / INV_II`` words in integer division, rounded up to a
-power of two). Each delay line keeps its own read and write address counters,
-and the interconnect decodes every operand select, result select and write
-enable from the step number one stage before it is used. No shared counter or
-step register therefore drives a wide select or a delay-line address directly.
+delay line of ``d`` cycles keeps one word per ``INV_II`` cycles of delay. A
+line of at most ``INV_II`` cycles is a single register that loads on its write
+enable. A longer line is a circular RAM of ``(d + 2 INV_II - 2) / INV_II``
+words in integer division, rounded up to a power of two, with its own read and
+write address counters. A RAM line that would fit under the 4,096-bit flop
+limit of the layout flow but is wider than 128 bits gets 32 words, so that it
+maps to register-file macros. The interconnect decodes every operand select,
+result select and write enable from the step number one stage before it is
+used. No shared counter or step register therefore drives a wide select or a
+delay-line address directly.
 
 A new block starts as soon as the block before it has issued its last granule,
 whatever the two programs are. When the next block is already formed and the
