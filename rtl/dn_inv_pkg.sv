@@ -46,23 +46,63 @@ package dn_inv_pkg;
   localparam int MUL2_LAT = 9;
   localparam int ADD2_LAT = 9;
 
-  // At INV_II = k a unit takes k cycles to work through the entries of one
-  // granule, and each extra cycle adds one to its latency. INV2 has three
-  // determinant products and four adjugate products to spread.
+  // From INV_II = SERIAL_II on, each unit runs a single multiplier or a
+  // single alignment lane over the whole granule and normalizes one
+  // component per cycle. These are its latencies there.
+  localparam int SERIAL_II = 64;
+  localparam int INV2_SERIAL_LAT = 32;
+  localparam int MUL2_SERIAL_LAT = 78;
+  localparam int ADD2_SERIAL_LAT = 40;
+
+  // Below SERIAL_II a unit at INV_II = k takes k cycles to work through the
+  // entries of one granule, and each extra cycle adds one to its latency.
+  // INV2 has three determinant products and four adjugate products to spread.
   function automatic int serial_phases(int inv_ii, int entries);
     return (inv_ii < entries) ? inv_ii : entries;
   endfunction
 
   function automatic int inv2_lat(int inv_ii);
+    if (inv_ii >= SERIAL_II) begin
+      return INV2_SERIAL_LAT;
+    end
     return INV2_LAT + serial_phases(inv_ii, 3) + serial_phases(inv_ii, 4) - 2;
   endfunction
 
   function automatic int mul2_lat(int inv_ii);
+    if (inv_ii >= SERIAL_II) begin
+      return MUL2_SERIAL_LAT;
+    end
     return MUL2_LAT + serial_phases(inv_ii, 8) - 1;
   endfunction
 
   function automatic int add2_lat(int inv_ii);
+    if (inv_ii >= SERIAL_II) begin
+      return ADD2_SERIAL_LAT;
+    end
     return ADD2_LAT + serial_phases(inv_ii, 8) - 1;
+  endfunction
+
+  // Floor mantissa rhaz(F, E), limited to [1, full scale]
+  function automatic logic [MANT_W-1:0] floor_mant(input logic [FLOOR_W-1:0] f,
+                                                   input logic signed [BEXP_W-1:0] e);
+    logic [2*MANT_W-1:0] m;
+    logic [2*MANT_W-1:0] t;
+    if (e > 0) begin
+      if (e > 10'sd26) begin
+        m = '0;
+      end else begin
+        t = (2 * MANT_W)'(f >> (e - 1));
+        m = (t + 1'b1) >> 1;
+      end
+    end else if (e < -10'sd24) begin
+      m = (f != '0) ? {(2 * MANT_W) {1'b1}} : '0;
+    end else begin
+      m = (2 * MANT_W)'(f) << (-e);
+    end
+    if (m == '0) begin
+      return MANT_W'(1);
+    end
+    return (m > (2 * MANT_W)'(MANT_FS)) ? MANT_FS : m[MANT_W-1:0];
   endfunction
 
   // Datapath slots in chain order

@@ -28,6 +28,10 @@ rtl/dn_hin.sv
 rtl/dn_gram_norm.sv
 rtl/dn_gram.sv
 rtl/dn_inv_bnorm.sv
+rtl/dn_inv_snorm.sv
+rtl/dn_inv2_serial.sv
+rtl/dn_mul2_serial.sv
+rtl/dn_add2_serial.sv
 rtl/dn_inv2.sv
 rtl/dn_mul2.sv
 rtl/dn_add2.sv

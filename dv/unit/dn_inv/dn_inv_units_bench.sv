@@ -50,7 +50,7 @@ module dn_inv_units_bench #(
 
   localparam int NRAND = 4000;
   localparam string NAME = $sformatf("dn_inv_units II=%0d", INV_II);
-  localparam int WATCHDOG = 400000;
+  localparam int WATCHDOG = 400000 * ((INV_II + 31) / 32);
   localparam int FS = 2 ** 23 - 1;
 
   typedef struct {
@@ -66,6 +66,7 @@ module dn_inv_units_bench #(
     dn_blk_t blk;
     logic flag;
     int raw_exp;
+    int due;
     string name;
   } expect_t;
 
@@ -75,6 +76,7 @@ module dn_inv_units_bench #(
   int out_of_range;
   int floor_checked;
   int floor_exp[$];
+  int late;
 
   vec_t inv_vec[$];
   vec_t mul_vec[$];
@@ -418,7 +420,7 @@ module dn_inv_units_bench #(
     return x;
   endfunction
 
-  function automatic expect_t expect_mul(vec_t v);
+  function automatic expect_t expect_mul(vec_t v, int due);
     expect_t x;
     int a[8], b[8], z[8], ze;
     to_array(v.x, a);
@@ -426,11 +428,12 @@ module dn_inv_units_bench #(
     dn_c_mul2(a, int'(v.x.exp), int'(v.op[0]), b, int'(v.y.exp), int'(v.op[1]), z, ze);
     x.blk  = from_array(z, ze);
     x.flag = 1'b0;
+    x.due  = due;
     x.name = v.name;
     return x;
   endfunction
 
-  function automatic expect_t expect_add(vec_t v);
+  function automatic expect_t expect_add(vec_t v, int due);
     expect_t x;
     int a[8], b[8], c[8], z[8], ze;
     to_array(v.x, a);
@@ -440,12 +443,21 @@ module dn_inv_units_bench #(
               int'(v.w.exp), sign_of(v.op[2]), z, ze);
     x.blk  = from_array(z, ze);
     x.flag = 1'b0;
+    x.due  = due;
     x.name = v.name;
     return x;
   endfunction
 
+  // Every result must come exactly the unit latency after its input
   function automatic void check(string unit, expect_t x, dn_blk_t got, logic got_flag);
-    if (got === x.blk && got_flag === x.flag) begin
+    if (cycle != x.due) begin
+      late++;
+      if (late <= 20) begin
+        $display("FAIL %s %s (%s): result in cycle %0d, expected in cycle %0d", NAME, unit, x.name,
+                 cycle, x.due);
+      end
+    end
+    if (got === x.blk && got_flag === x.flag && cycle == x.due) begin
       passed++;
     end else begin
       failed++;
@@ -466,6 +478,7 @@ module dn_inv_units_bench #(
     passed = 0;
     failed = 0;
     out_of_range = 0;
+    late = 0;
     floor_checked = 0;
     void'($urandom(32'd20260611));
     build_vectors();
@@ -492,6 +505,7 @@ module dn_inv_units_bench #(
         if (!in_range) begin
           out_of_range++;
         end
+        x.due = cycle + inv2_lat(INV_II) + 1;
         inv_exp.push_back(x);
         floor_exp.push_back(spec_floor(inv_vec[i].floor_reg, int'(inv_vec[i].x.exp)));
       end
@@ -501,7 +515,7 @@ module dn_inv_units_bench #(
         mul_in_y   <= mul_vec[i].y;
         mul_in_opx <= mul_vec[i].op[0];
         mul_in_opy <= mul_vec[i].op[1];
-        mul_exp.push_back(expect_mul(mul_vec[i]));
+        mul_exp.push_back(expect_mul(mul_vec[i], cycle + mul2_lat(INV_II) + 1));
       end
       add_in_valid <= (i < n_add);
       if (i < n_add) begin
@@ -511,7 +525,7 @@ module dn_inv_units_bench #(
         add_in_sx <= add_vec[i].op[0];
         add_in_sy <= add_vec[i].op[1];
         add_in_sw <= add_vec[i].op[2];
-        add_exp.push_back(expect_add(add_vec[i]));
+        add_exp.push_back(expect_add(add_vec[i], cycle + add2_lat(INV_II) + 1));
       end
       if (i % 1000 == 0) begin
         $display("%s: issued %0d, %0d passed, %0d failed so far", NAME, i, passed, failed);
@@ -553,6 +567,7 @@ module dn_inv_units_bench #(
       failed++;
       $display("FAIL %s: %0d of %0d floor mantissas checked", NAME, floor_checked, n_inv);
     end
+    $display("%s: %0d results off their latency", NAME, late);
     $display("%s: %0d passed, %0d failed", NAME, passed, failed);
     done = 1'b1;
   end
@@ -585,9 +600,17 @@ module dn_inv_units_bench #(
     end
   endfunction
 
-  always @(posedge clk) begin
-    if (rst_n && u_inv2.valid_q[1]) begin
-      check_floor(int'(u_inv2.fm1_q));
+  if (INV_II >= SERIAL_II) begin : g_floor_single
+    always @(posedge clk) begin
+      if (rst_n && u_inv2.g_single.u_serial.valid1_q) begin
+        check_floor(int'(u_inv2.g_single.u_serial.fm1_q));
+      end
+    end
+  end else begin : g_floor_lanes
+    always @(posedge clk) begin
+      if (rst_n && u_inv2.g_lanes.valid_q[1]) begin
+        check_floor(int'(u_inv2.g_lanes.fm1_q));
+      end
     end
   end
 

@@ -1,8 +1,9 @@
-// Inverter units at INV_II 1, 2, 4 and 8
+// Inverter units at INV_II 1, 2, 4, 8 and 64
 
 module tb_dn_inv_units;
 
-  localparam int NBENCH = 4;
+  localparam int NBENCH = 5;
+  localparam int II[NBENCH] = '{1, 2, 4, 8, 64};
 
   int passed[NBENCH];
   int failed[NBENCH];
@@ -10,7 +11,7 @@ module tb_dn_inv_units;
 
   for (genvar m = 0; m < NBENCH; m++) begin : g_bench
     dn_inv_units_bench #(
-        .INV_II(1 << m)
+        .INV_II(II[m])
     ) u_bench (
         .passed(passed[m]),
         .failed(failed[m]),
@@ -22,7 +23,7 @@ module tb_dn_inv_units;
   initial begin
     int p;
     int f;
-    wait (done[0] && done[1] && done[2] && done[3]);
+    wait (done[0] && done[1] && done[2] && done[3] && done[4]);
     p = 0;
     f = 0;
     for (int m = 0; m < NBENCH; m++) begin

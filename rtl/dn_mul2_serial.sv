@@ -1,0 +1,194 @@
+// 2x2 complex block multiplier on one partial-product multiplier
+
+module dn_mul2_serial
+  import dn_pkg::*;
+  import dn_inv_pkg::*;
+(
+    input  logic          clk,
+    input  logic          rst_n,
+    input  logic          in_valid,
+    input  dn_blk_t       in_x,
+    input  logic    [1:0] in_opx,
+    input  dn_blk_t       in_y,
+    input  logic    [1:0] in_opy,
+    output logic          out_valid,
+    output dn_blk_t       out_blk
+);
+
+  localparam int HALF_W = MANT_W / 2;
+  localparam int B_W = HALF_W + 1;
+  localparam int PP_W = MANT_W + B_W;
+  localparam int S_W = 2 * MANT_W + 2;
+  localparam int NCOMP = 8;
+  localparam int NPHASE = 64;
+  localparam int PH_W = $clog2(NPHASE);
+
+  // Operands held for the 64 phases of a granule
+  logic [3:0][ENT_W-1:0] x_q;
+  logic [3:0][ENT_W-1:0] y_q;
+  logic [1:0] opx_q;
+  logic [1:0] opy_q;
+  logic signed [XEXP_W-1:0] exp_in_q;
+  logic signed [XEXP_W-1:0] exp_q;
+  logic run_q;
+  logic [PH_W-1:0] phase_q;
+
+  // Selected factor and half of the other factor
+  logic signed [MANT_W-1:0] a_q;
+  logic signed [B_W-1:0] b_q;
+  logic [3:0] sel_q;
+  logic sel_valid_q;
+
+  // Partial product
+  logic signed [PP_W-1:0] pp_q;
+  logic [3:0] pp_sel_q;
+  logic pp_valid_q;
+
+  // Component sum
+  logic signed [S_W-1:0] acc_q;
+  logic signed [S_W-1:0] sum_q;
+  logic sum_valid_q;
+
+  logic norm_valid;
+  logic [2:0] norm_idx;
+  logic [MANT_W-1:0] norm_val;
+  logic signed [BEXP_W-1:0] norm_exp;
+
+  function automatic logic [ENT_W-1:0] entry(input logic [3:0][ENT_W-1:0] ent, input int r,
+                                             input int c);
+    return ent[2*r+c];
+  endfunction
+
+  // Hold the operands and count the phases
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      x_q <= in_x.ent;
+      y_q <= in_y.ent;
+      opx_q <= in_opx;
+      opy_q <= in_opy;
+      exp_in_q <= XEXP_W'(in_x.exp) + XEXP_W'(in_y.exp);
+    end
+    if (run_q && phase_q == PH_W'(NPHASE - 1)) begin
+      exp_q <= exp_in_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      run_q   <= 1'b0;
+      phase_q <= '0;
+    end else if (in_valid) begin
+      run_q   <= 1'b1;
+      phase_q <= '0;
+    end else if (run_q) begin
+      run_q   <= phase_q != PH_W'(NPHASE - 1);
+      phase_q <= phase_q + 1'b1;
+    end
+  end
+
+  // Pick the factors of one partial product. Phase bits are, from the top,
+  // output component (entry, real or imaginary), k of Z[i][j] = sum_k
+  // X[i][k] Y[k][j], which of the component's two real products, and the
+  // half of the second factor.
+  always_ff @(posedge clk) begin
+    int e;
+    int c;
+    int i;
+    int j;
+    int k;
+    int r;
+    logic [ENT_W-1:0] xe;
+    logic [ENT_W-1:0] ye;
+    logic signed [MANT_W-1:0] b;
+    logic neg;
+    e  = int'(phase_q[5:4]);
+    c  = int'(phase_q[3]);
+    k  = int'(phase_q[2]);
+    r  = int'(phase_q[1]);
+    i  = e / 2;
+    j  = e % 2;
+    xe = opx_q[0] ? entry(x_q, k, i) : entry(x_q, i, k);
+    ye = opy_q[0] ? entry(y_q, j, k) : entry(y_q, k, j);
+    a_q <= (r == 1) ? xe[ENT_W-1:MANT_W] : xe[MANT_W-1:0];
+    b = (c != r) ? ye[ENT_W-1:MANT_W] : ye[MANT_W-1:0];
+    b_q <= phase_q[0] ? B_W'($signed(b[MANT_W-1:HALF_W])) : $signed({1'b0, b[HALF_W-1:0]});
+
+    // Signs of xr yr, xi yi, xr yi and xi yr, with conjugation and negation folded in
+    neg = opx_q[1] ^ opy_q[1];
+    case ({
+      c[0], r[0]
+    })
+      2'b00:   sel_q[3] <= neg;
+      2'b01:   sel_q[3] <= ~(neg ^ opx_q[0] ^ opy_q[0]);
+      2'b10:   sel_q[3] <= neg ^ opy_q[0];
+      default: sel_q[3] <= neg ^ opx_q[0];
+    endcase
+    sel_q[2] <= phase_q[0];
+    sel_q[1] <= phase_q[2:0] == 3'd0;
+    sel_q[0] <= phase_q[2:0] == 3'd7;
+  end
+
+  // Multiply
+  always_ff @(posedge clk) begin
+    pp_q <= PP_W'(a_q) * PP_W'(b_q);
+    pp_sel_q <= sel_q;
+  end
+
+  // Accumulate the eight partial products of a component. Bits of sel are
+  // negate, upper half, first and last.
+  always_ff @(posedge clk) begin
+    logic signed [S_W-1:0] term;
+    logic signed [S_W-1:0] acc;
+    term = pp_sel_q[2] ? (S_W'(pp_q) <<< HALF_W) : S_W'(pp_q);
+    acc  = (pp_sel_q[1] ? '0 : acc_q) + (pp_sel_q[3] ? -term : term);
+    acc_q <= acc;
+    if (pp_sel_q[0]) begin
+      sum_q <= acc;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sel_valid_q <= 1'b0;
+      pp_valid_q  <= 1'b0;
+      sum_valid_q <= 1'b0;
+    end else begin
+      sel_valid_q <= run_q;
+      pp_valid_q  <= sel_valid_q;
+      sum_valid_q <= pp_valid_q && pp_sel_q[0];
+    end
+  end
+
+  dn_inv_snorm #(
+      .IN_W(S_W),
+      .N   (NCOMP)
+  ) u_norm (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (sum_valid_q),
+      .in_val   (sum_q),
+      .in_exp   (exp_q),
+      .in_clear (1'b0),
+      .out_valid(norm_valid),
+      .out_idx  (norm_idx),
+      .out_val  (norm_val),
+      .out_exp  (norm_exp)
+  );
+
+  // Place each normalized component
+  always_ff @(posedge clk) begin
+    if (norm_valid) begin
+      out_blk.ent[norm_idx/2][norm_idx[0]*MANT_W+:MANT_W] <= norm_val;
+      out_blk.exp <= norm_exp;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_valid <= 1'b0;
+    end else begin
+      out_valid <= norm_valid && norm_idx == 3'(NCOMP - 1);
+    end
+  end
+
+endmodule
