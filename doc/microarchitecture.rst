@@ -80,14 +80,30 @@ to an output ring of 64 granules.
 
 Every 24-bit multiply in MUL2 and INV2 is split into two partial products
 against the halves of its second factor, which are added in the next stage.
-``INV_II`` narrows the units as well as the issue rate. At ``INV_II = k`` a
-MUL2 forms its eight complex product terms over k cycles with 8 / k lanes, an
-ADD2 aligns and adds its eight components over k cycles, and an INV2 spreads
-its three determinant products over up to three cycles and its four adjugate
-products over up to four. The results are gathered and normalized once all
-phases are in. Each phase adds one cycle to its unit's latency. Alpha is the
-two fetch cycles plus the latencies of the eight units in chain order, and
-``alpha_of`` in ``dn_inv_pkg`` computes it for a given ``INV_II``.
+``INV_II`` narrows the units as well as the issue rate. At ``INV_II = k`` up to
+8 a MUL2 forms its eight complex product terms over k cycles with 8 / k lanes,
+an ADD2 aligns and adds its eight components over k cycles, and an INV2
+spreads its three determinant products over up to three cycles and its four
+adjugate products over up to four. The results are gathered and normalized
+once all phases are in. Each phase adds one cycle to its unit's latency.
+
+From ``INV_II = 64`` (``SERIAL_II`` in ``dn_inv_pkg``) each unit holds the
+operands of a granule and runs them through a single lane (``dn_mul2_serial``,
+``dn_add2_serial`` and ``dn_inv2_serial``). A MUL2 forms the 64 partial
+products of a granule on one 24 x 13 bit multiplier and adds the eight of each
+component into its sum. An ADD2 aligns, rounds and adds one operand component
+per cycle, 24 in all. An INV2 uses one 26 x 27 bit multiplier, in turn, for
+the three determinant products, the four products of the two Newton-Raphson
+iterations and the four adjugate products. In all three the components are
+then normalized and clamped one per cycle (``dn_inv_snorm``). A unit in this
+form must not get a new granule before the last phase of the previous one has
+started, which ``INV_II = 64`` ensures. Builds between 8 and 64 use the
+``INV_II = 8`` form.
+
+Alpha is the two fetch cycles plus the latencies of the eight units in chain
+order, and ``alpha_of`` in ``dn_inv_pkg`` computes it for a given ``INV_II``.
+``make test-dn_inv`` checks every latency of the table below on each result
+of the unit bench.
 
 .. list-table::
    :header-rows: 1
@@ -112,6 +128,10 @@ two fetch cycles plus the latencies of the eight units in chain order, and
      - 24
      - 16
      - 16
+   * - 64
+     - 32
+     - 77
+     - 39
 
 Because granules enter the datapath at most once every ``INV_II`` cycles, a
 delay line of ``d`` cycles keeps one word per ``INV_II`` cycles of delay

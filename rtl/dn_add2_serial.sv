@@ -57,8 +57,8 @@ module dn_add2_serial
   logic [1:0] op3_q;
   logic valid3_q;
   logic signed [SUM_W-1:0] acc_q;
-  logic signed [SUM_W-1:0] sum_q;
-  logic sum_valid_q;
+  logic signed [SUM_W-1:0] sum;
+  logic sum_valid;
 
   logic norm_valid;
   logic [2:0] norm_idx;
@@ -159,26 +159,22 @@ module dn_add2_serial
   end
 
   // Exact sum of the three operands of a component
+  assign sum = ((op3_q == '0) ? '0 : acc_q) + SUM_W'(v3_q);
+  assign sum_valid = valid3_q && op3_q == 2'(NOP - 1);
+
   always_ff @(posedge clk) begin
-    logic signed [SUM_W-1:0] acc;
-    acc = ((op3_q == '0) ? '0 : acc_q) + SUM_W'(v3_q);
-    acc_q <= acc;
-    if (op3_q == 2'(NOP - 1)) begin
-      sum_q <= acc;
-    end
+    acc_q <= sum;
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      valid1_q    <= 1'b0;
-      valid2_q    <= 1'b0;
-      valid3_q    <= 1'b0;
-      sum_valid_q <= 1'b0;
+      valid1_q <= 1'b0;
+      valid2_q <= 1'b0;
+      valid3_q <= 1'b0;
     end else begin
-      valid1_q    <= run_q;
-      valid2_q    <= valid1_q;
-      valid3_q    <= valid2_q;
-      sum_valid_q <= valid3_q && op3_q == 2'(NOP - 1);
+      valid1_q <= run_q;
+      valid2_q <= valid1_q;
+      valid3_q <= valid2_q;
     end
   end
 
@@ -188,8 +184,8 @@ module dn_add2_serial
   ) u_norm (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (sum_valid_q),
-      .in_val   (sum_q),
+      .in_valid (sum_valid),
+      .in_val   (sum),
       .in_exp   (emax_q),
       .in_clear (!any_live_q),
       .out_valid(norm_valid),
@@ -198,12 +194,11 @@ module dn_add2_serial
       .out_exp  (norm_exp)
   );
 
-  // Place each normalized component
+  // Shift the components in as they come, so that all eight are in place in
+  // the out_valid cycle
   always_ff @(posedge clk) begin
-    if (norm_valid) begin
-      out_blk.ent[norm_idx/2][norm_idx[0]*MANT_W+:MANT_W] <= norm_val;
-      out_blk.exp <= norm_exp;
-    end
+    out_blk.ent <= {norm_val, out_blk.ent[3:1], out_blk.ent[0][ENT_W-1:MANT_W]};
+    out_blk.exp <= norm_exp;
   end
 
   always_ff @(posedge clk) begin

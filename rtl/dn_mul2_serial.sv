@@ -46,8 +46,8 @@ module dn_mul2_serial
 
   // Component sum
   logic signed [S_W-1:0] acc_q;
-  logic signed [S_W-1:0] sum_q;
-  logic sum_valid_q;
+  logic signed [S_W-1:0] sum;
+  logic sum_valid;
 
   logic norm_valid;
   logic [2:0] norm_idx;
@@ -136,26 +136,25 @@ module dn_mul2_serial
 
   // Accumulate the eight partial products of a component. Bits of sel are
   // negate, upper half, first and last.
-  always_ff @(posedge clk) begin
+  always_comb begin
     logic signed [S_W-1:0] term;
-    logic signed [S_W-1:0] acc;
     term = pp_sel_q[2] ? (S_W'(pp_q) <<< HALF_W) : S_W'(pp_q);
-    acc  = (pp_sel_q[1] ? '0 : acc_q) + (pp_sel_q[3] ? -term : term);
-    acc_q <= acc;
-    if (pp_sel_q[0]) begin
-      sum_q <= acc;
-    end
+    sum  = (pp_sel_q[1] ? '0 : acc_q) + (pp_sel_q[3] ? -term : term);
   end
+
+  always_ff @(posedge clk) begin
+    acc_q <= sum;
+  end
+
+  assign sum_valid = pp_valid_q && pp_sel_q[0];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       sel_valid_q <= 1'b0;
       pp_valid_q  <= 1'b0;
-      sum_valid_q <= 1'b0;
     end else begin
       sel_valid_q <= run_q;
       pp_valid_q  <= sel_valid_q;
-      sum_valid_q <= pp_valid_q && pp_sel_q[0];
     end
   end
 
@@ -165,8 +164,8 @@ module dn_mul2_serial
   ) u_norm (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (sum_valid_q),
-      .in_val   (sum_q),
+      .in_valid (sum_valid),
+      .in_val   (sum),
       .in_exp   (exp_q),
       .in_clear (1'b0),
       .out_valid(norm_valid),
@@ -175,12 +174,11 @@ module dn_mul2_serial
       .out_exp  (norm_exp)
   );
 
-  // Place each normalized component
+  // Shift the components in as they come, so that all eight are in place in
+  // the out_valid cycle
   always_ff @(posedge clk) begin
-    if (norm_valid) begin
-      out_blk.ent[norm_idx/2][norm_idx[0]*MANT_W+:MANT_W] <= norm_val;
-      out_blk.exp <= norm_exp;
-    end
+    out_blk.ent <= {norm_val, out_blk.ent[3:1], out_blk.ent[0][ENT_W-1:MANT_W]};
+    out_blk.exp <= norm_exp;
   end
 
   always_ff @(posedge clk) begin
