@@ -90,7 +90,7 @@ once all phases are in. Each phase adds one cycle to its unit's latency.
 From ``INV_II = 64`` (``SERIAL_II`` in ``dn_inv_pkg``) each unit holds the
 operands of a granule and runs them through a single lane (``dn_mul2_serial``,
 ``dn_add2_serial`` and ``dn_inv2_serial``). A MUL2 forms the 64 partial
-products of a granule on one 24 x 13 bit multiplier and adds the eight of each
+products of a granule on one 25 x 13 bit multiplier and adds the eight of each
 component into its sum. An ADD2 aligns, rounds and adds one operand component
 per cycle, 24 in all. An INV2 uses one 26 x 27 bit multiplier, in turn, for
 the three determinant products, the four products of the two Newton-Raphson
@@ -130,8 +130,8 @@ of the unit bench.
      - 16
    * - 64
      - 32
-     - 77
-     - 39
+     - 78
+     - 40
 
 Because granules enter the datapath at most once every ``INV_II`` cycles, a
 delay line of ``d`` cycles keeps one word per ``INV_II`` cycles of delay

@@ -75,8 +75,7 @@ module dn_inv2_serial
   logic scale_on_q;
   logic [1:0] prod_q;
   logic prod_on_q;
-  logic signed [PROD_W-1:0] norm_in_q;
-  logic norm_in_valid_q;
+  logic signed [PROD_W-1:0] norm_in;
 
   logic [23:0] seed;
   logic norm_valid;
@@ -223,22 +222,19 @@ module dn_inv2_serial
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       scale_on_q <= 1'b0;
-      prod_on_q <= 1'b0;
-      norm_in_valid_q <= 1'b0;
+      prod_on_q  <= 1'b0;
     end else begin
       scale_on_q <= run_q && int'(step_q) >= T_SCALE && int'(step_q) <= T_LAST;
-      prod_on_q <= scale_on_q;
-      norm_in_valid_q <= prod_on_q;
+      prod_on_q  <= scale_on_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    logic signed [PROD_W-1:0] p;
     scale_q <= 2'(int'(step_q) - T_SCALE);
     prod_q  <= scale_q;
-    p = mul_p_q;
-    norm_in_q <= (prod_q == 2'd1 || prod_q == 2'd2) ? -p : p;
   end
+
+  assign norm_in = (prod_q == 2'd1 || prod_q == 2'd2) ? -mul_p_q : mul_p_q;
 
   dn_inv_snorm #(
       .IN_W(PROD_W),
@@ -246,8 +242,8 @@ module dn_inv2_serial
   ) u_norm (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (norm_in_valid_q),
-      .in_val   (norm_in_q),
+      .in_valid (prod_on_q),
+      .in_val   (norm_in),
       .in_exp   (-XEXP_W'(47) - XEXP_W'(k_q) - XEXP_W'(exp1_q)),
       .in_clear (1'b0),
       .out_valid(norm_valid),

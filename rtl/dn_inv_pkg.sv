@@ -51,8 +51,8 @@ package dn_inv_pkg;
   // component per cycle. These are its latencies there.
   localparam int SERIAL_II = 64;
   localparam int INV2_SERIAL_LAT = 32;
-  localparam int MUL2_SERIAL_LAT = 77;
-  localparam int ADD2_SERIAL_LAT = 39;
+  localparam int MUL2_SERIAL_LAT = 78;
+  localparam int ADD2_SERIAL_LAT = 40;
 
   // Below SERIAL_II a unit at INV_II = k takes k cycles to work through the
   // entries of one granule, and each extra cycle adds one to its latency.

@@ -31,7 +31,9 @@ module dn_inv_snorm
     RANGE_OVER = 2'd2
   } range_e;
 
-  // Gathered magnitudes of one block
+  // Input register, then the gathered magnitudes of one block
+  logic [IN_W-1:0] in_q;
+  logic in_valid_q;
   logic [IDX_W-1:0] wr_idx_q;
   logic [N-1:0][IN_W-1:0] mag_q;
   logic [N-1:0] neg_q;
@@ -59,25 +61,31 @@ module dn_inv_snorm
     return n;
   endfunction
 
-  // Take the magnitude of each value as it arrives
+  // Register each value, then take its magnitude
+  always_ff @(posedge clk) begin
+    in_q <= in_val;
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      wr_idx_q <= '0;
-      last_q   <= 1'b0;
+      in_valid_q <= 1'b0;
+      wr_idx_q   <= '0;
+      last_q     <= 1'b0;
     end else begin
-      last_q <= in_valid && wr_idx_q == IDX_W'(N - 1);
-      if (in_valid) begin
+      in_valid_q <= in_valid;
+      last_q <= in_valid_q && wr_idx_q == IDX_W'(N - 1);
+      if (in_valid_q) begin
         wr_idx_q <= (wr_idx_q == IDX_W'(N - 1)) ? '0 : wr_idx_q + 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (in_valid) begin
+    if (in_valid_q) begin
       logic [IN_W-1:0] mag;
-      mag = in_val[IN_W-1] ? -in_val : in_val;
+      mag = in_q[IN_W-1] ? -in_q : in_q;
       mag_q[wr_idx_q] <= mag;
-      neg_q[wr_idx_q] <= in_val[IN_W-1];
+      neg_q[wr_idx_q] <= in_q[IN_W-1];
       any_q <= ((wr_idx_q == '0) ? '0 : any_q) | mag;
     end
   end

@@ -17,7 +17,7 @@ module dn_mul2_serial
 
   localparam int HALF_W = MANT_W / 2;
   localparam int B_W = HALF_W + 1;
-  localparam int PP_W = MANT_W + B_W;
+  localparam int PP_W = MANT_W + 1 + B_W;
   localparam int S_W = 2 * MANT_W + 2;
   localparam int NCOMP = 8;
   localparam int NPHASE = 64;
@@ -33,15 +33,15 @@ module dn_mul2_serial
   logic run_q;
   logic [PH_W-1:0] phase_q;
 
-  // Selected factor and half of the other factor
-  logic signed [MANT_W-1:0] a_q;
+  // Selected factor, negated where the term is subtracted, and half of the other factor
+  logic signed [MANT_W:0] a_q;
   logic signed [B_W-1:0] b_q;
-  logic [3:0] sel_q;
+  logic [2:0] sel_q;
   logic sel_valid_q;
 
   // Partial product
   logic signed [PP_W-1:0] pp_q;
-  logic [3:0] pp_sel_q;
+  logic [2:0] pp_sel_q;
   logic pp_valid_q;
 
   // Component sum
@@ -99,8 +99,10 @@ module dn_mul2_serial
     int r;
     logic [ENT_W-1:0] xe;
     logic [ENT_W-1:0] ye;
+    logic signed [MANT_W-1:0] a;
     logic signed [MANT_W-1:0] b;
     logic neg;
+    logic sub;
     e  = int'(phase_q[5:4]);
     c  = int'(phase_q[3]);
     k  = int'(phase_q[2]);
@@ -109,8 +111,8 @@ module dn_mul2_serial
     j  = e % 2;
     xe = opx_q[0] ? entry(x_q, k, i) : entry(x_q, i, k);
     ye = opy_q[0] ? entry(y_q, j, k) : entry(y_q, k, j);
-    a_q <= (r == 1) ? xe[ENT_W-1:MANT_W] : xe[MANT_W-1:0];
-    b = (c != r) ? ye[ENT_W-1:MANT_W] : ye[MANT_W-1:0];
+    a  = (r == 1) ? xe[ENT_W-1:MANT_W] : xe[MANT_W-1:0];
+    b  = (c != r) ? ye[ENT_W-1:MANT_W] : ye[MANT_W-1:0];
     b_q <= phase_q[0] ? B_W'($signed(b[MANT_W-1:HALF_W])) : $signed({1'b0, b[HALF_W-1:0]});
 
     // Signs of xr yr, xi yi, xr yi and xi yr, with conjugation and negation folded in
@@ -118,11 +120,12 @@ module dn_mul2_serial
     case ({
       c[0], r[0]
     })
-      2'b00:   sel_q[3] <= neg;
-      2'b01:   sel_q[3] <= ~(neg ^ opx_q[0] ^ opy_q[0]);
-      2'b10:   sel_q[3] <= neg ^ opy_q[0];
-      default: sel_q[3] <= neg ^ opx_q[0];
+      2'b00:   sub = neg;
+      2'b01:   sub = ~(neg ^ opx_q[0] ^ opy_q[0]);
+      2'b10:   sub = neg ^ opy_q[0];
+      default: sub = neg ^ opx_q[0];
     endcase
+    a_q <= sub ? -(MANT_W + 1)'(a) : (MANT_W + 1)'(a);
     sel_q[2] <= phase_q[0];
     sel_q[1] <= phase_q[2:0] == 3'd0;
     sel_q[0] <= phase_q[2:0] == 3'd7;
@@ -135,11 +138,11 @@ module dn_mul2_serial
   end
 
   // Accumulate the eight partial products of a component. Bits of sel are
-  // negate, upper half, first and last.
+  // upper half, first and last.
   always_comb begin
     logic signed [S_W-1:0] term;
     term = pp_sel_q[2] ? (S_W'(pp_q) <<< HALF_W) : S_W'(pp_q);
-    sum  = (pp_sel_q[1] ? '0 : acc_q) + (pp_sel_q[3] ? -term : term);
+    sum  = (pp_sel_q[1] ? '0 : acc_q) + term;
   end
 
   always_ff @(posedge clk) begin
