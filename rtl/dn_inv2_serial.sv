@@ -19,21 +19,25 @@ module dn_inv2_serial
   localparam int PROD_W = MANT_W + RECIP_W + 1;
   localparam int A_W = RECIP_W + 1;
   localparam int B_W = RECIP_W + 2;
-  localparam int COUNT_W = 5;
+  localparam int LO_W = 13;
+  localparam int HALF_W = B_W - LO_W;
+  localparam int PP_W = A_W + HALF_W;
+  localparam int COUNT_W = 6;
 
-  // Schedule, in cycles after the input. The multiplier result is ready two
-  // cycles after its operands are picked. The product keeps its low PROD_W
-  // bits, which hold every bit that a step reads.
+  // Schedule, in cycles after the input. A product takes two cycles on the
+  // multiplier, the lower half of its second factor first, and is ready four
+  // cycles after its operands are picked. It keeps its low PROD_W bits, which
+  // hold every bit that a step reads.
   localparam int T_DET = 2;
-  localparam int T_DET_SUM = T_DET + 2;
-  localparam int T_FLOOR = T_DET + 5;
-  localparam int T_SEED = T_DET + 8;
-  localparam int T_UPDATE_1 = T_SEED + 2;
-  localparam int T_ERROR_2 = T_SEED + 4;
-  localparam int T_UPDATE_2 = T_SEED + 6;
-  localparam int T_RECIP = T_SEED + 8;
+  localparam int T_DET_SUM = T_DET + 4;
+  localparam int T_FLOOR = T_DET_SUM + 5;
+  localparam int T_SEED = T_FLOOR + 3;
+  localparam int T_UPDATE_1 = T_SEED + 4;
+  localparam int T_ERROR_2 = T_SEED + 8;
+  localparam int T_UPDATE_2 = T_SEED + 12;
+  localparam int T_RECIP = T_SEED + 16;
   localparam int T_SCALE = T_RECIP + 1;
-  localparam int T_LAST = T_SCALE + 3;
+  localparam int T_LAST = T_SCALE + 10;
 
   // Operands and floor mantissa, held for the whole granule
   logic signed [MANT_W-1:0] a1_q;
@@ -57,7 +61,10 @@ module dn_inv2_serial
   // The multiplier
   logic signed [A_W-1:0] mul_a_q;
   logic signed [B_W-1:0] mul_b_q;
-  logic signed [PROD_W-1:0] mul_p_q;
+  logic mul_hi_q;
+  logic signed [PP_W-1:0] pp_q;
+  logic signed [PP_W-1:0] pp_lo_q;
+  logic signed [PROD_W-1:0] prod_q;
 
   // Determinant, floor and normalization
   logic signed [DET_W-1:0] det_q;
@@ -71,11 +78,7 @@ module dn_inv2_serial
   logic [RECIP_W-1:0] recip_q;
 
   // Adjugate products into the normalizer
-  logic [1:0] scale_q;
-  logic scale_on_q;
-  logic [1:0] prod_q;
-  logic prod_on_q;
-  logic signed [PROD_W-1:0] norm_in;
+  logic norm_in_valid;
 
   logic [23:0] seed;
   logic norm_valid;
@@ -131,23 +134,24 @@ module dn_inv2_serial
   );
 
   // Pick the multiplier operands: a' d', re(b)^2 and im(b)^2, then x y and
-  // y e for each Newton-Raphson iteration, then the adjugate d' r, b r and a' r
+  // y e for each Newton-Raphson iteration, then the adjugate d' r, -b r and
+  // a' r. The operands stay for the upper half.
   always_ff @(posedge clk) begin
     logic [RECIP_W:0] error;
-    error = (RECIP_W + 1)'(2 ** 25) - mul_p_q[MANT_W+RECIP_W-1:23];
-    mul_a_q <= '0;
-    mul_b_q <= '0;
+    error = (RECIP_W + 1)'(2 ** 25) - prod_q[MANT_W+RECIP_W-1:23];
+    mul_hi_q <= 1'b1;
     if (run_q) begin
+      mul_hi_q <= 1'b0;
       case (int'(step_q))
         T_DET: begin
           mul_a_q <= A_W'({1'b0, ap2_q});
           mul_b_q <= B_W'({1'b0, dp2_q});
         end
-        T_DET + 1: begin
+        T_DET + 2: begin
           mul_a_q <= A_W'(br1_q);
           mul_b_q <= B_W'(br1_q);
         end
-        T_DET + 2: begin
+        T_DET + 4: begin
           mul_a_q <= A_W'(bi1_q);
           mul_b_q <= B_W'(bi1_q);
         end
@@ -161,31 +165,36 @@ module dn_inv2_serial
         end
         T_ERROR_2: begin
           mul_a_q <= A_W'({1'b0, dn_q});
-          mul_b_q <= B_W'({1'b0, mul_p_q[RECIP_W+23:24]});
+          mul_b_q <= B_W'({1'b0, prod_q[RECIP_W+23:24]});
         end
         T_SCALE: begin
           mul_a_q <= A_W'({1'b0, dp2_q});
           mul_b_q <= B_W'({1'b0, recip_q});
         end
-        T_SCALE + 1: begin
-          mul_a_q <= A_W'(br1_q);
-          mul_b_q <= B_W'({1'b0, recip_q});
-        end
         T_SCALE + 2: begin
-          mul_a_q <= A_W'(bi1_q);
+          mul_a_q <= -A_W'(br1_q);
           mul_b_q <= B_W'({1'b0, recip_q});
         end
-        T_SCALE + 3: begin
+        T_SCALE + 4: begin
+          mul_a_q <= -A_W'(bi1_q);
+          mul_b_q <= B_W'({1'b0, recip_q});
+        end
+        T_SCALE + 6: begin
           mul_a_q <= A_W'({1'b0, ap2_q});
           mul_b_q <= B_W'({1'b0, recip_q});
         end
-        default: ;
+        default: mul_hi_q <= 1'b1;
       endcase
     end
   end
 
+  // Multiply by one half of the second factor, then add the halves
   always_ff @(posedge clk) begin
-    mul_p_q <= mul_a_q * mul_b_q;
+    logic signed [HALF_W-1:0] half;
+    half = mul_hi_q ? mul_b_q[B_W-1:LO_W] : $signed({1'b0, mul_b_q[LO_W-1:0]});
+    pp_q <= PP_W'(mul_a_q) * PP_W'(half);
+    pp_lo_q <= pp_q;
+    prod_q <= (PROD_W'(pp_q) <<< LO_W) + PROD_W'(pp_lo_q);
   end
 
   // Keep each iterate as its update comes out
@@ -194,10 +203,10 @@ module dn_inv2_serial
       y_q <= {1'b0, seed};
     end
     if (run_q && int'(step_q) == T_ERROR_2) begin
-      y_q <= mul_p_q[RECIP_W+23:24];
+      y_q <= prod_q[RECIP_W+23:24];
     end
     if (run_q && int'(step_q) == T_RECIP) begin
-      recip_q <= mul_p_q[RECIP_W+23:24];
+      recip_q <= prod_q[RECIP_W+23:24];
     end
   end
 
@@ -205,8 +214,8 @@ module dn_inv2_serial
   always_ff @(posedge clk) begin
     if (run_q) begin
       case (int'(step_q))
-        T_DET_SUM: det_q <= DET_W'(mul_p_q);
-        T_DET_SUM + 1, T_DET_SUM + 2: det_q <= det_q - DET_W'(mul_p_q);
+        T_DET_SUM: det_q <= DET_W'(prod_q);
+        T_DET_SUM + 2, T_DET_SUM + 4: det_q <= det_q - DET_W'(prod_q);
         T_FLOOR: begin
           det_floor_q <= (det_q < $signed({1'b0, fdet2_q})) ? {1'b0, fdet2_q} : det_q;
           flag_q <= pivot_flag_q || (det_q < $signed({1'b0, fdet2_q}));
@@ -218,23 +227,16 @@ module dn_inv2_serial
     end
   end
 
-  // Negate b r and pass the four products to the normalizer
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      scale_on_q <= 1'b0;
-      prod_on_q  <= 1'b0;
-    end else begin
-      scale_on_q <= run_q && int'(step_q) >= T_SCALE && int'(step_q) <= T_LAST;
-      prod_on_q  <= scale_on_q;
+  // Pass the four adjugate products to the normalizer
+  always_comb begin
+    norm_in_valid = 1'b0;
+    if (run_q) begin
+      case (int'(step_q))
+        T_SCALE + 4, T_SCALE + 6, T_SCALE + 8, T_SCALE + 10: norm_in_valid = 1'b1;
+        default: ;
+      endcase
     end
   end
-
-  always_ff @(posedge clk) begin
-    scale_q <= 2'(int'(step_q) - T_SCALE);
-    prod_q  <= scale_q;
-  end
-
-  assign norm_in = (prod_q == 2'd1 || prod_q == 2'd2) ? -mul_p_q : mul_p_q;
 
   dn_inv_snorm #(
       .IN_W(PROD_W),
@@ -242,8 +244,8 @@ module dn_inv2_serial
   ) u_norm (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (prod_on_q),
-      .in_val   (norm_in),
+      .in_valid (norm_in_valid),
+      .in_val   (prod_q),
       .in_exp   (-XEXP_W'(47) - XEXP_W'(k_q) - XEXP_W'(exp1_q)),
       .in_clear (1'b0),
       .out_valid(norm_valid),

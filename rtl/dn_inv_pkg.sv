@@ -50,7 +50,7 @@ package dn_inv_pkg;
   // single alignment lane over the whole granule and normalizes one
   // component per cycle. These are its latencies there.
   localparam int SERIAL_II = 64;
-  localparam int INV2_SERIAL_LAT = 32;
+  localparam int INV2_SERIAL_LAT = 49;
   localparam int MUL2_SERIAL_LAT = 78;
   localparam int ADD2_SERIAL_LAT = 40;
 
