@@ -92,13 +92,12 @@ operands of a granule and runs them through a single lane (``dn_mul2_serial``,
 ``dn_add2_serial`` and ``dn_inv2_serial``). A MUL2 forms the 64 partial
 products of a granule on one 25 x 13 bit multiplier and adds the eight of each
 component into its sum. An ADD2 aligns, rounds and adds one operand component
-per cycle, 24 in all. An INV2 uses one 26 x 14 bit multiplier, two cycles
-per product, in turn for the three determinant products, the four products of
-the two Newton-Raphson iterations and the four adjugate products. In all three the components are
-then normalized and clamped one per cycle (``dn_inv_snorm``). A unit in this
-form must not get a new granule before the last phase of the previous one has
-started, which ``INV_II = 64`` ensures. Builds between 8 and 64 use the
-``INV_II = 8`` form.
+per cycle, 24 in all. An INV2 uses one 26 x 14 bit multiplier, two cycles per
+product, in turn for the three determinant products, the four products of the
+two Newton-Raphson iterations and the four adjugate products. In all three the
+components are then normalized and clamped one per cycle (``dn_inv_snorm``). A
+unit in this form takes a new granule at most once every 64 cycles. Builds
+between 8 and 64 use the ``INV_II = 8`` form.
 
 Alpha is the two fetch cycles plus the latencies of the eight units in chain
 order, and ``alpha_of`` in ``dn_inv_pkg`` computes it for a given ``INV_II``.
