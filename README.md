@@ -45,7 +45,7 @@ layers at the full size and 1 to 4 layers at the layout size.
 | Cycle estimate, over-budget rejection (code 5) and `ESTIMATE` register | Works against the specification's recurrence; its accuracy against measured cycles is listed in `dv/known_issues.txt` |
 | Datapath abort, counters 16 to 19, interrupt 8 | Works, checked against the C model by the top-level abort and interrupt tests at both sizes |
 | Synthesis | Every unit at full size (dn_eq on its earlier RTL) and the whole design at layout size, all within 3.0 ns before placement, see `syn/README.rst` |
-| Mutants | 30 rows in `make ci`, one waived, see Mutants below |
+| Mutants | 30 rows in `make ci`, none waived, see Mutants below |
 | Coverage target, layout | Not run |
 
 Every open point is listed in `dv/known_issues.txt` with its reason.
@@ -162,21 +162,24 @@ M31 to M37 and M39 were drawn with `--add` in their place and in place of the
 six rows that left earlier. The dn_eq area change then removed the lines of M18
 and M32, and M40 and M41 were drawn in their place. On the RTL before that
 change `make mutants` with `JOBS=2` and an empty ccache killed 29 rows and
-M39 survived every dn_inv bench and is waived (see `dv/known_issues.txt`), in
+M39 survived every dn_inv bench and was waived, in
 17.1 minutes of wall time and 1,851 CPU seconds on the shared build machine.
 M40 and M41 were then run alone and killed by `dn_hin/tb_dn_hin`. The whole
 table runs in `make ci`, where on a clean clone with 8 jobs it killed 29 rows
-and waived M39, in 361 s of wall time and 1,545 CPU seconds.
+and waived M39, in 361 s of wall time and 1,545 CPU seconds. The inverter
+bank write change then removed the line of M39, so M39 and its waiver left the
+table, and M42 was drawn in its place. Run alone with
+`scripts/mutants_run.py --only M42`, it was killed by `dn_hin/tb_dn_hin`.
 
 | Test | Rows killed |
 |---|---|
 | `dn_cfg/tb_dn_cfg_small` | M02, M04, M09, M10, M11, M21, M22, M29, M34, M35, M37 |
 | `top/axil_scramble/layout` | M36 |
-| `dn_inv/tb_dn_inv_psize8` | M03, M05, M12, M23, M25, M27, M28, M30 (M39 survives) |
+| `dn_inv/tb_dn_inv_psize8` | M03, M05, M12, M23, M25, M27, M28, M30 |
 | `dn_eq/tb_dn_eq_serial` | M14, M16, M26 |
 | `dn_rx/tb_dn_rx` | M08, M33 |
 | `dn_filt/tb_filt` | M24 |
-| `dn_hin/tb_dn_hin` | M31, M40, M41 |
+| `dn_hin/tb_dn_hin` | M31, M40, M41, M42 |
 
 M36 survived the dn_cfg benches and `top/commit`, whose AXI4-Lite master holds
 the last address after a handshake. `top/axil_scramble` runs the commit test
