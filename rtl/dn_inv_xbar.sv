@@ -139,6 +139,22 @@ module dn_inv_xbar
 
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Index of the only bit set in a mask, or -1. A select with one source needs
+  // no zero default, because a unit ignores an operand that its step leaves unused.
+  function automatic int only_bit(logic [31:0] m);
+    int n;
+    int at;
+    n  = 0;
+    at = -1;
+    for (int i = 0; i < 32; i++) begin
+      if (m[i]) begin
+        n++;
+        at = i;
+      end
+    end
+    return (n == 1) ? at : -1;
+  endfunction
+
   function automatic logic unit_used(int u);
     return operand_groups(u, 0) != '0;
   endfunction
@@ -258,8 +274,8 @@ module dn_inv_xbar
   for (genvar k = 0; k < NFETCH; k++) begin : g_fetch
     localparam dn_fetch_t [NSTEP-1:0] FETCH_ROM = fetch_rom(k);
     localparam logic [NCAND-1:0] CANDS = fetch_cands(k);
+    localparam int ONLY = only_bit(32'(CANDS));
     dn_blk_t cand[NCAND];
-    logic [NCAND-1:0] pick_q;
 
     for (genvar j = 0; j < NB; j++) begin : g_ring
       assign cand[j] = ring_blk[j];
@@ -268,20 +284,28 @@ module dn_inv_xbar
       assign cand[NB+j] = bank_blk[j/4][j%4];
     end
 
-    // Decode the candidate at issue
-    always_ff @(posedge clk) begin
-      int sel;
-      sel = fetch_cand(FETCH_ROM[issue.step]);
-      for (int j = 0; j < NCAND; j++) begin
-        pick_q[j] <= CANDS[j] && sel == j;
+    if (ONLY >= 0) begin : g_one
+      always_ff @(posedge clk) begin
+        fetch_blk[k] <= cand[ONLY];
       end
-    end
+    end else begin : g_pick
+      logic [NCAND-1:0] pick_q;
 
-    always_ff @(posedge clk) begin
-      fetch_blk[k] <= ZERO_BLK;
-      for (int j = 0; j < NCAND; j++) begin
-        if (pick_q[j]) begin
-          fetch_blk[k] <= cand[j];
+      // Decode the candidate at issue
+      always_ff @(posedge clk) begin
+        int sel;
+        sel = fetch_cand(FETCH_ROM[issue.step]);
+        for (int j = 0; j < NCAND; j++) begin
+          pick_q[j] <= CANDS[j] && sel == j;
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        fetch_blk[k] <= ZERO_BLK;
+        for (int j = 0; j < NCAND; j++) begin
+          if (pick_q[j]) begin
+            fetch_blk[k] <= cand[j];
+          end
         end
       end
     end
@@ -326,22 +350,30 @@ module dn_inv_xbar
 
           // Pick the fetch slot this operand reads
           if (g == G_FETCH) begin : g_src_fetch
+            localparam int ONLY_SLOT = only_bit(32'(SLOTS));
             dn_src_t fsrc;
-            logic [NFETCH-1:0] slot_q;
 
             assign fsrc = SRC_ROM[step_at[TW-1]];
 
-            always_ff @(posedge clk) begin
-              for (int k = 0; k < NFETCH; k++) begin
-                slot_q[k] <= SLOTS[k] && fsrc.kind == SRC_FETCH && int'(fsrc.idx) == k;
-              end
-            end
+            if (ONLY_SLOT >= 0) begin : g_one_slot
+              logic unused_index;
+              assign unused_index = ^fsrc.idx;
+              assign source = fetch_blk[ONLY_SLOT];
+            end else begin : g_pick_slot
+              logic [NFETCH-1:0] slot_q;
 
-            always_comb begin
-              source = ZERO_BLK;
-              for (int k = 0; k < NFETCH; k++) begin
-                if (slot_q[k]) begin
-                  source = fetch_blk[k];
+              always_ff @(posedge clk) begin
+                for (int k = 0; k < NFETCH; k++) begin
+                  slot_q[k] <= SLOTS[k] && fsrc.kind == SRC_FETCH && int'(fsrc.idx) == k;
+                end
+              end
+
+              always_comb begin
+                source = ZERO_BLK;
+                for (int k = 0; k < NFETCH; k++) begin
+                  if (slot_q[k]) begin
+                    source = fetch_blk[k];
+                  end
                 end
               end
             end
@@ -384,30 +416,41 @@ module dn_inv_xbar
         end
       end
 
-      logic [NGROUP-1:0] pick_q;
+      localparam int ONLY_GROUP = only_bit(32'(GROUPS));
       logic [1:0] op_q;
 
       // Decode the operand select and sign one stage ahead
       assign src = SRC_ROM[step_at[T-1]];
 
       always_ff @(posedge clk) begin
-        for (int g = 0; g < NGROUP; g++) begin
-          if (g == G_FETCH) begin
-            pick_q[g] <= src.kind == SRC_FETCH;
-          end else begin
-            pick_q[g] <= GROUPS[g] && src.kind == SRC_UNIT && int'(src.idx) == g;
-          end
-        end
         op_q <= OP_ROM[step_at[T-1]];
       end
 
       assign unit_op[p] = op_q;
 
-      always_comb begin
-        unit_in[p] = ZERO_BLK;
-        for (int g = 0; g < NGROUP; g++) begin
-          if (pick_q[g]) begin
-            unit_in[p] = path[g];
+      if (ONLY_GROUP >= 0) begin : g_one
+        logic unused_index;
+        assign unused_index = ^src;
+        assign unit_in[p]   = path[ONLY_GROUP];
+      end else begin : g_pick
+        logic [NGROUP-1:0] pick_q;
+
+        always_ff @(posedge clk) begin
+          for (int g = 0; g < NGROUP; g++) begin
+            if (g == G_FETCH) begin
+              pick_q[g] <= src.kind == SRC_FETCH;
+            end else begin
+              pick_q[g] <= GROUPS[g] && src.kind == SRC_UNIT && int'(src.idx) == g;
+            end
+          end
+        end
+
+        always_comb begin
+          unit_in[p] = ZERO_BLK;
+          for (int g = 0; g < NGROUP; g++) begin
+            if (pick_q[g]) begin
+              unit_in[p] = path[g];
+            end
           end
         end
       end
@@ -553,7 +596,6 @@ module dn_inv_xbar
     dn_blk_t path[NUNIT];
     dn_dest_kind_e kind;
     logic [2:0] unit;
-    logic [NUNIT-1:0] pick_q;
 
     for (genvar v = 0; v < NUNIT; v++) begin : g_group
       localparam int TW = unit_done(v, INV_II);
@@ -596,17 +638,25 @@ module dn_inv_xbar
     assign kind = WRITE_ROM[step_at[ALPHA-1]].kind;
     assign unit = WRITE_ROM[step_at[ALPHA-1]].unit;
 
-    always_ff @(posedge clk) begin
-      for (int v = 0; v < NUNIT; v++) begin
-        pick_q[v] <= GROUPS[v] && kind != DEST_NONE && int'(unit) == v;
-      end
-    end
+    if (only_bit(32'(GROUPS)) >= 0) begin : g_one
+      logic unused_select;
+      assign unused_select = ^{kind, unit};
+      assign done_blk[w]   = path[only_bit(32'(GROUPS))];
+    end else begin : g_pick
+      logic [NUNIT-1:0] pick_q;
 
-    always_comb begin
-      done_blk[w] = ZERO_BLK;
-      for (int v = 0; v < NUNIT; v++) begin
-        if (pick_q[v]) begin
-          done_blk[w] = path[v];
+      always_ff @(posedge clk) begin
+        for (int v = 0; v < NUNIT; v++) begin
+          pick_q[v] <= GROUPS[v] && kind != DEST_NONE && int'(unit) == v;
+        end
+      end
+
+      always_comb begin
+        done_blk[w] = ZERO_BLK;
+        for (int v = 0; v < NUNIT; v++) begin
+          if (pick_q[v]) begin
+            done_blk[w] = path[v];
+          end
         end
       end
     end
