@@ -61,7 +61,9 @@ module dn_inv_snorm
     return n;
   endfunction
 
-  // Register each value, then take its magnitude
+  // Register each value, then take its magnitude. Value i of a block is read
+  // out i + 3 cycles after the last value, so the next block must leave at
+  // least one idle cycle after that last value.
   always_ff @(posedge clk) begin
     in_q <= in_val;
   end
@@ -90,7 +92,8 @@ module dn_inv_snorm
     end
   end
 
-  // Find the shift from the widest value and the range of the exponent
+  // Find the shift from the widest value and the range of the exponent.
+  // in_exp and in_clear are read here, two cycles after the last value.
   always_ff @(posedge clk) begin
     if (last_q) begin
       logic signed [  SH_W-1:0] shift;

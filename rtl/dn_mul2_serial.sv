@@ -68,6 +68,8 @@ module dn_mul2_serial
       opy_q <= in_opy;
       exp_in_q <= XEXP_W'(in_x.exp) + XEXP_W'(in_y.exp);
     end
+    // Copy the exponent in the last phase. The next granule can replace
+    // exp_in_q at the end of that cycle, before the normalizer reads it.
     if (run_q && phase_q == PH_W'(NPHASE - 1)) begin
       exp_q <= exp_in_q;
     end
