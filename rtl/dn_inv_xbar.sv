@@ -34,6 +34,8 @@ module dn_inv_xbar
   localparam int NCAND = NB + 4 * NBANK;
   localparam int ALPHA = alpha_of(INV_II);
   localparam int SIDE_W = GSLOT_W + 2 * RSLOT_W + 1;
+  localparam int PH_W = (INV_II > 1) ? $clog2(INV_II) : 1;
+  localparam int NWIN = ALPHA / INV_II + 2;
   localparam dn_blk_t ZERO_BLK = '{exp: BEXP_MIN, ent: '0};
 
   // Steps a build of PB block rows can run. Paths used only by larger programs
@@ -137,14 +139,42 @@ module dn_inv_xbar
 
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Index of the only bit set in a mask, or -1. A select with one source needs
+  // no zero default, because a unit ignores an operand that its step leaves unused.
+  function automatic int only_bit(logic [31:0] m);
+    int n;
+    int at;
+    n  = 0;
+    at = -1;
+    for (int i = 0; i < 32; i++) begin
+      if (m[i]) begin
+        n++;
+        at = i;
+      end
+    end
+    return (n == 1) ? at : -1;
+  endfunction
+
   function automatic logic unit_used(int u);
     return operand_groups(u, 0) != '0;
   endfunction
 
-  logic [ALPHA:1] valid_q;
-  logic [ALPHA:1][STEP_W-1:0] step_q;
+  logic [PH_W-1:0] phase_q;
+  logic win_end;
+  logic [NWIN-1:0] win_valid_q;
+  logic [NWIN-1:0][PH_W-1:0] win_phase_q;
+  logic [NWIN-1:0][STEP_W-1:0] win_step_q;
+  logic [NWIN-1:0][SIDE_W-1:0] win_side_q;
+  logic [SIDE_W-1:0] side_now;
+  logic [SIDE_W-1:0] side_at;
   logic [ALPHA:0] valid_at;
   logic [ALPHA:0][STEP_W-1:0] step_at;
+  logic pre_valid_q;
+  logic [STEP_W-1:0] pre_step_q;
+  logic done_valid_q;
+  logic [STEP_W-1:0] done_step_q;
+  logic flag_a;
+  logic flag_b;
   logic [SIDE_W-1:0] side_pre;
   logic [SIDE_W-1:0] side_q;
   dn_blk_t fetch_blk[NFETCH];
@@ -153,51 +183,99 @@ module dn_inv_xbar
   dn_blk_t unit_out[NUNIT];
   logic [NUNIT-1:0] unit_out_valid;
   logic [1:0] inv_flag;
-  logic [ALPHA:unit_done(U_INV_A, INV_II)+1] flag_a_q;
-  logic [ALPHA:unit_done(U_INV_B, INV_II)+1] flag_b_q;
 
-  // Carry valid and step number down the datapath
+  // Record each issue with its phase in a window of INV_II cycles. Issues come
+  // at least INV_II cycles apart, so a window holds at most one, and a shift
+  // per window carries the issues down the datapath. At INV_II = 1 this is a
+  // plain shift register of valid bits, step numbers and slot fields.
+  assign win_end  = phase_q == PH_W'(INV_II - 1);
+  assign side_now = {issue.gidx, issue.in_slot, issue.out_slot, issue.step_last};
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      valid_q <= '0;
+      phase_q <= '0;
+      win_valid_q <= '0;
     end else begin
-      valid_q <= {valid_q[ALPHA-1:1], issue.valid};
+      phase_q <= win_end ? '0 : phase_q + 1'b1;
+      if (win_end) begin
+        win_valid_q <= {win_valid_q[NWIN-2:1], win_valid_q[0] || issue.valid, 1'b0};
+      end else if (issue.valid) begin
+        win_valid_q[0] <= 1'b1;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    step_q <= {step_q[ALPHA-1:1], issue.step};
+    if (win_end) begin
+      win_phase_q[NWIN-1:2] <= win_phase_q[NWIN-2:1];
+      win_step_q[NWIN-1:2] <= win_step_q[NWIN-2:1];
+      win_side_q[NWIN-1:2] <= win_side_q[NWIN-2:1];
+      win_phase_q[1] <= issue.valid ? phase_q : win_phase_q[0];
+      win_step_q[1] <= issue.valid ? issue.step : win_step_q[0];
+      win_side_q[1] <= issue.valid ? side_now : win_side_q[0];
+    end else if (issue.valid) begin
+      win_phase_q[0] <= phase_q;
+      win_step_q[0]  <= issue.step;
+      win_side_q[0]  <= side_now;
+    end
+  end
+
+  // Find the issue of k cycles ago in the window that holds it
+  assign valid_at[0] = issue.valid;
+  assign step_at[0]  = issue.step;
+
+  for (genvar k = 1; k <= ALPHA; k++) begin : g_tap
+    localparam int WIN = k / INV_II;
+    localparam int BACK = k % INV_II;
+
+    if (BACK == 0) begin : g_aligned
+      assign valid_at[k] = win_valid_q[WIN] && (INV_II == 1 || win_phase_q[WIN] == phase_q);
+      assign step_at[k]  = win_step_q[WIN];
+    end else begin : g_split
+      logic [PH_W-1:0] then_phase;
+      logic earlier;
+      assign then_phase = phase_q - PH_W'(BACK);
+      assign earlier = phase_q < PH_W'(BACK);
+      assign valid_at[k] = earlier ? win_valid_q[WIN+1] && win_phase_q[WIN+1] == then_phase
+          : win_valid_q[WIN] && win_phase_q[WIN] == then_phase;
+      assign step_at[k] = earlier ? win_step_q[WIN+1] : win_step_q[WIN];
+    end
+  end
+
+  // Take the slot fields at the write, which alone reads them
+  if ((ALPHA - 2) % INV_II == 0) begin : g_side_aligned
+    assign side_at = win_side_q[(ALPHA-2)/INV_II];
+  end else begin : g_side_split
+    assign side_at = (phase_q < PH_W'((ALPHA - 2) % INV_II)) ? win_side_q[(ALPHA-2)/INV_II+1]
+        : win_side_q[(ALPHA-2)/INV_II];
   end
 
   // Every step decode below is registered from the stage before its use, so
-  // the step registers drive only table lookups and never a wide select or a
+  // the step taps drive only table lookups and never a wide select or a
   // delay-line write enable directly.
-  assign valid_at = {valid_q, issue.valid};
-  assign step_at  = {step_q, issue.step};
-
-  // Delay the slot fields to the write, which alone reads them
-  dn_inv_dline #(
-      .WIDTH  (SIDE_W),
-      .DELAY  (ALPHA - 1),
-      .SPACING(INV_II)
-  ) u_side (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .wr_en  (issue.valid),
-      .wr_data({issue.gidx, issue.in_slot, issue.out_slot, issue.step_last}),
-      .rd_data(side_pre)
-  );
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pre_valid_q  <= 1'b0;
+      done_valid_q <= 1'b0;
+    end else begin
+      pre_valid_q  <= valid_at[ALPHA-2];
+      done_valid_q <= pre_valid_q;
+    end
+  end
 
   always_ff @(posedge clk) begin
-    side_q <= side_pre;
+    pre_step_q  <= step_at[ALPHA-2];
+    done_step_q <= pre_step_q;
+    side_pre    <= side_at;
+    side_q      <= side_pre;
   end
 
   // Select the fetched operands of each slot
   for (genvar k = 0; k < NFETCH; k++) begin : g_fetch
     localparam dn_fetch_t [NSTEP-1:0] FETCH_ROM = fetch_rom(k);
     localparam logic [NCAND-1:0] CANDS = fetch_cands(k);
+    localparam int ONLY = only_bit(32'(CANDS));
     dn_blk_t cand[NCAND];
-    logic [NCAND-1:0] pick_q;
 
     for (genvar j = 0; j < NB; j++) begin : g_ring
       assign cand[j] = ring_blk[j];
@@ -206,20 +284,28 @@ module dn_inv_xbar
       assign cand[NB+j] = bank_blk[j/4][j%4];
     end
 
-    // Decode the candidate at issue
-    always_ff @(posedge clk) begin
-      int sel;
-      sel = fetch_cand(FETCH_ROM[issue.step]);
-      for (int j = 0; j < NCAND; j++) begin
-        pick_q[j] <= CANDS[j] && sel == j;
+    if (ONLY >= 0) begin : g_one
+      always_ff @(posedge clk) begin
+        fetch_blk[k] <= cand[ONLY];
       end
-    end
+    end else begin : g_pick
+      logic [NCAND-1:0] pick_q;
 
-    always_ff @(posedge clk) begin
-      fetch_blk[k] <= ZERO_BLK;
-      for (int j = 0; j < NCAND; j++) begin
-        if (pick_q[j]) begin
-          fetch_blk[k] <= cand[j];
+      // Decode the candidate at issue
+      always_ff @(posedge clk) begin
+        int sel;
+        sel = fetch_cand(FETCH_ROM[issue.step]);
+        for (int j = 0; j < NCAND; j++) begin
+          pick_q[j] <= CANDS[j] && sel == j;
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        fetch_blk[k] <= ZERO_BLK;
+        for (int j = 0; j < NCAND; j++) begin
+          if (pick_q[j]) begin
+            fetch_blk[k] <= cand[j];
+          end
         end
       end
     end
@@ -264,22 +350,30 @@ module dn_inv_xbar
 
           // Pick the fetch slot this operand reads
           if (g == G_FETCH) begin : g_src_fetch
+            localparam int ONLY_SLOT = only_bit(32'(SLOTS));
             dn_src_t fsrc;
-            logic [NFETCH-1:0] slot_q;
 
             assign fsrc = SRC_ROM[step_at[TW-1]];
 
-            always_ff @(posedge clk) begin
-              for (int k = 0; k < NFETCH; k++) begin
-                slot_q[k] <= SLOTS[k] && fsrc.kind == SRC_FETCH && int'(fsrc.idx) == k;
-              end
-            end
+            if (ONLY_SLOT >= 0) begin : g_one_slot
+              logic unused_index;
+              assign unused_index = ^fsrc.idx;
+              assign source = fetch_blk[ONLY_SLOT];
+            end else begin : g_pick_slot
+              logic [NFETCH-1:0] slot_q;
 
-            always_comb begin
-              source = ZERO_BLK;
-              for (int k = 0; k < NFETCH; k++) begin
-                if (slot_q[k]) begin
-                  source = fetch_blk[k];
+              always_ff @(posedge clk) begin
+                for (int k = 0; k < NFETCH; k++) begin
+                  slot_q[k] <= SLOTS[k] && fsrc.kind == SRC_FETCH && int'(fsrc.idx) == k;
+                end
+              end
+
+              always_comb begin
+                source = ZERO_BLK;
+                for (int k = 0; k < NFETCH; k++) begin
+                  if (slot_q[k]) begin
+                    source = fetch_blk[k];
+                  end
                 end
               end
             end
@@ -322,30 +416,41 @@ module dn_inv_xbar
         end
       end
 
-      logic [NGROUP-1:0] pick_q;
+      localparam int ONLY_GROUP = only_bit(32'(GROUPS));
       logic [1:0] op_q;
 
       // Decode the operand select and sign one stage ahead
       assign src = SRC_ROM[step_at[T-1]];
 
       always_ff @(posedge clk) begin
-        for (int g = 0; g < NGROUP; g++) begin
-          if (g == G_FETCH) begin
-            pick_q[g] <= src.kind == SRC_FETCH;
-          end else begin
-            pick_q[g] <= GROUPS[g] && src.kind == SRC_UNIT && int'(src.idx) == g;
-          end
-        end
         op_q <= OP_ROM[step_at[T-1]];
       end
 
       assign unit_op[p] = op_q;
 
-      always_comb begin
-        unit_in[p] = ZERO_BLK;
-        for (int g = 0; g < NGROUP; g++) begin
-          if (pick_q[g]) begin
-            unit_in[p] = path[g];
+      if (ONLY_GROUP >= 0) begin : g_one
+        logic unused_index;
+        assign unused_index = ^src;
+        assign unit_in[p]   = path[ONLY_GROUP];
+      end else begin : g_pick
+        logic [NGROUP-1:0] pick_q;
+
+        always_ff @(posedge clk) begin
+          for (int g = 0; g < NGROUP; g++) begin
+            if (g == G_FETCH) begin
+              pick_q[g] <= src.kind == SRC_FETCH;
+            end else begin
+              pick_q[g] <= GROUPS[g] && src.kind == SRC_UNIT && int'(src.idx) == g;
+            end
+          end
+        end
+
+        always_comb begin
+          unit_in[p] = ZERO_BLK;
+          for (int g = 0; g < NGROUP; g++) begin
+            if (pick_q[g]) begin
+              unit_in[p] = path[g];
+            end
           end
         end
       end
@@ -423,6 +528,16 @@ module dn_inv_xbar
 
   // Delay the floor to the second inverter
   if (unit_used(U_INV_B)) begin : g_floor_b
+    logic floor_wr_q;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        floor_wr_q <= 1'b0;
+      end else begin
+        floor_wr_q <= valid_at[FETCH_LAT-1];
+      end
+    end
+
     dn_inv_dline #(
         .WIDTH  (FLOOR_W),
         .DELAY  (unit_start(U_INV_B, INV_II) - FETCH_LAT),
@@ -430,7 +545,7 @@ module dn_inv_xbar
     ) u_floor (
         .clk    (clk),
         .rst_n  (rst_n),
-        .wr_en  (valid_q[FETCH_LAT]),
+        .wr_en  (floor_wr_q),
         .wr_data(floor_a_q),
         .rd_data(floor_b)
     );
@@ -439,13 +554,39 @@ module dn_inv_xbar
   end
 
   // Carry the near-singular flags of both inverters to the write
-  always_ff @(posedge clk) begin
-    flag_a_q <= {
-      flag_a_q[ALPHA-1:unit_done(U_INV_A, INV_II)+1], inv_flag[0] && unit_out_valid[U_INV_A]
-    };
-    flag_b_q <= {
-      flag_b_q[ALPHA-1:unit_done(U_INV_B, INV_II)+1], inv_flag[1] && unit_out_valid[U_INV_B]
-    };
+  for (genvar f = 0; f < 2; f++) begin : g_flag
+    localparam int U = (f == 0) ? U_INV_A : U_INV_B;
+    localparam int TF = unit_done(U, INV_II);
+    logic flag_in;
+    logic flag_out;
+    assign flag_in = inv_flag[f] && unit_out_valid[U];
+
+    if (INV_II == 1) begin : g_shift
+      logic [ALPHA:TF+1] flag_q;
+      always_ff @(posedge clk) begin
+        flag_q <= {flag_q[ALPHA-1:TF+1], flag_in};
+      end
+      assign flag_out = flag_q[ALPHA];
+    end else begin : g_line
+      // Write a word for every granule, so that a step without this unit reads zero
+      dn_inv_dline #(
+          .WIDTH  (1),
+          .DELAY  (ALPHA - TF),
+          .SPACING(INV_II)
+      ) u_flag (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .wr_en  (valid_at[TF]),
+          .wr_data(flag_in),
+          .rd_data(flag_out)
+      );
+    end
+
+    if (f == 0) begin : g_a
+      assign flag_a = flag_out;
+    end else begin : g_b
+      assign flag_b = flag_out;
+    end
   end
 
   // Delay the results each write slot can take
@@ -455,7 +596,6 @@ module dn_inv_xbar
     dn_blk_t path[NUNIT];
     dn_dest_kind_e kind;
     logic [2:0] unit;
-    logic [NUNIT-1:0] pick_q;
 
     for (genvar v = 0; v < NUNIT; v++) begin : g_group
       localparam int TW = unit_done(v, INV_II);
@@ -498,38 +638,46 @@ module dn_inv_xbar
     assign kind = WRITE_ROM[step_at[ALPHA-1]].kind;
     assign unit = WRITE_ROM[step_at[ALPHA-1]].unit;
 
-    always_ff @(posedge clk) begin
-      for (int v = 0; v < NUNIT; v++) begin
-        pick_q[v] <= GROUPS[v] && kind != DEST_NONE && int'(unit) == v;
-      end
-    end
+    if (only_bit(32'(GROUPS)) >= 0) begin : g_one
+      logic unused_select;
+      assign unused_select = ^{kind, unit};
+      assign done_blk[w]   = path[only_bit(32'(GROUPS))];
+    end else begin : g_pick
+      logic [NUNIT-1:0] pick_q;
 
-    always_comb begin
-      done_blk[w] = ZERO_BLK;
-      for (int v = 0; v < NUNIT; v++) begin
-        if (pick_q[v]) begin
-          done_blk[w] = path[v];
+      always_ff @(posedge clk) begin
+        for (int v = 0; v < NUNIT; v++) begin
+          pick_q[v] <= GROUPS[v] && kind != DEST_NONE && int'(unit) == v;
+        end
+      end
+
+      always_comb begin
+        done_blk[w] = ZERO_BLK;
+        for (int v = 0; v < NUNIT; v++) begin
+          if (pick_q[v]) begin
+            done_blk[w] = path[v];
+          end
         end
       end
     end
   end
 
   assign done = '{
-          valid: valid_q[ALPHA],
-          step: step_q[ALPHA],
+          valid: done_valid_q,
+          step: done_step_q,
           gidx: side_q[SIDE_W-1-:GSLOT_W],
           in_slot: side_q[2*RSLOT_W:RSLOT_W+1],
           out_slot: side_q[RSLOT_W:1],
           step_last: side_q[0]
       };
   assign pre_done = '{
-          valid: valid_q[ALPHA-1],
-          step: step_q[ALPHA-1],
+          valid: pre_valid_q,
+          step: pre_step_q,
           gidx: side_pre[SIDE_W-1-:GSLOT_W],
           in_slot: side_pre[2*RSLOT_W:RSLOT_W+1],
           out_slot: side_pre[RSLOT_W:1],
           step_last: side_pre[0]
       };
-  assign done_flag = flag_a_q[ALPHA] || flag_b_q[ALPHA];
+  assign done_flag = flag_a || flag_b;
 
 endmodule
