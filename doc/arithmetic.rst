@@ -449,7 +449,7 @@ Divisions in the table below are integer divisions of build constants.
      - ``Lf(L) + 2 - f(L)``
      - Filter tail up to the bank becoming ready
    * - ``alpha``
-     - 94, 104, 122 and 146 for ``INV_II`` = 1, 2, 4 and 8
+     - 94, 104, 122, 146 and 492 for ``INV_II`` = 1, 2, 4, 8 and 64
      - Inverter step latency, from the issue of a granule to its result
    * - ``M(P)``
      - 1, 1 and 10 for ``P`` = 2, 4 and 8

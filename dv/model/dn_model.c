@@ -443,7 +443,7 @@ static int psize_of(int layers) { return layers <= 2 ? 2 : layers <= 4 ? 4 : 8; 
 
 static long long max2(long long a, long long b) { return a > b ? a : b; }
 
-// Inverter step latency for INV_II = 1, 2, 4 and 8
+// Inverter step latency for INV_II = 1, 2, 4, 8 and 64
 static int inv_alpha(int inv_ii) {
   switch (inv_ii) {
     case 1:
@@ -454,6 +454,8 @@ static int inv_alpha(int inv_ii) {
       return 122;
     case 8:
       return 146;
+    case 64:
+      return 492;
     default:
       return -1;
   }
