@@ -30,13 +30,13 @@ Parameters
      - 1, 2, 4, 8, 16
      - Antennas the equalizer takes per cycle, dividing ``NANT``
    * - ``GRAM_MACS``
-     - 4 to 32
+     - 1 to 32
      - Complex multipliers of the Gram unit, dividing ``NANT``
    * - ``FILT_MACS``
      - 4 to 64
      - Complex multipliers of the filter unit
    * - ``INV_II``
-     - 1, 2, 4, 8
+     - 1, 2, 4, 8, 64
      - Cycles per granule per inverter step
 
 ``NANT * NLAYER`` must be a multiple of 16, so that a granule is a whole
@@ -722,8 +722,10 @@ increments one cycle later. When the last of these REs are consumed as
 uncovered, or none is left, this happens by cycle ``t + 6``. With
 ``m_axis_eq_tready`` held high from cycle ``t``, the abort completes within
 ``(NANT / EQ_ANT_PER_CYCLE + 1) x NRB_MAX x 12 + 512`` cycles of ``t``, because
-the equalizer spends ``NANT / EQ_ANT_PER_CYCLE`` cycles on every RE, zeroed or
-not. ``s_axis_est_tready`` is never held low for more than 64 cycles by an
+the equalizer spends ``NANT / EQ_ANT_PER_CYCLE`` cycles on every zeroed RE.
+An equalized RE takes twice as long where ``EQ_ANT_PER_CYCLE`` is 1 and
+``NLAYER`` is even, and at most two REs leave unchanged after the abort, which
+the 512 cycles cover. ``s_axis_est_tready`` is never held low for more than 64 cycles by an
 abort. A reset during an abort ends it.
 
 Reset
