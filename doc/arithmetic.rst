@@ -424,9 +424,15 @@ Divisions in the table below are integer divisions of build constants.
    * - ``q(L)``
      - ``max(Bt, Ch * L (L + 1) / 2, P (P + 1) / 2)``
      - Front cycles of one granule
-   * - ``KG(P)``
-     - ``17 + Lg + (Ch + 1) * P (P + 1) / 2``
-     - Front latency up to the start of the inverter
+   * - ``H(L)``
+     - ``2 + min(Bt, Ch * L (L + 1) / 2)``
+     - Cycles by which the last Gram read of a granule can trail the front cycles counted up to it
+   * - ``Kg(P)``
+     - ``14 + Lg + P (P + 1) / 2``
+     - Gram latency, from the last read of a granule to its commit into the inverter input ring
+   * - ``KG(L)``
+     - ``H(L) + Kg(P) + 3``
+     - Front latency up to the first step of the inverter
    * - ``Ga``
      - ``min(FILT_MACS / NLAYER^2, 16 / NLAYER, EQ_ANT_PER_CYCLE)``
      - Antennas the filter takes per cycle
@@ -443,13 +449,13 @@ Divisions in the table below are integer divisions of build constants.
      - ``4 Ng + NLAYER + 39 + floor((Ld(L) - 6) / 2)``
      - Filter latency of one granule, from its start to its last bank write
    * - ``f(L)``
-     - ``max(Ng + 1, Ld(L), ceil((Lf(L) + 1) / Ne))``
-     - Filter cycles of one granule
+     - ``max(Ng + 1, Ld(L), ceil((Lf(L) + 1) / Ne), II)``
+     - Filter cycles of one granule, never fewer than the inverter issue interval
    * - ``KF(L)``
      - ``Lf(L) + 2 - f(L)``
      - Filter tail up to the bank becoming ready
    * - ``alpha``
-     - 94, 104, 122 and 146 for ``INV_II`` = 1, 2, 4 and 8
+     - 94, 104, 122 and 146 for ``INV_II`` = 1, 2, 4 and 8 or more
      - Inverter step latency, from the issue of a granule to its result
    * - ``M(P)``
      - 1, 1 and 10 for ``P`` = 2, 4 and 8
@@ -458,16 +464,46 @@ Divisions in the table below are integer divisions of build constants.
      - ``INV_II``
      - Cycles between granule issues within a step
 
-``Ld``, ``Lf`` and ``f`` are the functions ``filt_load_cycles``,
-``filt_latency`` and ``filt_cycles`` of the package ``dn_pkg``, ``alpha`` is
-the function ``alpha_of`` of ``dn_inv_pkg``, and this table follows them.
+``Ld`` and ``Lf`` are the functions ``filt_load_cycles`` and ``filt_latency``
+of the package ``dn_pkg``, ``f`` without its last term is ``filt_cycles``, and
+``alpha`` is the function ``alpha_of`` of ``dn_inv_pkg``. The fixed latencies
+are the unit timing constants of ``dn_pkg``, and this table follows them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Constant
+     - Value
+     - Unit and meaning
+   * - ``HIN_OPEN_CYCLES``
+     - 1
+     - ``dn_hin`` holds the second beat of a slot for a cycle while the intake opens
+   * - ``HIN_READ_DELAY``
+     - 3
+     - ``dn_hin`` offers a granule to the Gram unit 3 cycles after its last beat
+   * - ``gram_latency``
+     - ``Kg(P)``
+     - ``dn_gram`` commits a granule this long after its last column read
+   * - ``INV_OPEN_CYCLES``
+     - 3
+     - ``dn_inv`` starts the first step of a block 3 cycles after the commit that closes it
+   * - ``IRING_HANDOFF``
+     - 3
+     - ``dn_filt`` starts a granule 3 cycles after the inverter result
+   * - ``WBANK_READY_CYCLES``
+     - 2
+     - ``dn_wbank`` reads ready 2 cycles after the last write of the slot
+
+The 2 in ``H`` is ``HIN_OPEN_CYCLES + HIN_READ_DELAY - 2``, the 3 in ``KG`` is
+``INV_OPEN_CYCLES`` and the 2 in ``KF`` is ``WBANK_READY_CYCLES``.
 
 For block ``b`` with ``n`` granules, program steps ``M`` and last granule
 layer count ``Ll``
 
 .. code-block:: text
 
-   Q[b]  = sum of q(L) over the granules of the block
+   Q[b]  = sum of q(L) over the granules of the block, plus 1 for each
+           allocation with granules in the block
    S[b]  = sum of f(L) over the granules of the block
    W[b]  = (n * II + alpha) * (M - 1) + alpha
    U[b]  = M * (n * II + alpha) - alpha + 1
@@ -476,13 +512,14 @@ layer count ``Ll``
 step, equation 15 of "VLSI Implementation of a Scalable Pipeline MMSE MIMO
 Detector for a 4 x 4 MIMO-OFDM Receiver" (section 4.2) with ``N = n * II``.
 ``U`` is the time from the block's first step until the inverter can start the
-next block.
+next block. The 1 per allocation in ``Q`` covers a cycle that the ingress can
+lose at a change of layer count, when its two-granule store is full.
 
 Recurrence
 ~~~~~~~~~~
 
-For the blocks ``b = 0, 1, ...`` in list order, with ``A``, ``V`` and ``F``
-equal to 0 before block 0, and with ``j = e[b] - 65``
+For the blocks ``b = 0, 1, ...`` in list order, with ``A``, ``T``, ``V`` and
+``F`` equal to 0 before block 0, and with ``j = e[b] - 65``
 
 .. code-block:: text
 
@@ -490,23 +527,27 @@ equal to 0 before block 0, and with ``j = e[b] - 65``
           A[b-1] + Q[b]                            otherwise
    R[b] = D[d] + (j - s[d]) * f(Ll[d])             if j >= 0
           0                                        otherwise
-   T[b] = max(V[b-1], A[b] + KG(P), R[b])
+   T[b] = max(V[b-1], T[b-1] + n * P (P + 1) / 2, A[b] + KG(Ll[b]), R[b])
    V[b] = T[b] + U[b]
-   D[b] = max(F[b-1], T[b] + W[b] + II + 2)
+   D[b] = max(F[b-1], T[b] + W[b] + II - 1 + 3)
    F[b] = D[b] + S[b]
-   E[b] = F[b] + KF(Ll[b]) + floor(F[b] / 64)
+   E[b] = F[b] + KF(Ll[b])
 
 ``A`` is the front finish, ``T`` the first inverter step, ``V`` the earliest
 start of the next block in the inverter, ``D`` the filter start and ``F`` the
-filter finish of a block. The block ``d`` is the earlier block that holds list
+filter finish of a block. The term ``T[b-1] + n * P (P + 1) / 2``
+holds the inverter back while the Gram unit writes the padded triangles of the
+block, which it starts only after those of the block before. In ``D`` the first
+issue of a step comes ``II - 1`` cycles after its start, and the 3 is
+``IRING_HANDOFF``. The block ``d`` is the earlier block that holds list
 position ``j`` (``s[d] <= j < e[d]``), ``Ll[d]`` is the layer count of its last
 granule, and ``c = e[b] - max(s[b], s[d] + 64)``. The inverter input and output
 rings hold 64 granules each. The last ``c`` granules of block ``b`` reuse input
 ring slots of block ``d``, which the inverter frees at ``V[d]``, and ``R`` holds
 the inverter back until the filter has taken granule ``j`` from the output
-ring. The last term of ``E`` is a margin of about 1.6% for the back-pressure of
-the H store and the short waits inside the units, which the recurrence does not
-model.
+ring. The recurrence has no margin. It does not model the back-pressure of
+the H store (96 granules), which can hold the front back only while the filter
+is more than 96 granules behind it.
 
 Every value is saturated at ``2^20 - 1``. ``E`` is ``E[b]`` of the last block,
 and 0 for a table with no enabled allocation. The commit is rejected with
@@ -520,6 +561,6 @@ Example
 
 At full size one allocation of 8 layers over 273 PRBs at 2-PRB granularity has
 137 granules in five blocks (four of 32 and one of 9), with ``q = 36``,
-``KG = 94``, ``f = 33`` and ``KF = 153``. Its estimate is ``E = 7678``. The
+``KG = 76``, ``f = 33`` and ``KF = 153``. Its estimate is ``E = 7528``. The
 same allocation at 1 layer (``q = 16``, ``KG = 28``, ``KF = 144``) has
-``E = 5382``.
+``E = 5303``.

@@ -356,4 +356,28 @@ package dn_pkg;
     return length;
   endfunction
 
+  // Weight-path timing for the cycle estimate. Each value belongs to the unit named beside it,
+  // and a change of that unit's pipeline must change it here.
+
+  // dn_hin: the first beat of a slot opens the intake, which holds the next beat for a cycle
+  localparam int HIN_OPEN_CYCLES = 1;
+
+  // dn_hin: the Gram unit reads a granule's first columns this many cycles after its last beat
+  localparam int HIN_READ_DELAY = 3;
+
+  // dn_gram: cycles from the last column read of a granule to its commit into the input ring,
+  // through the products, the adder tree, the scale search and the drain of the padded triangle
+  function automatic int gram_latency(int gram_macs, int psize);
+    return 14 + $clog2(gram_macs) + psize * (psize + 1) / 2;
+  endfunction
+
+  // dn_inv: a block's first step starts this many cycles after the commit that closes it
+  localparam int INV_OPEN_CYCLES = 3;
+
+  // dn_inv to dn_filt: cycles from an inverter result to the filter start of its granule
+  localparam int IRING_HANDOFF = 3;
+
+  // dn_wbank: the bank reads ready this many cycles after the granule's last write
+  localparam int WBANK_READY_CYCLES = 2;
+
 endpackage

@@ -32,15 +32,9 @@ module dn_seq_est
   localparam int ALPHA = dn_inv_pkg::alpha_of(INV_II);
   localparam int BEATS = est_beats(NANT, NLAYER);
   localparam int CHUNKS = NANT / GRAM_MACS;
-  localparam int GRAM_LEVELS = $clog2(GRAM_MACS);
   localparam int II_SHIFT = $clog2(INV_II);
   // The inverter input and output rings both hold this many granules
   localparam int RING_DEPTH = dn_inv_pkg::IRING_DEPTH;
-
-  // Fixed latencies of the front and of the inverter-to-filter handoff, as the
-  // arithmetic specification states them
-  localparam int GRAM_LATENCY = 17;
-  localparam int INV_LATENCY = 2;
 
   // A slot has at most NALLOC runs plus one block per further 32 granules
   localparam int MAX_BLOCKS = 32;
@@ -59,6 +53,13 @@ module dn_seq_est
 
   function automatic int triangle(int size);
     return size * (size + 1) / 2;
+  endfunction
+
+  // A granule leaves the filter no faster than the inverter issues it
+  function automatic int filter_cycles(int layers);
+    int cycles;
+    cycles = filt_cycles(NANT, NLAYER, FILT_MACS, EQ_ANT_PER_CYCLE, layers);
+    return (INV_II > cycles) ? INV_II : cycles;
   endfunction
 
   function automatic int front_cycles(int layers);
@@ -110,7 +111,7 @@ module dn_seq_est
   function automatic layer_table_t filter_table();
     layer_table_t table_value;
     for (int l = 0; l < NLAYER_CODES; l++) begin
-      table_value[l] = 16'(filt_cycles(NANT, NLAYER, FILT_MACS, EQ_ANT_PER_CYCLE, l));
+      table_value[l] = 16'(filter_cycles(l));
     end
     return table_value;
   endfunction
@@ -118,18 +119,32 @@ module dn_seq_est
   function automatic layer_table_t tail_table();
     layer_table_t table_value;
     for (int l = 0; l < NLAYER_CODES; l++) begin
-      table_value[l] = 16'(filt_latency(NANT, NLAYER, FILT_MACS, EQ_ANT_PER_CYCLE, l) + 2 -
-                           filt_cycles(NANT, NLAYER, FILT_MACS, EQ_ANT_PER_CYCLE, l));
+      table_value[l] = 16'(filt_latency(NANT, NLAYER, FILT_MACS, EQ_ANT_PER_CYCLE, l) +
+                           WBANK_READY_CYCLES - filter_cycles(l));
     end
     return table_value;
   endfunction
 
-  function automatic psize_table_t gram_table();
+  // The last Gram read of a granule trails its front cycles by the ingress delay and by its
+  // reads or its beats, whichever are fewer
+  function automatic int read_offset(int layers);
+    int reads;
+    reads = CHUNKS * triangle(layers);
+    return HIN_OPEN_CYCLES + HIN_READ_DELAY - 2 + ((BEATS < reads) ? BEATS : reads);
+  endfunction
+
+  function automatic layer_table_t gram_table();
+    layer_table_t table_value;
+    for (int l = 0; l < NLAYER_CODES; l++) begin
+      table_value[l] = 16'(read_offset(l) + gram_latency(GRAM_MACS, padded(l)) + INV_OPEN_CYCLES);
+    end
+    return table_value;
+  endfunction
+
+  function automatic psize_table_t drain_table();
     psize_table_t table_value;
-    int size;
     for (int p = 0; p < NPSIZE; p++) begin
-      size = psize_value(p);
-      table_value[p] = 16'(GRAM_LATENCY + GRAM_LEVELS + (CHUNKS + 1) * triangle(size));
+      table_value[p] = 16'(triangle(psize_value(p)));
     end
     return table_value;
   endfunction
@@ -145,7 +160,8 @@ module dn_seq_est
   localparam layer_table_t FRONT = front_table();
   localparam layer_table_t FILTER = filter_table();
   localparam layer_table_t TAIL = tail_table();
-  localparam psize_table_t GRAM = gram_table();
+  localparam layer_table_t GRAM = gram_table();
+  localparam psize_table_t DRAIN = drain_table();
   localparam psize_table_t REPEAT = repeat_table();
 
   function automatic logic [TIME_W-1:0] sat_add(logic [TIME_W-1:0] a, logic [TIME_W-1:0] b);
@@ -251,7 +267,7 @@ module dn_seq_est
   assign handoff = TIME_W'(REPEAT[block_psize_q]) * step_time + TIME_W'(ALPHA);
   assign occupancy = handoff - TIME_W'(ALPHA) + issue_time + 1'b1;
   assign front_next = max2(front_sum_q, front_ring_q);
-  assign running = sat_add(sat_add(filter_q, TIME_W'(TAIL[block_layers_q])), filter_q >> 6);
+  assign running = sat_add(filter_q, TIME_W'(TAIL[block_layers_q]));
 
   // Filter start of the granule that must leave the output ring before this block fits
   assign ring_offset = ring_granule_q - past_start_q[seek_q];
@@ -300,6 +316,7 @@ module dn_seq_est
             seek_q <= '0;
             list_q <= '0;
             front_q <= '0;
+            invert_q <= '0;
             invert_free_q <= '0;
             filter_q <= '0;
             estimate_q <= '0;
@@ -336,7 +353,14 @@ module dn_seq_est
 
         // Close the block through the four stages
         ST_FRONT: begin
-          filter_ready_q <= handoff + TIME_W'(INV_II + INV_LATENCY);
+          filter_ready_q <= handoff + TIME_W'(INV_II - 1 + IRING_HANDOFF);
+          // The Gram unit drains this block only after the block before it, so the first step
+          // also waits for the previous first step plus the drain of this block
+          invert_free_q <= max2(
+              invert_free_q,
+              sat_add(
+                  invert_q, TIME_W'(block_count_q) * TIME_W'(DRAIN[block_psize_q]))
+          );
           ring_limited_q <= (list_q + LIST_W'(block_count_q)) > LIST_W'(RING_DEPTH);
           ring_granule_q <= list_q + LIST_W'(block_count_q) - LIST_W'(RING_DEPTH + 1);
           state_q <= ST_SEEK;
@@ -362,7 +386,7 @@ module dn_seq_est
         ST_INVERT: begin
           front_q <= front_next;
           invert_q <= max2(
-              max2(invert_free_q, sat_add(front_next, TIME_W'(GRAM[block_psize_q]))), ring_q
+              max2(invert_free_q, sat_add(front_next, TIME_W'(GRAM[block_layers_q]))), ring_q
           );
           state_q <= ST_BEGIN;
         end
@@ -425,7 +449,8 @@ module dn_seq_est
         block_front_q  <= '0;
         block_filter_q <= '0;
       end else if (take_valid_q) begin
-        block_front_q  <= block_front_q + TIME_W'(take_q) * TIME_W'(FRONT[take_layers_q]);
+        // Add a cycle per allocation for the ingress stall at a layer change
+        block_front_q  <= block_front_q + TIME_W'(take_q) * TIME_W'(FRONT[take_layers_q]) + 1'b1;
         block_filter_q <= block_filter_q + TIME_W'(take_q) * TIME_W'(FILTER[take_layers_q]);
       end
     end

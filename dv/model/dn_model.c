@@ -53,6 +53,11 @@
 
 // Cycle estimate constants
 #define EST_BLOCK 32
+#define EST_OPEN 1
+#define EST_READ_DELAY 3
+#define EST_INV_OPEN 3
+#define EST_HANDOFF 3
+#define EST_READY 2
 #define ESTIMATE_MAX 0xFFFFF
 
 // Commit states
@@ -441,20 +446,14 @@ static int psize_of(int layers) { return layers <= 2 ? 2 : layers <= 4 ? 4 : 8; 
 
 static long long max2(long long a, long long b) { return a > b ? a : b; }
 
-// Inverter step latency for INV_II = 1, 2, 4 and 8
+static int min2(int a, int b) { return a < b ? a : b; }
+
+// Inverter step latency: two fetch cycles, then two INV2, four MUL2 and two ADD2 units
 static int inv_alpha(int inv_ii) {
-  switch (inv_ii) {
-    case 1:
-      return 94;
-    case 2:
-      return 104;
-    case 4:
-      return 122;
-    case 8:
-      return 146;
-    default:
-      return -1;
-  }
+  int inv2 = 19 + min2(inv_ii, 3) + min2(inv_ii, 4) - 2;
+  int mul2 = 9 + min2(inv_ii, 8) - 1;
+  int add2 = 9 + min2(inv_ii, 8) - 1;
+  return inv_ii < 1 ? -1 : 2 + 2 * inv2 + 4 * mul2 + 2 * add2;
 }
 
 static long long max3(long long a, long long b, long long c) { return max2(max2(a, b), c); }
@@ -464,11 +463,12 @@ static long long sat20(long long v) { return v > ESTIMATE_MAX ? ESTIMATE_MAX : v
 // Per-granule costs of the cycle estimate for a layer count
 typedef struct {
   long long q;
+  long long kg;
   long long f;
   long long kf;
 } est_cost_t;
 
-static est_cost_t est_cost(int layers, int ga) {
+static est_cost_t est_cost(int layers, int ga, int lg) {
   est_cost_t c;
   int p = psize_of(layers);
   int bt = m.nant * m.nlayer / BEAT_LANES;
@@ -479,9 +479,12 @@ static est_cost_t est_cost(int layers, int ga) {
   int ld = layers <= 2 ? 6 : half * (half + 1) + 5;
   int lf = 4 * ng + m.nlayer + 39 + (ld - 6) / 2;
 
-  c.q = max3(bt, (long long)ch * layers * (layers + 1) / 2, p * (p + 1) / 2);
-  c.f = max3(ng + 1, ld, (lf + 1 + ne - 1) / ne);
-  c.kf = lf + 2 - c.f;
+  int reads = ch * layers * (layers + 1) / 2;
+
+  c.q = max3(bt, reads, p * (p + 1) / 2);
+  c.kg = EST_OPEN + EST_READ_DELAY - 2 + min2(bt, reads) + 14 + lg + p * (p + 1) / 2 + EST_INV_OPEN;
+  c.f = max2(max3(ng + 1, ld, (lf + 1 + ne - 1) / ne), m.inv_ii);
+  c.kf = lf + EST_READY - c.f;
   return c;
 }
 
@@ -493,7 +496,6 @@ static long long estimate_cycles(const table_t *t, int *over_alloc) {
   int count = 0;
   int ga = m.filt_macs / (m.nlayer * m.nlayer);
   int alpha = inv_alpha(m.inv_ii);
-  int ch;
   int lg = 0;
 
   // Per-block history, indexed by block
@@ -504,6 +506,7 @@ static long long estimate_cycles(const table_t *t, int *over_alloc) {
   long long b_d[LIST_LIMIT];
   int blocks = 0;
   long long a_prev = 0;
+  long long t_prev = 0;
   long long v_prev = 0;
   long long f_prev = 0;
   long long e = 0;
@@ -515,11 +518,13 @@ static long long estimate_cycles(const table_t *t, int *over_alloc) {
   if (m.eq_ant_per_cycle < ga) {
     ga = m.eq_ant_per_cycle;
   }
-  if (ga < 1 || m.gram_macs < 1 || alpha < 0) {
+  if (m.filt_macs < 1 || m.gram_macs < 1 || alpha < 0) {
     model_error("the cycle estimate needs the build parameters from dn_m_set_build");
     return 0;
   }
-  ch = m.nant / m.gram_macs;
+  if (ga < 1 || ga > m.nant) {
+    ga = 1;
+  }
   while ((1 << lg) < m.gram_macs) {
     lg++;
   }
@@ -548,13 +553,16 @@ static long long estimate_cycles(const table_t *t, int *over_alloc) {
     est_cost_t last;
 
     while (start + n < count && n < EST_BLOCK && psize_of(list_layers[start + n]) == p) {
-      est_cost_t c = est_cost(list_layers[start + n], ga);
+      est_cost_t c = est_cost(list_layers[start + n], ga, lg);
       q_sum += c.q;
+      if (n == 0 || list_alloc[start + n] != list_alloc[start + n - 1]) {
+        q_sum++;
+      }
       s_sum += c.f;
       n++;
     }
     end = start + n;
-    last = est_cost(list_layers[end - 1], ga);
+    last = est_cost(list_layers[end - 1], ga, lg);
     w = ((long long)n * m.inv_ii + alpha) * (steps - 1) + alpha;
     u = (long long)steps * ((long long)n * m.inv_ii + alpha) - alpha + 1;
 
@@ -570,15 +578,15 @@ static long long estimate_cycles(const table_t *t, int *over_alloc) {
       }
       c = end - (start > b_start[d] + 64 ? start : b_start[d] + 64);
       a_now = max2(a_now, b_v[d] + (long long)c * last.q);
-      r = b_d[d] + (long long)(j - b_start[d]) * est_cost(b_last_layers[d], ga).f;
+      r = b_d[d] + (long long)(j - b_start[d]) * est_cost(b_last_layers[d], ga, lg).f;
     }
     a_now = sat20(a_now);
     r = sat20(r);
-    t_now = sat20(max3(v_prev, a_now + 17 + lg + (long long)(ch + 1) * p * (p + 1) / 2, r));
+    t_now = sat20(max3(max2(v_prev, t_prev + (long long)n * p * (p + 1) / 2), a_now + last.kg, r));
     v_now = sat20(t_now + u);
-    d_now = sat20(max2(f_prev, t_now + w + m.inv_ii + 2));
+    d_now = sat20(max2(f_prev, t_now + w + m.inv_ii - 1 + EST_HANDOFF));
     f_now = sat20(d_now + s_sum);
-    e = sat20(f_now + last.kf + f_now / 64);
+    e = sat20(f_now + last.kf);
     if (e > t->budget && *over_alloc < 0) {
       *over_alloc = list_alloc[end - 1];
     }
@@ -590,6 +598,7 @@ static long long estimate_cycles(const table_t *t, int *over_alloc) {
     b_v[blocks] = v_now;
     b_d[blocks] = d_now;
     a_prev = a_now;
+    t_prev = t_now;
     v_prev = v_now;
     f_prev = f_now;
     start = end;

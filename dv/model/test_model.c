@@ -459,10 +459,10 @@ static void test_estimate(void) {
   dn_m_set_build(16, 32, 64, 1);
   now = 100;
   check("ESTIMATE at reset", reg_read(0x01C, NULL), 0);
-  estimate_case("8 layers, 2-PRB", 8, 65535, 0, 7678);
-  estimate_case("1 layer, 2-PRB", 1, 65535, 0, 5382);
-  estimate_case("8 layers at the budget", 8, 7678, 0, 7678);
-  estimate_case("8 layers one above the budget", 8, 7677, 5, 7678);
+  estimate_case("8 layers, 2-PRB", 8, 65535, 0, 7528);
+  estimate_case("1 layer, 2-PRB", 1, 65535, 0, 5303);
+  estimate_case("8 layers at the budget", 8, 7528, 0, 7528);
+  estimate_case("8 layers one above the budget", 8, 7527, 5, 7528);
 
   // A fault ahead of the budget check leaves the register alone
   reg_write(0x040, 0);
@@ -471,11 +471,12 @@ static void test_estimate(void) {
   reg_read(0x01C, &known);
   check("ESTIMATE undecided while validating", known, 0);
   now += VAL / 2;
-  check("ESTIMATE kept", reg_read(0x01C, NULL), 7678);
+  check("ESTIMATE kept", reg_read(0x01C, NULL), 7528);
   check("model errors", dn_m_errors(), 0);
 
-  // Layout size by hand: 13 granules in one block, q = 6, KG = 28, f = 10, KF = 67 and
-  // alpha = 146, so A = 78, T = 106, D = 262, F = 392 and E = 392 + 67 + 6 = 465
+  // Layout size by hand: 13 granules of one allocation in one block, q = 6,
+  // KG = 2 + 2 + 19 + 3 = 26, f = 10, KF = 67 and alpha = 146, so A = 13 * 6 + 1 = 79,
+  // T = 105, D = 105 + 146 + 7 + 3 = 261, F = 391 and E = 391 + 67 = 458
   dn_m_init(8, 4, 25);
   dn_m_set_build(4, 4, 16, 8);
   now = 100;
@@ -483,8 +484,21 @@ static void test_estimate(void) {
   shadow_config(0, 2, 1, 0, 25, 100, 0xFF);
   check("layout commit", reg_write(0x010, 1), 0);
   now += VAL;
-  check("layout ESTIMATE", reg_read(0x01C, NULL), 465);
+  check("layout ESTIMATE", reg_read(0x01C, NULL), 458);
   check("layout model errors", dn_m_errors(), 0);
+
+  // The same table with one Gram MAC, two filter MACs and INV_II = 64: q = 24,
+  // KG = 2 + 2 + 17 + 3 = 24, the filter follows the inverter (f = 64, KF = 75 + 2 - 64 = 13)
+  // and alpha = 146, so A = 313, T = 337, D = 337 + 146 + 63 + 3 = 549, F = 1381 and E = 1394
+  dn_m_init(8, 4, 25);
+  dn_m_set_build(1, 1, 2, 64);
+  now = 100;
+  reg_write(0x044, 3000);
+  shadow_config(0, 2, 1, 0, 25, 100, 0xFF);
+  check("narrow commit", reg_write(0x010, 1), 0);
+  now += VAL;
+  check("narrow ESTIMATE", reg_read(0x01C, NULL), 1394);
+  check("narrow model errors", dn_m_errors(), 0);
 }
 
 // Datapath abort

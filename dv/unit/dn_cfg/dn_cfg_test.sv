@@ -490,6 +490,7 @@ module dn_cfg_test
     longint latency = filter_latency(layers, groups, nlayer);
     if (filter_load(layers) > cost) cost = filter_load(layers);
     if ((latency + entries) / entries > cost) cost = (latency + entries) / entries;
+    if (longint'(INV_II) > cost) cost = longint'(INV_II);
     return cost;
   endfunction
 
@@ -514,12 +515,14 @@ module dn_cfg_test
     longint start_of[$];
     longint free_of[$];
     longint front = 0;
+    longint step_at = 0;
     longint free_at = 0;
     longint filter_end = 0;
     longint total = 0;
 
     if (16 / nlayer < group) group = 16 / nlayer;
     if (longint'(EQ_ANT_PER_CYCLE) < group) group = longint'(EQ_ANT_PER_CYCLE);
+    if (group < 1 || group > nant) group = 1;
     groups = nant / group;
     entries = (groups < 8) ? 16 : 8;
     over_index = -1;
@@ -556,11 +559,13 @@ module dn_cfg_test
       longint wait_ring = 0;
       longint w_time;
       longint u_time;
+      longint reads;
       longint t_start;
       longint d_start;
       longint estimate_b;
       for (longint g = s0; g < e0; g++) begin
         q_sum += front_cost(layer_of[g], beats, chunks);
+        if (g == s0 || alloc_of[g] != alloc_of[g-1]) q_sum++;
         g_sum += filter_cost(layer_of[g], groups, entries, nlayer);
       end
       w_time = (n * ii + alpha) * (steps - 1) + alpha;
@@ -580,17 +585,21 @@ module dn_cfg_test
           end
         end
       end
-      t_start = front + 17 + levels + (chunks + 1) * tri_count(size);
+      reads = chunks * tri_count(layer_of[e0-1]);
+      t_start = front + 1 + 3 - 2 + ((beats < reads) ? beats : reads) + 14 + levels +
+          tri_count(size) + 3;
       if (free_at > t_start) t_start = free_at;
+      if (step_at + n * tri_count(size) > t_start) t_start = step_at + n * tri_count(size);
       if (wait_ring > t_start) t_start = wait_ring;
+      step_at = t_start;
       free_at = t_start + u_time;
       free_of.push_back(free_at);
-      d_start = t_start + w_time + ii + 2;
+      d_start = t_start + w_time + ii - 1 + 3;
       if (filter_end > d_start) d_start = filter_end;
       start_of.push_back(d_start);
       filter_end = d_start + g_sum;
       estimate_b = filter_end + filter_latency(layer_of[e0-1], groups, nlayer) + 2 -
-          filter_cost(layer_of[e0-1], groups, entries, nlayer) + filter_end / 64;
+          filter_cost(layer_of[e0-1], groups, entries, nlayer);
       if (over_index < 0 && estimate_b > longint'(t.budget)) over_index = alloc_of[e0-1];
       total = estimate_b;
     end
