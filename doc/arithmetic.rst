@@ -434,28 +434,44 @@ Divisions in the table below are integer divisions of build constants.
      - ``H(L) + Kg(P) + 3``
      - Front latency up to the first step of the inverter
    * - ``Ga``
-     - ``min(FILT_MACS / NLAYER^2, 16 / NLAYER, EQ_ANT_PER_CYCLE)``
+     - ``min(FILT_MACS / NLAYER^2, 16 / NLAYER, EQ_ANT_PER_CYCLE)``, at least 1
      - Antennas the filter takes per cycle
    * - ``Ng``
      - ``NANT / Ga``
      - Filter antenna groups
-   * - ``Ne``
-     - 16 if ``Ng < 8``, else 8
-     - Granules in flight in the filter
+   * - ``Nr``
+     - ``NLAYER`` if ``FILT_MACS >= NLAYER^2``, else the largest divisor of
+       ``NLAYER`` up to ``max(1, FILT_MACS / NLAYER)``
+     - Rows of ``G`` per filter cycle
+   * - ``Nt``
+     - ``NLAYER`` if ``FILT_MACS >= NLAYER``, else the largest divisor of
+       ``NLAYER`` up to ``FILT_MACS``
+     - Terms of each row per filter cycle
+   * - ``Np``
+     - ``Ng * (NLAYER / Nr) * (NLAYER / Nt)``
+     - Filter pass one cycles of one granule
    * - ``Ld(L)``
      - 6 for ``L <= 2``, else ``m (m + 1) + 5`` with ``m = ceil(L / 2)``
      - Filter front-end cycles of one granule
    * - ``Lf(L)``
-     - ``4 Ng + NLAYER + 39 + floor((Ld(L) - 6) / 2)``
+     - ``max(4 Ng + NLAYER + 39 + floor((Ld(L) - 6) / 2), 3 Ng + NLAYER + 38 + Ld(L))``
+       if ``FILT_MACS >= NLAYER^2``, else
+       ``Np + 2 NANT NLAYER / Nr + 2 NLAYER + 38 + Ld(L)``
      - Filter latency of one granule, from its start to its last bank write
+   * - ``Ne``
+     - 16 if ``FILT_MACS >= NLAYER^2`` and ``Np < 8``, 8 if
+       ``FILT_MACS >= NLAYER^2`` and ``Np >= 8``, else the smallest power of
+       two, at least 2, with ``Ne * Np >= Lf(NLAYER)``
+     - Granules in flight in the filter
    * - ``f(L)``
-     - ``max(Ng + 1, Ld(L), ceil((Lf(L) + 1) / Ne), II)``
+     - ``max(Np + 1, Ld(L), ceil((Lf(L) + 1) / Ne), II)``
      - Filter cycles of one granule, never fewer than the inverter issue interval
    * - ``KF(L)``
      - ``Lf(L) + 2 - f(L)``
      - Filter tail up to the bank becoming ready
    * - ``alpha``
-     - 94, 104, 122 and 146 for ``INV_II`` = 1, 2, 4 and 8 or more
+     - 94, 104, 122 and 146 for ``INV_II`` = 1, 2, 4 and 8, and 452 for
+       ``INV_II`` = 64
      - Inverter step latency, from the issue of a granule to its result
    * - ``M(P)``
      - 1, 1 and 10 for ``P`` = 2, 4 and 8
@@ -464,9 +480,10 @@ Divisions in the table below are integer divisions of build constants.
      - ``INV_II``
      - Cycles between granule issues within a step
 
-``Ld`` and ``Lf`` are the functions ``filt_load_cycles`` and ``filt_latency``
-of the package ``dn_pkg``, ``f`` without its last term is ``filt_cycles``, and
-``alpha`` is the function ``alpha_of`` of ``dn_inv_pkg``. The fixed latencies
+``Ld``, ``Lf`` and ``Ne`` are the functions ``filt_load_cycles``,
+``filt_latency`` and ``filt_entries`` of the package ``dn_pkg``, ``f`` without
+its last term is ``filt_cycles``, and ``alpha`` is the function ``alpha_of`` of
+``dn_inv_pkg``. The fixed latencies
 are the unit timing constants of ``dn_pkg``, and this table follows them.
 
 .. list-table::

@@ -448,17 +448,92 @@ static long long max2(long long a, long long b) { return a > b ? a : b; }
 
 static int min2(int a, int b) { return a < b ? a : b; }
 
-// Inverter step latency: two fetch cycles, then two INV2, four MUL2 and two ADD2 units
+// Inverter step latency: two fetch cycles, then two INV2, four MUL2 and two ADD2 units. From
+// INV_II = 64 each unit runs on a single multiplier or lane with its own latency.
 static int inv_alpha(int inv_ii) {
   int inv2 = 19 + min2(inv_ii, 3) + min2(inv_ii, 4) - 2;
   int mul2 = 9 + min2(inv_ii, 8) - 1;
   int add2 = 9 + min2(inv_ii, 8) - 1;
+  if (inv_ii >= 64) {
+    inv2 = 32;
+    mul2 = 77;
+    add2 = 39;
+  }
   return inv_ii < 1 ? -1 : 2 + 2 * inv2 + 4 * mul2 + 2 * add2;
 }
 
 static long long max3(long long a, long long b, long long c) { return max2(max2(a, b), c); }
 
 static long long sat20(long long v) { return v > ESTIMATE_MAX ? ESTIMATE_MAX : v; }
+
+// Largest divisor of n that is at most limit
+static int divisor_upto(int n, int limit) {
+  int best = 1;
+  for (int d = 1; d <= n; d++) {
+    if (n % d == 0 && d <= limit) {
+      best = d;
+    }
+  }
+  return best;
+}
+
+// Filter shape of the build
+typedef struct {
+  int ng;
+  int np;
+  int parts;
+  int narrow;
+} est_filter_t;
+
+static est_filter_t est_filter(void) {
+  est_filter_t s;
+  int ga = m.filt_macs / (m.nlayer * m.nlayer);
+  int rows = m.nlayer;
+  int terms = m.nlayer;
+
+  if (16 / m.nlayer < ga) {
+    ga = 16 / m.nlayer;
+  }
+  if (m.eq_ant_per_cycle < ga) {
+    ga = m.eq_ant_per_cycle;
+  }
+  if (ga < 1 || ga > m.nant) {
+    ga = 1;
+  }
+  s.narrow = m.filt_macs < m.nlayer * m.nlayer;
+  if (s.narrow) {
+    rows = m.filt_macs >= m.nlayer ? divisor_upto(m.nlayer, m.filt_macs / m.nlayer) : 1;
+    terms = m.filt_macs >= m.nlayer ? m.nlayer : divisor_upto(m.nlayer, m.filt_macs);
+  }
+  s.ng = m.nant / ga;
+  s.parts = m.nlayer / rows;
+  s.np = s.ng * s.parts * (m.nlayer / terms);
+  return s;
+}
+
+static int est_load(int layers) {
+  int half = (layers + 1) / 2;
+  return half <= 1 ? 6 : half * (half + 1) + 5;
+}
+
+static int est_latency(est_filter_t s, int layers) {
+  int ld = est_load(layers);
+  if (s.narrow) {
+    return s.np + 2 * m.nant * s.parts + 2 * m.nlayer + 38 + ld;
+  }
+  return (int)max2(4 * s.ng + m.nlayer + 39 + (ld - 6) / 2, 3 * s.ng + m.nlayer + 38 + ld);
+}
+
+static int est_entries(est_filter_t s) {
+  int ne = 2;
+  if (!s.narrow) {
+    return s.np < 8 ? 16 : 8;
+  }
+  while (ne * s.np < est_latency(s, m.nlayer)) {
+    ne *= 2;
+  }
+  return ne;
+}
 
 // Per-granule costs of the cycle estimate for a layer count
 typedef struct {
@@ -468,22 +543,18 @@ typedef struct {
   long long kf;
 } est_cost_t;
 
-static est_cost_t est_cost(int layers, int ga, int lg) {
+static est_cost_t est_cost(int layers, int lg) {
   est_cost_t c;
+  est_filter_t s = est_filter();
   int p = psize_of(layers);
   int bt = m.nant * m.nlayer / BEAT_LANES;
-  int ch = m.nant / m.gram_macs;
-  int ng = m.nant / ga;
-  int ne = ng < 8 ? 16 : 8;
-  int half = (layers + 1) / 2;
-  int ld = layers <= 2 ? 6 : half * (half + 1) + 5;
-  int lf = 4 * ng + m.nlayer + 39 + (ld - 6) / 2;
-
-  int reads = ch * layers * (layers + 1) / 2;
+  int reads = m.nant / m.gram_macs * layers * (layers + 1) / 2;
+  int lf = est_latency(s, layers);
+  int ne = est_entries(s);
 
   c.q = max3(bt, reads, p * (p + 1) / 2);
   c.kg = EST_OPEN + EST_READ_DELAY - 2 + min2(bt, reads) + 14 + lg + p * (p + 1) / 2 + EST_INV_OPEN;
-  c.f = max2(max3(ng + 1, ld, (lf + 1 + ne - 1) / ne), m.inv_ii);
+  c.f = max2(max3(s.np + 1, est_load(layers), (lf + ne) / ne), m.inv_ii);
   c.kf = lf + EST_READY - c.f;
   return c;
 }
@@ -494,7 +565,6 @@ static long long estimate_cycles(const table_t *t, int *over_alloc) {
   int list_layers[LIST_LIMIT];
   int list_alloc[LIST_LIMIT];
   int count = 0;
-  int ga = m.filt_macs / (m.nlayer * m.nlayer);
   int alpha = inv_alpha(m.inv_ii);
   int lg = 0;
 
@@ -512,18 +582,9 @@ static long long estimate_cycles(const table_t *t, int *over_alloc) {
   long long e = 0;
 
   *over_alloc = -1;
-  if (16 / m.nlayer < ga) {
-    ga = 16 / m.nlayer;
-  }
-  if (m.eq_ant_per_cycle < ga) {
-    ga = m.eq_ant_per_cycle;
-  }
   if (m.filt_macs < 1 || m.gram_macs < 1 || alpha < 0) {
     model_error("the cycle estimate needs the build parameters from dn_m_set_build");
     return 0;
-  }
-  if (ga < 1 || ga > m.nant) {
-    ga = 1;
   }
   while ((1 << lg) < m.gram_macs) {
     lg++;
@@ -553,7 +614,7 @@ static long long estimate_cycles(const table_t *t, int *over_alloc) {
     est_cost_t last;
 
     while (start + n < count && n < EST_BLOCK && psize_of(list_layers[start + n]) == p) {
-      est_cost_t c = est_cost(list_layers[start + n], ga, lg);
+      est_cost_t c = est_cost(list_layers[start + n], lg);
       q_sum += c.q;
       if (n == 0 || list_alloc[start + n] != list_alloc[start + n - 1]) {
         q_sum++;
@@ -562,7 +623,7 @@ static long long estimate_cycles(const table_t *t, int *over_alloc) {
       n++;
     }
     end = start + n;
-    last = est_cost(list_layers[end - 1], ga, lg);
+    last = est_cost(list_layers[end - 1], lg);
     w = ((long long)n * m.inv_ii + alpha) * (steps - 1) + alpha;
     u = (long long)steps * ((long long)n * m.inv_ii + alpha) - alpha + 1;
 
@@ -578,7 +639,7 @@ static long long estimate_cycles(const table_t *t, int *over_alloc) {
       }
       c = end - (start > b_start[d] + 64 ? start : b_start[d] + 64);
       a_now = max2(a_now, b_v[d] + (long long)c * last.q);
-      r = b_d[d] + (long long)(j - b_start[d]) * est_cost(b_last_layers[d], ga, lg).f;
+      r = b_d[d] + (long long)(j - b_start[d]) * est_cost(b_last_layers[d], lg).f;
     }
     a_now = sat20(a_now);
     r = sat20(r);

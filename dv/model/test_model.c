@@ -488,8 +488,9 @@ static void test_estimate(void) {
   check("layout model errors", dn_m_errors(), 0);
 
   // The same table with one Gram MAC, two filter MACs and INV_II = 64: q = 24,
-  // KG = 2 + 2 + 17 + 3 = 24, the filter follows the inverter (f = 64, KF = 75 + 2 - 64 = 13)
-  // and alpha = 146, so A = 313, T = 337, D = 337 + 146 + 63 + 3 = 549, F = 1381 and E = 1394
+  // KG = 2 + 2 + 17 + 3 = 24, a narrow filter of Np = 64 with Lf = 180 and Ne = 4, so
+  // f = max(65, 6, 46, 64) = 65 and KF = 117, and the serial alpha of 452, so A = 313,
+  // T = 337, D = 337 + 452 + 63 + 3 = 855, F = 855 + 13 * 65 = 1700 and E = 1817
   dn_m_init(8, 4, 25);
   dn_m_set_build(1, 1, 2, 64);
   now = 100;
@@ -497,7 +498,7 @@ static void test_estimate(void) {
   shadow_config(0, 2, 1, 0, 25, 100, 0xFF);
   check("narrow commit", reg_write(0x010, 1), 0);
   now += VAL;
-  check("narrow ESTIMATE", reg_read(0x01C, NULL), 1394);
+  check("narrow ESTIMATE", reg_read(0x01C, NULL), 1817);
   check("narrow model errors", dn_m_errors(), 0);
 }
 
