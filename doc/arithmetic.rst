@@ -520,7 +520,7 @@ layer count ``Ll``
 .. code-block:: text
 
    Q[b]  = sum of q(L) over the granules of the block, plus 1 for each
-           allocation with granules in the block
+           allocation in the block with q(L) = Bt
    S[b]  = sum of f(L) over the granules of the block
    W[b]  = (n * II + alpha) * (M - 1) + alpha
    U[b]  = M * (n * II + alpha) - alpha + 1
@@ -530,7 +530,8 @@ step, equation 15 of "VLSI Implementation of a Scalable Pipeline MMSE MIMO
 Detector for a 4 x 4 MIMO-OFDM Receiver" (section 4.2) with ``N = n * II``.
 ``U`` is the time from the block's first step until the inverter can start the
 next block. The 1 per allocation in ``Q`` covers a cycle that the ingress can
-lose at a change of layer count, when its two-granule store is full.
+lose when a granule that streams no faster than the Gram unit reads it follows
+a slower one, because the two-granule store of ``dn_hin`` is then full.
 
 Recurrence
 ~~~~~~~~~~
@@ -578,6 +579,6 @@ Example
 
 At full size one allocation of 8 layers over 273 PRBs at 2-PRB granularity has
 137 granules in five blocks (four of 32 and one of 9), with ``q = 36``,
-``KG = 76``, ``f = 33`` and ``KF = 153``. Its estimate is ``E = 7528``. The
+``KG = 76``, ``f = 33`` and ``KF = 153``. Its estimate is ``E = 7527``. The
 same allocation at 1 layer (``q = 16``, ``KG = 28``, ``KF = 144``) has
 ``E = 5303``.

@@ -108,6 +108,14 @@ module dn_seq_est
     return table_value;
   endfunction
 
+  function automatic logic [NLAYER_CODES-1:0] ingress_table();
+    logic [NLAYER_CODES-1:0] table_value;
+    for (int l = 0; l < NLAYER_CODES; l++) begin
+      table_value[l] = (front_cycles(l) == BEATS);
+    end
+    return table_value;
+  endfunction
+
   function automatic layer_table_t filter_table();
     layer_table_t table_value;
     for (int l = 0; l < NLAYER_CODES; l++) begin
@@ -158,6 +166,7 @@ module dn_seq_est
   endfunction
 
   localparam layer_table_t FRONT = front_table();
+  localparam logic [NLAYER_CODES-1:0] INGRESS_BOUND = ingress_table();
   localparam layer_table_t FILTER = filter_table();
   localparam layer_table_t TAIL = tail_table();
   localparam layer_table_t GRAM = gram_table();
@@ -449,8 +458,10 @@ module dn_seq_est
         block_front_q  <= '0;
         block_filter_q <= '0;
       end else if (take_valid_q) begin
-        // Add a cycle per allocation for the ingress stall at a layer change
-        block_front_q  <= block_front_q + TIME_W'(take_q) * TIME_W'(FRONT[take_layers_q]) + 1'b1;
+        // Add a cycle to an allocation that streams no faster than the Gram unit reads, which
+        // the ingress can lose after a slower granule fills its store
+        block_front_q <= block_front_q + TIME_W'(take_q) * TIME_W'(FRONT[take_layers_q]) +
+            TIME_W'(INGRESS_BOUND[take_layers_q]);
         block_filter_q <= block_filter_q + TIME_W'(take_q) * TIME_W'(FILTER[take_layers_q]);
       end
     end

@@ -616,7 +616,8 @@ static long long estimate_cycles(const table_t *t, int *over_alloc) {
     while (start + n < count && n < EST_BLOCK && psize_of(list_layers[start + n]) == p) {
       est_cost_t c = est_cost(list_layers[start + n], lg);
       q_sum += c.q;
-      if (n == 0 || list_alloc[start + n] != list_alloc[start + n - 1]) {
+      if (c.q == m.nant * m.nlayer / BEAT_LANES &&
+          (n == 0 || list_alloc[start + n] != list_alloc[start + n - 1])) {
         q_sum++;
       }
       s_sum += c.f;

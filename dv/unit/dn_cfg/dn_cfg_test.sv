@@ -565,7 +565,10 @@ module dn_cfg_test
       longint estimate_b;
       for (longint g = s0; g < e0; g++) begin
         q_sum += front_cost(layer_of[g], beats, chunks);
-        if (g == s0 || alloc_of[g] != alloc_of[g-1]) q_sum++;
+        if (front_cost(layer_of[g], beats, chunks) == beats &&
+            (g == s0 || alloc_of[g] != alloc_of[g-1])) begin
+          q_sum++;
+        end
         g_sum += filter_cost(layer_of[g], groups, entries, nlayer);
       end
       w_time = (n * ii + alpha) * (steps - 1) + alpha;
