@@ -536,7 +536,7 @@ a slower one, because the two-granule store of ``dn_hin`` is then full.
 Recurrence
 ~~~~~~~~~~
 
-For the blocks ``b = 0, 1, ...`` in list order, with ``A``, ``T``, ``V`` and
+For the blocks ``b = 0, 1, ...`` in list order, with ``A``, ``G``, ``V`` and
 ``F`` equal to 0 before block 0, and with ``j = e[b] - 65``
 
 .. code-block:: text
@@ -545,17 +545,19 @@ For the blocks ``b = 0, 1, ...`` in list order, with ``A``, ``T``, ``V`` and
           A[b-1] + Q[b]                            otherwise
    R[b] = D[d] + (j - s[d]) * f(Ll[d])             if j >= 0
           0                                        otherwise
-   T[b] = max(V[b-1], T[b-1] + n * P (P + 1) / 2, A[b] + KG(Ll[b]), R[b])
+   G[b] = max(A[b] + KG(Ll[b]), G[b-1] + n * P (P + 1) / 2)
+   T[b] = max(V[b-1], G[b], R[b])
    V[b] = T[b] + U[b]
    D[b] = max(F[b-1], T[b] + W[b] + II - 1 + 3)
    F[b] = D[b] + S[b]
    E[b] = F[b] + KF(Ll[b])
 
-``A`` is the front finish, ``T`` the first inverter step, ``V`` the earliest
-start of the next block in the inverter, ``D`` the filter start and ``F`` the
-filter finish of a block. The term ``T[b-1] + n * P (P + 1) / 2``
-holds the inverter back while the Gram unit writes the padded triangles of the
-block, which it starts only after those of the block before. In ``D`` the first
+``A`` is the front finish, ``G`` the earliest first inverter step that the
+front allows, ``T`` the first inverter step, ``V`` the earliest start of the
+next block in the inverter, ``D`` the filter start and ``F`` the filter finish
+of a block. The second term of ``G`` holds the inverter back while the Gram
+unit writes the padded triangles of the block, which it starts only after those
+of the block before. In ``D`` the first
 issue of a step comes ``II - 1`` cycles after its start, and the 3 is
 ``IRING_HANDOFF``. The block ``d`` is the earlier block that holds list
 position ``j`` (``s[d] <= j < e[d]``), ``Ll[d]`` is the layer count of its last

@@ -248,6 +248,9 @@ module dn_seq_est
   logic [TIME_W-1:0] front_sum_q;
   logic [TIME_W-1:0] front_ring_q;
   logic [TIME_W-1:0] front_next;
+  logic [TIME_W-1:0] gram_q;
+  logic [TIME_W-1:0] gram_next;
+  logic [TIME_W-1:0] chain_q;
   logic [TIME_W-1:0] ring_q;
   logic [TIME_W-1:0] invert_q;
   logic [TIME_W-1:0] invert_free_q;
@@ -276,6 +279,7 @@ module dn_seq_est
   assign handoff = TIME_W'(REPEAT[block_psize_q]) * step_time + TIME_W'(ALPHA);
   assign occupancy = handoff - TIME_W'(ALPHA) + issue_time + 1'b1;
   assign front_next = max2(front_sum_q, front_ring_q);
+  assign gram_next = max2(sat_add(front_next, TIME_W'(GRAM[block_layers_q])), chain_q);
   assign running = sat_add(filter_q, TIME_W'(TAIL[block_layers_q]));
 
   // Filter start of the granule that must leave the output ring before this block fits
@@ -300,6 +304,8 @@ module dn_seq_est
       ring_limited_q <= 1'b0;
       ring_granule_q <= '0;
       front_q <= '0;
+      gram_q <= '0;
+      chain_q <= '0;
       ring_count_q <= '0;
       front_sum_q <= '0;
       front_ring_q <= '0;
@@ -325,7 +331,7 @@ module dn_seq_est
             seek_q <= '0;
             list_q <= '0;
             front_q <= '0;
-            invert_q <= '0;
+            gram_q <= '0;
             invert_free_q <= '0;
             filter_q <= '0;
             estimate_q <= '0;
@@ -363,13 +369,8 @@ module dn_seq_est
         // Close the block through the four stages
         ST_FRONT: begin
           filter_ready_q <= handoff + TIME_W'(INV_II - 1 + IRING_HANDOFF);
-          // The Gram unit drains this block only after the block before it, so the first step
-          // also waits for the previous first step plus the drain of this block
-          invert_free_q <= max2(
-              invert_free_q,
-              sat_add(
-                  invert_q, TIME_W'(block_count_q) * TIME_W'(DRAIN[block_psize_q]))
-          );
+          // The Gram unit drains this block only after the block before it
+          chain_q <= sat_add(gram_q, TIME_W'(block_count_q) * TIME_W'(DRAIN[block_psize_q]));
           ring_limited_q <= (list_q + LIST_W'(block_count_q)) > LIST_W'(RING_DEPTH);
           ring_granule_q <= list_q + LIST_W'(block_count_q) - LIST_W'(RING_DEPTH + 1);
           state_q <= ST_SEEK;
@@ -393,11 +394,10 @@ module dn_seq_est
           state_q <= ST_INVERT;
         end
         ST_INVERT: begin
-          front_q <= front_next;
-          invert_q <= max2(
-              max2(invert_free_q, sat_add(front_next, TIME_W'(GRAM[block_layers_q]))), ring_q
-          );
-          state_q <= ST_BEGIN;
+          front_q  <= front_next;
+          gram_q   <= gram_next;
+          invert_q <= max2(max2(invert_free_q, ring_q), gram_next);
+          state_q  <= ST_BEGIN;
         end
         ST_BEGIN: begin
           begin_q <= max2(filter_q, sat_add(invert_q, filter_ready_q));

@@ -576,7 +576,7 @@ static long long estimate_cycles(const table_t *t, int *over_alloc) {
   long long b_d[LIST_LIMIT];
   int blocks = 0;
   long long a_prev = 0;
-  long long t_prev = 0;
+  long long g_prev = 0;
   long long v_prev = 0;
   long long f_prev = 0;
   long long e = 0;
@@ -610,7 +610,7 @@ static long long estimate_cycles(const table_t *t, int *over_alloc) {
     int j;
     long long q_sum = 0;
     long long s_sum = 0;
-    long long w, u, a_now, r, t_now, v_now, d_now, f_now;
+    long long w, u, a_now, r, g_now, t_now, v_now, d_now, f_now;
     est_cost_t last;
 
     while (start + n < count && n < EST_BLOCK && psize_of(list_layers[start + n]) == p) {
@@ -644,7 +644,8 @@ static long long estimate_cycles(const table_t *t, int *over_alloc) {
     }
     a_now = sat20(a_now);
     r = sat20(r);
-    t_now = sat20(max3(max2(v_prev, t_prev + (long long)n * p * (p + 1) / 2), a_now + last.kg, r));
+    g_now = sat20(max2(a_now + last.kg, g_prev + (long long)n * p * (p + 1) / 2));
+    t_now = sat20(max3(v_prev, g_now, r));
     v_now = sat20(t_now + u);
     d_now = sat20(max2(f_prev, t_now + w + m.inv_ii - 1 + EST_HANDOFF));
     f_now = sat20(d_now + s_sum);
@@ -660,7 +661,7 @@ static long long estimate_cycles(const table_t *t, int *over_alloc) {
     b_v[blocks] = v_now;
     b_d[blocks] = d_now;
     a_prev = a_now;
-    t_prev = t_now;
+    g_prev = g_now;
     v_prev = v_now;
     f_prev = f_now;
     start = end;

@@ -515,7 +515,7 @@ module dn_cfg_test
     longint start_of[$];
     longint free_of[$];
     longint front = 0;
-    longint step_at = 0;
+    longint gram_at = 0;
     longint free_at = 0;
     longint filter_end = 0;
     longint total = 0;
@@ -591,10 +591,10 @@ module dn_cfg_test
       reads = chunks * tri_count(layer_of[e0-1]);
       t_start = front + 1 + 3 - 2 + ((beats < reads) ? beats : reads) + 14 + levels +
           tri_count(size) + 3;
+      if (gram_at + n * tri_count(size) > t_start) t_start = gram_at + n * tri_count(size);
+      gram_at = t_start;
       if (free_at > t_start) t_start = free_at;
-      if (step_at + n * tri_count(size) > t_start) t_start = step_at + n * tri_count(size);
       if (wait_ring > t_start) t_start = wait_ring;
-      step_at = t_start;
       free_at = t_start + u_time;
       free_of.push_back(free_at);
       d_start = t_start + w_time + ii - 1 + 3;
