@@ -466,8 +466,8 @@ Divisions in the table below are integer divisions of build constants.
    * - ``f(L)``
      - ``max(Np + 1, Ld(L), ceil((Lf(L) + 1) / Ne), II)``
      - Filter cycles of one granule, never fewer than the inverter issue interval
-   * - ``KF(L)``
-     - ``Lf(L) + 2 - f(L)``
+   * - ``KF(Lm, L)``
+     - ``Lf(Lm) + 2 - f(L)``
      - Filter tail up to the bank becoming ready
    * - ``alpha``
      - 94, 104, 122 and 146 for ``INV_II`` = 1, 2, 4 and 8, and 452 for
@@ -550,12 +550,15 @@ For the blocks ``b = 0, 1, ...`` in list order, with ``A``, ``G``, ``V`` and
    V[b] = T[b] + U[b]
    D[b] = max(F[b-1], T[b] + W[b] + II - 1 + 3)
    F[b] = D[b] + S[b]
-   E[b] = F[b] + KF(Ll[b])
+   E[b] = F[b] + KF(Lm[b], Ll[b])
 
 ``A`` is the front finish, ``G`` the earliest first inverter step that the
 front allows, ``T`` the first inverter step, ``V`` the earliest start of the
 next block in the inverter, ``D`` the filter start and ``F`` the filter finish
-of a block. The second term of ``G`` holds the inverter back while the Gram
+of a block. ``Lm[b]`` is the largest layer count of the granules of blocks 0
+to ``b``, because a granule that follows one with a longer filter front end
+keeps that granule's latency while the filter runs at its full rate. The second
+term of ``G`` holds the inverter back while the Gram
 unit writes the padded triangles of the block, which it starts only after those
 of the block before. In ``D`` the first
 issue of a step comes ``II - 1`` cycles after its start, and the 3 is

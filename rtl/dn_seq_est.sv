@@ -124,11 +124,11 @@ module dn_seq_est
     return table_value;
   endfunction
 
-  function automatic layer_table_t tail_table();
+  function automatic layer_table_t latency_table();
     layer_table_t table_value;
     for (int l = 0; l < NLAYER_CODES; l++) begin
-      table_value[l] = 16'(filt_latency(NANT, NLAYER, FILT_MACS, EQ_ANT_PER_CYCLE, l) +
-                           WBANK_READY_CYCLES - filter_cycles(l));
+      table_value[l] =
+          16'(filt_latency(NANT, NLAYER, FILT_MACS, EQ_ANT_PER_CYCLE, l) + WBANK_READY_CYCLES);
     end
     return table_value;
   endfunction
@@ -168,7 +168,7 @@ module dn_seq_est
   localparam layer_table_t FRONT = front_table();
   localparam logic [NLAYER_CODES-1:0] INGRESS_BOUND = ingress_table();
   localparam layer_table_t FILTER = filter_table();
-  localparam layer_table_t TAIL = tail_table();
+  localparam layer_table_t LATENCY = latency_table();
   localparam layer_table_t GRAM = gram_table();
   localparam psize_table_t DRAIN = drain_table();
   localparam psize_table_t REPEAT = repeat_table();
@@ -257,6 +257,8 @@ module dn_seq_est
   logic [TIME_W-1:0] begin_q;
   logic [TIME_W-1:0] filter_q;
   logic [TIME_W-1:0] filter_ready_q;
+  logic [TIME_W-1:0] tail_q;
+  logic [LAYER_W-1:0] layers_max_q;
   logic [TIME_W-1:0] running;
   logic [TIME_W-1:0] estimate_q;
   logic over_q;
@@ -280,7 +282,7 @@ module dn_seq_est
   assign occupancy = handoff - TIME_W'(ALPHA) + issue_time + 1'b1;
   assign front_next = max2(front_sum_q, front_ring_q);
   assign gram_next = max2(sat_add(front_next, TIME_W'(GRAM[block_layers_q])), chain_q);
-  assign running = sat_add(filter_q, TIME_W'(TAIL[block_layers_q]));
+  assign running = sat_add(filter_q, tail_q);
 
   // Filter start of the granule that must leave the output ring before this block fits
   assign ring_offset = ring_granule_q - past_start_q[seek_q];
@@ -315,6 +317,7 @@ module dn_seq_est
       begin_q <= '0;
       filter_q <= '0;
       filter_ready_q <= '0;
+      tail_q <= '0;
       estimate_q <= '0;
       over_q <= 1'b0;
       over_index_q <= '0;
@@ -404,8 +407,11 @@ module dn_seq_est
           invert_free_q <= sat_add(invert_q, occupancy);
           state_q <= ST_FILTER;
         end
+        // A granule behind one with a longer filter front end keeps that granule's
+        // latency, so the tail takes the largest layer count of the slot so far
         ST_FILTER: begin
           filter_q <= sat_add(begin_q, block_filter_q);
+          tail_q   <= TIME_W'(LATENCY[layers_max_q]) - TIME_W'(FILTER[block_layers_q]);
           state_q  <= ST_FINISH;
         end
         ST_FINISH: begin
@@ -450,6 +456,7 @@ module dn_seq_est
       take_layers_q <= '0;
       block_front_q <= '0;
       block_filter_q <= '0;
+      layers_max_q <= '0;
     end else begin
       take_valid_q <= (state_q == ST_WALK) && !walk_end && (walk_count != '0) && !walk_split;
       take_q <= take;
@@ -463,6 +470,13 @@ module dn_seq_est
         block_front_q <= block_front_q + TIME_W'(take_q) * TIME_W'(FRONT[take_layers_q]) +
             TIME_W'(INGRESS_BOUND[take_layers_q]);
         block_filter_q <= block_filter_q + TIME_W'(take_q) * TIME_W'(FILTER[take_layers_q]);
+      end
+
+      // Largest layer count of the slot so far
+      if (state_q == ST_IDLE) begin
+        layers_max_q <= '0;
+      end else if (take_valid_q && (take_layers_q > layers_max_q)) begin
+        layers_max_q <= take_layers_q;
       end
     end
   end

@@ -540,7 +540,7 @@ typedef struct {
   long long q;
   long long kg;
   long long f;
-  long long kf;
+  long long lf;
 } est_cost_t;
 
 static est_cost_t est_cost(int layers, int lg) {
@@ -555,7 +555,7 @@ static est_cost_t est_cost(int layers, int lg) {
   c.q = max3(bt, reads, p * (p + 1) / 2);
   c.kg = EST_OPEN + EST_READ_DELAY - 2 + min2(bt, reads) + 14 + lg + p * (p + 1) / 2 + EST_INV_OPEN;
   c.f = max2(max3(s.np + 1, est_load(layers), (lf + ne) / ne), m.inv_ii);
-  c.kf = lf + EST_READY - c.f;
+  c.lf = lf;
   return c;
 }
 
@@ -580,6 +580,7 @@ static long long estimate_cycles(const table_t *t, int *over_alloc) {
   long long v_prev = 0;
   long long f_prev = 0;
   long long e = 0;
+  int layers_max = 0;
 
   *over_alloc = -1;
   if (m.filt_macs < 1 || m.gram_macs < 1 || alpha < 0) {
@@ -615,6 +616,7 @@ static long long estimate_cycles(const table_t *t, int *over_alloc) {
 
     while (start + n < count && n < EST_BLOCK && psize_of(list_layers[start + n]) == p) {
       est_cost_t c = est_cost(list_layers[start + n], lg);
+      layers_max = list_layers[start + n] > layers_max ? list_layers[start + n] : layers_max;
       q_sum += c.q;
       if (c.q == m.nant * m.nlayer / BEAT_LANES &&
           (n == 0 || list_alloc[start + n] != list_alloc[start + n - 1])) {
@@ -649,7 +651,7 @@ static long long estimate_cycles(const table_t *t, int *over_alloc) {
     v_now = sat20(t_now + u);
     d_now = sat20(max2(f_prev, t_now + w + m.inv_ii - 1 + EST_HANDOFF));
     f_now = sat20(d_now + s_sum);
-    e = sat20(f_now + last.kf);
+    e = sat20(f_now + est_cost(layers_max, lg).lf + EST_READY - last.f);
     if (e > t->budget && *over_alloc < 0) {
       *over_alloc = list_alloc[end - 1];
     }

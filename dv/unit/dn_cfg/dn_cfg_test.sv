@@ -516,6 +516,7 @@ module dn_cfg_test
     longint free_of[$];
     longint front = 0;
     longint gram_at = 0;
+    longint layers_max = 0;
     longint free_at = 0;
     longint filter_end = 0;
     longint total = 0;
@@ -601,7 +602,8 @@ module dn_cfg_test
       if (filter_end > d_start) d_start = filter_end;
       start_of.push_back(d_start);
       filter_end = d_start + g_sum;
-      estimate_b = filter_end + filter_latency(layer_of[e0-1], groups, nlayer) + 2 -
+      for (longint g = s0; g < e0; g++) if (layer_of[g] > layers_max) layers_max = layer_of[g];
+      estimate_b = filter_end + filter_latency(layers_max, groups, nlayer) + 2 -
           filter_cost(layer_of[e0-1], groups, entries, nlayer);
       if (over_index < 0 && estimate_b > longint'(t.budget)) over_index = alloc_of[e0-1];
       total = estimate_b;
