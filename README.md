@@ -42,7 +42,7 @@ layers at the full size and 1 to 4 layers at the layout size.
 | Gram matrix, P = 2, 4 and 8 inversion, filter, unbiased weights, SINR (1 to 8 layers) | Works |
 | Weight banks with exclusive handshake and expiry at slot `s + 2` | Works |
 | Symbol buffer, late release, equalizer, output with TUSER, counters, interrupt | Works |
-| Cycle estimate, over-budget rejection (code 5) and `ESTIMATE` register | Works against the specification's recurrence; its accuracy against measured cycles is listed in `dv/known_issues.txt` |
+| Cycle estimate, over-budget rejection (code 5) and `ESTIMATE` register | Works against the specification's recurrence and is within the 5% target on every table of `top/estimate`. The upper bound is not proved (listed) |
 | Datapath abort, counters 16 to 19, interrupt 8 | Works, checked against the C model by the top-level abort and interrupt tests at both sizes |
 | Synthesis | Every unit at full size (dn_eq on its earlier RTL) and the whole design at layout size, all within 3.0 ns before placement, see `syn/README.rst` |
 | Mutants | 30 rows in `make ci`, one waived, see Mutants below |
@@ -118,8 +118,8 @@ requirements.
 | Gram rate, full size, 8 layers | at most 36 cycles per granule | 36.0 | `make test-dn_gram` |
 | RE latency with weights and output ready, full size | fixed | 24 cycles | `make test-dn_rx` |
 | Weight deadline at 2-PRB granularity, full size (bank ready after the last estimate beat) | within one symbol (11,880 cycles) | 2,470 to 3,203 cycles (5 tables, 1 to 8 layers) | `make test-top` (`top/estimate/full`) |
-| Cycle estimate against the measured weight path, full size | measured <= estimate <= 1.05 x measured | 1.018 to 1.030 x measured, 10 of 10 tables within | `make test-top` (`top/estimate/full`) |
-| Cycle estimate against the measured weight path, layout size | measured <= estimate <= 1.05 x measured | 1.032 to 1.062 x measured, 2 of 4 tables within, missed | `make test-top` (`top/estimate/layout`) |
+| Cycle estimate against the measured weight path, full size | measured <= estimate <= 1.05 x measured | 1.002 to 1.010 x measured, 10 of 10 tables within | `make test-top` (`top/estimate/full`) |
+| Cycle estimate against the measured weight path, layout size | measured <= estimate <= 1.05 x measured | 1.001 to 1.043 x measured, 4 of 4 tables within | `make test-top` (`top/estimate/layout`) |
 | REs equalized with another epoch's weights under random commits, 1 to 8 layers, output backpressure | zero | 0 of 57,576 output REs over 12 slots at full size (6 random commits applied, 2 in a boundary cycle, 2 one cycle before), 0 of 32,592 over 40 slots at layout size (24 applied) | `make test-top` (`top/reconfig_all/*`) |
 | Clock in ASAP7, slow corner, before placement | 333 MHz (3.0 ns) | met by every unit: dn_cfg, dn_slot, dn_seq with dn_seq_est, dn_hin and dn_gram (worst slack 1,284 ps), dn_inv (1,047 ps, 1.51 M cells), dn_filt (784 ps, 1.00 M cells), dn_rx, dn_wbank and dn_out (488 ps); dn_eq met with 978 ps (1.10 M cells) on the RTL before its three-product multiply and has not finished full-size synthesis since; paths between unit groups not timed | `make synth` |
 | Clock in ASAP7, slow corner, before placement, layout size | 333 MHz (3.0 ns) | met by every unit of the whole design, paths between units included (worst slack 856 ps, in dn_filt), and by dn_inv alone after its delay-line change (worst slack 1,120 ps, 442,481 cells) | `make synth-layout` (and `DN_UNITS=dn_inv`) |
@@ -193,23 +193,27 @@ cycle and no samples. The estimate is the `ESTIMATE` register, which
 
 | Build | Table | Granules | Measured | Estimate | Ratio |
 |---|---|---|---|---|---|
-| Full | 1 allocation, 1 layer, 2-PRB | 137 | 5,274 | 5,382 | 1.020 |
-| Full | 1 allocation, 2 layers, 1-PRB | 273 | 9,764 | 9,940 | 1.018 |
-| Full | 16 allocations, 2 layers, 2-PRB | 144 | 5,507 | 5,617 | 1.020 |
-| Full | 16 allocations, 1 and 2 layers, 4-PRB | 80 | 3,393 | 3,472 | 1.023 |
-| Full | 1 allocation, 8 layers, 1-PRB | 273 | 12,550 | 12,848 | 1.024 |
-| Full | 1 allocation, 8 layers, 2-PRB | 137 | 7,504 | 7,678 | 1.023 |
-| Full | 1 allocation, 8 layers, 4-PRB | 69 | 4,981 | 5,094 | 1.023 |
-| Full | 16 allocations, 1 to 8 layers, 2-PRB | 144 | 6,833 | 7,040 | 1.030 |
-| Full | 16 allocations, 8 and 1 layers in turn, 1-PRB | 273 | 10,928 | 11,123 | 1.018 |
-| Full | 1 and 8 layers, 2-PRB | 137 | 6,069 | 6,199 | 1.021 |
-| Layout | 1 allocation, 2 layers, 2-PRB | 13 | 441 | 465 | 1.054 |
-| Layout | 16 allocations, 1 and 2 layers, 1-PRB | 25 | 598 | 635 | 1.062 |
-| Layout | 1 allocation, 4 layers, 1-PRB | 25 | 1,030 | 1,063 | 1.032 |
-| Layout | 16 allocations, 1 to 4 layers, 1-PRB | 25 | 841 | 872 | 1.037 |
+| Full | 1 allocation, 1 layer, 2-PRB | 137 | 5,275 | 5,303 | 1.005 |
+| Full | 1 allocation, 2 layers, 1-PRB | 273 | 9,765 | 9,793 | 1.003 |
+| Full | 16 allocations, 2 layers, 2-PRB | 144 | 5,508 | 5,539 | 1.006 |
+| Full | 16 allocations, 1 and 2 layers, 4-PRB | 80 | 3,394 | 3,428 | 1.010 |
+| Full | 1 allocation, 8 layers, 1-PRB | 273 | 12,551 | 12,581 | 1.002 |
+| Full | 1 allocation, 8 layers, 2-PRB | 137 | 7,505 | 7,527 | 1.003 |
+| Full | 1 allocation, 8 layers, 4-PRB | 69 | 4,982 | 5,000 | 1.004 |
+| Full | 16 allocations, 1 to 8 layers, 2-PRB | 144 | 6,834 | 6,903 | 1.010 |
+| Full | 16 allocations, 8 and 1 layers in turn, 1-PRB | 273 | 10,929 | 10,946 | 1.002 |
+| Full | 1 and 8 layers, 2-PRB | 137 | 6,070 | 6,091 | 1.003 |
+| Layout | 1 allocation, 2 layers, 2-PRB | 13 | 442 | 457 | 1.034 |
+| Layout | 16 allocations, 1 and 2 layers, 1-PRB | 25 | 599 | 625 | 1.043 |
+| Layout | 1 allocation, 4 layers, 1-PRB | 25 | 1,031 | 1,032 | 1.001 |
+| Layout | 16 allocations, 1 to 4 layers, 1-PRB | 25 | 842 | 844 | 1.002 |
 
-The figures come from `make test-top ONLY='top/estimate/*'`. The layout-size
-test fails on the two tables above 5%.
+The figures come from `make test-top ONLY='top/estimate/*'`, and every table
+is within the target. The estimate has no margin, so a table is within 0.2%
+when its slot is set by the front and the inverter, whose fixed latencies the
+estimate now takes from the unit timing constants of `dn_pkg`. The rest of the
+excess comes from the filter cost `f`, which at the layout size is 10 cycles
+per 1- or 2-layer granule against about 9.1 measured.
 
 ## Repository
 
