@@ -470,7 +470,7 @@ Divisions in the table below are integer divisions of build constants.
      - ``Lf(Lm) + 2 - f(L)``
      - Filter tail up to the bank becoming ready
    * - ``alpha``
-     - 94, 104, 122 and 146 for ``INV_II`` = 1, 2, 4 and 8, and 452 for
+     - 94, 104, 122 and 146 for ``INV_II`` = 1, 2, 4 and 8, and 492 for
        ``INV_II`` = 64
      - Inverter step latency, from the issue of a granule to its result
    * - ``M(P)``

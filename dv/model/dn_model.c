@@ -455,9 +455,9 @@ static int inv_alpha(int inv_ii) {
   int mul2 = 9 + min2(inv_ii, 8) - 1;
   int add2 = 9 + min2(inv_ii, 8) - 1;
   if (inv_ii >= 64) {
-    inv2 = 32;
-    mul2 = 77;
-    add2 = 39;
+    inv2 = 49;
+    mul2 = 78;
+    add2 = 40;
   }
   return inv_ii < 1 ? -1 : 2 + 2 * inv2 + 4 * mul2 + 2 * add2;
 }

@@ -489,8 +489,8 @@ static void test_estimate(void) {
 
   // The same table with one Gram MAC, two filter MACs and INV_II = 64: q = 24,
   // KG = 2 + 2 + 17 + 3 = 24, a narrow filter of Np = 64 with Lf = 180 and Ne = 4, so
-  // f = max(65, 6, 46, 64) = 65 and KF = 117, and the serial alpha of 452, so A = 312,
-  // T = 336, D = 336 + 452 + 63 + 3 = 854, F = 854 + 13 * 65 = 1699 and E = 1816
+  // f = max(65, 6, 46, 64) = 65 and KF = 117, and the serial alpha of 492, so A = 312,
+  // T = 336, D = 336 + 492 + 63 + 3 = 894, F = 894 + 13 * 65 = 1739 and E = 1856
   dn_m_init(8, 4, 25);
   dn_m_set_build(1, 1, 2, 64);
   now = 100;
@@ -498,7 +498,7 @@ static void test_estimate(void) {
   shadow_config(0, 2, 1, 0, 25, 100, 0xFF);
   check("narrow commit", reg_write(0x010, 1), 0);
   now += VAL;
-  check("narrow ESTIMATE", reg_read(0x01C, NULL), 1816);
+  check("narrow ESTIMATE", reg_read(0x01C, NULL), 1856);
   check("narrow model errors", dn_m_errors(), 0);
 }
 
