@@ -483,8 +483,8 @@ Divisions in the table below are integer divisions of build constants.
 ``Ld``, ``Lf`` and ``Ne`` are the functions ``filt_load_cycles``,
 ``filt_latency`` and ``filt_entries`` of the package ``dn_pkg``, ``f`` without
 its last term is ``filt_cycles``, and ``alpha`` is the function ``alpha_of`` of
-``dn_inv_pkg``. The fixed latencies
-are the unit timing constants of ``dn_pkg``, and this table follows them.
+``dn_inv_pkg``. The fixed latencies are the unit timing constants of
+``dn_pkg``, and this table follows them.
 
 .. list-table::
    :header-rows: 1
@@ -555,22 +555,21 @@ For the blocks ``b = 0, 1, ...`` in list order, with ``A``, ``G``, ``V`` and
 ``A`` is the front finish, ``G`` the earliest first inverter step that the
 front allows, ``T`` the first inverter step, ``V`` the earliest start of the
 next block in the inverter, ``D`` the filter start and ``F`` the filter finish
-of a block. ``Lm[b]`` is the largest layer count of the granules of blocks 0
-to ``b``, because a granule that follows one with a longer filter front end
-keeps that granule's latency while the filter runs at its full rate. The second
-term of ``G`` holds the inverter back while the Gram
-unit writes the padded triangles of the block, which it starts only after those
-of the block before. In ``D`` the first
-issue of a step comes ``II - 1`` cycles after its start, and the 3 is
-``IRING_HANDOFF``. The block ``d`` is the earlier block that holds list
-position ``j`` (``s[d] <= j < e[d]``), ``Ll[d]`` is the layer count of its last
-granule, and ``c = e[b] - max(s[b], s[d] + 64)``. The inverter input and output
-rings hold 64 granules each. The last ``c`` granules of block ``b`` reuse input
-ring slots of block ``d``, which the inverter frees at ``V[d]``, and ``R`` holds
-the inverter back until the filter has taken granule ``j`` from the output
-ring. The recurrence has no margin. It does not model the back-pressure of
-the H store (96 granules), which can hold the front back only while the filter
-is more than 96 granules behind it.
+of a block. ``Lm[b]`` is the largest layer count of the granules of blocks 0 to
+``b``, because a granule that follows one with a longer filter front end keeps
+that granule's latency while the filter runs at its full rate. The second term
+of ``G`` holds the inverter back while the Gram unit writes the padded
+triangles of the block, which it starts only after those of the block before.
+In ``D`` the first issue of a step comes ``II - 1`` cycles after its start, and
+the 3 is ``IRING_HANDOFF``. The block ``d`` is the earlier block that holds
+list position ``j`` (``s[d] <= j < e[d]``), ``Ll[d]`` is the layer count of its
+last granule, and ``c = e[b] - max(s[b], s[d] + 64)``. The inverter input and
+output rings hold 64 granules each. The last ``c`` granules of block ``b``
+reuse input ring slots of block ``d``, which the inverter frees at ``V[d]``,
+and ``R`` holds the inverter back until the filter has taken granule ``j`` from
+the output ring. The recurrence has no margin. It does not model the
+back-pressure of the H store (96 granules), which can hold the front back only
+while the filter is more than 96 granules behind it.
 
 Every value is saturated at ``2^20 - 1``. ``E`` is ``E[b]`` of the last block,
 and 0 for a table with no enabled allocation. The commit is rejected with
