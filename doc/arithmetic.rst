@@ -541,8 +541,9 @@ For the blocks ``b = 0, 1, ...`` in list order, with ``A``, ``G``, ``V`` and
 
 .. code-block:: text
 
-   A[b] = max(A[b-1] + Q[b], V[d] + c * q(Ll[b]))  if j >= 0
-          A[b-1] + Q[b]                            otherwise
+   A[b] = max(A[b-1] + Q[b], V[k] + c[k] * q(Ll[b])
+              over the blocks k up to d with e[k] + 64 > s[b])  if j >= 0
+          A[b-1] + Q[b]                                      otherwise
    R[b] = D[d] + (j - s[d]) * f(Ll[d])             if j >= 0
           0                                        otherwise
    G[b] = max(A[b] + KG(Ll[b]), G[b-1] + n * P (P + 1) / 2)
@@ -563,10 +564,10 @@ triangles of the block, which it starts only after those of the block before.
 In ``D`` the first issue of a step comes ``II - 1`` cycles after its start, and
 the 3 is ``IRING_HANDOFF``. The block ``d`` is the earlier block that holds
 list position ``j`` (``s[d] <= j < e[d]``), ``Ll[d]`` is the layer count of its
-last granule, and ``c = e[b] - max(s[b], s[d] + 64)``. The inverter input and
-output rings hold 64 granules each. The last ``c`` granules of block ``b``
-reuse input ring slots of block ``d``, which the inverter frees at ``V[d]``,
-and ``R`` holds the inverter back until the filter has taken granule ``j`` from
+last granule, and ``c[k] = e[b] - max(s[b], s[k] + 64)``. The inverter input
+and output rings hold 64 granules each. The last ``c[k]`` granules of block
+``b`` reuse input ring slots of block ``k``, which the inverter frees at
+``V[k]``, and ``R`` holds the inverter back until the filter has taken granule ``j`` from
 the output ring. The recurrence has no margin. It does not model the
 back-pressure of the H store (96 granules), which can hold the front back only
 while the filter is more than 96 granules behind it.

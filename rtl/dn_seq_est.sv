@@ -233,8 +233,12 @@ module dn_seq_est
   logic [MAX_BLOCKS-1:0][TIME_W-1:0] past_begin_q;
   logic [MAX_BLOCKS-1:0][TIME_W-1:0] past_free_q;
   logic ring_limited_q;
-  logic [COUNT_W-1:0] ring_count_q;
   logic [LIST_W-1:0] ring_reuse;
+  logic reuse_valid;
+  logic [COUNT_W-1:0] reuse_count;
+  logic cand_valid_q;
+  logic [COUNT_W-1:0] cand_count_q;
+  logic [TIME_W-1:0] cand_free_q;
   logic [LIST_W-1:0] ring_granule_q;
   logic [LIST_W-1:0] ring_offset;
   logic [TIME_W-1:0] ring_wait;
@@ -284,9 +288,14 @@ module dn_seq_est
   assign gram_next = max2(sat_add(front_next, TIME_W'(GRAM[block_layers_q])), chain_q);
   assign running = sat_add(filter_q, tail_q);
 
+  // Granules of this block that reuse input ring slots of the block under the seek
+  assign ring_reuse = past_start_q[seek_q] + LIST_W'(RING_DEPTH);
+  assign reuse_valid = ring_limited_q && ((past_end_q[seek_q] + LIST_W'(RING_DEPTH)) > list_q);
+  assign reuse_count = COUNT_W'(list_q + LIST_W'(block_count_q) - ((ring_reuse > list_q) ?
+      ring_reuse : list_q));
+
   // Filter start of the granule that must leave the output ring before this block fits
   assign ring_offset = ring_granule_q - past_start_q[seek_q];
-  assign ring_reuse = past_start_q[seek_q] + LIST_W'(RING_DEPTH);
   assign ring_wait = TIME_W'(ring_offset) * TIME_W'(FILTER[past_layers_q[seek_q]]);
 
   always_ff @(posedge clk) begin
@@ -308,7 +317,6 @@ module dn_seq_est
       front_q <= '0;
       gram_q <= '0;
       chain_q <= '0;
-      ring_count_q <= '0;
       front_sum_q <= '0;
       front_ring_q <= '0;
       ring_q <= '0;
@@ -322,6 +330,15 @@ module dn_seq_est
       over_q <= 1'b0;
       over_index_q <= '0;
     end else begin
+      // The front waits for the latest release among the reused blocks
+      if (cand_valid_q) begin
+        front_ring_q <= max2(
+            front_ring_q,
+            sat_add(
+                cand_free_q, TIME_W'(cand_count_q) * TIME_W'(FRONT[block_layers_q]))
+        );
+      end
+
       unique case (state_q)
         ST_IDLE: begin
           if (start) begin
@@ -376,23 +393,20 @@ module dn_seq_est
           chain_q <= sat_add(gram_q, TIME_W'(block_count_q) * TIME_W'(DRAIN[block_psize_q]));
           ring_limited_q <= (list_q + LIST_W'(block_count_q)) > LIST_W'(RING_DEPTH);
           ring_granule_q <= list_q + LIST_W'(block_count_q) - LIST_W'(RING_DEPTH + 1);
+          front_ring_q <= '0;
           state_q <= ST_SEEK;
         end
-        // Granules of this block that reuse input ring slots of the block found
+        // Visit every earlier block whose input ring slots this block reuses, up to the one
+        // that holds the slot of its last granule
         ST_SEEK: begin
           if (ring_limited_q && (past_end_q[seek_q] <= ring_granule_q)) begin
             seek_q <= seek_q + 1'b1;
           end else begin
-            ring_count_q <= COUNT_W'(list_q + LIST_W'(block_count_q) - ((ring_reuse > list_q) ?
-                ring_reuse : list_q));
             state_q <= ST_SUM;
           end
         end
         ST_SUM: begin
           front_sum_q <= sat_add(front_q, block_front_q);
-          front_ring_q <= ring_limited_q ? sat_add(
-              past_free_q[seek_q], TIME_W'(ring_count_q) * TIME_W'(FRONT[block_layers_q])
-          ) : '0;
           ring_q <= ring_limited_q ? sat_add(past_begin_q[seek_q], ring_wait) : '0;
           state_q <= ST_INVERT;
         end
@@ -427,6 +441,20 @@ module dn_seq_est
         end
         default: state_q <= ST_IDLE;
       endcase
+    end
+  end
+
+  // Hold each reused block's release and granule count for a cycle, to keep the multiply off
+  // the block select
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cand_valid_q <= 1'b0;
+      cand_count_q <= '0;
+      cand_free_q  <= '0;
+    end else begin
+      cand_valid_q <= (state_q == ST_SEEK) && reuse_valid;
+      cand_count_q <= reuse_count;
+      cand_free_q  <= past_free_q[seek_q];
     end
   end
 

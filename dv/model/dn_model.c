@@ -630,18 +630,20 @@ static long long estimate_cycles(const table_t *t, int *over_alloc) {
     w = ((long long)n * m.inv_ii + alpha) * (steps - 1) + alpha;
     u = (long long)steps * ((long long)n * m.inv_ii + alpha) - alpha + 1;
 
-    // Ring terms against the earlier block that holds list position j
+    // Ring terms against every earlier block whose input ring slots this block reuses, up to
+    // the block d that holds list position j
     j = end - 65;
     a_now = a_prev + q_sum;
     r = 0;
     if (j >= 0) {
       int d = 0;
-      int c;
-      while (!(b_start[d] <= j && j < b_end[d])) {
-        d++;
+      for (d = 0; b_start[d] > j || j >= b_end[d]; d++) {
+        if (b_end[d] + 64 > start) {
+          int c = end - (start > b_start[d] + 64 ? start : b_start[d] + 64);
+          a_now = max2(a_now, b_v[d] + (long long)c * last.q);
+        }
       }
-      c = end - (start > b_start[d] + 64 ? start : b_start[d] + 64);
-      a_now = max2(a_now, b_v[d] + (long long)c * last.q);
+      a_now = max2(a_now, b_v[d] + (long long)(end - max2(start, b_start[d] + 64)) * last.q);
       r = b_d[d] + (long long)(j - b_start[d]) * est_cost(b_last_layers[d], lg).f;
     }
     a_now = sat20(a_now);

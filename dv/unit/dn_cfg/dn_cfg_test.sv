@@ -578,12 +578,14 @@ module dn_cfg_test
       if (e0 - 65 >= 0) begin
         longint j = e0 - 65;
         for (int d = 0; d < b; d++) begin
-          if (block_first[d] <= j && j < block_first[d] + block_size[d]) begin
-            longint reuse = (block_first[d] + 64 > s0) ? block_first[d] + 64 : s0;
-            longint l_last = layer_of[block_first[d]+block_size[d]-1];
-            longint front_ring;
+          longint reuse = (block_first[d] + 64 > s0) ? block_first[d] + 64 : s0;
+          longint front_ring;
+          if (block_first[d] <= j && block_first[d] + block_size[d] + 64 > s0) begin
             front_ring = free_of[d] + (e0 - reuse) * front_cost(layer_of[e0-1], beats, chunks);
             if (front_ring > front) front = front_ring;
+          end
+          if (block_first[d] <= j && j < block_first[d] + block_size[d]) begin
+            longint l_last = layer_of[block_first[d]+block_size[d]-1];
             wait_ring = start_of[d] + (j - block_first[d]) * filter_cost(l_last, groups, entries,
                                                                          nlayer);
           end
