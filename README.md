@@ -213,7 +213,9 @@ is within the target. The estimate has no margin, so a table is within 0.2%
 when its slot is set by the front and the inverter, whose fixed latencies the
 estimate now takes from the unit timing constants of `dn_pkg`. The rest of the
 excess comes from the filter cost `f`, which at the layout size is 10 cycles
-per 1- or 2-layer granule against about 9.1 measured.
+per 1- or 2-layer granule against about 9.1 measured. At the full size, slots of
+one to three granules are above the target because of the filter latency
+`filt_latency` (listed as `estimate/full-short`).
 
 ## Repository
 
