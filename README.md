@@ -141,8 +141,8 @@ requirements.
 | Weight deadline at 2-PRB granularity, layout size, 4 layers, two continuous slots (bank ready after the last estimate beat) | within one symbol (11,880 cycles) | 434 cycles in both slots, also with `EQ_ANT_PER_CYCLE=1` | `make test-top` (`top/rate_l4/layout`) |
 | Cycle estimate against the measured weight path, full size | measured <= estimate <= 1.05 x measured | 1.002 to 1.010 x measured, 10 of 10 tables within | `make test-top` (`top/estimate/full`) |
 | Cycle estimate against the measured weight path, layout size | measured <= estimate <= 1.05 x measured | 1.001 to 1.043 x measured, 4 of 4 tables within | `make test-top` (`top/estimate/layout`) |
-| Cycle estimate against the measured weight path, 30 random layout-size tables of 1 to 24 granules | measured <= estimate <= 1.05 x measured | SWEEP_LAYOUT | `make test-top` (`top/estimate_sweep/layout`) |
-| Cycle estimate against the measured weight path, 10 random full-size tables of 1 to 215 granules | measured <= estimate <= 1.05 x measured | SWEEP_FULL | `make test-top` (`top/estimate_sweep/full`) |
+| Cycle estimate against the measured weight path, 30 random layout-size tables of 1 to 24 granules | measured <= estimate <= 1.05 x measured | 1.002 to 1.044 x measured, 30 of 30 tables within | `make test-top` (`top/estimate_sweep/layout`) |
+| Cycle estimate against the measured weight path, 10 random full-size tables of 1 to 215 granules | measured <= estimate <= 1.05 x measured | 1.004 to 1.100 x measured, 7 of 10 tables within, missed (the slots of one and two granules) | `make test-top` (`top/estimate_sweep/full`) |
 | REs equalized with another epoch's weights under random commits, 1 to 8 layers, output backpressure | zero | 0 of 57,576 output REs over 12 slots at full size (6 random commits applied, 2 in a boundary cycle, 2 one cycle before), 0 of 32,592 over 40 slots at layout size (24 applied) | `make test-top` (`top/reconfig_all/*`) |
 | Clock in ASAP7, slow corner, before placement | 333 MHz (3.0 ns) | met by every unit: dn_cfg, dn_slot, dn_seq with dn_seq_est, dn_hin and dn_gram (worst slack 1,284 ps), dn_inv (1,047 ps, 1.51 M cells), dn_filt (784 ps, 1.00 M cells), dn_rx, dn_wbank and dn_out (488 ps); dn_eq met with 978 ps (1.10 M cells) on the RTL before its three-product multiply and has not finished full-size synthesis since; paths between unit groups not timed | `make synth` |
 | Clock in ASAP7, slow corner, before placement, layout size | 333 MHz (3.0 ns) | met by every unit of the whole design, paths between units included (worst slack 856 ps, in dn_filt), and by dn_inv alone after its delay-line change (worst slack 1,120 ps, 442,481 cells) | `make synth-layout` (and `DN_UNITS=dn_inv`) |
@@ -245,10 +245,10 @@ size and 10 at the full size, from fixed seeds. Every third table is a slot of
 one to three granules in one or more allocations, and the others are tables of
 1 to 16 allocations with random layer counts, granularities, antenna masks and
 uncovered PRBs. The test prints the measured cycles, the estimate and the ratio
-of every table, then the lowest and highest ratio. The slots of a few granules
-are the furthest above their measured cycles (up to 1.072 at the layout size
-and 1.103 at the full size), because the fixed latencies of the estimate
-dominate there.
+of every table, then the lowest and highest ratio. At the layout size the slots
+of one to three granules are 1.003 to 1.018 times their measured cycles. At the
+full size the slots of one and two granules are 1.086 to 1.100 times, because
+of the filter latency (`estimate/full-short`).
 
 ## Repository
 
