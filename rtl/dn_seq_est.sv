@@ -32,15 +32,9 @@ module dn_seq_est
   localparam int ALPHA = dn_inv_pkg::alpha_of(INV_II);
   localparam int BEATS = est_beats(NANT, NLAYER);
   localparam int CHUNKS = NANT / GRAM_MACS;
-  localparam int GRAM_LEVELS = $clog2(GRAM_MACS);
   localparam int II_SHIFT = $clog2(INV_II);
   // The inverter input and output rings both hold this many granules
   localparam int RING_DEPTH = dn_inv_pkg::IRING_DEPTH;
-
-  // Fixed latencies of the front and of the inverter-to-filter handoff, as the
-  // arithmetic specification states them
-  localparam int GRAM_LATENCY = 17;
-  localparam int INV_LATENCY = 2;
 
   // A slot has at most NALLOC runs plus one block per further 32 granules
   localparam int MAX_BLOCKS = 32;
@@ -59,6 +53,13 @@ module dn_seq_est
 
   function automatic int triangle(int size);
     return size * (size + 1) / 2;
+  endfunction
+
+  // A granule leaves the filter no faster than the inverter issues it
+  function automatic int filter_cycles(int layers);
+    int cycles;
+    cycles = filt_cycles(NANT, NLAYER, FILT_MACS, EQ_ANT_PER_CYCLE, layers);
+    return (INV_II > cycles) ? INV_II : cycles;
   endfunction
 
   function automatic int front_cycles(int layers);
@@ -107,29 +108,51 @@ module dn_seq_est
     return table_value;
   endfunction
 
+  function automatic logic [NLAYER_CODES-1:0] ingress_table();
+    logic [NLAYER_CODES-1:0] table_value;
+    for (int l = 0; l < NLAYER_CODES; l++) begin
+      table_value[l] = (front_cycles(l) == BEATS);
+    end
+    return table_value;
+  endfunction
+
   function automatic layer_table_t filter_table();
     layer_table_t table_value;
     for (int l = 0; l < NLAYER_CODES; l++) begin
-      table_value[l] = 16'(filt_cycles(NANT, NLAYER, FILT_MACS, EQ_ANT_PER_CYCLE, l));
+      table_value[l] = 16'(filter_cycles(l));
     end
     return table_value;
   endfunction
 
-  function automatic layer_table_t tail_table();
+  function automatic layer_table_t latency_table();
     layer_table_t table_value;
     for (int l = 0; l < NLAYER_CODES; l++) begin
-      table_value[l] = 16'(filt_latency(NANT, NLAYER, FILT_MACS, EQ_ANT_PER_CYCLE, l) + 2 -
-                           filt_cycles(NANT, NLAYER, FILT_MACS, EQ_ANT_PER_CYCLE, l));
+      table_value[l] =
+          16'(filt_latency(NANT, NLAYER, FILT_MACS, EQ_ANT_PER_CYCLE, l) + WBANK_READY_CYCLES);
     end
     return table_value;
   endfunction
 
-  function automatic psize_table_t gram_table();
+  // The last Gram read of a granule trails its front cycles by the ingress delay and by its
+  // reads or its beats, whichever are fewer
+  function automatic int read_offset(int layers);
+    int reads;
+    reads = CHUNKS * triangle(layers);
+    return HIN_OPEN_CYCLES + HIN_READ_DELAY - 2 + ((BEATS < reads) ? BEATS : reads);
+  endfunction
+
+  function automatic layer_table_t gram_table();
+    layer_table_t table_value;
+    for (int l = 0; l < NLAYER_CODES; l++) begin
+      table_value[l] = 16'(read_offset(l) + gram_latency(GRAM_MACS, padded(l)) + INV_OPEN_CYCLES);
+    end
+    return table_value;
+  endfunction
+
+  function automatic psize_table_t drain_table();
     psize_table_t table_value;
-    int size;
     for (int p = 0; p < NPSIZE; p++) begin
-      size = psize_value(p);
-      table_value[p] = 16'(GRAM_LATENCY + GRAM_LEVELS + (CHUNKS + 1) * triangle(size));
+      table_value[p] = 16'(triangle(psize_value(p)));
     end
     return table_value;
   endfunction
@@ -143,9 +166,11 @@ module dn_seq_est
   endfunction
 
   localparam layer_table_t FRONT = front_table();
+  localparam logic [NLAYER_CODES-1:0] INGRESS_BOUND = ingress_table();
   localparam layer_table_t FILTER = filter_table();
-  localparam layer_table_t TAIL = tail_table();
-  localparam psize_table_t GRAM = gram_table();
+  localparam layer_table_t LATENCY = latency_table();
+  localparam layer_table_t GRAM = gram_table();
+  localparam psize_table_t DRAIN = drain_table();
   localparam psize_table_t REPEAT = repeat_table();
 
   function automatic logic [TIME_W-1:0] sat_add(logic [TIME_W-1:0] a, logic [TIME_W-1:0] b);
@@ -208,8 +233,12 @@ module dn_seq_est
   logic [MAX_BLOCKS-1:0][TIME_W-1:0] past_begin_q;
   logic [MAX_BLOCKS-1:0][TIME_W-1:0] past_free_q;
   logic ring_limited_q;
-  logic [COUNT_W-1:0] ring_count_q;
   logic [LIST_W-1:0] ring_reuse;
+  logic reuse_valid;
+  logic [COUNT_W-1:0] reuse_count;
+  logic cand_valid_q;
+  logic [COUNT_W-1:0] cand_count_q;
+  logic [TIME_W-1:0] cand_free_q;
   logic [LIST_W-1:0] ring_granule_q;
   logic [LIST_W-1:0] ring_offset;
   logic [TIME_W-1:0] ring_wait;
@@ -223,12 +252,17 @@ module dn_seq_est
   logic [TIME_W-1:0] front_sum_q;
   logic [TIME_W-1:0] front_ring_q;
   logic [TIME_W-1:0] front_next;
+  logic [TIME_W-1:0] gram_q;
+  logic [TIME_W-1:0] gram_next;
+  logic [TIME_W-1:0] chain_q;
   logic [TIME_W-1:0] ring_q;
   logic [TIME_W-1:0] invert_q;
   logic [TIME_W-1:0] invert_free_q;
   logic [TIME_W-1:0] begin_q;
   logic [TIME_W-1:0] filter_q;
   logic [TIME_W-1:0] filter_ready_q;
+  logic [TIME_W-1:0] tail_q;
+  logic [LAYER_W-1:0] layers_max_q;
   logic [TIME_W-1:0] running;
   logic [TIME_W-1:0] estimate_q;
   logic over_q;
@@ -251,11 +285,17 @@ module dn_seq_est
   assign handoff = TIME_W'(REPEAT[block_psize_q]) * step_time + TIME_W'(ALPHA);
   assign occupancy = handoff - TIME_W'(ALPHA) + issue_time + 1'b1;
   assign front_next = max2(front_sum_q, front_ring_q);
-  assign running = sat_add(sat_add(filter_q, TIME_W'(TAIL[block_layers_q])), filter_q >> 6);
+  assign gram_next = max2(sat_add(front_next, TIME_W'(GRAM[block_layers_q])), chain_q);
+  assign running = sat_add(filter_q, tail_q);
+
+  // Granules of this block that reuse input ring slots of the block under the seek
+  assign ring_reuse = past_start_q[seek_q] + LIST_W'(RING_DEPTH);
+  assign reuse_valid = ring_limited_q && ((past_end_q[seek_q] + LIST_W'(RING_DEPTH)) > list_q);
+  assign reuse_count = COUNT_W'(list_q + LIST_W'(block_count_q) - ((ring_reuse > list_q) ?
+      ring_reuse : list_q));
 
   // Filter start of the granule that must leave the output ring before this block fits
   assign ring_offset = ring_granule_q - past_start_q[seek_q];
-  assign ring_reuse = past_start_q[seek_q] + LIST_W'(RING_DEPTH);
   assign ring_wait = TIME_W'(ring_offset) * TIME_W'(FILTER[past_layers_q[seek_q]]);
 
   always_ff @(posedge clk) begin
@@ -275,7 +315,8 @@ module dn_seq_est
       ring_limited_q <= 1'b0;
       ring_granule_q <= '0;
       front_q <= '0;
-      ring_count_q <= '0;
+      gram_q <= '0;
+      chain_q <= '0;
       front_sum_q <= '0;
       front_ring_q <= '0;
       ring_q <= '0;
@@ -284,10 +325,20 @@ module dn_seq_est
       begin_q <= '0;
       filter_q <= '0;
       filter_ready_q <= '0;
+      tail_q <= '0;
       estimate_q <= '0;
       over_q <= 1'b0;
       over_index_q <= '0;
     end else begin
+      // The front waits for the latest release among the reused blocks
+      if (cand_valid_q) begin
+        front_ring_q <= max2(
+            front_ring_q,
+            sat_add(
+                cand_free_q, TIME_W'(cand_count_q) * TIME_W'(FRONT[block_layers_q]))
+        );
+      end
+
       unique case (state_q)
         ST_IDLE: begin
           if (start) begin
@@ -300,6 +351,7 @@ module dn_seq_est
             seek_q <= '0;
             list_q <= '0;
             front_q <= '0;
+            gram_q <= '0;
             invert_free_q <= '0;
             filter_q <= '0;
             estimate_q <= '0;
@@ -336,43 +388,44 @@ module dn_seq_est
 
         // Close the block through the four stages
         ST_FRONT: begin
-          filter_ready_q <= handoff + TIME_W'(INV_II + INV_LATENCY);
+          filter_ready_q <= handoff + TIME_W'(INV_II - 1 + IRING_HANDOFF);
+          // The Gram unit drains this block only after the block before it
+          chain_q <= sat_add(gram_q, TIME_W'(block_count_q) * TIME_W'(DRAIN[block_psize_q]));
           ring_limited_q <= (list_q + LIST_W'(block_count_q)) > LIST_W'(RING_DEPTH);
           ring_granule_q <= list_q + LIST_W'(block_count_q) - LIST_W'(RING_DEPTH + 1);
+          front_ring_q <= '0;
           state_q <= ST_SEEK;
         end
-        // Granules of this block that reuse input ring slots of the block found
+        // Visit every earlier block whose input ring slots this block reuses, up to the one
+        // that holds the slot of its last granule
         ST_SEEK: begin
           if (ring_limited_q && (past_end_q[seek_q] <= ring_granule_q)) begin
             seek_q <= seek_q + 1'b1;
           end else begin
-            ring_count_q <= COUNT_W'(list_q + LIST_W'(block_count_q) - ((ring_reuse > list_q) ?
-                ring_reuse : list_q));
             state_q <= ST_SUM;
           end
         end
         ST_SUM: begin
           front_sum_q <= sat_add(front_q, block_front_q);
-          front_ring_q <= ring_limited_q ? sat_add(
-              past_free_q[seek_q], TIME_W'(ring_count_q) * TIME_W'(FRONT[block_layers_q])
-          ) : '0;
           ring_q <= ring_limited_q ? sat_add(past_begin_q[seek_q], ring_wait) : '0;
           state_q <= ST_INVERT;
         end
         ST_INVERT: begin
-          front_q <= front_next;
-          invert_q <= max2(
-              max2(invert_free_q, sat_add(front_next, TIME_W'(GRAM[block_psize_q]))), ring_q
-          );
-          state_q <= ST_BEGIN;
+          front_q  <= front_next;
+          gram_q   <= gram_next;
+          invert_q <= max2(max2(invert_free_q, ring_q), gram_next);
+          state_q  <= ST_BEGIN;
         end
         ST_BEGIN: begin
           begin_q <= max2(filter_q, sat_add(invert_q, filter_ready_q));
           invert_free_q <= sat_add(invert_q, occupancy);
           state_q <= ST_FILTER;
         end
+        // A granule behind one with a longer filter front end keeps that granule's
+        // latency, so the tail takes the largest layer count of the slot so far
         ST_FILTER: begin
           filter_q <= sat_add(begin_q, block_filter_q);
+          tail_q   <= TIME_W'(LATENCY[layers_max_q]) - TIME_W'(FILTER[block_layers_q]);
           state_q  <= ST_FINISH;
         end
         ST_FINISH: begin
@@ -388,6 +441,20 @@ module dn_seq_est
         end
         default: state_q <= ST_IDLE;
       endcase
+    end
+  end
+
+  // Hold each reused block's release and granule count for a cycle, to keep the multiply off
+  // the block select
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cand_valid_q <= 1'b0;
+      cand_count_q <= '0;
+      cand_free_q  <= '0;
+    end else begin
+      cand_valid_q <= (state_q == ST_SEEK) && reuse_valid;
+      cand_count_q <= reuse_count;
+      cand_free_q  <= past_free_q[seek_q];
     end
   end
 
@@ -417,6 +484,7 @@ module dn_seq_est
       take_layers_q <= '0;
       block_front_q <= '0;
       block_filter_q <= '0;
+      layers_max_q <= '0;
     end else begin
       take_valid_q <= (state_q == ST_WALK) && !walk_end && (walk_count != '0) && !walk_split;
       take_q <= take;
@@ -425,8 +493,18 @@ module dn_seq_est
         block_front_q  <= '0;
         block_filter_q <= '0;
       end else if (take_valid_q) begin
-        block_front_q  <= block_front_q + TIME_W'(take_q) * TIME_W'(FRONT[take_layers_q]);
+        // Add a cycle to an allocation that streams no faster than the Gram unit reads, which
+        // the ingress can lose after a slower granule fills its store
+        block_front_q <= block_front_q + TIME_W'(take_q) * TIME_W'(FRONT[take_layers_q]) +
+            TIME_W'(INGRESS_BOUND[take_layers_q]);
         block_filter_q <= block_filter_q + TIME_W'(take_q) * TIME_W'(FILTER[take_layers_q]);
+      end
+
+      // Largest layer count of the slot so far
+      if (state_q == ST_IDLE) begin
+        layers_max_q <= '0;
+      end else if (take_valid_q && (take_layers_q > layers_max_q)) begin
+        layers_max_q <= take_layers_q;
       end
     end
   end

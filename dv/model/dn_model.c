@@ -53,6 +53,11 @@
 
 // Cycle estimate constants
 #define EST_BLOCK 32
+#define EST_OPEN 1
+#define EST_READ_DELAY 3
+#define EST_INV_OPEN 3
+#define EST_HANDOFF 3
+#define EST_READY 2
 #define ESTIMATE_MAX 0xFFFFF
 
 // Commit states
@@ -443,49 +448,116 @@ static int psize_of(int layers) { return layers <= 2 ? 2 : layers <= 4 ? 4 : 8; 
 
 static long long max2(long long a, long long b) { return a > b ? a : b; }
 
-// Inverter step latency for INV_II = 1, 2, 4, 8 and 64
+static int min2(int a, int b) { return a < b ? a : b; }
+
+// Inverter step latency: two fetch cycles, then two INV2, four MUL2 and two ADD2 units. From
+// INV_II = 64 each unit runs on a single multiplier or lane with its own latency.
 static int inv_alpha(int inv_ii) {
-  switch (inv_ii) {
-    case 1:
-      return 94;
-    case 2:
-      return 104;
-    case 4:
-      return 122;
-    case 8:
-      return 146;
-    case 64:
-      return 492;
-    default:
-      return -1;
+  int inv2 = 19 + min2(inv_ii, 3) + min2(inv_ii, 4) - 2;
+  int mul2 = 9 + min2(inv_ii, 8) - 1;
+  int add2 = 9 + min2(inv_ii, 8) - 1;
+  if (inv_ii >= 64) {
+    inv2 = 49;
+    mul2 = 78;
+    add2 = 40;
   }
+  return inv_ii < 1 ? -1 : 2 + 2 * inv2 + 4 * mul2 + 2 * add2;
 }
 
 static long long max3(long long a, long long b, long long c) { return max2(max2(a, b), c); }
 
 static long long sat20(long long v) { return v > ESTIMATE_MAX ? ESTIMATE_MAX : v; }
 
+// Largest divisor of n that is at most limit
+static int divisor_upto(int n, int limit) {
+  int best = 1;
+  for (int d = 1; d <= n; d++) {
+    if (n % d == 0 && d <= limit) {
+      best = d;
+    }
+  }
+  return best;
+}
+
+// Filter shape of the build
+typedef struct {
+  int ng;
+  int np;
+  int parts;
+  int narrow;
+} est_filter_t;
+
+static est_filter_t est_filter(void) {
+  est_filter_t s;
+  int ga = m.filt_macs / (m.nlayer * m.nlayer);
+  int rows = m.nlayer;
+  int terms = m.nlayer;
+
+  if (16 / m.nlayer < ga) {
+    ga = 16 / m.nlayer;
+  }
+  if (m.eq_ant_per_cycle < ga) {
+    ga = m.eq_ant_per_cycle;
+  }
+  if (ga < 1 || ga > m.nant) {
+    ga = 1;
+  }
+  s.narrow = m.filt_macs < m.nlayer * m.nlayer;
+  if (s.narrow) {
+    rows = m.filt_macs >= m.nlayer ? divisor_upto(m.nlayer, m.filt_macs / m.nlayer) : 1;
+    terms = m.filt_macs >= m.nlayer ? m.nlayer : divisor_upto(m.nlayer, m.filt_macs);
+  }
+  s.ng = m.nant / ga;
+  s.parts = m.nlayer / rows;
+  s.np = s.ng * s.parts * (m.nlayer / terms);
+  return s;
+}
+
+static int est_load(int layers) {
+  int half = (layers + 1) / 2;
+  return half <= 1 ? 6 : half * (half + 1) + 5;
+}
+
+static int est_latency(est_filter_t s, int layers) {
+  int ld = est_load(layers);
+  if (s.narrow) {
+    return s.np + 2 * m.nant * s.parts + 2 * m.nlayer + 38 + ld;
+  }
+  return (int)max2(4 * s.ng + m.nlayer + 39 + (ld - 6) / 2, 3 * s.ng + m.nlayer + 38 + ld);
+}
+
+static int est_entries(est_filter_t s) {
+  int ne = 2;
+  if (!s.narrow) {
+    return s.np < 8 ? 16 : 8;
+  }
+  while (ne * s.np < est_latency(s, m.nlayer)) {
+    ne *= 2;
+  }
+  return ne;
+}
+
 // Per-granule costs of the cycle estimate for a layer count
 typedef struct {
   long long q;
+  long long kg;
   long long f;
-  long long kf;
+  long long lf;
 } est_cost_t;
 
-static est_cost_t est_cost(int layers, int ga) {
+static est_cost_t est_cost(int layers, int lg) {
   est_cost_t c;
+  est_filter_t s = est_filter();
   int p = psize_of(layers);
   int bt = m.nant * m.nlayer / BEAT_LANES;
-  int ch = m.nant / m.gram_macs;
-  int ng = m.nant / ga;
-  int ne = ng < 8 ? 16 : 8;
-  int half = (layers + 1) / 2;
-  int ld = layers <= 2 ? 6 : half * (half + 1) + 5;
-  int lf = 4 * ng + m.nlayer + 39 + (ld - 6) / 2;
+  int reads = m.nant / m.gram_macs * layers * (layers + 1) / 2;
+  int lf = est_latency(s, layers);
+  int ne = est_entries(s);
 
-  c.q = max3(bt, (long long)ch * layers * (layers + 1) / 2, p * (p + 1) / 2);
-  c.f = max3(ng + 1, ld, (lf + 1 + ne - 1) / ne);
-  c.kf = lf + 2 - c.f;
+  c.q = max3(bt, reads, p * (p + 1) / 2);
+  c.kg = EST_OPEN + EST_READ_DELAY - 2 + min2(bt, reads) + 14 + lg + p * (p + 1) / 2 + EST_INV_OPEN;
+  c.f = max2(max3(s.np + 1, est_load(layers), (lf + ne) / ne), m.inv_ii);
+  c.lf = lf;
   return c;
 }
 
@@ -495,9 +567,7 @@ static long long estimate_cycles(const table_t *t, int *over_alloc) {
   int list_layers[LIST_LIMIT];
   int list_alloc[LIST_LIMIT];
   int count = 0;
-  int ga = m.filt_macs / (m.nlayer * m.nlayer);
   int alpha = inv_alpha(m.inv_ii);
-  int ch;
   int lg = 0;
 
   // Per-block history, indexed by block
@@ -508,22 +578,17 @@ static long long estimate_cycles(const table_t *t, int *over_alloc) {
   long long b_d[LIST_LIMIT];
   int blocks = 0;
   long long a_prev = 0;
+  long long g_prev = 0;
   long long v_prev = 0;
   long long f_prev = 0;
   long long e = 0;
+  int layers_max = 0;
 
   *over_alloc = -1;
-  if (16 / m.nlayer < ga) {
-    ga = 16 / m.nlayer;
-  }
-  if (m.eq_ant_per_cycle < ga) {
-    ga = m.eq_ant_per_cycle;
-  }
-  if (ga < 1 || m.gram_macs < 1 || alpha < 0) {
+  if (m.filt_macs < 1 || m.gram_macs < 1 || alpha < 0) {
     model_error("the cycle estimate needs the build parameters from dn_m_set_build");
     return 0;
   }
-  ch = m.nant / m.gram_macs;
   while ((1 << lg) < m.gram_macs) {
     lg++;
   }
@@ -548,41 +613,49 @@ static long long estimate_cycles(const table_t *t, int *over_alloc) {
     int j;
     long long q_sum = 0;
     long long s_sum = 0;
-    long long w, u, a_now, r, t_now, v_now, d_now, f_now;
+    long long w, u, a_now, r, g_now, t_now, v_now, d_now, f_now;
     est_cost_t last;
 
     while (start + n < count && n < EST_BLOCK && psize_of(list_layers[start + n]) == p) {
-      est_cost_t c = est_cost(list_layers[start + n], ga);
+      est_cost_t c = est_cost(list_layers[start + n], lg);
+      layers_max = list_layers[start + n] > layers_max ? list_layers[start + n] : layers_max;
       q_sum += c.q;
+      if (c.q == m.nant * m.nlayer / BEAT_LANES &&
+          (n == 0 || list_alloc[start + n] != list_alloc[start + n - 1])) {
+        q_sum++;
+      }
       s_sum += c.f;
       n++;
     }
     end = start + n;
-    last = est_cost(list_layers[end - 1], ga);
+    last = est_cost(list_layers[end - 1], lg);
     w = ((long long)n * m.inv_ii + alpha) * (steps - 1) + alpha;
     u = (long long)steps * ((long long)n * m.inv_ii + alpha) - alpha + 1;
 
-    // Ring terms against the earlier block that holds list position j
+    // Ring terms against every earlier block whose input ring slots this block reuses, up to
+    // the block d that holds list position j
     j = end - 65;
     a_now = a_prev + q_sum;
     r = 0;
     if (j >= 0) {
       int d = 0;
-      int c;
-      while (!(b_start[d] <= j && j < b_end[d])) {
-        d++;
+      for (d = 0; b_start[d] > j || j >= b_end[d]; d++) {
+        if (b_end[d] + 64 > start) {
+          int c = end - (start > b_start[d] + 64 ? start : b_start[d] + 64);
+          a_now = max2(a_now, b_v[d] + (long long)c * last.q);
+        }
       }
-      c = end - (start > b_start[d] + 64 ? start : b_start[d] + 64);
-      a_now = max2(a_now, b_v[d] + (long long)c * last.q);
-      r = b_d[d] + (long long)(j - b_start[d]) * est_cost(b_last_layers[d], ga).f;
+      a_now = max2(a_now, b_v[d] + (long long)(end - max2(start, b_start[d] + 64)) * last.q);
+      r = b_d[d] + (long long)(j - b_start[d]) * est_cost(b_last_layers[d], lg).f;
     }
     a_now = sat20(a_now);
     r = sat20(r);
-    t_now = sat20(max3(v_prev, a_now + 17 + lg + (long long)(ch + 1) * p * (p + 1) / 2, r));
+    g_now = sat20(max2(a_now + last.kg, g_prev + (long long)n * p * (p + 1) / 2));
+    t_now = sat20(max3(v_prev, g_now, r));
     v_now = sat20(t_now + u);
-    d_now = sat20(max2(f_prev, t_now + w + m.inv_ii + 2));
+    d_now = sat20(max2(f_prev, t_now + w + m.inv_ii - 1 + EST_HANDOFF));
     f_now = sat20(d_now + s_sum);
-    e = sat20(f_now + last.kf + f_now / 64);
+    e = sat20(f_now + est_cost(layers_max, lg).lf + EST_READY - last.f);
     if (e > t->budget && *over_alloc < 0) {
       *over_alloc = list_alloc[end - 1];
     }
@@ -594,6 +667,7 @@ static long long estimate_cycles(const table_t *t, int *over_alloc) {
     b_v[blocks] = v_now;
     b_d[blocks] = d_now;
     a_prev = a_now;
+    g_prev = g_now;
     v_prev = v_now;
     f_prev = f_now;
     start = end;

@@ -490,6 +490,7 @@ module dn_cfg_test
     longint latency = filter_latency(layers, groups, nlayer);
     if (filter_load(layers) > cost) cost = filter_load(layers);
     if ((latency + entries) / entries > cost) cost = (latency + entries) / entries;
+    if (longint'(INV_II) > cost) cost = longint'(INV_II);
     return cost;
   endfunction
 
@@ -514,12 +515,15 @@ module dn_cfg_test
     longint start_of[$];
     longint free_of[$];
     longint front = 0;
+    longint gram_at = 0;
+    longint layers_max = 0;
     longint free_at = 0;
     longint filter_end = 0;
     longint total = 0;
 
     if (16 / nlayer < group) group = 16 / nlayer;
     if (longint'(EQ_ANT_PER_CYCLE) < group) group = longint'(EQ_ANT_PER_CYCLE);
+    if (group < 1 || group > nant) group = 1;
     groups = nant / group;
     entries = (groups < 8) ? 16 : 8;
     over_index = -1;
@@ -556,11 +560,16 @@ module dn_cfg_test
       longint wait_ring = 0;
       longint w_time;
       longint u_time;
+      longint reads;
       longint t_start;
       longint d_start;
       longint estimate_b;
       for (longint g = s0; g < e0; g++) begin
         q_sum += front_cost(layer_of[g], beats, chunks);
+        if (front_cost(layer_of[g], beats, chunks) == beats &&
+            (g == s0 || alloc_of[g] != alloc_of[g-1])) begin
+          q_sum++;
+        end
         g_sum += filter_cost(layer_of[g], groups, entries, nlayer);
       end
       w_time = (n * ii + alpha) * (steps - 1) + alpha;
@@ -569,28 +578,35 @@ module dn_cfg_test
       if (e0 - 65 >= 0) begin
         longint j = e0 - 65;
         for (int d = 0; d < b; d++) begin
-          if (block_first[d] <= j && j < block_first[d] + block_size[d]) begin
-            longint reuse = (block_first[d] + 64 > s0) ? block_first[d] + 64 : s0;
-            longint l_last = layer_of[block_first[d]+block_size[d]-1];
-            longint front_ring;
+          longint reuse = (block_first[d] + 64 > s0) ? block_first[d] + 64 : s0;
+          longint front_ring;
+          if (block_first[d] <= j && block_first[d] + block_size[d] + 64 > s0) begin
             front_ring = free_of[d] + (e0 - reuse) * front_cost(layer_of[e0-1], beats, chunks);
             if (front_ring > front) front = front_ring;
+          end
+          if (block_first[d] <= j && j < block_first[d] + block_size[d]) begin
+            longint l_last = layer_of[block_first[d]+block_size[d]-1];
             wait_ring = start_of[d] + (j - block_first[d]) * filter_cost(l_last, groups, entries,
                                                                          nlayer);
           end
         end
       end
-      t_start = front + 17 + levels + (chunks + 1) * tri_count(size);
+      reads = chunks * tri_count(layer_of[e0-1]);
+      t_start = front + 1 + 3 - 2 + ((beats < reads) ? beats : reads) + 14 + levels +
+          tri_count(size) + 3;
+      if (gram_at + n * tri_count(size) > t_start) t_start = gram_at + n * tri_count(size);
+      gram_at = t_start;
       if (free_at > t_start) t_start = free_at;
       if (wait_ring > t_start) t_start = wait_ring;
       free_at = t_start + u_time;
       free_of.push_back(free_at);
-      d_start = t_start + w_time + ii + 2;
+      d_start = t_start + w_time + ii - 1 + 3;
       if (filter_end > d_start) d_start = filter_end;
       start_of.push_back(d_start);
       filter_end = d_start + g_sum;
-      estimate_b = filter_end + filter_latency(layer_of[e0-1], groups, nlayer) + 2 -
-          filter_cost(layer_of[e0-1], groups, entries, nlayer) + filter_end / 64;
+      for (longint g = s0; g < e0; g++) if (layer_of[g] > layers_max) layers_max = layer_of[g];
+      estimate_b = filter_end + filter_latency(layers_max, groups, nlayer) + 2 -
+          filter_cost(layer_of[e0-1], groups, entries, nlayer);
       if (over_index < 0 && estimate_b > longint'(t.budget)) over_index = alloc_of[e0-1];
       total = estimate_b;
     end
