@@ -187,6 +187,8 @@ def build_sim(test, args, rtl, models):
         key = f"{test.bench.parent.name}_{test.top}"
     else:
         key = f"tb_top_{test.size}"
+    if args.coverage:
+        key += "_cov"
     mdir = args.build / "sim" / key
     mdir.mkdir(parents=True, exist_ok=True)
     includes = " ".join(f"-I{d}" for d in (ROOT / "dv/model", test.bench.parent))
@@ -195,6 +197,8 @@ def build_sim(test, args, rtl, models):
            "--x-initial", "unique", "--x-assign", "unique", "--timescale", "1ps/1ps",
            "-j", "1", "--Mdir", mdir, "--top-module", test.top, "-o", test.top,
            "-y", "rtl", f"-I{rel(test.bench.parent)}", "-CFLAGS", f"-O1 {includes}", "-LDFLAGS", "-lm"]
+    if args.coverage:
+        cmd += ["--coverage-line", "--coverage-user"]
     cmd += [f"-G{p}" for p in test.params]
     cmd += ["lint/verilator.vlt"] + [rel(p) for p in sorted((ROOT / "lint").glob("verilator_dv.vlt"))]
     cmd += rtl + [rel(c) for c in checkers] + [rel(f) for f in bench_sources(test.bench)]
@@ -216,6 +220,10 @@ def build_once(test, args, rtl, models):
             say(f"build {mdir.name}")
             entry["rc"] = run(cmd, mdir / "build.log", args.timeout)
     return mdir, entry["rc"]
+
+
+def coverage_file(test, mdir):
+    return mdir / (test.name.replace("/", "__") + ".dat")
 
 
 def c_compile(arguments):
@@ -240,7 +248,14 @@ def execute(test, args, rtl, models):
             return "fail", f"build failed, log {mdir / 'build.log'}"
         say(f"run {test.name}")
         cmd = [mdir / test.top, "+verilator+rand+reset+2", f"+verilator+seed+{args.seed}"]
+        if args.coverage:
+            data = coverage_file(test, mdir)
+            data.unlink(missing_ok=True)
+            cmd.append(f"+verilator+coverage+file+{data}")
         rc = run(cmd + test.plusargs, log, args.timeout)
+        if args.coverage and not data.is_file():
+            status, detail = judge(test, rc, log)
+            return "error", f"no coverage data file {data} (test {status}: {detail}), log {log}"
     elif test.kind == "cprog":
         exe = args.build / "model" / test.program.stem
         say(f"build {test.name}")
@@ -282,6 +297,8 @@ def main():
     parser.add_argument("--only", default="", help="comma-separated globs of test names")
     parser.add_argument("--model", action="store_true")
     parser.add_argument("--unit", action="append")
+    parser.add_argument("--coverage", action="store_true",
+                        help="build with line, branch and user coverage and keep each test's data file")
     args = parser.parse_args()
     args.build = args.build.resolve()
     os.chdir(ROOT)
@@ -293,6 +310,17 @@ def main():
     if not tests:
         say("no tests selected")
         return 1
+
+    # List the data file every selected bench test is expected to write
+    if args.coverage:
+        args.build.mkdir(parents=True, exist_ok=True)
+        listing = []
+        for t in tests:
+            if t.kind in ("unit", "top"):
+                listing.append(str(coverage_file(t, build_sim(t, args, rtl, models)[0])))
+            elif t.kind == "missing":
+                listing.append(f"missing {t.name}")
+        (args.build / "coverage_files.txt").write_text("".join(l + "\n" for l in listing))
 
     # Run builds and tests two at a time to stay within the core budget
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
