@@ -52,7 +52,7 @@ known_or_fail = name=$(1); \
 	done < dv/known_issues.txt; \
 	echo "FAIL $$name"; exit 1
 
-.PHONY: ci lint elab test test-top test-model formal synth synth-layout synth-paths pnr mutants clean help \
+.PHONY: ci lint elab test test-top test-model coverage formal synth synth-layout synth-paths pnr mutants clean help \
 	$(LINT_TARGETS) $(ELAB_TARGETS) $(addprefix test-,$(UNITS))
 
 help:
@@ -63,6 +63,7 @@ help:
 	@echo "make test-UNIT   the tests in dv/unit/UNIT"
 	@echo "make test-top    the top-level tests at both build sizes"
 	@echo "                 ONLY=glob[,glob] limits any test target to matching names"
+	@echo "make coverage    unit and top-level tests with line, branch and cover point coverage"
 	@echo "make formal      every proof in formal/"
 	@echo "make synth       ASAP7 synthesis at full size, unit by unit, with the worst paths"
 	@echo "make synth-layout ASAP7 synthesis of the whole design at layout size"
@@ -112,6 +113,17 @@ test-model:
 
 $(addprefix test-,$(UNITS)): test-%:
 	$(RUN_TESTS) --unit $*
+
+# Units of the coverage report, each the rtl/dn_UNIT*.sv files
+COVER_UNITS := cfg slot seq hin gram inv filt rx eq wbank out top
+
+# Report coverage even when a test failed, then fail on either
+coverage:
+	@status=0; rm -f $(BUILD_DIR)/coverage/coverage_files.txt; \
+	$(RUN_TESTS) --build $(BUILD_DIR)/coverage --coverage $(addprefix --unit ,$(UNITS)) --top || status=1; \
+	$(PYTHON) scripts/coverage_report.py --list $(BUILD_DIR)/coverage/coverage_files.txt \
+		--merged $(BUILD_DIR)/coverage/merged.dat --units "$(COVER_UNITS)" || status=1; \
+	exit $$status
 
 # Run each proof from its own folder, where its file paths start
 formal:

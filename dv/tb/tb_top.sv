@@ -142,6 +142,15 @@ module tb_top
       .rresp(axil.rresp)
   );
 
+  tb_coverage u_coverage (
+      .clk(clk),
+      .ctl(ctl),
+      .axil(axil),
+      .est(est),
+      .smp(smp),
+      .eq(eq)
+  );
+
   a_irq_reset :
   assert property (@(posedge clk) !ctl.rst_n |-> !ctl.irq)
   else $fatal(1, "irq high during reset");
