@@ -12,7 +12,7 @@ ROOT = pathlib.Path(__file__).resolve().parent.parent
 TARGET = 90.0
 RECORD = re.compile(r"^C '(.*)' (\d+)$")
 EXCLUSION = re.compile(r"^(rtl/\S+\.sv):(\d+)(?:-(\d+))? +(\S.*)$")
-DECISION_ARMS = {"if", "elsif", "else", "case"}
+DECISION_ARMS = {"if", "elsif", "else", "case", "cond_then", "cond_else"}
 
 
 def say(text):
