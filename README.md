@@ -25,6 +25,7 @@ while traffic runs. The target is one 333 MHz clock in ASAP7.
 | `doc/arithmetic.rst` | The exact numeric definition that the RTL and the C model share |
 | `doc/microarchitecture.rst` | Units, dataflow, pipelines and memories |
 | `doc/design_review.rst` | Review cases of the architecture and the test that covers each |
+| `doc/testplan.rst` | Coverage measurement, exclusions and the cover points of the top-level tests |
 | `sw/dn_mmse_regs.h` | Register header for software |
 | `dv/known_issues.txt` | Every failing test, missed target and unbuilt feature, one line each |
 
