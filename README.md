@@ -47,7 +47,8 @@ layers at the full size and 1 to 4 layers at the layout size.
 | Datapath abort, counters 16 to 19, interrupt 8 | Works, checked against the C model by the top-level abort and interrupt tests at both sizes |
 | Synthesis | Every unit at full size (dn_eq on its earlier RTL) and the whole design at layout size, all within 3.0 ns before placement, see `syn/README.rst` |
 | Mutants | 30 rows in `make ci`, one waived, see Mutants below |
-| Coverage target, layout | Not run |
+| Coverage | `make coverage` is built but not yet in `make ci`, and it fails on the runs made so far (listed in `dv/known_issues.txt`) |
+| Layout | Not run |
 
 Every open point is listed in `dv/known_issues.txt` with its reason.
 
@@ -74,6 +75,7 @@ them).
 | `make formal` | The SymbiYosys proofs of the commit, epoch, bank handshake and abort |
 | `make synth` | ASAP7 synthesis at full size, unit by unit, with the worst paths of each unit (not run in CI) |
 | `make synth-layout`, `make pnr` | ASAP7 synthesis and layout of the whole design at layout size (not run in CI) |
+| `make coverage` | The unit and top-level tests, each bench built once with line, branch and covergroup coverage, then line and branch figures of `rtl/` in total and per unit and the cover points of `doc/testplan.rst`. It is not yet in `make ci`. The layout-size top-level tests alone (`ONLY='top/*/layout'`, `JOBS=2`) took 12.6 minutes of wall time, and the whole suite has not been timed |
 | `make mutants` | Each row of `dv/mutants/table.tsv` applied to a copy of the tree and run against its test; a survivor or a row that cannot be judged fails it unless waived |
 
 Set `BUILD_DIR` to keep builds apart, `JOBS` for parallel test runs, and
