@@ -52,7 +52,8 @@ known_or_fail = name=$(1); \
 	done < dv/known_issues.txt; \
 	echo "FAIL $$name"; exit 1
 
-.PHONY: ci lint elab test test-top test-model formal synth synth-layout synth-paths pnr mutants clean help \
+.PHONY: ci lint elab test test-top test-model formal synth synth-layout synth-paths pnr pnr-report \
+	gate-x gate-sim mutants clean help \
 	$(LINT_TARGETS) $(ELAB_TARGETS) $(addprefix test-,$(UNITS))
 
 help:
@@ -66,7 +67,10 @@ help:
 	@echo "make formal      every proof in formal/"
 	@echo "make synth       ASAP7 synthesis at full size, unit by unit, with the worst paths"
 	@echo "make synth-layout ASAP7 synthesis of the whole design at layout size"
-	@echo "make pnr         ASAP7 layout at layout size"
+	@echo "make pnr         ASAP7 layout at layout size, of one unit with PNR_UNIT=dn_UNIT"
+	@echo "make pnr-report  layout pass check of the runs of PNR_UNIT"
+	@echo "make gate-x      layout-size netlist leaves reset with known control outputs"
+	@echo "make gate-sim    layout-size netlist runs one top-level traffic test"
 	@echo "make mutants     the mutant table against its tests"
 
 # Run every CI stage and report each one that failed
@@ -184,9 +188,21 @@ synth-paths:
 	grep -E '^(unit|path|cells) ' $(BUILD_DIR)/orfs/$(DN_TAG).paths; \
 	grep -q '^unit paths: done' $(BUILD_DIR)/orfs/$(DN_TAG).paths
 
+# Lay out the unit PNR_UNIT at layout size, or the whole design when it is empty
+PNR_UNIT ?=
+NUM_CORES ?= 4
+PNR_TAGS = $(if $(strip $(PNR_UNIT)),$(foreach u,$(PNR_UNIT),dunite_layout_pnr_$(u:dn_%=%)),dunite_layout)
+
 pnr:
 	@if [ -z "$${FLOW_HOME:-}" ]; then echo "pnr: FLOW_HOME is not set"; exit 1; fi
-	TMPDIR=/tmp $(MAKE) $(ORFS_ARGS) DN_SIZE=layout
+	@echo "pnr: layout size, $(if $(strip $(PNR_UNIT)),unit $(PNR_UNIT),whole design)"
+	TMPDIR=/tmp $(MAKE) $(ORFS_ARGS) DN_SIZE=layout NUM_CORES=$(NUM_CORES) \
+		$(if $(strip $(PNR_UNIT)),DN_PNR_UNIT=$(PNR_UNIT)) finish
+	$(MAKE) --no-print-directory pnr-report
+
+# Check the routed runs of PNR_UNIT (one or more units) against the layout pass criteria
+pnr-report:
+	$(PYTHON) scripts/pnr_report.py --flow $(abspath $(BUILD_DIR))/orfs $(PNR_TAGS)
 
 mutants:
 	$(PYTHON) scripts/mutants_run.py --build $(BUILD_DIR)/mutants --table dv/mutants/table.tsv \

@@ -22,15 +22,33 @@ else
 $(error DN_SIZE must be full or layout)
 endif
 
+DN_ALL_UNITS := dn_cfg dn_slot dn_seq dn_hin dn_gram dn_inv dn_filt dn_wbank dn_rx dn_eq dn_out
+
+# Layout of one unit. DN_PNR_UNIT names it, and syn/unit_select.tcl makes its
+# module the top of the run under the design name, so the unit keeps the
+# parameters it gets from dn_top.
+ifneq ($(strip $(DN_PNR_UNIT)),)
+ifneq ($(words $(DN_PNR_UNIT)),1)
+$(error DN_PNR_UNIT must name exactly one unit)
+endif
+ifeq ($(filter $(DN_PNR_UNIT),$(DN_ALL_UNITS)),)
+$(error DN_PNR_UNIT must be one of $(DN_ALL_UNITS))
+endif
+override DN_UNITS := $(DN_PNR_UNIT)
+export DN_PNR_UNIT
+endif
+
 # Unit runs. DN_UNITS names the units to synthesize and every other unit is
 # left as a black box, because the whole full-size design does not fit the
 # memory of the build machine.
-DN_ALL_UNITS := dn_cfg dn_slot dn_seq dn_hin dn_gram dn_inv dn_filt dn_wbank dn_rx dn_eq dn_out
 ifneq ($(strip $(DN_UNITS)),)
 export DN_BLACKBOX_UNITS = $(filter-out $(DN_UNITS),$(DN_ALL_UNITS))
 export SYNTH_CANONICALIZE_TCL = $(DN_ROOT)/syn/unit_select.tcl
 DN_UNIT_TAG := $(subst $() ,_,$(strip $(DN_UNITS:dn_%=%)))
 export DESIGN_NICKNAME = dunite_$(DN_SIZE)_$(DN_UNIT_TAG)
+endif
+ifneq ($(strip $(DN_PNR_UNIT)),)
+export DESIGN_NICKNAME = dunite_$(DN_SIZE)_pnr_$(DN_PNR_UNIT:dn_%=%)
 endif
 
 # Synthesis
@@ -59,3 +77,6 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60
 export MACRO_PLACE_HALO = 2 2
+
+# Reports
+export POST_FINAL_REPORT_TCL = $(DN_ROOT)/syn/corner_report.tcl
