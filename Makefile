@@ -204,6 +204,32 @@ pnr:
 pnr-report:
 	$(PYTHON) scripts/pnr_report.py --flow $(abspath $(BUILD_DIR))/orfs $(PNR_TAGS)
 
+# Netlist checks on the layout-size netlist of make synth-layout, never part of CI
+GATE_NETLIST ?= $(abspath $(BUILD_DIR))/orfs/results/asap7/dunite_layout/base/1_2_yosys.v
+GATE_TEST ?= gran_l4
+GATE_TIMEOUT ?= 14400
+ASAP7_CELLS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+
+gate-x:
+	@if [ -z "$${FLOW_HOME:-}" ]; then echo "gate-x: FLOW_HOME is not set"; exit 1; fi
+	@test -f $(GATE_NETLIST) || { echo "gate-x: no netlist $(GATE_NETLIST), run make synth-layout"; exit 1; }
+	@mkdir -p $(BUILD_DIR)/gate
+	@echo "gate-x: compiling $(GATE_NETLIST) with Icarus Verilog (log $(BUILD_DIR)/gate/reset_build.log)"
+	iverilog -g2012 -o $(BUILD_DIR)/gate/reset.vvp -s tb_gate_reset \
+		$(wildcard $(ASAP7_CELLS)/asap7sc7p5t_*_RVT_*.v) $(ASAP7_CELLS)/empty.v syn/asap7_macros.sv \
+		rtl/dn_pkg.sv $(GATE_NETLIST) dv/gate/tb_gate_reset.sv > $(BUILD_DIR)/gate/reset_build.log 2>&1 \
+		|| { grep -v 'sorry: ifnone' $(BUILD_DIR)/gate/reset_build.log | head -n 40; exit 1; }
+	@echo "gate-x: simulating (log $(BUILD_DIR)/gate/reset.log)"
+	vvp -n $(BUILD_DIR)/gate/reset.vvp | tee $(BUILD_DIR)/gate/reset.log
+	@grep -q '^gate-x: PASS$$' $(BUILD_DIR)/gate/reset.log
+
+gate-sim:
+	@if [ -z "$${FLOW_HOME:-}" ]; then echo "gate-sim: FLOW_HOME is not set"; exit 1; fi
+	@test -f $(GATE_NETLIST) || { echo "gate-sim: no netlist $(GATE_NETLIST), run make synth-layout"; exit 1; }
+	$(PYTHON) scripts/run_tests.py --build $(BUILD_DIR)/gate-sim --jobs 1 --seed $(SEED) \
+		--timeout $(GATE_TIMEOUT) --layout "$(PARAMS_layout)" --top --only "gate/$(GATE_TEST)/layout" \
+		--gate $(GATE_NETLIST) --cells $(ASAP7_CELLS)
+
 mutants:
 	$(PYTHON) scripts/mutants_run.py --build $(BUILD_DIR)/mutants --table dv/mutants/table.tsv \
 		--waivers dv/mutants/waivers.tsv --jobs $(JOBS)

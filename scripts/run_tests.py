@@ -128,7 +128,8 @@ def discover(args):
                     if (sizes or not default) and size not in named:
                         continue
                     plusargs = [w for w in words[1:] if not w.startswith("@")]
-                    tests.append(Test(f"top/{words[0]}/{size}", "top", bench=bench,
+                    prefix = "gate" if args.gate else "top"
+                    tests.append(Test(f"{prefix}/{words[0]}/{size}", "top", bench=bench,
                                       top="tb_top", size=size, params=params.split(),
                                       plusargs=plusargs, csrc=sorted(bench.parent.glob("*.c"))))
     if args.only:
@@ -170,10 +171,16 @@ def judge(test, rc, log):
     return "pass", f"{passed} passed"
 
 
-def bench_sources(bench):
+BIND = re.compile(r"^bind\s", re.MULTILINE)
+
+
+def bench_sources(bench, gate=False):
     # Helpers of a unit folder sit beside its benches; the top-level folder is compiled whole
     if bench.parent == ROOT / "dv/tb":
         files = sorted(bench.parent.glob("*.sv"))
+        # Leave out the monitors bound to RTL modules, which a netlist does not have
+        if gate:
+            files = [f for f in files if not BIND.search(f.read_text())]
     else:
         files = [f for f in sorted(bench.parent.glob("*.sv")) if not f.name.startswith("tb_")] + [bench]
 
@@ -182,9 +189,22 @@ def bench_sources(bench):
     return sorted(files, key=rank)
 
 
+def gate_sources(args):
+    cells = sorted(args.cells.glob("asap7sc7p5t_*_RVT_*.v"))
+    # Take the flops from dff.v, because Verilator does not take the UDP tables of the SEQ models
+    cells = [c for c in cells if "_SEQ_" not in c.name]
+    cells += [args.cells / "dff.v", args.cells / "empty.v"]
+    missing = [str(c) for c in cells + [args.gate] if not c.is_file()]
+    if missing or len(cells) < 6:
+        raise RuntimeError(f"gate-level sources missing: {', '.join(missing) or args.cells}")
+    return ["rtl/dn_pkg.sv"] + [str(c) for c in cells] + ["syn/asap7_macros.sv", str(args.gate)]
+
+
 def build_sim(test, args, rtl, models):
     if test.kind == "unit":
         key = f"{test.bench.parent.name}_{test.top}"
+    elif args.gate:
+        key = f"tb_top_gate_{test.size}"
     else:
         key = f"tb_top_{test.size}"
     mdir = args.build / "sim" / key
@@ -196,8 +216,18 @@ def build_sim(test, args, rtl, models):
            "-j", "1", "--Mdir", mdir, "--top-module", test.top, "-o", test.top,
            "-y", "rtl", f"-I{rel(test.bench.parent)}", "-CFLAGS", f"-O1 {includes}", "-LDFLAGS", "-lm"]
     cmd += [f"-G{p}" for p in test.params]
-    cmd += ["lint/verilator.vlt"] + [rel(p) for p in sorted((ROOT / "lint").glob("verilator_dv.vlt"))]
-    cmd += rtl + [rel(c) for c in checkers] + [rel(f) for f in bench_sources(test.bench)]
+    if args.gate and test.kind == "top":
+        # Build the bench around the netlist, with no RTL search path and no checkers. The
+        # netlist has no parameters, so the bench's parameter list is not an error here, and
+        # the cell models are not lint-clean, so warnings do not stop the build.
+        cmd.remove("-Wall")
+        cmd.remove("-y")
+        cmd.remove("rtl")
+        cmd += ["-Wno-fatal", "-Wno-PINNOTFOUND", "-Wno-SPECIFYIGN"]
+        cmd += gate_sources(args) + [rel(f) for f in bench_sources(test.bench, gate=True)]
+    else:
+        cmd += ["lint/verilator.vlt"] + [rel(p) for p in sorted((ROOT / "lint").glob("verilator_dv.vlt"))]
+        cmd += rtl + [rel(c) for c in checkers] + [rel(f) for f in bench_sources(test.bench)]
     cmd += [rel(c) for c in models + test.csrc]
     return mdir, cmd
 
@@ -282,8 +312,17 @@ def main():
     parser.add_argument("--only", default="", help="comma-separated globs of test names")
     parser.add_argument("--model", action="store_true")
     parser.add_argument("--unit", action="append")
+    parser.add_argument("--gate", type=pathlib.Path, help="netlist that replaces the RTL in top-level tests")
+    parser.add_argument("--cells", type=pathlib.Path, help="folder of the ASAP7 cell models for --gate")
     args = parser.parse_args()
     args.build = args.build.resolve()
+    if args.gate:
+        if not args.cells:
+            parser.error("--gate needs --cells")
+        if args.all or args.model or args.unit:
+            parser.error("--gate runs top-level tests only")
+        args.gate = args.gate.resolve()
+        args.cells = args.cells.resolve()
     os.chdir(ROOT)
 
     rtl = rtl_files()
