@@ -72,7 +72,11 @@ them).
 | `make test-top` | The top-level tests at both sizes |
 | `make formal` | The SymbiYosys proofs of the commit, epoch, bank handshake and abort |
 | `make synth` | ASAP7 synthesis at full size, unit by unit, with the worst paths of each unit (not run in CI) |
-| `make synth-layout`, `make pnr` | ASAP7 synthesis and layout of the whole design at layout size (not run in CI) |
+| `make synth-layout` | ASAP7 synthesis of the whole design at layout size (not run in CI) |
+| `make pnr PNR_UNIT=dn_<unit>` | ASAP7 layout of one unit at layout size, or of the whole design without `PNR_UNIT`, then `make pnr-report` (not run in CI) |
+| `make pnr-report PNR_UNIT=...` | Checks finished layouts for unrouted nets, router DRC violations and negative setup or hold slack at the WC and BC corners (not run in CI) |
+| `make gate-x` | Icarus Verilog simulation of the layout-size netlist from an unknown state, failing on an unknown control output after reset (not run in CI) |
+| `make gate-sim` | One 4-layer top-level test on the layout-size netlist under Verilator (not run in CI) |
 | `make mutants` | Each row of `dv/mutants/table.tsv` applied to a copy of the tree and run against its test; a survivor or a row that cannot be judged fails it unless waived |
 
 Set `BUILD_DIR` to keep builds apart, `JOBS` for parallel test runs, and
