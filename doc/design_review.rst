@@ -66,7 +66,8 @@ First review
        ``dn_seq``, ``dn_hin``, ``dn_wbank``, ``dn_rx`` and ``dn_out`` are within about
        40,000 cells, and ``dn_gram`` (61k), ``dn_eq`` (160k), ``dn_filt`` (349k) and
        ``dn_inv`` (440k) are not, so the fix is not complete (listed in
-       ``dv/known_issues.txt``). ``make pnr`` has not been run.
+       ``dv/known_issues.txt``). ``make pnr PNR_UNIT=dn_<unit>`` lays out one unit
+       at a time. No unit layout has finished yet (``pnr/not-run``).
    * - DR-6
      - An abort drops REs without ``tlast`` or splits an RE between its beats.
      - Medium
