@@ -40,10 +40,9 @@ puts $report "nets $signal_nets"
 puts $report "unrouted_nets $unrouted_nets"
 
 # Give the worst setup and hold slack of each corner in picoseconds
-foreach corner [sta::corners] {
-  set name [$corner name]
+foreach name $::env(CORNERS) {
   foreach {check delay} {setup max hold min} {
-    set paths [find_timing_paths -path_delay $delay -corner $name \
+    set paths [find_timing_paths -path_delay $delay -scenes $name \
       -group_path_count 1 -sort_by_slack]
     if {[llength $paths] == 0} {
       puts $report "slack $name $check none"
