@@ -21,17 +21,9 @@ def read_corner_report(path):
         raise ReportError(f"missing corner report {path}")
     figures = {}
     for number, line in enumerate(path.read_text().splitlines(), 1):
-        fields = line.split()
-        if len(fields) == 2 and fields[0] in ("cells", "nets", "unrouted_nets"):
-            figures[fields[0]] = int(fields[1])
-        elif len(fields) == 2 and fields[0] == "core_area":
-            figures["core_area"] = float(fields[1])
-        elif len(fields) == 4 and fields[0] == "slack" and fields[1] in CORNERS \
-                and fields[2] in CHECKS:
-            if fields[3] == "none":
-                raise ReportError(f"{path}:{number}: no {fields[2]} path at corner {fields[1]}")
-            figures[(fields[1], fields[2])] = float(fields[3])
-        else:
+        try:
+            parse_corner_line(path, number, line, figures)
+        except ValueError:
             raise ReportError(f"{path}:{number}: unparsed line: {line}")
     expected = ["cells", "core_area", "nets", "unrouted_nets"]
     expected += [(corner, check) for corner in CORNERS for check in CHECKS]
@@ -39,6 +31,21 @@ def read_corner_report(path):
     if missing:
         raise ReportError(f"{path}: missing {', '.join(missing)}")
     return figures
+
+
+def parse_corner_line(path, number, line, figures):
+    fields = line.split()
+    if len(fields) == 2 and fields[0] in ("cells", "nets", "unrouted_nets"):
+        figures[fields[0]] = int(fields[1])
+    elif len(fields) == 2 and fields[0] == "core_area":
+        figures["core_area"] = float(fields[1])
+    elif len(fields) == 4 and fields[0] == "slack" and fields[1] in CORNERS \
+            and fields[2] in CHECKS:
+        if fields[3] == "none":
+            raise ReportError(f"{path}:{number}: no {fields[2]} path at corner {fields[1]}")
+        figures[(fields[1], fields[2])] = float(fields[3])
+    else:
+        raise ValueError(line)
 
 
 def count_drc(report, log):
