@@ -122,7 +122,8 @@ module tb_gate_reset;
         if (failed < 20) $display("gate-x: cycle %0d %s is %b", cycle, control_name(index), value);
         failed++;
       end else if (in_reset && value != '0) begin
-        if (failed < 20) $display("gate-x: cycle %0d %s is %b in reset", cycle, control_name(index), value);
+        if (failed < 20)
+          $display("gate-x: cycle %0d %s is %b in reset", cycle, control_name(index), value);
         failed++;
       end else begin
         passed++;
