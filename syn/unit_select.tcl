@@ -21,6 +21,7 @@ if {[info exists ::env(DN_PNR_UNIT)] && $::env(DN_PNR_UNIT) ne ""} {
   set unit_module [lindex $unit_modules 0]
   puts "unit run: $unit_module laid out as $::env(DESIGN_NAME)"
   hierarchy -top $unit_module
+  # Call rename through yosys, because the Tcl command of that name renames procedures
   yosys rename $unit_module $::env(DESIGN_NAME)
   hierarchy -check -top $::env(DESIGN_NAME)
 }
