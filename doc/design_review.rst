@@ -67,7 +67,9 @@ First review
        40,000 cells, and ``dn_gram`` (61k), ``dn_eq`` (160k), ``dn_filt`` (349k) and
        ``dn_inv`` (440k) are not, so the fix is not complete (listed in
        ``dv/known_issues.txt``). ``make pnr PNR_UNIT=dn_<unit>`` lays out one unit
-       at a time. No unit layout has finished yet (``pnr/not-run``).
+       at a time. ``dn_slot`` is routed with no DRC violation and no negative
+       slack at WC and BC. ``dn_wbank`` stopped in clock tree synthesis on hold
+       repair, and the other units have no layout yet (``pnr/not-run``).
    * - DR-6
      - An abort drops REs without ``tlast`` or splits an RE between its beats.
      - Medium

@@ -47,7 +47,7 @@ layers at the full size and 1 to 4 layers at the layout size.
 | Synthesis | Every unit at full size (dn_eq on its earlier RTL) and the whole design at layout size, all within 3.0 ns before placement, see `syn/README.rst` |
 | Mutants | 30 rows in `make ci`, one waived, see Mutants below |
 | Coverage target | Not run |
-| Layout and netlist simulation | `make pnr PNR_UNIT=...`, `make gate-x` and `make gate-sim` exist, no unit layout has finished and the netlist checks have not run on the synthesized design (listed in `dv/known_issues.txt`) |
+| Layout and netlist simulation | `make pnr PNR_UNIT=...`, `make gate-x` and `make gate-sim` exist. `dn_slot` is laid out and passes, `dn_wbank` stopped in clock tree synthesis, the other units have no layout, and the netlist checks have not run on the synthesized design (listed in `dv/known_issues.txt`) |
 
 Every open point is listed in `dv/known_issues.txt` with its reason.
 
