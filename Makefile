@@ -52,7 +52,8 @@ known_or_fail = name=$(1); \
 	done < dv/known_issues.txt; \
 	echo "FAIL $$name"; exit 1
 
-.PHONY: ci lint elab test test-top test-model coverage formal synth synth-layout synth-paths pnr mutants clean help \
+.PHONY: ci lint elab test test-top test-model coverage formal synth synth-layout synth-paths pnr pnr-report \
+	gate-x gate-sim mutants clean help \
 	$(LINT_TARGETS) $(ELAB_TARGETS) $(addprefix test-,$(UNITS))
 
 help:
@@ -67,7 +68,10 @@ help:
 	@echo "make formal      every proof in formal/"
 	@echo "make synth       ASAP7 synthesis at full size, unit by unit, with the worst paths"
 	@echo "make synth-layout ASAP7 synthesis of the whole design at layout size"
-	@echo "make pnr         ASAP7 layout at layout size"
+	@echo "make pnr         ASAP7 layout at layout size, of one unit with PNR_UNIT=dn_UNIT"
+	@echo "make pnr-report  layout pass check of the runs of PNR_UNIT"
+	@echo "make gate-x      layout-size netlist leaves reset with known control outputs"
+	@echo "make gate-sim    layout-size netlist runs one top-level traffic test"
 	@echo "make mutants     the mutant table against its tests"
 
 # Run every CI stage and report each one that failed
@@ -196,9 +200,47 @@ synth-paths:
 	grep -E '^(unit|path|cells) ' $(BUILD_DIR)/orfs/$(DN_TAG).paths; \
 	grep -q '^unit paths: done' $(BUILD_DIR)/orfs/$(DN_TAG).paths
 
+# Lay out the unit PNR_UNIT at layout size, or the whole design when it is empty
+PNR_UNIT ?=
+NUM_CORES ?= 4
+PNR_TAGS = $(if $(strip $(PNR_UNIT)),$(foreach u,$(PNR_UNIT),dunite_layout_pnr_$(u:dn_%=%)),dunite_layout)
+
 pnr:
 	@if [ -z "$${FLOW_HOME:-}" ]; then echo "pnr: FLOW_HOME is not set"; exit 1; fi
-	TMPDIR=/tmp $(MAKE) $(ORFS_ARGS) DN_SIZE=layout
+	@echo "pnr: layout size, $(if $(strip $(PNR_UNIT)),unit $(PNR_UNIT),whole design)"
+	TMPDIR=/tmp $(MAKE) $(ORFS_ARGS) DN_SIZE=layout NUM_CORES=$(NUM_CORES) \
+		$(if $(strip $(PNR_UNIT)),DN_PNR_UNIT=$(PNR_UNIT)) finish
+	$(MAKE) --no-print-directory pnr-report
+
+# Check the routed runs of PNR_UNIT (one or more units) against the layout pass criteria
+pnr-report:
+	$(PYTHON) scripts/pnr_report.py --flow $(abspath $(BUILD_DIR))/orfs $(PNR_TAGS)
+
+# Netlist checks on the layout-size netlist of make synth-layout, never part of CI
+GATE_NETLIST ?= $(abspath $(BUILD_DIR))/orfs/results/asap7/dunite_layout/base/1_2_yosys.v
+GATE_TEST ?= gran_l4
+GATE_TIMEOUT ?= 14400
+ASAP7_CELLS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+
+gate-x:
+	@if [ -z "$${FLOW_HOME:-}" ]; then echo "gate-x: FLOW_HOME is not set"; exit 1; fi
+	@test -f $(GATE_NETLIST) || { echo "gate-x: no netlist $(GATE_NETLIST), run make synth-layout"; exit 1; }
+	@mkdir -p $(BUILD_DIR)/gate
+	@echo "gate-x: compiling $(GATE_NETLIST) with Icarus Verilog (log $(BUILD_DIR)/gate/reset_build.log)"
+	iverilog -g2012 -o $(BUILD_DIR)/gate/reset.vvp -s tb_gate_reset \
+		$(wildcard $(ASAP7_CELLS)/asap7sc7p5t_*_RVT_*.v) $(ASAP7_CELLS)/empty.v syn/asap7_macros.sv \
+		rtl/dn_pkg.sv $(GATE_NETLIST) dv/gate/tb_gate_reset.sv > $(BUILD_DIR)/gate/reset_build.log 2>&1 \
+		|| { grep -v 'sorry: ifnone' $(BUILD_DIR)/gate/reset_build.log | head -n 40; exit 1; }
+	@echo "gate-x: simulating (log $(BUILD_DIR)/gate/reset.log)"
+	vvp -n $(BUILD_DIR)/gate/reset.vvp | tee $(BUILD_DIR)/gate/reset.log
+	@grep -q '^gate-x: PASS$$' $(BUILD_DIR)/gate/reset.log
+
+gate-sim:
+	@if [ -z "$${FLOW_HOME:-}" ]; then echo "gate-sim: FLOW_HOME is not set"; exit 1; fi
+	@test -f $(GATE_NETLIST) || { echo "gate-sim: no netlist $(GATE_NETLIST), run make synth-layout"; exit 1; }
+	$(PYTHON) scripts/run_tests.py --build $(BUILD_DIR)/gate-sim --jobs 1 --seed $(SEED) \
+		--timeout $(GATE_TIMEOUT) --layout "$(PARAMS_layout)" --top --only "gate/$(GATE_TEST)/layout" \
+		--gate $(GATE_NETLIST) --cells $(ASAP7_CELLS)
 
 mutants:
 	$(PYTHON) scripts/mutants_run.py --build $(BUILD_DIR)/mutants --table dv/mutants/table.tsv \

@@ -49,7 +49,7 @@ layers at the full size and 1 to 4 layers at the layout size.
 | Synthesis | Every unit at full size (dn_eq on its earlier RTL) and the whole design at layout size, all within 3.0 ns before placement, see `syn/README.rst` |
 | Mutants | 30 rows in `make ci`, none waived, see Mutants below |
 | Coverage | `make coverage` is built but not yet in `make ci`, and it fails on the runs made so far (listed in `dv/known_issues.txt`) |
-| Layout | Not run |
+| Layout and netlist simulation | `make pnr PNR_UNIT=...`, `make gate-x` and `make gate-sim` exist. `dn_slot` is laid out and passes, `dn_wbank` stopped in clock tree synthesis, the other units have no layout, and the netlist checks have not run on the synthesized design (listed in `dv/known_issues.txt`) |
 
 Every open point is listed in `dv/known_issues.txt` with its reason.
 
@@ -75,7 +75,11 @@ them).
 | `make test-top` | The top-level tests at both sizes |
 | `make formal` | The SymbiYosys proofs of the commit, epoch, bank handshake and abort |
 | `make synth` | ASAP7 synthesis at full size, unit by unit, with the worst paths of each unit (not run in CI) |
-| `make synth-layout`, `make pnr` | ASAP7 synthesis and layout of the whole design at layout size (not run in CI) |
+| `make synth-layout` | ASAP7 synthesis of the whole design at layout size (not run in CI) |
+| `make pnr PNR_UNIT=dn_<unit>` | ASAP7 layout of one unit at layout size, or of the whole design without `PNR_UNIT`, then `make pnr-report` (not run in CI) |
+| `make pnr-report PNR_UNIT=...` | Checks finished layouts for unrouted nets, router DRC violations and negative setup or hold slack at the WC and BC corners (not run in CI) |
+| `make gate-x` | Icarus Verilog simulation of the layout-size netlist from an unknown state, failing on an unknown control output after reset (not run in CI) |
+| `make gate-sim` | One 4-layer top-level test on the layout-size netlist under Verilator (not run in CI) |
 | `make coverage` | The unit and top-level tests, each bench built once with line, branch and covergroup coverage, then line and branch figures of `rtl/` in total and per unit and the cover points of `doc/testplan.rst`. It is not yet in `make ci`. The layout-size top-level tests alone (`ONLY='top/*/layout'`, `JOBS=2`) took 12.6 minutes of wall time, and the whole suite has not been timed |
 | `make mutants` | Each row of `dv/mutants/table.tsv` applied to a copy of the tree and run against its test; a survivor or a row that cannot be judged fails it unless waived |
 
