@@ -17,12 +17,13 @@ module dn_filt
     dn_stat_if.filt stat_bus
 );
 
-  // Antennas per pass cycle, limited by the MACs, one H store beat and one bank word
-  localparam int GROUP_MACS = FILT_MACS / (NLAYER * NLAYER);
-  localparam int GROUP_BEAT = BEAT_LANES / NLAYER;
-  localparam int GROUP_MIN = (GROUP_MACS < GROUP_BEAT) ? GROUP_MACS : GROUP_BEAT;
-  localparam int GROUP = (GROUP_MIN < EQ_ANT_PER_CYCLE) ? GROUP_MIN : EQ_ANT_PER_CYCLE;
+  // Antennas per pass cycle, limited by the MACs, one H store beat and one bank word. With
+  // fewer MACs than NLAYER squared, one antenna takes several cycles, a block of rows each.
+  localparam int GROUP = filt_antennas(NANT, NLAYER, FILT_MACS, EQ_ANT_PER_CYCLE);
   localparam int NGROUP = NANT / GROUP;
+  localparam int ROWS = filt_rows(NLAYER, FILT_MACS);
+  localparam int TERMS = filt_terms(NLAYER, FILT_MACS);
+  localparam bit NARROW = filt_narrow(NLAYER, FILT_MACS);
   localparam int WORDS = NANT / EQ_ANT_PER_CYCLE;
   localparam int WORD_IDX_W = (WORDS > 1) ? $clog2(WORDS) : 1;
 
@@ -38,30 +39,33 @@ module dn_filt
   localparam int GW_W = MANT_W + SMP_W + $clog2(2 * NLAYER);
   localparam int BW_W = MANT_W + SMP_W + $clog2(2 * NANT) + 1;
   localparam int EXP_W = 14;
-  localparam int ROW_W = GROUP * NLAYER * 2 * GW_W;
+  localparam int ROW_W = GROUP * ROWS * 2 * GW_W;
 
   // Elaboration limits of this datapath
-  if ((NLAYER < 2) || (NLAYER > 8) || ((NLAYER % 2) != 0)) begin : g_bad_nlayer
-    $error("dn_filt supports NLAYER 2, 4, 6 and 8");
+  if ((NLAYER < 2) || (NLAYER > 8)) begin : g_bad_nlayer
+    $error("dn_filt supports NLAYER 2 to 8");
   end
   if (((NANT * NLAYER) % BEAT_LANES) != 0) begin : g_bad_beats
     $error("dn_filt needs NANT * NLAYER to fill whole estimate beats");
   end
-  if (GROUP_MACS < 1) begin : g_bad_macs
-    $error("dn_filt needs FILT_MACS of at least NLAYER squared");
+  if (FILT_MACS < 1) begin : g_bad_macs
+    $error("dn_filt needs FILT_MACS of at least 1");
   end
   if ((NANT % EQ_ANT_PER_CYCLE) != 0 || (NANT % GROUP) != 0) begin : g_bad_group
     $error("dn_filt needs EQ_ANT_PER_CYCLE and its antenna group to divide NANT");
   end
 
   // Granules in flight, each owning one entry of the row buffers and the context registers.
-  // Eight cover the depth from the ring read to the meta write at one granule per pass, and
-  // builds with short passes need sixteen because the fixed pipeline depth stays the same.
-  localparam int NENTRY = (NGROUP < 8) ? 16 : 8;
+  // Eight cover the depth from the ring read to the meta write at one granule per pass, builds
+  // with short passes need sixteen because the fixed pipeline depth stays the same, and the
+  // long passes of a narrow build need two.
+  localparam int NENTRY = filt_entries(NANT, NLAYER, FILT_MACS, EQ_ANT_PER_CYCLE);
   localparam int ENTRY_W = $clog2(NENTRY);
-  localparam int ROW_ADDR_W = $clog2(NENTRY * NGROUP);
+  localparam int PARTS = NLAYER / ROWS;
+  localparam int ROW_ADDR_W = $clog2(NENTRY * NGROUP * PARTS);
+  localparam int HROW_ADDR_W = $clog2(NENTRY * NGROUP);
   localparam int HROW_W = GROUP * NLAYER * 2 * SMP_W;
-  localparam int GMROW_W = GROUP * NLAYER * 2 * MANT_W;
+  localparam int GMROW_W = GROUP * ROWS * 2 * MANT_W;
 
   typedef struct packed {
     logic [SLOT_W-1:0] slot;
@@ -361,6 +365,7 @@ module dn_filt
 
   logic row_rd_en;
   logic [ROW_ADDR_W-1:0] row_rd_addr;
+  logic [HROW_ADDR_W-1:0] h_rd_addr;
   logic [HROW_W-1:0] h_rd_data;
   logic [ROW_W-1:0] gw_rd_data;
 
@@ -371,6 +376,8 @@ module dn_filt
       .NLAYER(NLAYER),
       .GROUP (GROUP),
       .NGROUP(NGROUP),
+      .ROWS  (ROWS),
+      .TERMS (TERMS),
       .NENTRY(NENTRY),
       .GW_W  (GW_W),
       .EXP_W (EXP_W)
@@ -390,6 +397,7 @@ module dn_filt
       .hstore_rd_data(hram_rd_data),
       .row_rd_en(row_rd_en),
       .row_rd_addr(row_rd_addr),
+      .h_rd_addr(h_rd_addr),
       .h_rd_data(h_rd_data),
       .gw_rd_data(gw_rd_data),
       .shift_valid(p1_shift_valid),
@@ -419,6 +427,7 @@ module dn_filt
       .NLAYER(NLAYER),
       .GROUP (GROUP),
       .NGROUP(NGROUP),
+      .ROWS  (ROWS),
       .NENTRY(NENTRY),
       .GW_W  (GW_W),
       .BW_W  (BW_W),
@@ -432,6 +441,7 @@ module dn_filt
       .take_entry(p2_take_entry),
       .row_rd_en(row_rd_en),
       .row_rd_addr(row_rd_addr),
+      .h_rd_addr(h_rd_addr),
       .h_rd_data(h_rd_data),
       .gw_rd_data(gw_rd_data),
       .gm_rd_en(gm_rd_en),
@@ -450,9 +460,11 @@ module dn_filt
     end
   end
 
-  // Gain, SINR and weight scale, one layer per cycle
+  // Gain, SINR and weight scale, one layer per cycle, or every other cycle in a narrow build
+  // where one reciprocal serves both
 
   logic active_gain_q;
+  logic gain_wait_q;
   logic [LAYER_W-1:0] gain_in_layer;
   logic [ENTRY_W-1:0] entry_gain_q;
   logic gain_take;
@@ -483,18 +495,25 @@ module dn_filt
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       active_gain_q <= 1'b0;
+      gain_wait_q <= 1'b0;
       gain_in_layer <= '0;
       entry_gain_q <= '0;
       gain_out_count_q <= '0;
     end else begin
       if (gain_take) begin
         active_gain_q <= 1'b1;
+        gain_wait_q   <= 1'b0;
         gain_in_layer <= '0;
       end else if (active_gain_q) begin
-        gain_in_layer <= gain_in_layer + LAYER_W'(1);
-        if (gain_in_layer == LAYER_W'(NLAYER - 1)) begin
-          active_gain_q <= 1'b0;
-          entry_gain_q  <= entry_gain_q + ENTRY_W'(1);
+        if (NARROW && !gain_wait_q) begin
+          gain_wait_q <= 1'b1;
+        end else begin
+          gain_wait_q   <= 1'b0;
+          gain_in_layer <= gain_in_layer + LAYER_W'(1);
+          if (gain_in_layer == LAYER_W'(NLAYER - 1)) begin
+            active_gain_q <= 1'b0;
+            entry_gain_q  <= entry_gain_q + ENTRY_W'(1);
+          end
         end
       end
       if (gain_valid) begin
@@ -509,7 +528,7 @@ module dn_filt
     if (!rst_n) begin
       gain_in_valid_q <= 1'b0;
     end else begin
-      gain_in_valid_q <= active_gain_q;
+      gain_in_valid_q <= active_gain_q && !gain_wait_q;
     end
     gain_in_layer_q <= gain_in_layer;
     gain_in_active_q <= gain_in_layer < ctx_layers_q[entry_gain_q];
@@ -525,9 +544,10 @@ module dn_filt
   end
 
   dn_filt_gain #(
-      .BW_W (BW_W),
-      .EXP_W(EXP_W),
-      .TAG_W(ENTRY_W)
+      .BW_W  (BW_W),
+      .EXP_W (EXP_W),
+      .TAG_W (ENTRY_W),
+      .SHARED(NARROW)
   ) u_gain (
       .clk(clk),
       .rst_n(rst_n),
@@ -578,6 +598,7 @@ module dn_filt
       .NLAYER(NLAYER),
       .GROUP(GROUP),
       .NGROUP(NGROUP),
+      .ROWS(ROWS),
       .NENTRY(NENTRY),
       .EQ_ANT_PER_CYCLE(EQ_ANT_PER_CYCLE),
       .NANT(NANT),

@@ -3,9 +3,10 @@
 module dn_filt_gain
   import dn_pkg::*;
 #(
-    parameter int BW_W  = 46,
-    parameter int EXP_W = 14,
-    parameter int TAG_W = 1
+    parameter int BW_W   = 46,
+    parameter int EXP_W  = 14,
+    parameter int TAG_W  = 1,
+    parameter bit SHARED = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -59,7 +60,9 @@ module dn_filt_gain
     return MANT_W'(value << (LEN_W'(MANT_W) - length));
   endfunction
 
-  logic [12:0] valid_q;
+  localparam int DEPTH = SHARED ? 14 : 13;
+
+  logic [DEPTH-1:0] valid_q;
   ctx_t ctx1_q;
   ctx_t ctx2_q;
   ctx_t ctx3_q;
@@ -83,7 +86,7 @@ module dn_filt_gain
     if (!rst_n) begin
       valid_q <= '0;
     end else begin
-      valid_q <= {valid_q[11:0], in_valid};
+      valid_q <= {valid_q[DEPTH-2:0], in_valid};
     end
   end
 
@@ -145,42 +148,6 @@ module dn_filt_gain
     end
   end
 
-  // Two reciprocals. Their valid and tag outputs are not needed because valid_q tracks the same latency.
-  logic [RECIP_W-1:0] rb;
-  logic [RECIP_W-1:0] ro;
-  ctx_t ctx5;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic rb_valid;
-  logic ro_valid;
-  logic ro_tag;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  dn_recip #(
-      .TAG_W($bits(ctx_t))
-  ) u_recip_gain (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(valid_q[3]),
-      .in_x(ctx4_q.vb),
-      .in_tag(ctx4_q),
-      .out_valid(rb_valid),
-      .out_y(rb),
-      .out_tag(ctx5)
-  );
-
-  dn_recip #(
-      .TAG_W(1)
-  ) u_recip_complement (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(valid_q[3]),
-      .in_x(vo4_q),
-      .in_tag(1'b0),
-      .out_valid(ro_valid),
-      .out_y(ro),
-      .out_tag(ro_tag)
-  );
-
   // SINR product and weight magnitude
   ctx_t ctx6_q;
   ctx_t ctx7_q;
@@ -201,11 +168,96 @@ module dn_filt_gain
   logic signed [EXP_W-1:0] wexp8_q;
   logic zero_w8_q;
 
-  always_ff @(posedge clk) begin
-    ctx6_q <= ctx5;
-    rb6_q  <= rb;
-    ps6_q  <= PS_W'(ctx5.vb) * PS_W'(ro);
-    mw6_q  <= PS_W'(ctx5.mx_gm) * PS_W'(rb);
+  if (!SHARED) begin : g_two_recip
+    // Two reciprocals. Their valid and tag outputs are not needed because valid_q tracks the
+    // same latency.
+    logic [RECIP_W-1:0] rb;
+    logic [RECIP_W-1:0] ro;
+    ctx_t ctx5;
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic rb_valid;
+    logic ro_valid;
+    logic ro_tag;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    dn_recip #(
+        .TAG_W($bits(ctx_t))
+    ) u_recip_gain (
+        .clk(clk),
+        .rst_n(rst_n),
+        .in_valid(valid_q[3]),
+        .in_x(ctx4_q.vb),
+        .in_tag(ctx4_q),
+        .out_valid(rb_valid),
+        .out_y(rb),
+        .out_tag(ctx5)
+    );
+
+    dn_recip #(
+        .TAG_W(1)
+    ) u_recip_complement (
+        .clk(clk),
+        .rst_n(rst_n),
+        .in_valid(valid_q[3]),
+        .in_x(vo4_q),
+        .in_tag(1'b0),
+        .out_valid(ro_valid),
+        .out_y(ro),
+        .out_tag(ro_tag)
+    );
+
+    always_ff @(posedge clk) begin
+      ctx6_q <= ctx5;
+      rb6_q  <= rb;
+      ps6_q  <= PS_W'(ctx5.vb) * PS_W'(ro);
+      mw6_q  <= PS_W'(ctx5.mx_gm) * PS_W'(rb);
+    end
+  end else begin : g_one_recip
+    // One reciprocal takes the gain and then the complement in the next cycle, and one
+    // multiplier forms the weight magnitude and then the SINR product. Layers must come at
+    // most every other cycle.
+    logic [RECIP_W-1:0] recip;
+    ctx_t recip_tag;
+    ctx_t hold_ctx_q;
+    logic [RECIP_W-1:0] hold_rb_q;
+    logic [MANT_W-1:0] vo5_q;
+    logic [PS_W-1:0] product;
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic recip_valid;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    always_ff @(posedge clk) begin
+      vo5_q <= vo4_q;
+    end
+
+    dn_recip #(
+        .TAG_W($bits(ctx_t))
+    ) u_recip (
+        .clk(clk),
+        .rst_n(rst_n),
+        .in_valid(valid_q[3] || valid_q[4]),
+        .in_x(valid_q[3] ? ctx4_q.vb : vo5_q),
+        .in_tag(ctx4_q),
+        .out_valid(recip_valid),
+        .out_y(recip),
+        .out_tag(recip_tag)
+    );
+
+    // Weight magnitude first, with the gain reciprocal, then the SINR product
+    assign product = valid_q[8] ? PS_W'(recip_tag.mx_gm) * PS_W'(recip) :
+        PS_W'(hold_ctx_q.vb) * PS_W'(recip);
+
+    always_ff @(posedge clk) begin
+      if (valid_q[8]) begin
+        hold_ctx_q <= recip_tag;
+        hold_rb_q  <= recip;
+        mw6_q      <= product;
+      end else begin
+        ps6_q <= product;
+      end
+      ctx6_q <= hold_ctx_q;
+      rb6_q  <= hold_rb_q;
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -276,6 +328,6 @@ module dn_filt_gain
     end
   end
 
-  assign out_valid = valid_q[12];
+  assign out_valid = valid_q[DEPTH-1];
 
 endmodule

@@ -6,6 +6,8 @@ module dn_filt_pass1
     parameter int NLAYER = 8,
     parameter int GROUP = 1,
     parameter int NGROUP = 32,
+    parameter int ROWS = 8,
+    parameter int TERMS = 8,
     parameter int NENTRY = 8,
     parameter int GW_W = 44,
     parameter int EXP_W = 14,
@@ -13,9 +15,11 @@ module dn_filt_pass1
     localparam int GROUP_IDX_W = (NGROUP > 1) ? $clog2(NGROUP) : 1,
     localparam int BEATS = (NGROUP * GROUP * NLAYER) / BEAT_LANES,
     localparam int BEAT_IDX_W = (BEATS > 1) ? $clog2(BEATS) : 1,
-    localparam int ROW_ADDR_W = $clog2(NENTRY * NGROUP),
+    localparam int PARTS = NLAYER / ROWS,
+    localparam int HROW_ADDR_W = $clog2(NENTRY * NGROUP),
+    localparam int ROW_ADDR_W = $clog2(NENTRY * NGROUP * PARTS),
     localparam int HROW_W = GROUP * NLAYER * 2 * SMP_W,
-    localparam int ROW_W = GROUP * NLAYER * 2 * GW_W
+    localparam int ROW_W = GROUP * ROWS * 2 * GW_W
 ) (
     input logic clk,
     input logic rst_n,
@@ -36,10 +40,11 @@ module dn_filt_pass1
     input  logic [ AXIS_IN_W-1:0] hstore_rd_data,
 
     // Rows for pass two
-    input  logic                  row_rd_en,
-    input  logic [ROW_ADDR_W-1:0] row_rd_addr,
-    output logic [    HROW_W-1:0] h_rd_data,
-    output logic [     ROW_W-1:0] gw_rd_data,
+    input  logic                   row_rd_en,
+    input  logic [ ROW_ADDR_W-1:0] row_rd_addr,
+    input  logic [HROW_ADDR_W-1:0] h_rd_addr,
+    output logic [     HROW_W-1:0] h_rd_data,
+    output logic [      ROW_W-1:0] gw_rd_data,
 
     // Row shift of each layer, once per granule
     output logic                          shift_valid,
@@ -55,6 +60,10 @@ module dn_filt_pass1
   localparam int OFFSET_W = $clog2(WINDOW_LANES);
   localparam int HENTRY_W = $clog2(BEATS * BEAT_LANES);
   localparam int LEN_W = 7;
+  localparam int STEPS = NLAYER / TERMS;
+  localparam bit NARROW = (ROWS < NLAYER) || (TERMS < NLAYER);
+  localparam int PART_W = (PARTS > 1) ? $clog2(PARTS) : 1;
+  localparam int STEP_W = (STEPS > 1) ? $clog2(STEPS) : 1;
   localparam int RE = 0;
   localparam int IM = 1;
 
@@ -64,19 +73,31 @@ module dn_filt_pass1
     logic last;
     logic [ENTRY_W-1:0] entry;
     logic [GROUP_IDX_W-1:0] group;
+    logic [PART_W-1:0] part;
+    logic [STEP_W-1:0] step;
   } tag_t;
 
   typedef logic [GROUP-1:0][NLAYER-1:0][1:0][SMP_W-1:0] hgroup_t;
-  typedef logic [GROUP-1:0][NLAYER-1:0][1:0][GW_W-1:0] rowgroup_t;
+  typedef logic [GROUP-1:0][ROWS-1:0][1:0][GW_W-1:0] rowgroup_t;
 
   function automatic logic [ROW_ADDR_W-1:0] row_addr(input logic [ENTRY_W-1:0] entry,
-                                                     input logic [GROUP_IDX_W-1:0] group);
-    return ROW_ADDR_W'(entry) * ROW_ADDR_W'(NGROUP) + ROW_ADDR_W'(group);
+                                                     input logic [GROUP_IDX_W-1:0] group,
+                                                     input logic [PART_W-1:0] part);
+    return (ROW_ADDR_W'(entry) * ROW_ADDR_W'(NGROUP) + ROW_ADDR_W'(group)) * ROW_ADDR_W'(PARTS) +
+        ROW_ADDR_W'(part);
+  endfunction
+
+  function automatic logic [HROW_ADDR_W-1:0] hrow_addr(input logic [ENTRY_W-1:0] entry,
+                                                       input logic [GROUP_IDX_W-1:0] group);
+    return HROW_ADDR_W'(entry) * HROW_ADDR_W'(NGROUP) + HROW_ADDR_W'(group);
   endfunction
 
   logic active_q;
   logic take_q;
   logic [GROUP_IDX_W-1:0] count_q;
+  logic [PART_W-1:0] part_q;
+  logic [STEP_W-1:0] step_q;
+  logic group_end;
   logic [ENTRY_W-1:0] entry_q;
   logic [LAYER_W-1:0] layers_q;
   logic [HEXP_W-1:0] hexp_q;
@@ -87,12 +108,17 @@ module dn_filt_pass1
   logic gw_valid;
   rowgroup_t gw;
 
+  // A group ends with the last term step of its last row block
+  assign group_end = (int'(part_q) == PARTS - 1) && (int'(step_q) == STEPS - 1);
+
   assign issue = '{
           valid: active_q,
           first: count_q == '0,
-          last: count_q == GROUP_IDX_W'(NGROUP - 1),
+          last: (count_q == GROUP_IDX_W'(NGROUP - 1)) && group_end,
           entry: entry_q,
-          group: count_q
+          group: count_q,
+          part: part_q,
+          step: step_q
       };
 
   assign idle = !active_q && !take_q;
@@ -106,6 +132,8 @@ module dn_filt_pass1
       active_q <= 1'b0;
       take_q   <= 1'b0;
       count_q  <= '0;
+      part_q   <= '0;
+      step_q   <= '0;
       entry_q  <= '0;
       for (int i = 0; i < 7; i++) begin
         tag_q[i] <= '0;
@@ -115,9 +143,19 @@ module dn_filt_pass1
       if (start) begin
         active_q <= 1'b1;
         count_q  <= '0;
+        part_q   <= '0;
+        step_q   <= '0;
         entry_q  <= start_entry;
       end else if (active_q) begin
-        count_q <= count_q + GROUP_IDX_W'(1);
+        if (int'(step_q) == STEPS - 1) begin
+          step_q <= '0;
+          part_q <= (int'(part_q) == PARTS - 1) ? '0 : part_q + PART_W'(1);
+        end else begin
+          step_q <= step_q + STEP_W'(1);
+        end
+        if (group_end) begin
+          count_q <= count_q + GROUP_IDX_W'(1);
+        end
         if (issue.last) begin
           active_q <= 1'b0;
         end
@@ -152,7 +190,8 @@ module dn_filt_pass1
   end else begin : g_split_beat
     // A group that runs over a beat boundary reads the beat holding its last entry and takes
     // its first entries from the previous read. Groups issue back to back and group 0 starts a
-    // beat, so the previous read always holds the beat it starts in.
+    // beat, so the previous read always holds the beat it starts in. Every step of a group
+    // reads the same beat.
     logic [ HENTRY_W-1:0] last_q;
     logic [AXIS_IN_W-1:0] previous_q;
     logic [ OFFSET_W-1:0] offset_q;
@@ -162,7 +201,7 @@ module dn_filt_pass1
         last_q <= HENTRY_W'(GROUP_LANES - 1);
       end else if (start) begin
         last_q <= HENTRY_W'(GROUP_LANES - 1);
-      end else if (active_q) begin
+      end else if (active_q && group_end) begin
         last_q <= last_q + HENTRY_W'(GROUP_LANES);
       end
     end
@@ -178,35 +217,74 @@ module dn_filt_pass1
     assign offset = offset_q;
   end
 
-  // Select the group, apply the block exponent, clear unused layers
+  // Select the group, apply the block exponent, clear unused layers. The group is held over
+  // its steps.
   always_ff @(posedge clk) begin
-    for (int a = 0; a < GROUP; a++) begin
-      for (int l = 0; l < NLAYER; l++) begin
-        logic [CPLX_W-1:0] entry;
-        entry = window[int'(offset)+a*NLAYER+l];
-        if (LAYER_W'(l) < layers_q) begin
-          hgroup_q[a][l][RE] <= entry[SMP_W-1:0] << hexp_q;
-          hgroup_q[a][l][IM] <= entry[CPLX_W-1:SMP_W] << hexp_q;
-        end else begin
-          hgroup_q[a][l] <= '0;
+    if ((tag_q[0].part == '0) && (tag_q[0].step == '0)) begin
+      for (int a = 0; a < GROUP; a++) begin
+        for (int l = 0; l < NLAYER; l++) begin
+          logic [CPLX_W-1:0] entry;
+          entry = window[int'(offset)+a*NLAYER+l];
+          if (LAYER_W'(l) < layers_q) begin
+            hgroup_q[a][l][RE] <= entry[SMP_W-1:0] << hexp_q;
+            hgroup_q[a][l][IM] <= entry[CPLX_W-1:SMP_W] << hexp_q;
+          end else begin
+            hgroup_q[a][l] <= '0;
+          end
         end
       end
     end
   end
 
-  dn_filt_row #(
-      .NLAYER(NLAYER),
-      .GROUP (GROUP),
-      .GW_W  (GW_W)
-  ) u_row_mac (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(tag_q[1].valid),
-      .mi(mi_q),
-      .h(hgroup_q),
-      .out_valid(gw_valid),
-      .gw(gw)
-  );
+  if (!NARROW) begin : g_wide
+    dn_filt_row #(
+        .NLAYER(NLAYER),
+        .GROUP (GROUP),
+        .GW_W  (GW_W)
+    ) u_row_mac (
+        .clk(clk),
+        .rst_n(rst_n),
+        .in_valid(tag_q[1].valid),
+        .mi(mi_q),
+        .h(hgroup_q),
+        .out_valid(gw_valid),
+        .gw(gw)
+    );
+  end else begin : g_narrow
+    logic [ROWS-1:0][TERMS-1:0][1:0][MANT_W-1:0] mi_step_q;
+    logic [TERMS-1:0][1:0][SMP_W-1:0] h_step;
+
+    // Select the inverse entries of the step a cycle ahead, beside the H group
+    always_ff @(posedge clk) begin
+      for (int r = 0; r < ROWS; r++) begin
+        for (int j = 0; j < TERMS; j++) begin
+          mi_step_q[r][j] <= mi_q[int'(tag_q[0].part)*ROWS+r][int'(tag_q[0].step)*TERMS+j];
+        end
+      end
+    end
+
+    always_comb begin
+      for (int j = 0; j < TERMS; j++) begin
+        h_step[j] = hgroup_q[0][int'(tag_q[1].step)*TERMS+j];
+      end
+    end
+
+    dn_filt_mac #(
+        .ROWS (ROWS),
+        .TERMS(TERMS),
+        .GW_W (GW_W)
+    ) u_mac (
+        .clk(clk),
+        .rst_n(rst_n),
+        .in_valid(tag_q[1].valid),
+        .in_first(tag_q[1].step == '0),
+        .in_last(int'(tag_q[1].step) == STEPS - 1),
+        .mi(mi_step_q),
+        .h(h_step),
+        .out_valid(gw_valid),
+        .gw(gw)
+    );
+  end
 
   // Keep the prepared H beside the rows, so the H store frees after pass one
   dn_ram_1r1w #(
@@ -214,21 +292,21 @@ module dn_filt_pass1
       .DEPTH(NENTRY * NGROUP)
   ) u_hcopy (
       .clk(clk),
-      .wr_en(tag_q[1].valid),
-      .wr_addr(row_addr(tag_q[1].entry, tag_q[1].group)),
+      .wr_en(tag_q[1].valid && (tag_q[1].part == '0) && (tag_q[1].step == '0)),
+      .wr_addr(hrow_addr(tag_q[1].entry, tag_q[1].group)),
       .wr_data(HROW_W'(hgroup_q)),
       .rd_en(row_rd_en),
-      .rd_addr(row_rd_addr),
+      .rd_addr(h_rd_addr),
       .rd_data(h_rd_data)
   );
 
   dn_ram_1r1w #(
       .WIDTH(ROW_W),
-      .DEPTH(NENTRY * NGROUP)
+      .DEPTH(NENTRY * NGROUP * PARTS)
   ) u_gw (
       .clk(clk),
       .wr_en(gw_valid),
-      .wr_addr(row_addr(tag_q[5].entry, tag_q[5].group)),
+      .wr_addr(row_addr(tag_q[5].entry, tag_q[5].group, tag_q[5].part)),
       .wr_data(ROW_W'(gw)),
       .rd_en(row_rd_en),
       .rd_addr(row_rd_addr),
@@ -237,7 +315,7 @@ module dn_filt_pass1
 
   // Row shift sg = bitlen(max) - 23, zero for an empty row. The magnitudes of a row are merged
   // by OR, which has the bit length of the row maximum without a comparator tree.
-  logic [NLAYER-1:0][GW_W-1:0] abs_or_q;
+  logic [ROWS-1:0][GW_W-1:0] abs_or_q;
   logic [NLAYER-1:0][GW_W-1:0] row_or_q;
   logic [NLAYER-1:0][GW_W-1:0] final_or_q;
   logic [NLAYER-1:0][LEN_W-1:0] length_q;
@@ -251,7 +329,7 @@ module dn_filt_pass1
 
   // Merge the magnitudes of one group
   always_ff @(posedge clk) begin
-    for (int l = 0; l < NLAYER; l++) begin
+    for (int l = 0; l < ROWS; l++) begin
       logic [GW_W-1:0] merged;
       merged = '0;
       for (int a = 0; a < GROUP; a++) begin
@@ -276,10 +354,18 @@ module dn_filt_pass1
       length_valid_q <= final_valid_q;
       shift_valid_q  <= length_valid_q;
     end
-    if (tag_q[6].valid) begin
-      row_or_q <= (tag_q[6].first ? '0 : row_or_q) | abs_or_q;
+    for (int l = 0; l < NLAYER; l++) begin
+      logic [GW_W-1:0] merged;
+      merged = (tag_q[6].first ? '0 : row_or_q[l]) | abs_or_q[l%ROWS];
+      if ((l / ROWS) == int'(tag_q[6].part)) begin
+        if (tag_q[6].valid && (int'(tag_q[6].step) == STEPS - 1)) begin
+          row_or_q[l] <= merged;
+        end
+        final_or_q[l] <= merged;
+      end else begin
+        final_or_q[l] <= row_or_q[l];
+      end
     end
-    final_or_q <= (tag_q[6].first ? '0 : row_or_q) | abs_or_q;
     final_entry_q <= tag_q[6].entry;
     for (int l = 0; l < NLAYER; l++) begin
       length_q[l] <= bit_length(64'(final_or_q[l]));

@@ -6,15 +6,18 @@ module dn_filt_pass2
     parameter int NLAYER = 8,
     parameter int GROUP = 1,
     parameter int NGROUP = 32,
+    parameter int ROWS = 8,
     parameter int NENTRY = 8,
     parameter int GW_W = 44,
     parameter int BW_W = 46,
     parameter int EXP_W = 14,
     localparam int ENTRY_W = $clog2(NENTRY),
-    localparam int ROW_ADDR_W = $clog2(NENTRY * NGROUP),
+    localparam int PARTS = NLAYER / ROWS,
+    localparam int HROW_ADDR_W = $clog2(NENTRY * NGROUP),
+    localparam int ROW_ADDR_W = $clog2(NENTRY * NGROUP * PARTS),
     localparam int HROW_W = GROUP * NLAYER * 2 * SMP_W,
-    localparam int ROW_W = GROUP * NLAYER * 2 * GW_W,
-    localparam int GMROW_W = GROUP * NLAYER * 2 * MANT_W
+    localparam int ROW_W = GROUP * ROWS * 2 * GW_W,
+    localparam int GMROW_W = GROUP * ROWS * 2 * MANT_W
 ) (
     input logic clk,
     input logic rst_n,
@@ -26,10 +29,11 @@ module dn_filt_pass2
     output logic [ENTRY_W-1:0]                        take_entry,
 
     // Rows from pass one
-    output logic                  row_rd_en,
-    output logic [ROW_ADDR_W-1:0] row_rd_addr,
-    input  logic [    HROW_W-1:0] h_rd_data,
-    input  logic [     ROW_W-1:0] gw_rd_data,
+    output logic                   row_rd_en,
+    output logic [ ROW_ADDR_W-1:0] row_rd_addr,
+    output logic [HROW_ADDR_W-1:0] h_rd_addr,
+    input  logic [     HROW_W-1:0] h_rd_data,
+    input  logic [      ROW_W-1:0] gw_rd_data,
 
     // Normalized rows for pass three
     input  logic                  gm_rd_en,
@@ -44,7 +48,8 @@ module dn_filt_pass2
 );
 
   localparam int GROUP_IDX_W = (NGROUP > 1) ? $clog2(NGROUP) : 1;
-  localparam int LANES = GROUP * NLAYER * 2;
+  localparam int LANES = GROUP * ROWS * 2;
+  localparam int PART_W = (PARTS > 1) ? $clog2(PARTS) : 1;
   localparam int RE = 0;
   localparam int IM = 1;
 
@@ -54,24 +59,29 @@ module dn_filt_pass2
     logic last;
     logic [ENTRY_W-1:0] entry;
     logic [GROUP_IDX_W-1:0] group;
+    logic [PART_W-1:0] part;
   } tag_t;
 
   typedef logic [GROUP-1:0][NLAYER-1:0][1:0][SMP_W-1:0] hgroup_t;
-  typedef logic [GROUP-1:0][NLAYER-1:0][1:0][MANT_W-1:0] gmgroup_t;
+  typedef logic [GROUP-1:0][ROWS-1:0][1:0][SMP_W-1:0] hrows_t;
+  typedef logic [GROUP-1:0][ROWS-1:0][1:0][MANT_W-1:0] gmgroup_t;
 
   function automatic logic [ROW_ADDR_W-1:0] row_addr(input logic [ENTRY_W-1:0] entry,
-                                                     input logic [GROUP_IDX_W-1:0] group);
-    return ROW_ADDR_W'(entry) * ROW_ADDR_W'(NGROUP) + ROW_ADDR_W'(group);
+                                                     input logic [GROUP_IDX_W-1:0] group,
+                                                     input logic [PART_W-1:0] part);
+    return (ROW_ADDR_W'(entry) * ROW_ADDR_W'(NGROUP) + ROW_ADDR_W'(group)) * ROW_ADDR_W'(PARTS) +
+        ROW_ADDR_W'(part);
   endfunction
 
   logic active_q;
   logic [GROUP_IDX_W-1:0] count_q;
+  logic [PART_W-1:0] part_q;
   logic [ENTRY_W-1:0] entry_q;
   tag_t issue;
   tag_t tag_q[5];
   logic [NLAYER-1:0][EXP_W-1:0] shift_q;
   hgroup_t h2a_q;
-  hgroup_t h2_q;
+  hrows_t h2_q;
   gmgroup_t gm;
   logic [LANES-1:0][GW_W-1:0] gm_in;
   logic [LANES-1:0][EXP_W-1:0] gm_shift;
@@ -80,21 +90,24 @@ module dn_filt_pass2
   assign issue = '{
           valid: active_q,
           first: count_q == '0,
-          last: count_q == GROUP_IDX_W'(NGROUP - 1),
+          last: (count_q == GROUP_IDX_W'(NGROUP - 1)) && (int'(part_q) == PARTS - 1),
           entry: entry_q,
-          group: count_q
+          group: count_q,
+          part: part_q
       };
 
   assign take = rst_n && !active_q && ready[entry_q];
   assign take_entry = entry_q;
   assign row_rd_en = issue.valid;
-  assign row_rd_addr = row_addr(entry_q, count_q);
+  assign row_rd_addr = row_addr(entry_q, count_q, part_q);
+  assign h_rd_addr = HROW_ADDR_W'(entry_q) * HROW_ADDR_W'(NGROUP) + HROW_ADDR_W'(count_q);
 
   // Issue the groups of each entry in turn
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       active_q <= 1'b0;
       count_q  <= '0;
+      part_q   <= '0;
       entry_q  <= '0;
       for (int i = 0; i < 5; i++) begin
         tag_q[i] <= '0;
@@ -103,8 +116,14 @@ module dn_filt_pass2
       if (take) begin
         active_q <= 1'b1;
         count_q  <= '0;
+        part_q   <= '0;
       end else if (active_q) begin
-        count_q <= count_q + GROUP_IDX_W'(1);
+        if (int'(part_q) == PARTS - 1) begin
+          part_q  <= '0;
+          count_q <= count_q + GROUP_IDX_W'(1);
+        end else begin
+          part_q <= part_q + PART_W'(1);
+        end
         if (issue.last) begin
           active_q <= 1'b0;
           entry_q  <= entry_q + ENTRY_W'(1);
@@ -120,15 +139,19 @@ module dn_filt_pass2
   // Select the row shifts of the issuing entry a cycle ahead of the rounding
   always_ff @(posedge clk) begin
     shift_q <= row_shift[entry_q];
-    h2a_q <= h_rd_data;
-    h2_q <= h2a_q;
+    h2a_q   <= h_rd_data;
+    for (int a = 0; a < GROUP; a++) begin
+      for (int l = 0; l < ROWS; l++) begin
+        h2_q[a][l] <= h2a_q[a][int'(tag_q[1].part)*ROWS+l];
+      end
+    end
   end
 
   // Round Gw to 24 bits by each row shift
   always_comb begin
     for (int n = 0; n < LANES; n++) begin
       gm_in[n] = gw_rd_data[n*GW_W+:GW_W];
-      gm_shift[n] = shift_q[(n/2)%NLAYER];
+      gm_shift[n] = shift_q[int'(tag_q[0].part)*ROWS+(n/2)%ROWS];
     end
   end
 
@@ -148,11 +171,11 @@ module dn_filt_pass2
 
   dn_ram_1r1w #(
       .WIDTH(GMROW_W),
-      .DEPTH(NENTRY * NGROUP)
+      .DEPTH(NENTRY * NGROUP * PARTS)
   ) u_gm (
       .clk(clk),
       .wr_en(tag_q[2].valid),
-      .wr_addr(row_addr(tag_q[2].entry, tag_q[2].group)),
+      .wr_addr(row_addr(tag_q[2].entry, tag_q[2].group, tag_q[2].part)),
       .wr_data(GMROW_W'(gm)),
       .rd_en(gm_rd_en),
       .rd_addr(gm_rd_addr),
@@ -160,9 +183,9 @@ module dn_filt_pass2
   );
 
   // Gain products re(Gm) re(Hn) and im(Gm) im(Hn), then their sums
-  logic signed [MANT_W+SMP_W-1:0] gprod_q[GROUP][NLAYER][2];
-  logic signed [BW_W-1:0] gsum_q[NLAYER];
-  logic [NLAYER-1:0][MANT_W-1:0] gmax_q;
+  logic signed [MANT_W+SMP_W-1:0] gprod_q[GROUP][ROWS][2];
+  logic signed [BW_W-1:0] gsum_q[ROWS];
+  logic [ROWS-1:0][MANT_W-1:0] gmax_q;
   logic [NLAYER-1:0][MANT_W-1:0] gmax_acc_q;
   logic [NLAYER-1:0][BW_W-1:0] bw_acc_q;
   logic sum_valid_q;
@@ -171,12 +194,12 @@ module dn_filt_pass2
 
   always_ff @(posedge clk) begin
     for (int a = 0; a < GROUP; a++) begin
-      for (int l = 0; l < NLAYER; l++) begin
+      for (int l = 0; l < ROWS; l++) begin
         gprod_q[a][l][RE] <= $signed(gm[a][l][RE]) * $signed(h2_q[a][l][RE]);
         gprod_q[a][l][IM] <= $signed(gm[a][l][IM]) * $signed(h2_q[a][l][IM]);
       end
     end
-    for (int l = 0; l < NLAYER; l++) begin
+    for (int l = 0; l < ROWS; l++) begin
       logic [MANT_W-1:0] largest;
       largest = '0;
       for (int a = 0; a < GROUP; a++) begin
@@ -195,7 +218,7 @@ module dn_filt_pass2
   end
 
   always_ff @(posedge clk) begin
-    for (int l = 0; l < NLAYER; l++) begin
+    for (int l = 0; l < ROWS; l++) begin
       logic signed [BW_W-1:0] sum;
       sum = '0;
       for (int a = 0; a < GROUP; a++) begin
@@ -212,20 +235,23 @@ module dn_filt_pass2
     end else begin
       sum_valid_q <= tag_q[4].valid && tag_q[4].last;
     end
-    if (tag_q[3].valid) begin
-      for (int l = 0; l < NLAYER; l++) begin
-        if (tag_q[3].first || (gmax_q[l] > gmax_acc_q[l])) begin
-          gmax_acc_q[l] <= gmax_q[l];
-        end
-      end
-    end
-    if (tag_q[4].valid) begin
-      for (int l = 0; l < NLAYER; l++) begin
-        bw_acc_q[l] <= (tag_q[4].first ? '0 : bw_acc_q[l]) + gsum_q[l];
+    for (int l = 0; l < NLAYER; l++) begin
+      if (tag_q[3].valid && ((l / ROWS) == int'(tag_q[3].part)) &&
+          (tag_q[3].first || (gmax_q[l%ROWS] > gmax_acc_q[l]))) begin
+        gmax_acc_q[l] <= gmax_q[l%ROWS];
       end
     end
     for (int l = 0; l < NLAYER; l++) begin
-      sum_bw_q[l] <= (tag_q[4].first ? '0 : bw_acc_q[l]) + gsum_q[l];
+      logic [BW_W-1:0] total;
+      total = (tag_q[4].first ? '0 : bw_acc_q[l]) + gsum_q[l%ROWS];
+      if ((l / ROWS) == int'(tag_q[4].part)) begin
+        if (tag_q[4].valid) begin
+          bw_acc_q[l] <= total;
+        end
+        sum_bw_q[l] <= total;
+      end else begin
+        sum_bw_q[l] <= bw_acc_q[l];
+      end
     end
     sum_entry_q <= tag_q[4].entry;
   end

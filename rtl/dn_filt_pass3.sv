@@ -6,13 +6,15 @@ module dn_filt_pass3
     parameter int NLAYER = 8,
     parameter int GROUP = 1,
     parameter int NGROUP = 32,
+    parameter int ROWS = 8,
     parameter int NENTRY = 8,
     parameter int EQ_ANT_PER_CYCLE = 16,
     parameter int NANT = 32,
     parameter int EXP_W = 14,
     localparam int ENTRY_W = $clog2(NENTRY),
-    localparam int ROW_ADDR_W = $clog2(NENTRY * NGROUP),
-    localparam int GMROW_W = GROUP * NLAYER * 2 * MANT_W,
+    localparam int PARTS = NLAYER / ROWS,
+    localparam int ROW_ADDR_W = $clog2(NENTRY * NGROUP * PARTS),
+    localparam int GMROW_W = GROUP * ROWS * 2 * MANT_W,
     localparam int WORDS = NANT / EQ_ANT_PER_CYCLE,
     localparam int WORD_IDX_W = (WORDS > 1) ? $clog2(WORDS) : 1
 ) (
@@ -42,7 +44,8 @@ module dn_filt_pass3
 
   localparam int GROUP_IDX_W = (NGROUP > 1) ? $clog2(NGROUP) : 1;
   localparam int GROUPS_PER_WORD = EQ_ANT_PER_CYCLE / GROUP;
-  localparam int LANES = GROUP * NLAYER * 2;
+  localparam int LANES = GROUP * ROWS * 2;
+  localparam int PART_W = (PARTS > 1) ? $clog2(PARTS) : 1;
   localparam int WP_W = MANT_W + RECIP_W;
   localparam int RE = 0;
   localparam int IM = 1;
@@ -53,10 +56,12 @@ module dn_filt_pass3
     logic last;
     logic [ENTRY_W-1:0] entry;
     logic [GROUP_IDX_W-1:0] group;
+    logic [PART_W-1:0] part;
   } tag_t;
 
   logic active_q;
   logic [GROUP_IDX_W-1:0] count_q;
+  logic [PART_W-1:0] part_q;
   logic [ENTRY_W-1:0] entry_q;
   tag_t issue;
   tag_t tag_q[4];
@@ -77,15 +82,17 @@ module dn_filt_pass3
   assign issue = '{
           valid: active_q,
           first: count_q == '0,
-          last: count_q == GROUP_IDX_W'(NGROUP - 1),
+          last: (count_q == GROUP_IDX_W'(NGROUP - 1)) && (int'(part_q) == PARTS - 1),
           entry: entry_q,
-          group: count_q
+          group: count_q,
+          part: part_q
       };
 
   assign take = rst_n && !active_q && ready[entry_q];
   assign take_entry = entry_q;
   assign gm_rd_en = issue.valid;
-  assign gm_rd_addr = ROW_ADDR_W'(entry_q) * ROW_ADDR_W'(NGROUP) + ROW_ADDR_W'(count_q);
+  assign gm_rd_addr = (ROW_ADDR_W'(entry_q) * ROW_ADDR_W'(NGROUP) + ROW_ADDR_W'(count_q)) *
+      ROW_ADDR_W'(PARTS) + ROW_ADDR_W'(part_q);
 
   // Issue the groups of each entry. A take comes only after a cycle without issue, which leaves
   // the meta write a cycle of its own.
@@ -93,6 +100,7 @@ module dn_filt_pass3
     if (!rst_n) begin
       active_q <= 1'b0;
       count_q  <= '0;
+      part_q   <= '0;
       entry_q  <= '0;
       for (int i = 0; i < 4; i++) begin
         tag_q[i] <= '0;
@@ -104,8 +112,14 @@ module dn_filt_pass3
       if (take) begin
         active_q <= 1'b1;
         count_q  <= '0;
+        part_q   <= '0;
       end else if (active_q) begin
-        count_q <= count_q + GROUP_IDX_W'(1);
+        if (int'(part_q) == PARTS - 1) begin
+          part_q  <= '0;
+          count_q <= count_q + GROUP_IDX_W'(1);
+        end else begin
+          part_q <= part_q + PART_W'(1);
+        end
         if (issue.last) begin
           active_q <= 1'b0;
           entry_q  <= entry_q + ENTRY_W'(1);
@@ -116,7 +130,8 @@ module dn_filt_pass3
         tag_q[i] <= tag_q[i-1];
       end
       word_write_q <= tag_q[3].valid &&
-          ((int'(tag_q[3].group) % GROUPS_PER_WORD) == GROUPS_PER_WORD - 1);
+          ((int'(tag_q[3].group) % GROUPS_PER_WORD) == GROUPS_PER_WORD - 1) &&
+          (int'(tag_q[3].part) == PARTS - 1);
       word_last_q <= tag_q[3].valid && tag_q[3].last;
       meta_valid_q <= word_last_q;
     end
@@ -134,13 +149,13 @@ module dn_filt_pass3
     for (int n = 0; n < LANES; n++) begin
       logic signed [MANT_W-1:0] value;
       value = gm_rd_data[n*MANT_W+:MANT_W];
-      wp_q[n] <= $signed(value) * $signed({1'b0, recip_q[(n/2)%NLAYER]});
+      wp_q[n] <= $signed(value) * $signed({1'b0, recip_q[int'(tag_q[0].part)*ROWS+(n/2)%ROWS]});
     end
   end
 
   always_comb begin
     for (int n = 0; n < LANES; n++) begin
-      wp_shift[n] = wshift_b_q[(n/2)%NLAYER];
+      wp_shift[n] = wshift_b_q[int'(tag_q[1].part)*ROWS+(n/2)%ROWS];
     end
   end
 
@@ -162,8 +177,12 @@ module dn_filt_pass3
       for (int a = 0; a < GROUP; a++) begin
         for (int l = 0; l < NLAYER; l++) begin
           int position;
+          int lane;
           position = (int'(tag_q[3].group) % GROUPS_PER_WORD) * GROUP + a;
-          word_q[l][position] <= {wm[(a*NLAYER+l)*2+IM], wm[(a*NLAYER+l)*2+RE]};
+          lane = (a * ROWS + l % ROWS) * 2;
+          if ((l / ROWS) == int'(tag_q[3].part)) begin
+            word_q[l][position] <= {wm[lane+IM], wm[lane+RE]};
+          end
         end
       end
       word_idx_q   <= WORD_IDX_W'(int'(tag_q[3].group) / GROUPS_PER_WORD);

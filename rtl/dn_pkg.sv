@@ -98,10 +98,10 @@ package dn_pkg;
 
   // Bank states
   typedef enum logic [1:0] {
-    BANK_FREE = 2'd0,
+    BANK_FREE  = 2'd0,
     BANK_WRITE = 2'd1,
     BANK_READY = 2'd2,
-    BANK_READ = 2'd3
+    BANK_READ  = 2'd3
   } dn_bank_state_e;
 
   // RE and granule flag bits
@@ -250,8 +250,8 @@ package dn_pkg;
   // Sample stream TUSER
   typedef struct packed {
     logic [EPOCH_W-1:0] epoch;
-    logic [SYM_W-1:0] sym;
-    logic [SLOT_W-1:0] slot;
+    logic [SYM_W-1:0]   sym;
+    logic [SLOT_W-1:0]  slot;
   } dn_smp_user_t;
 
   // Estimate stream TUSER
@@ -286,6 +286,49 @@ package dn_pkg;
     return (nant * nlayer) / BEAT_LANES;
   endfunction
 
+  // Largest divisor of a layer count that is at most limit
+  function automatic int filt_divisor(int nlayer, int limit);
+    int best;
+    best = 1;
+    for (int d = 1; d <= nlayer; d++) begin
+      if ((nlayer % d) == 0 && d <= limit) begin
+        best = d;
+      end
+    end
+    return best;
+  endfunction
+
+  // Filter shape. A wide build takes whole antenna groups per cycle. A narrow build, with fewer
+  // MACs than NLAYER squared, takes one antenna over several cycles: a block of rows of G at a
+  // time, each row over one or more term cycles.
+  function automatic bit filt_narrow(int nlayer, int filt_macs);
+    return filt_macs < nlayer * nlayer;
+  endfunction
+
+  function automatic int filt_rows(int nlayer, int filt_macs);
+    if (!filt_narrow(nlayer, filt_macs)) begin
+      return nlayer;
+    end
+    return (filt_macs >= nlayer) ? filt_divisor(nlayer, filt_macs / nlayer) : 1;
+  endfunction
+
+  function automatic int filt_terms(int nlayer, int filt_macs);
+    if (!filt_narrow(nlayer, filt_macs) || filt_macs >= nlayer) begin
+      return nlayer;
+    end
+    return filt_divisor(nlayer, filt_macs);
+  endfunction
+
+  // Row blocks of one antenna, the cycles per antenna of passes two and three
+  function automatic int filt_parts(int nlayer, int filt_macs);
+    return nlayer / filt_rows(nlayer, filt_macs);
+  endfunction
+
+  // Cycles per antenna group in pass one
+  function automatic int filt_split(int nlayer, int filt_macs);
+    return filt_parts(nlayer, filt_macs) * (nlayer / filt_terms(nlayer, filt_macs));
+  endfunction
+
   // Filter timing for the cycle estimate
   function automatic int filt_antennas(int nant, int nlayer, int filt_macs, int eq_ant_per_cycle);
     int group;
@@ -299,6 +342,13 @@ package dn_pkg;
     return (group < 1 || group > nant) ? 1 : group;
   endfunction
 
+  // Pass one cycles of one granule
+  function automatic int filt_pass_cycles(int nant, int nlayer, int filt_macs,
+                                          int eq_ant_per_cycle);
+    return (nant / filt_antennas(nant, nlayer, filt_macs, eq_ant_per_cycle)) *
+        filt_split(nlayer, filt_macs);
+  endfunction
+
   // Front-end cycles of one granule, two sweeps over the used upper blocks of the inverse
   function automatic int filt_load_cycles(int layers);
     int rows;
@@ -306,25 +356,50 @@ package dn_pkg;
     return (rows <= 1) ? 6 : rows * (rows + 1) + 5;
   endfunction
 
-  // Cycles from a granule's start in the filter to its last bank write, at most
+  // Cycles from a granule's start in the filter to its last bank write, at most. A narrow
+  // build adds its three passes, one row block per cycle in passes two and three, and a gain
+  // stage that takes two cycles per layer.
   function automatic int filt_latency(int nant, int nlayer, int filt_macs, int eq_ant_per_cycle,
                                       int layers);
-    return 4 * (nant / filt_antennas(nant, nlayer, filt_macs, eq_ant_per_cycle)) + nlayer + 39 +
-        (filt_load_cycles(layers) - 6) / 2;
+    if (filt_narrow(nlayer, filt_macs)) begin
+      return filt_pass_cycles(nant, nlayer, filt_macs, eq_ant_per_cycle) +
+          2 * nant * filt_parts(nlayer, filt_macs) + 2 * nlayer + 44 + filt_load_cycles(layers) - 6;
+    end
+    return 4 * (nant / filt_antennas(
+        nant, nlayer, filt_macs, eq_ant_per_cycle
+    )) + nlayer + 39 + (filt_load_cycles(
+        layers
+    ) - 6) / 2;
+  endfunction
+
+  // Granules in flight. Short passes need sixteen to cover the fixed pipeline depth. A narrow
+  // build takes the fewest, at least two, whose pass one cycles cover its longest latency.
+  function automatic int filt_entries(int nant, int nlayer, int filt_macs, int eq_ant_per_cycle);
+    int cycles;
+    int entries;
+    cycles = filt_pass_cycles(nant, nlayer, filt_macs, eq_ant_per_cycle);
+    if (filt_narrow(nlayer, filt_macs)) begin
+      entries = 2;
+      while (entries * cycles < filt_latency(
+          nant, nlayer, filt_macs, eq_ant_per_cycle, nlayer
+      )) begin
+        entries = 2 * entries;
+      end
+      return entries;
+    end
+    return (cycles < 8) ? 16 : 8;
   endfunction
 
   // Cycles between granule starts in the filter: one antenna group per cycle in pass one, the
   // front end, or the granules in flight over the latency
   function automatic int filt_cycles(int nant, int nlayer, int filt_macs, int eq_ant_per_cycle,
                                      int layers);
-    int groups;
     int entries;
     int latency;
     int cycles;
-    groups = nant / filt_antennas(nant, nlayer, filt_macs, eq_ant_per_cycle);
-    entries = (groups < 8) ? 16 : 8;
+    entries = filt_entries(nant, nlayer, filt_macs, eq_ant_per_cycle);
     latency = filt_latency(nant, nlayer, filt_macs, eq_ant_per_cycle, layers);
-    cycles = groups + 1;
+    cycles  = filt_pass_cycles(nant, nlayer, filt_macs, eq_ant_per_cycle) + 1;
     if (filt_load_cycles(layers) > cycles) begin
       cycles = filt_load_cycles(layers);
     end

@@ -40,6 +40,7 @@ rtl/dn_inv_oring.sv
 rtl/dn_inv.sv
 rtl/dn_filt_load.sv
 rtl/dn_filt_row.sv
+rtl/dn_filt_mac.sv
 rtl/dn_filt_pass1.sv
 rtl/dn_filt_gain.sv
 rtl/dn_filt_round.sv

@@ -61,6 +61,7 @@ module filt_bench #(
     parameter int EQ_ANT_PER_CYCLE = 4,
     parameter int SEED = 1,
     parameter int RATE_TARGET = 40,
+    parameter bit RATE_CHECK = 1'b0,
     parameter bit UNREAD_NOISE = 1'b0
 ) (
     input  logic clk,
@@ -96,6 +97,7 @@ module filt_bench #(
     int flags;
     int inv_flag;
     int ready_cycle;
+    int start_cycle;
     bit words_seen[8];
     bit blocks_read[16];
     string kind;
@@ -227,12 +229,6 @@ module filt_bench #(
   localparam int WORDS = NANT / EQ_ANT_PER_CYCLE;
   localparam int HSTORE_DEPTH = 96;
 
-  // Filter cycles per granule in the weight-path cycle estimate, NANT / Ga + 4
-  localparam int GA_MACS = FILT_MACS / (NLAYER * NLAYER);
-  localparam int GA_BEAT = 16 / NLAYER;
-  localparam int GA_MIN = (GA_MACS < GA_BEAT) ? GA_MACS : GA_BEAT;
-  localparam int GA = (GA_MIN < EQ_ANT_PER_CYCLE) ? GA_MIN : EQ_ANT_PER_CYCLE;
-  localparam int ESTIMATE_CYCLES = NANT / GA + 4;
 
   dn_iring_if iring_bus ();
   dn_close_if close_bus ();
@@ -288,6 +284,7 @@ module filt_bench #(
   int rate_first = 0;
   int rate_last = 0;
   int rate_count = 0;
+  int rate_latency = 0;
 
   // Bank side as the weight bank would answer
   logic bank_held;
@@ -374,6 +371,7 @@ module filt_bench #(
                 r <= c && 2 * c < ring_q[0].layers);
           iring_bus.rd_data <= ring_block(ring_q[0], r, c);
           iring_bus.rd_exp <= 10'(ring_q[0].inv_bexp[4*r+c]);
+          if (ring_q[0].start_cycle < 0) ring_q[0].start_cycle = cycle;
           ring_q[0].blocks_read[4*r+c] = 1'b1;
         end
       end
@@ -476,7 +474,11 @@ module filt_bench #(
           if (first_meta_cycle < 0) first_meta_cycle = cycle;
           last_meta_cycle = cycle;
           if (g.slot == rate_slot) begin
-            if (rate_count == 0) rate_first = cycle;
+            // The first ring read comes one cycle after the granule starts
+            if (rate_count == 0) begin
+              rate_first   = cycle;
+              rate_latency = cycle - g.start_cycle + 1;
+            end
             rate_last = cycle;
             rate_count++;
           end
@@ -523,6 +525,7 @@ module filt_bench #(
           g.inv2[1] == g.inv_blk[2] && g.inv2[2] == g.inv_blk[3] && g.inv2[3] == g.inv_blk[6]);
     end
     for (int w = 0; w < WORDS; w++) g.words_seen[w] = 1'b0;
+    g.start_cycle = -1;
     return g;
   endfunction
 
@@ -629,26 +632,35 @@ module filt_bench #(
   task automatic measure_rate(input int slot, input int count, input int layers,
                               inout int expected_releases);
     real per_granule;
+    int  estimate;
+    int  latency;
     $display("%s slot %0d: %0d %0d-layer granules with the ring kept full", name, slot, count,
              layers);
     rate_slot  = slot;
     rate_count = 0;
+    // Offer the first granule once its H store beats are in, so its latency is the filter's own
     for (int i = 0; i < count; i++) begin
-      push_granule(make_granule(slot, i, layers, "random", random_noise(), random_mask(), 16), 0);
+      push_granule(make_granule(slot, i, layers, "random", random_noise(), random_mask(), 16),
+                   (i == 0) ? BEATS + 2 : 0);
     end
     send_close(slot, count);
     expected_releases++;
     wait_idle(expected_releases);
     check("every granule of the rate slot written", rate_count == count);
     per_granule = real'(rate_last - rate_first) / real'((rate_count > 1) ? rate_count - 1 : 1);
-    $display("%s %0d-layer granules: %.2f cycles per granule", name, layers, per_granule);
-    if (NANT == 32 && NLAYER == 8 && FILT_MACS == 64) begin
+    estimate = filt_cycles(NANT, NLAYER, FILT_MACS, EQ_ANT_PER_CYCLE, layers);
+    latency = filt_latency(NANT, NLAYER, FILT_MACS, EQ_ANT_PER_CYCLE, layers);
+    $display("%s %0d-layer granules: %.2f cycles per granule (estimate %0d), latency %0d (%0d)",
+             name, layers, per_granule, estimate, rate_latency, latency);
+    check($sformatf("latency %0d of the first %0d-layer granule within the estimate's %0d",
+                    rate_latency, layers, latency), rate_latency <= latency);
+    if (RATE_CHECK || (NANT == 32 && NLAYER == 8 && FILT_MACS == 64)) begin
       check($sformatf(
             "%.2f cycles per %0d-layer granule within %0d", per_granule, layers, RATE_TARGET),
             per_granule <= real'(RATE_TARGET));
     end
     check($sformatf("%.2f cycles per %0d-layer granule within the estimate's %0d", per_granule,
-                    layers, ESTIMATE_CYCLES), per_granule <= real'(ESTIMATE_CYCLES));
+                    layers, estimate), per_granule <= real'(estimate));
     rate_slot = -1;
   endtask
 
