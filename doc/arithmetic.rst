@@ -428,22 +428,37 @@ Divisions in the table below are integer divisions of build constants.
      - ``17 + Lg + (Ch + 1) * P (P + 1) / 2``
      - Front latency up to the start of the inverter
    * - ``Ga``
-     - ``min(FILT_MACS / NLAYER^2, 16 / NLAYER, EQ_ANT_PER_CYCLE)``
+     - ``min(FILT_MACS / NLAYER^2, 16 / NLAYER, EQ_ANT_PER_CYCLE)``, at least 1
      - Antennas the filter takes per cycle
    * - ``Ng``
      - ``NANT / Ga``
      - Filter antenna groups
-   * - ``Ne``
-     - 16 if ``Ng < 8``, else 8
-     - Granules in flight in the filter
+   * - ``R``
+     - ``NLAYER`` if ``FILT_MACS >= NLAYER^2``, else the largest divisor of
+       ``NLAYER`` up to ``max(1, FILT_MACS / NLAYER)``
+     - Rows of ``G`` per filter cycle
+   * - ``T``
+     - ``NLAYER`` if ``FILT_MACS >= NLAYER``, else the largest divisor of
+       ``NLAYER`` up to ``FILT_MACS``
+     - Terms of each row per filter cycle
+   * - ``Np``
+     - ``Ng * (NLAYER / R) * (NLAYER / T)``
+     - Filter pass one cycles of one granule
    * - ``Ld(L)``
      - 6 for ``L <= 2``, else ``m (m + 1) + 5`` with ``m = ceil(L / 2)``
      - Filter front-end cycles of one granule
    * - ``Lf(L)``
-     - ``4 Ng + NLAYER + 39 + floor((Ld(L) - 6) / 2)``
+     - ``max(4 Ng + NLAYER + 39 + floor((Ld(L) - 6) / 2), 3 Ng + NLAYER + 38 + Ld(L))``
+       if ``FILT_MACS >= NLAYER^2``, else
+       ``Np + 2 NANT NLAYER / R + 2 NLAYER + 38 + Ld(L)``
      - Filter latency of one granule, from its start to its last bank write
+   * - ``Ne``
+     - 16 if ``FILT_MACS >= NLAYER^2`` and ``Np < 8``, 8 if
+       ``FILT_MACS >= NLAYER^2`` and ``Np >= 8``, else the smallest power of
+       two, at least 2, with ``Ne * Np >= Lf(NLAYER)``
+     - Granules in flight in the filter
    * - ``f(L)``
-     - ``max(Ng + 1, Ld(L), ceil((Lf(L) + 1) / Ne))``
+     - ``max(Np + 1, Ld(L), ceil((Lf(L) + 1) / Ne))``
      - Filter cycles of one granule
    * - ``KF(L)``
      - ``Lf(L) + 2 - f(L)``
@@ -458,8 +473,9 @@ Divisions in the table below are integer divisions of build constants.
      - ``INV_II``
      - Cycles between granule issues within a step
 
-``Ld``, ``Lf`` and ``f`` are the functions ``filt_load_cycles``,
-``filt_latency`` and ``filt_cycles`` of the package ``dn_pkg``, ``alpha`` is
+``Ld``, ``Lf``, ``Ne`` and ``f`` are the functions ``filt_load_cycles``,
+``filt_latency``, ``filt_entries`` and ``filt_cycles`` of the package
+``dn_pkg``, ``alpha`` is
 the function ``alpha_of`` of ``dn_inv_pkg``, and this table follows them.
 
 For block ``b`` with ``n`` granules, program steps ``M`` and last granule

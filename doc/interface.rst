@@ -33,7 +33,7 @@ Parameters
      - 4 to 32
      - Complex multipliers of the Gram unit, dividing ``NANT``
    * - ``FILT_MACS``
-     - 4 to 64
+     - 1 to 64
      - Complex multipliers of the filter unit
    * - ``INV_II``
      - 1, 2, 4, 8

@@ -129,8 +129,8 @@ size and 9 at the layout size, checked on every block change by
 ``make test-dn_inv``).
 
 ``dn_filt`` keeps up to eight granules in flight (sixteen in builds with fewer
-than eight antenna groups), each in one entry of its context registers and
-row buffers. Its front end (``dn_filt_load``) reads the used upper blocks of
+than eight antenna groups, and fewer in narrow builds, described below), each
+in one entry of its context registers and row buffers. Its front end (``dn_filt_load``) reads the used upper blocks of
 the inverse from the output ring, one block per cycle, in two sweeps. The
 first sweep finds the row exponent of each block row. The second aligns each
 block to the row exponent of its own rows and, conjugated, to that of its
@@ -147,8 +147,22 @@ cycle, which is one antenna at full size. When the entries of a group do not
 divide the 16-entry estimate beat (``NLAYER`` = 6), a group can run over a
 beat boundary. Pass one then reads the beat that holds the group's last entry
 and takes its first entries from the beat read in the cycle before, so the
-rate stays at one group per cycle. The sustained rate, measured by
-``make test-dn_filt`` with the ring kept full, is given below.
+rate stays at one group per cycle.
+
+A build with fewer filter MACs than ``NLAYER^2`` is narrow, and its passes
+take one antenna over several cycles. Each pass one cycle forms ``R`` rows of
+``G`` over ``T`` of the ``NLAYER`` terms, where ``R * T`` is at most
+``FILT_MACS`` and both divide ``NLAYER``, and a block of rows is accumulated
+over its ``NLAYER / T`` term cycles. With ``FILT_MACS = 1`` at four layers
+this is one complex product per cycle and 16 cycles per antenna. Passes two
+and three take one block of ``R`` rows per cycle, and the gain stage forms the
+two reciprocals of a layer in one reciprocal unit over two cycles. A narrow
+build keeps the fewest granules in flight, at least two, whose pass one time
+covers the filter latency, so the context registers and row buffers shrink
+with it.
+
+The sustained rate, measured by ``make test-dn_filt`` with the ring kept full,
+is given below.
 
 .. list-table::
    :header-rows: 1
@@ -168,10 +182,20 @@ rate stays at one group per cycle. The sustained rate, measured by
    * - 24 antennas, 6 layers
      - 1, 2, 3, 4 and 6
      - 25.0
+   * - 16 antennas, 3 layers
+     - 1, 2 and 3
+     - 17.0
+   * - Layout size, ``FILT_MACS = 1``
+     - 1, 2, 3 and 4
+     - 129.0
+   * - 24 antennas, 6 layers, ``FILT_MACS = 12``
+     - 1, 2, 3, 4 and 6
+     - 73.0
 
-At the layout size the front end sets the rate of 3- and 4-layer granules,
-because its two sweeps over three blocks outlast the eight antenna groups of
-pass one. The H store is a ring of 96 granules on a one-read one-write RAM.
+At the layout size with ``FILT_MACS = 16`` the front end sets the rate of 3-
+and 4-layer granules, because its two sweeps over three blocks outlast the
+eight antenna groups of pass one. With ``FILT_MACS = 1``, pass one sets the
+rate at every layer count, and two granules are in flight. The H store is a ring of 96 granules on a one-read one-write RAM.
 
 ``dn_wbank`` holds two banks, each on one-port RAMs with a word of
 ``NLAYER x EQ_ANT_PER_CYCLE`` weights, and a flop bitmap of present granules
