@@ -18,8 +18,8 @@ module dn_filt_mac
     output logic [ROWS-1:0][1:0][GW_W-1:0] gw
 );
 
-  localparam int PROD_W = MANT_W + SMP_W;
-  localparam int TERM_W = PROD_W + 1;
+  localparam int PROD_W = MANT_W + SMP_W + 1;
+  localparam int TERM_W = MANT_W + SMP_W + 1;
   localparam int RE = 0;
   localparam int IM = 1;
 
@@ -27,7 +27,7 @@ module dn_filt_mac
   logic [2:0] first_q;
   logic [2:0] last_q;
   logic done_q;
-  logic [ROWS-1:0][TERMS-1:0][3:0][PROD_W-1:0] prod_q;
+  logic [ROWS-1:0][TERMS-1:0][2:0][PROD_W-1:0] prod_q;
   logic [ROWS-1:0][TERMS-1:0][1:0][TERM_W-1:0] term_q;
   logic [ROWS-1:0][1:0][GW_W-1:0] sum_q;
   logic [ROWS-1:0][1:0][GW_W-1:0] acc_q;
@@ -44,24 +44,31 @@ module dn_filt_mac
     last_q  <= {last_q[1:0], in_last};
   end
 
-  // Multiply Mi[l][j] by conj(h[j])
+  // Multiply Mi[l][j] by conj(h[j]) in three products: hr (mr + mi), mr (hr + hi) and
+  // mi (hi - hr)
   always_ff @(posedge clk) begin
     for (int r = 0; r < ROWS; r++) begin
       for (int j = 0; j < TERMS; j++) begin
-        prod_q[r][j][0] <= $signed(mi[r][j][RE]) * $signed(h[j][RE]);
-        prod_q[r][j][1] <= $signed(mi[r][j][IM]) * $signed(h[j][IM]);
-        prod_q[r][j][2] <= $signed(mi[r][j][IM]) * $signed(h[j][RE]);
-        prod_q[r][j][3] <= $signed(mi[r][j][RE]) * $signed(h[j][IM]);
+        logic signed [MANT_W:0] mi_sum;
+        logic signed [ SMP_W:0] h_sum;
+        logic signed [ SMP_W:0] h_diff;
+        mi_sum = (MANT_W + 1)'($signed(mi[r][j][RE])) + (MANT_W + 1)'($signed(mi[r][j][IM]));
+        h_sum  = (SMP_W + 1)'($signed(h[j][RE])) + (SMP_W + 1)'($signed(h[j][IM]));
+        h_diff = (SMP_W + 1)'($signed(h[j][IM])) - (SMP_W + 1)'($signed(h[j][RE]));
+        prod_q[r][j][0] <= PROD_W'($signed(h[j][RE]) * mi_sum);
+        prod_q[r][j][1] <= PROD_W'($signed(mi[r][j][RE]) * h_sum);
+        prod_q[r][j][2] <= PROD_W'($signed(mi[r][j][IM]) * h_diff);
       end
     end
   end
 
-  // Form the complex products
+  // Form the complex products, re = k0 + k2 and im = k0 - k1. Each sum fits in TERM_W bits
+  // although the products use one bit more.
   always_ff @(posedge clk) begin
     for (int r = 0; r < ROWS; r++) begin
       for (int j = 0; j < TERMS; j++) begin
-        term_q[r][j][RE] <= TERM_W'($signed(prod_q[r][j][0])) + TERM_W'($signed(prod_q[r][j][1]));
-        term_q[r][j][IM] <= TERM_W'($signed(prod_q[r][j][2])) - TERM_W'($signed(prod_q[r][j][3]));
+        term_q[r][j][RE] <= TERM_W'(prod_q[r][j][0] + prod_q[r][j][2]);
+        term_q[r][j][IM] <= TERM_W'(prod_q[r][j][0] - prod_q[r][j][1]);
       end
     end
   end

@@ -287,16 +287,19 @@ module dn_filt_pass1
   end
 
   // Keep the prepared H beside the rows, so the H store frees after pass one
+  localparam int HCOPY_DEPTH = filt_buffer_depth(NENTRY * NGROUP, HROW_W, NARROW);
+  localparam int HCOPY_ADDR_W = $clog2(HCOPY_DEPTH);
+
   dn_ram_1r1w #(
       .WIDTH(HROW_W),
-      .DEPTH(NENTRY * NGROUP)
+      .DEPTH(HCOPY_DEPTH)
   ) u_hcopy (
       .clk(clk),
       .wr_en(tag_q[1].valid && (tag_q[1].part == '0) && (tag_q[1].step == '0)),
-      .wr_addr(hrow_addr(tag_q[1].entry, tag_q[1].group)),
+      .wr_addr(HCOPY_ADDR_W'(hrow_addr(tag_q[1].entry, tag_q[1].group))),
       .wr_data(HROW_W'(hgroup_q)),
       .rd_en(row_rd_en),
-      .rd_addr(h_rd_addr),
+      .rd_addr(HCOPY_ADDR_W'(h_rd_addr)),
       .rd_data(h_rd_data)
   );
 

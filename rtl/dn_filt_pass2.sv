@@ -169,16 +169,19 @@ module dn_filt_pass2
 
   assign gm = gmgroup_t'(gm_out);
 
+  localparam int GM_DEPTH = filt_buffer_depth(NENTRY * NGROUP * PARTS, GMROW_W, ROWS < NLAYER);
+  localparam int GM_ADDR_W = $clog2(GM_DEPTH);
+
   dn_ram_1r1w #(
       .WIDTH(GMROW_W),
-      .DEPTH(NENTRY * NGROUP * PARTS)
+      .DEPTH(GM_DEPTH)
   ) u_gm (
       .clk(clk),
       .wr_en(tag_q[2].valid),
-      .wr_addr(row_addr(tag_q[2].entry, tag_q[2].group, tag_q[2].part)),
+      .wr_addr(GM_ADDR_W'(row_addr(tag_q[2].entry, tag_q[2].group, tag_q[2].part))),
       .wr_data(GMROW_W'(gm)),
       .rd_en(gm_rd_en),
-      .rd_addr(gm_rd_addr),
+      .rd_addr(GM_ADDR_W'(gm_rd_addr)),
       .rd_data(gm_rd_data)
   );
 

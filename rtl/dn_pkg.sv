@@ -349,6 +349,13 @@ package dn_pkg;
         filt_split(nlayer, filt_macs);
   endfunction
 
+  // Depth of a filter row buffer. The RAM wrappers build arrays of up to 4,096 bits from flops,
+  // at several cells a bit, so a narrow build pads its small buffers past that size and they
+  // map to register-file macros.
+  function automatic int filt_buffer_depth(int depth, int width, bit narrow);
+    return (narrow && depth * width <= 4096) ? 4096 / width + 1 : depth;
+  endfunction
+
   // Front-end cycles of one granule, two sweeps over the used upper blocks of the inverse
   function automatic int filt_load_cycles(int layers);
     int rows;

@@ -468,19 +468,72 @@ typedef struct {
   long long kf;
 } est_cost_t;
 
+// Largest divisor of n that is at most limit, at least 1
+static int divisor_up_to(int n, int limit) {
+  int best = 1;
+  for (int d = 1; d <= n; d++) {
+    if (n % d == 0 && d <= limit) {
+      best = d;
+    }
+  }
+  return best;
+}
+
+// Filter front-end cycles Ld(L)
+static int filt_front(int layers) {
+  int half = (layers + 1) / 2;
+  return layers <= 2 ? 6 : half * (half + 1) + 5;
+}
+
+// Filter shape of the build: rows R and terms T per cycle, pass one cycles Np
+typedef struct {
+  int narrow;
+  int ng;
+  int rows;
+  int np;
+} filt_shape_t;
+
+static filt_shape_t filt_shape(int ga) {
+  filt_shape_t s;
+  int square = m.nlayer * m.nlayer;
+  int terms;
+  s.narrow = m.filt_macs < square;
+  s.ng = m.nant / ga;
+  s.rows = s.narrow ? divisor_up_to(m.nlayer, max2(1, m.filt_macs / m.nlayer)) : m.nlayer;
+  terms = (s.narrow && m.filt_macs < m.nlayer) ? divisor_up_to(m.nlayer, m.filt_macs) : m.nlayer;
+  s.np = s.ng * (m.nlayer / s.rows) * (m.nlayer / terms);
+  return s;
+}
+
+// Filter latency Lf(L)
+static int filt_latency_of(const filt_shape_t *s, int layers) {
+  int ld = filt_front(layers);
+  if (s->narrow) {
+    return s->np + 2 * m.nant * m.nlayer / s->rows + 2 * m.nlayer + 38 + ld;
+  }
+  return (int)max2(4 * s->ng + m.nlayer + 39 + (ld - 6) / 2, 3 * s->ng + m.nlayer + 38 + ld);
+}
+
 static est_cost_t est_cost(int layers, int ga) {
   est_cost_t c;
   int p = psize_of(layers);
   int bt = m.nant * m.nlayer / BEAT_LANES;
   int ch = m.nant / m.gram_macs;
-  int ng = m.nant / ga;
-  int ne = ng < 8 ? 16 : 8;
-  int half = (layers + 1) / 2;
-  int ld = layers <= 2 ? 6 : half * (half + 1) + 5;
-  int lf = 4 * ng + m.nlayer + 39 + (ld - 6) / 2;
+  filt_shape_t s = filt_shape(ga);
+  int ne = s.np < 8 ? 16 : 8;
+  int ld = filt_front(layers);
+  int lf = filt_latency_of(&s, layers);
+
+  // Narrow builds keep the fewest granules in flight, at least two, that cover Lf(NLAYER)
+  if (s.narrow) {
+    ne = 2;
+    while ((long long)ne * s.np < filt_latency_of(&s, m.nlayer)) {
+      ne *= 2;
+    }
+  }
 
   c.q = max3(bt, (long long)ch * layers * (layers + 1) / 2, p * (p + 1) / 2);
-  c.f = max3(ng + 1, ld, (lf + 1 + ne - 1) / ne);
+  c.f = max3(s.np + 1, ld, (lf + 1 + ne - 1) / ne);
   c.kf = lf + 2 - c.f;
   return c;
 }
@@ -515,7 +568,10 @@ static long long estimate_cycles(const table_t *t, int *over_alloc) {
   if (m.eq_ant_per_cycle < ga) {
     ga = m.eq_ant_per_cycle;
   }
-  if (ga < 1 || m.gram_macs < 1 || alpha < 0) {
+  if (ga < 1) {
+    ga = 1;
+  }
+  if (m.filt_macs < 1 || m.gram_macs < 1 || alpha < 0) {
     model_error("the cycle estimate needs the build parameters from dn_m_set_build");
     return 0;
   }
