@@ -159,7 +159,9 @@ and three take one block of ``R`` rows per cycle, and the gain stage forms the
 two reciprocals of a layer in one reciprocal unit over two cycles. A narrow
 build keeps the fewest granules in flight, at least two, whose pass one time
 covers the filter latency, so the context registers and row buffers shrink
-with it.
+with it. Its H copy and normalized rows then come under 4,096 bits, which the
+RAM wrappers would build from flops, so they are given a few more words and
+map to register-file macros.
 
 The sustained rate, measured by ``make test-dn_filt`` with the ring kept full,
 is given below.
