@@ -450,7 +450,7 @@ Divisions in the table below are integer divisions of build constants.
    * - ``Lf(L)``
      - ``max(4 Ng + NLAYER + 39 + floor((Ld(L) - 6) / 2), 3 Ng + NLAYER + 38 + Ld(L))``
        if ``FILT_MACS >= NLAYER^2``, else
-       ``Np + 2 NANT NLAYER / R + 2 NLAYER + 38 + Ld(L)``
+       ``Np + 2 NANT NLAYER / R + 22 NLAYER + 34 + Ld(L)``
      - Filter latency of one granule, from its start to its last bank write
    * - ``Ne``
      - 16 if ``FILT_MACS >= NLAYER^2`` and ``Np < 8``, 8 if
@@ -458,7 +458,8 @@ Divisions in the table below are integer divisions of build constants.
        two, at least 2, with ``Ne * Np >= Lf(NLAYER)``
      - Granules in flight in the filter
    * - ``f(L)``
-     - ``max(Np + 1, Ld(L), ceil((Lf(L) + 1) / Ne))``
+     - ``max(Np + 1, Ld(L), ceil((Lf(L) + 1) / Ne))`` if
+       ``FILT_MACS >= NLAYER^2``, else the larger of that and ``22 NLAYER + 1``
      - Filter cycles of one granule
    * - ``KF(L)``
      - ``Lf(L) + 2 - f(L)``

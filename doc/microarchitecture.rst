@@ -155,8 +155,14 @@ take one antenna over several cycles. Each pass one cycle forms ``R`` rows of
 ``FILT_MACS`` and both divide ``NLAYER``, and a block of rows is accumulated
 over its ``NLAYER / T`` term cycles. With ``FILT_MACS = 1`` at four layers
 this is one complex product per cycle and 16 cycles per antenna. Passes two
-and three take one block of ``R`` rows per cycle, and the gain stage forms the
-two reciprocals of a layer in one reciprocal unit over two cycles. A narrow
+and three take one block of ``R`` rows per cycle. The gain stage has no
+reciprocal pipeline of its own. A serial unit (``dn_recip_serial``) runs the
+Newton-Raphson steps of ``dn_recip`` on one 26 x 13 multiplier, low half then
+high half, and then forms the product of the result with a second operand on
+the same multiplier, which gives the exact results of the wide stage. Each
+layer takes two runs, the gain reciprocal with the weight magnitude and then
+the complement reciprocal with the SINR product, so layers are issued 22
+cycles apart. A narrow
 build keeps the fewest granules in flight, at least two, whose pass one time
 covers the filter latency, so the context registers and row buffers shrink
 with it. Its H copy and normalized rows then come under 4,096 bits, which the
@@ -192,12 +198,15 @@ is given below.
      - 129.0
    * - 24 antennas, 6 layers, ``FILT_MACS = 12``
      - 1, 2, 3, 4 and 6
-     - 73.0
+     - 133.0
 
 At the layout size with ``FILT_MACS = 16`` the front end sets the rate of 3-
 and 4-layer granules, because its two sweeps over three blocks outlast the
 eight antenna groups of pass one. With ``FILT_MACS = 1``, pass one sets the
-rate at every layer count, and two granules are in flight. The H store is a ring of 96 granules on a one-read one-write RAM.
+rate at every layer count, and four granules are in flight because the serial
+gain stage lengthens the latency past two pass one times. With
+``FILT_MACS = 12`` at six layers the gain stage sets the rate, 22 cycles for
+each of the ``NLAYER`` layers, whatever the granule's own layer count. The H store is a ring of 96 granules on a one-read one-write RAM.
 
 ``dn_wbank`` holds two banks, each on one-port RAMs with a word of
 ``NLAYER x EQ_ANT_PER_CYCLE`` weights, and a flop bitmap of present granules

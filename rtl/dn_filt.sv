@@ -460,11 +460,14 @@ module dn_filt
     end
   end
 
-  // Gain, SINR and weight scale, one layer per cycle, or every other cycle in a narrow build
-  // where one reciprocal serves both
+  // Gain, SINR and weight scale, one layer per cycle, or one every FILT_GAIN_GAP cycles in a
+  // narrow build where one serial reciprocal serves both
+
+  localparam int GAIN_GAP = NARROW ? FILT_GAIN_GAP : 1;
+  localparam int GAP_W = $clog2(FILT_GAIN_GAP + 1);
 
   logic active_gain_q;
-  logic gain_wait_q;
+  logic [GAP_W-1:0] gain_wait_q;
   logic [LAYER_W-1:0] gain_in_layer;
   logic [ENTRY_W-1:0] entry_gain_q;
   logic gain_take;
@@ -490,30 +493,28 @@ module dn_filt
   logic [MANT_W-1:0] gain_in_gmax_q;
   logic [HEXP_W-1:0] gain_in_hexp_q;
 
-  assign gain_take = rst_n && !active_gain_q && sum_ready_q[entry_gain_q];
+  assign gain_take = rst_n && !active_gain_q && (gain_wait_q == '0) && sum_ready_q[entry_gain_q];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       active_gain_q <= 1'b0;
-      gain_wait_q <= 1'b0;
+      gain_wait_q <= '0;
       gain_in_layer <= '0;
       entry_gain_q <= '0;
       gain_out_count_q <= '0;
     end else begin
+      if (gain_wait_q != '0) begin
+        gain_wait_q <= gain_wait_q - GAP_W'(1);
+      end
       if (gain_take) begin
         active_gain_q <= 1'b1;
-        gain_wait_q   <= 1'b0;
         gain_in_layer <= '0;
-      end else if (active_gain_q) begin
-        if (NARROW && !gain_wait_q) begin
-          gain_wait_q <= 1'b1;
-        end else begin
-          gain_wait_q   <= 1'b0;
-          gain_in_layer <= gain_in_layer + LAYER_W'(1);
-          if (gain_in_layer == LAYER_W'(NLAYER - 1)) begin
-            active_gain_q <= 1'b0;
-            entry_gain_q  <= entry_gain_q + ENTRY_W'(1);
-          end
+      end else if (active_gain_q && (gain_wait_q == '0)) begin
+        gain_wait_q   <= GAP_W'(GAIN_GAP - 1);
+        gain_in_layer <= gain_in_layer + LAYER_W'(1);
+        if (gain_in_layer == LAYER_W'(NLAYER - 1)) begin
+          active_gain_q <= 1'b0;
+          entry_gain_q  <= entry_gain_q + ENTRY_W'(1);
         end
       end
       if (gain_valid) begin
@@ -528,7 +529,7 @@ module dn_filt
     if (!rst_n) begin
       gain_in_valid_q <= 1'b0;
     end else begin
-      gain_in_valid_q <= active_gain_q && !gain_wait_q;
+      gain_in_valid_q <= active_gain_q && (gain_wait_q == '0);
     end
     gain_in_layer_q <= gain_in_layer;
     gain_in_active_q <= gain_in_layer < ctx_layers_q[entry_gain_q];

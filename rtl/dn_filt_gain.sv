@@ -60,7 +60,7 @@ module dn_filt_gain
     return MANT_W'(value << (LEN_W'(MANT_W) - length));
   endfunction
 
-  localparam int DEPTH = SHARED ? 14 : 13;
+  localparam int DEPTH = SHARED ? 4 : 13;
 
   logic [DEPTH-1:0] valid_q;
   ctx_t ctx1_q;
@@ -212,52 +212,68 @@ module dn_filt_gain
       ps6_q  <= PS_W'(ctx5.vb) * PS_W'(ro);
       mw6_q  <= PS_W'(ctx5.mx_gm) * PS_W'(rb);
     end
-  end else begin : g_one_recip
-    // One reciprocal takes the gain and then the complement in the next cycle, and one
-    // multiplier forms the weight magnitude and then the SINR product. Layers must come at
-    // most every other cycle.
-    logic [RECIP_W-1:0] recip;
-    ctx_t recip_tag;
+
+    assign out_valid = valid_q[DEPTH-1];
+  end else begin : g_serial_recip
+    // One serial unit takes the gain reciprocal with the weight magnitude, then the complement
+    // reciprocal with the SINR product. Layers must come at least FILT_GAIN_GAP cycles apart.
     ctx_t hold_ctx_q;
+    logic [MANT_W-1:0] hold_vo_q;
     logic [RECIP_W-1:0] hold_rb_q;
-    logic [MANT_W-1:0] vo5_q;
-    logic [PS_W-1:0] product;
-    /* verilator lint_off UNUSEDSIGNAL */
+    logic second_q;
+    logic valid6_q;
+    logic [2:0] tail_q;
+    logic start;
     logic recip_valid;
-    /* verilator lint_on UNUSEDSIGNAL */
+    logic [RECIP_W-1:0] recip;
+    logic [PS_W-1:0] product;
 
-    always_ff @(posedge clk) begin
-      vo5_q <= vo4_q;
-    end
+    assign start = valid_q[3] || (recip_valid && !second_q);
 
-    dn_recip #(
-        .TAG_W($bits(ctx_t))
-    ) u_recip (
+    dn_recip_serial u_recip (
         .clk(clk),
         .rst_n(rst_n),
-        .in_valid(valid_q[3] || valid_q[4]),
-        .in_x(valid_q[3] ? ctx4_q.vb : vo5_q),
-        .in_tag(ctx4_q),
+        .in_valid(start),
+        .in_x(valid_q[3] ? ctx4_q.vb : hold_vo_q),
+        .in_m(valid_q[3] ? ctx4_q.mx_gm : hold_ctx_q.vb),
         .out_valid(recip_valid),
         .out_y(recip),
-        .out_tag(recip_tag)
+        .out_p(product)
     );
 
-    // Weight magnitude first, with the gain reciprocal, then the SINR product
-    assign product = valid_q[8] ? PS_W'(recip_tag.mx_gm) * PS_W'(recip) :
-        PS_W'(hold_ctx_q.vb) * PS_W'(recip);
-
+    // Track which half of the layer is out
     always_ff @(posedge clk) begin
-      if (valid_q[8]) begin
-        hold_ctx_q <= recip_tag;
-        hold_rb_q  <= recip;
-        mw6_q      <= product;
+      if (!rst_n) begin
+        second_q <= 1'b0;
+        valid6_q <= 1'b0;
+        tail_q   <= '0;
       end else begin
-        ps6_q <= product;
+        if (recip_valid) begin
+          second_q <= !second_q;
+        end
+        valid6_q <= recip_valid && second_q;
+        tail_q   <= {tail_q[1:0], valid6_q};
       end
-      ctx6_q <= hold_ctx_q;
-      rb6_q  <= hold_rb_q;
     end
+
+    // Hold the layer while its two halves run
+    always_ff @(posedge clk) begin
+      if (valid_q[3]) begin
+        hold_ctx_q <= ctx4_q;
+        hold_vo_q  <= vo4_q;
+      end
+      if (recip_valid && !second_q) begin
+        hold_rb_q <= recip;
+        mw6_q     <= product;
+      end
+      if (recip_valid && second_q) begin
+        ctx6_q <= hold_ctx_q;
+        rb6_q  <= hold_rb_q;
+        ps6_q  <= product;
+      end
+    end
+
+    assign out_valid = tail_q[2];
   end
 
   always_ff @(posedge clk) begin
@@ -327,7 +343,5 @@ module dn_filt_gain
       end
     end
   end
-
-  assign out_valid = valid_q[DEPTH-1];
 
 endmodule

@@ -356,6 +356,9 @@ package dn_pkg;
     return (narrow && depth * width <= 4096) ? 4096 / width + 1 : depth;
   endfunction
 
+  // Cycles between layers in a narrow gain stage, two runs of its serial reciprocal
+  localparam int FILT_GAIN_GAP = 22;
+
   // Front-end cycles of one granule, two sweeps over the used upper blocks of the inverse
   function automatic int filt_load_cycles(int layers);
     int rows;
@@ -367,7 +370,7 @@ package dn_pkg;
   // takes 3 Ng + NLAYER + 38 + Ld(L). The older fit 4 Ng + NLAYER + 39 + (Ld(L) - 6) / 2 stays
   // the bound wherever it is larger, so the estimate of the shipped builds does not change. A
   // narrow build adds its three passes, one row block per cycle in passes two and three, and a
-  // gain stage that takes two cycles per layer.
+  // gain stage that takes FILT_GAIN_GAP cycles per layer.
   function automatic int filt_latency(int nant, int nlayer, int filt_macs, int eq_ant_per_cycle,
                                       int layers);
     int groups;
@@ -375,8 +378,8 @@ package dn_pkg;
     int latency;
     groups = nant / filt_antennas(nant, nlayer, filt_macs, eq_ant_per_cycle);
     if (filt_narrow(nlayer, filt_macs)) begin
-      return filt_pass_cycles(nant, nlayer, filt_macs, eq_ant_per_cycle) +
-          2 * nant * filt_parts(nlayer, filt_macs) + 2 * nlayer + 38 + filt_load_cycles(layers);
+      return filt_pass_cycles(nant, nlayer, filt_macs, eq_ant_per_cycle) + 2 * nant *
+          filt_parts(nlayer, filt_macs) + FILT_GAIN_GAP * nlayer + 34 + filt_load_cycles(layers);
     end
     fitted  = 4 * groups + nlayer + 39 + (filt_load_cycles(layers) - 6) / 2;
     latency = 3 * groups + nlayer + 38 + filt_load_cycles(layers);
@@ -402,7 +405,8 @@ package dn_pkg;
   endfunction
 
   // Cycles between granule starts in the filter: one antenna group per cycle in pass one, the
-  // front end, or the granules in flight over the latency
+  // front end, a narrow gain stage over all NLAYER layers, or the granules in flight over the
+  // latency
   function automatic int filt_cycles(int nant, int nlayer, int filt_macs, int eq_ant_per_cycle,
                                      int layers);
     int entries;
@@ -413,6 +417,9 @@ package dn_pkg;
     cycles  = filt_pass_cycles(nant, nlayer, filt_macs, eq_ant_per_cycle) + 1;
     if (filt_load_cycles(layers) > cycles) begin
       cycles = filt_load_cycles(layers);
+    end
+    if (filt_narrow(nlayer, filt_macs) && FILT_GAIN_GAP * nlayer + 1 > cycles) begin
+      cycles = FILT_GAIN_GAP * nlayer + 1;
     end
     if ((latency + entries) / entries > cycles) begin
       cycles = (latency + entries) / entries;

@@ -18,6 +18,7 @@ rtl/dn_ram_1p.sv
 rtl/dn_ram_1r1w.sv
 rtl/dn_recip_seed.sv
 rtl/dn_recip.sv
+rtl/dn_recip_serial.sv
 rtl/dn_cfg_axil.sv
 rtl/dn_cfg.sv
 rtl/dn_slot.sv

@@ -505,11 +505,14 @@ static filt_shape_t filt_shape(int ga) {
   return s;
 }
 
+// Cycles between layers in a narrow gain stage
+#define FILT_GAIN_GAP 22
+
 // Filter latency Lf(L)
 static int filt_latency_of(const filt_shape_t *s, int layers) {
   int ld = filt_front(layers);
   if (s->narrow) {
-    return s->np + 2 * m.nant * m.nlayer / s->rows + 2 * m.nlayer + 38 + ld;
+    return s->np + 2 * m.nant * m.nlayer / s->rows + FILT_GAIN_GAP * m.nlayer + 34 + ld;
   }
   return (int)max2(4 * s->ng + m.nlayer + 39 + (ld - 6) / 2, 3 * s->ng + m.nlayer + 38 + ld);
 }
@@ -534,6 +537,9 @@ static est_cost_t est_cost(int layers, int ga) {
 
   c.q = max3(bt, (long long)ch * layers * (layers + 1) / 2, p * (p + 1) / 2);
   c.f = max3(s.np + 1, ld, (lf + 1 + ne - 1) / ne);
+  if (s.narrow && FILT_GAIN_GAP * m.nlayer + 1 > c.f) {
+    c.f = FILT_GAIN_GAP * m.nlayer + 1;
+  }
   c.kf = lf + 2 - c.f;
   return c;
 }
