@@ -454,8 +454,7 @@ Divisions in the table below are integer divisions of build constants.
      - Filter latency of one granule, from its start to its last bank write
    * - ``Ne``
      - 16 if ``FILT_MACS >= NLAYER^2`` and ``Np < 8``, 8 if
-       ``FILT_MACS >= NLAYER^2`` and ``Np >= 8``, else the smallest power of
-       two, at least 2, with ``Ne * Np >= Lf(NLAYER)``
+       ``FILT_MACS >= NLAYER^2`` and ``Np >= 8``, else 2
      - Granules in flight in the filter
    * - ``f(L)``
      - ``max(Np + 1, Ld(L), ceil((Lf(L) + 1) / Ne))`` if

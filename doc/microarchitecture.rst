@@ -162,10 +162,9 @@ high half, and then forms the product of the result with a second operand on
 the same multiplier, which gives the exact results of the wide stage. Each
 layer takes two runs, the gain reciprocal with the weight magnitude and then
 the complement reciprocal with the SINR product, so layers are issued 22
-cycles apart. A narrow
-build keeps the fewest granules in flight, at least two, whose pass one time
-covers the filter latency, so the context registers and row buffers shrink
-with it. Its H copy and normalized rows then come under 4,096 bits, which the
+cycles apart. A narrow build keeps two granules in flight, so its context
+registers and row buffers are a quarter of the full-size ones, and its rate
+is set by the latency over those two entries. Its H copy and normalized rows then come under 4,096 bits, which the
 RAM wrappers would build from flops, so they are given a few more words and
 map to register-file macros.
 
@@ -194,19 +193,26 @@ is given below.
      - 1, 2 and 3
      - 17.0
    * - Layout size, ``FILT_MACS = 1``
-     - 1, 2, 3 and 4
-     - 129.0
+     - 1 and 2
+     - 159.1
+   * - Layout size, ``FILT_MACS = 1``
+     - 3 and 4
+     - 161.5
    * - 24 antennas, 6 layers, ``FILT_MACS = 12``
-     - 1, 2, 3, 4 and 6
-     - 133.0
+     - 1 and 2
+     - 191.8
+   * - 24 antennas, 6 layers, ``FILT_MACS = 12``
+     - 3 and 4
+     - 194.2
+   * - 24 antennas, 6 layers, ``FILT_MACS = 12``
+     - 6
+     - 197.1
 
 At the layout size with ``FILT_MACS = 16`` the front end sets the rate of 3-
 and 4-layer granules, because its two sweeps over three blocks outlast the
-eight antenna groups of pass one. With ``FILT_MACS = 1``, pass one sets the
-rate at every layer count, and four granules are in flight because the serial
-gain stage lengthens the latency past two pass one times. With
-``FILT_MACS = 12`` at six layers the gain stage sets the rate, 22 cycles for
-each of the ``NLAYER`` layers, whatever the granule's own layer count. The H store is a ring of 96 granules on a one-read one-write RAM.
+eight antenna groups of pass one. In the narrow builds the latency over the
+two granules in flight sets the rate, because the serial gain stage adds 22
+cycles per layer to it. The H store is a ring of 96 granules on a one-read one-write RAM.
 
 ``dn_wbank`` holds two banks, each on one-port RAMs with a word of
 ``NLAYER x EQ_ANT_PER_CYCLE`` weights, and a flop bitmap of present granules

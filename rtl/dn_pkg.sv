@@ -387,19 +387,12 @@ package dn_pkg;
   endfunction
 
   // Granules in flight. Short passes need sixteen to cover the fixed pipeline depth. A narrow
-  // build takes the fewest, at least two, whose pass one cycles cover its longest latency.
+  // build keeps two, and its rate then follows the latency.
   function automatic int filt_entries(int nant, int nlayer, int filt_macs, int eq_ant_per_cycle);
     int cycles;
-    int entries;
     cycles = filt_pass_cycles(nant, nlayer, filt_macs, eq_ant_per_cycle);
     if (filt_narrow(nlayer, filt_macs)) begin
-      entries = 2;
-      while (entries * cycles < filt_latency(
-          nant, nlayer, filt_macs, eq_ant_per_cycle, nlayer
-      )) begin
-        entries = 2 * entries;
-      end
-      return entries;
+      return 2;
     end
     return (cycles < 8) ? 16 : 8;
   endfunction

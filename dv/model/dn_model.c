@@ -527,12 +527,9 @@ static est_cost_t est_cost(int layers, int ga) {
   int ld = filt_front(layers);
   int lf = filt_latency_of(&s, layers);
 
-  // Narrow builds keep the fewest granules in flight, at least two, that cover Lf(NLAYER)
+  // Narrow builds keep two granules in flight
   if (s.narrow) {
     ne = 2;
-    while ((long long)ne * s.np < filt_latency_of(&s, m.nlayer)) {
-      ne *= 2;
-    }
   }
 
   c.q = max3(bt, (long long)ch * layers * (layers + 1) / 2, p * (p + 1) / 2);
