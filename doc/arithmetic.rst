@@ -456,15 +456,15 @@ Divisions in the table below are integer divisions of build constants.
    * - ``Lf(L)``
      - ``max(4 Ng + NLAYER + 39 + floor((Ld(L) - 6) / 2), 3 Ng + NLAYER + 38 + Ld(L))``
        if ``FILT_MACS >= NLAYER^2``, else
-       ``Np + 2 NANT NLAYER / Nr + 2 NLAYER + 38 + Ld(L)``
+       ``Np + 2 NANT NLAYER / Nr + 22 NLAYER + 34 + Ld(L)``
      - Filter latency of one granule, from its start to its last bank write
    * - ``Ne``
      - 16 if ``FILT_MACS >= NLAYER^2`` and ``Np < 8``, 8 if
-       ``FILT_MACS >= NLAYER^2`` and ``Np >= 8``, else the smallest power of
-       two, at least 2, with ``Ne * Np >= Lf(NLAYER)``
+       ``FILT_MACS >= NLAYER^2`` and ``Np >= 8``, else 2
      - Granules in flight in the filter
    * - ``f(L)``
-     - ``max(Np + 1, Ld(L), ceil((Lf(L) + 1) / Ne), II)``
+     - ``max(Np + 1, Ld(L), ceil((Lf(L) + 1) / Ne), II)`` if
+       ``FILT_MACS >= NLAYER^2``, else the larger of that and ``22 NLAYER + 1``
      - Filter cycles of one granule, never fewer than the inverter issue interval
    * - ``KF(Lm, L)``
      - ``Lf(Lm) + 2 - f(L)``
@@ -482,7 +482,7 @@ Divisions in the table below are integer divisions of build constants.
 
 ``Ld``, ``Lf`` and ``Ne`` are the functions ``filt_load_cycles``,
 ``filt_latency`` and ``filt_entries`` of the package ``dn_pkg``, ``f`` without
-its last term is ``filt_cycles``, and ``alpha`` is the function ``alpha_of`` of
+its ``II`` term is ``filt_cycles``, and ``alpha`` is the function ``alpha_of`` of
 ``dn_inv_pkg``. The fixed latencies are the unit timing constants of
 ``dn_pkg``, and this table follows them.
 

@@ -3,9 +3,10 @@
 module dn_filt_gain
   import dn_pkg::*;
 #(
-    parameter int BW_W  = 46,
-    parameter int EXP_W = 14,
-    parameter int TAG_W = 1
+    parameter int BW_W   = 46,
+    parameter int EXP_W  = 14,
+    parameter int TAG_W  = 1,
+    parameter bit SHARED = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -59,7 +60,9 @@ module dn_filt_gain
     return MANT_W'(value << (LEN_W'(MANT_W) - length));
   endfunction
 
-  logic [12:0] valid_q;
+  localparam int DEPTH = SHARED ? 4 : 13;
+
+  logic [DEPTH-1:0] valid_q;
   ctx_t ctx1_q;
   ctx_t ctx2_q;
   ctx_t ctx3_q;
@@ -83,7 +86,7 @@ module dn_filt_gain
     if (!rst_n) begin
       valid_q <= '0;
     end else begin
-      valid_q <= {valid_q[11:0], in_valid};
+      valid_q <= {valid_q[DEPTH-2:0], in_valid};
     end
   end
 
@@ -145,42 +148,6 @@ module dn_filt_gain
     end
   end
 
-  // Two reciprocals. Their valid and tag outputs are not needed because valid_q tracks the same latency.
-  logic [RECIP_W-1:0] rb;
-  logic [RECIP_W-1:0] ro;
-  ctx_t ctx5;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic rb_valid;
-  logic ro_valid;
-  logic ro_tag;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  dn_recip #(
-      .TAG_W($bits(ctx_t))
-  ) u_recip_gain (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(valid_q[3]),
-      .in_x(ctx4_q.vb),
-      .in_tag(ctx4_q),
-      .out_valid(rb_valid),
-      .out_y(rb),
-      .out_tag(ctx5)
-  );
-
-  dn_recip #(
-      .TAG_W(1)
-  ) u_recip_complement (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(valid_q[3]),
-      .in_x(vo4_q),
-      .in_tag(1'b0),
-      .out_valid(ro_valid),
-      .out_y(ro),
-      .out_tag(ro_tag)
-  );
-
   // SINR product and weight magnitude
   ctx_t ctx6_q;
   ctx_t ctx7_q;
@@ -201,11 +168,112 @@ module dn_filt_gain
   logic signed [EXP_W-1:0] wexp8_q;
   logic zero_w8_q;
 
-  always_ff @(posedge clk) begin
-    ctx6_q <= ctx5;
-    rb6_q  <= rb;
-    ps6_q  <= PS_W'(ctx5.vb) * PS_W'(ro);
-    mw6_q  <= PS_W'(ctx5.mx_gm) * PS_W'(rb);
+  if (!SHARED) begin : g_two_recip
+    // Two reciprocals. Their valid and tag outputs are not needed because valid_q tracks the
+    // same latency.
+    logic [RECIP_W-1:0] rb;
+    logic [RECIP_W-1:0] ro;
+    ctx_t ctx5;
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic rb_valid;
+    logic ro_valid;
+    logic ro_tag;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    dn_recip #(
+        .TAG_W($bits(ctx_t))
+    ) u_recip_gain (
+        .clk(clk),
+        .rst_n(rst_n),
+        .in_valid(valid_q[3]),
+        .in_x(ctx4_q.vb),
+        .in_tag(ctx4_q),
+        .out_valid(rb_valid),
+        .out_y(rb),
+        .out_tag(ctx5)
+    );
+
+    dn_recip #(
+        .TAG_W(1)
+    ) u_recip_complement (
+        .clk(clk),
+        .rst_n(rst_n),
+        .in_valid(valid_q[3]),
+        .in_x(vo4_q),
+        .in_tag(1'b0),
+        .out_valid(ro_valid),
+        .out_y(ro),
+        .out_tag(ro_tag)
+    );
+
+    always_ff @(posedge clk) begin
+      ctx6_q <= ctx5;
+      rb6_q  <= rb;
+      ps6_q  <= PS_W'(ctx5.vb) * PS_W'(ro);
+      mw6_q  <= PS_W'(ctx5.mx_gm) * PS_W'(rb);
+    end
+
+    assign out_valid = valid_q[DEPTH-1];
+  end else begin : g_serial_recip
+    // One serial unit takes the gain reciprocal with the weight magnitude, then the complement
+    // reciprocal with the SINR product. Layers must come at least FILT_GAIN_GAP cycles apart.
+    ctx_t hold_ctx_q;
+    logic [MANT_W-1:0] hold_vo_q;
+    logic [RECIP_W-1:0] hold_rb_q;
+    logic second_q;
+    logic valid6_q;
+    logic [2:0] tail_q;
+    logic start;
+    logic recip_valid;
+    logic [RECIP_W-1:0] recip;
+    logic [PS_W-1:0] product;
+
+    assign start = valid_q[3] || (recip_valid && !second_q);
+
+    dn_recip_serial u_recip (
+        .clk(clk),
+        .rst_n(rst_n),
+        .in_valid(start),
+        .in_x(valid_q[3] ? ctx4_q.vb : hold_vo_q),
+        .in_m(valid_q[3] ? ctx4_q.mx_gm : hold_ctx_q.vb),
+        .out_valid(recip_valid),
+        .out_y(recip),
+        .out_p(product)
+    );
+
+    // Track which half of the layer is out
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        second_q <= 1'b0;
+        valid6_q <= 1'b0;
+        tail_q   <= '0;
+      end else begin
+        if (recip_valid) begin
+          second_q <= !second_q;
+        end
+        valid6_q <= recip_valid && second_q;
+        tail_q   <= {tail_q[1:0], valid6_q};
+      end
+    end
+
+    // Hold the layer while its two halves run
+    always_ff @(posedge clk) begin
+      if (valid_q[3]) begin
+        hold_ctx_q <= ctx4_q;
+        hold_vo_q  <= vo4_q;
+      end
+      if (recip_valid && !second_q) begin
+        hold_rb_q <= recip;
+        mw6_q     <= product;
+      end
+      if (recip_valid && second_q) begin
+        ctx6_q <= hold_ctx_q;
+        rb6_q  <= hold_rb_q;
+        ps6_q  <= product;
+      end
+    end
+
+    assign out_valid = tail_q[2];
   end
 
   always_ff @(posedge clk) begin
@@ -275,7 +343,5 @@ module dn_filt_gain
       end
     end
   end
-
-  assign out_valid = valid_q[12];
 
 endmodule

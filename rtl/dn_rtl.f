@@ -18,6 +18,7 @@ rtl/dn_ram_1p.sv
 rtl/dn_ram_1r1w.sv
 rtl/dn_recip_seed.sv
 rtl/dn_recip.sv
+rtl/dn_recip_serial.sv
 rtl/dn_cfg_axil.sv
 rtl/dn_cfg.sv
 rtl/dn_slot.sv
@@ -44,6 +45,7 @@ rtl/dn_inv_oring.sv
 rtl/dn_inv.sv
 rtl/dn_filt_load.sv
 rtl/dn_filt_row.sv
+rtl/dn_filt_mac.sv
 rtl/dn_filt_pass1.sv
 rtl/dn_filt_gain.sv
 rtl/dn_filt_round.sv

@@ -518,23 +518,23 @@ static int est_load(int layers) {
   return half <= 1 ? 6 : half * (half + 1) + 5;
 }
 
+// Cycles between layers in a narrow gain stage
+#define FILT_GAIN_GAP 22
+
 static int est_latency(est_filter_t s, int layers) {
   int ld = est_load(layers);
   if (s.narrow) {
-    return s.np + 2 * m.nant * s.parts + 2 * m.nlayer + 38 + ld;
+    return s.np + 2 * m.nant * s.parts + FILT_GAIN_GAP * m.nlayer + 34 + ld;
   }
   return (int)max2(4 * s.ng + m.nlayer + 39 + (ld - 6) / 2, 3 * s.ng + m.nlayer + 38 + ld);
 }
 
+// Narrow builds keep two granules in flight
 static int est_entries(est_filter_t s) {
-  int ne = 2;
-  if (!s.narrow) {
-    return s.np < 8 ? 16 : 8;
+  if (s.narrow) {
+    return 2;
   }
-  while (ne * s.np < est_latency(s, m.nlayer)) {
-    ne *= 2;
-  }
-  return ne;
+  return s.np < 8 ? 16 : 8;
 }
 
 // Per-granule costs of the cycle estimate for a layer count
@@ -557,6 +557,9 @@ static est_cost_t est_cost(int layers, int lg) {
   c.q = max3(bt, reads, p * (p + 1) / 2);
   c.kg = EST_OPEN + EST_READ_DELAY - 2 + min2(bt, reads) + 14 + lg + p * (p + 1) / 2 + EST_INV_OPEN;
   c.f = max2(max3(s.np + 1, est_load(layers), (lf + ne) / ne), m.inv_ii);
+  if (s.narrow && FILT_GAIN_GAP * m.nlayer + 1 > c.f) {
+    c.f = FILT_GAIN_GAP * m.nlayer + 1;
+  }
   c.lf = lf;
   return c;
 }
