@@ -15,7 +15,7 @@ SIZES := full layout
 
 # Build sizes
 PARAMS_full := NANT=32 NLAYER=8 NRB_MAX=273 EQ_ANT_PER_CYCLE=16 GRAM_MACS=32 FILT_MACS=64 INV_II=1
-PARAMS_layout := NANT=8 NLAYER=4 NRB_MAX=25 EQ_ANT_PER_CYCLE=4 GRAM_MACS=4 FILT_MACS=16 INV_II=8
+PARAMS_layout := NANT=8 NLAYER=4 NRB_MAX=25 EQ_ANT_PER_CYCLE=1 GRAM_MACS=1 FILT_MACS=1 INV_II=64
 
 # Parameter-range sizes, named mNANTxNLAYERxNRB_MAX. They are linted and elaborated like the
 # two sizes above and run only the top-level test lines that name them.
