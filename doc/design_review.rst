@@ -61,15 +61,18 @@ First review
      - High
      - Parallelism parameters ``EQ_ANT_PER_CYCLE``, ``GRAM_MACS``, ``FILT_MACS`` and
        ``INV_II`` with narrow values at the layout size.
-     - The parameters exist, and every ``top/*/layout`` test passes. ``make synth-layout``
-       gives the cell count of every unit (``syn/README.rst``). ``dn_cfg``, ``dn_slot``,
-       ``dn_seq``, ``dn_hin``, ``dn_wbank``, ``dn_rx`` and ``dn_out`` are within about
-       40,000 cells, and ``dn_gram`` (61k), ``dn_eq`` (160k), ``dn_filt`` (349k) and
-       ``dn_inv`` (440k) are not, so the fix is not complete (listed in
-       ``dv/known_issues.txt``). ``make pnr PNR_UNIT=dn_<unit>`` lays out one unit
+     - The layout size runs at ``EQ_ANT_PER_CYCLE = 1``, ``GRAM_MACS = 1``,
+       ``FILT_MACS = 1`` and ``INV_II = 64``, chosen from its own rate, and the
+       layout-size top-level tests run the real 11,880-cycle symbol with it
+       (``top/rate_l4/layout`` checks the rate and the weight deadline).
+       ``make synth-layout`` of one unit at a time gives ``dn_eq`` 27,763 and
+       ``dn_gram`` 25,379 cells, within about 40,000, and ``dn_filt`` 87,768 and
+       ``dn_inv`` 104,621, above it, so the fix is not complete (listed in
+       ``dv/known_issues.txt``). The other units were within 40,000 cells in the
+       last whole-design run. ``make pnr PNR_UNIT=dn_<unit>`` lays out one unit
        at a time. ``dn_slot`` is routed with no DRC violation and no negative
        slack at WC and BC. ``dn_wbank`` stopped in clock tree synthesis on hold
-       repair, and the other units have no layout yet (``pnr/not-run``).
+       repair, and the other units have no finished layout (``pnr/not-run``).
    * - DR-6
      - An abort drops REs without ``tlast`` or splits an RE between its beats.
      - Medium

@@ -41,7 +41,7 @@ Parameters
 
 ``NANT * NLAYER`` must be a multiple of 16, so that a granule is a whole
 number of beats. Only throughput depends on the last four. The full-size build
-uses 32, 8, 273, 16, 32, 64 and 1.
+uses 32, 8, 273, 16, 32, 64 and 1, and the layout size 8, 4, 25, 1, 1, 1 and 64.
 
 Ports
 -----

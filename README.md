@@ -89,10 +89,14 @@ Set `BUILD_DIR` to keep builds apart, `JOBS` for parallel test runs, and
 
 The shipped builds are the full size (`NANT=32 NLAYER=8 NRB_MAX=273
 EQ_ANT_PER_CYCLE=16 GRAM_MACS=32 FILT_MACS=64 INV_II=1`) and the layout size
-(`NANT=8 NLAYER=4 NRB_MAX=25 EQ_ANT_PER_CYCLE=4 GRAM_MACS=4 FILT_MACS=16
-INV_II=8`).
+(`NANT=8 NLAYER=4 NRB_MAX=25 EQ_ANT_PER_CYCLE=1 GRAM_MACS=1 FILT_MACS=1
+INV_II=64`). The layout size is as narrow as its own rate allows, so that its
+units come close to what the layout flow can take. At 25 PRBs a symbol of
+11,880 cycles carries 300 REs and at most 25 granules, and the narrow units
+take 16 cycles per RE in the equalizer and about 160 cycles per granule in the
+weight path.
 
-Four parameter-range builds cover the rest of the requirements' range of
+Five parameter-range builds cover the rest of the requirements' range of
 `NANT`, `NLAYER` and `NRB_MAX` together with the two shipped sizes. `make lint`
 and `make elab` check them like the shipped sizes, and `make test-top` runs
 one whole-carrier test (`range_l*`) on each at its largest layer count.
@@ -100,6 +104,7 @@ one whole-carrier test (`range_l*`) on each at its largest layer count.
 | Build | NANT | NLAYER | NRB_MAX | EQ_ANT_PER_CYCLE, GRAM_MACS, FILT_MACS, INV_II | State |
 |---|---|---|---|---|---|
 | `m8x2x25` | 8 | 2 | 25 | 4, 4, 4, 8 | Lint, elaboration and the 2-layer test pass |
+| `m16x3x52` | 16 | 3 | 52 | 8, 8, 9, 4 | Lint, elaboration and the 3-layer test pass |
 | `m16x4x106` | 16 | 4 | 106 | 8, 8, 16, 4 | Lint, elaboration and the 4-layer test pass |
 | `m24x6x273` | 24 | 6 | 273 | 8, 8, 36, 2 | Lint, elaboration and the 6-layer test pass |
 | `m32x8x106` | 32 | 8 | 106 | 16, 32, 64, 1 | Lint, elaboration and the 8-layer test pass |
@@ -120,11 +125,8 @@ above 3,000 cycles, every symbol is 11,880 cycles long, and the watchdog and a
 `+lead` the intake lead on such symbols is at least that cycle estimate, up to
 half a symbol, because a slot whose intake closes by the lead can have most of
 its weight path still ahead of it. A test line that gives `+sym_cycles` keeps
-its own length. The shipped layout size
-needs 1,285 cycles and runs short symbols. With `EQ_ANT_PER_CYCLE=1` it needs
-3,085 cycles and runs the real symbol, because with 3,000-cycle symbols the
-last REs of a carrier leave after their late release, where the C model
-decides them only by their identity.
+its own length. The layout size needs more than 3,000 cycles, because its
+equalizer takes 16 cycles per RE, and runs the real symbol.
 
 ## Measured results
 
@@ -152,9 +154,9 @@ requirements.
 | Cycle estimate against the measured weight path, 10 random full-size tables of 1 to 215 granules | measured <= estimate <= 1.05 x measured | 1.004 to 1.100 x measured, 7 of 10 tables within, missed (the slots of one and two granules) | `make test-top` (`top/estimate_sweep/full`) |
 | REs equalized with another epoch's weights under random commits, 1 to 8 layers, output backpressure | zero | 0 of 57,576 output REs over 12 slots at full size (6 random commits applied, 2 in a boundary cycle, 2 one cycle before), 0 of 32,592 over 40 slots at layout size (24 applied) | `make test-top` (`top/reconfig_all/*`) |
 | Clock in ASAP7, slow corner, before placement | 333 MHz (3.0 ns) | met by every unit: dn_cfg, dn_slot, dn_seq with dn_seq_est, dn_hin and dn_gram (worst slack 1,284 ps), dn_inv (1,047 ps, 1.51 M cells), dn_filt (784 ps, 1.00 M cells), dn_rx, dn_wbank and dn_out (488 ps); dn_eq met with 978 ps (1.10 M cells) on the RTL before its three-product multiply and has not finished full-size synthesis since; paths between unit groups not timed | `make synth` |
-| Clock in ASAP7, slow corner, before placement, layout size | 333 MHz (3.0 ns) | met by every unit of the whole design, paths between units included (worst slack 856 ps, in dn_filt), and by dn_inv alone after its delay-line change (worst slack 1,120 ps, 442,481 cells) | `make synth-layout` (and `DN_UNITS=dn_inv`) |
-| Clock in ASAP7, slow corner, before placement, layout size, data path group with the three-product dn_eq and the registered weight RAM requests | 333 MHz (3.0 ns) | met by dn_rx, dn_eq, dn_wbank and dn_out (worst slack 696 ps, weight RAM output into the dn_eq multiply), dn_eq 130,212 cells | `make synth-layout` (`DN_UNITS` data path group) |
-| Leaf cells at layout size | reported, no target (past 40,000 cells, layout runs unit by unit or at reduced size) | 1,158,190 in all: dn_inv 440,381, dn_filt 349,142, dn_eq 159,661 (before the three-product multiply), dn_gram 61,355, dn_wbank 35,692, dn_cfg 35,679, dn_hin 30,548, dn_seq 24,148, dn_rx 13,933, dn_out 7,488, dn_slot and top level 163 | `make synth-layout` |
+| Clock in ASAP7, slow corner, before placement, layout size, one unit at a time (`DN_UNITS`) | 333 MHz (3.0 ns) | met by dn_eq (970 ps), dn_gram (1,360 ps), dn_filt (1,015 ps) and dn_inv (1,312 ps) at the narrow layout values. The whole design, paths between units included, met with 856 ps of slack at the earlier, wider layout values and has not been run at the narrow ones | `make synth-layout` |
+| Clock in ASAP7, slow corner, before placement, layout size, data path group (dn_rx, dn_eq, dn_wbank, dn_out) at `EQ_ANT_PER_CYCLE=1` | 333 MHz (3.0 ns) | met, worst slack 858 ps (weight RAM macro through the layer-step select into the dn_eq multiply) | `make synth-layout` (`DN_UNITS` data path group) |
+| Leaf cells per unit at layout size | about 40,000 per unit (design-review case DR-5), for the layout flow | dn_eq 27,763, dn_gram 25,379, dn_filt 87,768 (missed), dn_inv 104,621 (missed), one unit at a time at the narrow values. From the earlier whole-design run at the wider values: dn_wbank 35,692, dn_cfg 35,679, dn_hin 30,548, dn_seq 24,148, dn_rx 13,933, dn_out 7,488, dn_slot and top level 163 | `make synth-layout` (`DN_UNITS=dn_<unit>`) |
 
 The proofs in `make formal` cover the commit and epoch logic (k-induction, 11
 assertions, 8 antennas, 4 layers, 25 PRBs), the bank handshake (abc pdr,
