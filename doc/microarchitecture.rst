@@ -168,7 +168,7 @@ A new block starts as soon as the block before it has issued its last granule,
 whatever the two programs are. When the next block is already formed and the
 output ring has room for it, its first result write follows the last result
 write of the block before it by at most ``INV_II + 1`` cycles (2 cycles at full
-size and 9 at the layout size, checked on every block change by
+size and 65 at the layout size, checked on every block change by
 ``make test-dn_inv``).
 
 ``dn_filt`` keeps up to eight granules in flight (sixteen in builds with fewer
@@ -251,7 +251,7 @@ is given below.
      - 6
      - 197.1
 
-At the layout size with ``FILT_MACS = 16`` the front end sets the rate of 3-
+In wide builds such as ``NANT = 8`` with ``FILT_MACS = 16`` the front end sets the rate of 3-
 and 4-layer granules, because its two sweeps over three blocks outlast the
 eight antenna groups of pass one. In the narrow builds the latency over the
 two granules in flight sets the rate, because the serial gain stage adds 22
