@@ -488,9 +488,9 @@ static void test_estimate(void) {
   check("layout model errors", dn_m_errors(), 0);
 
   // The same table with one Gram MAC, two filter MACs and INV_II = 64: q = 24,
-  // KG = 2 + 2 + 17 + 3 = 24, a narrow filter of Np = 64 with Lf = 180 and Ne = 4, so
-  // f = max(65, 6, 46, 64) = 65 and KF = 117, and the serial alpha of 492, so A = 312,
-  // T = 336, D = 336 + 492 + 63 + 3 = 894, F = 894 + 13 * 65 = 1739 and E = 1856
+  // KG = 2 + 2 + 17 + 3 = 24, a narrow filter of Np = 64 with Lf = 64 + 64 + 88 + 34 + 6 = 256
+  // and Ne = 2, so f = max(65, 6, 129, 64, 89) = 129 and KF = 129, and the serial alpha of 492,
+  // so A = 312, T = 336, D = 336 + 492 + 63 + 3 = 894, F = 894 + 13 * 129 = 2571 and E = 2700
   dn_m_init(8, 4, 25);
   dn_m_set_build(1, 1, 2, 64);
   now = 100;
@@ -498,7 +498,7 @@ static void test_estimate(void) {
   shadow_config(0, 2, 1, 0, 25, 100, 0xFF);
   check("narrow commit", reg_write(0x010, 1), 0);
   now += VAL;
-  check("narrow ESTIMATE", reg_read(0x01C, NULL), 1856);
+  check("narrow ESTIMATE", reg_read(0x01C, NULL), 2700);
   check("narrow model errors", dn_m_errors(), 0);
 }
 
