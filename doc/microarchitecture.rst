@@ -331,7 +331,10 @@ of ``NLAYER`` layers only.
 
 ``dn_eq`` acquires the bank of the head RE's slot and reads one antenna group
 of weights per cycle, two cycles ahead of the samples. A bank is not released
-while an RE of its slot is offered to the slice.
+while an RE of its slot is offered to the slice. It is released when an RE of
+another known slot starts, or once it has expired and no RE is waiting. An RE
+with an unknown slot tag does not release a bank, because the next symbol of
+the bank's slot can still follow it.
 
 ``dn_out`` is a two-entry skid buffer with the counters and interrupt logic.
 

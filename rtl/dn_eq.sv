@@ -273,12 +273,13 @@ module dn_eq
         bank_busy[b] = bank_busy[b] || (rd_pend_q[s] && (rd_pend_bank_q[s] == 1'(b)));
       end
       release_ok[b] = held_q[b] && !bank_busy[b] && !offer_waits[b]
-          && ((re_valid && (re_in.slot != bank_bus.slot[b]))
+          && ((re_valid && !re_in.flags[FLAG_UNKNOWN_SLOT] && (re_in.slot != bank_bus.slot[b]))
               || (bank_bus.expired[b] && !re_valid && !re_bus.valid));
     end
   end
 
-  // Release a bank once the REs have moved past its slot, or once it expired and none wait
+  // Release a bank once the REs have moved past its slot, or once it expired and none wait.
+  // An RE with an unknown slot tag belongs to no slot, so it never moves the REs past one.
   assign bank_bus.rel = |release_ok;
   assign bank_bus.rel_bank = !release_ok[0];
 
