@@ -49,7 +49,7 @@ layers at the full size and 1 to 4 layers at the layout size.
 | Synthesis | Every unit at full size (dn_eq on its earlier RTL) and the whole design at layout size, all within 3.0 ns before placement, see `syn/README.rst` |
 | Mutants | 30 rows in `make ci`, none waived, see Mutants below |
 | Coverage | `make coverage` is built but not yet in `make ci`, and it fails on the runs made so far (listed in `dv/known_issues.txt`) |
-| Layout and netlist simulation | `make pnr PNR_UNIT=...`, `make gate-x` and `make gate-sim` exist. `dn_slot` is laid out and passes, `dn_wbank` stopped in clock tree synthesis, the other units have no layout, and the netlist checks have not run on the synthesized design (listed in `dv/known_issues.txt`) |
+| Layout and netlist simulation | `make pnr PNR_UNIT=...`, `make gate-x` and `make gate-sim` exist. `dn_slot` and `dn_out` are laid out and pass, `dn_wbank` stopped in clock tree synthesis, the other units have no layout, and the netlist checks have not run on the synthesized design (listed in `dv/known_issues.txt`) |
 
 Every open point is listed in `dv/known_issues.txt` with its reason.
 
@@ -142,15 +142,15 @@ requirements.
 | Sample input stall over two continuous slots, full size, 1 layer, output ready | never | 0 cycles, peak buffer 2,646 of 3,276 REs | `make test-top` (`top/rate_l1/full`) |
 | Sample input stall over two continuous slots, full size, 8 layers, output ready | never | 0 cycles, peak buffer 3,276 of 3,276 REs | `make test-top` (`top/rate_l8/full`) |
 | Sample input stall as above with the output ready in 70 percent of cycles | reported, no target | 0 cycles, peak buffer 3,276 of 3,276 REs | `make test-top` (`top/rate_l8_bp/full`) |
-| Sample input stall over two continuous slots, layout size, 4 layers, 2-PRB, output ready | never | 0 cycles, peak buffer 300 of 300 REs, on 3,000-cycle symbols and with `EQ_ANT_PER_CYCLE=1` on 11,880-cycle symbols | `make test-top` (`top/rate_l4/layout`) |
+| Sample input stall over two continuous slots, layout size, 4 layers, 2-PRB, output ready | never | 0 cycles, peak buffer 300 of 300 REs, on 11,880-cycle symbols | `make test-top` (`top/rate_l4/layout`) |
 | Filter rate, full size, 1 to 8 layers | at most 40 cycles per granule | 33.0 at every layer count | `make test-dn_filt` |
 | Gram rate, full size, 8 layers | at most 36 cycles per granule | 36.0 | `make test-dn_gram` |
 | RE latency with weights and output ready, full size | fixed | 24 cycles | `make test-dn_rx` |
 | Weight deadline at 2-PRB granularity, full size (bank ready after the last estimate beat) | within one symbol (11,880 cycles) | 2,470 to 3,203 cycles (5 tables, 1 to 8 layers) | `make test-top` (`top/estimate/full`) |
-| Weight deadline at 2-PRB granularity, layout size, 4 layers, two continuous slots (bank ready after the last estimate beat) | within one symbol (11,880 cycles) | 434 cycles in both slots, also with `EQ_ANT_PER_CYCLE=1` | `make test-top` (`top/rate_l4/layout`) |
+| Weight deadline at 2-PRB granularity, layout size, 4 layers, two continuous slots (bank ready after the last estimate beat) | within one symbol (11,880 cycles) | at most 3,026 cycles | `make test-top` (`top/rate_l4/layout`) |
 | Cycle estimate against the measured weight path, full size | measured <= estimate <= 1.05 x measured | 1.002 to 1.010 x measured, 10 of 10 tables within | `make test-top` (`top/estimate/full`) |
-| Cycle estimate against the measured weight path, layout size | measured <= estimate <= 1.05 x measured | 1.001 to 1.043 x measured, 4 of 4 tables within | `make test-top` (`top/estimate/layout`) |
-| Cycle estimate against the measured weight path, 30 random layout-size tables of 1 to 24 granules | measured <= estimate <= 1.05 x measured | 1.002 to 1.044 x measured, 30 of 30 tables within | `make test-top` (`top/estimate_sweep/layout`) |
+| Cycle estimate against the measured weight path, layout size | measured <= estimate <= 1.05 x measured | 1.000 to 1.002 x measured, 4 of 4 tables within | `make test-top` (`top/estimate/layout`) |
+| Cycle estimate against the measured weight path, 30 random layout-size tables of 1 to 24 granules | measured <= estimate <= 1.05 x measured | 0.999 to 1.031 x measured, 28 of 30 tables within, 2 tables one cycle under the measured cycles (missed, listed) | `make test-top` (`top/estimate_sweep/layout`) |
 | Cycle estimate against the measured weight path, 10 random full-size tables of 1 to 215 granules | measured <= estimate <= 1.05 x measured | 1.004 to 1.100 x measured, 7 of 10 tables within, missed (the slots of one and two granules) | `make test-top` (`top/estimate_sweep/full`) |
 | REs equalized with another epoch's weights under random commits, 1 to 8 layers, output backpressure | zero | 0 of 57,576 output REs over 12 slots at full size (6 random commits applied, 2 in a boundary cycle, 2 one cycle before), 0 of 32,592 over 40 slots at layout size (24 applied) | `make test-top` (`top/reconfig_all/*`) |
 | Clock in ASAP7, slow corner, before placement | 333 MHz (3.0 ns) | met by every unit: dn_cfg, dn_slot, dn_seq with dn_seq_est, dn_hin and dn_gram (worst slack 1,284 ps), dn_inv (1,047 ps, 1.51 M cells), dn_filt (784 ps, 1.00 M cells), dn_rx, dn_wbank and dn_out (488 ps); dn_eq met with 978 ps (1.10 M cells) on the RTL before its three-product multiply and has not finished full-size synthesis since; paths between unit groups not timed | `make synth` |
@@ -201,7 +201,9 @@ table runs in `make ci`, where on a clean clone with 8 jobs it killed 29 rows
 and waived M39, in 361 s of wall time and 1,545 CPU seconds. The inverter
 bank write change then removed the line of M39, so M39 and its waiver left the
 table, and M42 was drawn in its place. Run alone with
-`scripts/mutants_run.py --only M42`, it was killed by `dn_hin/tb_dn_hin`.
+`scripts/mutants_run.py --only M42`, it was killed by `dn_hin/tb_dn_hin`. The
+intake close change in `dn_hin` then removed the line of M41, and M43 was drawn
+in its place. Run alone with `--only M43`, it was killed by `dn_gram/tb_dn_gram`.
 
 | Test | Rows killed |
 |---|---|
@@ -211,7 +213,8 @@ table, and M42 was drawn in its place. Run alone with
 | `dn_eq/tb_dn_eq_serial` | M14, M16, M26 |
 | `dn_rx/tb_dn_rx` | M08, M33 |
 | `dn_filt/tb_filt` | M24 |
-| `dn_hin/tb_dn_hin` | M31, M40, M41, M42 |
+| `dn_hin/tb_dn_hin` | M31, M40, M42 |
+| `dn_gram/tb_dn_gram` | M43 |
 
 M36 survived the dn_cfg benches and `top/commit`, whose AXI4-Lite master holds
 the last address after a handshake. `top/axil_scramble` runs the commit test
@@ -238,10 +241,10 @@ cycle and no samples. The estimate is the `ESTIMATE` register, which
 | Full | 16 allocations, 1 to 8 layers, 2-PRB | 144 | 6,834 | 6,903 | 1.010 |
 | Full | 16 allocations, 8 and 1 layers in turn, 1-PRB | 273 | 10,929 | 10,946 | 1.002 |
 | Full | 1 and 8 layers, 2-PRB | 137 | 6,070 | 6,091 | 1.003 |
-| Layout | 1 allocation, 2 layers, 2-PRB | 13 | 442 | 457 | 1.034 |
-| Layout | 16 allocations, 1 and 2 layers, 1-PRB | 25 | 599 | 625 | 1.043 |
-| Layout | 1 allocation, 4 layers, 1-PRB | 25 | 1,031 | 1,032 | 1.001 |
-| Layout | 16 allocations, 1 to 4 layers, 1-PRB | 25 | 842 | 844 | 1.002 |
+| Layout | 1 allocation, 2 layers, 2-PRB | 13 | 3,141 | 3,148 | 1.002 |
+| Layout | 16 allocations, 1 and 2 layers, 1-PRB | 25 | 5,227 | 5,240 | 1.002 |
+| Layout | 1 allocation, 4 layers, 1-PRB | 25 | 6,827 | 6,828 | 1.000 |
+| Layout | 16 allocations, 1 to 4 layers, 1-PRB | 25 | 4,976 | 4,978 | 1.000 |
 
 The figures come from `make test-top ONLY='top/estimate/*'`, and every table
 is within the target. The estimate has no margin, so a table is within 0.2%
@@ -257,8 +260,9 @@ size and 10 at the full size, from fixed seeds. Every third table is a slot of
 one to three granules in one or more allocations, and the others are tables of
 1 to 16 allocations with random layer counts, granularities, antenna masks and
 uncovered PRBs. The test prints the measured cycles, the estimate and the ratio
-of every table, then the lowest and highest ratio. At the layout size the slots
-of one to three granules are 1.003 to 1.018 times their measured cycles. At the
+of every table, then the lowest and highest ratio. At the narrow layout size
+the ratios are 0.999 to 1.031, and two tables are one cycle below their
+measured cycles (`top/estimate_sweep/layout`). At the
 full size the slots of one and two granules are 1.086 to 1.100 times, because
 of the filter latency (`estimate/full-short`).
 
