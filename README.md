@@ -46,7 +46,7 @@ layers at the full size and 1 to 4 layers at the layout size.
 | Truncated REs (a sample `tlast` before the last beat of an RE) | Works: output zeroed with `EST_MISSING` and `tlast`, counted with counter 5, checked against the C model by `top/truncate` at 24 and 32 antennas |
 | Cycle estimate, over-budget rejection (code 5) and `ESTIMATE` register | Works against the specification's recurrence and is within the 5% target on every table of `top/estimate`. The upper bound is not proved (listed) |
 | Datapath abort, counters 16 to 19, interrupt 8 | Works, checked against the C model by the top-level abort and interrupt tests at both sizes |
-| Synthesis | Every unit at full size (dn_eq on its earlier RTL) and the whole design at layout size, all within 3.0 ns before placement, see `syn/README.rst` |
+| Synthesis | Every unit at full size, all within 3.0 ns before placement, on RTL that has changed since for dn_eq, dn_inv, dn_filt, dn_rx, dn_hin and dn_seq. At the narrow layout size dn_eq, dn_gram, dn_filt and dn_inv one unit at a time, all within 3.0 ns, see `syn/README.rst` |
 | Mutants | 30 rows in `make ci`, none waived, see Mutants below |
 | Coverage | `make coverage` is built but not yet in `make ci`, and it fails on the runs made so far (listed in `dv/known_issues.txt`) |
 | Layout and netlist simulation | `make pnr PNR_UNIT=...`, `make gate-x` and `make gate-sim` exist. `dn_slot` and `dn_out` are laid out and pass, `dn_wbank` stopped in clock tree synthesis, the other units have no layout, and the netlist checks have not run on the synthesized design (listed in `dv/known_issues.txt`) |
