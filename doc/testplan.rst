@@ -41,7 +41,10 @@ Exclusions
 ``rtl/FILE.sv:LINE`` or ``rtl/FILE.sv:FIRST-LAST`` and followed by the reason.
 Every point on those lines is left out of both figures. Only code that cannot
 be reached in any legal use of the block, or that is deliberately left
-untested, is excluded. The file holds no exclusion yet.
+untested, is excluded. The file holds one exclusion, lines 45 to 166 of
+``rtl/dn_seq_est.sv``. These are the cost-table functions, which run only at
+elaboration to build the constants of the cycle estimate, so no simulation can
+reach them.
 
 Cover points
 ------------
