@@ -26,7 +26,7 @@ module dn_out
   // Flags that zero an RE
   localparam logic [FLAG_W-1:0] ZERO_FLAGS = FLAG_W'((1 << FLAG_EST_MISSING)
       | (1 << FLAG_EPOCH_MISMATCH) | (1 << FLAG_LATE) | (1 << FLAG_UNKNOWN_SLOT)
-      | (1 << FLAG_ABORTED));
+      | (1 << FLAG_ABORTED) | (1 << FLAG_TRUNCATED));
 
   // Hold beats in the output and skid registers
   logic out_valid_q;
@@ -150,6 +150,7 @@ module dn_out
     inc[CTR_RE_ABORTED] = CTR_INC_W'(out_fire && out_user.flags[FLAG_ABORTED]);
     inc[CTR_GRAN_ABORTED] = CTR_INC_W'(stat_bus.ev_gran_aborted);
     inc[CTR_ABORT_DONE] = CTR_INC_W'(abort_done);
+    inc[CTR_RE_TRUNCATED] = CTR_INC_W'(out_fire && out_user.flags[FLAG_TRUNCATED]);
   end
 
   // Register the increments first, so an event in the cycle of a clear is counted after it

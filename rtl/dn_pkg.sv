@@ -112,6 +112,7 @@ package dn_pkg;
   localparam int FLAG_LATE = 3;
   localparam int FLAG_UNKNOWN_SLOT = 4;
   localparam int FLAG_ABORTED = 5;
+  localparam int FLAG_TRUNCATED = 6;
 
   // Interrupt status bits
   localparam int IRQ_W = 9;
@@ -146,7 +147,8 @@ package dn_pkg;
   localparam int CTR_RE_ABORTED = 17;
   localparam int CTR_GRAN_ABORTED = 18;
   localparam int CTR_ABORT_DONE = 19;
-  localparam int NCTR = 20;
+  localparam int CTR_RE_TRUNCATED = 20;
+  localparam int NCTR = 21;
   localparam int CTR_W = 32;
   localparam int CTR_INC_W = GIDX_W + 1;
 

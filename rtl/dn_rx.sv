@@ -382,7 +382,7 @@ module dn_rx
     t3_tag.sym = t3_user.sym;
     t3_tag.alloc_last = t3_sym_last;
     t3_tag.gen = t3_gen;
-    t3_tag.flags[FLAG_EST_MISSING] = t3_partial;
+    t3_tag.flags[FLAG_TRUNCATED] = t3_partial;
     if (!t3_known) begin
       t3_tag.flags[FLAG_UNKNOWN_SLOT] = 1'b1;
     end else begin
@@ -562,7 +562,7 @@ module dn_rx
   // Read the head RE from the output register of its bank
   assign {head_tag, head_data} = bank_rdata[head_bank_q];
   assign head_zeroed = head_tag.flags[FLAG_UNKNOWN_SLOT] || head_tag.flags[FLAG_EPOCH_MISMATCH]
-      || head_tag.flags[FLAG_EST_MISSING];
+      || head_tag.flags[FLAG_TRUNCATED];
 
   // A known RE tagged before the latest abort, or tagged with an aborted slot, leaves at once
   assign head_old = (head_tag.gen != abort_bus.gen);

@@ -27,7 +27,7 @@
 #define DN_MMSE_SH_DESC_BASE      0x100u
 #define DN_MMSE_ACT_DESC_BASE     0x200u
 
-#define DN_MMSE_NCTR              20u
+#define DN_MMSE_NCTR              21u
 #define DN_MMSE_NALLOC            16u
 
 /* Counter i, descriptor a word w */
@@ -124,6 +124,16 @@
 #define DN_MMSE_CTR_RE_ABORTED         17u
 #define DN_MMSE_CTR_GRAN_ABORTED       18u
 #define DN_MMSE_CTR_ABORT_DONE         19u
+#define DN_MMSE_CTR_RE_TRUNCATED       20u
+
+/* Flag bits of the output tuser flags field */
+#define DN_MMSE_FLAG_NEAR_SINGULAR     0u
+#define DN_MMSE_FLAG_EST_MISSING       1u
+#define DN_MMSE_FLAG_EPOCH_MISMATCH    2u
+#define DN_MMSE_FLAG_LATE              3u
+#define DN_MMSE_FLAG_UNKNOWN_SLOT      4u
+#define DN_MMSE_FLAG_ABORTED           5u
+#define DN_MMSE_FLAG_TRUNCATED         6u
 
 /* Global shadow and active fields */
 #define DN_MMSE_NRB_MASK               0x000001FFu

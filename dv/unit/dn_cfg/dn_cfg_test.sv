@@ -281,7 +281,13 @@ module dn_cfg_test
       "DN_MMSE_COMMIT_STATUS_INDEX_SHIFT",
       "DN_MMSE_COMMIT_STATUS_VALID",
       "DN_MMSE_SLOT_STATUS_SLOT_SHIFT",
-      "DN_MMSE_SLOT_STATUS_SEEN"
+      "DN_MMSE_SLOT_STATUS_SEEN",
+      "DN_MMSE_NCTR",
+      "DN_MMSE_CTR(20)",
+      "DN_MMSE_CTR_RE_MISSING",
+      "DN_MMSE_CTR_RE_TRUNCATED",
+      "DN_MMSE_FLAG_EST_MISSING",
+      "DN_MMSE_FLAG_TRUNCATED"
   };
   localparam int REJECTION_CASES = 18;
   int commit_probe_offset[$] = '{1, 20, VAL_CYCLES - 1, VAL_CYCLES, VAL_CYCLES + 5};
@@ -349,7 +355,13 @@ module dn_cfg_test
       8,
       32'h0001_0000,
       8,
-      32'h0001_0000
+      32'h0001_0000,
+      NCTR,
+      int'(REG_CTR_BASE) + 4 * 20,
+      CTR_RE_MISSING,
+      CTR_RE_TRUNCATED,
+      FLAG_EST_MISSING,
+      FLAG_TRUNCATED
   };
 
   // Slot strobes, scheduled by cycle
@@ -1020,6 +1032,11 @@ module dn_cfg_test
       write_expect(unaligned_addr[k], 32'hFFFF_FFFF, AXI_SLVERR, "unaligned write");
     end
     check(unmapped == 1024 - 11 - 8 - NCTR - 128, $sformatf("unmapped word count %0d", unmapped));
+
+    // Read the truncated-RE counter, the last one, at its fixed address
+    read_expect(AXIL_ADDR_W'(12'h0D0), ctr_value[20], "CTR[20] at 0x0D0");
+    axi_read(AXIL_ADDR_W'(12'h0D4), data, resp);
+    check(resp == AXI_SLVERR && data == 0, "no counter at 0x0D4");
     check(bad_read == 0, $sformatf("%0d reads with the wrong response", bad_read));
     check(bad_write == 0, $sformatf("%0d unmapped writes accepted", bad_write));
     check(cfg_bus.active == table_reset() && commit_bus.shadow == table_reset(),

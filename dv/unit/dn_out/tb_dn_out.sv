@@ -10,7 +10,7 @@ module tb_dn_out;
   localparam longint CTR_MAX = 64'hFFFF_FFFF;
   localparam logic [FLAG_W-1:0] ZERO_FLAGS = FLAG_W'((1 << FLAG_EST_MISSING)
       | (1 << FLAG_EPOCH_MISMATCH) | (1 << FLAG_LATE) | (1 << FLAG_UNKNOWN_SLOT)
-      | (1 << FLAG_ABORTED));
+      | (1 << FLAG_ABORTED) | (1 << FLAG_TRUNCATED));
 
   logic clk;
   logic rst_n;
@@ -111,6 +111,7 @@ module tb_dn_out;
     if ($urandom_range(4) == 0) user.flags[FLAG_EST_MISSING] = 1'b1;
     if ($urandom_range(4) == 0) user.flags[FLAG_NEAR_SINGULAR] = 1'b1;
     if ($urandom_range(9) == 0) user.flags[FLAG_ABORTED] = 1'b1;
+    if ($urandom_range(6) == 0) user.flags[FLAG_TRUNCATED] = 1'b1;
     beat.user = OUT_TUSER_W'(user);
     beat.last = 1'($urandom_range(1));
     return beat;
@@ -171,6 +172,7 @@ module tb_dn_out;
   logic [IRQ_W-1:0] enable_now;
   bit irq_hist_ok;
   bit model_ok;
+  int truncated_out;
 
   // Drive random events, clears and enables
   initial begin
@@ -321,6 +323,8 @@ module tb_dn_out;
         inc[CTR_RE_EQUALIZED] = longint'(fire && ((user.flags & ZERO_FLAGS) == 0));
         inc[CTR_RE_ABORTED] = longint'(fire && user.flags[FLAG_ABORTED]);
         inc[CTR_GRAN_ABORTED] = longint'(stat_bus.ev_gran_aborted);
+        inc[CTR_RE_TRUNCATED] = longint'(fire && user.flags[FLAG_TRUNCATED]);
+        if (fire && user.flags[FLAG_TRUNCATED]) truncated_out++;
 
         // The abort is done once the beats held here and those reported by the equalizer
         // when the symbol buffer ran out of old REs have all left
@@ -401,7 +405,12 @@ module tb_dn_out;
     ready_pct = 0;
     event_pct = 0;
     clear_pct = 0;
+    truncated_out = 0;
     $urandom(32'd777);
+
+    // Check the flag bit and counter index of truncated REs
+    check(FLAG_TRUNCATED == 6 && CTR_RE_TRUNCATED == 20 && NCTR == 21,
+          "TRUNCATED is flag 6 and counter 20 of 21");
     repeat (4) @(posedge clk);
     check(!m_tvalid && !irq && !eqo_bus.ready, "quiet in reset");
     rst_n = 1'b1;
@@ -506,6 +515,8 @@ module tb_dn_out;
     quiesce();
 
     $display("%0d beats in, %0d beats out", beats_in, beats_out);
+    $display("%0d truncated REs out", truncated_out);
+    check(truncated_out > 100, "truncated REs reach the output");
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_dn_out failed");
     $finish;

@@ -317,7 +317,7 @@ module dn_rx_bench
       re.epoch = ctx_epoch;
       re.sym = sym;
       re.flags = '0;
-      re.flags[FLAG_EST_MISSING] = trunc;
+      re.flags[FLAG_TRUNCATED] = trunc;
       re.late = late && !trunc;
       re.alloc = '0;
       re.gidx = '0;
@@ -497,7 +497,7 @@ module dn_rx_bench
             got.late = re_bus.flags[FLAG_LATE];
             if (expect_bank_check && !re_bus.flags[FLAG_LATE]
                 && !re_bus.flags[FLAG_UNKNOWN_SLOT] && !re_bus.flags[FLAG_EPOCH_MISMATCH]
-                && !re_bus.flags[FLAG_ABORTED] && !re_bus.flags[FLAG_EST_MISSING]) begin
+                && !re_bus.flags[FLAG_ABORTED] && !re_bus.flags[FLAG_TRUNCATED]) begin
               if (bank_for(re_bus.slot, re_bus.epoch) != int'(re_bus.bank))
                 check(0, "RE released with the wrong bank index");
             end
@@ -743,7 +743,7 @@ module dn_rx_bench
     @(negedge clk);
     cfg_bus.intake_lead = 16'd300;
 
-    // Truncated REs leave zeroed with EST_MISSING and the TLAST of their allocation, in
+    // Truncated REs leave zeroed with TRUNCATED and the TLAST of their allocation, in
     // covered and uncovered PRBs, as a symbol's first RE, with an unknown slot or a
     // differing source epoch, and behind a late symbol without LATE
     if (BEATS > 1) begin
