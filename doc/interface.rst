@@ -153,10 +153,10 @@ truncated RE is tagged like a whole RE, from its slot tag, the PRB and
 subcarrier it would have had, and its source epoch. In a PRB that no enabled
 allocation covers it is consumed and counted as uncovered. Otherwise it is
 output in arrival order without waiting for weights, zeroed and flagged
-``EST_MISSING``, besides ``UNKNOWN_SLOT`` or ``EPOCH_MISMATCH`` where these
-apply. It never carries ``LATE``. Because it carries ``tlast``, it is the last
-RE of its allocation in that symbol and its output beat has ``tlast`` high.
-Counter 5 counts it with the other REs flagged ``EST_MISSING``.
+``TRUNCATED``, besides ``UNKNOWN_SLOT`` or ``EPOCH_MISMATCH`` where these
+apply. It never carries ``LATE`` or ``EST_MISSING``. Because it carries
+``tlast``, it is the last RE of its allocation in that symbol and its output
+beat has ``tlast`` high. Counter 20 counts it.
 
 Estimates
 ~~~~~~~~~
@@ -228,7 +228,7 @@ in the order their samples arrived.
      - The granule's determinant or gain floor was applied. The RE is equalized.
    * - 1
      - ``EST_MISSING``
-     - The granule's estimate is missing or was dropped, or a sample ``tlast`` truncated the RE. The RE is zeroed.
+     - The granule's estimate is missing or was dropped. The RE is zeroed.
    * - 2
      - ``EPOCH_MISMATCH``
      - The sample's source epoch, or the bank's epoch, differs from the RE's slot epoch. The RE is zeroed.
@@ -241,6 +241,9 @@ in the order their samples arrived.
    * - 5
      - ``ABORTED``
      - The RE belongs to a slot that a datapath abort ended. The RE is zeroed.
+   * - 6
+     - ``TRUNCATED``
+     - A sample ``tlast`` truncated the RE. The RE is zeroed.
 
 A zeroed RE has all data and every SINR field at zero. A flag is set only on
 the REs it applies to.
@@ -353,10 +356,10 @@ same cycle as the previous response handshake.
      - as above
      - Active copy of the four registers above, in the same order
    * - 0x080 + 4i
-     - ``CTR[i]``, i = 0 to 19
+     - ``CTR[i]``, i = 0 to 20
      - RO
      - 0
-     - Counter ``i``
+     - Counter ``i``, the last one (counter 20) at 0x0D0
    * - 0x100 + 16a + 4w
      - ``SH_DESC[a]``, a = 0 to 15
      - RW, shadow
@@ -431,6 +434,8 @@ clear. An RE with several flags increments each matching counter.
      - Estimate granules of an aborted slot consumed and dropped
    * - 19
      - Aborts completed
+   * - 20
+     - REs output with ``TRUNCATED``
 
 .. list-table:: Interrupts
    :header-rows: 1
