@@ -11,7 +11,7 @@
 
 // Package constants
 #define NALLOC 16
-#define NCTR 20
+#define NCTR 21
 #define NRB_LIMIT 273
 #define LIST_LIMIT 512
 #define VAL_CYCLES 320
@@ -72,6 +72,7 @@
 #define FLAG_LATE 0x08
 #define FLAG_UNKNOWN_SLOT 0x10
 #define FLAG_ABORTED 0x20
+#define FLAG_TRUNCATED 0x40
 
 // Interrupt bits
 #define IRQ_COMMIT_APPLIED 0
@@ -108,6 +109,7 @@
 #define CTR_RE_ABORTED 17
 #define CTR_GRAN_ABORTED 18
 #define CTR_ABORT_DONE 19
+#define CTR_RE_TRUNCATED 20
 
 #define NEVER (1LL << 62)
 #define SLOT_RING 8
@@ -1456,7 +1458,7 @@ static void queue_push(const re_t *re) {
 }
 
 // A truncated RE is one whose sample tlast came before its last beat. It ends its symbol, waits
-// for no weights and leaves zeroed with EST_MISSING as the last RE of its allocation.
+// for no weights and leaves zeroed with TRUNCATED as the last RE of its allocation.
 static void re_done(long long cycle, int tlast, int truncated) {
   int slot_tag = m.smp_tuser & 0xFF;
   int sym = (m.smp_tuser >> 8) & 0xF;
@@ -1633,14 +1635,14 @@ static void normal_outcome(const re_t *re, slot_rec_t *rec, long long cycle, out
   int state;
 
   if (re->kind == RE_MISMATCH) {
-    outcome_zero(o, re, FLAG_EPOCH_MISMATCH | (re->truncated ? FLAG_EST_MISSING : 0));
-    o->counters = 1u << CTR_RE_EPOCH | (re->truncated ? 1u << CTR_RE_MISSING : 0);
+    outcome_zero(o, re, FLAG_EPOCH_MISMATCH | (re->truncated ? FLAG_TRUNCATED : 0));
+    o->counters = 1u << CTR_RE_EPOCH | (re->truncated ? 1u << CTR_RE_TRUNCATED : 0);
     o->irqs = 1u << IRQ_EPOCH_MISMATCH;
     return;
   }
   if (re->kind == RE_TRUNCATED) {
-    outcome_zero(o, re, FLAG_EST_MISSING);
-    o->counters = 1u << CTR_RE_MISSING;
+    outcome_zero(o, re, FLAG_TRUNCATED);
+    o->counters = 1u << CTR_RE_TRUNCATED;
     return;
   }
 
@@ -1749,9 +1751,9 @@ int dn_m_out_next(long long cycle, int *tdata, int *tlast, int *tuser, int *tuse
     outcome.kind = DN_M_OUT_EXACT;
     outcome.tlast = -1;
     outcome.tlast = re.tlast;
-    outcome.counters = 1u << CTR_RE_UNKNOWN | (re.truncated ? 1u << CTR_RE_MISSING : 0);
+    outcome.counters = 1u << CTR_RE_UNKNOWN | (re.truncated ? 1u << CTR_RE_TRUNCATED : 0);
     outcome.irqs = 1u << IRQ_UNKNOWN_SLOT;
-    pack_user(outcome.tuser, no_sinr, 0, FLAG_UNKNOWN_SLOT | (re.truncated ? FLAG_EST_MISSING : 0),
+    pack_user(outcome.tuser, no_sinr, 0, FLAG_UNKNOWN_SLOT | (re.truncated ? FLAG_TRUNCATED : 0),
               0, re.sym, re.slot_tag, 0);
     for (int i = 0; i < 4; i++) {
       outcome.tuser_known[i] = -1;

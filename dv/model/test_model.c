@@ -745,7 +745,7 @@ static void test_truncate(void) {
   // A symbol that ends in the first beat of its first RE, in allocation 0
   now = 300 + VAL;
   send_re_beats(0, 1, 1, 5 | 3 << 8 | 1 << 12);
-  expect_truncated("first RE", 0x02, 0, 1, 3, 5, 1);
+  expect_truncated("first RE", 0x40, 0, 1, 3, 5, 1);
 
   // Another epoch up to PRB 2, then a truncated RE in PRB 2, which no allocation covers
   for (int re = 0; re < 30; re++) {
@@ -766,20 +766,24 @@ static void test_truncate(void) {
   for (int re = 0; re < 24; re++) {
     dn_m_out_next(now++, tdata, &tlast, tuser, known);
   }
-  expect_truncated("other epoch", 0x06, 1, 2, 5, 5, 1);
+  expect_truncated("other epoch", 0x44, 1, 2, 5, 5, 1);
 
   // A truncated RE of an unknown slot
   send_re_beats(0, 1, 1, 9 | 6 << 8 | 1 << 12);
-  expect_truncated("unknown slot", 0x12, 0, 0, 6, 9, 0);
+  expect_truncated("unknown slot", 0x50, 0, 0, 6, 9, 0);
 
   // Counters
   dn_m_settle(now);
   check("truncated RE out", dn_m_counter(0, &value), 1 + 24 + 25 + 1);
-  check("truncated missing", dn_m_counter(5, &value), 3);
+  check("truncated not missing", dn_m_counter(5, &value), 0);
+  check("truncated counted", dn_m_counter(20, &value), 3);
   check("truncated epoch", dn_m_counter(3, &value), 24 + 25);
   check("truncated uncovered", dn_m_counter(1, &value), 7 + 24);
   check("truncated unknown", dn_m_counter(4, &value), 1);
   check("truncated late", dn_m_counter(2, &value), 0);
+  check("counter 20 read", reg_read(0x0D0, &value), 3);
+  check("counter 20 decided", value, -1);
+  check("past counter 20", dn_m_axil_read(now, 0x0D4, &value, tuser), 2);
   check("truncated model errors", dn_m_errors(), 0);
 }
 
