@@ -61,6 +61,12 @@ package tb_pkg;
     output real out[16]
   );
 
+  // Truncated RE flag and counter of the interface. They are named apart from dn_pkg, which
+  // tb_top imports as well, so that a dn_pkg that defines its own names still elaborates.
+  localparam int TB_FLAG_TRUNCATED = 6;
+  localparam int TB_CTR_RE_TRUNCATED = 20;
+  localparam int TB_NCTR = 21;
+
   // Transaction model
   localparam int DN_M_EARLY = 1;
   localparam int DN_M_ERROR = 2;

@@ -8,7 +8,7 @@ class tb_scoreboard;
   tb_re_item expected[$];
 
   // Expected counter values, and the part of counter 9 still open
-  longint ctr[NCTR];
+  longint ctr[TB_NCTR];
 
   // Intake lead register as last written
   int intake_lead;
@@ -397,9 +397,10 @@ class tb_scoreboard;
       ctr[CTR_RE_OUT]++;
       ctr[CTR_RE_UNKNOWN]++;
       if (item.truncated) begin
-        want_flags[FLAG_EST_MISSING] = 1'b1;
-        ctr[CTR_RE_MISSING]++;
+        want_flags[TB_FLAG_TRUNCATED] = 1'b1;
+        ctr[TB_CTR_RE_TRUNCATED]++;
         truncated_out++;
+        check_truncated_flags(got, where);
         state.check(last, $sformatf("%s: truncated RE of an unknown slot without tlast", where));
       end
       state.check(data == '0 && got.sinr == '0 && got.flags == want_flags,
@@ -424,12 +425,13 @@ class tb_scoreboard;
     if (item.aborted && check_aborted(item, data, got, last, grace, where)) return;
     ctr[CTR_RE_OUT]++;
 
-    // A truncated RE is zeroed with EST_MISSING, keeps EPOCH_MISMATCH and ends its allocation
+    // Zero a truncated RE with TRUNCATED, keeping EPOCH_MISMATCH and its tlast
     if (item.truncated) begin
       reason = -1;
       truncated_out++;
-      want.flags[FLAG_EST_MISSING] = 1'b1;
-      ctr[CTR_RE_MISSING]++;
+      check_truncated_flags(got, where);
+      want.flags[TB_FLAG_TRUNCATED] = 1'b1;
+      ctr[TB_CTR_RE_TRUNCATED]++;
       if (item.src_epoch != item.rec.epoch) begin
         want.flags[FLAG_EPOCH_MISMATCH] = 1'b1;
         ctr[CTR_RE_EPOCH]++;
@@ -495,6 +497,14 @@ class tb_scoreboard;
                 want_data
                 ));
     state.check(last == want_last, $sformatf("%s: tlast %0d, expected %0d", where, last, want_last
+                ));
+  endfunction
+
+  function void check_truncated_flags(dn_out_user_t got, string where);
+    state.check(got.flags[TB_FLAG_TRUNCATED] && !got.flags[FLAG_EST_MISSING], $sformatf(
+                "%s: truncated RE with flags 0x%02h, expected TRUNCATED without EST_MISSING",
+                where,
+                got.flags
                 ));
   endfunction
 
