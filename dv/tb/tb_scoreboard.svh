@@ -40,6 +40,7 @@ class tb_scoreboard;
   real ref_power[NALLOC];
   real sinr_err_max_db[NALLOC];
   int sinr_compared[NALLOC];
+  int res_compared[NALLOC];
 
   function new(tb_run_state state, int nant, int nlayer);
     this.state  = state;
@@ -608,12 +609,13 @@ class tb_scoreboard;
     real scale = 2.0 ** item.rec.cfg.out_shift;
     int a = item.alloc;
     dn_d_equalize(nant, layers, res.dw, item.re.y, dout);
+    res_compared[a]++;
     for (int l = 0; l < layers; l++) begin
       real re_err = $itor($signed(data[32*l+:16])) / scale - dout[2*l];
       real im_err = $itor($signed(data[32*l+16+:16])) / scale - dout[2*l+1];
       err_power[a] += re_err * re_err + im_err * im_err;
       ref_power[a] += dout[2*l] * dout[2*l] + dout[2*l+1] * dout[2*l+1];
-      if (res.dsinr[l] > 0.0 && res.dsinr[l] <= 1000.0) begin
+      if (sinr_has_target(res.dsinr[l])) begin
         real got_db = 10.0 * $log10(sinr_value(got.sinr[l]));
         real want_db = 10.0 * $log10(res.dsinr[l]);
         real diff = (got_db > want_db) ? got_db - want_db : want_db - got_db;
@@ -621,6 +623,11 @@ class tb_scoreboard;
         sinr_compared[a]++;
       end
     end
+  endfunction
+
+  // SINR up to 30 dB has an accuracy target
+  static function bit sinr_has_target(real sinr);
+    return sinr > 0.0 && sinr <= 1000.0;
   endfunction
 
   // Take the mantissa into an int first, because Verilator 5.052 widens code[10:0] to the whole

@@ -9,6 +9,8 @@ class tb_test_accuracy extends tb_test;
   real err_db[$];
   real sinr_err_db[$];
   int sinr_count[$];
+  int re_count[$];
+  int sinr_expected[$];
 
   function new(tb_env env, string name);
     super.new(env, name);
@@ -75,6 +77,7 @@ class tb_test_accuracy extends tb_test;
       env.sb.ref_power[i] = 0.0;
       env.sb.sinr_err_max_db[i] = 0.0;
       env.sb.sinr_compared[i] = 0;
+      env.sb.res_compared[i] = 0;
     end
 
     env.configure(cfg);
@@ -113,8 +116,26 @@ class tb_test_accuracy extends tb_test;
       err_db.push_back(10.0 * $log10(env.sb.err_power[i] / env.sb.ref_power[i]));
       sinr_err_db.push_back(env.sb.sinr_err_max_db[i]);
       sinr_count.push_back(env.sb.sinr_compared[i]);
+      re_count.push_back(env.sb.res_compared[i]);
     end
   endtask
+
+  // Count the layer SINR values of a set that the double-precision detector puts at or below
+  // 30 dB, the range of the SINR target, over every granule
+  function int sinr_in_target(tb_channel_set set);
+    int count = 0;
+    foreach (set.h[g]) begin
+      int h[512];
+      real w[512];
+      real beta[8];
+      real sinr[8];
+      foreach (h[e]) h[e] = set.h[g][e];
+      void'(dn_d_granule(env.nant, env.nlayer, set.layers, set.ant_mask, set.noise_var, h, w, beta,
+                         sinr));
+      for (int l = 0; l < set.layers; l++) if (tb_scoreboard::sinr_has_target(sinr[l])) count++;
+    end
+    return count;
+  endfunction
 
   virtual task run();
     int next = 0;
@@ -126,6 +147,7 @@ class tb_test_accuracy extends tb_test;
       env.state.check(set.load(env.nlayer), {"cannot read channel set ", set.path});
       env.state.check(set.nant == env.nant, {"channel set for another antenna count: ", names[i]});
       sets.push_back(set);
+      sinr_expected.push_back(SC_PER_PRB * sinr_in_target(set));
     end
 
     // Check the SINR decoder on known codes
@@ -139,15 +161,28 @@ class tb_test_accuracy extends tb_test;
     env.check_counters();
 
     // Report and judge the figures
-    $display(
-        "set                          layers  cond dB  SNR dB  error dB  SINR error dB  compared");
+    $display({"set                          layers  cond dB  SNR dB  error dB  SINR error dB",
+              "  REs  SINR values"});
     foreach (names[i]) begin
-      $display("%-28s %6d %8d %7d %9.1f %14.3f  %0d", names[i], sets[i].layers, sets[i].cond_db,
-               sets[i].snr_db, err_db[i], sinr_err_db[i], sinr_count[i]);
+      $display("%-28s %6d %8d %7d %9.1f %14.3f %5d  %0d of %0d", names[i], sets[i].layers,
+               sets[i].cond_db, sets[i].snr_db, err_db[i], sinr_err_db[i], re_count[i],
+               sinr_count[i], sinr_expected[i]);
     end
 
-    // A set whose layers all lie above 30 dB has no SINR in range, so the count is judged
-    // over the whole run.
+    // Every RE of a set is equalized and compared. The SINR target holds only up to 30 dB, so a
+    // set compares exactly the layer SINR values that the double-precision detector puts there,
+    // none when all of them lie above it.
+    foreach (names[i]) begin
+      env.state.check(re_count[i] == SC_PER_PRB * sets[i].granules, $sformatf(
+                      "%s: %0d REs compared, expected %0d", names[i], re_count[i],
+                      SC_PER_PRB * sets[i].granules));
+      env.state.check(sinr_count[i] == sinr_expected[i], $sformatf(
+                      "%s: %0d SINR values compared, expected %0d", names[i], sinr_count[i],
+                      sinr_expected[i]));
+      if (sinr_expected[i] == 0) begin
+        $display("%s: every layer SINR above 30 dB, SINR not compared", names[i]);
+      end
+    end
     env.state.check(sinr_count.sum() > 0, "no SINR at or below 30 dB compared in any set");
     foreach (names[i]) begin
       if (sets[i].snr_db == 30) begin
