@@ -1,8 +1,11 @@
-// Commits placed at the boundary and just before it
+// Commits placed at the boundary and just before or after it
 
 class tb_test_commit extends tb_test;
+  bit after_boundary;
+
   function new(tb_env env, string name);
     super.new(env, name);
+    after_boundary = $test$plusargs("commit_after_boundary");
   endfunction
 
   function tb_slot_cfg cfg_a();
@@ -44,6 +47,8 @@ class tb_test_commit extends tb_test;
     tb_slot_cfg next;
     int expected_epoch;
 
+    // An offset of -1 lands the commit in the cycle after the boundary
+    if (after_boundary) offsets = '{-1, 0, -1, 1};
     setup();
     env.configure(a);
     env.strobe.start(first_slot, 20);
@@ -76,6 +81,13 @@ class tb_test_commit extends tb_test;
           join_none
           if (env.commit_pending) begin
             env.wait_boundary();
+            env.state.check(!env.commit_pending && env.epoch == (expected_epoch + 1) % 16,
+                            $sformatf(
+                            "commit of cycle %0d not applied at the boundary after %0d, epoch %0d",
+                            boundary - offsets[i],
+                            boundary,
+                            env.epoch
+                            ));
             fork
               run_slot(env.active_cfg, 0, 1);
             join_none
