@@ -784,6 +784,17 @@ static void test_truncate(void) {
   check("counter 20 read", reg_read(0x0D0, &value), 3);
   check("counter 20 decided", value, -1);
   check("past counter 20", dn_m_axil_read(now, 0x0D4, &value, tuser), 2);
+
+  // An aborted truncated RE carries ABORTED alone
+  check("truncate abort", reg_write(0x02C, 1), 0);
+  now += 10;
+  send_re_beats(0, 1, 1, 5 | 7 << 8 | 1 << 12);
+  expect_truncated("aborted", 0x20, 0, 1, 7, 5, 1);
+  now += 10;
+  dn_m_settle(now);
+  check("aborted truncated", dn_m_counter(17, &value), 1);
+  check("aborted truncated not counted", dn_m_counter(20, &value), 3);
+  check("aborted truncated not missing", dn_m_counter(5, &value), 0);
   check("truncated model errors", dn_m_errors(), 0);
 }
 
