@@ -161,8 +161,8 @@ class tb_test_accuracy extends tb_test;
     env.check_counters();
 
     // Report and judge the figures
-    $display({"set                          layers  cond dB  SNR dB  error dB  SINR error dB",
-              "  REs  SINR values"});
+    $display("%-28s %6s %8s %7s %9s %14s %5s  %s", "set", "layers", "cond dB", "SNR dB",
+             "error dB", "SINR error dB", "REs", "SINR values");
     foreach (names[i]) begin
       $display("%-28s %6d %8d %7d %9.1f %14.3f %5d  %0d of %0d", names[i], sets[i].layers,
                sets[i].cond_db, sets[i].snr_db, err_db[i], sinr_err_db[i], re_count[i],
@@ -180,7 +180,8 @@ class tb_test_accuracy extends tb_test;
                       "%s: %0d SINR values compared, expected %0d", names[i], sinr_count[i],
                       sinr_expected[i]));
       if (sinr_expected[i] == 0) begin
-        $display("%s: every layer SINR above 30 dB, SINR not compared", names[i]);
+        $display("%s: every layer SINR above 30 dB, no SINR target against double precision",
+                 names[i]);
       end
     end
     env.state.check(sinr_count.sum() > 0, "no SINR at or below 30 dB compared in any set");

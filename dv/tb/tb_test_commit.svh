@@ -67,8 +67,9 @@ class tb_test_commit extends tb_test;
           longint boundary = env.strobe.next_boundary();
           next = (i % 2 == 0) ? b : a;
           expected_epoch = (offsets[i] >= VAL_CYCLES) ? (env.epoch + 1) % 16 : env.epoch;
-          $display("[%0d] commit %0d cycles before the boundary at %0d", env.state.cycle(),
-                   offsets[i], boundary);
+          $display("[%0d] commit %0d cycles %0s the boundary at %0d", env.state.cycle(),
+                   offsets[i] < 0 ? -offsets[i] : offsets[i], offsets[i] < 0 ? "after" : "before",
+                   boundary);
           commit_at(next, boundary - offsets[i]);
 
           // Check the epoch of the targeted boundary, which a commit written in its own cycle has
