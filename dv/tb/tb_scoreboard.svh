@@ -8,7 +8,7 @@ class tb_scoreboard;
   tb_re_item expected[$];
 
   // Expected counter values, and the part of counter 9 still open
-  longint ctr[NCTR];
+  longint ctr[TB_NCTR];
 
   // Intake lead register as last written
   int intake_lead;
@@ -40,6 +40,7 @@ class tb_scoreboard;
   real ref_power[NALLOC];
   real sinr_err_max_db[NALLOC];
   int sinr_compared[NALLOC];
+  int res_compared[NALLOC];
 
   function new(tb_run_state state, int nant, int nlayer);
     this.state  = state;
@@ -397,9 +398,10 @@ class tb_scoreboard;
       ctr[CTR_RE_OUT]++;
       ctr[CTR_RE_UNKNOWN]++;
       if (item.truncated) begin
-        want_flags[FLAG_EST_MISSING] = 1'b1;
-        ctr[CTR_RE_MISSING]++;
+        want_flags[TB_FLAG_TRUNCATED] = 1'b1;
+        ctr[TB_CTR_RE_TRUNCATED]++;
         truncated_out++;
+        check_truncated_flags(got, where);
         state.check(last, $sformatf("%s: truncated RE of an unknown slot without tlast", where));
       end
       state.check(data == '0 && got.sinr == '0 && got.flags == want_flags,
@@ -424,12 +426,13 @@ class tb_scoreboard;
     if (item.aborted && check_aborted(item, data, got, last, grace, where)) return;
     ctr[CTR_RE_OUT]++;
 
-    // A truncated RE is zeroed with EST_MISSING, keeps EPOCH_MISMATCH and ends its allocation
+    // Zero a truncated RE with TRUNCATED, keeping EPOCH_MISMATCH and its tlast
     if (item.truncated) begin
       reason = -1;
       truncated_out++;
-      want.flags[FLAG_EST_MISSING] = 1'b1;
-      ctr[CTR_RE_MISSING]++;
+      check_truncated_flags(got, where);
+      want.flags[TB_FLAG_TRUNCATED] = 1'b1;
+      ctr[TB_CTR_RE_TRUNCATED]++;
       if (item.src_epoch != item.rec.epoch) begin
         want.flags[FLAG_EPOCH_MISMATCH] = 1'b1;
         ctr[CTR_RE_EPOCH]++;
@@ -495,6 +498,14 @@ class tb_scoreboard;
                 want_data
                 ));
     state.check(last == want_last, $sformatf("%s: tlast %0d, expected %0d", where, last, want_last
+                ));
+  endfunction
+
+  function void check_truncated_flags(dn_out_user_t got, string where);
+    state.check(got.flags[TB_FLAG_TRUNCATED] && !got.flags[FLAG_EST_MISSING], $sformatf(
+                "%s: truncated RE with flags 0x%02h, expected TRUNCATED without EST_MISSING",
+                where,
+                got.flags
                 ));
   endfunction
 
@@ -598,12 +609,13 @@ class tb_scoreboard;
     real scale = 2.0 ** item.rec.cfg.out_shift;
     int a = item.alloc;
     dn_d_equalize(nant, layers, res.dw, item.re.y, dout);
+    res_compared[a]++;
     for (int l = 0; l < layers; l++) begin
       real re_err = $itor($signed(data[32*l+:16])) / scale - dout[2*l];
       real im_err = $itor($signed(data[32*l+16+:16])) / scale - dout[2*l+1];
       err_power[a] += re_err * re_err + im_err * im_err;
       ref_power[a] += dout[2*l] * dout[2*l] + dout[2*l+1] * dout[2*l+1];
-      if (res.dsinr[l] > 0.0 && res.dsinr[l] <= 1000.0) begin
+      if (sinr_has_target(res.dsinr[l])) begin
         real got_db = 10.0 * $log10(sinr_value(got.sinr[l]));
         real want_db = 10.0 * $log10(res.dsinr[l]);
         real diff = (got_db > want_db) ? got_db - want_db : want_db - got_db;
@@ -611,6 +623,11 @@ class tb_scoreboard;
         sinr_compared[a]++;
       end
     end
+  endfunction
+
+  // SINR up to 30 dB has an accuracy target
+  static function bit sinr_has_target(real sinr);
+    return sinr > 0.0 && sinr <= 1000.0;
   endfunction
 
   // Take the mantissa into an int first, because Verilator 5.052 widens code[10:0] to the whole
