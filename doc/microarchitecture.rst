@@ -293,7 +293,7 @@ intake when either entry names its slot. While an intake is open its waiting
 REs can leave only as late, so the first waiting RE stays the oldest one.
 
 A sample ``tlast`` inside an RE stores the RE with zero data and
-``EST_MISSING``, which sends it out like an RE with a differing source epoch.
+``TRUNCATED``, which sends it out like an RE with a differing source epoch.
 
 ``formal/dn_rxbuf`` checks the buffer at one antenna and one PRB (12 REs of one
 beat) with any slot tags, source epochs, bank states and output stalls. Within
