@@ -43,7 +43,7 @@ layers at the full size and 1 to 4 layers at the layout size.
 | Gram matrix, P = 2, 4 and 8 inversion, filter, unbiased weights, SINR (1 to 8 layers) | Works |
 | Weight banks with exclusive handshake and expiry at slot `s + 2` | Works |
 | Symbol buffer, late release, equalizer, output with TUSER, counters, interrupt | Works |
-| Truncated REs (a sample `tlast` before the last beat of an RE) | Output zeroed with `TRUNCATED` (flag 6) and `tlast`, counted with counter 20, checked by `make test-dn_rx` and `make test-dn_out`. `top/truncate` (24 and 32 antennas) compares them with the C model and fails until the model expects the flag |
+| Truncated REs (a sample `tlast` before the last beat of an RE) | Output zeroed with `TRUNCATED` (flag 6) and `tlast`, counted with counter 20, checked by `make test-dn_rx` and `make test-dn_out`. `top/truncate` (24 and 32 antennas) checks the flag, counters 5 and 20 and every output beat against the C model |
 | Cycle estimate, over-budget rejection (code 5) and `ESTIMATE` register | Works against the specification's recurrence and is within the 5% target on every table of `top/estimate`. The upper bound is not proved (listed) |
 | Datapath abort, counters 16 to 19, interrupt 8 | Works, checked against the C model by the top-level abort and interrupt tests at both sizes |
 | Synthesis | Every unit at full size, all within 3.0 ns before placement, on RTL that has changed since for dn_eq, dn_inv, dn_filt, dn_rx, dn_hin and dn_seq. At the narrow layout size dn_eq, dn_gram, dn_filt and dn_inv one unit at a time, all within 3.0 ns, see `syn/README.rst` |
