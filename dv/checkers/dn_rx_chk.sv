@@ -6,8 +6,9 @@ module dn_rx_chk
     parameter int DEPTH = 3276,
     parameter int PTR_W = 12,
     parameter int CNT_W = 12,
-    parameter int TS_W  = 20,
-    parameter int BEATS = 2
+    parameter int TS_W = 20,
+    parameter int BEATS = 2,
+    localparam int BEAT_IDX_W = (BEATS > 1) ? $clog2(BEATS) : 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -17,6 +18,7 @@ module dn_rx_chk
     input logic re_valid,
     input logic re_ready,
     input logic re_last,
+    input logic [BEAT_IDX_W-1:0] re_beat,
     input logic [AXIS_IN_W-1:0] re_data,
     input logic [FLAG_W-1:0] re_flags,
     input logic re_bank,
@@ -32,6 +34,7 @@ module dn_rx_chk
     input logic [PTR_W-1:0] rptr,
     input logic [CNT_W-1:0] ram_count,
     input logic [CNT_W-1:0] held,
+    input logic space,
 
     input logic re_done,
     input logic [3:0] stage_valid,
@@ -45,9 +48,9 @@ module dn_rx_chk
 );
 
   // An RE past its deadline that is the oldest in the block leaves within this many cycles
-  // of the output being ready. formal/dn_rxbuf proves 5 at one beat per RE, and each further
-  // beat adds a cycle. This checker learns the deadline in the third tagging stage, so it may
-  // start counting later than the proof does.
+  // of the output being ready. formal/dn_rxbuf proves it at one and two beats per RE. This
+  // checker learns the deadline in the third tagging stage, so it may start counting later
+  // than the proof does.
   localparam int LEAVE_BOUND = 4 + BEATS;
 
   // Keep the sample input closed in reset
@@ -105,6 +108,50 @@ module dn_rx_chk
   a_held_bound :
   assert property (@(posedge clk) disable iff (!rst_n) held <= CNT_W'(DEPTH))
   else $fatal(1, "dn_rx: more REs held than the buffer holds");
+
+  // Keep the pointers, occupancy and input flow control consistent
+  logic [  PTR_W:0] wptr_sum;
+  logic [PTR_W-1:0] wptr_expect;
+
+  assign wptr_sum = (PTR_W + 1)'(rptr) + (PTR_W + 1)'(ram_count);
+  assign wptr_expect = PTR_W'((wptr_sum >= (PTR_W + 1)'(DEPTH)) ? wptr_sum - (PTR_W + 1)'(DEPTH)
+      : wptr_sum);
+
+  a_ptr_count :
+  assert property (@(posedge clk) disable iff (!rst_n) rptr < PTR_W'(DEPTH) && wptr == wptr_expect)
+  else $fatal(1, "dn_rx: pointers disagree with the occupancy");
+
+  logic [CNT_W:0] stage_count;
+
+  assign stage_count = (CNT_W + 1)'($countones(stage_valid));
+
+  a_held_stages :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (CNT_W + 1)'(held) == stage_count + (CNT_W + 1)'(ram_count))
+  else $fatal(1, "dn_rx: held count disagrees with the tagging stages and the RAM");
+
+  a_space :
+  assert property (@(posedge clk) disable iff (!rst_n) space == (held < CNT_W'(DEPTH)))
+  else $fatal(1, "dn_rx: input space flag disagrees with the held count");
+
+  // Offer only a loaded output register, and its beats in order
+  logic [BEAT_IDX_W-1:0] out_beat_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_beat_q <= '0;
+    end else if (re_valid && re_ready) begin
+      out_beat_q <= re_last ? '0 : out_beat_q + 1'b1;
+    end
+  end
+
+  a_offer_head :
+  assert property (@(posedge clk) disable iff (!rst_n) re_valid |-> head_valid)
+  else $fatal(1, "dn_rx: RE offered with the output register empty");
+
+  a_beat_order :
+  assert property (@(posedge clk) disable iff (!rst_n) re_valid |-> re_beat == out_beat_q)
+  else $fatal(1, "dn_rx: RE beats out of order");
 
   // Carry a sequence tag through a shadow of the buffer
   logic [31:0] seq_mem[DEPTH];
