@@ -73,7 +73,7 @@ them).
 | `make test` | Every unit test, the model self-tests and the top-level tests, at fixed seeds, with assertions on and random initial state |
 | `make test-dn_<unit>` | The unit tests of one unit |
 | `make test-top` | The top-level tests at both sizes |
-| `make formal` | The SymbiYosys proofs of the commit, epoch, bank handshake and abort |
+| `make formal` | The SymbiYosys proofs of the commit, epoch, bank handshake, abort and symbol buffer |
 | `make synth` | ASAP7 synthesis at full size, unit by unit, with the worst paths of each unit (not run in CI) |
 | `make synth-layout` | ASAP7 synthesis of the whole design at layout size (not run in CI) |
 | `make pnr PNR_UNIT=dn_<unit>` | ASAP7 layout of one unit at layout size, or of the whole design without `PNR_UNIT`, then `make pnr-report` (not run in CI) |
@@ -164,6 +164,32 @@ unbounded) and the abort's effect on the slot contexts and the banks (abc pdr,
 unbounded). The abort proof shows that a bank holding weights when an abort
 starts is never granted to the equalizer afterwards and never offered as usable
 to a later RE.
+
+The symbol buffer proof builds dn_rx with one PRB, so its buffer holds 12 REs
+and both pointers wrap every 12 REs. It runs with one beat per RE (8 antennas,
+as at layout size) and with two (32 antennas, as at full size). The harness
+follows one RE that the solver picks freely, marked in its tag and in the first
+lane of each beat, and counts the REs ahead of it. Every property is proven by
+2-induction (smtbmc with yices) with no bound on the length of the run:
+
+- REs leave in arrival order, each once and with its own beats in order, and
+  no RE is offered that did not arrive.
+- The REs in the tagging stages, the RAM and the output register add up to
+  those that have arrived and not left, and the pointers, occupancy and input
+  flow control agree with them.
+- An RE at the front of the buffer past its deadline leaves within 4 + BEATS
+  cycles in which the output is ready, also after the stamps wrap and the age
+  ticks decide lateness.
+
+The invariants that the induction needs are assertions of the harness. They
+give the place of the tracked RE, the markers of every RAM entry, the stamps
+and age ticks of the tracked RE and how long it can have waited in each place.
+A cover task reaches a full buffer, a pointer wrap, a truncated RE, a late RE
+and a wait of exactly the bound. The harness drives one slot with one
+allocation that covers every RE and a budget of 2 cycles, and leaves the bank
+states, the abort inputs and the output backpressure free. The one-beat proof,
+the two-beat proof and the cover task took 13, 25 and 63 seconds of processor
+time when run one at a time as `make formal` runs them.
 
 ### Mutants
 
