@@ -43,8 +43,18 @@ module dn_rxbuf_formal
   localparam int SYM_POS = RE_W + FLAG_W + 2 + OSHIFT_W + LAYER_W + GIDX_W + ALLOC_W;
   localparam int STALE_POS = SYM_POS + SYM_W + EPOCH_W + SLOT_W;
   localparam int DEADLINE_POS = STALE_POS + 1;
+  localparam int MARKS = BEATS * BEATS;
   localparam logic [SLOT_W-1:0] SLOT = 8'd5;
   localparam logic [EPOCH_W-1:0] EPOCH = 4'd3;
+
+  // Marker bits of a whole RE, bit b of beat b
+  function automatic logic [MARKS-1:0] beat_marks();
+    logic [MARKS-1:0] marks = '0;
+    for (int b = 0; b < BEATS; b++) begin
+      marks[b*BEATS+b] = 1'b1;
+    end
+    return marks;
+  endfunction
 
   typedef enum logic [1:0] {
     TRACK_IDLE,
@@ -152,10 +162,12 @@ module dn_rxbuf_formal
   assign track_mark  = track_start || track_open_q;
   assign track_front = (track_q == TRACK_HELD) && (ahead_q == '0);
 
-  // Mark the tracked RE in its tag and in the first lane of every beat
+  // Mark the tracked RE in its tag and in bit b of beat b
   always_comb begin
     s_tdata = '0;
-    s_tdata[0] = track_mark;
+    for (int b = 0; b < BEATS; b++) begin
+      s_tdata[b] = track_mark && (in_beat_q == BEAT_IDX_W'(b));
+    end
     s_user = '0;
     s_user.slot = smp_known ? SLOT : SLOT + 8'd2;
     s_user.epoch = smp_epoch_ok ? EPOCH : EPOCH + 4'd1;
@@ -342,17 +354,17 @@ module dn_rxbuf_formal
   // Markers held in every place an RE can be
   logic [4:1] stage_valid;
   logic [4:1] stage_sym;
-  logic [4:1][BEATS-1:0] stage_data;
+  logic [4:1][MARKS-1:0] stage_data;
   logic head_sym;
-  logic [BEATS-1:0] head_data;
+  logic [MARKS-1:0] head_data;
   logic [4:1] stage_ok;
   logic head_ok;
   logic [DEPTH-1:0] ram_ok;
   logic [DEPTH-1:0][STAMP_W-1:0] ram_deadline;
   logic [DEPTH-1:0] ram_stale;
-  logic [BEATS-1:0] full_data;
+  logic [MARKS-1:0] full_data;
 
-  assign full_data = {BEATS{track_full_q}};
+  assign full_data = track_full_q ? beat_marks() : '0;
   assign stage_valid = {u_dut.t4_valid, u_dut.t3_valid, u_dut.t2_valid, u_dut.t1_valid};
   assign stage_sym = {
     u_dut.t4_entry[SYM_POS], u_dut.t3_user.sym[0], u_dut.t2_user.sym[0], u_dut.t1_user.sym[0]
@@ -360,26 +372,26 @@ module dn_rxbuf_formal
   assign head_sym = u_dut.head_tag.sym[0];
 
   always_comb begin
-    for (int b = 0; b < BEATS; b++) begin
-      stage_data[1][b] = u_dut.t1_data[b*AXIS_IN_W];
-      stage_data[2][b] = u_dut.t2_data[b*AXIS_IN_W];
-      stage_data[3][b] = u_dut.t3_data[b*AXIS_IN_W];
-      stage_data[4][b] = u_dut.t4_entry[b*AXIS_IN_W];
-      head_data[b] = u_dut.head_data[b*AXIS_IN_W];
+    for (int m = 0; m < MARKS; m++) begin
+      stage_data[1][m] = u_dut.t1_data[(m/BEATS)*AXIS_IN_W+m%BEATS];
+      stage_data[2][m] = u_dut.t2_data[(m/BEATS)*AXIS_IN_W+m%BEATS];
+      stage_data[3][m] = u_dut.t3_data[(m/BEATS)*AXIS_IN_W+m%BEATS];
+      stage_data[4][m] = u_dut.t4_entry[(m/BEATS)*AXIS_IN_W+m%BEATS];
+      head_data[m] = u_dut.head_data[(m/BEATS)*AXIS_IN_W+m%BEATS];
     end
     for (int i = 1; i <= 4; i++) begin
       stage_ok[i] = !stage_valid[i] || ((stage_sym[i] == track_stage_q[i])
-          && (stage_data[i] == (full_data & {BEATS{track_stage_q[i]}})));
+          && (stage_data[i] == (full_data & {MARKS{track_stage_q[i]}})));
     end
     head_ok = !u_dut.head_valid_q || ((head_sym == track_head_q)
-        && (head_data == (full_data & {BEATS{track_head_q}})));
+        && (head_data == (full_data & {MARKS{track_head_q}})));
   end
 
   for (genvar a = 0; a < DEPTH; a++) begin : g_entry
     logic [PTR_W:0] gap;
     logic here;
     logic sym;
-    logic [BEATS-1:0] data;
+    logic [MARKS-1:0] data;
 
     assign gap = (PTR_W'(a) >= u_dut.rptr_q) ? (PTR_W + 1)'(PTR_W'(a) - u_dut.rptr_q)
         : (PTR_W + 1)'(a + DEPTH) - (PTR_W + 1)'(u_dut.rptr_q);
@@ -387,11 +399,11 @@ module dn_rxbuf_formal
     assign sym = u_dut.g_bank[a%2].u_ram.mem[a/2][SYM_POS];
     assign ram_deadline[a] = u_dut.g_bank[a%2].u_ram.mem[a/2][DEADLINE_POS+:STAMP_W];
     assign ram_stale[a] = u_dut.g_bank[a%2].u_ram.mem[a/2][STALE_POS];
-    for (genvar b = 0; b < BEATS; b++) begin : g_beat
-      assign data[b] = u_dut.g_bank[a%2].u_ram.mem[a/2][b*AXIS_IN_W];
+    for (genvar m = 0; m < MARKS; m++) begin : g_mark
+      assign data[m] = u_dut.g_bank[a%2].u_ram.mem[a/2][(m/BEATS)*AXIS_IN_W+m%BEATS];
     end
     assign ram_ok[a] = (gap >= (PTR_W + 1)'(u_dut.ram_count_q))
-        || ((sym == here) && (data == (full_data & {BEATS{here}})));
+        || ((sym == here) && (data == (full_data & {MARKS{here}})));
   end
 
   // Markers of a two-beat RE between its beats
@@ -399,7 +411,7 @@ module dn_rxbuf_formal
 
   if (BEATS > 1) begin : g_open
     assign open_ok = (!track_open_q || (in_beat_q != '0))
-        && ((in_beat_q == '0) || ((u_dut.g_two_beats.beat0_q[0] == track_open_q)
+        && ((in_beat_q == '0) || ((u_dut.g_two_beats.beat0_q[BEATS-1:0] == BEATS'(track_open_q))
         && (u_dut.user_q.sym[0] == track_open_q)));
   end else begin : g_closed
     assign open_ok = !track_open_q;
@@ -416,7 +428,8 @@ module dn_rxbuf_formal
 
       // The tracked RE leaves after exactly the REs ahead of it, once, and whole
       assert (!beat_out || (re_bus.sym[0] == track_front));
-      assert (!beat_out || (re_bus.data[0] == (track_front && track_full_q)));
+      assert (!beat_out || (re_bus.data[BEATS-1:0] == ((track_front && track_full_q)
+          ? BEATS'(1) << out_beat_q : '0)));
 
       // Every RE that ended its beats is in a tagging stage, in the RAM or at the output
       assert ((CNT_W + 1)'(u_dut.held_q) == stage_count + (CNT_W + 1)'(u_dut.ram_count_q));

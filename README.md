@@ -188,7 +188,7 @@ A cover task reaches a full buffer, a pointer wrap, a truncated RE, a late RE
 and a wait of exactly the bound. The harness drives one slot with one
 allocation that covers every RE and a budget of 2 cycles, and leaves the bank
 states, the abort inputs and the output backpressure free. The one-beat proof,
-the two-beat proof and the cover task took 13, 25 and 63 seconds of processor
+the two-beat proof and the cover task took 13, 27 and 49 seconds of processor
 time when run one at a time as `make formal` runs them.
 
 ### Mutants
