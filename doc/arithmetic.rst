@@ -454,8 +454,7 @@ Divisions in the table below are integer divisions of build constants.
      - 6 for ``L <= 2``, else ``m (m + 1) + 5`` with ``m = ceil(L / 2)``
      - Filter front-end cycles of one granule
    * - ``Lf(L)``
-     - ``max(4 Ng + NLAYER + 39 + floor((Ld(L) - 6) / 2), 3 Ng + NLAYER + 38 + Ld(L))``
-       if ``FILT_MACS >= NLAYER^2``, else
+     - ``3 Ng + NLAYER + 38 + Ld(L)`` if ``FILT_MACS >= NLAYER^2``, else
        ``Np + 2 NANT NLAYER / Nr + 22 NLAYER + 34 + Ld(L)``
      - Filter latency of one granule, from its start to its last bank write
    * - ``Ne``
@@ -584,6 +583,6 @@ Example
 
 At full size one allocation of 8 layers over 273 PRBs at 2-PRB granularity has
 137 granules in five blocks (four of 32 and one of 9), with ``q = 36``,
-``KG = 76``, ``f = 33`` and ``KF = 153``. Its estimate is ``E = 7527``. The
-same allocation at 1 layer (``q = 16``, ``KG = 28``, ``KF = 144``) has
-``E = 5303``.
+``KG = 76``, ``f = 33`` and ``KF = 136``. Its estimate is ``E = 7510``. The
+same allocation at 1 layer (``q = 16``, ``KG = 28``, ``KF = 117``) has
+``E = 5276``.

@@ -366,24 +366,18 @@ package dn_pkg;
     return (rows <= 1) ? 6 : rows * (rows + 1) + 5;
   endfunction
 
-  // Cycles from a granule's start in the filter to its last bank write, at most. A wide build
-  // takes 3 Ng + NLAYER + 38 + Ld(L). The older fit 4 Ng + NLAYER + 39 + (Ld(L) - 6) / 2 stays
-  // the bound wherever it is larger, so the estimate of the shipped builds does not change. A
-  // narrow build adds its three passes, one row block per cycle in passes two and three, and a
-  // gain stage that takes FILT_GAIN_GAP cycles per layer.
+  // Cycles from a granule's start in the filter to its last bank write. A wide build takes
+  // 3 Ng + NLAYER + 38 + Ld(L). A narrow build adds its three passes, one row block per cycle in
+  // passes two and three, and a gain stage that takes FILT_GAIN_GAP cycles per layer.
   function automatic int filt_latency(int nant, int nlayer, int filt_macs, int eq_ant_per_cycle,
                                       int layers);
     int groups;
-    int fitted;
-    int latency;
     groups = nant / filt_antennas(nant, nlayer, filt_macs, eq_ant_per_cycle);
     if (filt_narrow(nlayer, filt_macs)) begin
       return filt_pass_cycles(nant, nlayer, filt_macs, eq_ant_per_cycle) + 2 * nant *
           filt_parts(nlayer, filt_macs) + FILT_GAIN_GAP * nlayer + 34 + filt_load_cycles(layers);
     end
-    fitted  = 4 * groups + nlayer + 39 + (filt_load_cycles(layers) - 6) / 2;
-    latency = 3 * groups + nlayer + 38 + filt_load_cycles(layers);
-    return (fitted > latency) ? fitted : latency;
+    return 3 * groups + nlayer + 38 + filt_load_cycles(layers);
   endfunction
 
   // Granules in flight. Short passes need sixteen to cover the fixed pipeline depth. A narrow

@@ -526,7 +526,7 @@ static int est_latency(est_filter_t s, int layers) {
   if (s.narrow) {
     return s.np + 2 * m.nant * s.parts + FILT_GAIN_GAP * m.nlayer + 34 + ld;
   }
-  return (int)max2(4 * s.ng + m.nlayer + 39 + (ld - 6) / 2, 3 * s.ng + m.nlayer + 38 + ld);
+  return 3 * s.ng + m.nlayer + 38 + ld;
 }
 
 // Narrow builds keep two granules in flight

@@ -459,10 +459,10 @@ static void test_estimate(void) {
   dn_m_set_build(16, 32, 64, 1);
   now = 100;
   check("ESTIMATE at reset", reg_read(0x01C, NULL), 0);
-  estimate_case("8 layers, 2-PRB", 8, 65535, 0, 7527);
-  estimate_case("1 layer, 2-PRB", 1, 65535, 0, 5303);
-  estimate_case("8 layers at the budget", 8, 7527, 0, 7527);
-  estimate_case("8 layers one above the budget", 8, 7526, 5, 7527);
+  estimate_case("8 layers, 2-PRB", 8, 65535, 0, 7510);
+  estimate_case("1 layer, 2-PRB", 1, 65535, 0, 5276);
+  estimate_case("8 layers at the budget", 8, 7510, 0, 7510);
+  estimate_case("8 layers one above the budget", 8, 7509, 5, 7510);
 
   // A fault ahead of the budget check leaves the register alone
   reg_write(0x040, 0);
@@ -471,12 +471,12 @@ static void test_estimate(void) {
   reg_read(0x01C, &known);
   check("ESTIMATE undecided while validating", known, 0);
   now += VAL / 2;
-  check("ESTIMATE kept", reg_read(0x01C, NULL), 7527);
+  check("ESTIMATE kept", reg_read(0x01C, NULL), 7510);
   check("model errors", dn_m_errors(), 0);
 
   // Layout size by hand: 13 granules in one block, q = 6, KG = 2 + 2 + 19 + 3 = 26, f = 10,
-  // KF = 67 and alpha = 146, so A = 78, T = 104, D = 104 + 146 + 7 + 3 = 260, F = 390 and
-  // E = 390 + 67 = 457
+  // KF = 64 and alpha = 146, so A = 78, T = 104, D = 104 + 146 + 7 + 3 = 260, F = 390 and
+  // E = 390 + 64 = 454
   dn_m_init(8, 4, 25);
   dn_m_set_build(4, 4, 16, 8);
   now = 100;
@@ -484,7 +484,7 @@ static void test_estimate(void) {
   shadow_config(0, 2, 1, 0, 25, 100, 0xFF);
   check("layout commit", reg_write(0x010, 1), 0);
   now += VAL;
-  check("layout ESTIMATE", reg_read(0x01C, NULL), 457);
+  check("layout ESTIMATE", reg_read(0x01C, NULL), 454);
   check("layout model errors", dn_m_errors(), 0);
 
   // The same table with one Gram MAC, two filter MACs and INV_II = 64: q = 24,
