@@ -461,12 +461,16 @@ Divisions in the table below are integer divisions of build constants.
      - 16 if ``FILT_MACS >= NLAYER^2`` and ``Np < 8``, 8 if
        ``FILT_MACS >= NLAYER^2`` and ``Np >= 8``, else 2
      - Granules in flight in the filter
-   * - ``f(L)``
-     - ``max(Np + 1, Ld(L), ceil((Lf(L) + 1) / Ne), II)`` if
+   * - ``f(L, Lm)``
+     - ``max(Np + 1, Ld(L), ceil((Lf(Lm) + 1) / Ne), II)`` if
        ``FILT_MACS >= NLAYER^2``, else the larger of that and ``22 NLAYER + 1``
-     - Filter cycles of one granule, never fewer than the inverter issue interval
+     - Filter cycles of a granule of ``L`` layers behind granules of at most
+       ``Lm >= L`` layers, never fewer than the inverter issue interval
+   * - ``f(L)``
+     - ``f(L, L)``
+     - Filter cycles of a granule behind granules of no more layers
    * - ``KF(Lm, L)``
-     - ``Lf(Lm) + 2 - f(L)``
+     - ``Lf(Lm) + 2 - f(L, Lm)``
      - Filter tail up to the bank becoming ready
    * - ``alpha``
      - 94, 104, 122 and 146 for ``INV_II`` = 1, 2, 4 and 8, and 492 for
@@ -480,8 +484,9 @@ Divisions in the table below are integer divisions of build constants.
      - Cycles between granule issues within a step
 
 ``Ld``, ``Lf`` and ``Ne`` are the functions ``filt_load_cycles``,
-``filt_latency`` and ``filt_entries`` of the package ``dn_pkg``, ``f`` without
-its ``II`` term is ``filt_cycles``, and ``alpha`` is the function ``alpha_of`` of
+``filt_latency`` and ``filt_entries`` of the package ``dn_pkg``, ``f(L)``
+without its ``II`` term is ``filt_cycles``, ``ceil((Lf(Lm) + 1) / Ne)`` is
+``filt_follow_cycles``, and ``alpha`` is the function ``alpha_of`` of
 ``dn_inv_pkg``. The fixed latencies are the unit timing constants of
 ``dn_pkg``, and this table follows them.
 
@@ -520,7 +525,9 @@ layer count ``Ll``
 
    Q[b]  = sum of q(L) over the granules of the block, plus 1 for each
            allocation in the block with q(L) = Bt
-   S[b]  = sum of f(L) over the granules of the block
+   S[b]  = sum of f(L, Lm) over the granules of the block, where Lm is the
+           largest layer count of the list granules up to and including
+           the granule
    W[b]  = (n * II + alpha) * (M - 1) + alpha
    U[b]  = M * (n * II + alpha) - alpha + 1
 
@@ -557,7 +564,10 @@ front allows, ``T`` the first inverter step, ``V`` the earliest start of the
 next block in the inverter, ``D`` the filter start and ``F`` the filter finish
 of a block. ``Lm[b]`` is the largest layer count of the granules of blocks 0 to
 ``b``, because a granule that follows one with a longer filter front end keeps
-that granule's latency while the filter runs at its full rate. The second term
+that granule's latency while the filter runs at its full rate. The filter
+frees the entry of a granule only at its last bank write, so where the granules
+in flight set the rate, a granule behind a longer one starts no sooner than the
+longer latency allows, which ``f(L, Lm)`` in ``S`` covers. The second term
 of ``G`` holds the inverter back while the Gram unit writes the padded
 triangles of the block, which it starts only after those of the block before.
 In ``D`` the first issue of a step comes ``II - 1`` cycles after its start, and

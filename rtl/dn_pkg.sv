@@ -414,6 +414,16 @@ package dn_pkg;
     return cycles;
   endfunction
 
+  // Cycles between granule starts set by the granules in flight alone, for a granule behind one
+  // of the given layer count. A granule frees its entry only at its last bank write, so a short
+  // granule behind a longer one waits for the longer latency.
+  function automatic int filt_follow_cycles(int nant, int nlayer, int filt_macs,
+                                            int eq_ant_per_cycle, int layers);
+    int entries;
+    entries = filt_entries(nant, nlayer, filt_macs, eq_ant_per_cycle);
+    return (filt_latency(nant, nlayer, filt_macs, eq_ant_per_cycle, layers) + entries) / entries;
+  endfunction
+
   // Padded size for a layer count
   function automatic logic [1:0] psize_of(logic [LAYER_W-1:0] layers);
     if (layers <= 4'd2) begin

@@ -124,6 +124,14 @@ module dn_seq_est
     return table_value;
   endfunction
 
+  function automatic layer_table_t follow_table();
+    layer_table_t table_value;
+    for (int l = 0; l < NLAYER_CODES; l++) begin
+      table_value[l] = 16'(filt_follow_cycles(NANT, NLAYER, FILT_MACS, EQ_ANT_PER_CYCLE, l));
+    end
+    return table_value;
+  endfunction
+
   function automatic layer_table_t latency_table();
     layer_table_t table_value;
     for (int l = 0; l < NLAYER_CODES; l++) begin
@@ -168,6 +176,7 @@ module dn_seq_est
   localparam layer_table_t FRONT = front_table();
   localparam logic [NLAYER_CODES-1:0] INGRESS_BOUND = ingress_table();
   localparam layer_table_t FILTER = filter_table();
+  localparam layer_table_t FOLLOW = follow_table();
   localparam layer_table_t LATENCY = latency_table();
   localparam layer_table_t GRAM = gram_table();
   localparam psize_table_t DRAIN = drain_table();
@@ -211,9 +220,12 @@ module dn_seq_est
   logic [COUNT_W-1:0] room;
   logic [COUNT_W-1:0] take;
   logic [COUNT_W-1:0] block_count_next;
+  logic [LAYER_W-1:0] walk_max_q;
+  logic [LAYER_W-1:0] walk_longest;
   logic take_valid_q;
   logic [COUNT_W-1:0] take_q;
   logic [LAYER_W-1:0] take_layers_q;
+  logic [15:0] take_filter_q;
 
   // Open block
   logic [COUNT_W-1:0] block_count_q;
@@ -278,6 +290,7 @@ module dn_seq_est
   assign room = COUNT_W'(GRAN_BLOCK) - block_count_q;
   assign take = ({{(GIDX_W - COUNT_W) {1'b0}}, room} < walk_count) ? room : COUNT_W'(walk_count);
   assign block_count_next = block_count_q + take;
+  assign walk_longest = (walk_layers > walk_max_q) ? walk_layers : walk_max_q;
 
   // Block terms
   assign issue_time = TIME_W'(block_count_q) << II_SHIFT;
@@ -425,8 +438,10 @@ module dn_seq_est
         // latency, so the tail takes the largest layer count of the slot so far
         ST_FILTER: begin
           filter_q <= sat_add(begin_q, block_filter_q);
-          tail_q   <= TIME_W'(LATENCY[layers_max_q]) - TIME_W'(FILTER[block_layers_q]);
-          state_q  <= ST_FINISH;
+          tail_q <= TIME_W'(LATENCY[layers_max_q]) - max2(
+              TIME_W'(FILTER[block_layers_q]), TIME_W'(FOLLOW[layers_max_q])
+          );
+          state_q <= ST_FINISH;
         end
         ST_FINISH: begin
           estimate_q <= running;
@@ -482,6 +497,8 @@ module dn_seq_est
       take_valid_q <= 1'b0;
       take_q <= '0;
       take_layers_q <= '0;
+      take_filter_q <= '0;
+      walk_max_q <= '0;
       block_front_q <= '0;
       block_filter_q <= '0;
       layers_max_q <= '0;
@@ -489,6 +506,14 @@ module dn_seq_est
       take_valid_q <= (state_q == ST_WALK) && !walk_end && (walk_count != '0) && !walk_split;
       take_q <= take;
       take_layers_q <= walk_layers;
+      // A granule behind a longer one in the slot waits for the longer latency to free an entry
+      take_filter_q <= (FILTER[walk_layers] > FOLLOW[walk_longest]) ? FILTER[walk_layers] :
+          FOLLOW[walk_longest];
+      if (state_q == ST_IDLE) begin
+        walk_max_q <= '0;
+      end else if ((state_q == ST_WALK) && !walk_end && (walk_count != '0) && !walk_split) begin
+        walk_max_q <= walk_longest;
+      end
       if ((state_q == ST_IDLE) || (state_q == ST_FINISH)) begin
         block_front_q  <= '0;
         block_filter_q <= '0;
@@ -497,7 +522,7 @@ module dn_seq_est
         // the ingress can lose after a slower granule fills its store
         block_front_q <= block_front_q + TIME_W'(take_q) * TIME_W'(FRONT[take_layers_q]) +
             TIME_W'(INGRESS_BOUND[take_layers_q]);
-        block_filter_q <= block_filter_q + TIME_W'(take_q) * TIME_W'(FILTER[take_layers_q]);
+        block_filter_q <= block_filter_q + TIME_W'(take_q) * TIME_W'(take_filter_q);
       end
 
       // Largest layer count of the slot so far

@@ -545,7 +545,7 @@ typedef struct {
   long long lf;
 } est_cost_t;
 
-static est_cost_t est_cost(int layers, int lg) {
+static est_cost_t est_cost(int layers, int longest, int lg) {
   est_cost_t c;
   est_filter_t s = est_filter();
   int p = psize_of(layers);
@@ -556,7 +556,7 @@ static est_cost_t est_cost(int layers, int lg) {
 
   c.q = max3(bt, reads, p * (p + 1) / 2);
   c.kg = EST_OPEN + EST_READ_DELAY - 2 + min2(bt, reads) + 14 + lg + p * (p + 1) / 2 + EST_INV_OPEN;
-  c.f = max2(max3(s.np + 1, est_load(layers), (lf + ne) / ne), m.inv_ii);
+  c.f = max2(max3(s.np + 1, est_load(layers), (est_latency(s, longest) + ne) / ne), m.inv_ii);
   if (s.narrow && FILT_GAIN_GAP * m.nlayer + 1 > c.f) {
     c.f = FILT_GAIN_GAP * m.nlayer + 1;
   }
@@ -620,8 +620,9 @@ static long long estimate_cycles(const table_t *t, int *over_alloc) {
     est_cost_t last;
 
     while (start + n < count && n < EST_BLOCK && psize_of(list_layers[start + n]) == p) {
-      est_cost_t c = est_cost(list_layers[start + n], lg);
+      est_cost_t c;
       layers_max = list_layers[start + n] > layers_max ? list_layers[start + n] : layers_max;
+      c = est_cost(list_layers[start + n], layers_max, lg);
       q_sum += c.q;
       if (c.q == m.nant * m.nlayer / BEAT_LANES &&
           (n == 0 || list_alloc[start + n] != list_alloc[start + n - 1])) {
@@ -631,7 +632,7 @@ static long long estimate_cycles(const table_t *t, int *over_alloc) {
       n++;
     }
     end = start + n;
-    last = est_cost(list_layers[end - 1], lg);
+    last = est_cost(list_layers[end - 1], layers_max, lg);
     w = ((long long)n * m.inv_ii + alpha) * (steps - 1) + alpha;
     u = (long long)steps * ((long long)n * m.inv_ii + alpha) - alpha + 1;
 
@@ -649,7 +650,7 @@ static long long estimate_cycles(const table_t *t, int *over_alloc) {
         }
       }
       a_now = max2(a_now, b_v[d] + (long long)(end - max2(start, b_start[d] + 64)) * last.q);
-      r = b_d[d] + (long long)(j - b_start[d]) * est_cost(b_last_layers[d], lg).f;
+      r = b_d[d] + (long long)(j - b_start[d]) * est_cost(b_last_layers[d], b_last_layers[d], lg).f;
     }
     a_now = sat20(a_now);
     r = sat20(r);
@@ -658,7 +659,7 @@ static long long estimate_cycles(const table_t *t, int *over_alloc) {
     v_now = sat20(t_now + u);
     d_now = sat20(max2(f_prev, t_now + w + m.inv_ii - 1 + EST_HANDOFF));
     f_now = sat20(d_now + s_sum);
-    e = sat20(f_now + est_cost(layers_max, lg).lf + EST_READY - last.f);
+    e = sat20(f_now + est_cost(layers_max, layers_max, lg).lf + EST_READY - last.f);
     if (e > t->budget && *over_alloc < 0) {
       *over_alloc = list_alloc[end - 1];
     }
