@@ -488,7 +488,10 @@ Divisions in the table below are integer divisions of build constants.
 without its ``II`` term is ``filt_cycles``, ``ceil((Lf(Lm) + 1) / Ne)`` is
 ``filt_follow_cycles``, and ``alpha`` is the function ``alpha_of`` of
 ``dn_inv_pkg``. The fixed latencies are the unit timing constants of
-``dn_pkg``, and this table follows them.
+``dn_pkg``, and this table follows them. Each is the latency of its unit with
+nothing ahead of it, and the unit's bound checker times it in every test that
+contains the unit, so a unit whose pipeline changes fails its own tests until
+the constant follows.
 
 .. list-table::
    :header-rows: 1
@@ -496,24 +499,41 @@ without its ``II`` term is ``filt_cycles``, ``ceil((Lf(Lm) + 1) / Ne)`` is
    * - Constant
      - Value
      - Unit and meaning
+     - Checker
    * - ``HIN_OPEN_CYCLES``
      - 1
-     - ``dn_hin`` holds the second beat of a slot for a cycle while the intake opens
+     - ``dn_hin`` takes the first beat of a slot 1 cycle after its intake starts
+       to open, and holds the next beat for that cycle
+     - ``dn_hin_chk``
    * - ``HIN_READ_DELAY``
      - 3
-     - ``dn_hin`` offers a granule to the Gram unit 3 cycles after its last beat
+     - ``dn_hin`` offers a granule that enters an empty granule store to the
+       Gram unit 3 cycles after its last beat
+     - ``dn_hin_chk``
    * - ``gram_latency``
      - ``Kg(P)``
-     - ``dn_gram`` commits a granule this long after its last column read
+     - ``dn_gram`` commits a granule this long after its last column read when
+       no other granule waits for the drain
+     - ``dn_gram_chk``
    * - ``INV_OPEN_CYCLES``
      - 3
-     - ``dn_inv`` starts the first step of a block 3 cycles after the commit that closes it
+     - ``dn_inv`` starts the first step of a block 3 cycles after the commit
+       that closes it, when no block is queued or running and the output ring
+       has room
+     - ``dn_inv_chk``
    * - ``IRING_HANDOFF``
      - 3
-     - ``dn_filt`` starts a granule 3 cycles after the inverter result
+     - A result that enters an empty output ring heads it 2 cycles later, and
+       an idle ``dn_filt`` granted its bank in that cycle starts the granule
+       one cycle after that. A filter that already holds the bank starts it a
+       cycle sooner.
+     - ``dn_inv_chk`` and ``dn_filt_chk``
    * - ``WBANK_READY_CYCLES``
      - 2
-     - ``dn_wbank`` reads ready 2 cycles after the last write of the slot
+     - ``dn_filt`` releases the bank of a closed slot 1 cycle after its last
+       write when nothing else is loading, and ``dn_wbank`` shows it ready in
+       the next cycle
+     - ``dn_filt_chk`` and ``dn_wbank_chk``
 
 The 2 in ``H`` is ``HIN_OPEN_CYCLES + HIN_READ_DELAY - 2``, the 3 in ``KG`` is
 ``INV_OPEN_CYCLES`` and the 2 in ``KF`` is ``WBANK_READY_CYCLES``.

@@ -449,10 +449,12 @@ package dn_pkg;
   // Weight-path timing for the cycle estimate. Each value belongs to the unit named beside it,
   // and a change of that unit's pipeline must change it here.
 
-  // dn_hin: the first beat of a slot opens the intake, which holds the next beat for a cycle
+  // dn_hin: the first beat of a slot opens the intake, which holds the next beat for a cycle.
+  // Each unit timing constant below is timed by the unit's bound checker.
   localparam int HIN_OPEN_CYCLES = 1;
 
-  // dn_hin: the Gram unit reads a granule's first columns this many cycles after its last beat
+  // dn_hin: a granule that enters an empty store is offered to the Gram unit this many cycles
+  // after its last beat
   localparam int HIN_READ_DELAY = 3;
 
   // dn_gram: cycles from the last column read of a granule to its commit into the input ring,
@@ -464,10 +466,12 @@ package dn_pkg;
   // dn_inv: a block's first step starts this many cycles after the commit that closes it
   localparam int INV_OPEN_CYCLES = 3;
 
-  // dn_inv to dn_filt: cycles from an inverter result to the filter start of its granule
+  // dn_inv to dn_filt: cycles from an inverter result to the filter start of its granule, two to
+  // the head of an empty output ring and one for a bank grant to an idle filter
   localparam int IRING_HANDOFF = 3;
 
-  // dn_wbank: the bank reads ready this many cycles after the granule's last write
+  // dn_filt and dn_wbank: the bank of a closed slot reads ready this many cycles after its last
+  // write, one to the release and one to the ready state
   localparam int WBANK_READY_CYCLES = 2;
 
 endpackage

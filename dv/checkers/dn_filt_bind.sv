@@ -23,5 +23,13 @@ bind dn_filt dn_filt_chk #(
     .wr_en(wbank_wr_bus.wr_en),
     .meta_en(wbank_wr_bus.meta_en),
     .entry_busy(busy_q),
-    .entry_ready(shift_ready_q | sum_ready_q | gain_ready_q)
+    .entry_ready(shift_ready_q | sum_ready_q | gain_ready_q),
+    .gran_start(gran_start),
+    .start_clear(held_q && (iring_bus.hdr.slot == held_slot_q) && pipe_empty && !load_busy
+        && !next_valid_q && (gap_q == '0) && !abandon_q && !wbank_wr_bus.lost),
+    .acquire_clear(!held_q && !close_any && pipe_empty && !load_busy && !next_valid_q
+        && (gap_q == '0) && !abandon_q && wbank_wr_bus.acq_gnt && !wbank_wr_bus.lost),
+    .slot_last_write(meta_write && close_any && (close_head.slot == held_slot_q)
+        && (written_q + 1'b1 >= close_head.count)),
+    .release_clear(front_idle && !wbank_wr_bus.lost)
 );

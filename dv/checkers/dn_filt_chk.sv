@@ -25,7 +25,13 @@ module dn_filt_chk
     input logic wr_en,
     input logic meta_en,
     input logic [NENTRY-1:0] entry_busy,
-    input logic [NENTRY-1:0] entry_ready
+    input logic [NENTRY-1:0] entry_ready,
+
+    input logic gran_start,
+    input logic start_clear,
+    input logic acquire_clear,
+    input logic slot_last_write,
+    input logic release_clear
 );
 
   // Ring and H store
@@ -77,5 +83,84 @@ module dn_filt_chk
 
   a_ready_busy :
   assert property (@(posedge clk) disable iff (!rst_n) (entry_ready & ~entry_busy) == '0);
+
+  // Start the head granule in the cycle it becomes available when the filter is idle and holds
+  // the bank of its slot, and one cycle later when it is granted the bank in that cycle. The
+  // second is the last cycle of IRING_HANDOFF, whose inverter side dn_inv_chk times.
+  a_start_on_avail :
+  assert property (@(posedge clk) disable iff (!rst_n) ring_avail && !$past(
+      ring_avail
+  ) && start_clear |-> gran_start)
+  else $error("dn_filt_chk: idle filter did not start the granule at the ring head");
+
+  a_start_on_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) ring_avail && !$past(
+      ring_avail
+  ) && acquire_clear |-> !gran_start ##1 gran_start)
+  else $error("dn_filt_chk: idle filter did not start the granule the cycle after its bank grant");
+
+  c_start_on_grant :
+  cover property (@(posedge clk) disable iff (!rst_n) ring_avail && !$past(
+      ring_avail
+  ) && acquire_clear);
+
+  c_start_on_avail :
+  cover property (@(posedge clk) disable iff (!rst_n) ring_avail && !$past(
+      ring_avail
+  ) && start_clear);
+
+  // Release the bank of a closed slot exactly WBANK_READY_CYCLES - 1 cycles after its last
+  // write, when nothing else is loading. The bank reads READY one cycle after the release,
+  // which dn_wbank_chk checks.
+  int cycle;
+  int release_due;
+  int releases_timed;
+  int starts_timed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      starts_timed <= 0;
+    end else if (ring_avail && !$past(ring_avail) && (start_clear || acquire_clear)) begin
+      starts_timed <= starts_timed + 1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cycle <= 0;
+      release_due <= -1;
+      releases_timed <= 0;
+    end else begin
+      cycle <= cycle + 1;
+      if (release_due >= 0 && !release_clear) begin
+        release_due <= -1;
+      end else if (release_due >= 0 && cycle < release_due) begin
+        assert (!bank_rel)
+        else $error("dn_filt_chk: bank released before WBANK_READY_CYCLES - 1");
+      end else if (release_due >= 0) begin
+        assert (bank_rel)
+        else
+          $error(
+              "dn_filt_chk: bank not released %0d cycles after the last write, WBANK_READY_CYCLES - 1",
+              WBANK_READY_CYCLES - 1
+          );
+        release_due <= -1;
+        releases_timed <= releases_timed + 1;
+      end
+      if (slot_last_write) begin
+        release_due <= cycle + WBANK_READY_CYCLES - 1;
+      end
+    end
+  end
+
+  final
+    $display(
+        "dn_filt_chk: %0d idle starts at the ring head, %0d bank releases timed against WBANK_READY_CYCLES",
+        starts_timed,
+        releases_timed
+    );
+
+  c_release_timed :
+  cover property (@(posedge clk) disable iff (!rst_n) slot_last_write);
 
 endmodule

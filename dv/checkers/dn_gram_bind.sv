@@ -1,10 +1,14 @@
 // Gram unit checker binding
 
-bind dn_gram dn_gram_chk u_gram_chk (
+bind dn_gram dn_gram_chk #(
+    .GRAM_MACS(GRAM_MACS)
+) u_gram_chk (
     .clk(clk),
     .rst_n(rst_n),
     .gs_valid(gstore_bus.valid),
     .gs_take(gstore_bus.take),
+    .gs_psize(gstore_bus.hdr.psize),
+    .fill_start(fill_start),
     .wr_en(aring_bus.wr_en),
     .wr_slot(aring_bus.wr_slot),
     .wr_entry(aring_bus.wr_entry),

@@ -2,12 +2,16 @@
 
 module dn_gram_chk
   import dn_pkg::*;
-(
+#(
+    parameter int GRAM_MACS = 32
+) (
     input logic clk,
     input logic rst_n,
 
     input logic gs_valid,
     input logic gs_take,
+    input logic [1:0] gs_psize,
+    input logic fill_start,
 
     input logic wr_en,
     input logic [5:0] wr_slot,
@@ -82,5 +86,71 @@ module dn_gram_chk
 
   a_entry_room :
   assert property (@(posedge clk) disable iff (!rst_n) !entry_overflow);
+
+  // Time each granule from its last column read to its commit. A granule read while no other
+  // one waits for the drain and the input ring has room takes exactly gram_latency, which the
+  // cycle estimate uses as its Kg(P).
+  typedef struct {
+    int cycle;
+    int expected;
+    bit alone;
+  } read_t;
+
+  int cycle;
+  int timed;
+  read_t reads[$];
+
+  function automatic int padded(logic [1:0] psize);
+    case (psize)
+      PSIZE_2: return 2;
+      PSIZE_4: return 4;
+      default: return 8;
+    endcase
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cycle <= 0;
+      timed <= 0;
+      reads.delete();
+    end else begin
+      cycle <= cycle + 1;
+      if (commit) begin
+        if (reads.size() == 0) begin
+          $error("dn_gram_chk: commit without a granule read");
+        end else begin
+          if (reads[0].alone) begin
+            timed <= timed + 1;
+            assert (cycle - reads[0].cycle == reads[0].expected)
+            else
+              $error(
+                  "dn_gram_chk: granule committed %0d cycles after its last read, gram_latency is %0d",
+                  cycle - reads[0].cycle,
+                  reads[0].expected
+              );
+          end else begin
+            assert (cycle - reads[0].cycle >= reads[0].expected)
+            else
+              $error(
+                  "dn_gram_chk: granule committed %0d cycles after its last read, under gram_latency %0d",
+                  cycle - reads[0].cycle,
+                  reads[0].expected
+              );
+          end
+          reads.pop_front();
+        end
+      end
+      if (gs_take) begin
+        reads.push_back('{cycle: cycle, expected: gram_latency(GRAM_MACS, padded(gs_psize)),
+                        alone: (used_count == (fill_start ? 4'd0 : 4'd1)) && (ring_used < 7'd64)});
+      end
+    end
+  end
+
+  final $display("dn_gram_chk: %0d granules timed against gram_latency", timed);
+
+  c_read_alone :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      gs_take && (used_count == (fill_start ? 4'd0 : 4'd1)) && (ring_used < 7'd64));
 
 endmodule

@@ -1,6 +1,8 @@
 // Estimate ingress checker binding
 
-bind dn_hin dn_hin_chk u_hin_chk (
+bind dn_hin dn_hin_chk #(
+    .BEATS(BEATS)
+) u_hin_chk (
     .clk(clk),
     .rst_n(rst_n),
     .tvalid(s_axis_est_tvalid),
@@ -23,5 +25,10 @@ bind dn_hin dn_hin_chk u_hin_chk (
     .ev_missing(stat_bus.ev_gran_missing),
     .abort_start(abort_bus.start),
     .aborted_first(first_beat && tag_aborted),
-    .front_take(front_take)
+    .front_take(front_take),
+    .opening(first_beat && open_now),
+    .open_clear(!cfg_bus.boundary && !abort_bus.start && cfg_bus.cur.valid && room_ok
+        && !close_other && !tag_later && (pick != PICK_CLOSE)),
+    .gran_done(gran_done),
+    .push_pending(mid_push)
 );

@@ -10,6 +10,12 @@ module dn_inv_chk
     input logic rst_n,
 
     // Step timing
+    input logic             block_push,
+    input logic             block_commit,
+    input logic [      1:0] seq_state,
+    input logic             seq_queued,
+    input logic [GSLOT_W:0] block_count,
+    input logic             block_pop,
     input logic             issue_valid,
     input logic             step_start,
     input logic [GSLOT_W:0] step_count,
@@ -25,6 +31,7 @@ module dn_inv_chk
     input logic               aring_rel,
 
     // Output ring
+    input logic                     gran_done,
     input logic                     iring_avail,
     input logic                     iring_rel,
     input dn_gran_hdr_t             iring_hdr,
@@ -142,5 +149,103 @@ module dn_inv_chk
   endproperty
   assert property (p_reset_quiet)
   else $error("dn_inv_chk: output ring available during reset");
+
+  // A block closed by a commit into an idle sequencer with output ring room starts its first
+  // step exactly INV_OPEN_CYCLES later, and any block no sooner
+  int closed[$];
+  bit closed_alone[$];
+  logic popped;
+  logic block_alone;
+
+  // The sequencer is idle in state 0
+  assign block_alone = block_commit && (seq_state == 2'd0) && !seq_queued
+      && (int'(out_reserved) + int'(block_count) <= IRING_DEPTH);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      closed.delete();
+      closed_alone.delete();
+      popped <= 1'b0;
+      blocks_timed <= 0;
+    end else begin
+      popped <= block_pop;
+      assert (!popped || step_start)
+      else $error("dn_inv_chk: block taken without a first step");
+      if (popped) begin
+        assert (closed.size() != 0)
+        else $error("dn_inv_chk: block started without a close");
+        if (closed.size() != 0) begin
+          if (closed_alone[0]) begin
+            blocks_timed <= blocks_timed + 1;
+            assert (cycle - closed[0] == INV_OPEN_CYCLES)
+            else
+              $error(
+                  "dn_inv_chk: first step %0d cycles after the closing commit, INV_OPEN_CYCLES is %0d",
+                  cycle - closed[0],
+                  INV_OPEN_CYCLES
+              );
+          end else begin
+            assert (cycle - closed[0] >= INV_OPEN_CYCLES)
+            else
+              $error(
+                  "dn_inv_chk: first step %0d cycles after the block close, under INV_OPEN_CYCLES %0d",
+                  cycle - closed[0],
+                  INV_OPEN_CYCLES
+              );
+          end
+          closed.pop_front();
+          closed_alone.pop_front();
+        end
+      end
+      if (block_push) begin
+        closed.push_back(cycle);
+        closed_alone.push_back(block_alone);
+      end
+    end
+  end
+
+  // A result that enters an empty output ring heads it exactly IRING_HANDOFF - 1 cycles later.
+  // An idle filter that must first acquire a bank starts the head granule one cycle after that,
+  // which dn_filt_chk checks.
+  int head_due;
+  int heads_timed;
+  int blocks_timed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head_due <= -1;
+      heads_timed <= 0;
+    end else begin
+      if (head_due >= 0 && cycle < head_due) begin
+        assert (!iring_avail)
+        else $error("dn_inv_chk: result at the ring head before IRING_HANDOFF - 1");
+      end else if (head_due >= 0) begin
+        assert (iring_avail)
+        else
+          $error(
+              "dn_inv_chk: result not at the ring head %0d cycles after it, IRING_HANDOFF - 1",
+              IRING_HANDOFF - 1
+          );
+        head_due <= -1;
+        heads_timed <= heads_timed + 1;
+      end
+      if (gran_done && out_ready == '0 && !iring_avail) begin
+        head_due <= cycle + IRING_HANDOFF - 1;
+      end
+    end
+  end
+
+  final
+    $display(
+        "dn_inv_chk: %0d blocks timed against INV_OPEN_CYCLES, %0d results against IRING_HANDOFF",
+        blocks_timed,
+        heads_timed
+    );
+
+  c_head_timed :
+  cover property (@(posedge clk) disable iff (!rst_n) gran_done && out_ready == '0 && !iring_avail);
+
+  c_block_alone :
+  cover property (@(posedge clk) disable iff (!rst_n) block_push && block_alone);
 
 endmodule

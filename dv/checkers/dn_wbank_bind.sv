@@ -23,5 +23,6 @@ bind dn_wbank dn_wbank_chk u_wbank_chk (
     .cons_rel_bank(bank_bus.rel_bank),
     .cons_rd_en(bank_bus.rd_en),
     .cons_rd_bank(bank_bus.rd_bank),
-    .abort_start(abort_bus.start)
+    .abort_start(abort_bus.start),
+    .expire_free(expire_free)
 );

@@ -25,7 +25,8 @@ module dn_wbank_chk
     input logic cons_rel_bank,
     input logic cons_rd_en,
     input logic cons_rd_bank,
-    input logic abort_start
+    input logic abort_start,
+    input logic [1:0] expire_free
 );
 
   logic [1:0] writing;
@@ -145,5 +146,16 @@ module dn_wbank_chk
     assert property (@(posedge clk) disable iff (!rst_n)
         cur_valid && !boundary && holding[b] |-> age[b] <= 8'd1);
   end
+
+  // A released bank reads READY in the next cycle, the last of WBANK_READY_CYCLES
+  a_ready_after_rel :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prod_rel && writing[0] && !abort_start && !expire_free[0] |=> state[0] == BANK_READY)
+  else $error("dn_wbank_chk: bank 0 not READY the cycle after its release");
+
+  a_ready_after_rel_1 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prod_rel && writing[1] && !abort_start && !expire_free[1] |=> state[1] == BANK_READY)
+  else $error("dn_wbank_chk: bank 1 not READY the cycle after its release");
 
 endmodule
