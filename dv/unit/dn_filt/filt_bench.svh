@@ -652,8 +652,8 @@ module filt_bench #(
     latency = filt_latency(NANT, NLAYER, FILT_MACS, EQ_ANT_PER_CYCLE, layers);
     $display("%s %0d-layer granules: %.2f cycles per granule (estimate %0d), latency %0d (%0d)",
              name, layers, per_granule, estimate, rate_latency, latency);
-    check($sformatf("latency %0d of the first %0d-layer granule within the estimate's %0d",
-                    rate_latency, layers, latency), rate_latency <= latency);
+    check($sformatf("latency %0d of the first %0d-layer granule equal to the estimate's %0d",
+                    rate_latency, layers, latency), rate_latency == latency);
     if (RATE_CHECK || (NANT == 32 && NLAYER == 8 && FILT_MACS == 64)) begin
       check($sformatf(
             "%.2f cycles per %0d-layer granule within %0d", per_granule, layers, RATE_TARGET),
