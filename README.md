@@ -44,7 +44,7 @@ layers at the full size and 1 to 4 layers at the layout size.
 | Weight banks with exclusive handshake and expiry at slot `s + 2` | Works |
 | Symbol buffer, late release, equalizer, output with TUSER, counters, interrupt | Works |
 | Truncated REs (a sample `tlast` before the last beat of an RE) | Works: output zeroed with `EST_MISSING` and `tlast`, counted with counter 5, checked against the C model by `top/truncate` at 24 and 32 antennas |
-| Cycle estimate, over-budget rejection (code 5) and `ESTIMATE` register | Works against the specification's recurrence and is within the 5% target on every table of `top/estimate`. The upper bound is not proved (listed) |
+| Cycle estimate, over-budget rejection (code 5) and `ESTIMATE` register | Works against the specification's recurrence and is within the 5% target on every table of `top/estimate` and `top/estimate_sweep` at both sizes. The unit timing constants it uses are timed by the bound checkers of their units. The upper bound is not proved (listed) |
 | Datapath abort, counters 16 to 19, interrupt 8 | Works, checked against the C model by the top-level abort and interrupt tests at both sizes |
 | Synthesis | Every unit at full size, all within 3.0 ns before placement, on RTL that has changed since for dn_eq, dn_inv, dn_filt, dn_rx, dn_hin and dn_seq. At the narrow layout size dn_eq, dn_gram, dn_filt and dn_inv one unit at a time, all within 3.0 ns, see `syn/README.rst` |
 | Mutants | 30 rows in `make ci`, none waived, see Mutants below |
@@ -148,10 +148,10 @@ requirements.
 | RE latency with weights and output ready, full size | fixed | 24 cycles | `make test-dn_rx` |
 | Weight deadline at 2-PRB granularity, full size (bank ready after the last estimate beat) | within one symbol (11,880 cycles) | 2,470 to 3,203 cycles (5 tables, 1 to 8 layers) | `make test-top` (`top/estimate/full`) |
 | Weight deadline at 2-PRB granularity, layout size, 4 layers, two continuous slots (bank ready after the last estimate beat) | within one symbol (11,880 cycles) | at most 3,026 cycles | `make test-top` (`top/rate_l4/layout`) |
-| Cycle estimate against the measured weight path, full size | measured <= estimate <= 1.05 x measured | 1.002 to 1.010 x measured, 10 of 10 tables within | `make test-top` (`top/estimate/full`) |
-| Cycle estimate against the measured weight path, layout size | measured <= estimate <= 1.05 x measured | 1.000 to 1.002 x measured, 4 of 4 tables within | `make test-top` (`top/estimate/layout`) |
-| Cycle estimate against the measured weight path, 30 random layout-size tables of 1 to 24 granules | measured <= estimate <= 1.05 x measured | 0.999 to 1.031 x measured, 28 of 30 tables within, 2 tables one cycle under the measured cycles (missed, listed) | `make test-top` (`top/estimate_sweep/layout`) |
-| Cycle estimate against the measured weight path, 10 random full-size tables of 1 to 215 granules | measured <= estimate <= 1.05 x measured | 1.004 to 1.100 x measured, 7 of 10 tables within, missed (the slots of one and two granules) | `make test-top` (`top/estimate_sweep/full`) |
+| Cycle estimate against the measured weight path, full size | measured <= estimate <= 1.05 x measured | 1.000 to 1.008 x measured, 10 of 10 tables within | `make test-top ONLY='top/estimate/*'` (`top/estimate/full`) |
+| Cycle estimate against the measured weight path, layout size | measured <= estimate <= 1.05 x measured | 1.000 to 1.002 x measured, 4 of 4 tables within | `make test-top ONLY='top/estimate/*'` (`top/estimate/layout`) |
+| Cycle estimate against the measured weight path, 30 random layout-size tables of 1 to 25 granules | measured <= estimate <= 1.05 x measured | 1.000 to 1.031 x measured, 30 of 30 tables within | `make test-top ONLY='top/estimate_sweep/*'` (`top/estimate_sweep/layout`) |
+| Cycle estimate against the measured weight path, 10 random full-size tables of 1 to 215 granules | measured <= estimate <= 1.05 x measured | 1.001 to 1.010 x measured, 10 of 10 tables within | `make test-top ONLY='top/estimate_sweep/*'` (`top/estimate_sweep/full`) |
 | REs equalized with another epoch's weights under random commits, 1 to 8 layers, output backpressure | zero | 0 of 57,576 output REs over 12 slots at full size (6 random commits applied, 2 in a boundary cycle, 2 one cycle before), 0 of 32,592 over 40 slots at layout size (24 applied) | `make test-top` (`top/reconfig_all/*`) |
 | Clock in ASAP7, slow corner, before placement | 333 MHz (3.0 ns) | met by every unit: dn_cfg, dn_slot, dn_seq with dn_seq_est, dn_hin and dn_gram (worst slack 1,284 ps), dn_inv (1,047 ps, 1.51 M cells), dn_filt (784 ps, 1.00 M cells), dn_rx, dn_wbank and dn_out (488 ps); dn_eq met with 978 ps (1.10 M cells) on the RTL before its three-product multiply and has not finished full-size synthesis since; paths between unit groups not timed | `make synth` |
 | Clock in ASAP7, slow corner, before placement, layout size, one unit at a time (`DN_UNITS`) | 333 MHz (3.0 ns) | met by dn_eq (970 ps), dn_gram (1,360 ps), dn_filt (1,015 ps) and dn_inv (1,312 ps) at the narrow layout values. The whole design, paths between units included, met with 856 ps of slack at the earlier, wider layout values and has not been run at the narrow ones | `make synth-layout` |
@@ -231,40 +231,58 @@ cycle and no samples. The estimate is the `ESTIMATE` register, which
 
 | Build | Table | Granules | Measured | Estimate | Ratio |
 |---|---|---|---|---|---|
-| Full | 1 allocation, 1 layer, 2-PRB | 137 | 5,275 | 5,303 | 1.005 |
-| Full | 1 allocation, 2 layers, 1-PRB | 273 | 9,765 | 9,793 | 1.003 |
-| Full | 16 allocations, 2 layers, 2-PRB | 144 | 5,508 | 5,539 | 1.006 |
-| Full | 16 allocations, 1 and 2 layers, 4-PRB | 80 | 3,394 | 3,428 | 1.010 |
-| Full | 1 allocation, 8 layers, 1-PRB | 273 | 12,551 | 12,581 | 1.002 |
-| Full | 1 allocation, 8 layers, 2-PRB | 137 | 7,505 | 7,527 | 1.003 |
-| Full | 1 allocation, 8 layers, 4-PRB | 69 | 4,982 | 5,000 | 1.004 |
-| Full | 16 allocations, 1 to 8 layers, 2-PRB | 144 | 6,834 | 6,903 | 1.010 |
-| Full | 16 allocations, 8 and 1 layers in turn, 1-PRB | 273 | 10,929 | 10,946 | 1.002 |
-| Full | 1 and 8 layers, 2-PRB | 137 | 6,070 | 6,091 | 1.003 |
+| Full | 1 allocation, 1 layer, 2-PRB | 137 | 5,275 | 5,276 | 1.000 |
+| Full | 1 allocation, 2 layers, 1-PRB | 273 | 9,765 | 9,766 | 1.000 |
+| Full | 16 allocations, 2 layers, 2-PRB | 144 | 5,508 | 5,512 | 1.001 |
+| Full | 16 allocations, 1 and 2 layers, 4-PRB | 80 | 3,394 | 3,401 | 1.002 |
+| Full | 1 allocation, 8 layers, 1-PRB | 273 | 12,551 | 12,564 | 1.001 |
+| Full | 1 allocation, 8 layers, 2-PRB | 137 | 7,505 | 7,510 | 1.001 |
+| Full | 1 allocation, 8 layers, 4-PRB | 69 | 4,982 | 4,983 | 1.000 |
+| Full | 16 allocations, 1 to 8 layers, 2-PRB | 144 | 6,834 | 6,886 | 1.008 |
+| Full | 16 allocations, 8 and 1 layers in turn, 1-PRB | 273 | 10,929 | 10,929 | 1.000 |
+| Full | 1 and 8 layers, 2-PRB | 137 | 6,070 | 6,074 | 1.001 |
 | Layout | 1 allocation, 2 layers, 2-PRB | 13 | 3,141 | 3,148 | 1.002 |
 | Layout | 16 allocations, 1 and 2 layers, 1-PRB | 25 | 5,227 | 5,240 | 1.002 |
 | Layout | 1 allocation, 4 layers, 1-PRB | 25 | 6,827 | 6,828 | 1.000 |
-| Layout | 16 allocations, 1 to 4 layers, 1-PRB | 25 | 4,976 | 4,978 | 1.000 |
+| Layout | 16 allocations, 1 to 4 layers, 1-PRB | 25 | 4,976 | 4,982 | 1.001 |
 
 The figures come from `make test-top ONLY='top/estimate/*'`, and every table
-is within the target. The estimate has no margin, so a table is within 0.2%
-when its slot is set by the front and the inverter, whose fixed latencies the
-estimate now takes from the unit timing constants of `dn_pkg`. The rest of the
-excess comes from the filter cost `f`, which at the layout size is 10 cycles
-per 1- or 2-layer granule against about 9.1 measured. At the full size, slots of
-one to three granules are above the target because of the filter latency
-`filt_latency` (listed as `estimate/full-short`).
+is within the target. The estimate has no margin, and it takes the filter
+latency and the fixed latencies of the other units as they are, so most tables
+are within 0.2%. The slot of 8- and 1-layer allocations in turn is exactly
+equal, because the filter runs at its full rate from the slot's first granule
+on and that granule meets every fixed latency of the recurrence with nothing
+ahead of it. `IRING_HANDOFF` counts a cycle for the filter's bank grant, which
+the filter already has when the slot's close reaches it before the first
+inverter result, so such slots are a cycle or more above.
 
 `top/estimate_sweep` measures random tables in the same way, 30 at the layout
 size and 10 at the full size, from fixed seeds. Every third table is a slot of
 one to three granules in one or more allocations, and the others are tables of
 1 to 16 allocations with random layer counts, granularities, antenna masks and
 uncovered PRBs. The test prints the measured cycles, the estimate and the ratio
-of every table, then the lowest and highest ratio. At the narrow layout size
-the ratios are 0.999 to 1.031, and two tables are one cycle below their
-measured cycles (`top/estimate_sweep/layout`). At the
-full size the slots of one and two granules are 1.086 to 1.100 times, because
-of the filter latency (`estimate/full-short`).
+of every table, then the lowest and highest ratio. With
+`make test-top ONLY='top/estimate_sweep/*'` the ratios are 1.000 to 1.031 at
+the layout size and 1.001 to 1.010 at the full size, and every table is within
+the target.
+
+### Unit timing constants
+
+The estimate uses fixed unit latencies from `dn_pkg` (`HIN_OPEN_CYCLES`,
+`HIN_READ_DELAY`, `gram_latency`, `INV_OPEN_CYCLES`, `IRING_HANDOFF` and
+`WBANK_READY_CYCLES`), which the Cycle estimate section of the Arithmetic
+chapter lists. The bound checker of each unit times its latency whenever
+nothing is ahead of a granule or block, in every unit and top-level test that
+contains the unit, and fails on any other value. Each checker prints how many
+cases it timed when the test ends, and `top/estimate` times all six at both
+sizes.
+
+The deliberate test bugs below were applied to a copy of the tree, never to the
+product, to show that a pipeline one cycle longer fails a test.
+
+| Deliberate test bug, applied to a copy | Test | Failure |
+|---|---|---|
+| `dn_inv_seq` waits one more cycle before it takes a queued block, so a block starts 4 cycles after its closing commit | `make test-dn_inv` (`dn_inv/tb_dn_inv_p2`, `tb_dn_inv_psize`, `tb_dn_inv_psize64` and `tb_dn_inv_psize8`; `tb_dn_inv_units` passes) and `make test-top ONLY='top/estimate/layout'` | `dn_inv_chk: first step 4 cycles after the closing commit, INV_OPEN_CYCLES is 3` |
 
 ## Repository
 
