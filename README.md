@@ -282,6 +282,7 @@ product, to show that a pipeline one cycle longer fails a test.
 
 | Deliberate test bug, applied to a copy | Test | Failure |
 |---|---|---|
+| `dn_hin_gstore` offers a stored granule to the Gram unit one cycle later, 4 cycles after its last beat | `make test-dn_hin` (`dn_hin/tb_dn_hin`) | `dn_hin_chk: granule not offered 3 cycles after its last beat, HIN_READ_DELAY` |
 | `dn_inv_seq` waits one more cycle before it takes a queued block, so a block starts 4 cycles after its closing commit | `make test-dn_inv` (`dn_inv/tb_dn_inv_p2`, `tb_dn_inv_psize`, `tb_dn_inv_psize64` and `tb_dn_inv_psize8`; `tb_dn_inv_units` passes) and `make test-top ONLY='top/estimate/layout'` | `dn_inv_chk: first step 4 cycles after the closing commit, INV_OPEN_CYCLES is 3` |
 
 ## Repository
