@@ -116,12 +116,15 @@ module dn_filt_chk
   int release_due;
   int releases_timed;
   int starts_timed;
+  int grants_timed;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       starts_timed <= 0;
-    end else if (ring_avail && !$past(ring_avail) && (start_clear || acquire_clear)) begin
-      starts_timed <= starts_timed + 1;
+      grants_timed <= 0;
+    end else if (ring_avail && !$past(ring_avail)) begin
+      starts_timed <= starts_timed + int'(start_clear);
+      grants_timed <= grants_timed + int'(acquire_clear);
     end
   end
 
@@ -155,8 +158,9 @@ module dn_filt_chk
 
   final
     $display(
-        "dn_filt_chk: %0d idle starts at the ring head, %0d bank releases timed against WBANK_READY_CYCLES",
+        "dn_filt_chk: %0d idle starts at the ring head, %0d after a bank grant, %0d bank releases timed",
         starts_timed,
+        grants_timed,
         releases_timed
     );
 
