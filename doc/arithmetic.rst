@@ -454,20 +454,23 @@ Divisions in the table below are integer divisions of build constants.
      - 6 for ``L <= 2``, else ``m (m + 1) + 5`` with ``m = ceil(L / 2)``
      - Filter front-end cycles of one granule
    * - ``Lf(L)``
-     - ``max(4 Ng + NLAYER + 39 + floor((Ld(L) - 6) / 2), 3 Ng + NLAYER + 38 + Ld(L))``
-       if ``FILT_MACS >= NLAYER^2``, else
+     - ``3 Ng + NLAYER + 38 + Ld(L)`` if ``FILT_MACS >= NLAYER^2``, else
        ``Np + 2 NANT NLAYER / Nr + 22 NLAYER + 34 + Ld(L)``
      - Filter latency of one granule, from its start to its last bank write
    * - ``Ne``
      - 16 if ``FILT_MACS >= NLAYER^2`` and ``Np < 8``, 8 if
        ``FILT_MACS >= NLAYER^2`` and ``Np >= 8``, else 2
      - Granules in flight in the filter
-   * - ``f(L)``
-     - ``max(Np + 1, Ld(L), ceil((Lf(L) + 1) / Ne), II)`` if
+   * - ``f(L, Lm)``
+     - ``max(Np + 1, Ld(L), ceil((Lf(Lm) + 1) / Ne), II)`` if
        ``FILT_MACS >= NLAYER^2``, else the larger of that and ``22 NLAYER + 1``
-     - Filter cycles of one granule, never fewer than the inverter issue interval
+     - Filter cycles of a granule of ``L`` layers behind granules of at most
+       ``Lm >= L`` layers, never fewer than the inverter issue interval
+   * - ``f(L)``
+     - ``f(L, L)``
+     - Filter cycles of a granule behind granules of no more layers
    * - ``KF(Lm, L)``
-     - ``Lf(Lm) + 2 - f(L)``
+     - ``Lf(Lm) + 2 - f(L, Lm)``
      - Filter tail up to the bank becoming ready
    * - ``alpha``
      - 94, 104, 122 and 146 for ``INV_II`` = 1, 2, 4 and 8, and 492 for
@@ -481,10 +484,14 @@ Divisions in the table below are integer divisions of build constants.
      - Cycles between granule issues within a step
 
 ``Ld``, ``Lf`` and ``Ne`` are the functions ``filt_load_cycles``,
-``filt_latency`` and ``filt_entries`` of the package ``dn_pkg``, ``f`` without
-its ``II`` term is ``filt_cycles``, and ``alpha`` is the function ``alpha_of`` of
+``filt_latency`` and ``filt_entries`` of the package ``dn_pkg``, ``f(L)``
+without its ``II`` term is ``filt_cycles``, ``ceil((Lf(Lm) + 1) / Ne)`` is
+``filt_follow_cycles``, and ``alpha`` is the function ``alpha_of`` of
 ``dn_inv_pkg``. The fixed latencies are the unit timing constants of
-``dn_pkg``, and this table follows them.
+``dn_pkg``, and this table follows them. Each is the latency of its unit with
+nothing ahead of it, and the unit's bound checker times it in every test that
+contains the unit, so a unit whose pipeline changes fails its own tests until
+the constant follows.
 
 .. list-table::
    :header-rows: 1
@@ -492,24 +499,41 @@ its ``II`` term is ``filt_cycles``, and ``alpha`` is the function ``alpha_of`` o
    * - Constant
      - Value
      - Unit and meaning
+     - Checker
    * - ``HIN_OPEN_CYCLES``
      - 1
-     - ``dn_hin`` holds the second beat of a slot for a cycle while the intake opens
+     - ``dn_hin`` takes the first beat of a slot 1 cycle after its intake starts
+       to open, and holds the next beat for that cycle
+     - ``dn_hin_chk``
    * - ``HIN_READ_DELAY``
      - 3
-     - ``dn_hin`` offers a granule to the Gram unit 3 cycles after its last beat
+     - ``dn_hin`` offers a granule that enters an empty granule store to the
+       Gram unit 3 cycles after its last beat
+     - ``dn_hin_chk``
    * - ``gram_latency``
      - ``Kg(P)``
-     - ``dn_gram`` commits a granule this long after its last column read
+     - ``dn_gram`` commits a granule this long after its last column read when
+       no other granule waits for the drain
+     - ``dn_gram_chk``
    * - ``INV_OPEN_CYCLES``
      - 3
-     - ``dn_inv`` starts the first step of a block 3 cycles after the commit that closes it
+     - ``dn_inv`` starts the first step of a block 3 cycles after the commit
+       that closes it, when no block is queued or running and the output ring
+       has room
+     - ``dn_inv_chk``
    * - ``IRING_HANDOFF``
      - 3
-     - ``dn_filt`` starts a granule 3 cycles after the inverter result
+     - A result that enters an empty output ring heads it 2 cycles later, and
+       an idle ``dn_filt`` granted its bank in that cycle starts the granule
+       one cycle after that. A filter that already holds the bank starts it a
+       cycle sooner.
+     - ``dn_inv_chk`` and ``dn_filt_chk``
    * - ``WBANK_READY_CYCLES``
      - 2
-     - ``dn_wbank`` reads ready 2 cycles after the last write of the slot
+     - ``dn_filt`` releases the bank of a closed slot 1 cycle after its last
+       write when nothing else is loading, and ``dn_wbank`` shows it ready in
+       the next cycle
+     - ``dn_filt_chk`` and ``dn_wbank_chk``
 
 The 2 in ``H`` is ``HIN_OPEN_CYCLES + HIN_READ_DELAY - 2``, the 3 in ``KG`` is
 ``INV_OPEN_CYCLES`` and the 2 in ``KF`` is ``WBANK_READY_CYCLES``.
@@ -521,7 +545,9 @@ layer count ``Ll``
 
    Q[b]  = sum of q(L) over the granules of the block, plus 1 for each
            allocation in the block with q(L) = Bt
-   S[b]  = sum of f(L) over the granules of the block
+   S[b]  = sum of f(L, Lm) over the granules of the block, where Lm is the
+           largest layer count of the list granules up to and including
+           the granule
    W[b]  = (n * II + alpha) * (M - 1) + alpha
    U[b]  = M * (n * II + alpha) - alpha + 1
 
@@ -558,7 +584,10 @@ front allows, ``T`` the first inverter step, ``V`` the earliest start of the
 next block in the inverter, ``D`` the filter start and ``F`` the filter finish
 of a block. ``Lm[b]`` is the largest layer count of the granules of blocks 0 to
 ``b``, because a granule that follows one with a longer filter front end keeps
-that granule's latency while the filter runs at its full rate. The second term
+that granule's latency while the filter runs at its full rate. The filter
+frees the entry of a granule only at its last bank write, so where the granules
+in flight set the rate, a granule behind a longer one starts no sooner than the
+longer latency allows, which ``f(L, Lm)`` in ``S`` covers. The second term
 of ``G`` holds the inverter back while the Gram unit writes the padded
 triangles of the block, which it starts only after those of the block before.
 In ``D`` the first issue of a step comes ``II - 1`` cycles after its start, and
@@ -584,6 +613,6 @@ Example
 
 At full size one allocation of 8 layers over 273 PRBs at 2-PRB granularity has
 137 granules in five blocks (four of 32 and one of 9), with ``q = 36``,
-``KG = 76``, ``f = 33`` and ``KF = 153``. Its estimate is ``E = 7527``. The
-same allocation at 1 layer (``q = 16``, ``KG = 28``, ``KF = 144``) has
-``E = 5303``.
+``KG = 76``, ``f = 33`` and ``KF = 136``. Its estimate is ``E = 7510``. The
+same allocation at 1 layer (``q = 16``, ``KG = 28``, ``KF = 117``) has
+``E = 5276``.

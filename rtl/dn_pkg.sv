@@ -368,24 +368,18 @@ package dn_pkg;
     return (rows <= 1) ? 6 : rows * (rows + 1) + 5;
   endfunction
 
-  // Cycles from a granule's start in the filter to its last bank write, at most. A wide build
-  // takes 3 Ng + NLAYER + 38 + Ld(L). The older fit 4 Ng + NLAYER + 39 + (Ld(L) - 6) / 2 stays
-  // the bound wherever it is larger, so the estimate of the shipped builds does not change. A
-  // narrow build adds its three passes, one row block per cycle in passes two and three, and a
-  // gain stage that takes FILT_GAIN_GAP cycles per layer.
+  // Cycles from a granule's start in the filter to its last bank write. A wide build takes
+  // 3 Ng + NLAYER + 38 + Ld(L). A narrow build adds its three passes, one row block per cycle in
+  // passes two and three, and a gain stage that takes FILT_GAIN_GAP cycles per layer.
   function automatic int filt_latency(int nant, int nlayer, int filt_macs, int eq_ant_per_cycle,
                                       int layers);
     int groups;
-    int fitted;
-    int latency;
     groups = nant / filt_antennas(nant, nlayer, filt_macs, eq_ant_per_cycle);
     if (filt_narrow(nlayer, filt_macs)) begin
       return filt_pass_cycles(nant, nlayer, filt_macs, eq_ant_per_cycle) + 2 * nant *
           filt_parts(nlayer, filt_macs) + FILT_GAIN_GAP * nlayer + 34 + filt_load_cycles(layers);
     end
-    fitted  = 4 * groups + nlayer + 39 + (filt_load_cycles(layers) - 6) / 2;
-    latency = 3 * groups + nlayer + 38 + filt_load_cycles(layers);
-    return (fitted > latency) ? fitted : latency;
+    return 3 * groups + nlayer + 38 + filt_load_cycles(layers);
   endfunction
 
   // Granules in flight. Short passes need sixteen to cover the fixed pipeline depth. A narrow
@@ -422,6 +416,16 @@ package dn_pkg;
     return cycles;
   endfunction
 
+  // Cycles between granule starts set by the granules in flight alone, for a granule behind one
+  // of the given layer count. A granule frees its entry only at its last bank write, so a short
+  // granule behind a longer one waits for the longer latency.
+  function automatic int filt_follow_cycles(int nant, int nlayer, int filt_macs,
+                                            int eq_ant_per_cycle, int layers);
+    int entries;
+    entries = filt_entries(nant, nlayer, filt_macs, eq_ant_per_cycle);
+    return (filt_latency(nant, nlayer, filt_macs, eq_ant_per_cycle, layers) + entries) / entries;
+  endfunction
+
   // Padded size for a layer count
   function automatic logic [1:0] psize_of(logic [LAYER_W-1:0] layers);
     if (layers <= 4'd2) begin
@@ -447,10 +451,12 @@ package dn_pkg;
   // Weight-path timing for the cycle estimate. Each value belongs to the unit named beside it,
   // and a change of that unit's pipeline must change it here.
 
-  // dn_hin: the first beat of a slot opens the intake, which holds the next beat for a cycle
+  // dn_hin: the first beat of a slot opens the intake, which holds the next beat for a cycle.
+  // Each unit timing constant below is timed by the unit's bound checker.
   localparam int HIN_OPEN_CYCLES = 1;
 
-  // dn_hin: the Gram unit reads a granule's first columns this many cycles after its last beat
+  // dn_hin: a granule that enters an empty store is offered to the Gram unit this many cycles
+  // after its last beat
   localparam int HIN_READ_DELAY = 3;
 
   // dn_gram: cycles from the last column read of a granule to its commit into the input ring,
@@ -462,10 +468,12 @@ package dn_pkg;
   // dn_inv: a block's first step starts this many cycles after the commit that closes it
   localparam int INV_OPEN_CYCLES = 3;
 
-  // dn_inv to dn_filt: cycles from an inverter result to the filter start of its granule
+  // dn_inv to dn_filt: cycles from an inverter result to the filter start of its granule, two to
+  // the head of an empty output ring and one for a bank grant to an idle filter
   localparam int IRING_HANDOFF = 3;
 
-  // dn_wbank: the bank reads ready this many cycles after the granule's last write
+  // dn_filt and dn_wbank: the bank of a closed slot reads ready this many cycles after its last
+  // write, one to the release and one to the ready state
   localparam int WBANK_READY_CYCLES = 2;
 
 endpackage
