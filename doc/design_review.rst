@@ -53,7 +53,7 @@ First review
      - ``dn_cfg/tb_dn_cfg``, ``dn_cfg/tb_dn_cfg_layout`` and ``dn_cfg/tb_dn_cfg_small`` (the
        estimate of every validation against the bench's own recurrence, code 5 with its allocation
        index, a budget one cycle below a passing table's estimate, ``ESTIMATE``), ``top/estimate``
-       (measured against estimated cycles on 14 tables) and ``top/estimate_sweep`` (40 random tables), every table within 5%,, ``top/budget`` and
+       (measured against estimated cycles on 14 tables) and ``top/estimate_sweep`` (40 random tables), every table within 5%, ``top/budget`` and
        ``top/reject``
    * - DR-5
      - With fixed array sizes the layout-size build is far beyond what the layout flow
