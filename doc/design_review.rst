@@ -2,8 +2,9 @@ Design review
 =============
 
 The architecture was reviewed before design work by reviewers who had only the
-requirements and the plan, and later a second time by reading the plan against
-the requirements. Each row gives the failing case they showed, its severity,
+requirements and the plan, later a second time by reading the plan against
+the requirements, and a third time by reading the RTL, the tests and the
+proofs after the layout-size narrowing. Each row gives the failing case they showed, its severity,
 the fix that the design now carries, and the test or run that covers it. A
 covering test marked "not built" names work that has not landed, and the case
 is listed in ``dv/known_issues.txt``.
@@ -144,3 +145,60 @@ Second review
      - The intake of a slot stays open past its boundary until it closes by its own
        rules or a later slot's estimate arrives, and later slots' estimates wait.
      - ``top/epoch`` (estimates sent after the next boundary are used for the waiting REs), ``dn_hin/tb_dn_hin``
+
+Third review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - R3-1
+     - The filter latency term of the cycle estimate keeps an older, longer fit, so the
+       full-size estimate of a slot of one to three granules is 6 to 10 percent above
+       the measured cycles (1 granule of 2 layers: 321 against 292).
+     - Medium
+     - ``filt_latency`` is the filter's own latency, ``3 Ng + NLAYER + 38 + Ld(L)`` in
+       wide builds.
+     - ``top/estimate/full`` and ``top/estimate_sweep/full`` (every table within 5%)
+   * - R3-2
+     - At the layout size a 3-granule slot of 4, 1 and 3 layers is estimated at 1,320
+       cycles and measured at 1,321, because the two-entry filter starts the third
+       granule only when the 4-layer granule writes its last result.
+     - Medium
+     - A granule's filter cost takes the latency of the largest layer count ahead of it
+       in the list, ``f(L, Lm)``.
+     - ``top/estimate_sweep/layout`` (table 6 of seed 91, and every table at or above its
+       measured cycles)
+   * - R3-3
+     - The unit timing constants of the estimate were read from traces, and no unit uses
+       or checks them, so a unit pipeline made one cycle longer leaves the estimate below
+       the measured cycles with every test passing.
+     - Medium
+     - The bound checkers of ``dn_hin``, ``dn_gram``, ``dn_inv``, ``dn_filt`` and
+       ``dn_wbank`` time the latency that each constant stands for and fail when it
+       differs.
+     - Every unit bench and top-level test of those units at both sizes, and the two
+       deliberate test bugs of the Cycle estimate section of the README
+   * - R3-4
+     - A truncated RE is flagged ``EST_MISSING`` and counted with counter 5, so a fault
+       of the sample stream reads as a missing channel estimate.
+     - Medium
+     - Flag bit 6 ``TRUNCATED`` and counter 20. ``EST_MISSING`` and counter 5 are left
+       to estimate faults.
+     - ``dn_rx/tb_dn_rx``, ``dn_out/tb_dn_out``, ``dn_cfg/tb_dn_cfg``, ``top/truncate``
+       (24 and 32 antennas)
+   * - R3-5
+     - The symbol buffer proof is bounded at 20 cycles with one beat per RE, so it never
+       reaches a pointer wrap or the two-beat RE of the shipped builds.
+     - Medium
+     - The order, conservation and leave-bound properties are proved by 2-induction on a
+       12-RE buffer at one and two beats per RE, with the invariants written as
+       assertions.
+     - ``formal/dn_rxbuf`` (``prove_one``, ``prove_two`` and ``cover``), the bound
+       checker of ``dn_rx``
