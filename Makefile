@@ -58,14 +58,14 @@ known_or_fail = name=$(1); \
 	$(LINT_TARGETS) $(ELAB_TARGETS) $(addprefix test-,$(UNITS))
 
 help:
-	@echo "make ci          lint, elab, test, formal and mutants, as CI runs them"
+	@echo "make ci          lint, elab, formal, coverage and mutants, as CI runs them"
 	@echo "make lint        Verilator -Wall and slang at both build sizes"
 	@echo "make elab        Yosys elaboration check at both build sizes"
 	@echo "make test        every unit, model and top-level test"
 	@echo "make test-UNIT   the tests in dv/unit/UNIT"
 	@echo "make test-top    the top-level tests at both build sizes"
 	@echo "                 ONLY=glob[,glob] limits any test target to matching names"
-	@echo "make coverage    unit and top-level tests with line, branch and cover point coverage"
+	@echo "make coverage    every test with line, branch and cover point coverage, and its report"
 	@echo "make formal      every proof in formal/"
 	@echo "make synth       ASAP7 synthesis at full size, unit by unit, with the worst paths"
 	@echo "make synth-layout ASAP7 synthesis of the whole design at layout size"
@@ -75,12 +75,12 @@ help:
 	@echo "make gate-sim    layout-size netlist runs one top-level traffic test"
 	@echo "make mutants     the mutant table against its tests"
 
-# Run every CI stage and report each one that failed
+# Run every CI stage and report each one that failed. The proofs run beside lint and elab,
+# and the tests run once, with coverage, for both their results and the coverage report.
 ci:
 	@failed=""; \
-	$(MAKE) --no-print-directory -k -j$(JOBS) --output-sync=target lint elab || failed="$$failed lint/elab"; \
-	$(MAKE) --no-print-directory test || failed="$$failed test"; \
-	$(MAKE) --no-print-directory formal || failed="$$failed formal"; \
+	$(MAKE) --no-print-directory -k -j$(JOBS) --output-sync=target lint elab formal || failed="$$failed lint/elab/formal"; \
+	$(MAKE) --no-print-directory coverage || failed="$$failed test/coverage"; \
 	$(MAKE) --no-print-directory mutants || failed="$$failed mutants"; \
 	if [ -n "$$failed" ]; then echo "ci: FAILED in$$failed"; exit 1; fi; \
 	echo "ci: passed"
@@ -122,10 +122,10 @@ $(addprefix test-,$(UNITS)): test-%:
 # Units of the coverage report, each the rtl/dn_UNIT*.sv files
 COVER_UNITS := cfg slot seq hin gram inv filt rx eq wbank out top
 
-# Report coverage even when a test failed, then fail on either
+# Run every test with coverage and report even when a test failed, then fail on either
 coverage:
 	@status=0; rm -f $(BUILD_DIR)/coverage/coverage_files.txt; \
-	$(RUN_TESTS) --build $(BUILD_DIR)/coverage --coverage $(addprefix --unit ,$(UNITS)) --top || status=1; \
+	$(RUN_TESTS) --build $(BUILD_DIR)/coverage --coverage --all || status=1; \
 	$(PYTHON) scripts/coverage_report.py --list $(BUILD_DIR)/coverage/coverage_files.txt \
 		--merged $(BUILD_DIR)/coverage/merged.dat --units "$(COVER_UNITS)" || status=1; \
 	exit $$status

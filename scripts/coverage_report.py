@@ -11,7 +11,8 @@ import sys
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 TARGET = 90.0
 RECORD = re.compile(r"^C '(.*)' (\d+)$")
-EXCLUSION = re.compile(r"^(rtl/\S+\.sv):(\d+)(?:-(\d+))? +(\S.*)$")
+EXCLUSION = re.compile(r"^(rtl/\S+\.sv):(\d+)(?:-(\d+))?(?::([a-z_,]+))? +(\S.*)$")
+COVERGROUP = re.compile(r"^\s*\* - ``(cg_\w+)``", re.MULTILINE)
 DECISION_ARMS = {"if", "elsif", "else", "case", "cond_then", "cond_else"}
 
 
@@ -51,12 +52,15 @@ def read_exclusions(path, errors):
             continue
         match = EXCLUSION.match(line.strip())
         if not match:
-            errors.append(f"{path.name}:{number}: expected 'rtl/FILE.sv:LINE[-LINE] reason': {line!r}")
+            errors.append(f"{path.name}:{number}: expected 'rtl/FILE.sv:LINE[-LINE][:ARMS] reason': {line!r}")
             continue
         first = int(match.group(2))
         last = int(match.group(3) or first)
-        exclusions.append({"file": match.group(1), "first": first, "last": last,
-                           "reason": match.group(4), "used": 0, "where": f"{path.name}:{number}"})
+        arms = set(match.group(4).split(",")) if match.group(4) else None
+        if arms and not arms <= DECISION_ARMS | {"block"}:
+            errors.append(f"{path.name}:{number}: unknown arm in {match.group(4)!r}")
+        exclusions.append({"file": match.group(1), "first": first, "last": last, "arms": arms,
+                           "reason": match.group(5), "used": 0, "where": f"{path.name}:{number}"})
     return exclusions
 
 
@@ -77,6 +81,7 @@ def main():
     parser.add_argument("--merged", type=pathlib.Path, required=True)
     parser.add_argument("--exclusions", type=pathlib.Path, default=ROOT / "dv/coverage_exclusions.txt")
     parser.add_argument("--units", required=True, help="unit names, each the dn_<unit> file group")
+    parser.add_argument("--testplan", type=pathlib.Path, default=ROOT / "doc/testplan.rst")
     args = parser.parse_args()
     errors = []
 
@@ -141,7 +146,8 @@ def main():
     excluded = 0
     for (source, line, column, arm, group), count in sorted(code.items()):
         rule = next((e for e in exclusions
-                     if e["file"] == source and e["first"] <= line <= e["last"]), None)
+                     if e["file"] == source and e["first"] <= line <= e["last"]
+                     and (e["arms"] is None or arm in e["arms"])), None)
         if rule is not None:
             rule["used"] += 1
             excluded += 1
@@ -169,19 +175,29 @@ def main():
     unhit_report.write_text("".join(m + "\n" for m in missed))
     say(f"coverage: {len(missed)} points of rtl/ not hit, listed in {unhit_report}")
 
-    # Check the cover points of the test plan
+    # Check the cover points of the test plan, each of its covergroups present with every bin hit
     if not cover:
         errors.append("no cover point data (no top-level test in the run)")
+    planned = COVERGROUP.findall(args.testplan.read_text()) if args.testplan.is_file() else []
+    if not planned:
+        errors.append(f"no covergroup found in the table of {args.testplan}")
+    for group in planned:
+        if not any(re.search(rf"\b{group}\b", name) for name in cover):
+            errors.append(f"covergroup {group} of {args.testplan.name} has no bin in the data")
     unhit = sorted(name for name, count in cover.items() if count == 0)
     say(f"coverage: {len(cover) - len(unhit)} of {len(cover)} cover bins hit")
     for name in unhit:
         say(f"coverage: cover bin not hit: {name}")
 
-    # Judge against the targets
-    for group, label in (("line", "lines"), ("branch", "branches")):
-        hit, total = totals[("total", group)]
-        if percent(hit, total) < TARGET:
-            errors.append(f"{label} {percent(hit, total):.1f}% below the {TARGET:.0f}% target")
+    # Judge the total and every unit against the target
+    for unit in units:
+        if not totals[(unit, "line")][1]:
+            errors.append(f"unit {unit} has no line point in the data")
+    for unit in sorted({u for u, _ in totals}):
+        for group, label in (("line", "lines"), ("branch", "branches")):
+            hit, total = totals[(unit, group)]
+            if total and percent(hit, total) < TARGET:
+                errors.append(f"{unit} {label} {percent(hit, total):.1f}% below the {TARGET:.0f}% target")
     if unhit:
         errors.append(f"{len(unhit)} cover bins not hit")
     for error in errors:

@@ -2,12 +2,12 @@
 # Test runner
 
 import argparse
-import concurrent.futures
 import fnmatch
 import os
 import pathlib
 import re
 import shlex
+import shutil
 import signal
 import subprocess
 import sys
@@ -141,17 +141,24 @@ def discover(args):
 
 
 def run(cmd, log, timeout, cwd=ROOT):
+    # Return the exit code (or "timeout") and the CPU seconds of the command and its children
     with open(log, "w") as out:
         out.write("$ " + " ".join(shlex.quote(str(c)) for c in cmd) + "\n")
         out.flush()
         proc = subprocess.Popen([str(c) for c in cmd], cwd=cwd, stdout=out,
                                 stderr=subprocess.STDOUT, start_new_session=True)
-        try:
-            return proc.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(proc.pid, signal.SIGKILL)
-            proc.wait()
-            return "timeout"
+        deadline = time.monotonic() + timeout
+        while True:
+            pid, status, usage = os.wait4(proc.pid, os.WNOHANG)
+            if pid:
+                proc.returncode = os.waitstatus_to_exitcode(status)
+                return proc.returncode, usage.ru_utime + usage.ru_stime
+            if time.monotonic() > deadline:
+                os.killpg(proc.pid, signal.SIGKILL)
+                _, _, usage = os.wait4(proc.pid, 0)
+                proc.returncode = -signal.SIGKILL
+                return "timeout", usage.ru_utime + usage.ru_stime
+            time.sleep(0.2)
 
 
 def judge(test, rc, log):
@@ -217,9 +224,11 @@ def build_sim(test, args, rtl, models):
     cmd = ["verilator", "--binary", "--timing", "--assert", "-Wall",
            "--x-initial", "unique", "--x-assign", "unique", "--timescale", "1ps/1ps",
            "-j", "1", "--Mdir", mdir, "--top-module", test.top, "-o", test.top,
-           "-y", "rtl", f"-I{rel(test.bench.parent)}", "-CFLAGS", f"-O1 {includes}", "-LDFLAGS", "-lm"]
+           "-y", "rtl", f"-I{rel(test.bench.parent)}", "-CFLAGS", includes, "-LDFLAGS", "-lm"]
+    # Compile the evaluation code at -O1 and the run-once construction code at -O0
+    cmd += ["-MAKEFLAGS", "OPT_FAST=-O1", "-MAKEFLAGS", "OPT_SLOW=-O0", "-MAKEFLAGS", "OPT_GLOBAL=-O1"]
     if args.coverage:
-        cmd += ["--coverage-line", "--coverage-user"]
+        cmd += ["--coverage-line", "--coverage-user", "+define+DN_COVERAGE"]
     cmd += [f"-G{p}" for p in test.params]
     if args.gate and test.kind == "top":
         # Build the bench around the netlist, with no RTL search path and no checkers. The
@@ -240,6 +249,20 @@ def build_sim(test, args, rtl, models):
 # Builds shared by several tests (the top-level bench at one size) run once
 build_cache = {}
 build_cache_lock = threading.Lock()
+cpu_log = []
+
+
+def account(kind, name, seconds, cpu):
+    with print_lock:
+        cpu_log.append((kind, name, seconds, cpu))
+
+
+def build_key(test, args, rtl, models):
+    if test.kind in ("unit", "top"):
+        return str(build_sim(test, args, rtl, models)[0])
+    if test.kind == "python":
+        return "library"
+    return None
 
 
 def build_once(test, args, rtl, models):
@@ -249,7 +272,11 @@ def build_once(test, args, rtl, models):
     with entry["lock"]:
         if entry["rc"] is None:
             say(f"build {mdir.name}")
-            entry["rc"] = run(cmd, mdir / "build.log", args.timeout)
+            start = time.monotonic()
+            entry["rc"], cpu = run(cmd, mdir / "build.log", args.timeout)
+            seconds = time.monotonic() - start
+            account("build", mdir.name, seconds, cpu)
+            say(f"built {mdir.name} in {seconds:.0f} s, {cpu:.0f} s CPU")
     return mdir, entry["rc"]
 
 
@@ -284,7 +311,7 @@ def execute(test, args, rtl, models):
             data.unlink(missing_ok=True)
             cmd.append(f"+verilator+coverage+file+{data}")
         start = time.monotonic()
-        rc = run(cmd + test.plusargs, log, args.timeout)
+        rc, test.cpu = run(cmd + test.plusargs, log, args.timeout)
         test.seconds = time.monotonic() - start
         if args.coverage and not data.is_file():
             status, detail = judge(test, rc, log)
@@ -292,27 +319,29 @@ def execute(test, args, rtl, models):
     elif test.kind == "cprog":
         exe = args.build / "model" / test.program.stem
         say(f"build {test.name}")
-        rc = run(c_compile(["-DDN_TEST_MAIN", "-o", exe, test.program] + models), str(log) + ".build", args.timeout)
+        rc, _ = run(c_compile(["-DDN_TEST_MAIN", "-o", exe, test.program] + models), str(log) + ".build",
+                    args.timeout)
         if rc != 0:
             return "error", f"build failed, log {log}.build"
         say(f"run {test.name}")
-        rc = run([exe], log, args.timeout)
+        rc, _ = run([exe], log, args.timeout)
     else:
         library = args.build / "model" / "libdn_model.so"
         with build_cache_lock:
             if "library" not in build_cache:
                 say("build model library")
-                build_cache["library"] = run(c_compile(["-shared", "-fPIC", "-o", library] + models),
-                                             args.build / "model" / "library.log", args.timeout)
+                build_cache["library"], _ = run(c_compile(["-shared", "-fPIC", "-o", library] + models),
+                                                args.build / "model" / "library.log", args.timeout)
         if build_cache["library"] != 0:
             return "error", f"model library build failed, log {args.build / 'model' / 'library.log'}"
         say(f"run {test.name}")
-        rc = run([sys.executable, test.script, "--lib", library, "--cases", ROOT / "dv/tests/cases"],
-                 log, args.timeout)
+        rc, _ = run([sys.executable, test.script, "--lib", library, "--cases", ROOT / "dv/tests/cases"],
+                    log, args.timeout)
 
     status, detail = judge(test, rc, log)
     if getattr(test, "seconds", None) is not None:
-        detail += f", {test.seconds:.0f} s"
+        detail += f", {test.seconds:.0f} s, {test.cpu:.0f} s CPU"
+        account("run", test.name, test.seconds, test.cpu)
     if status != "pass":
         detail += f", log {log}"
     return status, detail
@@ -347,6 +376,13 @@ def main():
         args.cells = args.cells.resolve()
     os.chdir(ROOT)
 
+    # Compile through ccache, so that the Verilator runtime is compiled once for every bench
+    if shutil.which("ccache") and "OBJCACHE" not in os.environ:
+        os.environ["OBJCACHE"] = "ccache"
+        os.environ.setdefault("CCACHE_DIR", str(args.build / "ccache"))
+        os.environ.setdefault("CCACHE_BASEDIR", str(args.build))
+        os.environ.setdefault("CCACHE_SLOPPINESS", "pch_defines,time_macros,include_file_mtime,include_file_ctime")
+
     rtl = rtl_files()
     models = model_sources()
     issues = known_issues()
@@ -366,22 +402,72 @@ def main():
                 listing.append(f"missing {t.name}")
         (args.build / "coverage_files.txt").write_text("".join(l + "\n" for l in listing))
 
-    # Run builds and tests two at a time to stay within the core budget
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {pool.submit(execute, t, args, rtl, models): t for t in tests}
-        for future in concurrent.futures.as_completed(futures):
-            test = futures[future]
+    # Run builds and tests JOBS at a time, the top-level sizes first. A job never waits on a
+    # build that another job has started while other work is ready.
+    size_order = [size for size, _, _ in sizes_of(args)]
+    rank = {"top": 0, "unit": 1, "cprog": 2, "python": 2, "missing": 3}
+    pending = sorted(tests, key=lambda t: (rank[t.kind], size_order.index(t.size) if t.kind == "top" else 0))
+    keys = {id(t): build_key(t, args, rtl, models) for t in tests}
+    started, done = set(), set()
+    ready = threading.Condition()
+
+    def pick():
+        for t in pending:
+            key = keys[id(t)]
+            if key is None or key in done or key not in started:
+                pending.remove(t)
+                if key is not None:
+                    started.add(key)
+                return t
+        return None
+
+    def finish(test):
+        known = next((r for n, r in issues.items() if fnmatch.fnmatch(test.name, n)), None)
+        if test.status == "fail" and known is not None:
+            test.status = "known"
+            test.detail += f" (known issue: {known})"
+        if test.status == "pass" and known is not None:
+            test.detail += " (listed in dv/known_issues.txt but passes)"
+        say(f"{test.status.upper():5} {test.name}: {test.detail}")
+
+    def worker():
+        while True:
+            with ready:
+                test = pick()
+                while test is None and pending:
+                    ready.wait()
+                    test = pick()
+                if test is None:
+                    return
             try:
-                test.status, test.detail = future.result()
+                test.status, test.detail = execute(test, args, rtl, models)
             except Exception as error:
                 test.status, test.detail = "error", f"runner error: {error}"
-            known = next((r for n, r in issues.items() if fnmatch.fnmatch(test.name, n)), None)
-            if test.status == "fail" and known is not None:
-                test.status = "known"
-                test.detail += f" (known issue: {known})"
-            if test.status == "pass" and known is not None:
-                test.detail += " (listed in dv/known_issues.txt but passes)"
-            say(f"{test.status.upper():5} {test.name}: {test.detail}")
+            with ready:
+                if keys[id(test)] is not None:
+                    done.add(keys[id(test)])
+                ready.notify_all()
+            finish(test)
+
+    wall = time.monotonic()
+    threads = [threading.Thread(target=worker) for _ in range(max(1, args.jobs))]
+    for thread in threads:
+        thread.start()
+    for thread in threads:
+        thread.join()
+
+    # Report CPU time of builds and runs, and write it out for comparison between runs
+    args.build.mkdir(parents=True, exist_ok=True)
+    with open(args.build / "cpu_times.tsv", "w") as out:
+        out.write("kind\tname\twall_s\tcpu_s\n")
+        for kind, name, seconds, cpu in sorted(cpu_log, key=lambda row: -row[3]):
+            out.write(f"{kind}\t{name}\t{seconds:.1f}\t{cpu:.1f}\n")
+    for kind in ("build", "run"):
+        rows = sorted((r for r in cpu_log if r[0] == kind), key=lambda row: -row[3])
+        total = sum(r[3] for r in rows)
+        say(f"{len(rows)} {kind}s took {total:.0f} s CPU, the most: "
+            + ", ".join(f"{r[1]} {r[3]:.0f} s" for r in rows[:5]))
+    say(f"wall time {time.monotonic() - wall:.0f} s at {args.jobs} jobs, CPU times in {args.build / 'cpu_times.tsv'}")
 
     passed = [t for t in tests if t.status == "pass"]
     known = [t for t in tests if t.status == "known"]

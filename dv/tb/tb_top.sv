@@ -155,6 +155,14 @@ module tb_top
   assert property (@(posedge clk) !ctl.rst_n |-> !ctl.irq)
   else $fatal(1, "irq high during reset");
 
+  // Write coverage on a failure too. A $fatal exits without the normal write, so an exit
+  // callback writes it, and a failing test still adds what it reached to the report.
+`ifdef DN_COVERAGE
+  initial begin
+    $c("Verilated::addExitCb([](void*) { Verilated::threadContextp()->coveragep()->write(); }, nullptr);");
+  end
+`endif
+
   // Stop a hung test. A test may stretch the limit along with its symbols.
   initial begin
     @(posedge clk);
