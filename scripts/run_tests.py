@@ -225,8 +225,11 @@ def build_sim(test, args, rtl, models):
            "--x-initial", "unique", "--x-assign", "unique", "--timescale", "1ps/1ps",
            "-j", "1", "--Mdir", mdir, "--top-module", test.top, "-o", test.top,
            "-y", "rtl", f"-I{rel(test.bench.parent)}", "-CFLAGS", includes, "-LDFLAGS", "-lm"]
-    # Compile the evaluation code at -O1 and the run-once construction code at -O0
-    cmd += ["-MAKEFLAGS", "OPT_FAST=-O1", "-MAKEFLAGS", "OPT_SLOW=-O0", "-MAKEFLAGS", "OPT_GLOBAL=-O1"]
+    # Compile construction code at -O0. Evaluation code is compiled at -O1 only for the
+    # top-level bench, whose tests run for minutes; a unit test runs for seconds, and there
+    # -O1 doubles the build time for a gain of a few seconds.
+    fast = "-O1" if test.kind == "top" else "-O0"
+    cmd += ["-MAKEFLAGS", f"OPT_FAST={fast}", "-MAKEFLAGS", "OPT_SLOW=-O0", "-MAKEFLAGS", "OPT_GLOBAL=-O1"]
     if args.coverage:
         cmd += ["--coverage-line", "--coverage-user", "+define+DN_COVERAGE"]
     cmd += [f"-G{p}" for p in test.params]
