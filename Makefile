@@ -119,8 +119,9 @@ test-model:
 $(addprefix test-,$(UNITS)): test-%:
 	$(RUN_TESTS) --unit $*
 
-# Units of the coverage report, each the rtl/dn_UNIT*.sv files
-COVER_UNITS := cfg slot seq hin gram inv filt rx eq wbank out top
+# Units of the coverage report, each the rtl/dn_UNIT*.sv files. dn_top.sv holds only
+# instances and connections, so it has no line or branch point and is not a unit here.
+COVER_UNITS := cfg slot seq hin gram inv filt rx eq wbank out
 
 # Run every test with coverage and report even when a test failed, then fail on either
 coverage:

@@ -10,13 +10,20 @@ coverage of that suite and lists the cover points that the suite must hit.
 Running coverage
 ----------------
 
-``make coverage`` builds every unit bench and the top-level testbench once
-with line, branch and covergroup coverage, runs the unit tests and the
-top-level tests at every build size, and merges the data file of each test
-with ``verilator_coverage``. ``ONLY=`` limits the run as for the other test
-targets, and you pass your own ``BUILD_DIR`` to keep the results apart. The
-merged data is written to ``BUILD_DIR/coverage/merged.dat``, and the points
-of ``rtl/`` that no test hit are listed beside it in ``merged.unhit``.
+``make coverage`` builds every unit bench and the top-level testbench at every
+build size once, with line, branch and covergroup coverage, runs every test of
+``make test`` on those builds, and merges the data file of each test with
+``verilator_coverage``. ``make ci`` runs it in place of ``make test``, so the
+test results and the coverage figures come from the same run. ``ONLY=`` limits
+the run as for the other test targets, and you pass your own ``BUILD_DIR`` to
+keep the results apart. The merged data is written to
+``BUILD_DIR/coverage/merged.dat``, and the points of ``rtl/`` that no test hit
+are listed beside it in ``merged.unhit``.
+
+A test that stops at a failed check still writes its data file, because the
+top-level testbench writes the coverage data from an exit callback when
+``$fatal`` ends the simulation. The test still fails, and a test named in
+``dv/known_issues.txt`` adds the coverage it reached before its failure.
 
 The report gives line and branch coverage of ``rtl/`` in total and for each
 unit, where a unit is the group of files ``rtl/dn_<unit>*.sv``. Files that
@@ -28,20 +35,37 @@ statements. A point counts once, whichever build or instance hit it.
 The target fails when any of these holds:
 
 * a test's data file is missing or empty, or a line of the merged file cannot be parsed
-* line or branch coverage of ``rtl/`` in total is below 90 percent
-* a cover bin below has no hit, or the run holds no cover point data at all
-* a line of ``dv/coverage_exclusions.txt`` cannot be parsed or matches no point
+* line or branch coverage of ``rtl/`` in total, or of any unit, is below 90 percent
+* a unit has no point in the data
+* a covergroup of the table below has no data, a bin of it has no hit, or the
+  run holds no cover point data at all
+* a line of ``dv/coverage_exclusions.txt`` cannot be parsed, matches no point
+  or matches a point with hits
 
-A failing test also fails the target, after the report is printed.
+A failing test that is not a known issue also fails the target, after the
+report is printed.
 
 Exclusions
 ----------
 
 ``dv/coverage_exclusions.txt`` holds one exclusion a line, written as
 ``rtl/FILE.sv:LINE`` or ``rtl/FILE.sv:FIRST-LAST`` and followed by the reason.
-Every point on those lines is left out of both figures. Only code that cannot
-be reached in any legal use of the block, or that is deliberately left
-untested, is excluded. The file holds no exclusion yet.
+A list of arms after a further colon (``rtl/dn_cfg.sv:70-80:case``) limits the
+exclusion to those kinds of point, named as in the data file (``if``,
+``else``, ``case``, ``cond_then``, ``cond_else`` and ``block``). Otherwise
+every point on those lines is left out of both figures. Only points that no
+test can hit are excluded, so an excluded point with hits fails the target.
+The file holds two kinds of exclusion:
+
+* functions that run only at elaboration, to build constants
+* decision arms whose statement is a ``return``
+
+Verilator 5.052 places the counter of a decision arm after the statements of
+the arm. In an arm that ends with ``return`` the counter is never reached, so
+the arm reads 0 hits however often it is taken. The ``else`` arm of such an
+``if`` is counted, and its count falls short of the function's own count by
+the number of times the ``return`` arm was taken. A function written with a
+result variable and a single ``return`` at its end is counted in full.
 
 Cover points
 ------------

@@ -151,6 +151,9 @@ def main():
         if rule is not None:
             rule["used"] += 1
             excluded += 1
+            # An exclusion names points that no test can hit, so a hit means it is stale
+            if count > 0:
+                errors.append(f"{rule['where']}: excluded point {source}:{line} {arm} has {count} hits")
             continue
         unit = unit_of(source, units)
         for name in (("total", group), (unit, group)):
