@@ -48,7 +48,7 @@ layers at the full size and 1 to 4 layers at the layout size.
 | Datapath abort, counters 16 to 19, interrupt 8 | Works, checked against the C model by the top-level abort and interrupt tests at both sizes |
 | Synthesis | Every unit at full size, all within 3.0 ns before placement, on RTL that has changed since for dn_eq, dn_inv, dn_filt, dn_rx, dn_hin and dn_seq. At the narrow layout size dn_eq, dn_gram, dn_filt and dn_inv one unit at a time, all within 3.0 ns, see `syn/README.rst` |
 | Mutants | 30 rows in `make ci`, none waived, see Mutants below |
-| Coverage | `make coverage` is built but not yet in `make ci`, and it fails on the runs made so far (listed in `dv/known_issues.txt`) |
+| Coverage | Runs in `make ci`. 99.8 percent of lines and 99.1 percent of branches of `rtl/`, every unit at 96.9 percent or above, 71 of 72 cover bins. The unhit bin fails `make coverage` (listed in `dv/known_issues.txt`) |
 | Layout and netlist simulation | `make pnr PNR_UNIT=...`, `make gate-x` and `make gate-sim` exist. `dn_slot` and `dn_out` are laid out and pass, `dn_wbank` stopped in clock tree synthesis, the other units have no layout, and the netlist checks have not run on the synthesized design (listed in `dv/known_issues.txt`) |
 
 Every open point is listed in `dv/known_issues.txt` with its reason.
@@ -62,15 +62,26 @@ compiler, ccache and Python 3 with NumPy. The test command is
 make ci
 ```
 
-It runs `lint`, `elab`, `test`, `formal` and `mutants`. CI runs it through `.ci/run`,
-which checks the tools and installs what it can (ccache for the mutant builds among
-them).
+It runs `lint`, `elab` and `formal` side by side, then `coverage` and
+`mutants`. `make coverage` runs every test of `make test` on benches built with
+coverage, so the test results and the coverage report come from one build of
+each bench and one run of each test. CI runs `make ci` through `.ci/run`, which
+checks the tools, installs what it can and sets `JOBS` to the number of cores.
+
+Every bench is compiled through ccache with its cache in `BUILD_DIR`, so the
+Verilator runtime is compiled once for all benches of a run. Construction code
+is compiled at `-O0`, the evaluation code of the top-level bench at `-O1` and
+that of the unit benches at `-O0`, because a unit test runs for a few seconds
+and its build is most of its cost. The test runner starts the top-level builds
+first and never leaves a job waiting on a build that another job has started
+while other work is ready. It reports the CPU time of every build and run and
+writes them to `BUILD_DIR/coverage/cpu_times.tsv`.
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the full-size and layout-size builds, with the waivers in `lint/` |
 | `make elab` | Yosys reads the whole design and fails on a latch, combinational loop, undriven or multiply driven net |
-| `make test` | Every unit test, the model self-tests and the top-level tests, at fixed seeds, with assertions on and random initial state |
+| `make test` | Every unit test, the model self-tests and the top-level tests, at fixed seeds, with assertions on and random initial state, on benches built without coverage (`make ci` runs the same tests through `make coverage`) |
 | `make test-dn_<unit>` | The unit tests of one unit |
 | `make test-top` | The top-level tests at both sizes |
 | `make formal` | The SymbiYosys proofs of the commit, epoch, bank handshake and abort |
@@ -80,7 +91,7 @@ them).
 | `make pnr-report PNR_UNIT=...` | Checks finished layouts for unrouted nets, router DRC violations and negative setup or hold slack at the WC and BC corners (not run in CI) |
 | `make gate-x` | Icarus Verilog simulation of the layout-size netlist from an unknown state, failing on an unknown control output after reset (not run in CI) |
 | `make gate-sim` | One 4-layer top-level test on the layout-size netlist under Verilator (not run in CI) |
-| `make coverage` | The unit and top-level tests, each bench built once with line, branch and covergroup coverage, then line and branch figures of `rtl/` in total and per unit and the cover points of `doc/testplan.rst`. It is not yet in `make ci`. The layout-size top-level tests alone (`ONLY='top/*/layout'`, `JOBS=2`) took 12.6 minutes of wall time, and the whole suite has not been timed |
+| `make coverage` | Every unit, model and top-level test, each bench built once with line, branch and covergroup coverage, then line and branch figures of `rtl/` in total and per unit and the cover bins of `doc/testplan.rst`. It fails on a failing test that is not a known issue, on a missing data file, on a total or unit figure below 90 percent, on an unhit cover bin and on a wrong exclusion. Part of `make ci` |
 | `make mutants` | Each row of `dv/mutants/table.tsv` applied to a copy of the tree and run against its test; a survivor or a row that cannot be judged fails it unless waived |
 
 Set `BUILD_DIR` to keep builds apart, `JOBS` for parallel test runs, and
