@@ -77,6 +77,23 @@ first and never leaves a job waiting on a build that another job has started
 while other work is ready. It reports the CPU time of every build and run and
 writes them to `BUILD_DIR/coverage/cpu_times.tsv`.
 
+CI must finish `.ci/run` within 60 minutes on a machine with two cores. The
+stages were measured one at a time at `JOBS=2` (lint and elab at `-j1`) on the
+shared 8-core build machine, with a load average of 9 to 22 from other jobs, so
+the CPU seconds are the figures to compare and the wall times are upper bounds.
+
+| Stage | Make target | CPU seconds | Wall time on the shared machine |
+|---|---|---|---|
+| Lint and elaboration at seven sizes | `make lint elab` | 165 | 4.7 minutes at one job |
+| Proofs | `make formal` | 159 | 3.4 minutes |
+| 7 top-level builds and 98 top-level tests | `make coverage` | 1,959 (builds 1,010, tests 949) | 26.5 minutes |
+| 31 unit builds, 31 unit tests and the model tests | `make coverage` | 1,523 (builds 1,248, tests 259) | 16.6 minutes |
+| 30 mutants and 8 baselines | `make mutants` | 1,493 | 15.8 minutes |
+| Total | `make ci` | 5,299 | |
+
+The total is 44 minutes of two fully used cores. The whole of `make ci` has not
+been run on two cores.
+
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the full-size and layout-size builds, with the waivers in `lint/` |
