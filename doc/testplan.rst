@@ -43,7 +43,8 @@ The target fails when any of these holds:
   or matches a point with hits
 
 A failing test that is not a known issue also fails the target, after the
-report is printed.
+report is printed. A run limited with ``ONLY=`` prints its figures but fails on
+the units, cover bins and exclusions that its tests do not reach.
 
 Exclusions
 ----------
