@@ -119,6 +119,7 @@ module tb_coverage
     late: coverpoint out_flags[3] {bins set = {1};}
     unknown_slot: coverpoint out_flags[4] {bins set = {1};}
     aborted: coverpoint out_flags[5] {bins set = {1};}
+    truncated: coverpoint out_flags[6] {bins set = {1};}
   endgroup
 
   covergroup cg_late;
