@@ -81,7 +81,7 @@ module tb_coverage
   int program_prev, program_now;
   int commit_offset;
   int reject_code;
-  logic [5:0] out_flags;
+  logic [6:0] out_flags;
   logic out_late, out_stalled;
   int abort_phase;
   logic mask_changed;
@@ -247,7 +247,7 @@ module tb_coverage
 
       // Sample output flags and late releases under backpressure
       if (eq.tvalid) begin
-        out_flags = eq.tuser[137:132];
+        out_flags = eq.tuser[138:132];
         out_late = eq.tuser[135];
         out_stalled = !eq.tready;
         cov_late.sample();
