@@ -39,7 +39,7 @@ layers at the full size and 1 to 4 layers at the layout size.
 |---|---|
 | AXI4-Lite registers, shadow, active and previous tables, commit lock, validation codes 1 to 4 | Works |
 | Slot boundaries, commit at the boundary, 4-bit epoch, `active_epoch` output | Works |
-| Estimate intake by slot with source-epoch check, placement, missing and dropped granules, intake close rules | Works, except that at layout size the close by `INTAKE_LEAD` comes a few cycles late (listed) |
+| Estimate intake by slot with source-epoch check, placement, missing and dropped granules, intake close rules | Works, with the lead close at `max(D - INTAKE_LEAD, c + 2)` as the interface defines it |
 | Gram matrix, P = 2, 4 and 8 inversion, filter, unbiased weights, SINR (1 to 8 layers) | Works |
 | Weight banks with exclusive handshake and expiry at slot `s + 2` | Works |
 | Symbol buffer, late release, equalizer, output with TUSER, counters, interrupt | Works |
