@@ -102,13 +102,6 @@ module dn_eq
     logic bank;
   } eq_re_t;
 
-  // Samples with the sum and difference of their parts
-  typedef struct packed {
-    logic signed [SMP_W:0]   im_minus_re;
-    logic signed [SMP_W:0]   re_plus_im;
-    logic signed [SMP_W-1:0] re;
-  } eq_smp_t;
-
   initial begin
     assert ((BEAT_LANES % E == 0) && (NANT % E == 0))
     else $fatal(1, "EQ_ANT_PER_CYCLE must divide 16 and NANT");
@@ -346,7 +339,9 @@ module dn_eq
   logic [ACC_STAGE:1] pipe_valid_q;
   eq_tag_t pipe_tag_q[ACC_STAGE:1];
   logic [E-1:0][CPLX_W-1:0] smp_q[MUL_STAGE-1:1];
-  eq_smp_t [E-1:0] smp_mul_q;
+  logic signed [E-1:0][SMP_W-1:0] smp_re_q;
+  logic signed [E-1:0][SMP_W:0] smp_re_plus_im_q;
+  logic signed [E-1:0][SMP_W:0] smp_im_minus_re_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -366,13 +361,13 @@ module dn_eq
       smp_q[s] <= smp_q[s-1];
     end
     for (int k = 0; k < E; k++) begin
-      smp_mul_q[k].re <= smp_q[MUL_STAGE-1][k][SMP_W-1:0];
-      smp_mul_q[k].re_plus_im <= (SMP_W + 1)'($signed(
+      smp_re_q[k] <= smp_q[MUL_STAGE-1][k][SMP_W-1:0];
+      smp_re_plus_im_q[k] <= (SMP_W + 1)'($signed(
           smp_q[MUL_STAGE-1][k][SMP_W-1:0]
       )) + (SMP_W + 1)'($signed(
           smp_q[MUL_STAGE-1][k][CPLX_W-1:SMP_W]
       ));
-      smp_mul_q[k].im_minus_re <= (SMP_W + 1)'($signed(
+      smp_im_minus_re_q[k] <= (SMP_W + 1)'($signed(
           smp_q[MUL_STAGE-1][k][CPLX_W-1:SMP_W]
       )) - (SMP_W + 1)'($signed(
           smp_q[MUL_STAGE-1][k][SMP_W-1:0]
@@ -395,20 +390,10 @@ module dn_eq
     end
   end
 
-  // Multiply each weight by its antenna sample with three products
-  // For weight a + jb and sample c + jd the real part is c(a + b) - b(c + d) and the
-  // imaginary part c(a + b) + a(d - c), which is exact and saves a quarter of the multipliers.
-  logic signed [STEP_LAYERS-1:0][E-1:0][PROD_W-1:0] prod_common_q;
-  logic signed [STEP_LAYERS-1:0][E-1:0][PROD_W-1:0] prod_re_q;
-  logic signed [STEP_LAYERS-1:0][E-1:0][PROD_W-1:0] prod_im_q;
-
-  logic signed [STEP_LAYERS-1:0][E-1:0][WGT_W-1:0] w_re;
-  logic signed [STEP_LAYERS-1:0][E-1:0][WGT_W-1:0] w_im;
-  logic signed [STEP_LAYERS-1:0][E-1:0][WGT_W:0] w_sum;
+  // Pick the layers of this step from the weight word
   logic [NLAYER-1:0][E-1:0][2*WGT_W-1:0] w_word;
   logic [STEP_LAYERS-1:0][E-1:0][2*WGT_W-1:0] w_step;
 
-  // Pick the layers of this step from the weight word
   assign w_word = bank_bus.rd_wgt;
 
   if (STEPS > 1) begin : g_step_pick
@@ -417,50 +402,41 @@ module dn_eq
     assign w_step = w_word;
   end
 
-  always_comb begin
-    for (int l = 0; l < STEP_LAYERS; l++) begin
-      for (int k = 0; k < E; k++) begin
-        w_re[l][k]  = w_step[l][k][WGT_W-1:0];
-        w_im[l][k]  = w_step[l][k][2*WGT_W-1:WGT_W];
-        w_sum[l][k] = (WGT_W + 1)'($signed(w_re[l][k])) + (WGT_W + 1)'($signed(w_im[l][k]));
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int l = 0; l < STEP_LAYERS; l++) begin
-      for (int k = 0; k < E; k++) begin
-        prod_common_q[l][k] <= PROD_W'($signed(w_sum[l][k]) * $signed(smp_mul_q[k].re));
-        prod_re_q[l][k] <= PROD_W'($signed(w_im[l][k]) * $signed(smp_mul_q[k].re_plus_im));
-        prod_im_q[l][k] <= PROD_W'($signed(w_re[l][k]) * $signed(smp_mul_q[k].im_minus_re));
-      end
-    end
-  end
-
-  // Sum the antennas of a group, one adder level per stage
-  logic signed [STEP_LAYERS-1:0][ACC_W-1:0] group_re;
-  logic signed [STEP_LAYERS-1:0][ACC_W-1:0] group_im;
-
-  dn_eq_tree #(
-      .NLAYER(STEP_LAYERS),
-      .TERMS (E),
-      .LEVELS(TREE_LEVELS),
-      .PROD_W(PROD_W),
-      .ACC_W (ACC_W)
-  ) u_tree (
-      .clk(clk),
-      .in_common(prod_common_q),
-      .in_re(prod_re_q),
-      .in_im(prod_im_q),
-      .sum_re(group_re),
-      .sum_im(group_im)
-  );
-
-  // Accumulate the groups of one RE, each step into its own layers
+  // Multiply and accumulate each layer of a step in a lane of its own
+  // Lane l serves layer l in the first step and layer l + STEP_LAYERS in the second.
   eq_tag_t acc_tag;
   logic acc_valid;
-  logic signed [NLAYER-1:0][ACC_W-1:0] acc_re_q;
-  logic signed [NLAYER-1:0][ACC_W-1:0] acc_im_q;
+  logic signed [STEP_LAYERS-1:0][STEPS-1:0][ACC_W-1:0] mac_re;
+  logic signed [STEP_LAYERS-1:0][STEPS-1:0][ACC_W-1:0] mac_im;
+
+  assign acc_tag   = pipe_tag_q[ACC_STAGE];
+  assign acc_valid = pipe_valid_q[ACC_STAGE];
+
+  for (genvar l = 0; l < STEP_LAYERS; l++) begin : g_mac
+    dn_eq_mac #(
+        .TERMS (E),
+        .LEVELS(TREE_LEVELS),
+        .STEPS (STEPS),
+        .STEP_W(STEP_W),
+        .PROD_W(PROD_W),
+        .ACC_W (ACC_W)
+    ) u_mac (
+        .clk(clk),
+        .weight(w_step[l]),
+        .smp_re(smp_re_q),
+        .smp_re_plus_im(smp_re_plus_im_q),
+        .smp_im_minus_re(smp_im_minus_re_q),
+        .acc_valid(acc_valid),
+        .acc_first(acc_tag.first),
+        .acc_step(acc_tag.step),
+        .acc_re(mac_re[l]),
+        .acc_im(mac_im[l])
+    );
+  end
+
+  // Keep the RE fields beside the accumulators
+  logic signed [NLAYER-1:0][ACC_W-1:0] acc_re;
+  logic signed [NLAYER-1:0][ACC_W-1:0] acc_im;
   // Group framing bits are spent at the accumulator
   /* verilator lint_off UNUSEDSIGNAL */
   eq_tag_t acc_tag_q;
@@ -468,19 +444,15 @@ module dn_eq
   eq_gran_t acc_gran_q;
   logic acc_done_q;
 
-  assign acc_tag   = pipe_tag_q[ACC_STAGE];
-  assign acc_valid = pipe_valid_q[ACC_STAGE];
+  always_comb begin
+    for (int l = 0; l < NLAYER; l++) begin
+      acc_re[l] = mac_re[l%STEP_LAYERS][l/STEP_LAYERS];
+      acc_im[l] = mac_im[l%STEP_LAYERS][l/STEP_LAYERS];
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (acc_valid) begin
-      for (int l = 0; l < NLAYER; l++) begin
-        if ((STEPS == 1) || (int'(acc_tag.step) == l / STEP_LAYERS)) begin
-          acc_re_q[l] <= acc_tag.first ? group_re[l%STEP_LAYERS]
-              : acc_re_q[l] + group_re[l%STEP_LAYERS];
-          acc_im_q[l] <= acc_tag.first ? group_im[l%STEP_LAYERS]
-              : acc_im_q[l] + group_im[l%STEP_LAYERS];
-        end
-      end
       acc_tag_q  <= acc_tag;
       acc_gran_q <= gran_q[ACC_STAGE];
     end
@@ -514,7 +486,7 @@ module dn_eq
     end
   end
 
-  assign part_acc = {acc_im_q, acc_re_q};
+  assign part_acc = {acc_im, acc_re};
   assign part_shift = {layer_shift, layer_shift};
   assign {round_im, round_re} = part_result;
 

@@ -56,6 +56,7 @@ rtl/dn_wbank.sv
 rtl/dn_rx.sv
 rtl/dn_skid.sv
 rtl/dn_eq_tree.sv
+rtl/dn_eq_mac.sv
 rtl/dn_eq_round.sv
 rtl/dn_eq.sv
 rtl/dn_out.sv
