@@ -390,16 +390,16 @@ module dn_eq
     end
   end
 
-  // Pick the layers of this step from the weight word
+  // Hand each lane the weights of its layers
   logic [NLAYER-1:0][E-1:0][2*WGT_W-1:0] w_word;
-  logic [STEP_LAYERS-1:0][E-1:0][2*WGT_W-1:0] w_step;
+  logic [STEP_LAYERS-1:0][STEPS-1:0][E-1:0][2*WGT_W-1:0] w_lane;
 
   assign w_word = bank_bus.rd_wgt;
 
-  if (STEPS > 1) begin : g_step_pick
-    assign w_step = w_word[int'(pipe_tag_q[MUL_STAGE].step)*STEP_LAYERS+:STEP_LAYERS];
-  end else begin : g_all_layers
-    assign w_step = w_word;
+  always_comb begin
+    for (int l = 0; l < NLAYER; l++) begin
+      w_lane[l%STEP_LAYERS][l/STEP_LAYERS] = w_word[l];
+    end
   end
 
   // Multiply and accumulate each layer of a step in a lane of its own
@@ -422,7 +422,8 @@ module dn_eq
         .ACC_W (ACC_W)
     ) u_mac (
         .clk(clk),
-        .weight(w_step[l]),
+        .weight(w_lane[l]),
+        .mul_step(pipe_tag_q[MUL_STAGE].step),
         .smp_re(smp_re_q),
         .smp_re_plus_im(smp_re_plus_im_q),
         .smp_im_minus_re(smp_im_minus_re_q),

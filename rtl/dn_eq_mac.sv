@@ -10,27 +10,35 @@ module dn_eq_mac
     parameter int PROD_W = 35,
     parameter int ACC_W  = 40
 ) (
-    input  logic                                  clk,
-    input  logic        [ TERMS-1:0][2*WGT_W-1:0] weight,
-    input  logic signed [ TERMS-1:0][  SMP_W-1:0] smp_re,
-    input  logic signed [ TERMS-1:0][    SMP_W:0] smp_re_plus_im,
-    input  logic signed [ TERMS-1:0][    SMP_W:0] smp_im_minus_re,
-    input  logic                                  acc_valid,
-    input  logic                                  acc_first,
-    input  logic        [STEP_W-1:0]              acc_step,
-    output logic signed [ STEPS-1:0][  ACC_W-1:0] acc_re,
-    output logic signed [ STEPS-1:0][  ACC_W-1:0] acc_im
+    input  logic                                             clk,
+    input  logic        [ STEPS-1:0][TERMS-1:0][2*WGT_W-1:0] weight,
+    input  logic        [STEP_W-1:0]                         mul_step,
+    input  logic signed [ TERMS-1:0][SMP_W-1:0]              smp_re,
+    input  logic signed [ TERMS-1:0][  SMP_W:0]              smp_re_plus_im,
+    input  logic signed [ TERMS-1:0][  SMP_W:0]              smp_im_minus_re,
+    input  logic                                             acc_valid,
+    input  logic                                             acc_first,
+    input  logic        [STEP_W-1:0]                         acc_step,
+    output logic signed [ STEPS-1:0][ACC_W-1:0]              acc_re,
+    output logic signed [ STEPS-1:0][ACC_W-1:0]              acc_im
 );
 
-  // Split the weights and add their parts
+  // Pick the weights of this step, split them and add their parts
+  logic [TERMS-1:0][2*WGT_W-1:0] w_step;
   logic signed [TERMS-1:0][WGT_W-1:0] w_re;
   logic signed [TERMS-1:0][WGT_W-1:0] w_im;
-  logic signed [TERMS-1:0][  WGT_W:0] w_sum;
+  logic signed [TERMS-1:0][WGT_W:0] w_sum;
 
   always_comb begin
+    w_step = weight[0];
+    for (int s = 1; s < STEPS; s++) begin
+      if (int'(mul_step) == s) begin
+        w_step = weight[s];
+      end
+    end
     for (int k = 0; k < TERMS; k++) begin
-      w_re[k]  = weight[k][WGT_W-1:0];
-      w_im[k]  = weight[k][2*WGT_W-1:WGT_W];
+      w_re[k]  = w_step[k][WGT_W-1:0];
+      w_im[k]  = w_step[k][2*WGT_W-1:WGT_W];
       w_sum[k] = (WGT_W + 1)'($signed(w_re[k])) + (WGT_W + 1)'($signed(w_im[k]));
     end
   end
