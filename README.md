@@ -153,10 +153,10 @@ requirements.
 | Cycle estimate against the measured weight path, 30 random layout-size tables of 1 to 24 granules | measured <= estimate <= 1.05 x measured | 0.999 to 1.031 x measured, 28 of 30 tables within, 2 tables one cycle under the measured cycles (missed, listed) | `make test-top` (`top/estimate_sweep/layout`) |
 | Cycle estimate against the measured weight path, 10 random full-size tables of 1 to 215 granules | measured <= estimate <= 1.05 x measured | 1.004 to 1.100 x measured, 7 of 10 tables within, missed (the slots of one and two granules) | `make test-top` (`top/estimate_sweep/full`) |
 | REs equalized with another epoch's weights under random commits, 1 to 8 layers, output backpressure | zero | 0 of 57,576 output REs over 12 slots at full size (6 random commits applied, 2 in a boundary cycle, 2 one cycle before), 0 of 32,592 over 40 slots at layout size (24 applied) | `make test-top` (`top/reconfig_all/*`) |
-| Clock in ASAP7, slow corner, before placement | 333 MHz (3.0 ns) | met by every unit: dn_cfg, dn_slot, dn_seq with dn_seq_est, dn_hin and dn_gram (worst slack 1,284 ps), dn_inv (1,047 ps, 1.51 M cells), dn_filt (784 ps, 1.00 M cells), dn_rx, dn_wbank and dn_out (488 ps); dn_eq met with 978 ps (1.10 M cells) on the RTL before its three-product multiply and has not finished full-size synthesis since; paths between unit groups not timed | `make synth` |
-| Clock in ASAP7, slow corner, before placement, layout size, one unit at a time (`DN_UNITS`) | 333 MHz (3.0 ns) | met by dn_eq (970 ps), dn_gram (1,360 ps), dn_filt (1,015 ps) and dn_inv (1,312 ps) at the narrow layout values. The whole design, paths between units included, met with 856 ps of slack at the earlier, wider layout values and has not been run at the narrow ones | `make synth-layout` |
-| Clock in ASAP7, slow corner, before placement, layout size, data path group (dn_rx, dn_eq, dn_wbank, dn_out) at `EQ_ANT_PER_CYCLE=1` | 333 MHz (3.0 ns) | met, worst slack 858 ps (weight RAM macro through the layer-step select into the dn_eq multiply) | `make synth-layout` (`DN_UNITS` data path group) |
-| Leaf cells per unit at layout size | about 40,000 per unit (design-review case DR-5), for the layout flow | dn_eq 27,763, dn_gram 25,379, dn_filt 87,768 (missed), dn_inv 104,621 (missed), one unit at a time at the narrow values. From the earlier whole-design run at the wider values: dn_wbank 35,692, dn_cfg 35,679, dn_hin 30,548, dn_seq 24,148, dn_rx 13,933, dn_out 7,488, dn_slot and top level 163 | `make synth-layout` (`DN_UNITS=dn_<unit>`) |
+| Clock in ASAP7, slow corner, before placement | 333 MHz (3.0 ns) | met by every unit: dn_cfg, dn_slot, dn_seq with dn_seq_est, dn_hin and dn_gram (worst slack 1,284 ps), dn_inv (1,047 ps, 1.51 M cells), dn_filt (784 ps, 1.00 M cells), dn_rx, dn_wbank and dn_out (488 ps); dn_eq met with 978 ps (1.10 M cells) on the RTL before its three-product multiply and has not finished full-size synthesis since (a run of dn_eq alone, with one module per multiply lane, was stopped at the fifth of eight lanes after 1 h 13 min, under 2.9 GB); paths between unit groups not timed | `make synth` |
+| Clock in ASAP7, slow corner, before placement, layout size, one unit at a time (`DN_UNITS`) | 333 MHz (3.0 ns) | met by dn_eq (1,097 ps), dn_gram (1,360 ps), dn_filt (1,015 ps) and dn_inv (1,312 ps) at the narrow layout values. The whole design, paths between units included, met with 856 ps of slack at the earlier, wider layout values and has not been run at the narrow ones | `make synth-layout` |
+| Clock in ASAP7, slow corner, before placement, layout size, data path group (dn_rx, dn_eq, dn_wbank, dn_out) at `EQ_ANT_PER_CYCLE=1` | 333 MHz (3.0 ns) | met, worst slack 909 ps (weight RAM macro through the layer-step select into the dn_eq multiply lane) | `make synth-layout` (`DN_UNITS` data path group) |
+| Leaf cells per unit at layout size | about 40,000 per unit (design-review case DR-5), for the layout flow | dn_eq 28,117, dn_gram 25,379, dn_filt 87,768 (missed), dn_inv 104,621 (missed), one unit at a time at the narrow values. From the earlier whole-design run at the wider values: dn_wbank 35,692, dn_cfg 35,679, dn_hin 30,548, dn_seq 24,148, dn_rx 13,933, dn_out 7,488, dn_slot and top level 163 | `make synth-layout` (`DN_UNITS=dn_<unit>`) |
 
 The proofs in `make formal` cover the commit and epoch logic (k-induction, 11
 assertions, 8 antennas, 4 layers, 25 PRBs), the bank handshake (abc pdr,
