@@ -29,7 +29,7 @@ module dn_eq_bench
   localparam longint WATCHDOG = 200000;
   localparam logic [FLAG_W-1:0] ZERO_FLAGS = FLAG_W'((1 << FLAG_EST_MISSING)
       | (1 << FLAG_EPOCH_MISMATCH) | (1 << FLAG_LATE) | (1 << FLAG_UNKNOWN_SLOT)
-      | (1 << FLAG_ABORTED));
+      | (1 << FLAG_ABORTED) | (1 << FLAG_TRUNCATED));
 
   logic clk;
   logic rst_n;
@@ -576,9 +576,14 @@ module dn_eq_bench
     // Zeroing flags from the symbol buffer pass without a weight read
     $display("[%0d] flags from the symbol buffer", cycle);
     reads_before = reads;
-    for (int i = 0; i < 60; i++) begin
+    for (int i = 0; i < 80; i++) begin
       re = random_re(8'd5, 4'd3, 1'b0, 0);
-      re.flags[(i%3==0)?FLAG_LATE : (i%3==1)?FLAG_UNKNOWN_SLOT : FLAG_EPOCH_MISMATCH] = 1'b1;
+      case (i % 4)
+        0: re.flags[FLAG_LATE] = 1'b1;
+        1: re.flags[FLAG_UNKNOWN_SLOT] = 1'b1;
+        2: re.flags[FLAG_EPOCH_MISMATCH] = 1'b1;
+        default: re.flags[FLAG_TRUNCATED] = 1'b1;
+      endcase
       send(re);
     end
     drain("zeroed REs");
