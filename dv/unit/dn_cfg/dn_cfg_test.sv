@@ -492,18 +492,66 @@ module dn_cfg_test
     return (m <= 1) ? 6 : m * (m + 1) + 5;
   endfunction
 
-  function automatic longint filter_latency(longint layers, longint groups, longint nlayer);
-    return 4 * groups + nlayer + 39 + (filter_load(layers) - 6) / 2;
+  function automatic longint largest_divisor(longint value, longint limit);
+    longint divisor = 1;
+    for (longint k = 2; k <= limit; k++) if (value % k == 0) divisor = k;
+    return divisor;
   endfunction
 
-  function automatic longint filter_cost(longint layers, longint groups, longint entries,
-                                         longint nlayer);
-    longint cost = groups + 1;
-    longint latency = filter_latency(layers, groups, nlayer);
+  function automatic longint filter_ants();
+    longint ants = longint'(FILT_MACS) / (longint'(NLAYER) * longint'(NLAYER));
+    if (16 / longint'(NLAYER) < ants) ants = 16 / longint'(NLAYER);
+    if (longint'(EQ_ANT_PER_CYCLE) < ants) ants = longint'(EQ_ANT_PER_CYCLE);
+    return (ants < 1) ? 1 : ants;
+  endfunction
+
+  function automatic longint filter_rows();
+    longint limit = longint'(FILT_MACS) / longint'(NLAYER);
+    if (FILT_MACS >= NLAYER * NLAYER) return longint'(NLAYER);
+    return largest_divisor(longint'(NLAYER), (limit < 1) ? 1 : limit);
+  endfunction
+
+  function automatic longint filter_terms();
+    if (FILT_MACS >= NLAYER) return longint'(NLAYER);
+    return largest_divisor(longint'(NLAYER), longint'(FILT_MACS));
+  endfunction
+
+  // Filter geometry of the build
+  localparam bit FILTER_WIDE = FILT_MACS >= NLAYER * NLAYER;
+  localparam longint FILTER_GROUPS = longint'(NANT) / filter_ants();
+  localparam longint FILTER_ROWS = filter_rows();
+  localparam longint FILTER_PASS = FILTER_GROUPS * (longint'(NLAYER) / FILTER_ROWS) *
+      (longint'(NLAYER) / filter_terms());
+  localparam longint FILTER_ENTRIES = !FILTER_WIDE ? 2 : ((FILTER_PASS < 8) ? 16 : 8);
+
+  function automatic longint filter_latency(longint layers);
+    if (FILTER_WIDE) return 3 * FILTER_GROUPS + longint'(NLAYER) + 38 + filter_load(layers);
+    return FILTER_PASS + 2 * longint'(NANT) * longint'(NLAYER) / FILTER_ROWS +
+        22 * longint'(NLAYER) + 34 + filter_load(layers);
+  endfunction
+
+  // Filter cycles of a granule behind granules of at most layers_max layers
+  function automatic longint filter_cost(longint layers, longint layers_max);
+    longint cost = FILTER_PASS + 1;
+    longint follow = (filter_latency(layers_max) + FILTER_ENTRIES) / FILTER_ENTRIES;
     if (filter_load(layers) > cost) cost = filter_load(layers);
-    if ((latency + entries) / entries > cost) cost = (latency + entries) / entries;
+    if (follow > cost) cost = follow;
     if (longint'(INV_II) > cost) cost = longint'(INV_II);
+    if (!FILTER_WIDE && 22 * longint'(NLAYER) + 1 > cost) cost = 22 * longint'(NLAYER) + 1;
     return cost;
+  endfunction
+
+  // Inverter step latency
+  function automatic longint inverter_latency(longint ii);
+    case (ii)
+      1: return 94;
+      2: return 104;
+      4: return 122;
+      8: return 146;
+      64: return 492;
+      default: $fatal(1, "no inverter step latency for INV_II %0d", ii);
+    endcase
+    return 0;
   endfunction
 
   // Only the allocations and the budget of the table are read
@@ -512,14 +560,10 @@ module dn_cfg_test
     longint nant = longint'(NANT);
     longint nlayer = longint'(NLAYER);
     longint ii = longint'(INV_II);
-    longint alpha = 2 + 2 * (17 + (ii < 3 ? ii : 3) + (ii < 4 ? ii : 4))
-        + 6 * (8 + (ii < 8 ? ii : 8));
+    longint alpha = inverter_latency(ii);
     longint beats = nant * nlayer / 16;
     longint chunks = nant / longint'(GRAM_MACS);
     longint levels = ceil_log2(longint'(GRAM_MACS));
-    longint group = longint'(FILT_MACS) / (nlayer * nlayer);
-    longint groups;
-    longint entries;
     longint layer_of[$];
     int alloc_of[$];
     longint block_first[$];
@@ -533,11 +577,6 @@ module dn_cfg_test
     longint filter_end = 0;
     longint total = 0;
 
-    if (16 / nlayer < group) group = 16 / nlayer;
-    if (longint'(EQ_ANT_PER_CYCLE) < group) group = longint'(EQ_ANT_PER_CYCLE);
-    if (group < 1 || group > nant) group = 1;
-    groups = nant / group;
-    entries = (groups < 8) ? 16 : 8;
     over_index = -1;
 
     // Granule list and its blocks
@@ -582,7 +621,8 @@ module dn_cfg_test
             (g == s0 || alloc_of[g] != alloc_of[g-1])) begin
           q_sum++;
         end
-        g_sum += filter_cost(layer_of[g], groups, entries, nlayer);
+        if (layer_of[g] > layers_max) layers_max = layer_of[g];
+        g_sum += filter_cost(layer_of[g], layers_max);
       end
       w_time = (n * ii + alpha) * (steps - 1) + alpha;
       u_time = steps * (n * ii + alpha) - alpha + 1;
@@ -598,8 +638,7 @@ module dn_cfg_test
           end
           if (block_first[d] <= j && j < block_first[d] + block_size[d]) begin
             longint l_last = layer_of[block_first[d]+block_size[d]-1];
-            wait_ring = start_of[d] + (j - block_first[d]) * filter_cost(l_last, groups, entries,
-                                                                         nlayer);
+            wait_ring = start_of[d] + (j - block_first[d]) * filter_cost(l_last, l_last);
           end
         end
       end
@@ -616,9 +655,8 @@ module dn_cfg_test
       if (filter_end > d_start) d_start = filter_end;
       start_of.push_back(d_start);
       filter_end = d_start + g_sum;
-      for (longint g = s0; g < e0; g++) if (layer_of[g] > layers_max) layers_max = layer_of[g];
-      estimate_b = filter_end + filter_latency(layers_max, groups, nlayer) + 2 -
-          filter_cost(layer_of[e0-1], groups, entries, nlayer);
+      estimate_b = filter_end + filter_latency(layers_max) + 2 -
+          filter_cost(layer_of[e0-1], layers_max);
       if (over_index < 0 && estimate_b > longint'(t.budget)) over_index = alloc_of[e0-1];
       total = estimate_b;
     end
