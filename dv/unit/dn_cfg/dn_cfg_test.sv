@@ -1773,6 +1773,19 @@ module dn_cfg_test
              NRB_MAX, whole);
     commit_and_apply(t, 0, "whole carrier within the budget");
 
+    // Match the worked example of the specification at full size
+    if (NANT == 32 && NLAYER == 8 && NRB_MAX == 273 && EQ_ANT_PER_CYCLE == 16 && GRAM_MACS == 32 &&
+        FILT_MACS == 64 && INV_II == 1) begin
+      bad = t;
+      bad.alloc[2].layers = LAYER_W'(1);
+      part = int'(spec_estimate(bad, over_index));
+      $display("[%0d] worked example: estimate %0d at 8 layers, %0d at 1 layer", cyc, whole, part);
+      check(whole == 7510, $sformatf("worked example at 8 layers: estimate %0d, expected 7510",
+                                     whole));
+      check(part == 5276, $sformatf("worked example at 1 layer: estimate %0d, expected 5276", part));
+      commit_and_apply(bad, 0, "worked example at 1 layer");
+    end
+
     // The same table passes at a budget equal to its estimate and fails one cycle below
     t.budget = 16'(whole);
     commit_and_apply(t, 1, "budget equal to the estimate");
