@@ -111,4 +111,51 @@ foreach unit $units {
 }
 report_ends outputs [find_timing_paths -path_delay max -to [all_outputs] \
   -group_path_count $per_unit -endpoint_path_count 1 -sort_by_slack]
+
+# Sort the start registers and macros by unit
+foreach unit $units {
+  set unit_starts($unit) {}
+}
+set starts [concat $flops [get_cells -hierarchical -filter "ref_name =~ fake*"]]
+foreach cell $starts {
+  set path [split [get_full_name $cell] /]
+  set unit [expr {[llength $path] > 1 ? [lindex $path 0] : "top"}]
+  if {[info exists unit_starts($unit)]} {
+    lappend unit_starts($unit) $cell
+  }
+}
+
+# Report the worst paths into each unit that start in another unit. A unit's own
+# paths would hide them in the lists above.
+set worst_between {}
+foreach unit $units {
+  if {[llength $unit_pins($unit)] == 0} {
+    continue
+  }
+  set from {}
+  foreach other $units {
+    if {$other != $unit} {
+      set from [concat $from $unit_starts($other)]
+    }
+  }
+  if {[llength $from] == 0} {
+    continue
+  }
+  set ends [find_timing_paths -path_delay max -from $from -to $unit_pins($unit) \
+    -group_path_count $per_unit -endpoint_path_count 1 -sort_by_slack]
+  report_ends "into_$unit" $ends
+
+  # Keep the worst one as text, because the next search frees the path ends
+  foreach path_end $ends {
+    set slack [get_property $path_end slack]
+    if {$worst_between == "" || $slack < [lindex $worst_between 0]} {
+      set worst_between [list $slack [path_levels $path_end] \
+        [get_full_name [get_property $path_end startpoint]] \
+        [get_full_name [get_property $path_end endpoint]]]
+    }
+  }
+}
+if {$worst_between != ""} {
+  puts [format "path between_units slack %.0f levels %d start %s end %s" {*}$worst_between]
+}
 puts "unit paths: done"
