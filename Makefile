@@ -190,15 +190,18 @@ else
 	$(call synth_groups,$(LAYOUT_GROUPS),layout)
 endif
 
-# Report the worst setup paths of each unit from a synthesized netlist
+# Report the worst setup paths of each unit from a synthesized netlist, and with
+# UNIT_PAIRS=1 the worst path between every two units as well
+UNIT_PAIRS ?=
+
 synth-paths:
 	@base=$(abspath $(BUILD_DIR))/orfs/results/asap7/$(DN_TAG)/base; \
 	test -f $$base/1_2_yosys.v || { echo "synth-paths: no netlist in $$base"; exit 1; }; \
 	libs=$$($(MAKE) -s $(ORFS_ARGS) DN_SIZE=$(DN_SIZE) print-LIB_FILES | sed 's/^LIB_FILES: //'); \
 	echo "synth-paths: $(DN_TAG), report $(BUILD_DIR)/orfs/$(DN_TAG).paths"; \
 	DN_LIBS="$$libs" DN_NETLIST=$$base/1_2_yosys.v DN_SDC=$$base/1_2_yosys.sdc DN_PATHS_PER_UNIT=5 \
-		sta -no_init -exit syn/unit_paths.tcl > $(BUILD_DIR)/orfs/$(DN_TAG).paths 2>&1; \
-	grep -E '^(unit|path|cells) ' $(BUILD_DIR)/orfs/$(DN_TAG).paths; \
+		DN_UNIT_PAIRS=$(UNIT_PAIRS) sta -no_init -exit syn/unit_paths.tcl > $(BUILD_DIR)/orfs/$(DN_TAG).paths 2>&1; \
+	grep -E '^(unit|path|pair|cells) ' $(BUILD_DIR)/orfs/$(DN_TAG).paths; \
 	grep -q '^unit paths: done' $(BUILD_DIR)/orfs/$(DN_TAG).paths
 
 # Lay out the unit PNR_UNIT at layout size, or the whole design when it is empty

@@ -158,4 +158,25 @@ foreach unit $units {
 if {$worst_between != ""} {
   puts [format "path between_units slack %.0f levels %d start %s end %s" {*}$worst_between]
 }
+
+# Report the worst path of every pair of units when asked, one search per pair
+if {[info exists ::env(DN_UNIT_PAIRS)] && $::env(DN_UNIT_PAIRS) != ""} {
+  foreach unit $units {
+    if {[llength $unit_pins($unit)] == 0} {
+      continue
+    }
+    foreach other $units {
+      if {$other == $unit || [llength $unit_starts($other)] == 0} {
+        continue
+      }
+      set ends [find_timing_paths -path_delay max -from $unit_starts($other) \
+        -to $unit_pins($unit) -group_path_count 1 -endpoint_path_count 1]
+      if {[llength $ends] == 0} {
+        puts "pair $other to $unit: no path"
+      } else {
+        report_ends "${other}_to_$unit" $ends
+      }
+    }
+  }
+}
 puts "unit paths: done"
