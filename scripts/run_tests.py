@@ -192,9 +192,10 @@ def bench_sources(bench, gate=False):
 
 def gate_sources(args):
     cells = sorted(args.cells.glob("asap7sc7p5t_*_RVT_*.v"))
-    # Take the flops from dff.v, because Verilator does not take the UDP tables of the SEQ models
+    # Take the flops from dff.v and dv/gate, because Verilator does not take the UDP tables of
+    # the SEQ models
     cells = [c for c in cells if "_SEQ_" not in c.name]
-    cells += [args.cells / "dff.v", args.cells / "empty.v"]
+    cells += [args.cells / "dff.v", args.cells / "empty.v", ROOT / "dv/gate/asap7_flops.v"]
     missing = [str(c) for c in cells + [args.gate] if not c.is_file()]
     if missing or len(cells) < 6:
         raise RuntimeError(f"gate-level sources missing: {', '.join(missing) or args.cells}")
