@@ -65,11 +65,14 @@ First review
        ``FILT_MACS = 1`` and ``INV_II = 64``, chosen from its own rate, and the
        layout-size top-level tests run the real 11,880-cycle symbol with it
        (``top/rate_l4/layout`` checks the rate and the weight deadline).
-       ``make synth-layout`` of one unit at a time gives ``dn_eq`` 27,763 and
-       ``dn_gram`` 25,379 cells, within about 40,000, and ``dn_filt`` 87,768 and
-       ``dn_inv`` 104,621, above it, so the fix is not complete (listed in
-       ``dv/known_issues.txt``). The other units were within 40,000 cells in the
-       last whole-design run. ``make pnr PNR_UNIT=dn_<unit>`` lays out one unit
+       The whole-design ``make synth-layout`` run at these values gives
+       ``dn_inv`` 104,286 and ``dn_filt`` 85,343 leaf cells, above about 40,000,
+       so the fix is not complete (listed in ``dv/known_issues.txt``). Every
+       other unit is within it, the largest being ``dn_cfg`` (35,679), ``dn_hin``
+       (30,534), ``dn_wbank`` (29,971), ``dn_eq`` (28,064), ``dn_seq`` (24,998)
+       and ``dn_gram`` (24,930). Every unit and every path between units meets
+       3.0 ns before placement, the worst with 863 ps of slack from the
+       ``dn_wbank`` weight RAM into ``dn_eq``. ``make pnr PNR_UNIT=dn_<unit>`` lays out one unit
        at a time. ``dn_slot`` and ``dn_out`` are routed with no DRC violation
        and no negative slack at WC and BC. ``dn_wbank`` stopped in clock tree synthesis on hold
        repair, and the other units have no finished layout (``pnr/not-run``).
