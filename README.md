@@ -46,10 +46,10 @@ layers at the full size and 1 to 4 layers at the layout size.
 | Truncated REs (a sample `tlast` before the last beat of an RE) | Works: output zeroed with `EST_MISSING` and `tlast`, counted with counter 5, checked against the C model by `top/truncate` at 24 and 32 antennas |
 | Cycle estimate, over-budget rejection (code 5) and `ESTIMATE` register | Works against the specification's recurrence and is within the 5% target on every table of `top/estimate`. The upper bound is not proved (listed) |
 | Datapath abort, counters 16 to 19, interrupt 8 | Works, checked against the C model by the top-level abort and interrupt tests at both sizes |
-| Synthesis | Every unit at full size, all within 3.0 ns before placement, on RTL that has changed since for dn_eq, dn_inv, dn_filt, dn_rx, dn_hin and dn_seq. At the narrow layout size dn_eq, dn_gram, dn_filt and dn_inv one unit at a time, all within 3.0 ns, see `syn/README.rst` |
+| Synthesis | Every unit at full size, all within 3.0 ns before placement, on RTL that has changed since for dn_eq, dn_inv and dn_filt. The paths between groups are timed at full size except those with dn_inv, dn_filt and dn_eq (listed). At the narrow layout size the whole design in one run, every unit and every path between units within 3.0 ns, with dn_inv and dn_filt above the DR-5 cell budget (listed), see `syn/README.rst` |
 | Mutants | 30 rows in `make ci`, none waived, see Mutants below |
 | Coverage | `make coverage` is built but not yet in `make ci`, and it fails on the runs made so far (listed in `dv/known_issues.txt`) |
-| Layout and netlist simulation | `make pnr PNR_UNIT=...`, `make gate-x` and `make gate-sim` exist. `dn_slot` and `dn_out` are laid out and pass, `dn_wbank` stopped in clock tree synthesis, the other units have no layout, and the netlist checks have not run on the synthesized design (listed in `dv/known_issues.txt`) |
+| Layout and netlist simulation | `make pnr PNR_UNIT=...`, `make gate-x` and `make gate-sim` exist. `dn_slot` and `dn_out` are laid out and pass, `dn_wbank` stopped in clock tree synthesis and the other units have no layout. `make gate-x` passes on the whole-design layout-size netlist, and `make gate-sim` has not finished on it (listed in `dv/known_issues.txt`) |
 
 Every open point is listed in `dv/known_issues.txt` with its reason.
 
@@ -153,10 +153,12 @@ requirements.
 | Cycle estimate against the measured weight path, 30 random layout-size tables of 1 to 24 granules | measured <= estimate <= 1.05 x measured | 0.999 to 1.031 x measured, 28 of 30 tables within, 2 tables one cycle under the measured cycles (missed, listed) | `make test-top` (`top/estimate_sweep/layout`) |
 | Cycle estimate against the measured weight path, 10 random full-size tables of 1 to 215 granules | measured <= estimate <= 1.05 x measured | 1.004 to 1.100 x measured, 7 of 10 tables within, missed (the slots of one and two granules) | `make test-top` (`top/estimate_sweep/full`) |
 | REs equalized with another epoch's weights under random commits, 1 to 8 layers, output backpressure | zero | 0 of 57,576 output REs over 12 slots at full size (6 random commits applied, 2 in a boundary cycle, 2 one cycle before), 0 of 32,592 over 40 slots at layout size (24 applied) | `make test-top` (`top/reconfig_all/*`) |
-| Clock in ASAP7, slow corner, before placement | 333 MHz (3.0 ns) | met by every unit: dn_cfg, dn_slot, dn_seq with dn_seq_est, dn_hin and dn_gram (worst slack 1,284 ps), dn_inv (1,047 ps, 1.51 M cells), dn_filt (784 ps, 1.00 M cells), dn_rx, dn_wbank and dn_out (488 ps); dn_eq met with 978 ps (1.10 M cells) on the RTL before its three-product multiply and has not finished full-size synthesis since; paths between unit groups not timed | `make synth` |
-| Clock in ASAP7, slow corner, before placement, layout size, one unit at a time (`DN_UNITS`) | 333 MHz (3.0 ns) | met by dn_eq (970 ps), dn_gram (1,360 ps), dn_filt (1,015 ps) and dn_inv (1,312 ps) at the narrow layout values. The whole design, paths between units included, met with 856 ps of slack at the earlier, wider layout values and has not been run at the narrow ones | `make synth-layout` |
+| Clock in ASAP7, slow corner, before placement | 333 MHz (3.0 ns) | met by every unit: dn_cfg, dn_slot, dn_seq with dn_seq_est, dn_hin, dn_rx, dn_wbank and dn_out on the current RTL (worst slack 422 ps, in dn_rx), dn_gram (1,284 ps), dn_inv (1,047 ps, 1.51 M cells), dn_filt (784 ps, 1.00 M cells); dn_eq met with 978 ps (1.10 M cells) on the RTL before its three-product multiply and has not finished full-size synthesis since | `make synth` |
+| Clock in ASAP7, slow corner, before placement, full size, paths between the default synthesis groups | 333 MHz (3.0 ns) | met among dn_cfg, dn_slot, dn_seq, dn_hin, dn_gram, dn_rx, dn_wbank and dn_out: dn_cfg tables into the dn_hin first-beat decision 1,948 ps, into dn_rx 2,076 ps, worst 1,146 ps (dn_hin granule store into dn_gram). Not timed with dn_inv, dn_filt and dn_eq (listed) | `make synth SYNTH_GROUPS="cfg,slot,seq,hin,rx,wbank,out"` and `SYNTH_GROUPS="slot,hin,gram"`, with `make synth-paths UNIT_PAIRS=1` |
+| Clock in ASAP7, slow corner, before placement, layout size, whole design | 333 MHz (3.0 ns) | met by every unit and every path between units, worst slack 863 ps (dn_wbank weight RAM through the bank select into the dn_eq multiply), worst inside a unit 967 ps (dn_filt), 385,995 cells | `make synth-layout` |
 | Clock in ASAP7, slow corner, before placement, layout size, data path group (dn_rx, dn_eq, dn_wbank, dn_out) at `EQ_ANT_PER_CYCLE=1` | 333 MHz (3.0 ns) | met, worst slack 858 ps (weight RAM macro through the layer-step select into the dn_eq multiply) | `make synth-layout` (`DN_UNITS` data path group) |
-| Leaf cells per unit at layout size | about 40,000 per unit (design-review case DR-5), for the layout flow | dn_eq 27,763, dn_gram 25,379, dn_filt 87,768 (missed), dn_inv 104,621 (missed), one unit at a time at the narrow values. From the earlier whole-design run at the wider values: dn_wbank 35,692, dn_cfg 35,679, dn_hin 30,548, dn_seq 24,148, dn_rx 13,933, dn_out 7,488, dn_slot and top level 163 | `make synth-layout` (`DN_UNITS=dn_<unit>`) |
+| Leaf cells per unit at layout size | about 40,000 per unit (design-review case DR-5), for the layout flow | dn_inv 104,286 (missed), dn_filt 85,343 (missed), dn_cfg 35,679, dn_hin 30,534, dn_wbank 29,971, dn_eq 28,064, dn_seq 24,998, dn_gram 24,930, dn_rx 14,539, dn_out 7,488, dn_slot and top level 163 | `make synth-layout` |
+| Control outputs of the layout-size netlist from an unknown state | known on every cycle from the third reset cycle, 0 in reset | 3,240 of 3,240 checks (12 outputs, 14 reset and 256 idle cycles) | `make gate-x` |
 
 The proofs in `make formal` cover the commit and epoch logic (k-induction, 11
 assertions, 8 antennas, 4 layers, 25 PRBs), the bank handshake (abc pdr,
