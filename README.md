@@ -153,7 +153,7 @@ requirements.
 | Cycle estimate against the measured weight path, 30 random layout-size tables of 1 to 24 granules | measured <= estimate <= 1.05 x measured | 0.999 to 1.031 x measured, 28 of 30 tables within, 2 tables one cycle under the measured cycles (missed, listed) | `make test-top` (`top/estimate_sweep/layout`) |
 | Cycle estimate against the measured weight path, 10 random full-size tables of 1 to 215 granules | measured <= estimate <= 1.05 x measured | 1.004 to 1.100 x measured, 7 of 10 tables within, missed (the slots of one and two granules) | `make test-top` (`top/estimate_sweep/full`) |
 | REs equalized with another epoch's weights under random commits, 1 to 8 layers, output backpressure | zero | 0 of 57,576 output REs over 12 slots at full size (6 random commits applied, 2 in a boundary cycle, 2 one cycle before), 0 of 32,592 over 40 slots at layout size (24 applied) | `make test-top` (`top/reconfig_all/*`) |
-| Clock in ASAP7, slow corner, before placement | 333 MHz (3.0 ns) | met by every unit: dn_cfg, dn_slot, dn_seq with dn_seq_est, dn_hin, dn_rx, dn_wbank and dn_out on the current RTL (worst slack 422 ps, in dn_rx), dn_gram (1,284 ps), dn_inv (1,047 ps, 1.51 M cells), dn_filt (784 ps, 1.00 M cells); dn_eq met with 978 ps (1.10 M cells) on the RTL before its three-product multiply and has not finished full-size synthesis since | `make synth` |
+| Clock in ASAP7, slow corner, before placement | 333 MHz (3.0 ns) | met by every unit: dn_cfg, dn_slot, dn_seq with dn_seq_est, dn_hin, dn_gram, dn_rx, dn_wbank and dn_out on the current RTL (worst slack 422 ps, in dn_rx), dn_inv (1,047 ps, 1.51 M cells), dn_filt (784 ps, 1.00 M cells); dn_eq met with 978 ps (1.10 M cells) on the RTL before its three-product multiply and has not finished full-size synthesis since | `make synth` |
 | Clock in ASAP7, slow corner, before placement, full size, paths between the default synthesis groups | 333 MHz (3.0 ns) | met among dn_cfg, dn_slot, dn_seq, dn_hin, dn_gram, dn_rx, dn_wbank and dn_out: dn_cfg tables into the dn_hin first-beat decision 1,948 ps, into dn_rx 2,076 ps, worst 1,146 ps (dn_hin granule store into dn_gram). Not timed with dn_inv, dn_filt and dn_eq (listed) | `make synth SYNTH_GROUPS="cfg,slot,seq,hin,rx,wbank,out"` and `SYNTH_GROUPS="slot,hin,gram"`, with `make synth-paths UNIT_PAIRS=1` |
 | Clock in ASAP7, slow corner, before placement, layout size, whole design | 333 MHz (3.0 ns) | met by every unit and every path between units, worst slack 863 ps (dn_wbank weight RAM through the bank select into the dn_eq multiply), worst inside a unit 967 ps (dn_filt), 385,995 cells | `make synth-layout` |
 | Clock in ASAP7, slow corner, before placement, layout size, data path group (dn_rx, dn_eq, dn_wbank, dn_out) at `EQ_ANT_PER_CYCLE=1` | 333 MHz (3.0 ns) | met, worst slack 858 ps (weight RAM macro through the layer-step select into the dn_eq multiply) | `make synth-layout` (`DN_UNITS` data path group) |
