@@ -201,17 +201,24 @@ synth-paths:
 	grep -E '^(unit|path|cells) ' $(BUILD_DIR)/orfs/$(DN_TAG).paths; \
 	grep -q '^unit paths: done' $(BUILD_DIR)/orfs/$(DN_TAG).paths
 
-# Lay out the unit PNR_UNIT at layout size, or the whole design when it is empty
+# Lay out the unit PNR_UNIT at layout size, or the whole design when it is empty. PNR_UNIT
+# can also name a part of a unit by instance path (dn_inv/u_xbar.g_unit[1].g_mul.u_mul2), and
+# PNR_BLACKBOX names modules left out of the run. PNR_STEP=synth stops after synthesis.
 PNR_UNIT ?=
+PNR_BLACKBOX ?=
+PNR_STEP ?= finish
 NUM_CORES ?= 4
-PNR_TAGS = $(if $(strip $(PNR_UNIT)),$(foreach u,$(PNR_UNIT),dunite_layout_pnr_$(u:dn_%=%)),dunite_layout)
+# Same run name rule as syn/config.mk
+pnr_tag = $(subst $(space),_,$(strip $(patsubst dn_%,%,$(firstword $(subst /, ,$(1)))) \
+	$(patsubst u_%,%,$(lastword $(subst ., ,$(word 2,$(subst /, ,$(1)))))) $(if $(strip $(PNR_BLACKBOX)),shell)))
+PNR_TAGS = $(if $(strip $(PNR_UNIT)),$(foreach u,$(PNR_UNIT),dunite_layout_pnr_$(call pnr_tag,$(u))),dunite_layout)
 
 pnr:
 	@if [ -z "$${FLOW_HOME:-}" ]; then echo "pnr: FLOW_HOME is not set"; exit 1; fi
-	@echo "pnr: layout size, $(if $(strip $(PNR_UNIT)),unit $(PNR_UNIT),whole design)"
+	@echo "pnr: layout size, $(if $(strip $(PNR_UNIT)),$(PNR_UNIT) as $(PNR_TAGS),whole design)"
 	TMPDIR=/tmp $(MAKE) $(ORFS_ARGS) DN_SIZE=layout NUM_CORES=$(NUM_CORES) \
-		$(if $(strip $(PNR_UNIT)),DN_PNR_UNIT=$(PNR_UNIT)) finish
-	$(MAKE) --no-print-directory pnr-report
+		$(if $(strip $(PNR_UNIT)),DN_PNR_UNIT='$(PNR_UNIT)' DN_PNR_BLACKBOX='$(PNR_BLACKBOX)') $(PNR_STEP)
+	$(if $(filter finish,$(PNR_STEP)),$(MAKE) --no-print-directory pnr-report)
 
 # Check the routed runs of PNR_UNIT (one or more units) against the layout pass criteria
 pnr-report:

@@ -26,16 +26,20 @@ DN_ALL_UNITS := dn_cfg dn_slot dn_seq dn_hin dn_gram dn_inv dn_filt dn_wbank dn_
 
 # Layout of one unit. DN_PNR_UNIT names it, and syn/unit_select.tcl makes its
 # module the top of the run under the design name, so the unit keeps the
-# parameters it gets from dn_top.
+# parameters it gets from dn_top. A part of a unit is named by its instance
+# path below the unit (dn_inv/u_xbar.g_unit[1].g_mul.u_mul2), and
+# DN_PNR_BLACKBOX names the modules left out of the run.
+DN_PNR_BASE := $(firstword $(subst /, ,$(DN_PNR_UNIT)))
 ifneq ($(strip $(DN_PNR_UNIT)),)
 ifneq ($(words $(DN_PNR_UNIT)),1)
-$(error DN_PNR_UNIT must name exactly one unit)
+$(error DN_PNR_UNIT must name exactly one unit or part)
 endif
-ifeq ($(filter $(DN_PNR_UNIT),$(DN_ALL_UNITS)),)
-$(error DN_PNR_UNIT must be one of $(DN_ALL_UNITS))
+ifeq ($(filter $(DN_PNR_BASE),$(DN_ALL_UNITS)),)
+$(error DN_PNR_UNIT must be one of $(DN_ALL_UNITS), or a part of one)
 endif
-override DN_UNITS := $(DN_PNR_UNIT)
+override DN_UNITS := $(DN_PNR_BASE)
 export DN_PNR_UNIT
+export DN_PNR_BLACKBOX
 endif
 
 # Unit runs. DN_UNITS names the units to synthesize and every other unit is
@@ -47,8 +51,12 @@ export SYNTH_CANONICALIZE_TCL = $(DN_ROOT)/syn/unit_select.tcl
 DN_UNIT_TAG := $(subst $() ,_,$(strip $(DN_UNITS:dn_%=%)))
 export DESIGN_NICKNAME = dunite_$(DN_SIZE)_$(DN_UNIT_TAG)
 endif
+# Run names: dn_inv/u_xbar.g_unit[1].g_mul.u_mul2 runs as inv_mul2, and a run
+# with modules left out adds _shell (the Makefile's pnr_tag is the same rule)
+DN_PNR_PART := $(lastword $(subst ., ,$(word 2,$(subst /, ,$(DN_PNR_UNIT)))))
+DN_PNR_TAG := $(subst $() ,_,$(strip $(DN_PNR_BASE:dn_%=%) $(DN_PNR_PART:u_%=%) $(if $(strip $(DN_PNR_BLACKBOX)),shell)))
 ifneq ($(strip $(DN_PNR_UNIT)),)
-export DESIGN_NICKNAME = dunite_$(DN_SIZE)_pnr_$(DN_PNR_UNIT:dn_%=%)
+export DESIGN_NICKNAME = dunite_$(DN_SIZE)_pnr_$(DN_PNR_TAG)
 endif
 
 # Synthesis

@@ -14,14 +14,57 @@ hierarchy -top $::env(DESIGN_NAME)
 # where the RTL has interfaces, and it takes the design name so that every
 # later step of the flow finds it.
 if {[info exists ::env(DN_PNR_UNIT)] && $::env(DN_PNR_UNIT) ne ""} {
-  set unit_modules [string trim [tee -q -s result.string select -list-mod "$::env(DN_PNR_UNIT)\$*"]]
+  set pnr_unit [lindex [split $::env(DN_PNR_UNIT) /] 0]
+  set pnr_path [lindex [split $::env(DN_PNR_UNIT) /] 1]
+  set unit_modules [string trim [tee -q -s result.string select -list-mod "$pnr_unit\$*"]]
   if {[llength $unit_modules] != 1} {
-    error "unit run: expected one module for $::env(DN_PNR_UNIT), found [llength $unit_modules]"
+    error "unit run: expected one module for $pnr_unit, found [llength $unit_modules]"
   }
   set unit_module [lindex $unit_modules 0]
+
+  # Find the part by its instance path. Elaborated module names end in the
+  # instance path, and the match is made in Tcl because the path holds brackets.
+  if {$pnr_path ne ""} {
+    set part_name "[lindex [split $unit_module \$] 1].$pnr_path"
+    set unit_module ""
+    foreach module [string trim [tee -q -s result.string select -list-mod *]] {
+      if {[lindex [split $module \$] 1] eq $part_name} {
+        set unit_module $module
+      }
+    }
+    if {$unit_module eq ""} {
+      error "unit run: no instance $pnr_path in $pnr_unit"
+    }
+  }
   puts "unit run: $unit_module laid out as $::env(DESIGN_NAME)"
   hierarchy -top $unit_module
   # Call rename through yosys, because the Tcl command of that name renames procedures
   yosys rename $unit_module $::env(DESIGN_NAME)
   hierarchy -check -top $::env(DESIGN_NAME)
+
+  # Leave the modules of DN_PNR_BLACKBOX out of the run. The run is flattened
+  # down to them, and the ports of each instance become ports of the run
+  # (u_xbar_g_unit_1_g_mul_u_mul2.out_blk) that face the run of that module.
+  # Its clock and reset ports are dropped, because every run has its own.
+  if {[info exists ::env(DN_PNR_BLACKBOX)] && [string trim $::env(DN_PNR_BLACKBOX)] ne ""} {
+    foreach module $::env(DN_PNR_BLACKBOX) {
+      puts "unit run: $module left out"
+      blackbox "$module\$*"
+    }
+    flatten $::env(DESIGN_NAME)
+    foreach module $::env(DN_PNR_BLACKBOX) {
+      foreach cell [string trim [tee -q -s result.string select -list "$::env(DESIGN_NAME)/t:$module\$*"]] {
+        set cell_name [lindex [split $cell /] end]
+        set port_name [string trim [regsub -all {[\[\].]+} $cell_name _] _]
+        yosys cd $::env(DESIGN_NAME)
+        yosys rename $cell_name $port_name
+        yosys cd
+        puts "unit run: instance $cell_name becomes ports $port_name.*"
+      }
+      expose -evert "$::env(DESIGN_NAME)/t:$module\$*"
+    }
+    delete -port "$::env(DESIGN_NAME)/o:*.clk" "$::env(DESIGN_NAME)/o:*.rst_n"
+    hierarchy -top $::env(DESIGN_NAME)
+    opt_clean -purge
+  }
 }
