@@ -56,9 +56,11 @@ if {[info exists ::env(DN_PNR_UNIT)] && $::env(DN_PNR_UNIT) ne ""} {
       foreach cell [string trim [tee -q -s result.string select -list "$::env(DESIGN_NAME)/t:$module\$*"]] {
         set cell_name [lindex [split $cell /] end]
         set port_name [string trim [regsub -all {[\[\].]+} $cell_name _] _]
-        yosys cd $::env(DESIGN_NAME)
-        yosys rename $cell_name $port_name
-        yosys cd
+        if {$port_name ne $cell_name} {
+          yosys cd $::env(DESIGN_NAME)
+          yosys rename $cell_name $port_name
+          yosys cd
+        }
         puts "unit run: instance $cell_name becomes ports $port_name.*"
       }
       expose -evert "$::env(DESIGN_NAME)/t:$module\$*"
