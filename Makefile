@@ -53,7 +53,7 @@ known_or_fail = name=$(1); \
 	done < dv/known_issues.txt; \
 	echo "FAIL $$name"; exit 1
 
-.PHONY: ci lint elab test test-top test-model coverage formal synth synth-layout synth-paths pnr pnr-report \
+.PHONY: ci lint elab test test-top test-model coverage formal synth synth-layout synth-paths pnr pnr-report pnr-hold \
 	gate-x gate-sim mutants clean help \
 	$(LINT_TARGETS) $(ELAB_TARGETS) $(addprefix test-,$(UNITS))
 
@@ -71,6 +71,7 @@ help:
 	@echo "make synth-layout ASAP7 synthesis of the whole design at layout size"
 	@echo "make pnr         ASAP7 layout at layout size, of one unit with PNR_UNIT=dn_UNIT"
 	@echo "make pnr-report  layout pass check of the runs of PNR_UNIT"
+	@echo "make pnr-hold    port hold after clock tree synthesis of the placed run of PNR_UNIT"
 	@echo "make gate-x      layout-size netlist leaves reset with known control outputs"
 	@echo "make gate-sim    layout-size netlist runs one top-level traffic test"
 	@echo "make mutants     the mutant table against its tests"
@@ -219,6 +220,13 @@ pnr:
 	TMPDIR=/tmp $(MAKE) $(ORFS_ARGS) DN_SIZE=layout NUM_CORES=$(NUM_CORES) \
 		$(if $(strip $(PNR_UNIT)),DN_PNR_UNIT='$(PNR_UNIT)' DN_PNR_BLACKBOX='$(PNR_BLACKBOX)') $(PNR_STEP)
 	$(if $(filter finish,$(PNR_STEP)),$(MAKE) --no-print-directory pnr-report)
+
+# Hold at the ports after clock tree synthesis of the placed run of PNR_UNIT, without repair, with
+# the port delays from the ideal clock edge and from a flop clock pin
+pnr-hold:
+	@if [ -z "$${FLOW_HOME:-}" ]; then echo "pnr-hold: FLOW_HOME is not set"; exit 1; fi
+	TMPDIR=/tmp $(MAKE) $(ORFS_ARGS) DN_SIZE=layout DN_PNR_UNIT='$(PNR_UNIT)' DN_PNR_BLACKBOX='$(PNR_BLACKBOX)' \
+		NUM_CORES=1 RUN_SCRIPT=$(CURDIR)/syn/cts_hold.tcl RUN_LOG_NAME_STEM=cts_hold run
 
 # Check the routed runs of PNR_UNIT (one or more units) against the layout pass criteria
 pnr-report:
