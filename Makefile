@@ -69,7 +69,7 @@ help:
 	@echo "make formal      every proof in formal/"
 	@echo "make synth       ASAP7 synthesis at full size, unit by unit, with the worst paths"
 	@echo "make synth-layout ASAP7 synthesis of the whole design at layout size"
-	@echo "make pnr         ASAP7 layout at layout size, of one unit with PNR_UNIT=dn_UNIT"
+	@echo "make pnr         ASAP7 layout at layout size, of one unit or part with PNR_UNIT=dn_UNIT[/PATH]"
 	@echo "make pnr-report  layout pass check of the runs of PNR_UNIT"
 	@echo "make pnr-hold    port hold after clock tree synthesis of the placed run of PNR_UNIT"
 	@echo "make gate-x      layout-size netlist leaves reset with known control outputs"
