@@ -70,9 +70,13 @@ First review
        ``dn_inv`` 104,621, above it, so the fix is not complete (listed in
        ``dv/known_issues.txt``). The other units were within 40,000 cells in the
        last whole-design run. ``make pnr PNR_UNIT=dn_<unit>`` lays out one unit
-       at a time. ``dn_slot`` and ``dn_out`` are routed with no DRC violation
-       and no negative slack at WC and BC. ``dn_wbank`` stopped in clock tree synthesis on hold
-       repair, and the other units have no finished layout (``pnr/not-run``).
+       at a time, and ``dn_inv`` and ``dn_filt`` as four and five parts of at
+       most 26,313 cells after synthesis (``PNR_UNIT=dn_inv/<instance>``,
+       ``syn/README.rst``). ``dn_slot``, ``dn_out`` and ``dn_gram`` are routed
+       with no DRC violation and no negative slack at WC and BC. ``dn_wbank``
+       now passes clock tree synthesis with no hold violation and has not
+       finished routing, and the parts of ``dn_inv`` and ``dn_filt`` and the
+       other units have no finished layout (``pnr/not-run``).
    * - DR-6
      - An abort drops REs without ``tlast`` or splits an RE between its beats.
      - Medium
