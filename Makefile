@@ -53,7 +53,7 @@ known_or_fail = name=$(1); \
 	done < dv/known_issues.txt; \
 	echo "FAIL $$name"; exit 1
 
-.PHONY: ci lint elab test test-top test-model coverage formal synth synth-layout synth-paths pnr pnr-report \
+.PHONY: ci lint elab test test-top test-model coverage formal synth synth-layout synth-paths pnr pnr-report pnr-hold \
 	gate-x gate-sim mutants clean help \
 	$(LINT_TARGETS) $(ELAB_TARGETS) $(addprefix test-,$(UNITS))
 
@@ -69,8 +69,9 @@ help:
 	@echo "make formal      every proof in formal/"
 	@echo "make synth       ASAP7 synthesis at full size, unit by unit, with the worst paths"
 	@echo "make synth-layout ASAP7 synthesis of the whole design at layout size"
-	@echo "make pnr         ASAP7 layout at layout size, of one unit with PNR_UNIT=dn_UNIT"
+	@echo "make pnr         ASAP7 layout at layout size, of one unit or part with PNR_UNIT=dn_UNIT[/PATH]"
 	@echo "make pnr-report  layout pass check of the runs of PNR_UNIT"
+	@echo "make pnr-hold    port hold after clock tree synthesis of the placed run of PNR_UNIT"
 	@echo "make gate-x      layout-size netlist leaves reset with known control outputs"
 	@echo "make gate-sim    layout-size netlist runs one top-level traffic test"
 	@echo "make mutants     the mutant table against its tests"
@@ -205,17 +206,31 @@ synth-paths:
 	grep -E '^(unit|path|pair|cells) ' $(BUILD_DIR)/orfs/$(DN_TAG).paths; \
 	grep -q '^unit paths: done' $(BUILD_DIR)/orfs/$(DN_TAG).paths
 
-# Lay out the unit PNR_UNIT at layout size, or the whole design when it is empty
+# Lay out the unit PNR_UNIT at layout size, or the whole design when it is empty. PNR_UNIT
+# can also name a part of a unit by instance path (dn_inv/u_xbar.g_unit[1].g_mul.u_mul2), and
+# PNR_BLACKBOX names modules left out of the run. PNR_STEP=synth stops after synthesis.
 PNR_UNIT ?=
+PNR_BLACKBOX ?=
+PNR_STEP ?= finish
 NUM_CORES ?= 4
-PNR_TAGS = $(if $(strip $(PNR_UNIT)),$(foreach u,$(PNR_UNIT),dunite_layout_pnr_$(u:dn_%=%)),dunite_layout)
+# Same run name rule as syn/config.mk
+pnr_tag = $(subst $(space),_,$(strip $(patsubst dn_%,%,$(firstword $(subst /, ,$(1)))) \
+	$(patsubst u_%,%,$(lastword $(subst ., ,$(word 2,$(subst /, ,$(1)))))) $(if $(strip $(PNR_BLACKBOX)),shell)))
+PNR_TAGS = $(if $(strip $(PNR_UNIT)),$(foreach u,$(PNR_UNIT),dunite_layout_pnr_$(call pnr_tag,$(u))),dunite_layout)
 
 pnr:
 	@if [ -z "$${FLOW_HOME:-}" ]; then echo "pnr: FLOW_HOME is not set"; exit 1; fi
-	@echo "pnr: layout size, $(if $(strip $(PNR_UNIT)),unit $(PNR_UNIT),whole design)"
+	@echo "pnr: layout size, $(if $(strip $(PNR_UNIT)),$(PNR_UNIT) as $(PNR_TAGS),whole design)"
 	TMPDIR=/tmp $(MAKE) $(ORFS_ARGS) DN_SIZE=layout NUM_CORES=$(NUM_CORES) \
-		$(if $(strip $(PNR_UNIT)),DN_PNR_UNIT=$(PNR_UNIT)) finish
-	$(MAKE) --no-print-directory pnr-report
+		$(if $(strip $(PNR_UNIT)),DN_PNR_UNIT='$(PNR_UNIT)' DN_PNR_BLACKBOX='$(PNR_BLACKBOX)') $(PNR_STEP)
+	$(if $(filter finish,$(PNR_STEP)),$(MAKE) --no-print-directory pnr-report)
+
+# Hold at the ports after clock tree synthesis of the placed run of PNR_UNIT, without repair, with
+# the port delays from the ideal clock edge and from a flop clock pin
+pnr-hold:
+	@if [ -z "$${FLOW_HOME:-}" ]; then echo "pnr-hold: FLOW_HOME is not set"; exit 1; fi
+	TMPDIR=/tmp $(MAKE) $(ORFS_ARGS) DN_SIZE=layout DN_PNR_UNIT='$(PNR_UNIT)' DN_PNR_BLACKBOX='$(PNR_BLACKBOX)' \
+		NUM_CORES=1 RUN_SCRIPT=$(CURDIR)/syn/cts_hold.tcl RUN_LOG_NAME_STEM=cts_hold run
 
 # Check the routed runs of PNR_UNIT (one or more units) against the layout pass criteria
 pnr-report:

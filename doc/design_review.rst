@@ -67,16 +67,20 @@ First review
        layout-size top-level tests run the real 11,880-cycle symbol with it
        (``top/rate_l4/layout`` checks the rate and the weight deadline).
        The whole-design ``make synth-layout`` run at these values gives
-       ``dn_inv`` 104,286 and ``dn_filt`` 85,343 leaf cells, above about 40,000,
-       so the fix is not complete (listed in ``dv/known_issues.txt``). Every
-       other unit is within it, the largest being ``dn_cfg`` (35,679), ``dn_hin``
-       (30,534), ``dn_wbank`` (29,971), ``dn_eq`` (28,064), ``dn_seq`` (24,998)
-       and ``dn_gram`` (24,930). Every unit and every path between units meets
-       3.0 ns before placement, the worst with 863 ps of slack from the
-       ``dn_wbank`` weight RAM into ``dn_eq``. ``make pnr PNR_UNIT=dn_<unit>`` lays out one unit
-       at a time. ``dn_slot`` and ``dn_out`` are routed with no DRC violation
-       and no negative slack at WC and BC. ``dn_wbank`` stopped in clock tree synthesis on hold
-       repair, and the other units have no finished layout (``pnr/not-run``).
+       ``dn_inv`` 104,286 and ``dn_filt`` 85,343 leaf cells, above about 40,000.
+       Every other unit is within it, the largest being ``dn_cfg`` (35,679),
+       ``dn_hin`` (30,534), ``dn_wbank`` (29,971), ``dn_eq`` (28,064), ``dn_seq``
+       (24,998) and ``dn_gram`` (24,930). Every unit and every path between units
+       meets 3.0 ns before placement, the worst with 863 ps of slack from the
+       ``dn_wbank`` weight RAM into ``dn_eq``. ``make pnr PNR_UNIT=dn_<unit>``
+       lays out one unit at a time, and ``dn_inv`` and ``dn_filt`` as four and
+       five parts of at most 26,313 cells after synthesis
+       (``PNR_UNIT=dn_inv/<instance>``, ``syn/README.rst``). ``dn_slot``,
+       ``dn_out`` and ``dn_gram`` are routed with no DRC violation and no
+       negative slack at WC and BC. ``dn_wbank`` now passes clock tree synthesis
+       with no hold violation and has not finished routing, and the parts of
+       ``dn_inv`` and ``dn_filt`` and the other units have no finished layout,
+       so the fix is not complete (``pnr/not-run`` in ``dv/known_issues.txt``).
    * - DR-6
      - An abort drops REs without ``tlast`` or splits an RE between its beats.
      - Medium
