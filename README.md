@@ -48,7 +48,7 @@ layers at the full size and 1 to 4 layers at the layout size.
 | Datapath abort, counters 16 to 19, interrupt 8 | Works, checked against the C model by the top-level abort and interrupt tests at both sizes |
 | Synthesis | Every unit at full size, all within 3.0 ns before placement, on RTL that has changed since for dn_eq, dn_inv and dn_filt. The paths between groups are timed at full size except those with dn_inv, dn_filt and dn_eq (listed). At the narrow layout size the whole design in one run, every unit and every path between units within 3.0 ns, with dn_inv and dn_filt above the DR-5 cell budget (listed), see `syn/README.rst` |
 | Mutants | 30 rows in `make ci`, none waived, see Mutants below |
-| Coverage | Runs in `make ci`. 99.8 percent of lines and 99.1 percent of branches of `rtl/`, every unit at 96.9 percent or above, 71 of 72 cover bins. The unhit bin fails `make coverage` (listed in `dv/known_issues.txt`) |
+| Coverage | Runs in `make ci`. 99.5 percent of lines and 99.1 percent of branches of `rtl/`, every unit at 90.9 percent or above (the lines of dn_seq), 73 of 73 cover bins (`.ci/run`) |
 | Layout and netlist simulation | `make pnr PNR_UNIT=...`, `make gate-x` and `make gate-sim` exist. `dn_slot`, `dn_out` and `dn_gram` are laid out and pass. `dn_wbank` passes clock tree synthesis with no hold violation and has not finished routing. `dn_inv` and `dn_filt` are laid out as four and five parts of at most 26,313 cells, none of which is laid out yet, and the other units have no layout. `make gate-x` passes on the whole-design layout-size netlist, and `make gate-sim` has not finished on it (listed in `dv/known_issues.txt`) |
 
 Every open point is listed in `dv/known_issues.txt` with its reason.
@@ -77,10 +77,13 @@ first and never leaves a job waiting on a build that another job has started
 while other work is ready. It reports the CPU time of every build and run and
 writes them to `BUILD_DIR/coverage/cpu_times.tsv`.
 
-CI must finish `.ci/run` within 60 minutes on a machine with two cores. The
-stages were measured one at a time at `JOBS=2` (lint and elab at `-j1`) on the
-shared 8-core build machine, with a load average of 9 to 22 from other jobs, so
-the CPU seconds are the figures to compare and the wall times are upper bounds.
+CI must finish `.ci/run` within 60 minutes on a machine with two cores.
+`.ci/run` on a clean clone, with an empty `HOME`, `CI=true` and `taskset -c 0,1`
+(so `JOBS=2`), passed in 44.0 minutes of wall time and 4,924 CPU seconds. The
+other six cores of the build machine were busy with a layout and a synthesis
+run at the time. The stages below were measured one at a time at `JOBS=2`
+(lint and elab at `-j1`) on the same shared machine, so their wall times are
+upper bounds.
 
 | Stage | Make target | CPU seconds | Wall time on the shared machine |
 |---|---|---|---|
@@ -89,10 +92,7 @@ the CPU seconds are the figures to compare and the wall times are upper bounds.
 | 7 top-level builds and 98 top-level tests | `make coverage` | 1,959 (builds 1,010, tests 949) | 26.5 minutes |
 | 31 unit builds, 31 unit tests and the model tests | `make coverage` | 1,523 (builds 1,248, tests 259) | 16.6 minutes |
 | 30 mutants and 8 baselines | `make mutants` | 1,493 | 15.8 minutes |
-| Total | `make ci` | 5,299 | |
-
-The total is 44 minutes of two fully used cores. The whole of `make ci` has not
-been run on two cores.
+| Whole run on two cores | `.ci/run` | 4,924 | 44.0 minutes |
 
 | Target | What it does |
 |---|---|
@@ -187,6 +187,8 @@ requirements.
 | Clock in ASAP7, slow corner, before placement, layout size, data path group (dn_rx, dn_eq, dn_wbank, dn_out) at `EQ_ANT_PER_CYCLE=1` | 333 MHz (3.0 ns) | met, worst slack 909 ps (weight RAM macro through the layer-step select into the dn_eq multiply lane) | `make synth-layout` (`DN_UNITS` data path group) |
 | Leaf cells per unit at layout size | about 40,000 per unit (design-review case DR-5), for the layout flow | dn_inv 104,286 (missed), dn_filt 85,343 (missed), dn_cfg 35,679, dn_hin 30,534, dn_wbank 29,971, dn_eq 28,064, dn_seq 24,998, dn_gram 24,930, dn_rx 14,539, dn_out 7,488, dn_slot and top level 163 | `make synth-layout` |
 | Control outputs of the layout-size netlist from an unknown state | known on every cycle from the third reset cycle, 0 in reset | 3,240 of 3,240 checks (12 outputs, 14 reset and 256 idle cycles) | `make gate-x` |
+| Line and branch coverage of `rtl/`, in total and per unit, and cover bins of `doc/testplan.rst` | at least 90 percent, every bin hit | 99.5 percent of lines and 99.1 percent of branches, every unit at 90.9 percent or above, 73 of 73 bins | `make coverage` (in `make ci`) |
+| `.ci/run` on two cores | within 60 minutes | 44.0 minutes, 4,924 CPU seconds | `.ci/run` under `taskset -c 0,1` |
 
 The proofs in `make formal` cover the commit and epoch logic (k-induction, 11
 assertions, 8 antennas, 4 layers, 25 PRBs), the bank handshake (abc pdr,
