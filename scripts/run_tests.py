@@ -206,7 +206,47 @@ def gate_sources(args):
     missing = [str(c) for c in cells + [args.gate] if not c.is_file()]
     if missing or len(cells) < 6:
         raise RuntimeError(f"gate-level sources missing: {', '.join(missing) or args.cells}")
-    return ["rtl/dn_pkg.sv"] + [str(c) for c in cells] + ["syn/asap7_macros.sv", str(args.gate)]
+    netlist, copies = split_cells(args, cells)
+    return ["rtl/dn_pkg.sv", str(copies), "syn/asap7_macros.sv", str(netlist)]
+
+
+CELL_MODEL = re.compile(r"^module\s+(\w+)\b(.*?)^endmodule", re.MULTILINE | re.DOTALL)
+INSTANCE = re.compile(r"^(\s+)(\w+)(?=\s+\S+\s*\()", re.MULTILINE)
+NETLIST_MODULE = re.compile(r"^(?=module\s)", re.MULTILINE)
+
+
+def split_cells(args, cells):
+    # Give every netlist module its own copy of each cell model it uses. The inlining pass of
+    # Verilator walks the instance list of a cell model once for every instance of it, and on
+    # the whole design (55,616 instances of DFFHQx4) it had not finished after 30 minutes.
+    folder = args.build / "netlist"
+    netlist, copies = folder / "netlist.v", folder / "cells.v"
+    sources = [args.gate] + cells
+    if copies.is_file() and copies.stat().st_mtime > max(s.stat().st_mtime for s in sources):
+        return netlist, copies
+    folder.mkdir(parents=True, exist_ok=True)
+    say(f"copy cell models for each module of {args.gate}")
+    models = {}
+    for cell in cells:
+        for match in CELL_MODEL.finditer(cell.read_text()):
+            models[match.group(1)] = match.group(2)
+
+    # Rename the instances of each module and write the copies they need
+    text, body = [], ["`timescale 1ns/10ps\n"]
+    for index, module in enumerate(NETLIST_MODULE.split(args.gate.read_text())):
+        used = set()
+
+        def rename(match):
+            if match.group(2) not in models:
+                return match.group(0)
+            used.add(match.group(2))
+            return f"{match.group(1)}{match.group(2)}_m{index}"
+
+        text.append(INSTANCE.sub(rename, module))
+        body += [f"module {name}_m{index}{models[name]}endmodule\n" for name in sorted(used)]
+    netlist.write_text("".join(text))
+    copies.write_text("".join(body))
+    return netlist, copies
 
 
 def build_sim(test, args, rtl, models):
@@ -243,6 +283,12 @@ def build_sim(test, args, rtl, models):
         cmd.remove("rtl")
         cmd += ["-Wno-fatal", "-Wno-PINNOTFOUND", "-Wno-SPECIFYIGN"]
         cmd += gate_sources(args) + [rel(f) for f in bench_sources(test.bench, gate=True)]
+
+        # Stop after writing the C++, so that the 7 GB Verilator holds on the netlist is
+        # freed before the compiler starts (see gate_make). Two output groups compile side by side.
+        cmd[cmd.index("--binary")] = "--main"
+        cmd[cmd.index("-j") + 1] = "2"
+        cmd += ["--exe"]
     else:
         cmd += ["lint/verilator.vlt"] + [rel(p) for p in sorted((ROOT / "lint").glob("verilator_dv.vlt"))]
         cmd += rtl + [rel(c) for c in checkers] + [rel(f) for f in bench_sources(test.bench)]
@@ -269,6 +315,11 @@ def build_key(test, args, rtl, models):
     return None
 
 
+def gate_make(test, mdir):
+    return ["make", "-C", mdir, "-f", f"V{test.top}.mk", "-j", "2", test.top,
+            "OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
+
+
 def build_once(test, args, rtl, models):
     mdir, cmd = build_sim(test, args, rtl, models)
     with build_cache_lock:
@@ -278,6 +329,9 @@ def build_once(test, args, rtl, models):
             say(f"build {mdir.name}")
             start = time.monotonic()
             entry["rc"], cpu = run(cmd, mdir / "build.log", args.timeout)
+            if entry["rc"] == 0 and args.gate:
+                entry["rc"], compile_cpu = run(gate_make(test, mdir), mdir / "make.log", args.timeout)
+                cpu += compile_cpu
             seconds = time.monotonic() - start
             account("build", mdir.name, seconds, cpu)
             say(f"built {mdir.name} in {seconds:.0f} s, {cpu:.0f} s CPU")
