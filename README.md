@@ -49,7 +49,7 @@ layers at the full size and 1 to 4 layers at the layout size.
 | Synthesis | Every unit at full size, all within 3.0 ns before placement, on RTL that has changed since for dn_eq, dn_inv and dn_filt. The paths between groups are timed at full size except those with dn_inv, dn_filt and dn_eq (listed). At the narrow layout size the whole design in one run, every unit and every path between units within 3.0 ns, with dn_inv and dn_filt above the DR-5 cell budget (listed), see `syn/README.rst` |
 | Mutants | 30 rows in `make ci`, none waived, see Mutants below |
 | Coverage | Runs in `make ci`. 99.8 percent of lines and 99.1 percent of branches of `rtl/`, every unit at 96.9 percent or above, 71 of 72 cover bins. The unhit bin fails `make coverage` (listed in `dv/known_issues.txt`) |
-| Layout and netlist simulation | `make pnr PNR_UNIT=...`, `make gate-x` and `make gate-sim` exist. `dn_slot` and `dn_out` are laid out and pass, `dn_wbank` stopped in clock tree synthesis and the other units have no layout. `make gate-x` passes on the whole-design layout-size netlist. `make gate-sim` builds on it in 16 minutes and fails one of 239,713 checks, a read of counter 20, which that netlist predates (listed in `dv/known_issues.txt`) |
+| Layout and netlist simulation | `make pnr PNR_UNIT=...`, `make gate-x` and `make gate-sim` exist. `dn_slot` and `dn_out` are laid out and pass, `dn_wbank` stopped in clock tree synthesis and the other units have no layout. `make gate-x` passes on the whole-design layout-size netlist. `make gate-sim` builds on it in 16 minutes and stops at a read of counter 20, which that netlist predates, after 239,712 passed checks (listed in `dv/known_issues.txt`) |
 
 Every open point is listed in `dv/known_issues.txt` with its reason.
 
@@ -187,7 +187,7 @@ requirements.
 | Clock in ASAP7, slow corner, before placement, layout size, data path group (dn_rx, dn_eq, dn_wbank, dn_out) at `EQ_ANT_PER_CYCLE=1` | 333 MHz (3.0 ns) | met, worst slack 909 ps (weight RAM macro through the layer-step select into the dn_eq multiply lane) | `make synth-layout` (`DN_UNITS` data path group) |
 | Leaf cells per unit at layout size | about 40,000 per unit (design-review case DR-5), for the layout flow | dn_inv 104,286 (missed), dn_filt 85,343 (missed), dn_cfg 35,679, dn_hin 30,534, dn_wbank 29,971, dn_eq 28,064, dn_seq 24,998, dn_gram 24,930, dn_rx 14,539, dn_out 7,488, dn_slot and top level 163 | `make synth-layout` |
 | Control outputs of the layout-size netlist from an unknown state | known on every cycle from the third reset cycle, 0 in reset | 3,240 of 3,240 checks (12 outputs, 14 reset and 256 idle cycles) | `make gate-x` |
-| Top-level test `gran_l4` on the layout-size netlist against the C model | every check passes | 239,712 of 239,713 checks, the read of counter 20 fails (SLVERR) because the netlist was synthesized before counter 20 was added. Build 15 min 51 s at a peak of 7.35 GB, run 44 s | `make gate-sim` |
+| Top-level test `gran_l4` on the layout-size netlist against the C model | every check passes | 239,712 checks pass, then the read of counter 20 fails (SLVERR) and stops the test, because the netlist was synthesized before counter 20 was added. Build 15 min 51 s at a peak of 7.35 GB, run 44 s | `make gate-sim` |
 
 The proofs in `make formal` cover the commit and epoch logic (k-induction, 11
 assertions, 8 antennas, 4 layers, 25 PRBs), the bank handshake (abc pdr,
