@@ -49,7 +49,7 @@ layers at the full size and 1 to 4 layers at the layout size.
 | Synthesis | Every unit at full size, all within 3.0 ns before placement, on RTL that has changed since for dn_eq, dn_inv and dn_filt. The paths between groups are timed at full size except those with dn_inv, dn_filt and dn_eq (listed). At the narrow layout size the whole design in one run, every unit and every path between units within 3.0 ns, with dn_inv and dn_filt above the DR-5 cell budget (listed), see `syn/README.rst` |
 | Mutants | 30 rows in `make ci`, none waived, see Mutants below |
 | Coverage | Runs in `make ci`. 99.5 percent of lines and 99.1 percent of branches of `rtl/`, every unit at 90.9 percent or above (the lines of dn_seq), 73 of 73 cover bins (`.ci/run`) |
-| Layout and netlist simulation | `make pnr PNR_UNIT=...`, `make gate-x` and `make gate-sim` exist. `dn_slot`, `dn_out` and `dn_gram` are laid out and pass. `dn_wbank` passes clock tree synthesis with no hold violation and has not finished routing. `dn_inv` and `dn_filt` are laid out as four and five parts of at most 26,313 cells, none of which is laid out yet, and the other units have no layout. `make gate-x` passes on the whole-design layout-size netlist, and `make gate-sim` has not finished on it (listed in `dv/known_issues.txt`) |
+| Layout and netlist simulation | `make pnr PNR_UNIT=...`, `make gate-x` and `make gate-sim` exist. `dn_slot`, `dn_out` and `dn_gram` are laid out and pass. `dn_wbank` passes clock tree synthesis with no hold violation and has not finished routing. `dn_inv` and `dn_filt` are laid out as four and five parts of at most 26,313 cells, none of which is laid out yet, and the other units have no layout. `make gate-x` passes on the whole-design layout-size netlist. `make gate-sim` builds on it in 16 minutes and stops at a read of counter 20, which that netlist predates, after 239,712 passed checks (listed in `dv/known_issues.txt`) |
 
 Every open point is listed in `dv/known_issues.txt` with its reason.
 
@@ -189,6 +189,7 @@ requirements.
 | Control outputs of the layout-size netlist from an unknown state | known on every cycle from the third reset cycle, 0 in reset | 3,240 of 3,240 checks (12 outputs, 14 reset and 256 idle cycles) | `make gate-x` |
 | Line and branch coverage of `rtl/`, in total and per unit, and cover bins of `doc/testplan.rst` | at least 90 percent, every bin hit | 99.5 percent of lines and 99.1 percent of branches, every unit at 90.9 percent or above, 73 of 73 bins | `make coverage` (in `make ci`) |
 | `.ci/run` on two cores | within 60 minutes | 44.0 minutes, 4,924 CPU seconds | `.ci/run` under `taskset -c 0,1` |
+| Top-level test `gran_l4` on the layout-size netlist against the C model | every check passes | 239,712 checks pass, then the read of counter 20 fails (SLVERR) and stops the test, because the netlist was synthesized before counter 20 was added. Build 15 min 51 s at a peak of 7.35 GB, run 44 s | `make gate-sim` |
 
 The proofs in `make formal` cover the commit and epoch logic (k-induction, 11
 assertions, 8 antennas, 4 layers, 25 PRBs), the bank handshake (abc pdr,
