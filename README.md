@@ -46,7 +46,7 @@ layers at the full size and 1 to 4 layers at the layout size.
 | Truncated REs (a sample `tlast` before the last beat of an RE) | Output zeroed with `TRUNCATED` (flag 6) and `tlast`, counted with counter 20, checked by `make test-dn_rx` and `make test-dn_out`. `top/truncate` (24 and 32 antennas) checks the flag, counters 5 and 20 and every output beat against the C model |
 | Cycle estimate, over-budget rejection (code 5) and `ESTIMATE` register | Works against the specification's recurrence and is within the 5% target on every table of `top/estimate` and `top/estimate_sweep` at both sizes. The unit timing constants it uses are timed by the bound checkers of their units. The upper bound is not proved (listed) |
 | Datapath abort, counters 16 to 19, interrupt 8 | Works, checked against the C model by the top-level abort and interrupt tests at both sizes |
-| Synthesis | Every unit at full size, all within 3.0 ns before placement, on RTL that has changed since for dn_eq, dn_inv and dn_filt. The paths between groups are timed at full size except those with dn_inv, dn_filt and dn_eq (listed). At the narrow layout size the whole design in one run, every unit and every path between units within 3.0 ns, with dn_inv and dn_filt above the DR-5 cell budget (listed), see `syn/README.rst` |
+| Synthesis | Every unit at full size, all within 3.0 ns before placement, on RTL that has changed since for dn_inv and dn_filt. The paths between groups are timed at full size except those with dn_inv, dn_filt and dn_eq (listed). At the narrow layout size the whole design in one run, every unit and every path between units within 3.0 ns, with dn_inv and dn_filt above the DR-5 cell budget (listed), see `syn/README.rst` |
 | Mutants | 30 rows in `make ci`, none waived, see Mutants below |
 | Coverage | Runs in `make ci`. 99.5 percent of lines and 99.1 percent of branches of `rtl/`, every unit at 90.9 percent or above (the lines of dn_seq), 73 of 73 cover bins (`.ci/run`) |
 | Layout and netlist simulation | `make pnr PNR_UNIT=...`, `make gate-x` and `make gate-sim` exist. `dn_slot`, `dn_out` and `dn_gram` are laid out and pass. `dn_wbank` passes clock tree synthesis with no hold violation and has not finished routing. `dn_inv` and `dn_filt` are laid out as four and five parts of at most 26,313 cells, none of which is laid out yet, and the other units have no layout. `make gate-x` passes on the whole-design layout-size netlist. `make gate-sim` builds on it in 16 minutes and stops at a read of counter 20, which that netlist predates, after 239,712 passed checks (listed in `dv/known_issues.txt`) |
@@ -181,7 +181,7 @@ requirements.
 | Cycle estimate against the measured weight path, 30 random layout-size tables of 1 to 25 granules | measured <= estimate <= 1.05 x measured | 1.000 to 1.031 x measured, 30 of 30 tables within | `make test-top ONLY='top/estimate_sweep/*'` (`top/estimate_sweep/layout`) |
 | Cycle estimate against the measured weight path, 10 random full-size tables of 1 to 215 granules | measured <= estimate <= 1.05 x measured | 1.001 to 1.010 x measured, 10 of 10 tables within | `make test-top ONLY='top/estimate_sweep/*'` (`top/estimate_sweep/full`) |
 | REs equalized with another epoch's weights under random commits, 1 to 8 layers, output backpressure | zero | 0 of 57,576 output REs over 12 slots at full size (6 random commits applied, 2 in a boundary cycle, 2 one cycle before), 0 of 32,592 over 40 slots at layout size (24 applied) | `make test-top` (`top/reconfig_all/*`) |
-| Clock in ASAP7, slow corner, before placement | 333 MHz (3.0 ns) | met by every unit: dn_cfg, dn_slot, dn_seq with dn_seq_est, dn_hin, dn_gram, dn_rx, dn_wbank and dn_out on the current RTL (worst slack 422 ps, in dn_rx), dn_inv (1,047 ps, 1.51 M cells) and dn_filt (784 ps, 1.00 M cells) on their RTL before the layout-size narrowing; dn_eq met with 978 ps (1.10 M cells) on the RTL before its three-product multiply and has not finished full-size synthesis since (a run of dn_eq alone, with one module per multiply lane, was stopped at the fifth of eight lanes after 1 h 13 min, under 2.9 GB) | `make synth` |
+| Clock in ASAP7, slow corner, before placement | 333 MHz (3.0 ns) | met by every unit: dn_cfg, dn_slot, dn_seq with dn_seq_est, dn_hin, dn_gram, dn_rx, dn_wbank and dn_out on the current RTL (worst slack 422 ps, in dn_rx), dn_inv (1,047 ps, 1.51 M cells) and dn_filt (784 ps, 1.00 M cells) on their RTL before the layout-size narrowing; dn_eq with 1,086 ps (946,209 cells, synthesized alone with one module per multiply lane) | `make synth` |
 | Clock in ASAP7, slow corner, before placement, full size, paths between the default synthesis groups | 333 MHz (3.0 ns) | met among dn_cfg, dn_slot, dn_seq, dn_hin, dn_gram, dn_rx, dn_wbank and dn_out: dn_cfg tables into the dn_hin first-beat decision 1,948 ps, into dn_rx 2,076 ps, worst 1,146 ps (dn_hin granule store into dn_gram). Not timed with dn_inv, dn_filt and dn_eq (listed) | `make synth SYNTH_GROUPS="cfg,slot,seq,hin,rx,wbank,out"` and `SYNTH_GROUPS="slot,hin,gram"`, with `make synth-paths UNIT_PAIRS=1` |
 | Clock in ASAP7, slow corner, before placement, layout size, whole design | 333 MHz (3.0 ns) | met by every unit and every path between units, worst slack 863 ps (dn_wbank weight RAM through the bank select into the dn_eq multiply), worst inside a unit 967 ps (dn_filt), 385,995 cells | `make synth-layout` |
 | Clock in ASAP7, slow corner, before placement, layout size, data path group (dn_rx, dn_eq, dn_wbank, dn_out) at `EQ_ANT_PER_CYCLE=1` | 333 MHz (3.0 ns) | met, worst slack 909 ps (weight RAM macro through the layer-step select into the dn_eq multiply lane) | `make synth-layout` (`DN_UNITS` data path group) |
