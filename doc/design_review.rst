@@ -78,7 +78,7 @@ First review
        (``PNR_UNIT=dn_inv/<instance>``, ``syn/README.rst``). ``dn_slot``,
        ``dn_out`` and ``dn_gram`` are routed with no DRC violation and no
        negative slack at WC and BC. ``dn_wbank`` now passes clock tree synthesis
-       with no hold violation and has not finished routing, and the parts of
+       with no hold violation and its run was ended in detailed routing, and the parts of
        ``dn_inv`` and ``dn_filt`` and the other units have no finished layout,
        so the fix is not complete (``pnr/not-run`` in ``dv/known_issues.txt``).
    * - DR-6

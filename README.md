@@ -49,7 +49,7 @@ layers at the full size and 1 to 4 layers at the layout size.
 | Synthesis | Every unit at full size, all within 3.0 ns before placement, on RTL that has changed since for dn_inv and dn_filt. The paths between groups are timed at full size except those with dn_inv, dn_filt and dn_eq (listed). At the narrow layout size the whole design in one run, every unit and every path between units within 3.0 ns, with dn_inv and dn_filt above the DR-5 cell budget (listed), see `syn/README.rst` |
 | Mutants | 30 rows in `make ci`, none waived, see Mutants below |
 | Coverage | Runs in `make ci`. 99.5 percent of lines and 99.1 percent of branches of `rtl/`, every unit at 90.9 percent or above (the lines of dn_seq), 73 of 73 cover bins (`.ci/run`) |
-| Layout and netlist simulation | `make pnr PNR_UNIT=...`, `make gate-x` and `make gate-sim` exist. `dn_slot`, `dn_out` and `dn_gram` are laid out and pass. `dn_wbank` passes clock tree synthesis with no hold violation and has not finished routing. `dn_inv` and `dn_filt` are laid out as four and five parts of at most 26,313 cells, none of which is laid out yet, and the other units have no layout. `make gate-x` passes on the whole-design layout-size netlist. `make gate-sim` builds on it in 16 minutes and stops at a read of counter 20, which that netlist predates, after 239,712 passed checks (listed in `dv/known_issues.txt`) |
+| Layout and netlist simulation | `make pnr PNR_UNIT=...`, `make gate-x` and `make gate-sim` exist. `dn_slot`, `dn_out` and `dn_gram` are laid out and pass. `dn_wbank` passes clock tree synthesis and global routing with no hold violation, and its run was ended in detailed routing. `dn_inv` and `dn_filt` are laid out as four and five parts of at most 26,313 cells, none of which is laid out yet, and the other units have no layout. `make gate-x` passes on the whole-design layout-size netlist. `make gate-sim` builds on it in 16 minutes and stops at a read of counter 20, which that netlist predates, after 239,712 passed checks (listed in `dv/known_issues.txt`) |
 
 Every open point is listed in `dv/known_issues.txt` with its reason.
 
