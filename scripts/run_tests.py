@@ -249,6 +249,14 @@ def split_cells(args, cells):
     return netlist, copies
 
 
+def opt_flags(test):
+    # Compile construction code at -O0. Evaluation code is compiled at -O1 only for the
+    # top-level bench, whose tests run for minutes; a unit test runs for seconds, and there
+    # -O1 doubles the build time for a gain of a few seconds.
+    fast = "-O1" if test.kind == "top" else "-O0"
+    return [f"OPT_FAST={fast}", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
+
+
 def build_sim(test, args, rtl, models):
     if test.kind == "unit":
         key = f"{test.bench.parent.name}_{test.top}"
@@ -266,11 +274,8 @@ def build_sim(test, args, rtl, models):
            "--x-initial", "unique", "--x-assign", "unique", "--timescale", "1ps/1ps",
            "-j", "1", "--Mdir", mdir, "--top-module", test.top, "-o", test.top,
            "-y", "rtl", f"-I{rel(test.bench.parent)}", "-CFLAGS", includes, "-LDFLAGS", "-lm"]
-    # Compile construction code at -O0. Evaluation code is compiled at -O1 only for the
-    # top-level bench, whose tests run for minutes; a unit test runs for seconds, and there
-    # -O1 doubles the build time for a gain of a few seconds.
-    fast = "-O1" if test.kind == "top" else "-O0"
-    cmd += ["-MAKEFLAGS", f"OPT_FAST={fast}", "-MAKEFLAGS", "OPT_SLOW=-O0", "-MAKEFLAGS", "OPT_GLOBAL=-O1"]
+    for flag in opt_flags(test):
+        cmd += ["-MAKEFLAGS", flag]
     if args.coverage:
         cmd += ["--coverage-line", "--coverage-user", "+define+DN_COVERAGE"]
     cmd += [f"-G{p}" for p in test.params]
@@ -316,8 +321,7 @@ def build_key(test, args, rtl, models):
 
 
 def gate_make(test, mdir):
-    return ["make", "-C", mdir, "-f", f"V{test.top}.mk", "-j", "2", test.top,
-            "OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
+    return ["make", "-C", mdir, "-f", f"V{test.top}.mk", "-j", "2", test.top] + opt_flags(test)
 
 
 def build_once(test, args, rtl, models):

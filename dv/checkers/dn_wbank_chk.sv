@@ -145,17 +145,12 @@ module dn_wbank_chk
     a_fresh_tag :
     assert property (@(posedge clk) disable iff (!rst_n)
         cur_valid && !boundary && holding[b] |-> age[b] <= 8'd1);
+
+    // A released bank reads READY in the next cycle, the last of WBANK_READY_CYCLES
+    a_ready_after_rel :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        prod_rel && writing[b] && !abort_start && !expire_free[b] |=> state[b] == BANK_READY)
+    else $error("dn_wbank_chk: bank %0d not READY the cycle after its release", b);
   end
-
-  // A released bank reads READY in the next cycle, the last of WBANK_READY_CYCLES
-  a_ready_after_rel :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      prod_rel && writing[0] && !abort_start && !expire_free[0] |=> state[0] == BANK_READY)
-  else $error("dn_wbank_chk: bank 0 not READY the cycle after its release");
-
-  a_ready_after_rel_1 :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      prod_rel && writing[1] && !abort_start && !expire_free[1] |=> state[1] == BANK_READY)
-  else $error("dn_wbank_chk: bank 1 not READY the cycle after its release");
 
 endmodule
