@@ -41,6 +41,7 @@ module dn_cfg
     KIND_NONE,
     KIND_ID,
     KIND_PARAM,
+    KIND_VERSION,
     KIND_COMMIT,
     KIND_COMMIT_STATUS,
     KIND_SLOT_STATUS,
@@ -63,39 +64,38 @@ module dn_cfg
 
   // Register decode
   function automatic dn_reg_kind_e reg_kind(logic [AXIL_ADDR_W-1:0] addr);
-    if (addr[1:0] != 2'b00) begin
-      return KIND_NONE;
+    dn_reg_kind_e kind;
+    kind = KIND_NONE;
+    if (addr[1:0] == 2'b00) begin
+      case (addr)
+        REG_ID: kind = KIND_ID;
+        REG_PARAM: kind = KIND_PARAM;
+        REG_VERSION: kind = KIND_VERSION;
+        REG_COMMIT: kind = KIND_COMMIT;
+        REG_COMMIT_STATUS: kind = KIND_COMMIT_STATUS;
+        REG_SLOT_STATUS: kind = KIND_SLOT_STATUS;
+        REG_ESTIMATE: kind = KIND_ESTIMATE;
+        REG_IRQ_STATUS: kind = KIND_IRQ_STATUS;
+        REG_IRQ_ENABLE: kind = KIND_IRQ_ENABLE;
+        REG_CTR_CLEAR: kind = KIND_CTR_CLEAR;
+        REG_ABORT: kind = KIND_ABORT;
+        REG_INTAKE_LEAD: kind = KIND_INTAKE_LEAD;
+        default: begin
+          if (addr[AXIL_ADDR_W-1:4] == REG_SH_NRB[AXIL_ADDR_W-1:4]) begin
+            kind = KIND_SH_GLOBAL;
+          end else if (addr[AXIL_ADDR_W-1:4] == REG_ACT_NRB[AXIL_ADDR_W-1:4]) begin
+            kind = KIND_ACT_GLOBAL;
+          end else if (addr >= REG_CTR_BASE && addr < REG_CTR_BASE + AXIL_ADDR_W'(4 * NCTR)) begin
+            kind = KIND_CTR;
+          end else if (addr[AXIL_ADDR_W-1:8] == REG_SH_DESC_BASE[AXIL_ADDR_W-1:8]) begin
+            kind = KIND_SH_DESC;
+          end else if (addr[AXIL_ADDR_W-1:8] == REG_ACT_DESC_BASE[AXIL_ADDR_W-1:8]) begin
+            kind = KIND_ACT_DESC;
+          end
+        end
+      endcase
     end
-    case (addr)
-      REG_ID: return KIND_ID;
-      REG_PARAM: return KIND_PARAM;
-      REG_COMMIT: return KIND_COMMIT;
-      REG_COMMIT_STATUS: return KIND_COMMIT_STATUS;
-      REG_SLOT_STATUS: return KIND_SLOT_STATUS;
-      REG_ESTIMATE: return KIND_ESTIMATE;
-      REG_IRQ_STATUS: return KIND_IRQ_STATUS;
-      REG_IRQ_ENABLE: return KIND_IRQ_ENABLE;
-      REG_CTR_CLEAR: return KIND_CTR_CLEAR;
-      REG_ABORT: return KIND_ABORT;
-      REG_INTAKE_LEAD: return KIND_INTAKE_LEAD;
-      default: ;
-    endcase
-    if (addr[AXIL_ADDR_W-1:4] == REG_SH_NRB[AXIL_ADDR_W-1:4]) begin
-      return KIND_SH_GLOBAL;
-    end
-    if (addr[AXIL_ADDR_W-1:4] == REG_ACT_NRB[AXIL_ADDR_W-1:4]) begin
-      return KIND_ACT_GLOBAL;
-    end
-    if (addr >= REG_CTR_BASE && addr < REG_CTR_BASE + AXIL_ADDR_W'(4 * NCTR)) begin
-      return KIND_CTR;
-    end
-    if (addr[AXIL_ADDR_W-1:8] == REG_SH_DESC_BASE[AXIL_ADDR_W-1:8]) begin
-      return KIND_SH_DESC;
-    end
-    if (addr[AXIL_ADDR_W-1:8] == REG_ACT_DESC_BASE[AXIL_ADDR_W-1:8]) begin
-      return KIND_ACT_DESC;
-    end
-    return KIND_NONE;
+    return kind;
   endfunction
 
   function automatic dn_slot_cfg_t reset_table();
@@ -112,12 +112,14 @@ module dn_cfg
   function automatic logic [31:0] global_word(logic [PRB_W-1:0] nrb, logic [BUDGET_W-1:0] budget,
                                               logic [FLOOR_W-1:0] det_floor,
                                               logic [OSHIFT_W-1:0] out_shift, logic [1:0] word);
+    logic [31:0] value;
     case (word)
-      2'd0: return 32'(nrb);
-      2'd1: return 32'(budget);
-      2'd2: return 32'(det_floor);
-      default: return 32'(out_shift);
+      2'd0: value = 32'(nrb);
+      2'd1: value = 32'(budget);
+      2'd2: value = 32'(det_floor);
+      default: value = 32'(out_shift);
     endcase
+    return value;
   endfunction
 
   function automatic logic [31:0] desc_word(dn_alloc_t alloc, logic [1:0] word);
@@ -389,6 +391,7 @@ module dn_cfg
     case (rd_kind)
       KIND_ID: rd_data = ID_VALUE;
       KIND_PARAM: rd_data = PARAM_VALUE;
+      KIND_VERSION: rd_data = VERSION_VALUE;
       KIND_COMMIT_STATUS: begin
         rd_data[1:0]  = state_q;
         rd_data[7:4]  = last_code_q;

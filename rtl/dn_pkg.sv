@@ -156,6 +156,7 @@ package dn_pkg;
   localparam int AXIL_ADDR_W = 12;
   localparam logic [AXIL_ADDR_W-1:0] REG_ID = 12'h000;
   localparam logic [AXIL_ADDR_W-1:0] REG_PARAM = 12'h004;
+  localparam logic [AXIL_ADDR_W-1:0] REG_VERSION = 12'h008;
   localparam logic [AXIL_ADDR_W-1:0] REG_COMMIT = 12'h010;
   localparam logic [AXIL_ADDR_W-1:0] REG_COMMIT_STATUS = 12'h014;
   localparam logic [AXIL_ADDR_W-1:0] REG_SLOT_STATUS = 12'h018;
@@ -177,6 +178,9 @@ package dn_pkg;
   localparam logic [AXIL_ADDR_W-1:0] REG_SH_DESC_BASE = 12'h100;
   localparam logic [AXIL_ADDR_W-1:0] REG_ACT_DESC_BASE = 12'h200;
   localparam logic [31:0] ID_VALUE = 32'h444E_4D31;
+
+  // Release 1.0, major in [15:8] and minor in [7:0]
+  localparam logic [31:0] VERSION_VALUE = 32'h0000_0100;
 
   // Descriptor word offsets within a 16-byte descriptor
   localparam int DESC_WORD_CTRL = 0;

@@ -6,6 +6,7 @@
 /* Register byte offsets */
 #define DN_MMSE_ID                0x000u
 #define DN_MMSE_PARAM             0x004u
+#define DN_MMSE_VERSION           0x008u
 #define DN_MMSE_COMMIT            0x010u
 #define DN_MMSE_COMMIT_STATUS     0x014u
 #define DN_MMSE_SLOT_STATUS       0x018u
@@ -43,6 +44,7 @@
 
 /* Reset values */
 #define DN_MMSE_ID_VALUE               0x444E4D31u
+#define DN_MMSE_VERSION_VALUE          0x00000100u
 #define DN_MMSE_INTAKE_LEAD_RESET      2048u
 #define DN_MMSE_SH_BUDGET_RESET        11880u
 #define DN_MMSE_SH_DET_FLOOR_RESET     16u

@@ -207,6 +207,7 @@ module dn_cfg_test
   logic [AXIL_ADDR_W-1:0] ro_addr[$] = '{
       REG_ID,
       REG_PARAM,
+      REG_VERSION,
       REG_COMMIT_STATUS,
       REG_SLOT_STATUS,
       REG_ESTIMATE,
@@ -232,6 +233,7 @@ module dn_cfg_test
   string header_name[$] = '{
       "DN_MMSE_ID",
       "DN_MMSE_PARAM",
+      "DN_MMSE_VERSION",
       "DN_MMSE_COMMIT",
       "DN_MMSE_COMMIT_STATUS",
       "DN_MMSE_SLOT_STATUS",
@@ -252,6 +254,7 @@ module dn_cfg_test
       "DN_MMSE_SH_DESC(3,2)",
       "DN_MMSE_ACT_DESC(15,3)",
       "DN_MMSE_ID_VALUE",
+      "DN_MMSE_VERSION_VALUE",
       "DN_MMSE_INTAKE_LEAD_RESET",
       "DN_MMSE_SH_BUDGET_RESET",
       "DN_MMSE_SH_DET_FLOOR_RESET",
@@ -306,6 +309,7 @@ module dn_cfg_test
   int header_value[$] = '{
       int'(REG_ID),
       int'(REG_PARAM),
+      int'(REG_VERSION),
       int'(REG_COMMIT),
       int'(REG_COMMIT_STATUS),
       int'(REG_SLOT_STATUS),
@@ -326,6 +330,7 @@ module dn_cfg_test
       int'(REG_SH_DESC_BASE) + 16 * 3 + 4 * 2,
       int'(REG_ACT_DESC_BASE) + 16 * 15 + 4 * 3,
       int'(ID_VALUE),
+      int'(VERSION_VALUE),
       int'(LEAD_RESET),
       int'(BUDGET_RESET),
       int'(FLOOR_RESET),
@@ -980,6 +985,7 @@ module dn_cfg_test
     expected_param = {7'd0, 9'(NRB_MAX), 4'd0, 4'(NLAYER), 2'd0, 6'(NANT)};
     read_expect(REG_ID, 32'h444E4D31, "ID");
     read_expect(REG_PARAM, expected_param, "PARAM");
+    read_expect(REG_VERSION, 32'h0000_0100, "VERSION");
     read_expect(REG_COMMIT, 0, "COMMIT");
     read_expect(REG_COMMIT_STATUS, 0, "COMMIT_STATUS");
     read_expect(REG_SLOT_STATUS, 0, "SLOT_STATUS");
@@ -1029,7 +1035,8 @@ module dn_cfg_test
 
   function automatic bit is_mapped(logic [AXIL_ADDR_W-1:0] addr);
     if (addr[1:0] != 0) return 0;
-    if (addr inside {REG_ID, REG_PARAM, REG_COMMIT, REG_COMMIT_STATUS, REG_SLOT_STATUS}) return 1;
+    if (addr inside {REG_ID, REG_PARAM, REG_VERSION, REG_COMMIT, REG_COMMIT_STATUS}) return 1;
+    if (addr == REG_SLOT_STATUS) return 1;
     if (addr == REG_ESTIMATE) return 1;
     if (addr inside {REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_CTR_CLEAR, REG_ABORT, REG_INTAKE_LEAD})
       return 1;
@@ -1069,7 +1076,7 @@ module dn_cfg_test
       check(resp == AXI_SLVERR, $sformatf("unaligned read 0x%03h", unaligned_addr[k]));
       write_expect(unaligned_addr[k], 32'hFFFF_FFFF, AXI_SLVERR, "unaligned write");
     end
-    check(unmapped == 1024 - 11 - 8 - NCTR - 128, $sformatf("unmapped word count %0d", unmapped));
+    check(unmapped == 1024 - 12 - 8 - NCTR - 128, $sformatf("unmapped word count %0d", unmapped));
 
     // Read the truncated-RE counter, the last one, at its fixed address
     read_expect(AXIL_ADDR_W'(12'h0D0), ctr_value[20], "CTR[20] at 0x0D0");

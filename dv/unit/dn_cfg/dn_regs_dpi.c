@@ -14,6 +14,7 @@ struct dn_regs_entry {
 static const struct dn_regs_entry dn_regs_table[] = {
     DN_ENTRY(DN_MMSE_ID),
     DN_ENTRY(DN_MMSE_PARAM),
+    DN_ENTRY(DN_MMSE_VERSION),
     DN_ENTRY(DN_MMSE_COMMIT),
     DN_ENTRY(DN_MMSE_COMMIT_STATUS),
     DN_ENTRY(DN_MMSE_SLOT_STATUS),
@@ -34,6 +35,7 @@ static const struct dn_regs_entry dn_regs_table[] = {
     DN_ENTRY(DN_MMSE_SH_DESC(3,2)),
     DN_ENTRY(DN_MMSE_ACT_DESC(15,3)),
     DN_ENTRY(DN_MMSE_ID_VALUE),
+    DN_ENTRY(DN_MMSE_VERSION_VALUE),
     DN_ENTRY(DN_MMSE_INTAKE_LEAD_RESET),
     DN_ENTRY(DN_MMSE_SH_BUDGET_RESET),
     DN_ENTRY(DN_MMSE_SH_DET_FLOOR_RESET),

@@ -6,10 +6,10 @@ module tb_dn_cfg_layout;
       .NANT(8),
       .NLAYER(4),
       .NRB_MAX(25),
-      .EQ_ANT_PER_CYCLE(4),
-      .GRAM_MACS(4),
-      .FILT_MACS(16),
-      .INV_II(8)
+      .EQ_ANT_PER_CYCLE(1),
+      .GRAM_MACS(1),
+      .FILT_MACS(1),
+      .INV_II(64)
   ) u_test ();
 
 endmodule
