@@ -18,6 +18,7 @@
 #define BEAT_LANES 16
 #define SC_PER_PRB 12
 #define ID_VALUE 0x444E4D31u
+#define VERSION_VALUE 0x00000100u
 #define BUDGET_RESET 11880
 #define FLOOR_RESET 16
 #define OSHIFT_RESET 12
@@ -28,6 +29,7 @@
 // Register addresses
 #define REG_ID 0x000
 #define REG_PARAM 0x004
+#define REG_VERSION 0x008
 #define REG_COMMIT 0x010
 #define REG_COMMIT_STATUS 0x014
 #define REG_SLOT_STATUS 0x018
@@ -114,6 +116,11 @@
 #define NEVER (1LL << 62)
 #define SLOT_RING 8
 #define RE_QUEUE 8192
+#define IRQ_QUEUE 64
+
+// Cycles after the earliest event cycle of interrupt 4 in which its source may still set it, because
+// the judgment of a granule can wait for the granule store
+#define JUDGE_SLACK 8
 
 // Abort timing
 #define ABORT_GRACE 2
@@ -130,6 +137,11 @@
 #define INTAKE_WAITING 0
 #define INTAKE_OPEN 1
 #define INTAKE_CLOSED 2
+
+// Use of a slot's bank by the equalizer
+#define BANK_UNUSED 0
+#define BANK_MAYBE_USED 1
+#define BANK_USED 2
 
 // RE kinds in the output queue
 #define RE_UNKNOWN 0
@@ -187,7 +199,9 @@ typedef struct {
 
   // Data path
   int res_waiting;
-  int res_seen;
+  int res_queued;
+  int bank_used;
+  long long first_accept_cycle;
   long long last_re_serial;
 
   // Abort
@@ -247,7 +261,12 @@ static struct {
   table_t shadow;
   table_t active;
   uint32_t irq_status;
-  long long irq_set_cycle[NIRQ];
+  long long irq_event_cycle[NIRQ];
+  long long irq_clear_cycle[NIRQ];
+  int irq_queued;
+  int irq_queue_bit[IRQ_QUEUE];
+  long long irq_queue_cycle[IRQ_QUEUE];
+  long long now;
   uint32_t irq_enable;
   int intake_lead;
   uint32_t counter[NCTR];
@@ -332,9 +351,66 @@ static void count(int index, uint32_t amount) {
   m.counter[index] = value > 0xFFFFFFFFu ? 0xFFFFFFFFu : (uint32_t)value;
 }
 
+// A source sets its status bit in its event cycle, and the bit reads 1 from the cycle after. A clear
+// in cycle w drops the events before w, and an event in w wins over it.
 static void raise_irq(int bit, long long cycle) {
-  m.irq_status |= 1u << bit;
-  m.irq_set_cycle[bit] = cycle;
+  if (cycle < m.irq_clear_cycle[bit]) {
+    return;
+  }
+  if (cycle > m.irq_event_cycle[bit]) {
+    m.irq_event_cycle[bit] = cycle;
+  }
+  if (cycle < m.now) {
+    m.irq_status |= 1u << bit;
+    return;
+  }
+  if (m.irq_queued == IRQ_QUEUE) {
+    model_error("more than %d interrupt events ahead of cycle %lld", IRQ_QUEUE, m.now);
+    return;
+  }
+  m.irq_queue_bit[m.irq_queued] = bit;
+  m.irq_queue_cycle[m.irq_queued] = cycle;
+  m.irq_queued++;
+}
+
+// Interrupt 4 follows the judgment of a granule, which is not fixed at the ports. cycle is its
+// earliest event cycle, and a clear up to JUDGE_SLACK cycles later leaves the bit undecided.
+static void raise_est_error(long long cycle) {
+  long long clear = m.irq_clear_cycle[IRQ_EST_ERROR];
+
+  if (clear > cycle && clear <= cycle + JUDGE_SLACK) {
+    m.irq_unsure |= 1u << IRQ_EST_ERROR;
+  }
+  raise_irq(IRQ_EST_ERROR, cycle);
+}
+
+// Show the events of the cycles before a cycle
+static void irq_advance(long long cycle) {
+  int kept = 0;
+
+  if (cycle > m.now) {
+    m.now = cycle;
+  }
+  for (int i = 0; i < m.irq_queued; i++) {
+    if (m.irq_queue_cycle[i] < m.now) {
+      m.irq_status |= 1u << m.irq_queue_bit[i];
+    } else {
+      m.irq_queue_bit[kept] = m.irq_queue_bit[i];
+      m.irq_queue_cycle[kept] = m.irq_queue_cycle[i];
+      kept++;
+    }
+  }
+  m.irq_queued = kept;
+}
+
+// Status once every event already reported is shown
+static uint32_t irq_eventual(void) {
+  uint32_t status = m.irq_status;
+
+  for (int i = 0; i < m.irq_queued; i++) {
+    status |= 1u << m.irq_queue_bit[i];
+  }
+  return status;
 }
 
 static int popcount32(uint32_t v) {
@@ -802,7 +878,7 @@ static void intake_close(slot_rec_t *rec, long long cycle) {
   }
   if (missing) {
     count(CTR_GRAN_MISSING, (uint32_t)missing);
-    raise_irq(IRQ_EST_ERROR, cycle);
+    raise_est_error(cycle + 1);
   }
   rec->intake = INTAKE_CLOSED;
   rec->close_cycle = cycle;
@@ -857,6 +933,7 @@ static void abort_advance(long long cycle);
 static void advance(long long cycle) {
   slot_rec_t *rec;
 
+  irq_advance(cycle);
   commit_advance(cycle);
   abort_advance(cycle);
   while ((rec = open_intake()) != NULL) {
@@ -882,14 +959,17 @@ static int abort_state(long long cycle) {
   return cycle >= m.abort_done_last ? 0 : -1;
 }
 
+// The event is the last cycle in which ABORT reads 1. Where the interface leaves the completion
+// open, the bit is set at once and a clear inside the window leaves it undecided.
 static void abort_finish(void) {
   m.abort_active = 0;
   count(CTR_ABORT_DONE, 1);
-  m.irq_status |= 1u << IRQ_ABORT_DONE;
-  m.irq_set_cycle[IRQ_ABORT_DONE] = m.abort_done_first - 1;
-  if (m.abort_done_first != m.abort_done_last) {
-    m.irq_set_cycle[IRQ_ABORT_DONE] = -1;
+  if (m.abort_done_first == m.abort_done_last) {
+    raise_irq(IRQ_ABORT_DONE, m.abort_done_first - 1);
+    return;
   }
+  m.irq_status |= 1u << IRQ_ABORT_DONE;
+  m.irq_event_cycle[IRQ_ABORT_DONE] = m.abort_done_last - 1;
 }
 
 // Set the completion window once the last RE that holds the abort has left
@@ -934,7 +1014,8 @@ static void abort_start(long long cycle) {
   // one before it closes
   for (int i = 0; i < 2; i++) {
     slot_rec_t *rec = contexts[i]->valid ? slot_by_serial(contexts[i]->serial) : NULL;
-    if (rec && rec->start_cycle < cycle) {
+    // Keep the first abort of a slot, because it decided the granules that came after it
+    if (rec && rec->start_cycle < cycle && !rec->aborted) {
       rec->aborted = 1;
       rec->abort_closed = 0;
       rec->abort_cycle = cycle;
@@ -1004,7 +1085,7 @@ int dn_m_axil_write(long long cycle, int addr, int data, int strb) {
   if (shadow_global || shadow_desc) {
     if (shadow_locked(cycle)) {
       count(CTR_SHADOW_LOCKED, 1);
-      raise_irq(IRQ_SHADOW_LOCKED, cycle);
+      raise_irq(IRQ_SHADOW_LOCKED, cycle + 1);
       return AXI_SLVERR;
     }
     if (shadow_global) {
@@ -1033,9 +1114,17 @@ int dn_m_axil_write(long long cycle, int addr, int data, int strb) {
       return AXI_OKAY;
     case REG_IRQ_STATUS:
       for (int bit = 0; bit < NIRQ; bit++) {
-        if (((value & bytes) >> bit) & 1 && m.irq_set_cycle[bit] != cycle) {
+        if (((value & bytes) >> bit) & 1) {
           m.irq_status &= ~(1u << bit);
+          m.irq_clear_cycle[bit] = cycle;
+          m.irq_unsure &= ~(1u << bit);
         }
+      }
+
+      // An interrupt 4 event up to JUDGE_SLACK cycles before the clear may still come after it
+      if ((value & bytes) >> IRQ_EST_ERROR & 1 && m.irq_event_cycle[IRQ_EST_ERROR] < cycle &&
+          m.irq_event_cycle[IRQ_EST_ERROR] + JUDGE_SLACK >= cycle) {
+        m.irq_unsure |= 1u << IRQ_EST_ERROR;
       }
 
       // A completion that reads 1 in the cycle after the clear would keep the bit
@@ -1112,6 +1201,9 @@ int dn_m_axil_read(long long cycle, int addr, int *data, int *known) {
       case REG_PARAM:
         value = (uint32_t)m.nant | (uint32_t)m.nlayer << 8 | (uint32_t)m.nrb_max << 16;
         break;
+      case REG_VERSION:
+        value = VERSION_VALUE;
+        break;
       case REG_COMMIT:
       case REG_CTR_CLEAR:
         value = 0;
@@ -1121,11 +1213,7 @@ int dn_m_axil_read(long long cycle, int addr, int *data, int *known) {
                 (uint32_t)m.commit_alloc << 8 | (uint32_t)m.result_exists << 16;
         break;
       case REG_ESTIMATE:
-        // The register may change at any point of a validation
         value = m.estimate;
-        if (m.commit_state == COMMIT_VALIDATING) {
-          mask = 0;
-        }
         break;
       case REG_SLOT_STATUS:
         value = (uint32_t)m.epoch | (uint32_t)(m.current.valid ? m.current.slot : 0) << 8 |
@@ -1161,6 +1249,36 @@ int dn_m_axil_read(long long cycle, int addr, int *data, int *known) {
 
 // Slot timing
 
+// Whether the bank of a slot is counted when it expires at a boundary: 1 yes, 0 no, -1 not decided
+static int bank_expiry(const slot_rec_t *rec, int was_open, long long cycle) {
+  long long taken_by;
+
+  // An abort frees the bank uncounted, and a slot with no accepted granule takes its bank only
+  // after its intake closes
+  if (rec->aborted || (was_open && rec->last_pos < 0)) {
+    return 0;
+  }
+
+  // A bank that the equalizer took is freed uncounted, by its release once an RE of another slot
+  // reaches it or by this expiry
+  if (rec->bank_used == BANK_USED && rec->res_queued == 0) {
+    return 0;
+  }
+
+  // The bank is taken at the first computed granule or after the close
+  taken_by = was_open ? rec->first_accept_cycle : rec->close_cycle;
+  if (rec->close_unsure || rec->stall_unsure || taken_by + m.weight_latency >= cycle) {
+    return -1;
+  }
+
+  // REs still in the block may take the bank, and the interface does not say whether an RE of
+  // another source epoch takes it
+  if (rec->res_queued > 0 || rec->bank_used != BANK_UNUSED) {
+    return -1;
+  }
+  return 1;
+}
+
 void dn_m_strobe(long long cycle, int sym_index, int slot_num) {
   slot_rec_t *rec;
   slot_rec_t *expired;
@@ -1178,10 +1296,18 @@ void dn_m_strobe(long long cycle, int sym_index, int slot_num) {
     m.epoch = (m.epoch + 1) & 0xF;
     m.commit_state = COMMIT_IDLE;
     count(CTR_COMMIT_APPLIED, 1);
-    raise_irq(IRQ_COMMIT_APPLIED, cycle);
+    raise_irq(IRQ_COMMIT_APPLIED, cycle + 1);
   }
   m.boundary_seen = 1;
   m.boundary_cycle = cycle;
+
+  // An unknown RE whose last beat came in this cycle shows the epoch of the next one
+  if (m.queue_count > 0) {
+    re_t *last = &m.queue[(m.queue_head + m.queue_count - 1) % RE_QUEUE];
+    if (last->kind == RE_UNKNOWN && last->accept_cycle == cycle) {
+      last->epoch = m.epoch;
+    }
+  }
 
   // Contexts
   m.boundary_serial++;
@@ -1212,22 +1338,24 @@ void dn_m_strobe(long long cycle, int sym_index, int slot_num) {
   rec->oldest_wait_c0 = -1;
   rec->oldest_wait_from = -1;
   rec->last_re_serial = -1;
+  rec->first_accept_cycle = -1;
   build_list(rec);
 
-  // Boundary s + 2 closes and expires slot s
+  // Boundary s + 2 closes and expires slot s. REs of the slot still in the block may meet the
+  // expiry, so their outcome is left open.
   expired = slot_by_serial(m.boundary_serial - 2);
   if (expired) {
     int was_open = expired->intake == INTAKE_OPEN;
+    int counted;
     intake_close(expired, cycle);
     expired->expire_cycle = cycle;
-
-    // A bank freed by an abort does not expire. The interface does not say whether a slot with
-    // no accepted granule holds a bank.
-    if (expired->last_pos >= 0 && !expired->aborted && (was_open || expired->res_seen > 0)) {
+    if (expired->res_queued > 0 && !expired->aborted) {
       m.data_unsure = 1;
-    } else if (expired->last_pos >= 0 && !expired->aborted) {
+    }
+    counted = bank_expiry(expired, was_open, cycle);
+    if (counted > 0) {
       count(CTR_BANK_EXPIRED, 1);
-    } else if (!expired->aborted) {
+    } else if (counted < 0) {
       m.counter_unsure |= 1u << CTR_BANK_EXPIRED;
     }
   }
@@ -1311,7 +1439,7 @@ static void granule_done(long long first_cycle, long long last_cycle, int tuser)
   gone = aborted_context(slot_tag);
   if (gone && last_cycle >= gone->abort_cycle) {
     d = &gone->table.alloc[alloc];
-    if (!in_progress) {
+    if (first_cycle >= gone->abort_cycle) {
       count(CTR_GRAN_ABORTED, 1);
       return;
     }
@@ -1326,7 +1454,7 @@ static void granule_done(long long first_cycle, long long last_cycle, int tuser)
       count(CTR_GRAN_ABORTED, 1);
       return;
     }
-    raise_irq(IRQ_EST_ERROR, first_cycle);
+    raise_est_error(first_cycle + 2);
     return;
   }
 
@@ -1341,12 +1469,12 @@ static void granule_done(long long first_cycle, long long last_cycle, int tuser)
   if (!rec || slot_tag != rec->slot) {
     late_granule(slot_tag, alloc, index, last_cycle);
     count(CTR_GRAN_OLD, 1);
-    raise_irq(IRQ_EST_ERROR, first_cycle);
+    raise_est_error(first_cycle + 2);
     return;
   }
   if (epoch != rec->epoch) {
     count(CTR_GRAN_EPOCH, 1);
-    raise_irq(IRQ_EST_ERROR, first_cycle);
+    raise_est_error(first_cycle + 2);
     return;
   }
 
@@ -1354,13 +1482,13 @@ static void granule_done(long long first_cycle, long long last_cycle, int tuser)
   d = &rec->table.alloc[alloc];
   if (!d->enable || index >= rec->gran_count[alloc]) {
     count(CTR_GRAN_ORDER, 1);
-    raise_irq(IRQ_EST_ERROR, first_cycle);
+    raise_est_error(first_cycle + 2);
     return;
   }
   pos = rec->gran_base[alloc] + index;
   if (pos <= rec->last_pos) {
     count(CTR_GRAN_ORDER, 1);
-    raise_irq(IRQ_EST_ERROR, first_cycle);
+    raise_est_error(first_cycle + 2);
     return;
   }
 
@@ -1372,10 +1500,13 @@ static void granule_done(long long first_cycle, long long last_cycle, int tuser)
 
   if (pos > rec->last_pos + 1) {
     count(CTR_GRAN_MISSING, (uint32_t)(pos - rec->last_pos - 1));
-    raise_irq(IRQ_EST_ERROR, first_cycle);
+    raise_est_error(first_cycle + 2);
     for (int p = rec->last_pos + 1; p < pos; p++) {
       rec->state[p] = GRAN_MISSING;
     }
+  }
+  if (rec->last_pos < 0) {
+    rec->first_accept_cycle = last_cycle;
   }
   rec->last_pos = pos;
   rec->last_beat_cycle = last_cycle;
@@ -1439,7 +1570,7 @@ int dn_m_est_beat(long long cycle, const int *tdata, int tlast, int tuser) {
   // A granule framed wrong is dropped
   if (m.est_beats != beats) {
     count(CTR_GRAN_ORDER, 1);
-    raise_irq(IRQ_EST_ERROR, cycle);
+    raise_est_error(cycle + 2);
   } else if (status == DN_M_OK) {
     granule_done(m.est_first_cycle, cycle, m.est_tuser);
   }
@@ -1488,7 +1619,8 @@ static void re_done(long long cycle, int tlast, int truncated) {
   m.last_re_uncovered = 0;
   if (!rec) {
     re.kind = RE_UNKNOWN;
-    re.tlast = truncated ? 1 : -1;
+    re.tlast = tlast;
+    re.epoch = m.epoch;
     queue_push(&re);
     return;
   }
@@ -1542,7 +1674,7 @@ static void re_done(long long cycle, int tlast, int truncated) {
       lead_unsure(rec);
     }
   }
-  rec->res_seen++;
+  rec->res_queued++;
   rec->last_re_serial = re.serial;
   queue_push(&re);
 }
@@ -1712,7 +1844,6 @@ static int outcome_take(const outcome_t *o, long long cycle, int *tdata, int *tl
 }
 
 int dn_m_out_next(long long cycle, int *tdata, int *tlast, int *tuser, int *tuser_known) {
-  static const uint32_t no_sinr[DN_NLAYER_LIMIT] = {0};
   outcome_t outcome;
   re_t re;
   slot_rec_t *rec;
@@ -1746,29 +1877,33 @@ int dn_m_out_next(long long cycle, int *tdata, int *tlast, int *tuser, int *tuse
     m.abort_grace_left--;
   }
 
-  // Unknown slot: only the sample's own fields are decided
+  // Unknown slot
   if (re.kind == RE_UNKNOWN) {
-    memset(&outcome, 0, sizeof(outcome));
-    outcome.kind = DN_M_OUT_EXACT;
-    outcome.tlast = -1;
-    outcome.tlast = re.tlast;
+    outcome_zero(&outcome, &re, FLAG_UNKNOWN_SLOT | (re.truncated ? FLAG_TRUNCATED : 0));
     outcome.counters = 1u << CTR_RE_UNKNOWN | (re.truncated ? 1u << CTR_RE_TRUNCATED : 0);
     outcome.irqs = 1u << IRQ_UNKNOWN_SLOT;
-    pack_user(outcome.tuser, no_sinr, 0, FLAG_UNKNOWN_SLOT | (re.truncated ? FLAG_TRUNCATED : 0),
-              0, re.sym, re.slot_tag, 0);
-    for (int i = 0; i < 4; i++) {
-      outcome.tuser_known[i] = -1;
-    }
-    outcome.tuser_known[4] = 0x0FFF0FF0;
     return outcome_take(&outcome, cycle, tdata, tlast, tuser, tuser_known);
   }
 
   rec = slot_by_serial(re.slot_serial);
+  if (rec) {
+    rec->res_queued--;
+  }
   if (rec && re.kind == RE_WAITING) {
     rec->res_waiting--;
   }
   if (!re.aborted) {
     normal_outcome(&re, rec, cycle, &outcome);
+
+    // An RE that leaves equalized or missing has taken the bank of its slot, and a late or
+    // truncated one never takes it
+    if (rec && re.kind == RE_WAITING &&
+        outcome.counters & (1u << CTR_RE_EQUALIZED | 1u << CTR_RE_MISSING)) {
+      rec->bank_used = BANK_USED;
+    } else if (rec && re.kind != RE_TRUNCATED && !(outcome.counters >> CTR_RE_LATE & 1) &&
+               rec->bank_used == BANK_UNUSED) {
+      rec->bank_used = BANK_MAYBE_USED;
+    }
     return outcome_take(&outcome, cycle, tdata, tlast, tuser, tuser_known);
   }
 
@@ -1860,7 +1995,7 @@ int dn_m_irq_status(int *known) {
     bits |= 1u << IRQ_ABORT_DONE;
   }
   *known = (int)(bits & ~m.irq_unsure & ~(m.abort_active ? 1u << IRQ_ABORT_DONE : 0));
-  return (int)m.irq_status;
+  return (int)irq_eventual();
 }
 
 int dn_m_errors(void) { return m.errors; }
@@ -1892,8 +2027,11 @@ void dn_m_reset(void) {
   m.irq_status = 0;
   m.irq_enable = 0;
   for (int bit = 0; bit < NIRQ; bit++) {
-    m.irq_set_cycle[bit] = -1;
+    m.irq_event_cycle[bit] = -1;
+    m.irq_clear_cycle[bit] = -1;
   }
+  m.irq_queued = 0;
+  m.now = 0;
   m.intake_lead = LEAD_RESET;
   memset(m.counter, 0, sizeof(m.counter));
   m.data_unsure = 0;

@@ -60,6 +60,7 @@ static void test_registers(void) {
   // Reset values
   check("ID", reg_read(0x000, NULL), 0x444E4D31);
   check("PARAM", reg_read(0x004, NULL), NANT | NLAYER << 8 | NRB << 16);
+  check("VERSION", reg_read(0x008, NULL), 0x00000100);
   check("SH_NRB", reg_read(0x040, NULL), NRB);
   check("SH_BUDGET", reg_read(0x044, NULL), BUDGET);
   check("SH_DET_FLOOR", reg_read(0x048, NULL), 16);
@@ -179,7 +180,9 @@ static void test_commit(void) {
   check("applied counted", dn_m_counter(13, &known), 1);
   check("locked writes", dn_m_counter(12, &known), 3);
 
-  // Interrupt status is write-one-to-clear
+  // Interrupt status is write-one-to-clear. The applied commit shows from b + 2.
+  check("irq status after the boundary", reg_read(0x020, &known) & 0x43, 0x42);
+  now = 5002;
   check("irq status", reg_read(0x020, &known) & 0x43, 0x43);
   reg_write(0x020, 0x41);
   check("irq cleared", reg_read(0x020, &known) & 0x43, 0x02);
@@ -210,6 +213,109 @@ static void test_commit(void) {
   now = 6000 + VAL + 1;
   check("write after reject", reg_write(0x040, NRB), 0);
   check("read data", dn_m_axil_read(now, 0x040, &data, &known), 0);
+}
+
+// Interrupt status around the event cycles of sources 0, 1 and 6
+
+static int status_bit(int bit) {
+  int known;
+  int value = reg_read(0x020, &known);
+
+  check("status bit decided", known >> bit & 1, 1);
+  return value >> bit & 1;
+}
+
+static void commit_table(void) {
+  check("irq commit", reg_write(0x010, 1), 0);
+}
+
+static void test_irq_cycles(void) {
+  long long t;
+
+  printf("interrupt cycles\n");
+  dn_m_init(NANT, NLAYER, NRB);
+  dn_m_set_build(4, 4, 16, 8);
+  now = 100;
+  shadow_config(0, 1, 0, 0, 2, 5000, 0xFF);
+
+  // Commit applied: event in b + 1, read 1 from b + 2
+  commit_table();
+  now = 1000;
+  boundary(5);
+  check("applied in b", status_bit(0), 0);
+  now = 1001;
+  check("applied in b + 1", status_bit(0), 0);
+  now = 1002;
+  check("applied in b + 2", status_bit(0), 1);
+
+  // A clear in b + 1 meets the event and the set wins
+  reg_write(0x020, 1);
+  now = 1100;
+  commit_table();
+  now = 2000;
+  boundary(6);
+  now = 2001;
+  reg_write(0x020, 1);
+  now = 2002;
+  check("applied, clear in b + 1", status_bit(0), 1);
+
+  // A clear in b + 2 clears it, and one in b comes before the set
+  reg_write(0x020, 1);
+  now = 2100;
+  commit_table();
+  now = 3000;
+  boundary(7);
+  now = 3002;
+  check("applied before the clear in b + 2", status_bit(0), 1);
+  reg_write(0x020, 1);
+  now = 3003;
+  check("applied, clear in b + 2", status_bit(0), 0);
+  now = 3100;
+  commit_table();
+  now = 4000;
+  reg_write(0x020, 1);
+  boundary(8);
+  now = 4002;
+  check("applied, clear in b", status_bit(0), 1);
+
+  // Commit rejected: event in t + V
+  reg_write(0x040, 0);
+  now = 5000;
+  t = now;
+  commit_table();
+  now = t + VAL;
+  check("rejected in t + V", status_bit(1), 0);
+  reg_write(0x020, 2);
+  now = t + VAL + 1;
+  check("rejected, clear in t + V", status_bit(1), 1);
+  now = 6000;
+  t = now;
+  commit_table();
+  now = t + VAL + 1;
+  check("rejected in t + V + 1", status_bit(1), 1);
+  reg_write(0x020, 2);
+  now = t + VAL + 2;
+  check("rejected, clear in t + V + 1", status_bit(1), 0);
+
+  // Shadow write refused in w: event in w + 1
+  reg_write(0x040, NRB);
+  now = 7000;
+  commit_table();
+  now = 7010;
+  check("refused write", reg_write(0x044, 100), 2);
+  now = 7011;
+  check("refused in w + 1", status_bit(6), 0);
+  reg_write(0x020, 0x40);
+  now = 7012;
+  check("refused, clear in w + 1", status_bit(6), 1);
+  reg_write(0x020, 0x40);
+  now = 7020;
+  check("refused write again", reg_write(0x044, 100), 2);
+  now = 7022;
+  reg_write(0x020, 0x40);
+  now = 7023;
+  check("refused, clear in w + 2", status_bit(6), 0);
+  check("interrupt model errors", dn_m_errors(), 0);
 }
 
 // Data path
@@ -335,6 +441,13 @@ static void configure_slot_table(void) {
   reg_write(0x010, 1);
 }
 
+// Send the three granules of the configure_slot_table table, with seeds 1 to 3 as in normal[]
+static void send_table_granules(int slot, int epoch) {
+  send_granule(slot, epoch, 0, 0, 1);
+  send_granule(slot, epoch, 0, 1, 2);
+  send_granule(slot, epoch, 1, 0, 3);
+}
+
 static void test_datapath(void) {
   const expect_t normal[3] = {
       {0, 1, 5000, 0xFF, 1, 0}, {0, 1, 5000, 0xFF, 2, 0}, {1, 2, 3000, 0x0F, 3, 0}};
@@ -353,22 +466,21 @@ static void test_datapath(void) {
 
   // Estimates then samples, every granule present
   now = 300 + VAL;
-  send_granule(5, 1, 0, 0, 1);
-  send_granule(5, 1, 0, 1, 2);
-  send_granule(5, 1, 1, 0, 3);
+  send_table_granules(5, 1);
   send_symbol(5, 3, 1);
   check_symbol("normal", 5, 3, 1, normal, 0);
   check("nothing left", dn_m_out_pending(), 0);
 
-  // Samples of an unknown slot and of another epoch
+  // Samples of an unknown slot, every RE with the active epoch and no allocation, and of
+  // another epoch
   send_symbol(9, 4, 1);
   for (int re = 0; re < NRB * 12; re++) {
     int status = dn_m_out_next(now++, tdata, &tlast, tuser, known);
     check("unknown status", status, DN_M_OUT_EXACT);
-    check("unknown flags", (tuser[4] >> 4) & 0xFF, 0x10);
-    check("unknown data", tdata[0] | tdata[1], 0);
-    check("unknown slot field", (tuser[4] >> 20) & 0xFF, 9);
-    check("unknown tlast undecided", tlast, -1);
+    check("unknown user", tuser[4], 1 | 0x10 << 4 | 4 << 16 | 9 << 20);
+    check("unknown user known", known[4] & known[0] & known[3], -1);
+    check("unknown data", tdata[0] | tdata[1] | tdata[7] | tuser[0] | tuser[3], 0);
+    check("unknown tlast", tlast, re == NRB * 12 - 1);
   }
   send_symbol(5, 4, 0);
   for (int re = 0; re < 48; re++) {
@@ -432,18 +544,247 @@ static void test_datapath(void) {
   check("late irq", dn_m_irq_status(&value) & 0x04, 0x04);
 }
 
+// Unknown slot tags at a boundary and past the carrier, and interrupt 7 at the output handshake
+
+static void send_unknown(int slot, int sym, int count) {
+  int32_t y[2 * NANT];
+  int tdata[16];
+
+  for (int re = 0; re < count; re++) {
+    make_sample(y, re);
+    pack_beat(tdata, y, NANT);
+    dn_m_smp_beat(now, tdata, re == count - 1, slot | sym << 8 | 3 << 12);
+    now++;
+  }
+}
+
+static void expect_unknown(const char *name, int slot, int sym, int epoch, int tlast_want) {
+  int tdata[8], tuser[5], known[5], tlast;
+  char label[96];
+
+  snprintf(label, sizeof(label), "%s status", name);
+  check(label, dn_m_out_next(now, tdata, &tlast, tuser, known), DN_M_OUT_EXACT);
+  snprintf(label, sizeof(label), "%s user", name);
+  check(label, tuser[4], epoch | 0x10 << 4 | sym << 16 | slot << 20);
+  snprintf(label, sizeof(label), "%s known", name);
+  check(label, known[4] & known[0], -1);
+  snprintf(label, sizeof(label), "%s tlast", name);
+  check(label, tlast, tlast_want);
+}
+
+static void test_unknown(void) {
+  int value;
+
+  printf("unknown slot tags\n");
+  dn_m_init(NANT, NLAYER, NRB);
+  dn_m_set_build(4, 4, 16, 8);
+  now = 100;
+  configure_slot_table();
+
+  // The last RE before the boundary has epoch 0, the one in the boundary cycle epoch 1
+  now = 999;
+  send_unknown(40, 2, 2);
+  now = 1000;
+  boundary(5);
+  now = 1010;
+  expect_unknown("before the boundary", 40, 2, 0, 0);
+  now++;
+  expect_unknown("in the boundary cycle", 40, 2, 1, 1);
+
+  // A symbol longer than the carrier leaves whole
+  now = 2000;
+  send_unknown(41, 3, NRB * 12 + 5);
+  for (int re = 0; re < NRB * 12 + 5; re++) {
+    now++;
+    expect_unknown("past the carrier", 41, 3, 1, re == NRB * 12 + 4);
+  }
+  dn_m_settle(now);
+  check("unknown counted", dn_m_counter(4, &value), 2 + NRB * 12 + 5);
+  check("uncovered not counted", dn_m_counter(1, &value), 0);
+
+  // Interrupt 7: set in the handshake cycle, so a clear there leaves it set
+  reg_write(0x020, 0x80);
+  now += 10;
+  send_unknown(42, 4, 1);
+  now += 10;
+  reg_write(0x020, 0x80);
+  expect_unknown("cleared in its handshake", 42, 4, 1, 1);
+  now++;
+  dn_m_settle(now);
+  check("unknown, clear in the handshake", status_bit(7), 1);
+  reg_write(0x020, 0x80);
+  now += 10;
+  send_unknown(42, 5, 1);
+  now += 10;
+  expect_unknown("cleared after its handshake", 42, 5, 1, 1);
+  now++;
+  reg_write(0x020, 0x80);
+  now++;
+  dn_m_settle(now);
+  check("unknown, clear after the handshake", status_bit(7), 0);
+  check("unknown model errors", dn_m_errors(), 0);
+}
+
+// Counter 15 at the boundary of slot s + 2
+
+static void expect_expired(const char *name, int count, int decided) {
+  char label[80];
+  int known;
+
+  dn_m_settle(now);
+  snprintf(label, sizeof(label), "%s", name);
+  if (decided) {
+    check(label, dn_m_counter(15, &known), count);
+  } else {
+    dn_m_counter(15, &known);
+  }
+  snprintf(label, sizeof(label), "%s decided", name);
+  check(label, known, decided ? -1 : 0);
+}
+
+// A fresh model with the slot table committed and slot 5 begun
+static void restart_table_slot(void) {
+  dn_m_init(NANT, NLAYER, NRB);
+  dn_m_set_build(4, 4, 16, 8);
+  dn_m_set_latency(1000, 16);
+  now = 100;
+  configure_slot_table();
+  now = 1000;
+  boundary(5);
+  now = 1100;
+}
+
+static void test_expiry(void) {
+  const expect_t normal[3] = {
+      {0, 1, 5000, 0xFF, 1, 0}, {0, 1, 5000, 0xFF, 2, 0}, {1, 2, 3000, 0x0F, 3, 0}};
+  expect_t missing[3];
+
+  printf("bank expiry\n");
+
+  // Slots of the reset table have no allocation and close their intake at once
+  dn_m_init(NANT, NLAYER, NRB);
+  dn_m_set_build(4, 4, 16, 8);
+  dn_m_set_latency(1000, 16);
+  now = 1000;
+  boundary(5);
+  now = 2000;
+  boundary(6);
+  now = 3000;
+  boundary(7);
+  expect_expired("slot with no allocation", 1, 1);
+
+  // Slots that an abort ends hold no bank, a slot begun after it does
+  now = 3500;
+  check("expiry abort", reg_write(0x02C, 1), 0);
+  now = 4000;
+  boundary(8);
+  now = 5000;
+  boundary(9);
+  expect_expired("aborted slots", 1, 1);
+  now = 6000;
+  boundary(10);
+  expect_expired("slot begun after the abort", 2, 1);
+
+  // A bank with granules, then an empty bank that a granule of the next slot takes for its slot
+  restart_table_slot();
+  send_table_granules(5, 1);
+  now = 10000;
+  boundary(6);
+  now = 20000;
+  boundary(7);
+  expect_expired("bank with granules", 1, 1);
+  now = 20100;
+  send_granule(7, 1, 0, 0, 4);
+  now = 30000;
+  boundary(8);
+  expect_expired("empty bank of a slot closed by the next one", 2, 1);
+
+  // A bank taken at its first granule while the intake stays open, then an intake that stays
+  // open with no granule
+  now = 40000;
+  boundary(9);
+  expect_expired("bank of an open intake", 3, 1);
+  now = 50000;
+  boundary(10);
+  expect_expired("open intake with no granule", 3, 1);
+
+  // With no intake lead the REs leave late and never take the empty bank
+  now = 50010;
+  reg_write(0x030, 0);
+  now = 60000;
+  boundary(11);
+  now = 60100;
+  send_symbol(11, 1, 1);
+  now = 60100 + BUDGET + 10;
+  check_symbol("late before an empty bank", 11, 1, 1, normal, 0x08);
+  now = 70000;
+  boundary(12);
+  now = 80000;
+  boundary(13);
+  expect_expired("empty bank after late REs", 4, 1);
+
+  // REs that leave with EST_MISSING may have taken the empty bank
+  restart_table_slot();
+  send_symbol(5, 1, 1);
+  now = 1100 + BUDGET - 100;
+  memcpy(missing, normal, sizeof(missing));
+  missing[0].missing = missing[1].missing = missing[2].missing = 1;
+  check_symbol("lead close", 5, 1, 1, missing, 0);
+  now = 20000;
+  boundary(6);
+  now = 30000;
+  boundary(7);
+  expect_expired("empty bank after missing REs", 0, 1);
+
+  // A bank that its REs took is not counted when it expires
+  restart_table_slot();
+  send_table_granules(5, 1);
+  send_symbol(5, 1, 1);
+  check_symbol("equalized", 5, 1, 1, normal, 0);
+  now = 20000;
+  boundary(6);
+  now = 30000;
+  boundary(7);
+  expect_expired("bank used by its REs", 0, 1);
+
+  // Whether REs of another source epoch take the bank is left open
+  now = 30100;
+  send_table_granules(7, 1);
+  send_symbol(7, 1, 0);
+  for (int re = 0; re < 48; re++) {
+    int tdata[8], tuser[5], known[5], tlast;
+    dn_m_out_next(now++, tdata, &tlast, tuser, known);
+    check("other epoch before the expiry", (tuser[4] >> 4) & 0xFF, 0x04);
+  }
+  now = 40000;
+  boundary(8);
+  now = 50000;
+  boundary(9);
+  expect_expired("bank of a slot with REs of another epoch", 0, 0);
+  check("expiry model errors", dn_m_errors(), 0);
+}
+
 // Cycle estimate at the full size, against the worked example of the arithmetic chapter
 
+// ESTIMATE keeps the previous value through t + V - 1 and shows the new one from t + V
 static void estimate_case(const char *name, int layers, int budget, int code, int estimate) {
   char label[80];
+  int known;
+  int previous = reg_read(0x01C, NULL);
+  long long start = now;
 
   reg_write(0x044, budget);
   shadow_config(0, layers, 1, 0, NRB_FULL, 100, -1);
   check(name, reg_write(0x010, 1), 0);
-  now += VAL;
+  now = start + VAL - 1;
+  snprintf(label, sizeof(label), "%s ESTIMATE in t + V - 1", name);
+  check(label, reg_read(0x01C, &known), previous);
+  snprintf(label, sizeof(label), "%s ESTIMATE decided in t + V - 1", name);
+  check(label, known, -1);
+  now = start + VAL;
   snprintf(label, sizeof(label), "%s status", name);
   check(label, (reg_read(0x014, NULL) >> 4) & 0xF, code);
-  snprintf(label, sizeof(label), "%s ESTIMATE", name);
+  snprintf(label, sizeof(label), "%s ESTIMATE in t + V", name);
   check(label, reg_read(0x01C, NULL), estimate);
   if (code == 0) {
     boundary(1);
@@ -461,17 +802,24 @@ static void test_estimate(void) {
   check("ESTIMATE at reset", reg_read(0x01C, NULL), 0);
   estimate_case("8 layers, 2-PRB", 8, 65535, 0, 7510);
   estimate_case("1 layer, 2-PRB", 1, 65535, 0, 5276);
-  estimate_case("8 layers at the budget", 8, 7510, 0, 7510);
   estimate_case("8 layers one above the budget", 8, 7509, 5, 7510);
+  estimate_case("1 layer again", 1, 65535, 0, 5276);
+  estimate_case("8 layers at the budget", 8, 7510, 0, 7510);
 
   // A fault ahead of the budget check leaves the register alone
   reg_write(0x040, 0);
   check("illegal field", reg_write(0x010, 1), 0);
   now += VAL / 2;
-  reg_read(0x01C, &known);
-  check("ESTIMATE undecided while validating", known, 0);
+  check("ESTIMATE while validating", reg_read(0x01C, &known), 7510);
+  check("ESTIMATE decided while validating", known, -1);
   now += VAL / 2;
   check("ESTIMATE kept", reg_read(0x01C, NULL), 7510);
+  check("illegal field rejected", (reg_read(0x014, NULL) >> 4) & 0xF, 1);
+  now += 10;
+  reg_write(0x040, NRB_FULL);
+  estimate_case("1 layer after the rejection", 1, 65535, 0, 5276);
+  shadow_config(1, 1, 1, 0, 2, 100, -1);
+  estimate_case("overlap", 8, 65535, 4, 5276);
   check("model errors", dn_m_errors(), 0);
 
   // Layout size by hand: 13 granules in one block, q = 6, KG = 2 + 2 + 19 + 3 = 26, f = 10,
@@ -556,9 +904,7 @@ static void test_abort(void) {
 
   // Two symbols wait, then an abort
   now = 600;
-  send_granule(5, 1, 0, 0, 1);
-  send_granule(5, 1, 0, 1, 2);
-  send_granule(5, 1, 1, 0, 3);
+  send_table_granules(5, 1);
   send_symbol(5, 3, 1);
   send_symbol(5, 4, 1);
   check("waiting", dn_m_out_pending(), 96);
@@ -723,6 +1069,8 @@ static void expect_truncated(const char *name, int flags, int alloc, int layers,
   check(label, tdata[0] | tdata[1] | tuser[0], 0);
   snprintf(label, sizeof(label), "%s tlast", name);
   check(label, tlast, 1);
+  snprintf(label, sizeof(label), "%s user known", name);
+  check(label, known[4], -1);
   snprintf(label, sizeof(label), "%s user", name);
   check(label, tuser[4] & known[4],
         (int)(((uint32_t)epoch | (uint32_t)flags << 4 | (uint32_t)alloc << 12 |
@@ -770,7 +1118,7 @@ static void test_truncate(void) {
 
   // A truncated RE of an unknown slot
   send_re_beats(0, 1, 1, 9 | 6 << 8 | 1 << 12);
-  expect_truncated("unknown slot", 0x50, 0, 0, 6, 9, 0);
+  expect_truncated("unknown slot", 0x50, 0, 0, 6, 9, 1);
 
   // Counters
   dn_m_settle(now);
@@ -801,8 +1149,11 @@ static void test_truncate(void) {
 int main(void) {
   test_registers();
   test_commit();
+  test_irq_cycles();
   test_estimate();
   test_datapath();
+  test_unknown();
+  test_expiry();
   test_abort();
   test_lead();
   test_truncate();

@@ -73,6 +73,60 @@ class tb_axil_master;
     vif.bready <= 1'b0;
   endtask
 
+  // Two writes with AW and W together, the second accepted a set number of cycles after the first
+  task write_pair(input logic [11:0] first_addr, input logic [31:0] first_data,
+                  input logic [1:0] first_resp, input logic [11:0] second_addr,
+                  input logic [31:0] second_data, input int gap, output longint first_cycle);
+    logic [11:0] addr[2] = '{first_addr, second_addr};
+    logic [31:0] data[2] = '{first_data, second_data};
+    longint accepted[2];
+    logic [1:0] resp[$];
+    bit aw_done;
+    bit w_done;
+
+    // Offer the second write from the cycle in which it must be accepted
+    vif.bready <= 1'b1;
+    for (int n = 0; n < 2; n++) begin
+      while (n == 1 && state.cycle() + 1 < accepted[0] + gap) begin
+        @(posedge vif.clk);
+        if (vif.bvalid) resp.push_back(vif.bresp);
+      end
+      vif.awvalid <= 1'b1;
+      vif.awaddr  <= addr[n];
+      vif.wvalid  <= 1'b1;
+      vif.wdata   <= data[n];
+      vif.wstrb   <= 4'hF;
+      aw_done = 1'b0;
+      w_done  = 1'b0;
+      do begin
+        @(posedge vif.clk);
+        if (vif.bvalid) resp.push_back(vif.bresp);
+        if (vif.awready && !aw_done) begin
+          aw_done = 1'b1;
+          vif.awvalid <= 1'b0;
+        end
+        if (vif.wready && !w_done) begin
+          w_done = 1'b1;
+          vif.wvalid <= 1'b0;
+        end
+      end while (!(aw_done && w_done));
+      accepted[n] = state.cycle();
+    end
+
+    // Take both responses
+    while (resp.size() < 2) begin
+      @(posedge vif.clk);
+      if (vif.bvalid) resp.push_back(vif.bresp);
+    end
+    vif.bready <= 1'b0;
+    first_cycle = accepted[0];
+    state.check(
+        accepted[1] == accepted[0] + gap, $sformatf(
+        "writes accepted in cycles %0d and %0d, aimed %0d apart", accepted[0], accepted[1], gap));
+    state.check(resp[0] == first_resp && resp[1] == AXI_OKAY, $sformatf(
+                "back-to-back writes got bresp %0d and %0d", resp[0], resp[1]));
+  endtask
+
   task read(input logic [11:0] addr, output logic [31:0] data, output logic [1:0] resp);
     data = '0;
     resp = 2'b11;

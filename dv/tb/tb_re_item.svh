@@ -12,5 +12,7 @@ class tb_re_item;
   longint accepted;
   bit aborted;
   bit truncated;
+  bit carried_last;
+  int active_epoch;
   tb_re re;
 endclass

@@ -73,6 +73,8 @@ class tb_scoreboard;
   // Abort the current and previous slots and every RE in the block that matched a context
   function void abort(longint cycle);
     for (int i = recs.size() - 1; i >= 0 && i >= recs.size() - 2; i--) begin
+      // Keep the first abort of a slot, because it decided the granules that came after it
+      if (recs[i].aborted) continue;
       recs[i].aborted = 1'b1;
       recs[i].abort_closed = 1'b0;
       recs[i].closed_at_abort = recs[i].intake_closed;
@@ -127,6 +129,11 @@ class tb_scoreboard;
   function void boundary(longint index, int slot_num, int epoch, longint cycle, tb_slot_cfg cfg);
     tb_slot_rec rec = new(index, slot_num, epoch, cycle, cfg);
     abort_close(cycle);
+
+    // An unknown RE whose last beat came in the boundary cycle shows the epoch of the next one
+    if (expected.size() > 0 && expected[$].rec == null && expected[$].accepted == cycle) begin
+      expected[$].active_epoch = epoch;
+    end
     foreach (recs[i]) begin
       if (recs[i].index <= index - 2) begin
         ctr[CTR_GRAN_MISSING] += recs[i].close_intake();
@@ -232,7 +239,7 @@ class tb_scoreboard;
     // A granule of an aborted slot whose last beat comes in the abort cycle or later is dropped.
     // One in progress in the abort cycle was judged at its first beat.
     if (rec != null && rec.aborted && cycle >= rec.abort_cycle) begin
-      if (!in_progress) ctr[CTR_GRAN_ABORTED]++;
+      if (g.first_beat >= rec.abort_cycle) ctr[CTR_GRAN_ABORTED]++;
       else if (rec.closed_at_abort) ctr[CTR_GRAN_OLD]++;
       else if (g.epoch != rec.epoch) ctr[CTR_GRAN_EPOCH]++;
       else if (g.alloc >= NALLOC || !rec.cfg.enable[g.alloc] ||
@@ -334,9 +341,10 @@ class tb_scoreboard;
 
   // Queue one accepted RE, or count it when no allocation covers it
   function void add_re(int slot_tag, int sym, int src_epoch, int sc, longint sym_start, tb_re re,
-                       bit truncated = 1'b0);
+                       bit truncated = 1'b0, bit carried_last = 1'b0);
     tb_re_item  item = new();
     tb_slot_rec rec = lookup(slot_tag);
+    tb_slot_rec cur = current();
     item.rec = rec;
     item.slot_tag = slot_tag;
     item.sym = sym;
@@ -346,6 +354,8 @@ class tb_scoreboard;
     item.accepted = state.cycle();
     item.aborted = rec != null && rec.aborted;
     item.truncated = truncated;
+    item.carried_last = carried_last;
+    item.active_epoch = (cur != null) ? cur.epoch : 0;
     item.re = re;
     item.alloc = -1;
     item.pos = -1;
@@ -392,27 +402,27 @@ class tb_scoreboard;
     got   = dn_out_user_t'(user);
     where = $sformatf("RE slot %0d sym %0d sc %0d", item.slot_tag, item.sym, item.sc);
 
-    // Unknown slot: only zeroing and the flag are defined
+    // Unknown slot: zeroed, allocation and layers 0, the active epoch after its last beat, and
+    // tlast only where the sample carried it
     if (item.rec == null) begin
-      logic [7:0] want_flags = 8'(1 << FLAG_UNKNOWN_SLOT);
+      want = '0;
+      want.flags[FLAG_UNKNOWN_SLOT] = 1'b1;
+      want.slot = 8'(item.slot_tag);
+      want.sym = 4'(item.sym);
+      want.epoch = 4'(item.active_epoch);
       ctr[CTR_RE_OUT]++;
       ctr[CTR_RE_UNKNOWN]++;
       if (item.truncated) begin
-        want_flags[TB_FLAG_TRUNCATED] = 1'b1;
+        want.flags[TB_FLAG_TRUNCATED] = 1'b1;
         ctr[TB_CTR_RE_TRUNCATED]++;
         truncated_out++;
         check_truncated_flags(got, where);
-        state.check(last, $sformatf("%s: truncated RE of an unknown slot without tlast", where));
       end
-      state.check(data == '0 && got.sinr == '0 && got.flags == want_flags,
-                  $sformatf(
-                  "%s: unknown slot, got flags 0x%02h data %0s",
-                  where,
-                  got.flags,
-                  data == '0 ? "zero" : "nonzero"
-                  ));
-      state.check(got.slot == 8'(item.slot_tag) && got.sym == 4'(item.sym), $sformatf(
-                  "%s: unknown slot, tuser slot %0d sym %0d", where, got.slot, got.sym));
+      state.check(data == '0, $sformatf("%s: unknown slot, data %h", where, data));
+      state.check(user == 160'(want), $sformatf(
+                  "%s: unknown slot, tuser\n  got  %h\n  want %h", where, user, 160'(want)));
+      state.check(last == item.carried_last, $sformatf(
+                  "%s: unknown slot, tlast %0d, sample tlast %0d", where, last, item.carried_last));
       return;
     end
 

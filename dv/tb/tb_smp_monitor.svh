@@ -63,7 +63,7 @@ class tb_smp_monitor;
 
     // A tlast before the last beat truncates the RE and ends the symbol
     if (beat == beats_per_re || vif.tlast) begin
-      sb.add_re(slot_tag, sym, src_epoch, sc, sym_start, re, beat < beats_per_re);
+      sb.add_re(slot_tag, sym, src_epoch, sc, sym_start, re, beat < beats_per_re, vif.tlast);
       if (sc == watch_sc) begin
         watch_first = re_first;
         watch_last = cycle;

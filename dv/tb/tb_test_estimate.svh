@@ -133,6 +133,79 @@ class tb_test_estimate extends tb_test_traffic;
     estimate.push_back(model_estimate);
   endtask
 
+  // Read ESTIMATE so that the read is accepted in a given cycle
+  task read_estimate_at(longint target, output logic [31:0] value);
+    longint start;
+    int latency;
+    env.state.wait_cycles(4);
+    start = env.state.cycle();
+    env.axil.read_check(REG_ID, value);
+    latency = int'(env.axil.last_read_cycle - start);
+    env.state.check(env.state.cycle() + 4 < target - latency, "no time left to place the read");
+    env.state.wait_until(target - latency);
+    env.axil.read_check(REG_ESTIMATE, value);
+    env.state.check(env.axil.last_read_cycle == target, $sformatf(
+                    "ESTIMATE read landed in cycle %0d, not %0d", env.axil.last_read_cycle, target));
+  endtask
+
+  // Commit a table and read ESTIMATE in cycle t + V - 1 or t + V, and after the validation
+  task register_case(string what, tb_slot_cfg cfg, int code, int offset, longint previous,
+                     longint updated);
+    logic [31:0] value;
+    longint t;
+    longint want = (offset < 0) ? previous : updated;
+    $display("[%0d] ESTIMATE case: %s, code %0d, read in t + V %0s, %0d before and %0d after",
+             env.state.cycle(), what, code, (offset < 0) ? "- 1" : "", previous, updated);
+    env.write_cfg(cfg);
+    env.commit(cfg);
+    t = env.axil.last_write_cycle;
+    env.state.check(env.commit_code == code, $sformatf(
+                    "%s: model decides code %0d, expected %0d", what, env.commit_code, code));
+    read_estimate_at(t + VAL_CYCLES + offset, value);
+    env.state.check(value[19:0] == 20'(want), $sformatf(
+                    "%s: ESTIMATE %0d in cycle t + V %0s, expected %0d",
+                    what,
+                    value[19:0],
+                    (offset < 0) ? "- 1" : "",
+                    want
+                    ));
+    env.state.wait_cycles(20);
+    env.axil.read_check(REG_ESTIMATE, value);
+    env.state.check(value[19:0] == 20'(updated), $sformatf(
+                    "%s: ESTIMATE %0d after the validation, expected %0d", what, value[19:0], updated));
+  endtask
+
+  // Rejections at the budget check and ahead of it, then a clean commit
+  task check_register();
+    tb_slot_cfg heavy = whole(env.nlayer, 2);
+    tb_slot_cfg light = whole(1, 2);
+    tb_slot_cfg range = whole(1, 2);
+    tb_slot_cfg clean = whole(1, 2);
+    longint heavy_estimate = dn_m_estimate_whole(env.nlayer, 1, env.nrb_max);
+    longint light_estimate = dn_m_estimate_whole(1, 1, env.nrb_max);
+    longint clean_estimate;
+    int width = env.nrb_max / 2;
+
+    heavy.budget = 1;
+    light.budget = 1;
+    range.set_alloc(1, 1, 1, env.nrb_max - 1, 2, stim.noise_for(snr_db), all_antennas());
+    range.prb_count[0] = env.nrb_max - 1;
+    clean.budget = 65535;
+    clean.set_alloc(0, 1, 2, 0, width, stim.noise_for(snr_db), all_antennas());
+    clean_estimate = dn_m_estimate_whole(1, 1, width);
+    env.state.check(heavy_estimate != light_estimate && clean_estimate != heavy_estimate,
+                    "the tables do not differ in their estimates");
+    register_case("over budget", heavy, VAL_OVER_BUDGET, -1, 0, heavy_estimate);
+    register_case("smaller over budget", light, VAL_OVER_BUDGET, 0, heavy_estimate,
+                  light_estimate);
+    register_case("larger over budget", heavy, VAL_OVER_BUDGET, -1, light_estimate,
+                  heavy_estimate);
+    register_case("PRB range", range, VAL_PRB_RANGE, -1, heavy_estimate, heavy_estimate);
+    register_case("PRB range again", range, VAL_PRB_RANGE, 0, heavy_estimate, heavy_estimate);
+    register_case("clean", clean, VAL_OK, 0, heavy_estimate, clean_estimate);
+    env.check_counters();
+  endtask
+
   // Lowest and highest ratio, and how many tables are within the bound
   function void show_spread();
     real low = 1.0e9;
@@ -157,6 +230,11 @@ class tb_test_estimate extends tb_test_traffic;
     for (int i = 0; i < mixed.size(); i++) if (mixed[i] > env.nlayer) mixed[i] = env.nlayer;
     for (int i = 0; i < alternate.size(); i++) begin
       if (alternate[i] > env.nlayer) alternate[i] = env.nlayer;
+    end
+    if (mode == "register") begin
+      check_register();
+      report();
+      return;
     end
     setup();
     env.strobe.start(first_slot, 20);

@@ -6,10 +6,12 @@ class tb_test_irq extends tb_test;
   tb_granule list[$];
   int write_latency;
   int sources;
+  int past_carrier;
 
   function new(tb_env env, string name);
     super.new(env, name);
     if (!$value$plusargs("sources=%h", sources)) sources = int'(ALL_SOURCES);
+    if (!$value$plusargs("past_carrier=%d", past_carrier)) past_carrier = 0;
   endfunction
 
   // Write the status register so that the write is accepted in a given cycle
@@ -113,7 +115,7 @@ class tb_test_irq extends tb_test;
         env.sb.ctr[CTR_SHADOW_LOCKED]++;
       end
       IRQ_UNKNOWN_SLOT: begin
-        env.smp.send(stim.make_symbol(cfg, list, (tag + 100) % 256, 0, env.epoch));
+        env.smp.send(unknown_symbol(tag, 0));
       end
       default: begin
         logic [31:0] value;
@@ -170,36 +172,215 @@ class tb_test_irq extends tb_test;
     expect_irq(1'b0, "after the clear");
   endtask
 
-  // Clear a bit in the cycle its event sets it
-  task check_same_cycle(int bit_index);
+  // A symbol of an unknown slot tag, running past the carrier when asked
+  function tb_symbol unknown_symbol(int tag, int sym);
+    tb_symbol symbol = stim.make_symbol(cfg, list, (tag + 100) % 256, sym, env.epoch);
+    for (int i = 0; i < past_carrier; i++) symbol.re.push_back(symbol.re[i]);
+    return symbol;
+  endfunction
+
+  // End an unknown-slot symbol in the boundary cycle that applies a commit, so that its last RE
+  // carries the new epoch
+  task check_boundary_epoch();
+    tb_symbol symbol;
+    longint boundary;
+    int last_re;
+    int tag = env.sb.current().slot_num;
+
+    env.write_cfg(cfg);
+    env.commit(cfg);
+    boundary = env.strobe.next_boundary();
+    if (boundary < env.commit_ready) boundary += longint'(syms_per_slot) * sym_cycles;
+    symbol = unknown_symbol(tag, 2);
+    last_re = symbol.re.size() - 1;
+    env.smp.hold(last_re, smp_beats(env.nant) - 1);
+    env.smp_mon.watch(last_re);
+    env.smp.send(symbol);
+    while (!env.smp.held) @(posedge env.ctl.clk);
+    env.smp.release_at = boundary;
+    env.drain();
+    env.state.check(env.smp_mon.watch_last == boundary, $sformatf(
+                    "last unknown-slot RE ended in cycle %0d, aimed at the boundary in %0d",
+                    env.smp_mon.watch_last,
+                    boundary
+                    ));
+    $display("[%0d] unknown-slot RE ended in the boundary cycle %0d, epoch %0d from then",
+             env.state.cycle(), boundary, env.epoch);
+  endtask
+
+  // REs of a symbol that the active table lets out
+  function int covered(tb_symbol symbol);
+    int count = 0;
+    if (env.sb.lookup(symbol.slot_tag) == null) return symbol.re.size();
+    foreach (symbol.re[sc]) if (env.active_cfg.alloc_of_prb(sc / SC_PER_PRB) >= 0) count++;
+    return count;
+  endfunction
+
+  // Read a status bit after a clear in the event cycle of its source (the set wins) or in the
+  // cycle after (the clear wins), then clear every bit
+  task expect_cleared(int bit_index, longint event_cycle, int offset);
     logic [31:0] value;
+    read_status(value);
+    env.state.check(value[bit_index] == (offset == 0), $sformatf(
+                    "status bit %0d reads %0d after its event in cycle %0d and a clear in cycle %0d",
+                    bit_index,
+                    value[bit_index],
+                    event_cycle,
+                    event_cycle + offset
+                    ));
+    $display("[%0d] source %0d: event in cycle %0d, clear in cycle %0d, bit %0s",
+             env.state.cycle(), bit_index, event_cycle, event_cycle + offset,
+             value[bit_index] ? "stayed set" : "cleared");
+    env.axil.write_check(REG_IRQ_STATUS, ALL_SOURCES);
+  endtask
+
+  // Applied commit, with its event in the cycle after the boundary
+  task same_cycle_applied(int offset);
     longint event_cycle;
     env.axil.write_check(REG_IRQ_STATUS, ALL_SOURCES);
-    if (bit_index == IRQ_COMMIT_APPLIED) begin
-      env.write_cfg(cfg);
-      env.commit(cfg);
-      event_cycle = env.strobe.next_boundary();
-      if (event_cycle < env.commit_ready) event_cycle += longint'(syms_per_slot) * sym_cycles;
-      clear_at(bit_index, event_cycle);
-    end else begin
-      env.axil.write_check(REG_SH_NRB, 32'd0);
-      env.axil.write_check(REG_COMMIT, 32'd1, AXI_OKAY, 0);
-      event_cycle = env.axil.last_write_cycle + VAL_CYCLES;
-      env.sb.ctr[CTR_COMMIT_REJECTED]++;
-      clear_at(bit_index, event_cycle);
-      env.axil.write_check(REG_SH_NRB, cfg.nrb);
+    env.write_cfg(cfg);
+    env.commit(cfg);
+    event_cycle = env.strobe.next_boundary();
+    if (event_cycle < env.commit_ready) event_cycle += longint'(syms_per_slot) * sym_cycles;
+    event_cycle++;
+    clear_at(IRQ_COMMIT_APPLIED, event_cycle + offset);
+    expect_cleared(IRQ_COMMIT_APPLIED, event_cycle, offset);
+  endtask
+
+  // Rejected commit, with its event in cycle t + V
+  task same_cycle_rejected(int offset);
+    longint event_cycle;
+    env.axil.write_check(REG_IRQ_STATUS, ALL_SOURCES);
+    env.axil.write_check(REG_SH_NRB, 32'd0);
+    env.axil.write_check(REG_COMMIT, 32'd1, AXI_OKAY, 0);
+    event_cycle = env.axil.last_write_cycle + VAL_CYCLES;
+    env.sb.ctr[CTR_COMMIT_REJECTED]++;
+    clear_at(IRQ_COMMIT_REJECTED, event_cycle + offset);
+    env.axil.write_check(REG_SH_NRB, cfg.nrb);
+    expect_cleared(IRQ_COMMIT_REJECTED, event_cycle, offset);
+  endtask
+
+  // Shadow write refused in cycle w. Its event is in w + 1, so the clear follows it back to back.
+  task same_cycle_refused(int offset);
+    longint t;
+    longint refused;
+    while (env.commit_pending) env.wait_boundary();
+    env.axil.write_check(REG_IRQ_STATUS, ALL_SOURCES);
+    env.axil.write_check(REG_SH_NRB, 32'd0);
+    env.axil.write_check(REG_COMMIT, 32'd1, AXI_OKAY, 0);
+    t = env.axil.last_write_cycle;
+    env.sb.ctr[CTR_COMMIT_REJECTED]++;
+    env.axil.write_pair(REG_SH_BUDGET, cfg.budget, AXI_SLVERR, REG_IRQ_STATUS,
+                        32'(1 << IRQ_SHADOW_LOCKED), 1 + offset, refused);
+    env.sb.ctr[CTR_SHADOW_LOCKED]++;
+    env.state.check(refused < t + VAL_CYCLES, "shadow write placed after the validation");
+    env.state.wait_until(t + VAL_CYCLES + 1);
+    env.axil.write_check(REG_SH_NRB, cfg.nrb);
+    expect_cleared(IRQ_SHADOW_LOCKED, refused + 1, offset);
+  endtask
+
+  // Estimate granule of an earlier slot. Its first beat is accepted in cycle a and judged in a + 1,
+  // so the event of counter 7 is in a + 2. The granule is placed away from boundaries, where no
+  // intake opens or closes.
+  task same_cycle_drop(int offset);
+    tb_granule stray;
+    longint start;
+    longint accepted;
+    int latency;
+    int tag = (env.sb.current() != null) ? env.sb.current().slot_num : 0;
+
+    env.axil.write_check(REG_IRQ_STATUS, ALL_SOURCES);
+    stray = new((tag + 251) % 256, env.epoch, 1, 0);
+    stim.rayleigh(stray, cfg.layers[1]);
+
+    // Measure the driver's delay to the first beat
+    env.state.wait_cycles(4);
+    start = env.state.cycle();
+    env.est.send(stray);
+    while (env.est.busy > 0) @(posedge env.ctl.clk);
+    latency = int'(env.est_mon.granule.first_beat - start);
+    env.axil.write_check(REG_IRQ_STATUS, ALL_SOURCES);
+
+    // Keep the judgment clear of the boundaries
+    accepted = env.state.cycle() + 200;
+    if (env.strobe.next_boundary() < accepted + 300) begin
+      env.wait_boundary();
+      accepted = env.state.cycle() + 200;
     end
-    read_status(value);
-    env.state.check(value[bit_index], $sformatf(
-                    "status bit %0d set and cleared in cycle %0d did not stay set",
-                    bit_index,
-                    event_cycle
+    fork
+      begin
+        env.state.wait_until(accepted - latency);
+        env.est.send(stray);
+      end
+      clear_at(IRQ_EST_ERROR, accepted + 2 + offset);
+    join
+    while (env.est.busy > 0) @(posedge env.ctl.clk);
+    env.state.check(env.est_mon.granule.first_beat == accepted, $sformatf(
+                    "stray granule accepted in cycle %0d, aimed at %0d",
+                    env.est_mon.granule.first_beat,
+                    accepted
                     ));
-    env.axil.write_check(REG_IRQ_STATUS, 32'(1 << bit_index));
-    read_status(value);
-    env.state.check(!value[bit_index], $sformatf("status bit %0d not cleared", bit_index));
-    $display("[%0d] source %0d set and cleared in cycle %0d stayed set", env.state.cycle(),
-             bit_index, event_cycle);
+    env.model.settle(env.state.cycle());
+    expect_cleared(IRQ_EST_ERROR, accepted + 2, offset);
+  endtask
+
+  // Hold the last RE of a symbol at the output until a set cycle
+  task same_cycle_output(int bit_index, int offset);
+    tb_symbol symbol;
+    longint free_at;
+    int leaving;
+    int tag = (env.sb.current() != null) ? env.sb.current().slot_num : 0;
+    int rate = smp_beats(env.nant) + env.nant / env.eq_ant_per_cycle;
+
+    env.axil.write_check(REG_IRQ_STATUS, ALL_SOURCES);
+    if (bit_index == IRQ_LATE) begin
+      for (int p = 0; p < cfg.list_total(); p++) env.sb.plan_skip[env.slot_index+1][p] = 1'b1;
+      env.sb.plan_late[env.slot_index+1][0] = 1'b1;
+      env.wait_boundary();
+      tag = env.sb.current().slot_num;
+      stim.make_granules(cfg, tag, env.epoch, list);
+      symbol = stim.make_symbol(cfg, list, tag, 0, env.epoch);
+    end else if (bit_index == IRQ_EPOCH_MISMATCH) begin
+      symbol = stim.make_symbol(cfg, list, tag, 1, (env.epoch + 3) % 16);
+    end else begin
+      symbol = unknown_symbol(tag, 1);
+    end
+    leaving = covered(symbol);
+    env.state.check(leaving > 0, $sformatf("no RE of the symbol for source %0d leaves", bit_index));
+
+    // Late REs leave from the deadline of their symbol on
+    free_at = env.state.cycle() + longint'(symbol.re.size()) * rate + 512;
+    if (bit_index == IRQ_LATE) free_at += env.active_cfg.budget;
+    env.out_mon.hold(env.out_mon.beats + leaving - 1, free_at);
+    env.smp.send(symbol);
+    clear_at(bit_index, free_at + offset);
+    env.state.check(
+        env.out_mon.beats == env.out_mon.hold_after + 1 && env.out_mon.last_cycle == free_at,
+        $sformatf(
+        "last RE for source %0d left in cycle %0d, aimed at %0d",
+        bit_index,
+        env.out_mon.last_cycle,
+        free_at
+        ));
+    env.out_mon.hold(-1, 0);
+
+    // Nothing is in flight, so the model decides the data-path bits of the read
+    env.model.settle(env.state.cycle());
+    expect_cleared(bit_index, free_at, offset);
+  endtask
+
+  // Clear a bit in the event cycle of its source and in the cycle after
+  task check_same_cycle(int bit_index);
+    for (int offset = 0; offset < 2; offset++) begin
+      case (bit_index)
+        IRQ_COMMIT_APPLIED: same_cycle_applied(offset);
+        IRQ_COMMIT_REJECTED: same_cycle_rejected(offset);
+        IRQ_SHADOW_LOCKED: same_cycle_refused(offset);
+        IRQ_EST_ERROR: same_cycle_drop(offset);
+        IRQ_LATE, IRQ_EPOCH_MISMATCH, IRQ_UNKNOWN_SLOT: same_cycle_output(bit_index, offset);
+        default: ;
+      endcase
+    end
   endtask
 
   // Release the last RE held by an abort in a set cycle X, then clear bit 8 in cycle X + offset.
@@ -285,17 +466,22 @@ class tb_test_irq extends tb_test;
     setup();
     env.strobe.start(first_slot, 20);
 
+    // Unknown REs carry the epoch of the table in force
+    if (past_carrier > 0) begin
+      env.configure(cfg);
+      env.wait_boundary();
+    end
+
     foreach (order[i]) begin
       if (!sources[order[i]]) continue;
       check_source(order[i]);
-      if (order[i] == IRQ_COMMIT_APPLIED || order[i] == IRQ_COMMIT_REJECTED) begin
-        check_same_cycle(order[i]);
-      end
+      check_same_cycle(order[i]);
       if (order[i] == IRQ_ABORT_DONE && $test$plusargs("abort_cycle")) begin
         check_abort_cycle(2);
         check_abort_cycle(1);
       end
     end
+    if (past_carrier > 0) check_boundary_epoch();
     env.drain(400000);
     env.check_counters();
     report();

@@ -2,9 +2,11 @@
 
 class tb_test_reject extends tb_test_traffic;
   int rejects;
+  bit layer_sweep;
 
   function new(tb_env env, string name);
     super.new(env, name);
+    layer_sweep = $test$plusargs("layer_sweep");
   endfunction
 
   // Two allocations with uncovered PRBs after each
@@ -60,6 +62,17 @@ class tb_test_reject extends tb_test_traffic;
 
     // Mask bits at or above NANT do not count as antennas
     if (env.nant < 32) one_antenna |= 32'h3 << env.nant;
+
+    // Every LAYERS value the field can hold above NLAYER. A build carries only the inverter
+    // programs its NLAYER needs, so any of these that got through would reach a program the
+    // build does not have.
+    if (layer_sweep) begin
+      for (int count = env.nlayer + 1; count < 16; count++) begin
+        cfg = good.copy();
+        cfg.set_alloc(6, count, 1, n - 3, 2, 0, all_antennas());
+        expect_reject(cfg, VAL_ILLEGAL_FIELD, 6, $sformatf("LAYERS %0d above NLAYER", count));
+      end
+    end
 
     // Global fields
     cfg = good.copy();

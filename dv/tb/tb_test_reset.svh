@@ -9,6 +9,7 @@ class tb_test_reset extends tb_test;
     tb_slot_cfg cfg = base_cfg();
     tb_granule list[$];
     logic [31:0] id;
+    logic [31:0] version;
     logic [1:0] resp;
     longint released;
     int tag;
@@ -55,6 +56,11 @@ class tb_test_reset extends tb_test;
                     ));
     env.drain();
     $display("[%0d] unknown-slot symbol returned zeroed", env.state.cycle());
+
+    // Check the release number
+    env.axil.read(12'h008, version, resp);
+    env.state.check(resp == AXI_OKAY && version == 32'h0000_0100, $sformatf(
+                    "VERSION read 0x%08h resp %0d, expected release 1.0", version, resp));
 
     // Normal traffic after the reset
     intake_lead = default_lead();
