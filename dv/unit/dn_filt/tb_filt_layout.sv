@@ -18,9 +18,11 @@ module tb_filt_layout;
   filt_bench #(
       .NANT(8),
       .NLAYER(4),
-      .FILT_MACS(16),
-      .EQ_ANT_PER_CYCLE(4),
-      .SEED(13)
+      .FILT_MACS(1),
+      .EQ_ANT_PER_CYCLE(1),
+      .SEED(17),
+      .RATE_TARGET(240),
+      .RATE_CHECK(1'b1)
   ) u_bench (
       .clk(clk),
       .rst_n(rst_n),

@@ -1,8 +1,8 @@
-// Filter unit test, narrow layout-size build
+// Filter unit test, 8 antennas and 4 layers at FILT_MACS = 16
 
 `include "filt_bench.svh"
 
-module tb_filt_narrow;
+module tb_filt_m16;
 
   localparam int WATCHDOG = 400000;
 
@@ -18,11 +18,9 @@ module tb_filt_narrow;
   filt_bench #(
       .NANT(8),
       .NLAYER(4),
-      .FILT_MACS(1),
+      .FILT_MACS(16),
       .EQ_ANT_PER_CYCLE(4),
-      .SEED(17),
-      .RATE_TARGET(240),
-      .RATE_CHECK(1'b1)
+      .SEED(13)
   ) u_bench (
       .clk(clk),
       .rst_n(rst_n),
@@ -44,7 +42,7 @@ module tb_filt_narrow;
     wait (done);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
-      $fatal(1, "tb_filt_narrow failed");
+      $fatal(1, "tb_filt_m16 failed");
     end
     $finish;
   end
