@@ -30,7 +30,7 @@ DEFAULT_TEST = {
     "dn_filt": "dn_filt/tb_filt",
     "dn_wbank": "dn_wbank/tb_wbank",
     "dn_rx": "dn_rx/tb_dn_rx",
-    "dn_eq": "dn_eq/tb_dn_eq_layout",
+    "dn_eq": "dn_eq/tb_dn_eq_half",
     "dn_out": "dn_out/tb_dn_out",
     "top": "top/carrier_l2/layout",
 }
