@@ -27,8 +27,8 @@ The following helpers are used throughout.
    For ``x >= 0`` and ``k > 0``, ``floor(x / 2^k)``. For ``k <= 0``, ``x * 2^-k``.
 
 ``sat(x, W)``
-   Symmetric saturation to ``W`` bits: ``x`` clamped to
-   ``[-(2^(W-1) - 1), 2^(W-1) - 1]``. The most negative code is never produced.
+   Symmetric saturation to ``W`` bits, which clamps ``x`` to
+   ``[-(2^(W-1) - 1), 2^(W-1) - 1]``. The most negative code is not produced.
 
 ``blocknorm(set, W)``
    For a set of integers, ``mx`` is the largest ``|re|`` or ``|im|`` over the set
@@ -43,11 +43,22 @@ the imaginary (Q) part in the high half, everywhere in the block.
 Inputs
 ------
 
-Samples and estimates are 16-bit two's complement I and Q. The estimate of
-antenna ``k`` and layer ``l`` of one granule is written ``H[k][l]``. Its units
-are those of the samples for a layer symbol of unit power, so that
-``y = H s + n``. The noise variance ``noise_var`` of an allocation is an
-unsigned 32-bit integer in units of one sample LSB squared.
+.. list-table::
+   :header-rows: 1
+
+   * - Value
+     - Format
+     - Unit
+   * - Sample ``y[k]`` of antenna ``k``
+     - 16-bit two's complement I and Q
+     - One sample LSB
+   * - Estimate ``H[k][l]`` of antenna ``k`` and layer ``l`` of one granule
+     - 16-bit two's complement I and Q
+     - That of the samples for a layer symbol of unit power, so that
+       ``y = H s + n``
+   * - Noise variance ``noise_var`` of an allocation
+     - 32-bit unsigned integer
+     - One sample LSB squared
 
 Estimate ingress (dn_hin)
 -------------------------
@@ -78,8 +89,8 @@ The sums are exact. ``Aw`` fits a 64-bit signed integer per component, because
 computed. The lower triangle is the conjugate of the upper one by definition,
 so A is exactly Hermitian.
 
-``Aw`` is scaled to 24 bits by ``blocknorm`` over the computed entries, with
-one change: the shift is ``t = bitlen(mx) - 23`` and ``t = 0`` when ``mx = 0``.
+``Aw`` is scaled to 24 bits by ``blocknorm`` over the computed entries,
+except that the shift is ``t = bitlen(mx) - 23``, and ``t = 0`` when ``mx = 0``.
 Because A is positive semidefinite, ``mx`` is the largest diagonal entry, which
 therefore lands in ``[2^22, 2^23 - 1]``. The result is ``A24[i][j]``, and the
 granule's A exponent is ``aexp = t``, so that ``A_n = A24 * 2^aexp`` in the
@@ -116,9 +127,9 @@ Determinant floor
 
 The register ``DET_FLOOR`` holds ``F``, a 24-bit unsigned value between 1 and
 ``2^23 - 1``. It sets the floor ``f = F / 2^23`` as a fraction of full scale in
-the granule's normalized domain: a pivot is floored at ``f`` times full scale
-and a determinant at ``f`` times full scale squared. A commit with ``F = 0`` or
-``F >= 2^23`` is rejected as an illegal field.
+the granule's normalized domain. A pivot is floored at ``f`` times full scale,
+and a determinant at ``f`` times full scale squared. A commit with any other
+value of ``F`` is rejected, as the Interface chapter describes.
 
 INV2
 ----
@@ -149,10 +160,11 @@ MUL2 and ADD2
 
 Blocks that leave MUL2 and ADD2 have 24-bit complex mantissas and a 10-bit
 signed exponent. A block whose mantissas are all zero has exponent ``-512``, so
-it never sets an alignment. Exponents are clamped to ``[-511, 511]``. A block
-below the range is flushed to zero with exponent ``-512``. A block above it
-gets exponent 511, and each of its nonzero components becomes ``2^23 - 1`` with
-its own sign, while zero components stay zero.
+it does not set the alignment of ADD2. Exponents are clamped to
+``[-511, 511]``. A block below the range is flushed to zero with exponent
+``-512``. A block above it gets exponent 511, and each of its nonzero
+components becomes ``2^23 - 1`` with its own sign, while zero components stay
+zero.
 
 MUL2 forms ``Z = op(X) op(Y)``, where ``op`` is the identity, the conjugate
 transpose, or either with a negation, as the step program selects. Each entry
@@ -235,15 +247,16 @@ Hermitian ``C1``, ``C4`` and ``C5``.
 ``N6 = -C2^H C5 = -C6`` (equation 27) and ``C8 = C1 + C6 C2`` (equations 28
 and 29). The inverse blocks are ``C8`` in blocks 00, 01 and 11, ``N6`` in
 blocks 02, 03, 12 and 13 (``N6[i][j]`` is block ``(i, 2 + j)``), and ``C5`` in
-blocks 22, 23 and 33 (``C5[i][j]`` is block ``(2 + i, 2 + j)``). The omega12 =
-omega21^H symmetry of the paper is why only these upper blocks are formed.
+blocks 22, 23 and 33 (``C5[i][j]`` is block ``(2 + i, 2 + j)``). Only these
+upper blocks are formed, because of the omega12 = omega21^H symmetry of the
+paper.
 
 The granule is flagged near-singular if any INV2 of its program flags it.
 
 The 2x2 blocks of ``C8`` on the diagonal come out of ADD2, so their diagonal
 imaginary parts and their entry (1,0) are not forced. The inverter output
-leaves these entries undefined, and the filter never reads them, as described
-below.
+leaves these entries undefined, and the filter does not read them (see
+below).
 
 Inverse residual
 ~~~~~~~~~~~~~~~~
@@ -282,7 +295,7 @@ for I and Q separately, which is exact when the block already has exponent
 At P = 2 every row has the single block exponent ``Eo`` of the INV2 output.
 Only ``i, j < L`` are used.
 
-Filter rows, for each layer ``l < L`` and antenna ``k``
+For each layer ``l < L`` and antenna ``k`` the filter rows are formed as follows.
 
 .. code-block:: text
 
@@ -291,7 +304,7 @@ Filter rows, for each layer ``l < L`` and antenna ``k``
 
 The row ``l`` of ``G_n = A_n^-1 Hn^H`` is ``Gm[l][k] * 2^(sg + Er[l] - aexp)``.
 
-Gain and its complement
+For each layer ``l < L`` the gain and its complement are formed as follows.
 
 .. code-block:: text
 
@@ -307,9 +320,9 @@ Each positive value ``V * 2^e`` is put in normalized form
 ``V * 2^e`` is close to ``(v / 2^23) * 2^x`` with ``v`` in ``[2^23, 2^24)``.
 The clamps are applied in that form.
 
-* Gain: if ``Bw <= 0`` or ``x < -16``, the gain becomes ``(2^23, -16)`` and
-  the granule is flagged near-singular.
-* Complement: if ``Ow <= 0`` or ``x < -24``, it becomes ``(2^23, -24)``. If
+* If ``Bw <= 0`` or ``x < -16``, the gain becomes ``(2^23, -16)`` and the
+  granule is flagged near-singular.
+* If ``Ow <= 0`` or ``x < -24``, the complement becomes ``(2^23, -24)``. If
   ``x >= 0``, it becomes ``(2^23, 0)``, which is 1.
 
 With ``(vb, xb)`` for the gain and ``(vo, xo)`` for the complement,
@@ -319,9 +332,23 @@ SINR
 ----
 
 ``SINR = beta / (1 - beta)`` is formed as ``Ps = vb * ro`` with value
-``Ps * 2^(xb - xo - 47)``. It is encoded in 16 bits as ``{e[4:0], m[10:0]}``
-with value 0 when ``e = 0`` and ``(2048 + m) * 2^(e - 27)`` otherwise, which
-covers about -48 dB to 48 dB with 11 fraction bits.
+``Ps * 2^(xb - xo - 47)``. It is encoded in 16 bits (``SINR16``), which
+covers about -45 dB to 48 dB with 11 fraction bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 15:11
+     - ``e``
+     - Exponent. The value is 0 when ``e = 0``.
+   * - 10:0
+     - ``m``
+     - Fraction. The value is ``(2048 + m) * 2^(e - 27)`` when ``e > 0``.
+
+The code is formed from ``Ps`` as follows.
 
 .. code-block:: text
 
@@ -383,7 +410,7 @@ its weight bank becomes ready, with the estimates streaming at one beat per
 cycle, and to be at most 5% above them. It is exact integer arithmetic on the
 table and the build parameters, so you can compute the same number.
 
-The weight path is modelled as three stages in a pipeline: the front (estimate
+The weight path is modeled as three stages in a pipeline: the front (estimate
 ingress and the Gram unit), the inverter and the filter. The inverter works on
 blocks of granules, and the recurrence below steps over the blocks of the slot
 in list order.
@@ -393,13 +420,13 @@ Blocks
 
 The granule list of the slot is the one described under configuration and
 commit in the Interface chapter. Each granule has the layer count ``L`` of its
-allocation and the padded size ``P`` of ``L`` (2 for 1 and 2 layers, 4 for 3
-and 4, 8 for 5 to 8). A run is a longest sequence of consecutive list granules
-with the same ``P``, which may span several allocations. Each run is cut into
-blocks of 32 granules from its start, and its last block holds the rest. Block
-``b`` holds ``n[b]`` granules (1 to 32) of one ``P``, from list position
-``s[b]`` up to but not including ``e[b] = s[b] + n[b]``. The inverter groups
-its granules in exactly these blocks.
+allocation and the padded size ``P`` of ``L`` (see Gram matrix). A run is a
+longest sequence of consecutive list granules with the same ``P``, which may
+span several allocations. Each run is cut into blocks of 32 granules from its
+start, and its last block holds the rest. Block ``b`` holds ``n[b]`` granules
+(1 to 32) of one ``P``, from list position ``s[b]`` up to but not including
+``e[b] = s[b] + n[b]``. The inverter groups its granules in exactly these
+blocks.
 
 Costs
 ~~~~~
@@ -465,7 +492,7 @@ Divisions in the table below are integer divisions of build constants.
      - ``max(Np + 1, Ld(L), ceil((Lf(Lm) + 1) / Ne), II)`` if
        ``FILT_MACS >= NLAYER^2``, else the larger of that and ``22 NLAYER + 1``
      - Filter cycles of a granule of ``L`` layers behind granules of at most
-       ``Lm >= L`` layers, never fewer than the inverter issue interval
+       ``Lm >= L`` layers, and at least the inverter issue interval
    * - ``f(L)``
      - ``f(L, L)``
      - Filter cycles of a granule behind granules of no more layers
@@ -552,8 +579,8 @@ layer count ``Ll``
    U[b]  = M * (n * II + alpha) - alpha + 1
 
 ``W`` is the inverter time of the block up to the first result of its last
-step, equation 15 of "VLSI Implementation of a Scalable Pipeline MMSE MIMO
-Detector for a 4 x 4 MIMO-OFDM Receiver" (section 4.2) with ``N = n * II``.
+step, equation 15 of the paper cited under Inverter programs (section 4.2),
+with ``N = n * II``.
 ``U`` is the time from the block's first step until the inverter can start the
 next block. The 1 per allocation in ``Q`` covers a cycle that the ingress can
 lose when a granule that streams no faster than the Gram unit reads it follows
@@ -602,10 +629,9 @@ back-pressure of the H store (96 granules), which can hold the front back only
 while the filter is more than 96 granules behind it.
 
 Every value is saturated at ``2^20 - 1``. ``E`` is ``E[b]`` of the last block,
-and 0 for a table with no enabled allocation. The commit is rejected with
-code 5 when ``E`` is above ``BUDGET``, and the allocation index of the
-rejection is the allocation of the last granule of the first block whose
-``E[b]`` is above ``BUDGET``. ``E[b]`` never decreases with ``b``. The
+and 0 for a table with no enabled allocation. The allocation index of a
+code 5 rejection is the allocation of the last granule of the first block
+whose ``E[b]`` is above ``BUDGET``. ``E[b]`` does not decrease with ``b``. The
 ``ESTIMATE`` register reads ``E``.
 
 Example

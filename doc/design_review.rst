@@ -1,13 +1,14 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had only the
-requirements and the plan, later a second time by reading the plan against
-the requirements, and a third time by reading the RTL, the tests and the
-proofs after the layout-size narrowing. Each row gives the failing case they showed, its severity,
-the fix that the design now carries, and the test or run that covers it. A
-covering test marked "not built" names work that has not landed, and the case
-is listed in ``dv/known_issues.txt``.
+Each row below gives a failing case that a review of the architecture
+showed, its severity, the fix that the design carries, and what covers it. A
+covering test is named as ``make`` runs it (``dn_cfg/tb_dn_cfg`` for a unit
+bench of ``make test-dn_cfg``, ``top/NAME`` for a line of ``dv/tb/tests.list``
+at every size it runs, ``top/NAME/SIZE`` at one size, ``tests/NAME`` for a
+script of ``make test-model``), a proof by its folder under ``formal/`` (run by
+``make formal``), and a run by its ``make`` target. A case that no test covers
+in full says so in its row and is listed in ``dv/known_issues.txt``.
 
 First review
 ------------
@@ -20,21 +21,27 @@ First review
      - Failing case
      - Severity
      - Fix
-     - Covering test
+     - Covered by
    * - DR-1
      - Software rewrites an allocation while its commit is being validated and gets
        ``OKAY``, so the table that is applied was never validated and two allocations overlap.
      - High
      - The shadow copy is locked from the commit write until apply or reject. Writes in
        that window get ``SLVERR`` and are counted.
-     - ``dn_cfg/tb_dn_cfg`` (a shadow write at every offset of the validation and pending windows, and in the first cycle after apply and after reject), ``formal/dn_commit``
+     - ``dn_cfg/tb_dn_cfg`` (a shadow write in each of the first and last nine
+       cycles of the validation window, in every 13th cycle between them, in
+       every cycle of the pending window, and in the first cycle after apply
+       and after reject), ``formal/dn_commit`` (no shadow write accepted while
+       locked, the applied table equal to the shadow copy of the commit cycle)
    * - DR-2
      - A bank whose REs all timed out stays ready forever, and after the slot number
        wraps with the same epoch a new slot's REs are equalized with it.
      - High
      - Banks carry the full slot number and epoch. At boundary ``s + 2`` a bank of slot
        ``s`` not in use is freed, and one in use is never matched to a new RE.
-     - ``dn_wbank/tb_wbank`` (expiry at ``s + 2`` across the slot-number wrap), ``formal/dn_wbank``, ``top/expiry``
+     - ``dn_wbank/tb_wbank`` (banks of slot 254 freed at the boundary of slot 0),
+       ``formal/dn_wbank``, ``top/expiry`` (a slot-number wrap with no traffic,
+       then a slot that must use only its own weights)
    * - DR-3
      - With ``sigma^2 = 0`` and a zero column, ``a d = 0`` defeats a relative
        determinant floor, and a garbage inverse is used unflagged.
@@ -51,48 +58,59 @@ First review
      - High
      - Granule rings between the weight-path units and a finish-time recurrence over
        four stages as the estimate.
-     - ``dn_cfg/tb_dn_cfg``, ``dn_cfg/tb_dn_cfg_layout`` and ``dn_cfg/tb_dn_cfg_small`` (the
-       estimate of every validation against the bench's own recurrence, code 5 with its allocation
-       index, a budget one cycle below a passing table's estimate, ``ESTIMATE``), ``top/estimate``
-       (measured against estimated cycles on 14 tables) and ``top/estimate_sweep`` (40 random tables), every table within 5%, ``top/budget`` and
-       ``top/reject``
+     - ``dn_cfg/tb_dn_cfg``, ``dn_cfg/tb_dn_cfg_layout`` and
+       ``dn_cfg/tb_dn_cfg_small`` (the estimate of every validation against
+       the bench's own recurrence, code 5 with its allocation index, a budget
+       one cycle below a passing table's estimate, ``ESTIMATE``). These benches
+       run at full size, at the layout size (narrow filter, ``INV_II = 64``)
+       and at 8 antennas and 2 layers with ``FILT_MACS = 4`` and
+       ``INV_II = 8``. ``top/estimate`` (measured against
+       estimated cycles on 14 tables) and ``top/estimate_sweep`` (40 random
+       tables), every table within 5%, ``top/budget`` and ``top/reject``
    * - DR-5
      - With fixed array sizes the layout-size build is far beyond what the layout flow
        can route.
      - High
      - Parallelism parameters ``EQ_ANT_PER_CYCLE``, ``GRAM_MACS``, ``FILT_MACS`` and
        ``INV_II`` with narrow values at the layout size.
-     - The layout size runs at ``EQ_ANT_PER_CYCLE = 1``, ``GRAM_MACS = 1``,
-       ``FILT_MACS = 1`` and ``INV_II = 64``, chosen from its own rate, and the
-       layout-size top-level tests run the real 11,880-cycle symbol with it
-       (``top/rate_l4/layout`` checks the rate and the weight deadline).
-       The whole-design ``make synth-layout`` run at these values gives
-       ``dn_inv`` 104,286 and ``dn_filt`` 85,343 leaf cells, above about 40,000.
-       Every other unit is within it, the largest being ``dn_cfg`` (35,679),
-       ``dn_hin`` (30,534), ``dn_wbank`` (29,971), ``dn_eq`` (28,064), ``dn_seq``
-       (24,998) and ``dn_gram`` (24,930). Every unit and every path between units
-       meets 3.0 ns before placement, the worst with 863 ps of slack from the
-       ``dn_wbank`` weight RAM into ``dn_eq``. ``make pnr PNR_UNIT=dn_<unit>``
-       lays out one unit at a time, and ``dn_inv`` and ``dn_filt`` as four and
-       five parts of at most 26,313 cells after synthesis
-       (``PNR_UNIT=dn_inv/<instance>``, ``syn/README.rst``). ``dn_slot``,
-       ``dn_out`` and ``dn_gram`` are routed with no DRC violation and no
-       negative slack at WC and BC. ``dn_wbank`` now passes clock tree synthesis
-       with no hold violation and its run was ended in detailed routing, and the parts of
-       ``dn_inv`` and ``dn_filt`` and the other units have no finished layout,
-       so the fix is not complete (``pnr/not-run`` in ``dv/known_issues.txt``).
+     - ``top/rate_l4/layout`` (the rate and the weight deadline on the real
+       11,880-cycle symbol). The layout size runs at ``EQ_ANT_PER_CYCLE = 1``,
+       ``GRAM_MACS = 1``, ``FILT_MACS = 1`` and ``INV_II = 64``, chosen from
+       its own rate, and every layout-size top-level test runs with these
+       values. ``make synth-layout`` of the whole design at these values gives
+       ``dn_inv`` 105,312 and ``dn_filt`` 86,166 leaf cells, above about
+       40,000. Every other unit is within it, the largest being ``dn_cfg``
+       (36,265), ``dn_hin`` (30,501), ``dn_wbank`` (30,000), ``dn_eq``
+       (27,880), ``dn_seq`` (25,016) and ``dn_gram`` (24,934). Every unit and
+       every path between units meets 3.0 ns before placement, the worst with
+       909 ps of slack from the ``dn_wbank`` weight RAM into ``dn_eq``.
+       ``make pnr PNR_UNIT=dn_<unit>`` lays out one unit at a time, and
+       ``dn_inv`` and ``dn_filt`` as four and five parts of at most 26,313
+       cells after synthesis (``PNR_UNIT=dn_inv/<instance>``,
+       ``syn/README.rst``). ``dn_slot``, ``dn_out``, ``dn_gram``, ``dn_wbank``,
+       ``dn_rx`` and the ``dn_inv`` parts ``inv_mul2``, ``inv_add2`` and
+       ``inv_inv2`` are routed with no DRC violation and no negative slack at
+       WC and BC. ``inv_shell``, the ``dn_filt`` parts, ``dn_seq``, ``dn_eq``,
+       ``dn_hin`` and ``dn_cfg`` have no finished layout, so no run covers the
+       fix in full (``pnr/not-run`` in ``dv/known_issues.txt``).
    * - DR-6
      - An abort drops REs without ``tlast`` or splits an RE between its beats.
      - Medium
      - No RE is dropped. REs of an aborted slot leave zeroed and flagged with their
        ``tlast``, and flushing works on RE boundaries.
-     - ``dn_rx/tb_dn_rx*`` (abort mid-allocation and between the beats of a 24- and
-       32-antenna RE, with REs waiting and leaving, and a reset during the drain),
-       ``dn_eq/tb_dn_eq*`` (REs in flight and an RE between its beats),
+     - ``dn_rx/tb_dn_rx``, ``tb_dn_rx_narrow``, ``tb_dn_rx_one_beat`` and
+       ``tb_dn_rx_layout`` (abort mid-symbol with REs waiting and leaving,
+       between the beats of an RE at 24 and 32 antennas, and a reset during the
+       drain), every ``dn_eq`` bench (REs in flight and an RE between its beats),
        ``dn_hin/tb_dn_hin`` (abort mid-granule with the estimate source paused),
-       ``dn_wbank/tb_wbank``, ``dn_out/tb_dn_out``, ``formal/dn_abort``, ``top/abort_*``
-       (aborts at random cycles and mid-granule, during validation, on a boundary, idle
-       and across a reset, with RE conservation, ``tlast`` framing and the drain bound).
+       ``dn_wbank/tb_wbank`` (abort with one bank read and one written),
+       ``dn_out/tb_dn_out`` (abort completion), ``formal/dn_abort``,
+       ``top/abort_random_l1``, ``top/abort_random_l2/layout``,
+       ``top/abort_commit``, ``top/abort_idle``, ``top/abort_reset``,
+       ``top/abort_mid_re`` and ``top/abort_epoch`` (aborts at random cycles
+       and mid-granule, during validation, on a boundary, idle, across a reset
+       and between the beats of an RE, with RE conservation, ``tlast`` framing
+       and the drain bound)
    * - DR-7
      - One lost granule keeps its bank from ever becoming ready, so the whole slot is late.
      - Medium
@@ -108,7 +126,9 @@ First review
      - SINR formed from ``1 - diag(G H)`` loses the 0.3 dB accuracy at 30 dB.
      - Medium
      - ``1 - beta`` is taken as ``sigma^2 [A^-1]_ll``.
-     - ``top/accuracy`` (SINR error at most 0.003 dB up to 30 dB), ``tests/check_double``
+     - ``top/accuracy`` (the SINR error of every layer up to 30 dB against
+       double precision within the target), ``tests/check_double`` (the bit-accurate model
+       against its double-precision path for the same targets)
 
 Second review
 -------------
@@ -121,7 +141,7 @@ Second review
      - Failing case
      - Severity
      - Fix
-     - Covering test
+     - Covered by
    * - R2-1
      - A commit defers past the boundary that the channel estimator assumed, so
        estimates measured on the new PRBs are accepted under the old table with
@@ -130,7 +150,9 @@ Second review
      - ``active_epoch`` is an output, both input streams carry a source epoch in
        ``tuser``, granules with another epoch are dropped and counted, and REs with
        another epoch are zeroed and flagged.
-     - ``top/epoch``, ``dn_hin/tb_dn_hin``, ``dn_rx/tb_dn_rx``
+     - ``top/epoch`` (a granule and a symbol with a wrong source epoch),
+       ``dn_hin/tb_dn_hin`` (a granule of another epoch dropped and counted),
+       ``dn_rx/tb_dn_rx`` (REs of another source epoch zeroed and flagged)
    * - R2-2
      - A bank held by the data path when traffic pauses survives until the slot number
        wraps and then supplies 128 ms old weights.
@@ -144,7 +166,7 @@ Second review
      - Medium
      - The intake also closes when the oldest waiting symbol of its slot comes within
        ``INTAKE_LEAD`` cycles of its late release.
-     - ``dn_hin/tb_dn_hin`` (close by either deadline entry), ``dn_rx/tb_dn_rx*`` (deadline signal timing, a waiting symbol behind a moving head, a lead above the budget), ``top/drop`` (last granule lost, only its REs flagged), ``top/reconfig_lead*`` (lead close with the lead not below the budget)
+     - ``dn_hin/tb_dn_hin`` (close by either deadline entry), ``dn_rx/tb_dn_rx``, ``tb_dn_rx_narrow``, ``tb_dn_rx_one_beat`` and ``tb_dn_rx_layout`` (deadline signal timing, a waiting symbol behind a moving head, a lead above the budget), ``top/drop`` (last granule lost, only its REs flagged), ``top/reconfig_lead``, ``top/reconfig_lead_all`` and ``top/reconfig_lead_race/layout`` (lead close with the lead not below the budget)
    * - R2-4
      - Estimates that arrive just after the next boundary are dropped as an earlier
        slot's, though their REs may still wait.
@@ -164,7 +186,7 @@ Third review
      - Failing case
      - Severity
      - Fix
-     - Covering test
+     - Covered by
    * - R3-1
      - The filter latency term of the cycle estimate keeps an older, longer fit, so the
        full-size estimate of a slot of one to three granules is 6 to 10 percent above
@@ -190,16 +212,21 @@ Third review
      - The bound checkers of ``dn_hin``, ``dn_gram``, ``dn_inv``, ``dn_filt`` and
        ``dn_wbank`` time the latency that each constant stands for and fail when it
        differs.
-     - Every unit bench and top-level test of those units at both sizes, and the two
-       deliberate test bugs of the Cycle estimate section of the README
+     - The bound checkers of those units (``dv/checkers``) in every unit bench
+       and top-level test that contains them, ``top/estimate``, which times
+       all six constants at both sizes, and the two deliberate test bugs of the
+       README, section Unit timing constants
    * - R3-4
      - A truncated RE is flagged ``EST_MISSING`` and counted with counter 5, so a fault
        of the sample stream reads as a missing channel estimate.
      - Medium
      - Flag bit 6 ``TRUNCATED`` and counter 20. ``EST_MISSING`` and counter 5 are left
        to estimate faults.
-     - ``dn_rx/tb_dn_rx``, ``dn_out/tb_dn_out``, ``dn_cfg/tb_dn_cfg``, ``top/truncate``
-       (24 and 32 antennas)
+     - ``dn_rx/tb_dn_rx`` (truncated REs zeroed with ``TRUNCATED``),
+       ``dn_out/tb_dn_out`` (flag bit and counter index), ``dn_cfg/tb_dn_cfg``
+       (register header constants and counter reset values),
+       ``top/truncate/full`` and ``top/truncate/m24x6x273`` (32 and 24
+       antennas, against the C model)
    * - R3-5
      - The symbol buffer proof is bounded at 20 cycles with one beat per RE, so it never
        reaches a pointer wrap or the two-beat RE of the shipped builds.

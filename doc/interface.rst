@@ -5,8 +5,8 @@ Dunite-MMSE is one synchronous block on a single clock ``clk`` with one
 synchronous active-low reset ``rst_n``. You feed it frequency-domain antenna
 samples and per-granule channel estimates on two AXI4-Stream inputs, and it
 returns equalized layer symbols with their SINR on one AXI4-Stream output. You
-configure it through an AXI4-Lite register port, and you mark symbol and slot
-boundaries with a strobe. Arithmetic is defined in the Arithmetic chapter.
+configure it through an AXI4-Lite register port, and you mark slot boundaries
+with a strobe. Arithmetic is defined in the Arithmetic chapter.
 
 Parameters
 ----------
@@ -61,26 +61,138 @@ Ports
      - in
      - 1
      - Synchronous reset, active low
-   * - ``s_axis_smp_t*``
+   * - ``s_axis_smp_tvalid``
+     - in
+     - 1
+     - Antenna samples
+   * - ``s_axis_smp_tready``
+     - out
+     - 1
+     -
+   * - ``s_axis_smp_tdata``
      - in
      - 512
-     - Antenna samples: ``tvalid``, ``tready``, ``tdata``, ``tlast``, ``tuser`` (16)
-   * - ``s_axis_est_t*``
+     -
+   * - ``s_axis_smp_tlast``
+     - in
+     - 1
+     - Last beat of a symbol
+   * - ``s_axis_smp_tuser``
+     - in
+     - 16
+     - Sample sideband
+   * - ``s_axis_est_tvalid``
+     - in
+     - 1
+     - Channel estimates
+   * - ``s_axis_est_tready``
+     - out
+     - 1
+     -
+   * - ``s_axis_est_tdata``
      - in
      - 512
-     - Channel estimates: ``tvalid``, ``tready``, ``tdata``, ``tlast``, ``tuser`` (32)
-   * - ``m_axis_eq_t*``
+     -
+   * - ``s_axis_est_tlast``
+     - in
+     - 1
+     - Last beat of a granule
+   * - ``s_axis_est_tuser``
+     - in
+     - 32
+     - Estimate sideband
+   * - ``m_axis_eq_tvalid``
+     - out
+     - 1
+     - Equalized symbols
+   * - ``m_axis_eq_tready``
+     - in
+     - 1
+     -
+   * - ``m_axis_eq_tdata``
      - out
      - 256
-     - Equalized symbols: ``tvalid``, ``tready``, ``tdata``, ``tlast``, ``tuser`` (160)
-   * - ``s_axil_*``
-     - in/out
+     -
+   * - ``m_axis_eq_tlast``
+     - out
+     - 1
+     - Last RE of an allocation in a symbol
+   * - ``m_axis_eq_tuser``
+     - out
+     - 160
+     - SINR, epoch, flags and RE identity
+   * - ``s_axil_awvalid``
+     - in
+     - 1
+     - Register write address
+   * - ``s_axil_awready``
+     - out
+     - 1
+     -
+   * - ``s_axil_awaddr``
+     - in
+     - 12
+     - Byte address
+   * - ``s_axil_wvalid``
+     - in
+     - 1
+     - Register write data
+   * - ``s_axil_wready``
+     - out
+     - 1
+     -
+   * - ``s_axil_wdata``
+     - in
      - 32
-     - AXI4-Lite slave with a 12-bit byte address, ``wstrb``, ``bresp`` and ``rresp``
+     -
+   * - ``s_axil_wstrb``
+     - in
+     - 4
+     - Byte strobes
+   * - ``s_axil_bvalid``
+     - out
+     - 1
+     - Write response
+   * - ``s_axil_bready``
+     - in
+     - 1
+     -
+   * - ``s_axil_bresp``
+     - out
+     - 2
+     - ``OKAY`` (0) or ``SLVERR`` (2)
+   * - ``s_axil_arvalid``
+     - in
+     - 1
+     - Register read address
+   * - ``s_axil_arready``
+     - out
+     - 1
+     -
+   * - ``s_axil_araddr``
+     - in
+     - 12
+     - Byte address
+   * - ``s_axil_rvalid``
+     - out
+     - 1
+     - Read data
+   * - ``s_axil_rready``
+     - in
+     - 1
+     -
+   * - ``s_axil_rdata``
+     - out
+     - 32
+     -
+   * - ``s_axil_rresp``
+     - out
+     - 2
+     - ``OKAY`` (0) or ``SLVERR`` (2)
    * - ``sym_strobe``
      - in
      - 1
-     - One-cycle pulse at the start of every symbol
+     - Symbol strobe, one cycle per symbol
    * - ``sym_index``
      - in
      - 4
@@ -92,29 +204,40 @@ Ports
    * - ``active_epoch``
      - out
      - 4
-     - Epoch of the configuration in force for the current slot
+     - Epoch of the current slot context
    * - ``irq``
      - out
      - 1
-     - OR of the enabled interrupt status bits
+     - Interrupt, registered OR of the enabled interrupt status bits
 
-The AXI4-Stream ports carry no ``tkeep`` or ``tstrb``. Every beat is whole.
+The AXI4-Stream ports carry no ``tkeep`` or ``tstrb``, so every beat is whole,
+and the AXI4-Lite port has no ``awprot`` or ``arprot``.
+
+Cycles in this chapter are counted at the ports. A transfer, strobe or write
+is in cycle ``c`` when it is taken at the clock edge that ends cycle ``c``, and
+what it changes is seen from cycle ``c + 1``.
 
 Slot timing
 -----------
 
-A cycle with ``sym_strobe`` high and ``sym_index == 0`` is a slot boundary. The
-slot that starts there is named by ``slot_num``. The block keeps two slot
-contexts: the current slot and the previous slot, each with its slot number,
-its epoch and its table (the active table for the current slot, the previous
-table for the slot before). From the cycle after a boundary the slot that just
-ended becomes the previous slot. A sample or an estimate is matched to a
-context by its slot tag. A tag that names neither is unknown.
+A cycle with ``sym_strobe`` high and ``sym_index`` equal to 0 is a slot
+boundary, and the slot that starts there is named by ``slot_num`` in that
+cycle. Strobes with any other ``sym_index`` have no effect. The block keeps two
+slot contexts, the current slot and the previous slot, each with its slot
+number, its epoch and its table (the active table for the current slot, the
+previous table for the slot before). From the cycle after a boundary in cycle
+``b``, the slot named at ``b`` is current and the slot that was current is
+previous. The slot that was previous then has no context.
 
-``active_epoch`` is the epoch of the current slot. It changes in the cycle
-after a boundary that applies a commit. Sources of samples and estimates tag
-their data with the epoch they believe is in force, so that data prepared for
-another table is recognized.
+A sample RE is matched to a context by its slot tag, with the contexts and
+tables of the cycle after its last sample beat is accepted. An RE whose last
+beat is accepted in a boundary cycle therefore already sees the new contexts.
+A tag that names neither context is unknown.
+
+``active_epoch`` is the epoch of the current slot context, and 0 before the
+first boundary. Sources of samples and estimates tag their data with the epoch
+they believe is in force, so that data prepared for another table is
+recognized.
 
 Streams
 -------
@@ -126,7 +249,7 @@ A beat carries 16 antennas. Antenna ``a`` of a resource element (RE) is in beat
 ``a / 16`` at lane ``a % 16``. Lane ``j`` holds I in bits ``32j+15:32j`` and Q in
 bits ``32j+31:32j+16``. One RE takes ``ceil(NANT / 16)`` beats, and lanes past
 ``NANT`` in its last beat are ignored. A symbol carries every RE of the
-configured carrier, ``nrb * 12`` REs in ascending subcarrier order, and
+configured carrier, ``NRB * 12`` REs in ascending subcarrier order, and
 ``tlast`` marks the last beat of the symbol. Only data symbols are sent.
 
 .. list-table:: Sample ``tuser``
@@ -142,21 +265,8 @@ configured carrier, ``nrb * 12`` REs in ascending subcarrier order, and
      - Source epoch
 
 ``tuser`` must be constant over the beats of one RE. The block samples it on
-the first beat.
-
-A ``tlast`` ends the symbol, and the next beat is subcarrier 0 of a new symbol.
-The RE that carries ``tlast`` is the last of its allocation in the output. REs
-past the carrier (a missing ``tlast``) are consumed and counted as uncovered.
-
-A ``tlast`` on a beat that is not the last of its RE truncates that RE. A
-truncated RE is tagged like a whole RE, from its slot tag, the PRB and
-subcarrier it would have had, and its source epoch. In a PRB that no enabled
-allocation covers it is consumed and counted as uncovered. Otherwise it is
-output in arrival order without waiting for weights, zeroed and flagged
-``TRUNCATED``, besides ``UNKNOWN_SLOT`` or ``EPOCH_MISMATCH`` where these
-apply. It never carries ``LATE`` or ``EST_MISSING``. Because it carries
-``tlast``, it is the last RE of its allocation in that symbol and its output
-beat has ``tlast`` high. Counter 20 counts it.
+the first beat. After a ``tlast`` the next beat is subcarrier 0 of a new
+symbol.
 
 Estimates
 ~~~~~~~~~
@@ -165,7 +275,8 @@ A granule is one ``NANT x NLAYER`` complex matrix, whatever the allocation's
 layer count. Matrix entry ``e = antenna * NLAYER + layer`` is in beat
 ``e / 16`` at lane ``e % 16``, with the lane layout of the samples, so a
 granule takes ``NANT * NLAYER / 16`` beats. ``tlast`` marks its last beat.
-Entries of layers at or above the allocation's layer count are ignored.
+Entries of layers at or above the allocation's layer count, and of antennas
+disabled in its ``ANT_MASK``, are ignored.
 
 .. list-table:: Estimate ``tuser``
    :header-rows: 1
@@ -183,19 +294,16 @@ Entries of layers at or above the allocation's layer count are ignored.
    * - 31:25
      - Reserved, ignored
 
-``tuser`` is sampled on the first beat of a granule. A granule whose ``tlast``
-comes early or late is dropped, counted as an order error, and the block
-resynchronizes on the next ``tlast``. While the first beat of a granule names a
-slot that has not begun, ``s_axis_est_tready`` stays low, so ``tready`` depends
-on ``tuser`` in that cycle.
+``tuser`` is sampled on the first beat of a granule.
 
 Output
 ~~~~~~
 
 One beat is one RE. Layer ``l`` holds I in bits ``32l+15:32l`` and Q in bits
 ``32l+31:32l+16``, and layers at or above the allocation's layer count are
-zero. ``tlast`` marks the last RE of an allocation within a symbol. REs leave
-in the order their samples arrived.
+zero. ``tlast`` is high on the last RE of an allocation within a symbol, that
+is the RE of the allocation's last PRB and subcarrier 11, and on the RE that
+carried the sample ``tlast``. REs leave in the order their samples arrived.
 
 .. list-table:: Output ``tuser``
    :header-rows: 1
@@ -203,17 +311,18 @@ in the order their samples arrived.
    * - Bits
      - Field
    * - 127:0
-     - SINR of layer ``l`` in bits ``16l+15:16l`` (format in the Arithmetic chapter)
+     - SINR of layer ``l`` in bits ``16l+15:16l`` (format in the Arithmetic chapter),
+       0 for layers at or above the layer count
    * - 131:128
-     - Epoch of the RE's slot
+     - Epoch of the RE's slot context
    * - 139:132
      - Flags
    * - 143:140
      - Allocation index
    * - 147:144
-     - Symbol index
+     - Symbol index, from the sample ``tuser``
    * - 155:148
-     - Slot tag
+     - Slot tag, from the sample ``tuser``
    * - 159:156
      - Layer count of the allocation
 
@@ -231,10 +340,11 @@ in the order their samples arrived.
      - The granule's estimate is missing or was dropped. The RE is zeroed.
    * - 2
      - ``EPOCH_MISMATCH``
-     - The sample's source epoch, or the bank's epoch, differs from the RE's slot epoch. The RE is zeroed.
+     - The sample's source epoch, or the epoch of the bank found when the RE starts in
+       the equalizer, differs from the epoch of the RE's slot context. The RE is zeroed.
    * - 3
      - ``LATE``
-     - The RE waited one symbol budget without weights. The RE is zeroed.
+     - The RE had no weights by its deadline. The RE is zeroed.
    * - 4
      - ``UNKNOWN_SLOT``
      - The slot tag names neither context. The RE is zeroed.
@@ -244,6 +354,9 @@ in the order their samples arrived.
    * - 6
      - ``TRUNCATED``
      - A sample ``tlast`` truncated the RE. The RE is zeroed.
+   * - 7
+     - Reserved
+     - Always 0
 
 A zeroed RE has all data and every SINR field at zero. A flag is set only on
 the REs it applies to.
@@ -252,18 +365,23 @@ Registers
 ---------
 
 The register port is AXI4-Lite with 32-bit data and a 12-bit byte address. It
-takes one write and one read at a time. A write's address and data may arrive
-in either order or together, and the write takes effect in the cycle both have
-been accepted. Byte strobes are honored on read-write registers. Reserved bits
-read as zero and ignore writes.
+takes one write and one read at a time, and a write and a read can be accepted
+in the same cycle. A write's address and data may arrive in either order or
+together. The write is accepted in the cycle in which the second of them is
+taken, and it takes effect in that cycle. Its response is offered from the next
+cycle. A read is accepted in the cycle its address is taken, returns the state
+of that cycle, before any write accepted in the same cycle, and its data is
+offered from the next cycle. Each channel takes a new request in the same cycle
+as the handshake of the previous response.
 
-An access to an address not listed below gets ``SLVERR``, as does an address
-whose two low bits are not zero and a write to a read-only register. A read of
-a write-only register returns zero with ``OKAY``. ``COMMIT``, ``CTR_CLEAR`` and
-``ABORT`` act only when byte lane 0 is strobed, and a write to ``IRQ_STATUS``
-clears only bits in strobed byte lanes. Read data is taken in the
-cycle the read address is accepted, and the port takes a new request in the
-same cycle as the previous response handshake.
+Byte strobes are honored on read-write registers. Reserved bits read as zero
+and ignore writes. An access to an address not listed below gets ``SLVERR``,
+as does an address whose two low bits are not zero and a write to a read-only
+register. A read that gets ``SLVERR`` returns zero. A read of a write-only
+register returns zero with ``OKAY``. ``COMMIT``, ``CTR_CLEAR`` and ``ABORT``
+act only when byte lane 0 is strobed and bit 0 is 1, and other writes to them
+have no effect. A write to ``IRQ_STATUS`` clears only bits in strobed byte
+lanes.
 
 .. list-table:: Register map
    :header-rows: 1
@@ -283,6 +401,11 @@ same cycle as the previous response handshake.
      - RO
      - build
      - [5:0] ``NANT``, [11:8] ``NLAYER``, [24:16] ``NRB_MAX``
+   * - 0x008
+     - ``VERSION``
+     - RO
+     - 0x00000100
+     - [15:8] major, [7:0] minor release number (1.0)
    * - 0x010
      - ``COMMIT``
      - WO
@@ -298,7 +421,8 @@ same cycle as the previous response handshake.
      - ``SLOT_STATUS``
      - RO
      - 0
-     - [3:0] active epoch, [15:8] current slot number, [16] a boundary has been seen
+     - [3:0] epoch of the current slot context, [15:8] current slot number,
+       [16] a boundary has been seen
    * - 0x01C
      - ``ESTIMATE``
      - RO
@@ -334,17 +458,17 @@ same cycle as the previous response handshake.
      - ``SH_NRB``
      - RW, shadow
      - ``NRB_MAX``
-     - [8:0] carrier size in PRBs
+     - [8:0] carrier size ``NRB`` in PRBs
    * - 0x044
      - ``SH_BUDGET``
      - RW, shadow
      - 11880
-     - [15:0] symbol budget in cycles
+     - [15:0] symbol budget ``BUDGET`` in cycles
    * - 0x048
      - ``SH_DET_FLOOR``
      - RW, shadow
      - 16
-     - [23:0] determinant floor ``F``
+     - [23:0] determinant floor ``DET_FLOOR``
    * - 0x04C
      - ``SH_OUT_SHIFT``
      - RW, shadow
@@ -359,7 +483,7 @@ same cycle as the previous response handshake.
      - ``CTR[i]``, i = 0 to 20
      - RO
      - 0
-     - Counter ``i``, the last one (counter 20) at 0x0D0
+     - Counter ``i``
    * - 0x100 + 16a + 4w
      - ``SH_DESC[a]``, a = 0 to 15
      - RW, shadow
@@ -385,107 +509,26 @@ same cycle as the previous response handshake.
    * - 3
      - [31:0] ``ANT_MASK``, bit ``k`` enables antenna ``k``, bits at or above ``NANT`` ignored
 
-Counters are 32 bits and saturate at the largest value. They follow their
-events by two cycles, and an event in the cycle of a clear is counted after the
-clear. An RE with several flags increments each matching counter.
-
-.. list-table:: Counters
-   :header-rows: 1
-
-   * - i
-     - Counts
-   * - 0
-     - Output REs
-   * - 1
-     - Sample REs in PRBs that no allocation covers, consumed and not output
-   * - 2
-     - REs output late
-   * - 3
-     - REs output with ``EPOCH_MISMATCH``
-   * - 4
-     - REs output with ``UNKNOWN_SLOT``
-   * - 5
-     - REs output with ``EST_MISSING``
-   * - 6
-     - Estimate granules accepted
-   * - 7
-     - Estimate granules dropped for an earlier or unknown slot
-   * - 8
-     - Estimate granules dropped as out of order, repeated, beyond the list or badly framed
-   * - 9
-     - Listed granules marked missing
-   * - 10
-     - Estimate granules dropped for a source epoch mismatch
-   * - 11
-     - Granules flagged near-singular
-   * - 12
-     - Shadow writes refused while locked
-   * - 13
-     - Commits applied
-   * - 14
-     - Commits rejected
-   * - 15
-     - Weight banks expired
-   * - 16
-     - REs output equalized, that is with no flag that zeroes the RE
-   * - 17
-     - REs output with ``ABORTED``
-   * - 18
-     - Estimate granules of an aborted slot consumed and dropped
-   * - 19
-     - Aborts completed
-   * - 20
-     - REs output with ``TRUNCATED``
-
-.. list-table:: Interrupts
-   :header-rows: 1
-
-   * - Bit
-     - Set by
-   * - 0
-     - A commit applied
-   * - 1
-     - A commit rejected
-   * - 2
-     - A late RE
-   * - 3
-     - A near-singular granule
-   * - 4
-     - An estimate granule dropped or marked missing (counters 7 to 10)
-   * - 5
-     - An RE with ``EPOCH_MISMATCH``
-   * - 6
-     - A shadow write refused
-   * - 7
-     - An RE with ``UNKNOWN_SLOT``
-   * - 8
-     - An abort completed
-
-Writing 1 to a status bit clears it. An event sets a bit in the cycle before
-the bit first reads 1, and a clear accepted in that cycle leaves the bit set. A
-clear accepted in the first cycle in which the bit reads 1 clears it. ``irq`` is registered and is the OR of the enabled status bits.
-
 Configuration and commit
 ------------------------
 
 You write a new configuration into the shadow copy (``SH_*`` registers and
 ``SH_DESC``) and then write 1 to ``COMMIT``. The block then validates the
-shadow copy and, if it is clean, applies it at a slot boundary.
+shadow copy and, if it is clean, applies it at a slot boundary. Antenna masks
+are part of the table like every other field, so a new mask takes effect at
+the boundary that applies the commit.
 
 The commit write is accepted in cycle ``t`` if no commit is validating or
-pending, and from cycle ``t`` the shadow copy is locked. Writes to it get
-``SLVERR`` and are counted up to and including the cycle in which the commit is
-applied or rejected, and are accepted again from the next cycle. A write to
-``COMMIT`` while a commit is validating or pending also gets ``SLVERR``, without
-being counted. Because the shadow copy cannot change, the table that is applied
-is the table that was validated.
+pending. The shadow copy is locked while a commit is validating or pending, so
+the table that is applied is the table that was validated. Writes that meet
+the lock are listed under Requests that meet.
 
-Validation takes ``V = 320`` cycles and ends in cycle ``t + V``. It reports
-the first fault it finds, checking the global fields first and then each
-enabled allocation in index order. For one allocation the order is illegal
-field, PRB range, layers, then overlap with a lower-index enabled allocation.
-Only a table that passes all of these reaches the budget check, which compares
-the cycle estimate of the Arithmetic chapter with ``BUDGET``.
+Validation takes ``V = 320`` cycles. It reports the first fault it finds,
+checking the global fields first and then each enabled allocation in index
+order. For one allocation the order is illegal field, PRB range, layers, then
+overlap with a lower-index enabled allocation. Only a table that passes all of
+these reaches the budget check, which compares the cycle estimate of the
+Arithmetic chapter with ``BUDGET``.
 
 .. list-table:: Validation result codes
    :header-rows: 1
@@ -515,124 +558,152 @@ the cycle estimate of the Arithmetic chapter with ``BUDGET``.
      - The cycle estimate of the slot's weight path is above ``BUDGET`` (allocation index
        of the first allocation at which the running estimate exceeds it)
 
-``COMMIT_STATUS`` reads state 1 (validating) up to cycle ``t + V - 1`` and the
-result from cycle ``t + V``. A clean result sets code 0 and keeps the
-allocation index of the last rejection. A rejected commit sets the code and
-allocation index in ``COMMIT_STATUS``, raises interrupt 1 and unlocks the
-shadow copy. The active table stays in force, whatever the code. A clean
-commit becomes pending in cycle ``t + V``. A validation that reaches the
-budget check, with code 0 or 5, writes its estimate into ``ESTIMATE`` in cycle
-``t + V``. A validation that stops at codes 1 to 4 leaves ``ESTIMATE``
-unchanged.
+``COMMIT_STATUS`` reads state 1 (validating) from cycle ``t + 1`` to
+``t + V - 1`` and the result from cycle ``t + V``. A clean result sets code 0,
+keeps the allocation index of the last rejection and makes the commit pending.
+A rejected commit sets the code and allocation index, returns the state to
+idle and unlocks the shadow copy. The active table stays in force, whatever
+the code.
 
-Antenna masks are part of the table like every other field. A mask written to
-the shadow copy takes effect at the boundary that applies the commit, and the
-data path keeps the old mask up to that boundary.
+``ESTIMATE`` does not change during validation, so a read accepted in cycle
+``t + V - 1`` or earlier returns the previous estimate. When validation
+reaches the budget check (code 0 or 5), a read accepted in cycle ``t + V`` or
+later returns the new estimate. A validation that stops at codes 1 to 4 leaves
+``ESTIMATE`` unchanged.
 
-A pending commit is applied by the first boundary strobe in cycle ``t + V`` or
-later. In that one cycle the previous table takes the active table, the active
-table takes the shadow table, and the epoch increments, wrapping from 15 to 0.
-A boundary strobe earlier than ``t + V`` leaves the commit to the following
-boundary, whole. A slot therefore never runs under two tables. At a boundary
-with no pending commit the previous table still takes the active table.
-
-From the cycle after the boundary, the ``ACT_*`` registers, ``SLOT_STATUS`` and
-``active_epoch`` show the new state. A read of an ``ACT_*`` register accepted
-in the boundary cycle returns the old table.
+A pending commit is applied by the first boundary in cycle ``t + V`` or later.
+In that cycle the previous table takes the active table, the active table takes
+the shadow table, the epoch increments, wrapping from 15 to 0, and the state
+returns to idle. A boundary earlier than ``t + V`` leaves the commit to the
+following boundary, whole, so a slot never runs under two tables. At a boundary
+with no pending commit the previous table still takes the active table. From
+the cycle after the boundary, the ``ACT_*`` registers, ``ACT_DESC``,
+``SLOT_STATUS`` and ``active_epoch`` show the new state.
 
 A disabled allocation holds no granules. The granule list of a slot is its
-enabled allocations in index order, each in
-ascending PRB order. Allocation ``a`` holds ``ceil(PRB_COUNT / granularity)``
-granules, and its first granule's list position is the sum of the granule counts
-of the lower-index enabled allocations. A granule covers ``granularity`` PRBs
-from ``PRB_START + index * granularity``, and the last one may cover fewer.
+enabled allocations in index order, each in ascending PRB order. Allocation
+``a`` holds ``ceil(PRB_COUNT / granularity)`` granules, and its first granule's
+list position is the sum of the granule counts of the lower-index enabled
+allocations. A granule covers ``granularity`` PRBs from
+``PRB_START + index * granularity``, and the last one may cover fewer.
 
 Estimate intake
 ---------------
 
 The block takes the estimates of one slot at a time, in slot order. The intake
-of slot ``s`` opens at its boundary, or when the intake of the slot before
-closes, whichever is later.
+of slot ``s`` opens in the second cycle after its boundary, or in the cycle
+after the intake of the slot before closes, whichever is later, and it takes
+granules from the cycle after it opens. An intake does not open in the cycle
+after a boundary or after an abort request, and then opens one cycle later.
 
-* A granule tagged with the open intake slot is accepted, if its source epoch
+A granule's first beat is judged in the cycle after it is accepted, unless that
+cycle is the cycle after a boundary, a cycle in which an intake opens or
+closes, or the cycle after an abort request, or the granule would be accepted
+while the granule store is full. It is then judged in the first later cycle
+free of these. The intake takes the first beat in the cycle it is judged and
+every later beat in the cycle after it is accepted. The judgment is as follows:
+
+* A granule tagged with the open intake slot is accepted if its source epoch
   equals the slot's epoch. Otherwise it is dropped and counted.
 * A granule tagged with the current slot while the previous slot's intake is
-  still open closes that intake first and is then taken by the current slot's.
-* A granule tagged with a later slot (tag minus current slot, modulo 256, from 1
-  to 127) waits with ``tready`` low until its slot begins.
+  still open closes that intake in the cycle it would be judged, and it is
+  judged once the current slot's intake opens.
 * Any other granule is dropped and counted.
 
-A granule with the wrong source epoch leaves its list position open, so a
-correct copy can still be accepted. A granule that is in progress when its
-intake closes is consumed to its ``tlast`` and counted with counter 7, as is any
-granule of a slot whose intake has closed.
+While the first beat of a granule names a slot that has not begun (tag minus
+current slot, modulo 256, from 1 to 127), or comes before the first boundary
+after reset, ``s_axis_est_tready`` stays low, so ``tready`` depends on
+``tuser`` in that cycle. A granule with the wrong source epoch leaves its list
+position open, so a correct copy can still be accepted.
 
 Within a slot, granules must arrive in list order. A granule that skips ahead
 marks the skipped granules missing at once. A granule whose list position is
 not above the last accepted one, whose allocation is disabled, or whose index
-is beyond its allocation is dropped and counted.
+is beyond its allocation is dropped and counted. A granule whose ``tlast``
+comes early or late is dropped and counted, and the block resynchronizes on
+the next ``tlast``.
 
-The intake of slot ``s`` closes at the earliest of these events: its last listed
-granule is accepted or skipped; one symbol budget of slot ``s`` has passed since
-the last beat of its last accepted granule (this timer starts with the first
-accepted granule); the lead close of slot ``s`` described below; a granule of a
-later slot arrives as above; or the boundary of slot ``s + 2``. A slot with no
-enabled allocation closes its intake as soon as it opens. An estimate that
-arrives before the first boundary after reset waits. Granules still outstanding
-are then marked missing, and the weights of the slot are released to the data
-path once its accepted granules are computed.
+The intake of slot ``s`` closes in the cycle ``x`` of the earliest of these
+events:
+
+* Its last listed granule is accepted. ``x`` is the cycle after the intake
+  takes that granule's last beat.
+* ``BUDGET`` cycles of slot ``s`` pass without a beat of an accepted granule.
+  ``x`` is ``f + BUDGET + 1``, with ``f`` the cycle in which the intake took the last
+  such beat. This timer starts with the first accepted granule.
+* The lead close of slot ``s`` is reached, as described below.
+* A granule of the current slot would be judged while slot ``s`` is the
+  previous slot, as above.
+* The boundary of slot ``s + 2`` comes. ``x`` is the cycle after it.
+
+A slot with no enabled allocation closes its intake in the cycle after it
+opens. A granule whose last beat is accepted in cycle ``x - 1`` or later is
+consumed to its ``tlast`` and dropped, as is any granule of a slot whose intake
+has closed. Granules still outstanding at the close are marked missing, and
+the weights of the slot are released to the data path once its accepted
+granules are computed.
 
 The lead close is set by the first RE of slot ``s`` that waits for weights,
 that is the first sample RE tagged with slot ``s`` that is stored in the symbol
 buffer with its source epoch equal to the slot's epoch, is not truncated and is
 not aborted. Let ``c`` be the cycle in which its last sample beat is accepted
-and ``D`` the deadline of its symbol (see Data path). The lead close takes
-effect in cycle ``max(D - INTAKE_LEAD, c + 2)``, whichever REs of slot ``s``
-have left by then. A granule of slot ``s`` whose last beat is accepted before
-that cycle is taken, and one whose last beat is accepted in that cycle or later
-is dropped and counted with counter 7. When ``INTAKE_LEAD`` is not below the
-symbol budget, the lead close is therefore in cycle ``c + 2``. If that cycle
-comes before the intake of slot ``s`` opens, the intake closes as soon as it
-opens.
+and ``D`` the deadline of its symbol (see Data path). The lead close is in
+cycle ``x = max(D - INTAKE_LEAD, c + 2) + 1``, whichever REs of slot ``s``
+have left by then. When ``INTAKE_LEAD`` is not below the symbol budget, ``x``
+is therefore ``c + 3``. If that cycle comes before the intake of slot ``s``
+opens, the intake closes in the cycle after it opens.
 
 Weight banks
 ------------
 
 Weights are kept in two banks. A bank holds the weights, exponents, SINR and
 flags of one slot, tagged with that slot's number and epoch. An RE is
-equalized only with a bank whose slot and epoch equal the RE's own. At the
-boundary of slot ``s + 2``, a bank of slot ``s`` that the data path is not using
-is freed. A bank still in use at that boundary is never matched to a new RE and
-is freed once its REs have left. The test at a boundary is that the current
-slot number minus the bank's slot number, modulo 256, is at least 2, which also
-covers skipped slot numbers. Counter 15 counts banks freed this way from the
-producer or from the ready state. The weights of a slot therefore cannot be
-used after its slot number wraps around.
+equalized only with a bank whose slot and epoch equal the RE's own.
+
+Every slot whose intake closes takes a bank, whether or not any of its
+granules was accepted. The weight path takes the bank when one of the two
+banks is free and it has released the bank of the slot before, either when the
+slot's first computed granule reaches it or after the slot's intake closes. It
+releases the bank ready once the slot's accepted granules are written. A slot
+with no accepted granule therefore has a ready bank with no granule in it, and
+each of its REs that waits for weights leaves with ``EST_MISSING`` once that
+bank is ready, unless its deadline comes first. A slot whose intake is closed
+by an abort, or whose bank is still not taken at the boundary of slot
+``s + 2``, which includes a slot whose intake closes at that boundary, holds
+no bank.
+
+At the boundary of slot ``s + 2``, in the cycle after the strobe, a bank of
+slot ``s`` that is being written or is ready is freed. Counter 15 counts this,
+with or without granules in the bank. The equalizer gives a bank back when
+an RE of another known slot reaches it, or once the bank has expired and no RE
+waits. A bank that the equalizer took for an RE of slot ``s`` and still holds
+at the boundary of slot ``s + 2`` is not matched to a new RE, and it is freed
+without being counted once its REs have left. A bank taken by the equalizer is
+therefore never counted by counter 15. The test at a
+boundary is that the current slot number minus the bank's slot number, modulo
+256, is at least 2, which also covers skipped slot numbers. The weights of a
+slot therefore cannot be used after its slot number wraps around.
 
 Data path
 ---------
 
-Each RE is tagged with its slot context, allocation and granule. REs in PRBs
-that no enabled allocation covers are consumed, counted and not output. An RE
-with an unknown slot tag, or with a source epoch that differs from its slot's
-epoch, is output zeroed and flagged.
+Each RE is tagged with its slot context, allocation and granule. REs of a
+known slot in PRBs that no enabled allocation covers, including REs past the
+carrier when a ``tlast`` is missing, are consumed, counted and not output.
 
-Every other RE waits in a buffer of one symbol (``NRB_MAX x 12`` REs) until the
-weights of its slot are available. The deadline of a symbol is its first beat's
-acceptance cycle plus the symbol budget of its slot's table. If the oldest
-waiting RE reaches its deadline while the weights are not available, that RE
-and every later RE of its symbol are output zeroed, flagged ``LATE``, with SINR
-0, even if the weights arrive while they leave. The first late RE is offered to
-the equalizer in the deadline cycle. An RE that reaches the head of the buffer
-after its deadline, for example behind a long output stall, is released late
-at once, however long it has waited. REs leave in arrival order.
+Every other whole RE of a known slot whose source epoch equals its slot's epoch
+waits in a buffer of one symbol (``NRB_MAX x 12`` REs) until the weights of its slot
+are available. The deadline of a symbol is its first beat's acceptance cycle
+plus the symbol budget of its slot's table. If the oldest waiting RE reaches
+its deadline while the weights are not available, that RE and every later RE
+of its symbol are output zeroed and flagged ``LATE``, even if the weights
+arrive while they leave. The first late RE is offered to the equalizer in the
+deadline cycle. An RE that reaches the head of the buffer after its deadline,
+for example behind a long output stall, is released late at once, however long
+it has waited. An RE whose bank expires after it has left the buffer and
+before it starts in the equalizer is also output ``LATE``.
 ``s_axis_smp_tready`` is low only in reset and when ``NRB_MAX x 12`` REs are
 waiting, so no RE is ever lost.
-
-An RE with an unknown slot tag is output, whatever its PRB, with allocation
-index 0, layer count 0, the current slot's epoch, and ``tlast`` only on the
-RE that carried the input ``tlast``. An RE whose source epoch differs is still
-subject to PRB coverage and leaves without waiting for weights.
 
 With the weights available and the output ready, an RE leaves exactly 24 cycles
 after its last sample beat is accepted at the full-size build (measured by
@@ -646,38 +717,161 @@ carries ``NEAR_SINGULAR``.
 the beat does not change while ``tready`` is low. Backpressure stalls the data
 path and, once the buffer is full, the sample input.
 
-Requests that meet
-------------------
+REs that do not wait
+~~~~~~~~~~~~~~~~~~~~
 
-.. list-table::
+An RE with an unknown slot tag is output whatever its PRB, including REs past
+the carrier, without waiting for weights. Its data and SINR are zero, and its
+flags are ``UNKNOWN_SLOT`` and, if it is truncated, ``TRUNCATED``. Its
+allocation index and layer count are 0, its symbol index and slot tag are those
+of its sample ``tuser``, and its epoch is the value of ``active_epoch`` in the
+cycle after its last sample beat is accepted. Its ``tlast`` is high only when
+it carried the sample ``tlast``.
+
+An RE of a known slot whose source epoch differs from its slot's epoch is
+still subject to PRB coverage. If covered, it is output without waiting for
+weights, zeroed and flagged ``EPOCH_MISMATCH``, with the allocation index and
+layer count of its allocation.
+
+A ``tlast`` on a beat that is not the last of its RE truncates that RE. A
+truncated RE is tagged like a whole RE, from its slot tag, the PRB and
+subcarrier it would have had, and its source epoch. A truncated RE of a known
+slot in a PRB that no enabled allocation covers is consumed and counted as
+uncovered. Otherwise it is output in arrival order without waiting for weights, zeroed and flagged
+``TRUNCATED``, besides ``UNKNOWN_SLOT`` or ``EPOCH_MISMATCH`` where these
+apply. It does not carry ``LATE`` or ``EST_MISSING``. Because it carries
+``tlast``, it is the last RE of its allocation in that symbol.
+
+Counters and interrupts
+-----------------------
+
+Counters are 32 bits and stop at 2^32 - 1. Each counter and interrupt source
+has an event cycle ``e``, given below. A counter reads its new value from cycle
+``e + 2``. An RE with several flags increments each matching counter, counter 9
+adds the number of granules marked missing in one step, and counter 15
+increments by one at a boundary even when it frees both banks. In the table,
+``d`` is the cycle in which a granule's first beat is judged, ``x`` the cycle
+in which an intake closes, ``b`` a boundary cycle, ``w`` the cycle of a
+register write and ``t`` the cycle of a commit or abort write.
+
+.. list-table:: Counters
    :header-rows: 1
 
-   * - Requests
-     - Outcome
-   * - Commit write accepted in a boundary cycle, or in the cycle before
-     - Validation cannot have ended, so the commit is applied at a later boundary, whole
-   * - Shadow write during validation or while a commit is pending
-     - ``SLVERR``, counted, shadow copy unchanged
-   * - Shadow write in the first cycle after an apply or a rejection
-     - Accepted
-   * - Read of an ``ACT_*`` register or ``ACT_DESC`` in the boundary cycle that swaps the table
-     - Returns the old table
-   * - AXI4-Lite read and write of one register accepted in the same cycle
-     - The read returns the value before the write
-   * - Interrupt status bit set by an event and cleared by a write in the same cycle
-     - Stays set
-   * - Weight bank requests of the producer and the consumer in one cycle
-     - Both are served, because the producer takes only free banks and the consumer only ready ones.
-       A bank that becomes ready is visible to the consumer from the next cycle.
-       A bank that expires in the cycle the consumer requests it is freed and not granted.
-   * - Abort accepted while a commit is validating or pending
-     - The commit goes on unchanged and is applied at a boundary as usual
-   * - Abort accepted in a boundary cycle
-     - The slots begun before that boundary are aborted, the slot that starts there runs normally
-   * - Write to ``ABORT`` while an abort is in progress
-     - ``SLVERR``, no effect
-   * - Abort with no slot begun, or with no RE in the block
-     - Completes within 6 cycles of ``t``
+   * - i
+     - Counts
+     - Event cycle ``e``
+   * - 0
+     - Output REs
+     - Output handshake
+   * - 1
+     - Sample REs of a known slot in PRBs that no allocation covers, consumed and not output
+     - ``c + 4``, with ``c`` the cycle of the RE's last sample beat
+   * - 2
+     - REs output with ``LATE``
+     - Output handshake
+   * - 3
+     - REs output with ``EPOCH_MISMATCH``
+     - Output handshake
+   * - 4
+     - REs output with ``UNKNOWN_SLOT``
+     - Output handshake
+   * - 5
+     - REs output with ``EST_MISSING``
+     - Output handshake
+   * - 6
+     - Estimate granules accepted
+     - The cycle after the intake takes the granule's last beat
+   * - 7
+     - Estimate granules dropped for an earlier, closed or unknown slot, or in progress at a close
+     - ``d + 1``, or ``x + 1`` for a granule in progress
+   * - 8
+     - Estimate granules dropped as out of order, repeated, beyond the list, of a disabled
+       allocation or badly framed
+     - ``d + 1``, or the cycle after the intake takes the beat that breaks the framing
+   * - 9
+     - Listed granules marked missing
+     - ``d + 1`` of the granule that skips ahead, or ``x + 1``
+   * - 10
+     - Estimate granules dropped for a source epoch mismatch
+     - ``d + 1``
+   * - 11
+     - Granules flagged near-singular
+     - The cycle the granule's SINR and flags are written to its bank. This is not fixed at
+       the ports, but it comes before the bank is ready.
+   * - 12
+     - Shadow writes refused while locked
+     - ``w + 1``
+   * - 13
+     - Commits applied
+     - ``b + 1``
+   * - 14
+     - Commits rejected
+     - ``t + V``
+   * - 15
+     - Weight banks expired
+     - ``b + 1`` of the boundary of slot ``s + 2``
+   * - 16
+     - REs output equalized, that is with no flag that zeroes the RE
+     - Output handshake
+   * - 17
+     - REs output with ``ABORTED``
+     - Output handshake
+   * - 18
+     - Estimate granules of an aborted slot consumed and dropped
+     - ``d + 1``, or ``t + 2`` for a granule in progress at the abort
+   * - 19
+     - Aborts completed
+     - The last cycle in which ``ABORT`` reads 1
+   * - 20
+     - REs output with ``TRUNCATED``
+     - Output handshake
+
+.. list-table:: Interrupts
+   :header-rows: 1
+
+   * - Bit
+     - Set by
+     - Event of counter
+   * - 0
+     - A commit applied
+     - 13
+   * - 1
+     - A commit rejected
+     - 14
+   * - 2
+     - A late RE
+     - 2
+   * - 3
+     - A near-singular granule
+     - 11
+   * - 4
+     - An estimate granule dropped or marked missing
+     - 7 to 10
+   * - 5
+     - An RE with ``EPOCH_MISMATCH``
+     - 3
+   * - 6
+     - A shadow write refused
+     - 12
+   * - 7
+     - An RE with ``UNKNOWN_SLOT``
+     - 4
+   * - 8
+     - An abort completed
+     - 19
+
+An interrupt source sets its status bit in the event cycle ``e`` of its
+counter, and the bit reads 1 from cycle ``e + 1``. Writing 1 to a status bit
+in cycle ``w`` clears it from cycle ``w + 1``, unless an event of that source
+is in cycle ``w``. The set then wins and the bit stays 1. ``irq`` is high in
+cycle ``n + 1`` when an enabled status bit reads 1 in cycle ``n``, so it
+follows an event, an ``IRQ_ENABLE`` write and an ``IRQ_STATUS`` clear by two
+cycles.
+
+A ``CTR_CLEAR`` write in cycle ``w`` zeroes every counter and keeps the events
+of cycle ``w`` and later. Reads accepted in cycles ``w`` and ``w + 1`` still
+return the counts before the clear, including the events up to cycle ``w - 1``.
+From cycle ``w + 2`` each counter holds only the events from cycle ``w`` on.
 
 Datapath abort
 --------------
@@ -694,55 +888,109 @@ In the weight path, the estimate intakes of the aborted slots close in cycle
 ``t + 1`` and do not open again. This close marks no granule missing and is not
 counted. Every granule held between the estimate input and the weight banks is
 discarded in cycle ``t + 1``, and every weight bank that the equalizer is not
-reading is freed in that cycle. A bank that the equalizer is reading is never
-matched to a new RE and is freed in the same way as an expired bank. An
-estimate granule of an aborted slot whose last beat is accepted in cycle ``t``
-or later is consumed to its ``tlast``, dropped and counted with counter 18, and
-raises no interrupt. A granule whose first beat comes in cycle ``t`` or later is
-judged after the abort, so a granule of a slot that is not aborted is accepted
-as usual. A granule that was already being dropped for another
-reason keeps that count only.
+reading is freed in that cycle without being counted. A bank that the
+equalizer is reading is not matched to a new RE and is freed once its REs
+have left. An estimate granule of an aborted slot whose last beat is accepted
+in cycle ``t`` or later is consumed to its ``tlast``, dropped and counted with
+counter 18, and raises no interrupt. A granule whose first beat comes in cycle
+``t`` or later is judged after the abort, so a granule of a slot that is not
+aborted is accepted as usual. A granule that was already being dropped for
+another reason keeps that count only.
 
 In the data path, an RE is aborted in either of these cases:
 
-* its last sample beat was accepted before cycle ``t``, it had not been output
-  by then, and its slot tag named a slot context when it arrived;
-* its last sample beat is accepted in cycle ``t`` or later, and its slot tag
+* Its last sample beat was accepted before cycle ``t``, it had not been output
+  by then, and its slot tag named a slot context when it arrived.
+* Its last sample beat is accepted in cycle ``t`` or later, and its slot tag
   names an aborted slot context in the cycle after that beat.
 
 An aborted RE leaves without waiting for weights, in arrival order and with its
-``tlast``. It is output zeroed with SINR 0 and the flag ``ABORTED``. It keeps
+``tlast``. It is output zeroed with the flag ``ABORTED``. It keeps
 ``EPOCH_MISMATCH`` if it had it and carries no other flag. No RE is dropped,
 REs in uncovered PRBs are consumed and counted as usual, and a multi-beat RE is
 never split. Up to two REs, the first to leave after ``t``, can leave unchanged,
 because they had already passed the point where the output stage zeroes REs. An
-RE of an aborted slot that arrives after the abort has completed is still
-aborted, until its slot context is gone.
+RE with an unknown slot tag is not aborted. An RE of an aborted slot that
+arrives after the abort has completed is still aborted, until its slot context
+is gone.
 
 The abort is complete when every RE whose last sample beat was accepted before
 cycle ``t`` has been output or consumed as uncovered. From the second cycle
 after the last of these REs is output, but not before cycle ``t + 4``,
-``ABORT`` bit 0 reads 0 and interrupt status bit 8 reads 1, and counter 19
-increments one cycle later. When the last of these REs are consumed as
-uncovered, or none is left, this happens by cycle ``t + 6``. With
+``ABORT`` bit 0 reads 0 and interrupt status bit 8 reads 1. With no RE in the
+block at cycle ``t`` this is cycle ``t + 4`` exactly, and when the last of these
+REs are consumed as uncovered it is by cycle ``t + 6``. With
 ``m_axis_eq_tready`` held high from cycle ``t``, the abort completes within
 ``(NANT / EQ_ANT_PER_CYCLE + 1) x NRB_MAX x 12 + 512`` cycles of ``t``, because
 the equalizer spends ``NANT / EQ_ANT_PER_CYCLE`` cycles on every zeroed RE.
 An equalized RE takes twice as long where ``EQ_ANT_PER_CYCLE`` is 1 and
 ``NLAYER`` is even, and at most two REs leave unchanged after the abort, which
-the 512 cycles cover. ``s_axis_est_tready`` is never held low for more than 64 cycles by an
-abort. A reset during an abort ends it.
+the 512 cycles cover. ``s_axis_est_tready`` is never held low for more than 64
+cycles by an abort.
 
 Reset
 -----
 
 A reset clears all control state, returns the tables to their reset values,
 the epoch to 0, the slot contexts to unknown, the weight banks to free, the
-counters and interrupt status to 0 and the sample buffer to empty. While
-``rst_n`` is low, ``s_axis_smp_tready``, ``s_axis_est_tready``,
+counters and interrupt status to 0 and the sample buffer to empty. A reset
+during an abort ends it, and a register write or read in progress gets no
+response. While ``rst_n`` is low, ``s_axis_smp_tready``, ``s_axis_est_tready``,
 ``s_axil_awready``, ``s_axil_wready`` and ``s_axil_arready`` are low, and
 ``m_axis_eq_tvalid``, ``s_axil_bvalid``, ``s_axil_rvalid`` and ``irq`` are low.
 The register port and the sample input can accept a transfer in the first
 cycle after ``rst_n`` rises. The estimate input accepts a granule once its slot
-has begun, as described under estimate intake. The block has one clock and one
+has begun, as described under Estimate intake. The block has one clock and one
 reset, so no part of it is reset alone.
+
+Requests that meet
+------------------
+
+Where two requests can meet on one register, table, bank or status bit in one
+cycle, or a request meets the end of a state, the outcome is given by the
+rules above or by this table. The rules above decide a read in a boundary
+cycle, a read and a write of one register in one cycle, a ``CTR_CLEAR`` or
+``IRQ_STATUS`` write that meets an event, reads of ``COMMIT_STATUS`` and
+``ESTIMATE`` at the end of validation, a commit and a boundary, an abort and a
+commit or a boundary, and a sample RE in a boundary cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - Commit write while a commit is validating or pending
+     - ``SLVERR``, no effect, not counted and no interrupt
+   * - Commit write in cycle ``t + V`` of a rejected commit, or in the cycle after the
+       boundary that applies a commit
+     - Accepted as a new commit
+   * - Shadow write from cycle ``t`` to ``t + V - 1`` of a rejected commit, or from cycle
+       ``t`` to the boundary cycle of an applied one
+     - ``SLVERR``, shadow copy unchanged, counted with counter 12 and interrupt 6
+   * - Shadow write in cycle ``t + V`` of a rejected commit, or in the cycle after the
+       boundary that applies a commit
+     - Accepted
+   * - ``INTAKE_LEAD`` write in cycle ``w``
+     - Lead closes use the new value from cycle ``w + 1``, and a lead close already
+       reached stays
+   * - Write to ``ABORT`` while an abort is in progress, including the last cycle in
+       which ``ABORT`` reads 1
+     - ``SLVERR``, no effect
+   * - Write to ``ABORT`` in the first cycle in which it reads 0
+     - Starts a new abort
+   * - Producer release and consumer acquire of one bank in one cycle
+     - Not granted, because the bank is ready for the consumer from the next cycle
+   * - Consumer release and producer acquire in one cycle
+     - Not granted with the released bank, because it is free from the next cycle
+   * - Expiry of a bank and a consumer acquire of it in one cycle
+     - The bank is freed and not granted
+   * - Expiry of a bank and its release by the producer in one cycle
+     - The bank is freed and counted with counter 15, and the slot holds no bank
+   * - Expiry of a bank and its release by the consumer in one cycle
+     - The bank is freed and not counted
+   * - Any bank acquire in cycle ``t + 1`` of an abort
+     - Not granted
+   * - Strobe while ``rst_n`` is low
+     - Ignored
+   * - Strobe in the first cycle after ``rst_n`` rises
+     - Taken as usual

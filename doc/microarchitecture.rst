@@ -20,73 +20,108 @@ holds the registers, the slot timing and the commit of new configurations.
 Units
 -----
 
+Units are connected by SystemVerilog interfaces with modports
+(``rtl/dn_*_if.sv``), and the top level ``dn_top`` has flat ports. The
+parameters ``EQ_ANT_PER_CYCLE``, ``GRAM_MACS``, ``FILT_MACS`` and ``INV_II``
+set the width of ``dn_eq``, ``dn_gram``, ``dn_filt`` and ``dn_inv``. You trade
+area against throughput with them, and the Interface chapter gives their
+ranges and the values of the two build sizes.
+
 .. list-table::
    :header-rows: 1
+   :widths: 12 48 40
 
    * - Unit
      - Function
+     - Sub-modules
    * - ``dn_cfg``
-     - AXI4-Lite slave, shadow, active and previous slot configurations, commit lock and status
+     - AXI4-Lite slave, identification registers (``ID``, ``PARAM``,
+       ``VERSION``), shadow, active and previous slot configurations, commit
+       lock and status
+     - ``dn_cfg_axil``
    * - ``dn_slot``
-     - Boundary detection, commit apply, epoch, current and previous slot contexts
+     - Boundary detection, commit apply, epoch, current and previous slot
+       contexts
+     -
    * - ``dn_seq``
-     - Commit validation in a fixed number of cycles, granule list and block plan
+     - Commit validation in a fixed number of cycles, granule list, block plan
+       and cycle estimate
+     - ``dn_seq_est``
    * - ``dn_hin``
-     - Estimate intake by slot, granule placement, masking, block exponent, granule store
+     - Estimate intake by slot, granule placement, masking, block exponent,
+       granule store
+     - ``dn_hin_gstore``
    * - ``dn_gram``
      - Upper triangle of ``A = H^H H + sigma^2 I``, normalization and padding
+     - ``dn_gram_norm``
    * - ``dn_inv``
-     - Step engine with two INV2, four MUL2 and two ADD2 units, rings and feedback banks
+     - Block former and step sequencer, input and output rings, two INV2,
+       four MUL2 and two ADD2 units with their interconnect, feedback banks
+     - ``dn_inv_seq``, ``dn_inv_aring``, ``dn_inv_xbar``, ``dn_inv_fbank``,
+       ``dn_inv_oring``, ``dn_inv_dline``, ``dn_inv2``, ``dn_mul2``,
+       ``dn_add2``, ``dn_inv2_serial``, ``dn_mul2_serial``,
+       ``dn_add2_serial``, ``dn_inv_bnorm``, ``dn_inv_snorm``, ``dn_recip``
    * - ``dn_filt``
      - ``G = A^-1 H^H``, gain, SINR, unbiased weights, H store, bank producer
+     - ``dn_filt_load``, ``dn_filt_pass1`` (``dn_filt_row`` or
+       ``dn_filt_mac``), ``dn_filt_pass2``, ``dn_filt_gain`` (``dn_recip`` or
+       ``dn_recip_serial``), ``dn_filt_pass3``, ``dn_filt_round``
    * - ``dn_wbank``
-     - Two weight banks with the exclusive acquire and release handshake and expiry
+     - Two weight banks with the exclusive acquire and release handshake and
+       expiry
+     -
    * - ``dn_rx``
-     - Sample intake, RE tagging, one-symbol buffer, late release
+     - Sample intake, RE tagging, one-symbol buffer, late release, deadline
+       signal to ``dn_hin``
+     -
    * - ``dn_eq``
-     - Complex MAC lanes, exponent and output scale, bank consumer
+     - Input register slice, bank consumer, multiply-accumulate lanes,
+       exponent and output scale, output FIFO
+     - ``dn_skid``, ``dn_eq_mac`` (``dn_eq_tree``), ``dn_eq_round``
    * - ``dn_out``
      - Output skid buffer, counters and interrupt
-
-Units are connected by SystemVerilog interfaces with modports (``rtl/dn_*_if.sv``),
-and the top level ``dn_top`` has flat ports.
+     -
 
 Weight path
 -----------
 
+Estimate intake
+~~~~~~~~~~~~~~~
+
 ``dn_hin`` takes one estimate beat per cycle, so a full-size granule (32
 antennas by 8 layers) arrives in 16 cycles. It checks the granule's slot,
 epoch and list position on the first beat, writes the masked beats into the H
-store of ``dn_filt`` as they arrive, and keeps two granules in flops. The block
-exponent is found while the granule arrives, and ``dn_gram`` reads normalized
-columns from the store.
+store of ``dn_filt`` as they arrive, and keeps two granules in flops
+(``dn_hin_gstore``). The block exponent is found while the granule arrives,
+and ``dn_gram`` reads normalized columns from the store.
 
-``dn_gram`` computes one entry of the upper triangle per cycle over 32 antennas
-at full size, so an 8-layer granule takes 36 cycles and a 1- or 2-layer granule
-3 cycles. It has ``GRAM_MACS`` complex multipliers and spends
-``NANT / GRAM_MACS`` cycles on an entry, so with one multiplier at ``NANT = 8``
-a 4-layer granule takes 80 cycles (``make test-dn_gram``). Products are exact,
-the sums use an adder tree, and the normalization shift and rounding have their
-own stages. The entries wait in a FIFO of three granules and eight more entries
-(116 at full size). A build whose FIFO would fit under the 4,096-bit flop limit
-of the layout flow gets 64 entries instead, so that the FIFO maps to two
-``fakeregfile_64x64`` macros. A granule's entries are written row by row into
-the inverter's input ring of 64 granules.
+Gram matrix
+~~~~~~~~~~~
 
-``dn_inv`` forms blocks of up to 32 granules and runs each block through the
-steps of its program. A step issues one granule every ``INV_II`` cycles and
-takes ``n * INV_II + alpha`` cycles for ``n`` granules, where alpha is the
-fixed depth of the unit chain. The step table, the interconnect and the
-feedback banks serve the P = 2, 4 and 8 programs, and only P = 2 runs through
-the filter in this release. A build carries only the programs its ``NLAYER``
-can need. Each operand that a step takes from the rings, the feedback banks or
-an earlier unit reaches its unit through a fixed-length delay line, so only
-valid bits and the step number travel through flops. They move once per
-window of ``INV_II`` cycles, each with the phase of its issue in the window,
-because issues are at least ``INV_II`` cycles apart and a window holds at most
-one. A stage of the datapath finds its granule by window and phase, so the
-control of a datapath of alpha cycles takes about alpha / ``INV_II`` words of
-flops. Inverses go to an output ring of 64 granules.
+``dn_gram`` has ``GRAM_MACS`` complex multipliers and spends
+``NANT / GRAM_MACS`` cycles on each entry of the upper triangle. At full size
+that is one entry per cycle, so an 8-layer granule takes 36 cycles and a 1- or
+2-layer granule 3 cycles. With one multiplier at ``NANT = 8`` a 4-layer
+granule takes 80 cycles (``make test-dn_gram``). Products are exact, the sums
+use an adder tree, and the normalization shift and rounding have their own
+stages. The entries wait in a FIFO of three granules and eight more entries. A
+build whose FIFO would fit under the 4,096-bit flop limit of the layout flow
+gets 64 entries instead, so that the FIFO maps to register-file macros. A
+granule's entries are written row by row into the inverter's input ring, and
+``gram_latency`` of ``dn_pkg`` gives the cycles from the last column read of a
+granule to its commit there.
+
+Inverter
+~~~~~~~~
+
+``dn_inv`` forms blocks of up to 32 granules of one slot and one padded size,
+and runs each block through the steps of its program. A step issues one
+granule every ``INV_II`` cycles and takes ``n * INV_II + alpha`` cycles for
+``n`` granules, where alpha is the fixed depth of the unit chain. The step
+table, the interconnect and the feedback banks serve the P = 2, 4 and 8
+programs. A build keeps only the paths of the programs its ``NLAYER`` can
+need, and the feedback banks exist only in builds of more than four layers.
+Inverses go to an output ring of 64 granules.
 
 The input ring keeps one row per granule slot. The inverter gathers the
 entries of a granule in a staging register as ``dn_gram`` writes them, one
@@ -94,35 +129,36 @@ granule at a time, and writes the whole row, with the determinant floor, in
 the cycle after the commit. The row is read in one cycle at issue. Both rings
 stay 64 granules deep at every size, because ``dn_gram`` and ``dn_seq`` count
 the input ring at that depth and the output ring is then never the tighter of
-the two. Their rows are far wider than 64 bits, so they always map to
-register-file macros. Both rings are read in every cycle, because the fetch
-and the filter take read data only in the cycle after the read.
+the two. Both rings are read in every cycle. The fetch and the filter take the
+read data only in the cycle after the read.
 
 Every 24-bit multiply in MUL2 and INV2 is split into two partial products
 against the halves of its second factor, which are added in the next stage.
 ``INV_II`` narrows the units as well as the issue rate. At ``INV_II = k`` up to
-8 a MUL2 forms its eight complex product terms over k cycles with 8 / k lanes,
+8, a MUL2 forms its eight complex product terms over k cycles with 8 / k lanes,
 an ADD2 aligns and adds its eight components over k cycles, and an INV2
 spreads its three determinant products over up to three cycles and its four
 adjugate products over up to four. The results are gathered and normalized
-once all phases are in. Each phase adds one cycle to its unit's latency.
+(``dn_inv_bnorm``) once all phases are in. Each phase adds one cycle to its
+unit's latency.
 
-From ``INV_II = 64`` (``SERIAL_II`` in ``dn_inv_pkg``) each unit holds the
-operands of a granule and runs them through a single lane (``dn_mul2_serial``,
-``dn_add2_serial`` and ``dn_inv2_serial``). A MUL2 forms the 64 partial
-products of a granule on one 25 x 13 bit multiplier and adds the eight of each
-component into its sum. An ADD2 aligns, rounds and adds one operand component
-per cycle, 24 in all. An INV2 uses one 26 x 14 bit multiplier, two cycles per
-product, in turn for the three determinant products, the four products of the
-two Newton-Raphson iterations and the four adjugate products. In all three the
-components are then normalized and clamped one per cycle (``dn_inv_snorm``). A
-unit in this form takes a new granule at most once every 64 cycles. Builds
-between 8 and 64 use the ``INV_II = 8`` form.
+At ``INV_II = 64`` (``SERIAL_II`` in ``dn_inv_pkg``) each unit holds the
+operands of a granule and runs them through a single lane
+(``dn_mul2_serial``, ``dn_add2_serial`` and ``dn_inv2_serial``). A MUL2 forms
+the 64 partial products of a granule on one 25 x 13 bit multiplier and adds
+the eight of each component into its sum. An ADD2 aligns, rounds and adds one
+operand component per cycle, 24 in all. An INV2 uses one 26 x 14 bit
+multiplier, two cycles per product, in turn for the three determinant
+products, the four products of the two Newton-Raphson iterations and the four
+adjugate products. In all three the components are then normalized and
+clamped one per cycle (``dn_inv_snorm``). A unit in this form takes a new
+granule at most once every 64 cycles.
 
-Alpha is the two fetch cycles plus the latencies of the eight units in chain
-order, and ``alpha_of`` in ``dn_inv_pkg`` computes it for a given ``INV_II``.
-``make test-dn_inv`` checks every latency of the table below on each result
-of the unit bench.
+The unit latencies are the functions ``inv2_lat``, ``mul2_lat`` and
+``add2_lat`` of ``dn_inv_pkg``. Alpha is the two fetch cycles plus the
+latencies of the eight units in chain order (``alpha_of``). ``make
+test-dn_inv`` (``dn_inv/tb_dn_inv_units``) checks every result of each unit at
+the latency below.
 
 .. list-table::
    :header-rows: 1
@@ -152,128 +188,175 @@ of the unit bench.
      - 78
      - 40
 
-Because granules enter the datapath at most once every ``INV_II`` cycles, a
-delay line of ``d`` cycles keeps one word per ``INV_II`` cycles of delay. A
-line of at most ``INV_II`` cycles is a single register that loads on its write
-enable. A longer line is a circular RAM of ``(d + 2 INV_II - 2) / INV_II``
-words in integer division, rounded up to a power of two, with its own read and
-write address counters. A RAM line that would fit under the 4,096-bit flop
-limit of the layout flow but is wider than 128 bits gets 32 words, so that it
-maps to register-file macros. The interconnect decodes every operand select,
-result select and write enable from the step number one stage before it is
-used. No shared counter or step register therefore drives a wide select or a
-delay-line address directly.
+Each operand that a step takes from the rings, the feedback banks or an
+earlier unit reaches its unit through a fixed-length delay line
+(``dn_inv_dline``), and so does every result that waits for the write at
+alpha. Because granules enter the datapath at most once every ``INV_II``
+cycles, a line of ``d`` cycles keeps one word per ``INV_II`` cycles of delay.
+A line of at most ``INV_II`` cycles is a single register that loads on its
+write enable. A longer line is a circular RAM of
+``(d + 2 INV_II - 2) / INV_II`` words in integer division, rounded up to a
+power of two and at least two, with its own read and write address counters. A RAM line that
+would fit under the 4,096-bit flop limit of the layout flow but is wider than
+128 bits gets 32 words, so that it maps to register-file macros.
+
+Only valid bits, step numbers and ring slots travel through flops beside the
+datapath. They move once per window of ``INV_II`` cycles, each with the phase
+of its issue in the window, because issues are at least ``INV_II`` cycles
+apart and a window holds at most one. A stage of the datapath finds its
+granule by window and phase, so the control of a datapath of alpha cycles
+takes about alpha / ``INV_II`` words of flops. The interconnect decodes every
+operand select, result select and write enable from the step number one
+stage before it is used. No shared counter or step register therefore drives a
+wide select or a delay-line address directly.
 
 A new block starts as soon as the block before it has issued its last granule,
 whatever the two programs are. When the next block is already formed and the
 output ring has room for it, its first result write follows the last result
-write of the block before it by at most ``INV_II + 1`` cycles (2 cycles at full
-size and 65 at the layout size, checked on every block change by
-``make test-dn_inv``).
+write of the block before it by at most ``INV_II + 1`` cycles.
+``make test-dn_inv`` checks this bound on every block change
+(``dn_inv/tb_dn_inv_psize``, ``tb_dn_inv_psize8`` and ``tb_dn_inv_psize64``).
 
-``dn_filt`` keeps up to eight granules in flight (sixteen in builds with fewer
-than eight antenna groups, and fewer in narrow builds, described below), each
-in one entry of its context registers and row buffers. Its front end (``dn_filt_load``) reads the used upper blocks of
-the inverse from the output ring, one block per cycle, in two sweeps. The
-first sweep finds the row exponent of each block row. The second aligns each
-block to the row exponent of its own rows and, conjugated, to that of its
-mirror rows, so the P x P inverse is assembled in flops. A single block (P =
-2) is read once. The front end loads the next granule while pass one runs the
-previous one.
+Filter
+~~~~~~
+
+``dn_filt`` keeps up to eight granules in flight, each in one entry of its
+context registers and row buffers. A build whose pass one takes fewer than
+eight cycles per granule keeps sixteen, and a narrow build (below) keeps two.
+The context registers and the two copies of the assembled inverse are flops,
+because each pass reads all ``NLAYER`` values of one entry in a cycle while
+other stages read other entries.
+
+The front end (``dn_filt_load``) reads the used upper blocks of the inverse
+from the output ring, one block per cycle, in two sweeps. The first sweep
+finds the row exponent of each block row. The second aligns each block to the
+row exponent of its own rows and, conjugated, to that of its mirror rows, so
+the P x P inverse is assembled in flops. A single block (P = 2) is read once.
+The front end loads the next granule while pass one runs the previous one.
 
 Pass one (``dn_filt_pass1``) forms ``G = A^-1 H^H`` and the row shifts, pass
 two (``dn_filt_pass2``) the normalized rows and ``beta = diag(G H)``, the gain
-stage (``dn_filt_gain``) both reciprocals and the SINR, one layer per cycle,
-and pass three (``dn_filt_pass3``) writes the unbiased 18-bit weights and then
-the granule's meta word into the bank. Each pass takes one antenna group per
-cycle, which is one antenna at full size. When the entries of a group do not
-divide the 16-entry estimate beat (``NLAYER`` = 6), a group can run over a
-beat boundary. Pass one then reads the beat that holds the group's last entry
-and takes its first entries from the beat read in the cycle before, so the
-rate stays at one group per cycle.
+stage (``dn_filt_gain``) both reciprocals and the SINR, and pass three
+(``dn_filt_pass3``) writes the unbiased 18-bit weights and then the granule's
+meta word into the bank. In a wide build each pass takes one antenna group per
+cycle, which is one antenna at full size, and the gain stage takes one layer
+per cycle on two pipelined reciprocals (``dn_recip``). When the entries of a
+group do not divide the 16-entry estimate beat (``NLAYER`` = 6), a group can
+run over a beat boundary. Pass one then reads the beat that holds the group's
+last entry and takes its first entries from the beat read in the cycle before,
+so the rate stays at one group per cycle.
 
 A build with fewer filter MACs than ``NLAYER^2`` is narrow, and its passes
 take one antenna over several cycles. Each pass one cycle forms ``R`` rows of
-``G`` over ``T`` of the ``NLAYER`` terms, where ``R * T`` is at most
-``FILT_MACS`` and both divide ``NLAYER``, and a block of rows is accumulated
-over its ``NLAYER / T`` term cycles. With ``FILT_MACS = 1`` at four layers
-this is one complex product per cycle and 16 cycles per antenna. Passes two
-and three take one block of ``R`` rows per cycle. The gain stage has no
-reciprocal pipeline of its own. A serial unit (``dn_recip_serial``) runs the
-Newton-Raphson steps of ``dn_recip`` on one 26 x 13 multiplier, low half then
-high half, and then forms the product of the result with a second operand on
-the same multiplier, which gives the exact results of the wide stage. Each
-layer takes two runs, the gain reciprocal with the weight magnitude and then
-the complement reciprocal with the SINR product, so layers are issued 22
-cycles apart. A narrow build keeps two granules in flight, so its context
-registers and row buffers are a quarter of the full-size ones, and its rate
-is set by the latency over those two entries. Its H copy and normalized rows then come under 4,096 bits, which the
-RAM wrappers would build from flops, so they are given a few more words and
-map to register-file macros.
+``G`` over ``T`` of the ``NLAYER`` terms (``dn_filt_mac``), where ``R * T`` is
+at most ``FILT_MACS`` and both divide ``NLAYER``, and a block of rows is
+accumulated over its ``NLAYER / T`` term cycles. With ``FILT_MACS = 1`` at
+four layers this is one complex product per cycle and 16 cycles per antenna.
+Passes two and three take one block of ``R`` rows per cycle. The gain stage
+has no reciprocal pipeline. A serial unit (``dn_recip_serial``) runs the
+Newton-Raphson steps of ``dn_recip`` on one 26 x 13 bit multiplier, low half
+then high half, and then forms the product of the result with a second
+operand on the same multiplier, which gives the exact results of the wide
+stage. Each layer takes two runs, the gain reciprocal with the weight
+magnitude and then the complement reciprocal with the SINR product, so layers
+are issued ``FILT_GAIN_GAP`` cycles apart. The two granules in flight make the
+context registers and row buffers a quarter of the full-size ones. The H copy
+and normalized rows would then come under 4,096 bits, which the RAM wrappers
+would build from flops, so ``filt_buffer_depth`` gives them a few more words
+and they map to register-file macros.
 
-The sustained rate, measured by ``make test-dn_filt`` with the ring kept full,
-is given below.
+``make test-dn_filt`` measures the sustained rate with the ring kept full. It
+checks that the rate is within ``filt_cycles`` of ``dn_pkg`` and that the
+latency of the first granule equals ``filt_latency``.
 
 .. list-table::
    :header-rows: 1
 
    * - Build
+     - Bench
      - Layers
      - Cycles per granule
    * - Full size
+     - ``dn_filt/tb_filt_full``
      - 1, 2, 3, 4, 6 and 8
      - 33.0
    * - Layout size
-     - 1 and 2
-     - 9.1
-   * - Layout size
-     - 3 and 4
-     - 11.0
-   * - 24 antennas, 6 layers
-     - 1, 2, 3, 4 and 6
-     - 25.0
-   * - 16 antennas, 3 layers
-     - 1, 2 and 3
-     - 17.0
-   * - Layout size, ``FILT_MACS = 1``
+     - ``dn_filt/tb_filt_layout``
      - 1 and 2
      - 159.1
-   * - Layout size, ``FILT_MACS = 1``
+   * - Layout size
+     - ``dn_filt/tb_filt_layout``
      - 3 and 4
      - 161.5
+   * - 8 antennas, 2 layers, ``FILT_MACS = 16``
+     - ``dn_filt/tb_filt``
+     - 1 and 2
+     - 6.0
+   * - 8 antennas, 4 layers, ``FILT_MACS = 16``
+     - ``dn_filt/tb_filt_m16``
+     - 1 and 2
+     - 9.1
+   * - 8 antennas, 4 layers, ``FILT_MACS = 16``
+     - ``dn_filt/tb_filt_m16``
+     - 3 and 4
+     - 11.0
+   * - 24 antennas, 6 layers, ``FILT_MACS = 64``
+     - ``dn_filt/tb_filt_six``
+     - 1, 2, 3, 4 and 6
+     - 25.0
+   * - 16 antennas, 3 layers, ``FILT_MACS = 9``
+     - ``dn_filt/tb_filt_three``
+     - 1, 2 and 3
+     - 17.0
    * - 24 antennas, 6 layers, ``FILT_MACS = 12``
+     - ``dn_filt/tb_filt_narrow_six``
      - 1 and 2
      - 191.8
    * - 24 antennas, 6 layers, ``FILT_MACS = 12``
+     - ``dn_filt/tb_filt_narrow_six``
      - 3 and 4
      - 194.2
    * - 24 antennas, 6 layers, ``FILT_MACS = 12``
+     - ``dn_filt/tb_filt_narrow_six``
      - 6
      - 197.1
 
-In wide builds such as ``NANT = 8`` with ``FILT_MACS = 16`` the front end sets the rate of 3-
-and 4-layer granules, because its two sweeps over three blocks outlast the
-eight antenna groups of pass one. In the narrow builds the latency over the
-two granules in flight sets the rate, because the serial gain stage adds 22
-cycles per layer to it. The H store is a ring of 96 granules on a one-read one-write RAM.
+In wide builds such as ``NANT = 8`` with ``FILT_MACS = 16`` the front end sets
+the rate of 3- and 4-layer granules, because its two sweeps over three blocks
+outlast the eight antenna groups of pass one. In narrow builds the latency
+over the two granules in flight sets the rate, because the serial gain stage
+adds ``FILT_GAIN_GAP`` cycles per layer to it.
+
+The H store is a ring of 96 granules on a one-read one-write RAM. ``dn_hin``
+writes it, and pass one reads each granule once, in the order written.
+
+Weight banks
+~~~~~~~~~~~~
 
 ``dn_wbank`` holds two banks, each on one-port RAMs with a word of
 ``NLAYER x EQ_ANT_PER_CYCLE`` weights, and a flop bitmap of present granules
 that is cleared in one cycle when the producer acquires the bank. Every RAM
 request (enable, write enable, address and write data) is registered in front
-of the RAMs, and the read data goes to ``dn_eq`` straight from the RAM through
-the bank select, so the read latency stays two cycles. At full size a weight
-RAM address reaches the 54 macros of a bank, and the register keeps the bank
-select logic off that net. A write reaches its RAM one cycle after the producer
-offers it, which is still before the bank can be read.
+of the RAMs, so the RAM pins are driven from flops and the bank select logic
+stays off the address net, which reaches every macro of a bank. The read data
+goes to ``dn_eq`` straight from the RAM through the bank select, so the read
+latency (``RD_LAT`` of ``dn_bank_if``) stays two cycles. A write reaches its
+RAM one cycle after the producer offers it, which is still before the bank can
+be read.
 
 Data path
 ---------
 
-``dn_rx`` tags each RE in a short pipeline that compares its PRB against all
-16 allocations at once, then writes it into the symbol buffer, two interleaved
-one-port RAM banks that take one write and one read per cycle. The head RE is
-released when its bank is ready, or as late at its deadline.
+Symbol buffer
+~~~~~~~~~~~~~
+
+``dn_rx`` registers each assembled RE and tags it in three more stages. It
+matches the slot context and compares the RE's PRB against all 16 allocations
+at once, then selects the covering allocation and forms the granule index,
+framing and flags, and then writes the RE into the symbol buffer. The buffer
+is two one-port RAM banks that take REs in turn by entry parity. Writes never
+wait, and a read that falls on the bank being written waits one cycle. The
+head RE is released when its bank is ready, or as late at its deadline.
 
 Each RE carries its deadline as a 20-bit cycle stamp, which is compared with
 the cycle counter modulo 2^20. Two more facts keep the late release exact for
@@ -281,77 +364,94 @@ any hold. The input side marks every RE of a symbol that began more than 2^16
 cycles (the largest budget) before it, and the buffer counts the REs stored
 before each of the last two age ticks, one tick every 2^16 cycles. A head RE
 that is marked, or that is still counted at the older tick, has passed its
-deadline, and for every other head RE the stamps are less than 2^19 cycles
-apart, so the modular comparison is right.
+deadline. For every other head RE the stamps are less than 2^19 cycles apart,
+so the modular comparison is right.
 
-The deadline signal to ``dn_hin`` has one entry per slot context. Two registers
-hold the slot and deadline of the first waiting RE of each slot, written from
-the second tagging stage, and each raises its entry once the cycle count plus
-``INTAKE_LEAD`` reaches that deadline. The entry stays high until its slot is
-neither context, so the stamp never wraps under it. ``dn_hin`` closes the
-intake when either entry names its slot. While an intake is open its waiting
-REs can leave only as late, so the first waiting RE stays the oldest one.
+The deadline signal to ``dn_hin`` has one entry per slot context. Two
+registers hold the slot and deadline of the first waiting RE of each slot,
+written from the second tagging stage, and each raises its entry once the
+cycle count plus ``INTAKE_LEAD`` reaches that deadline. The entry stays high
+until its slot is neither context, so the stamp never wraps under it.
+``dn_hin`` closes the intake when either entry names its slot. While an intake
+is open its waiting REs can leave only as late, so the first waiting RE stays
+the oldest one.
 
-A sample ``tlast`` inside an RE stores the RE with zero data and
-``TRUNCATED``, which sends it out like an RE with a differing source epoch.
+A sample ``tlast`` inside an RE ends that RE early. It is stored with zero
+data and ``TRUNCATED``, never waits for weights, and leaves zeroed like an RE
+with a differing source epoch.
 
 ``formal/dn_rxbuf`` checks the buffer at one PRB (12 REs) at one and two
-beats per RE, with any slot tags, source epochs, bank states, aborts and
-output stalls. 2-induction shows, with no bound on the run, that no RE is
+beats per RE, with one slot context, a budget of 2 cycles and an allocation
+that covers every RE. The REs carry that slot or an unknown one, with any
+source epochs, bank states, aborts and output stalls. 2-induction shows, with no bound on the run, that no RE is
 lost, duplicated or reordered, and that the oldest RE, once past its deadline,
 leaves after at most ``4 + BEATS`` cycles in which the output is ready. The
 bound checker of ``dn_rx`` asserts the same properties in every simulation.
 
-``dn_eq`` takes the RE beats through a two-entry register slice, so the bank
-acquire decision starts from registers and its ready never reaches the symbol
-buffer's read enable in the same cycle. Only the lanes of the build's
-antennas pass the slice. It has ``NLAYER x EQ_ANT_PER_CYCLE``
-complex multipliers, an adder tree per layer and an accumulator over the beats
-of an RE, followed by the exponent shift, rounding and saturation. Each complex
-multiplier forms three real products, ``c(a + b)``, ``b(c + d)`` and
+Equalizer
+~~~~~~~~~
+
+``dn_eq`` takes the RE beats through a two-entry register slice
+(``dn_skid``), so the bank acquire decision starts from registers and its
+ready never reaches the symbol buffer's read enable in the same cycle. Only
+the lanes of the build's antennas pass the slice.
+
+``dn_eq`` acquires the bank of the head RE's slot and reads one antenna group
+of weights per cycle, the read latency ahead of the samples. A bank is not
+released while an RE of its slot is offered to the slice. It is released when
+an RE of another known slot starts, or once it has expired and no RE is
+waiting. An RE with an unknown slot tag does not release a bank, because the
+next symbol of the bank's slot can still follow it.
+
+The multiply-accumulate work is split into one lane module (``dn_eq_mac``)
+per layer. A lane has ``EQ_ANT_PER_CYCLE`` complex multipliers, an antenna
+adder tree (``dn_eq_tree``) and an accumulator over the groups of an RE. Each
+complex multiplier forms three real products, ``c(a + b)``, ``b(c + d)`` and
 ``a(d - c)`` for weight ``a + jb`` and sample ``c + jd``, and the sample sums
 are taken while the samples wait for their weights. With two or more antennas
 per cycle, the first level of the adder tree sums the products of two antennas
 in one add. The multipliers are most of the unit's area.
 
-With one antenna per cycle and an even ``NLAYER``, the unit has half as many
-multipliers and takes each antenna group in two steps, one for each half of
-the layers. The weight word is read in both steps. An equalized RE then takes
-``2 x NANT`` cycles and a zeroed RE ``NANT`` cycles, 16 and 8 at ``NANT = 8``
-(``make test-dn_eq``). Because zeroed REs keep the rate of one antenna per
-cycle, the abort still completes within the bound given in the Interface
-specification, section Datapath abort.
+With one antenna per cycle and an even ``NLAYER``, the unit has
+``NLAYER / 2`` lanes and takes each antenna in two steps. Lane ``l`` serves
+layer ``l`` in the first step and layer ``l + NLAYER / 2`` in the second, with
+an accumulator for each. The weight word is read in both steps. An equalized
+RE then takes ``2 x NANT`` cycles and a zeroed RE ``NANT`` cycles, 16 and 8 at
+``NANT = 8`` (``make test-dn_eq``). Because zeroed REs keep the rate of one
+antenna per cycle, the abort still completes within the bound given in the
+Interface chapter, section Datapath abort.
 
-The rounders are shared over as many passes as the cycles between two REs
-allow. At full size the real parts of an RE are rounded in one cycle and the
-imaginary parts in the next, and at one antenna per cycle with four layers a
-single rounder takes the eight parts one after another. A build with one cycle
-per RE has a rounder for every part. The output FIFO keeps the data and SINR
-of ``NLAYER`` layers only.
+The accumulators are followed by the exponent shift, rounding and saturation
+(``dn_eq_round``). The rounders are shared over as many passes as the cycles
+between two REs allow. At full size the real parts of an RE are rounded in one
+cycle and the imaginary parts in the next, and at one antenna per cycle with
+four layers a single rounder takes the eight parts one after another. A build
+with one cycle per RE has a rounder for every part. The output FIFO keeps the
+data and SINR of ``NLAYER`` layers only.
 
-``dn_eq`` acquires the bank of the head RE's slot and reads one antenna group
-of weights per cycle, two cycles ahead of the samples. A bank is not released
-while an RE of its slot is offered to the slice. It is released when an RE of
-another known slot starts, or once it has expired and no RE is waiting. An RE
-with an unknown slot tag does not release a bank, because the next symbol of
-the bank's slot can still follow it.
+Output
+~~~~~~
 
 ``dn_out`` is a two-entry skid buffer with the counters and interrupt logic.
+Counter increments are registered before they are added, so an event in the
+cycle of a counter clear is counted after the clear.
 
-With the weights ready and the output ready, an RE leaves 24 cycles after its
-last sample beat at full size (measured by ``make test-dn_rx``).
+The RE latency that the Interface chapter gives (section Data path) is
+measured by ``make test-dn_rx`` (``dn_rx/tb_dn_rx_rate``).
 
 Control plane
 -------------
 
 ``dn_cfg`` holds the shadow, active and previous tables in flops, because the
-whole table is broadcast to the units. ``dn_seq`` validates a commit in a
-fixed number of cycles, one allocation at a time against all others, and derives the granule
-counts, list bases, padded sizes and block ends. Its estimate unit ``dn_seq_est`` then walks
-the allocations once more, forms the inverter blocks and steps the cycle-estimate recurrence
-in seven cycles per block, with a pointer that only moves forward over the blocks already
-done for the ring limits. ``dn_slot`` applies a pending
-commit in the boundary cycle and keeps the two slot contexts.
+whole table is broadcast to the units. ``ID`` and ``VERSION`` read constants
+of ``dn_pkg``, and ``PARAM`` reads the build parameters. ``dn_seq`` validates a commit
+in a fixed number of cycles (``VAL_CYCLES``), one allocation at a time against
+all others, and derives the granule counts, list bases, padded sizes and block
+ends. Its estimate unit ``dn_seq_est`` then walks the allocations once more,
+forms the inverter blocks and steps the cycle-estimate recurrence in seven
+cycles per block, with a pointer that only moves forward over the blocks
+already done for the ring limits. ``dn_slot`` applies a pending commit in the
+boundary cycle and keeps the two slot contexts.
 
 Datapath abort
 --------------
@@ -367,41 +467,116 @@ an aborted slot at its first beat.
 
 In the data path, ``dn_rx`` stores the abort generation with every RE. An RE
 whose generation is older than the current one, or that was tagged with an
-aborted context, leaves the buffer at once as aborted. ``dn_eq`` counts the
-REs it holds at the start pulse and zeroes them as they leave its output FIFO,
-so only the two REs already in ``dn_out`` leave unchanged. Completion is
-tracked in ``dn_out``: once ``dn_rx`` reports that no RE from before the abort
-is left, the REs still in ``dn_eq`` and ``dn_out`` are counted down at the
+aborted context, leaves the buffer at once as aborted. REs that are in the
+register slice of ``dn_eq`` at the start pulse have left the buffer but not
+started, so ``dn_eq`` aborts them as they start. ``dn_eq`` counts the REs it
+holds at the start pulse and zeroes them as they leave its output FIFO, so
+only the two REs already in ``dn_out`` leave unchanged. Completion is tracked
+in ``dn_out``. Once ``dn_rx`` reports that no RE from before the abort is
+left, the REs still in ``dn_eq`` and ``dn_out`` are counted down at the
 output.
 
 Memories
 --------
 
-Every array sits behind ``dn_ram_1p`` (one port) or ``dn_ram_1r1w`` (one read
-and one write port). Both have a read latency of one cycle.
+Every RAM sits behind ``dn_ram_1p`` (one port) or ``dn_ram_1r1w`` (one read
+and one write port), and both have a read latency of one cycle. The table
+gives the wrapper parameters of the elaborated design at the two build sizes,
+as instances of words x bits. The ASAP7 flow builds an array of up to 4,096
+bits from flops and tiles a larger one from macros (``syn/README.rst``,
+section Memories).
 
 .. list-table::
    :header-rows: 1
+   :widths: 22 16 8 27 27
 
    * - Memory
-     - Full-size bits
-     - Organization
-   * - Sample buffer (``dn_rx``)
-     - 3.4 M
-     - One symbol of RE beats, FIFO
-   * - Weight banks (``dn_wbank``)
-     - 2 x 2.5 M
-     - Per-granule weights, exponents, SINR, flags
-   * - H store (``dn_filt``)
-     - 0.8 M
-     - Ring of 96 granules
-   * - Inverter rings, feedback and operand delay lines (``dn_inv``)
-     - about 0.7 M
-     - 64-granule input and output rings, per-matrix banks for 32 granules,
-       and one circular delay line per operand path that the step table uses
-   * - Filter row buffers (``dn_filt``)
-     - 344 k
-     - ``G`` rows, a copy of the prepared H and the normalized rows for eight granules
-   * - Granule store (``dn_hin``)
-     - 16 k
-     - Two granules
+     - Module
+     - Wrapper
+     - Full size
+     - Layout size
+   * - Symbol buffer banks
+     - ``dn_rx``
+     - 1p
+     - 2 of 1,638 x 1,093
+     - 2 of 150 x 325
+   * - Weight RAMs
+     - ``dn_wbank``
+     - 1p
+     - 2 of 546 x 4,608
+     - 2 of 200 x 144
+   * - Granule metadata
+     - ``dn_wbank``
+     - 1p
+     - 2 of 273 x 200
+     - 2 of 25 x 104
+   * - H store
+     - ``dn_filt``
+     - 1r1w
+     - 1,536 x 512
+     - 192 x 512
+   * - H copy
+     - ``dn_filt_pass1``
+     - 1r1w
+     - 256 x 256
+     - 33 x 128
+   * - ``G`` rows
+     - ``dn_filt_pass1``
+     - 1r1w
+     - 256 x 704
+     - 64 x 86
+   * - Normalized rows
+     - ``dn_filt_pass2``
+     - 1r1w
+     - 256 x 384
+     - 86 x 48
+   * - Entry FIFO
+     - ``dn_gram``
+     - 1r1w
+     - 116 x 76
+     - 64 x 76
+   * - Block descriptors
+     - ``dn_inv_seq``
+     - 1r1w
+     - 64 x 8
+     - 64 x 8
+   * - Input ring rows
+     - ``dn_inv_aring``
+     - 1r1w
+     - 64 x 1,752
+     - 64 x 504
+   * - Ring headers
+     - ``dn_inv_aring``, ``dn_inv_oring``
+     - 1r1w
+     - 2 of 64 x 125
+     - 2 of 64 x 125
+   * - Output ring lanes
+     - ``dn_inv_oring``
+     - 1r1w
+     - 10 of 64 x 202
+     - 3 of 64 x 202
+   * - Feedback banks
+     - ``dn_inv_fbank``
+     - 1p
+     - 17 of 32 x 202
+     - none
+   * - Operand and result delay lines
+     - ``dn_inv_dline``
+     - 1r1w
+     - 6 of 128 x 202, 7 of 64 x 202, 10 of 32 x 202
+     - 8 of 32 x 202
+   * - Floor and flag delay lines
+     - ``dn_inv_dline``
+     - 1r1w
+     - 64 x 24
+     - 8 x 24, 2 of 8 x 1
+   * - Output FIFO
+     - ``dn_eq``
+     - 1r1w
+     - 32 x 417
+     - 32 x 225
+
+Some storage is kept in flops outside the wrappers, because it is read
+whole or written in parts in one cycle. This is the granule store of
+``dn_hin`` (two granules, 16,384 bits at full size), the slot tables of
+``dn_cfg``, and the granule contexts and inverse copies of ``dn_filt``.

@@ -3,9 +3,148 @@ Test plan
 
 Dunite-MMSE is verified by unit benches under ``dv/unit`` and by the top-level
 testbench ``dv/tb/tb_top.sv``, which drives the block through its ports and
-checks every output RE, register and counter against the C model. The tests
-run at fixed seeds under Verilator. This chapter describes how you measure
-coverage of that suite and lists the cover points that the suite must hit.
+checks every output RE, register and counter against the C model. Bound
+checkers (``dv/checkers``) assert the unit properties in every simulation that
+contains the unit, and the proofs under ``formal/`` cover the commit, the
+weight banks, the abort and the symbol buffer. The tests run at fixed seeds
+under Verilator. You run them with the targets of the Makefile, and you
+measure the coverage of the suite as described below.
+
+Tests
+-----
+
+A unit bench is named ``UNIT/BENCH`` and runs with ``make test-UNIT``. A bench
+whose name ends in ``_layout`` gives every parameter of its unit the value of
+the layout size (``PARAMS_layout`` in the Makefile).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 48 40
+
+   * - Unit
+     - Benches
+     - Builds
+   * - ``dn_cfg``
+     - ``tb_dn_cfg``, ``tb_dn_cfg_layout``, ``tb_dn_cfg_small``
+     - Full size, layout size, 8 antennas with 2 layers
+   * - ``dn_hin``
+     - ``tb_dn_hin``
+     - 8 antennas with 4 and 2 layers, full size
+   * - ``dn_gram``
+     - ``tb_dn_gram``
+     - Five builds from one to 32 multipliers
+   * - ``dn_inv``
+     - ``tb_dn_inv_units``, ``tb_dn_inv_p2``, ``tb_dn_inv_psize``,
+       ``tb_dn_inv_psize8``, ``tb_dn_inv_psize64``
+     - Units at ``INV_II`` 1, 2, 4, 8 and 64, the P = 2 program at 1, 2, 8
+       and 64, every program at 1 and 8, four layers at 64
+   * - ``dn_filt``
+     - ``tb_filt``, ``tb_filt_full``, ``tb_filt_layout``, ``tb_filt_m16``,
+       ``tb_filt_narrow_six``, ``tb_filt_six``, ``tb_filt_three``,
+       ``tb_filt_unread``
+     - Full size, layout size, wide and narrow builds of 2 to 6 layers
+   * - ``dn_wbank``
+     - ``tb_wbank``
+     - 8 antennas, 2 layers, 6 PRBs
+   * - ``dn_rx``
+     - ``tb_dn_rx``, ``tb_dn_rx_narrow``, ``tb_dn_rx_one_beat``,
+       ``tb_dn_rx_layout``, ``tb_dn_rx_rate``
+     - 32, 24, 16 and 8 antennas, and the full-size data path rate and
+       latency
+   * - ``dn_eq``
+     - ``tb_dn_eq``, ``tb_dn_eq_half``, ``tb_dn_eq_layout``,
+       ``tb_dn_eq_narrow``, ``tb_dn_eq_serial``, ``tb_dn_eq_wide``
+     - One, 4, 8 and 16 antennas per cycle
+   * - ``dn_out``
+     - ``tb_dn_out``
+     - One build
+
+``make test-model`` runs the model self-tests ``model/test_arith`` and
+``model/test_model`` and the scripts ``tests/check_arith`` (the bit-accurate
+arithmetic against a second implementation in Python integers) and
+``tests/check_double`` (the double-precision path against numpy and the
+bit-accurate path against the accuracy targets).
+
+A top-level test is a line of ``dv/tb/tests.list`` and is named
+``top/NAME/SIZE``. A line runs at the full and the layout size unless it
+names its sizes, and a parameter-range size runs only the lines that name it.
+``make test-top`` runs them all.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 40 46
+
+   * - ``+test=``
+     - Stimulus
+     - Tests
+   * - ``carrier``
+     - Whole-carrier and granularity traffic
+     - ``carrier_l1``, ``carrier_l2``, ``gran_l1``, ``gran_l2``, ``gran_l3``,
+       ``gran_l4``, ``gran_l6`` and ``gran_l8`` (full), ``mix_l1``,
+       ``range_l2``, ``range_l3``, ``range_l4``, ``range_l6`` and ``range_l8``
+       (one parameter-range size each)
+   * - ``accuracy``
+     - Channel sets against the double-precision path
+     - ``accuracy``, ``accuracy_p48``
+   * - ``rate``
+     - Sustained sample rate over continuous slots
+     - ``rate_l1``, ``rate_l4`` (layout), ``rate_l8`` and ``rate_l8_bp``
+       (full)
+   * - ``late``
+     - Late estimates and estimates held for a later slot
+     - ``late``
+   * - ``late_est``
+     - Last estimate just ahead of the first deadline, under output
+       backpressure
+     - ``late_est``, ``late_est_all``
+   * - ``singular``
+     - Near-singular granules
+     - ``singular``, ``singular_l4``, ``singular_l8`` (full)
+   * - ``drop``
+     - Dropped, last-dropped and repeated estimate granules
+     - ``drop``
+   * - ``expiry``
+     - Unconsumed weight bank and a slot-number wrap
+     - ``expiry``
+   * - ``commit``
+     - Commits placed at the boundary and just before or after it
+     - ``commit``, ``commit_after``, ``axil_scramble`` (layout)
+   * - ``strobe``
+     - Command writes with and without byte lane 0
+     - ``commit_strobe``
+   * - ``epoch``
+     - Source epochs that disagree and estimates just after the next boundary
+     - ``epoch``
+   * - ``reset``
+     - Reset in mid-traffic and accesses in the first cycle after it
+     - ``reset``, ``reset_stall``
+   * - ``reject``
+     - Every validation fault rejected whole while traffic runs
+     - ``reject``
+   * - ``reconfig``
+     - Random tables committed at random cycles under traffic
+     - ``reconfig``, ``reconfig_all``, ``reconfig_lead``,
+       ``reconfig_lead_all``, ``reconfig_lead_race`` (layout)
+   * - ``mask``
+     - Antennas masked and unmasked by commits under traffic
+     - ``mask``, ``mask_all``
+   * - ``estimate``
+     - Cycle estimate against the measured weight path
+     - ``estimate``, ``estimate_sweep``
+   * - ``budget``
+     - Over-budget rejections while the old table keeps running
+     - ``budget``
+   * - ``abort``
+     - Datapath abort
+     - ``abort_random_l1``, ``abort_random_l2`` (layout), ``abort_commit``,
+       ``abort_idle``, ``abort_reset``, ``abort_mid_re`` (full and
+       ``m24x6x273``), ``abort_epoch``
+   * - ``truncate``
+     - Sample ``tlast`` in the middle of an RE
+     - ``truncate`` (full and ``m24x6x273``)
+   * - ``irq``
+     - Interrupt sources, mask, level output and clear
+     - ``irq``, ``irq_abort``, ``irq_abort_cycle``
 
 Running coverage
 ----------------
@@ -28,15 +167,16 @@ top-level testbench writes the coverage data from an exit callback when
 The report gives line and branch coverage of ``rtl/`` in total and for each
 unit, where a unit is the group of files ``rtl/dn_<unit>*.sv``. Files that
 match no unit (the shared RAM, skid and arithmetic blocks) are reported as
-``shared``. A branch is a decision arm: each arm of an ``if``, ``else``,
-``case`` item or conditional operator. A line is a straight block of
+``shared``. A branch is a decision arm, which is each arm of an ``if``,
+``else``, ``case`` item or conditional operator. A line is a straight block of
 statements. A point counts once, whichever build or instance hit it.
 
 The target fails when any of these holds:
 
 * a test's data file is missing or empty, or a line of the merged file cannot be parsed
-* line or branch coverage of ``rtl/`` in total, or of any unit, is below 90 percent
-* a unit has no point in the data
+* line or branch coverage of ``rtl/`` in total, of any unit or of the shared
+  files is below 90 percent
+* a unit of ``COVER_UNITS`` in the Makefile has no line point in the data
 * a covergroup of the table below has no data, a bin of it has no hit, or the
   run holds no cover point data at all
 * a line of ``dv/coverage_exclusions.txt`` cannot be parsed, matches no point
@@ -51,15 +191,17 @@ Exclusions
 
 ``dv/coverage_exclusions.txt`` holds one exclusion a line, written as
 ``rtl/FILE.sv:LINE`` or ``rtl/FILE.sv:FIRST-LAST`` and followed by the reason.
-A list of arms after a further colon (``rtl/dn_cfg.sv:70-80:case``) limits the
+A list of arms after a further colon (``rtl/dn_gram.sv:89-91:case``) limits the
 exclusion to those kinds of point, named as in the data file (``if``,
-``else``, ``case``, ``cond_then``, ``cond_else`` and ``block``). Otherwise
+``elsif``, ``else``, ``case``, ``cond_then``, ``cond_else`` and ``block``). Otherwise
 every point on those lines is left out of both figures. Only points that no
 test can hit are excluded, so an excluded point with hits fails the target.
-The file holds two kinds of exclusion:
+The file holds three kinds of exclusion:
 
 * functions that run only at elaboration, to build constants
 * decision arms whose statement is a ``return``
+* arms that no table or state of the built sizes reaches, each with the
+  reason it cannot be reached
 
 Verilator 5.052 places the counter of a decision arm after the statements of
 the arm. In an arm that ends with ``return`` the counter is never reached, so

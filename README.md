@@ -1,12 +1,15 @@
 # Dunite-MMSE
 
 Dunite-MMSE is an MMSE MIMO detection block for a 5G NR uplink receiver with up
-to 32 antennas, 8 layers and 273 resource blocks. It takes frequency-domain
-antenna samples and per-granule channel estimates on AXI4-Stream, computes
-unbiased MMSE weights and per-layer SINR in 24-bit block floating point, and
-returns equalized layer symbols with their SINR on AXI4-Stream. Slot
-configurations are written through AXI4-Lite and committed at slot boundaries
-while traffic runs. The target is one 333 MHz clock in ASAP7.
+to 32 antennas, 8 layers and 273 resource blocks (PRBs). It takes
+frequency-domain antenna samples and per-granule channel estimates on
+AXI4-Stream, computes unbiased MMSE weights and per-layer SINR in 24-bit block
+floating point, and returns equalized layer symbols with their SINR on
+AXI4-Stream. Slot configurations are written through AXI4-Lite and committed
+at slot boundaries while traffic runs. The block runs on one 333 MHz clock in
+ASAP7.
+
+This is release 1.0. The `VERSION` register at 0x008 reads 0x00000100.
 
 ```
  estimates -> dn_hin -> dn_gram -> dn_inv -> dn_filt -> dn_wbank (2 banks) -> dn_eq -> dn_out -> symbols
@@ -17,41 +20,165 @@ while traffic runs. The target is one 333 MHz clock in ASAP7.
                  +-----> dn_seq (validation, granule list)
 ```
 
+## Features
+
+- 512-bit sample and estimate inputs and a 256-bit output on AXI4-Stream, with
+  the SINR, epoch and flags of each RE in the output `tuser`
+- Up to 16 allocations per slot, each with its own PRB range, 1 to 8 layers,
+  1-, 2- or 4-PRB granularity, noise variance and antenna mask
+- Shadow and active slot tables, commit at the next slot boundary under a
+  4-bit epoch, and rejection of a whole commit with status codes 1 to 5, one of
+  them for a cycle estimate above the symbol budget
+- Gram matrix, block-recursive Hermitian inversion at padded sizes 2, 4 and 8
+  with a determinant floor, filter, unbiased gain and SINR, all bit-exact to
+  the C reference model in `dv/model`
+- Two weight banks with an exclusive acquire and release handshake
+- A one-symbol sample buffer for REs that arrive before their weights, with
+  late REs zeroed, flagged and counted
+- 21 event counters, 9 interrupt sources and a datapath abort that drains in
+  a bounded number of cycles and leaves every AXI handshake whole
+- Throughput parameters (`EQ_ANT_PER_CYCLE`, `GRAM_MACS`, `FILT_MACS`,
+  `INV_II`) that trade area for rate
+
 ## Documents
 
 | Document | Content |
 |---|---|
-| `doc/interface.rst` | Ports, stream formats, register map, commit and timing rules |
-| `doc/arithmetic.rst` | The exact numeric definition that the RTL and the C model share |
+| `doc/interface.rst` | Parameters, ports, stream formats, register map, commit and timing rules |
+| `doc/arithmetic.rst` | The numeric definition that the RTL and the C model share, and the cycle estimate |
 | `doc/microarchitecture.rst` | Units, dataflow, pipelines and memories |
 | `doc/design_review.rst` | Review cases of the architecture and the test that covers each |
-| `doc/testplan.rst` | Coverage measurement, exclusions and the cover points of the top-level tests |
+| `doc/testplan.rst` | Test list, coverage measurement, exclusions and cover points |
+| `syn/README.rst` | ASAP7 synthesis, layout and netlist simulation, with their results |
 | `sw/dn_mmse_regs.h` | Register header for software |
-| `dv/known_issues.txt` | Every failing test, missed target and unbuilt feature, one line each |
+| `dv/known_issues.txt` | Every failing test, missed target and open point, one line each |
+
+## Sizes
+
+Two sizes are shipped. The full size is the product. The layout size is the
+one that `make pnr` lays out, with the narrowest throughput values that its
+units accept, so that each unit comes close to what one layout run can take
+(`syn/README.rst` gives the reasons). Five more builds cover the parameter
+range of the requirements, and `make lint` and `make elab` check all seven.
+
+| Build | `NANT` | `NLAYER` | `NRB_MAX` | `EQ_ANT_PER_CYCLE` | `GRAM_MACS` | `FILT_MACS` | `INV_II` | Top-level tests that pass |
+|---|---|---|---|---|---|---|---|---|
+| `full` | 32 | 8 | 273 | 16 | 32 | 64 | 1 | The test list at 1, 2, 3, 4, 6 and 8 layers |
+| `layout` | 8 | 4 | 25 | 1 | 1 | 1 | 64 | The test list at 1 to 4 layers |
+| `m8x2x25` | 8 | 2 | 25 | 4 | 4 | 4 | 8 | `range_l2` |
+| `m16x3x52` | 16 | 3 | 52 | 8 | 8 | 9 | 4 | `range_l3` |
+| `m16x4x106` | 16 | 4 | 106 | 8 | 8 | 16 | 4 | `range_l4` |
+| `m24x6x273` | 24 | 6 | 273 | 8 | 8 | 36 | 2 | `range_l6` |
+| `m32x8x106` | 32 | 8 | 106 | 16 | 32 | 64 | 1 | `range_l8` |
+
+The RTL accepts the range of the Parameters section of `doc/interface.rst`:
+`NANT` of 8, 16, 24 or 32, `NLAYER` of 2 to 8 and `NRB_MAX` of 25 to 273, with
+`NANT * NLAYER` a multiple of 16. Elaboration stops with an error when
+`NLAYER` is outside 2 to 8, `NANT * NLAYER` is not a multiple of 16,
+`GRAM_MACS` or `EQ_ANT_PER_CYCLE` does not divide `NANT`, `FILT_MACS` is below
+1 or `INV_II` is not a power of two up to 64. A simulation stops at time 0
+when an RE takes more than two sample beats (`NANT` above 32) or
+`EQ_ANT_PER_CYCLE` does not divide 16.
+
+A top-level test line with `+sym_cycles` sets its own symbol length. The
+other tests run the real symbol of 11,880 cycles, except in a range build
+whose whole carrier fits 3,000 cycles, which keeps the tests short. The carrier
+takes the C model's cycle estimate of one `NLAYER`-layer allocation over
+`NRB_MAX` PRBs at 2-PRB granularity plus `NANT / EQ_ANT_PER_CYCLE` cycles per
+RE. On 11,880-cycle symbols the watchdog and any `+lead` are stretched in
+proportion.
 
 ## Status
 
-The full path from samples to output runs at 1 to 8 layers, bit-exact
-against the C reference model. The top-level tests run 1, 2, 3, 4, 6 and 8
-layers at the full size and 1 to 4 layers at the layout size.
+The full path from samples to output runs at 1 to 8 layers, bit-exact against
+the C reference model.
 
 | Feature | State |
 |---|---|
-| AXI4-Lite registers, shadow, active and previous tables, commit lock, validation codes 1 to 4 | Works |
+| Registers, shadow, active and previous tables, commit lock, validation codes 1 to 4 | Works |
 | Slot boundaries, commit at the boundary, 4-bit epoch, `active_epoch` output | Works |
-| Estimate intake by slot with source-epoch check, placement, missing and dropped granules, intake close rules | Works, with the lead close at `max(D - INTAKE_LEAD, c + 2)` as the interface defines it |
-| Gram matrix, P = 2, 4 and 8 inversion, filter, unbiased weights, SINR (1 to 8 layers) | Works |
+| Estimate intake by slot with source-epoch check, placement, missing and dropped granules | Works, with the lead close at `max(D - INTAKE_LEAD, c + 2)` as the interface defines it |
+| Gram matrix, inversion at P = 2, 4 and 8, filter, unbiased weights, SINR | Works at 1 to 8 layers |
 | Weight banks with exclusive handshake and expiry at slot `s + 2` | Works |
-| Symbol buffer, late release, equalizer, output with TUSER, counters, interrupt | Works |
-| Truncated REs (a sample `tlast` before the last beat of an RE) | Output zeroed with `TRUNCATED` (flag 6) and `tlast`, counted with counter 20, checked by `make test-dn_rx` and `make test-dn_out`. `top/truncate` (24 and 32 antennas) checks the flag, counters 5 and 20 and every output beat against the C model |
-| Cycle estimate, over-budget rejection (code 5) and `ESTIMATE` register | Works against the specification's recurrence and is within the 5% target on every table of `top/estimate` and `top/estimate_sweep` at both sizes. The unit timing constants it uses are timed by the bound checkers of their units. The upper bound is not proved (listed) |
-| Datapath abort, counters 16 to 19, interrupt 8 | Works, checked against the C model by the top-level abort and interrupt tests at both sizes |
-| Synthesis | Every unit at full size, all within 3.0 ns before placement, on RTL that has changed since for dn_inv and dn_filt. The paths between groups are timed at full size except those with dn_inv, dn_filt and dn_eq (listed). At the narrow layout size the whole design in one run, every unit and every path between units within 3.0 ns, with dn_inv and dn_filt above the DR-5 cell budget (listed), see `syn/README.rst` |
-| Mutants | 30 rows in `make ci`, none waived, see Mutants below |
-| Coverage | Runs in `make ci`. 99.5 percent of lines and 99.1 percent of branches of `rtl/`, every unit at 90.9 percent or above (the lines of dn_seq), 73 of 73 cover bins (`.ci/run`) |
-| Layout and netlist simulation | `make pnr PNR_UNIT=...`, `make gate-x` and `make gate-sim` exist. `dn_slot`, `dn_out` and `dn_gram` are laid out and pass. `dn_wbank` passes clock tree synthesis and global routing with no hold violation, and its run was ended in detailed routing. `dn_inv` and `dn_filt` are laid out as four and five parts of at most 26,313 cells, none of which is laid out yet, and the other units have no layout. `make gate-x` passes on the whole-design layout-size netlist. `make gate-sim` builds on it in 16 minutes and stops at a read of counter 20, which that netlist predates, after 239,712 passed checks (listed in `dv/known_issues.txt`) |
+| Symbol buffer, late release, equalizer, output with `tuser`, counters, interrupt | Works |
+| Truncated REs (a sample `tlast` before the last beat of an RE) | Output zeroed with `TRUNCATED` (flag 6) and counted with counter 20, checked against the C model by `top/truncate` at 24 and 32 antennas |
+| Cycle estimate, over-budget rejection (code 5), `ESTIMATE` register | Works, within the 5% target on every table of `top/estimate` and `top/estimate_sweep` at both sizes. One random table of `top/estimate_miss/full` takes 7,100 cycles against an estimate of 7,091, so the estimate is not an upper bound there (listed) |
+| Datapath abort, counters 16 to 19, interrupt 8 | Works, checked against the C model at both sizes |
+| Synthesis | Every unit at full size within 3.0 ns before placement, dn_inv, dn_filt, dn_cfg, dn_slot and dn_seq on the release RTL, dn_hin, dn_gram, dn_rx, dn_wbank and dn_out on earlier RTL, and the paths between units at full size untimed where dn_inv, dn_filt or dn_eq is one end (listed). At layout size the whole design in one run on the release RTL, every unit and every path between units within 3.0 ns, with dn_inv and dn_filt above the DR-5 cell budget (listed) |
+| Layout and netlist simulation | `make pnr PNR_UNIT=...` lays out one unit or part. `dn_slot`, `dn_out`, `dn_gram`, `dn_wbank`, `dn_rx` and the `dn_inv` parts `inv_mul2`, `inv_add2` and `inv_inv2` pass (`dn_slot` and `dn_out` on earlier constraints or RTL). `inv_shell`, the five `dn_filt` parts, `dn_seq`, `dn_eq`, `dn_hin` and `dn_cfg` have no layout yet (listed). `make gate-x` and `make gate-sim` pass on the whole-design layout-size netlist of the release RTL |
 
 Every open point is listed in `dv/known_issues.txt` with its reason.
+
+## Measured results
+
+Targets are those of the requirements, or, where a row says so, the unit
+budget that a unit test checks. Each figure names the make target that
+measured it, with the test in parentheses.
+
+| Figure | Target | Full size | Layout size | Make target |
+|---|---|---|---|---|
+| Equalized error against double-precision MMSE, 1 and 2 layers, 30 dB SNR, Gram condition up to 30 dB | at most -40 dB | -78.1 to -80.1 dB | -78.6 to -80.1 dB | `make test-top` (`top/accuracy/*`) |
+| Reported SINR error, 1 and 2 layers, up to 30 dB | within 0.3 dB | at most 0.003 dB | at most 0.003 dB | `make test-top` (`top/accuracy/*`) |
+| Equalized error, 4 and 8 layers, as above | at most -40 dB | -78.3 dB (4 layers), -77.6 dB (8 layers) | -75.7 to -80.1 dB (4 layers) | `make test-top` (`top/accuracy_p48/*`) |
+| Reported SINR error, 4 and 8 layers | within 0.3 dB | at most 0.032 dB | at most 0.003 dB (4 layers) | `make test-top` (`top/accuracy_p48/*`) |
+| Sample input stall over two continuous slots, output ready | never | 0 cycles at 1 layer (peak buffer 2,646 of 3,276 REs) and 8 layers (3,276 of 3,276) | 0 cycles at 1 layer and at 4 layers, 2-PRB (peak buffer 300 of 300 REs in both) | `make test-top` (`top/rate_l1/*`, `top/rate_l8/full`, `top/rate_l4/layout`) |
+| Sample input stall as above, output ready in 70 percent of cycles | reported, no target | 0 cycles, peak buffer 3,276 of 3,276 REs | not run | `make test-top` (`top/rate_l8_bp/full`) |
+| Filter rate (unit budget) | at most 40 cycles per granule at full size, 240 at `FILT_MACS = 1` | 33.0 at 1 to 8 layers | 159.1 at 1 and 2 layers, 161.5 at 3 and 4 | `make test-dn_filt` (`tb_filt_full`, `tb_filt_layout`) |
+| Gram rate (unit budget) | at most 36 cycles per granule at full size and 8 layers, 80 at `GRAM_MACS = 1` and 4 layers | 36.0 | 80.0 | `make test-dn_gram` (`tb_dn_gram`) |
+| RE latency, weights and output ready | fixed | 24 cycles | not measured | `make test-dn_rx` (`tb_dn_rx_rate`) |
+| Weight deadline at 2-PRB granularity, last estimate beat to bank ready | within one symbol (11,880 cycles) | 2,470 to 3,203 cycles (5 tables, 1 to 8 layers) | at most 3,026 cycles (4 layers, two continuous slots) | `make test-top` (`top/estimate/full`, `top/rate_l4/layout`) |
+| Cycle estimate against the measured weight path | measured <= estimate <= 1.05 x measured | 1.000 to 1.008 x (10 of 10 tables), 1.001 to 1.010 x (10 of 10 random tables), 0.9987 x on one random table of `top/estimate_miss/full` (missed, listed) | 1.000 to 1.002 x (4 of 4 tables), 1.000 to 1.031 x (30 of 30 random tables) | `make test-top ONLY='top/estimate*'` |
+| REs equalized with another epoch's weights, random commits, 1 to 8 layers, output backpressure | zero | 0 of 57,576 REs over 12 slots (6 commits applied, 2 in a boundary cycle, 2 one cycle before) | 0 of 32,592 REs over 40 slots (24 commits applied) | `make test-top` (`top/reconfig_all/*`) |
+| Clock in ASAP7, slow corner, before placement | 333 MHz (3.0 ns) | met by every unit (table below), paths between units partly timed (see Status) | met by every unit and every path between units (table below) | `make synth`, `make synth-layout` |
+| Leaf cells per unit, for the layout flow | about 40,000 (design-review case DR-5) | not applicable | missed by dn_inv and dn_filt, every other unit within (table below) | `make synth-layout` |
+| Control outputs of the netlist from an unknown state | known from the third reset cycle, 0 in reset | not applicable | 3,240 of 3,240 checks (12 outputs, 14 reset and 256 idle cycles) | `make gate-x` |
+| Top-level test `gran_l4` on the netlist against the C model | every check passes | not applicable | 240,354 of 240,354 checks, 1,584 of 1,584 output beats exact | `make gate-sim` |
+
+Layout (`make pnr`): see `syn/README.rst`. The Status table above gives the
+layout state of each unit.
+
+The synthesis figures per unit come from `syn/README.rst`, which gives the run
+and the RTL of each row. Slack is the setup slack at the slow corner against
+3,000 ps, before placement and with no wire load.
+
+| Unit | Leaf cells, full size (`make synth`) | Slack (ps), full size | Leaf cells, layout size (`make synth-layout`) | Slack (ps), layout size |
+|---|---|---|---|---|
+| `dn_cfg` | 35,613 | 1,802 | 36,265 | 1,834 |
+| `dn_slot` and top level | 163 | 1,848 | 163 | 1,814 |
+| `dn_seq` | 27,828 | 1,408 | 25,016 | 1,357 |
+| `dn_hin` | 150,331 | 1,753 | 30,501 | 1,640 |
+| `dn_gram` | 248,012 | 1,146 | 24,934 | 1,233 |
+| `dn_inv` | 911,250 | 1,043 | 105,312 | 1,293 |
+| `dn_filt` | 992,020 | 707 | 86,166 | 1,015 |
+| `dn_wbank` | 85,858 | 2,205 | 30,000 | 1,623 |
+| `dn_rx` | 34,027 | 422 | 14,696 | 1,835 |
+| `dn_eq` | 946,209 (synthesized alone) | 1,086 | 27,880 | 909 |
+| `dn_out` | 7,488 | 1,849 | 7,577 | 1,832 |
+| Whole design | not synthesized in one run | not timed | 388,510 | 909 |
+
+Results of the whole suite:
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Line and branch coverage of `rtl/`, in total and per unit, over all seven builds, and the cover bins of `doc/testplan.rst` | at least 90 percent, every bin hit | 99.8 percent of lines, 99.3 percent of branches, each unit at 96.9 percent or above (the branches of dn_out), 73 of 73 bins | `make coverage` (in `.ci/run`) |
+| Mutants killed | 30 rows, at most two waived | 30 of 30 killed, none waived | `make mutants` (in `.ci/run`) |
+| Proofs | every property proved, every cover reached | 9 of 9 tasks of the 4 proofs pass (see Formal proofs) | `make formal` (in `.ci/run`) |
+| `.ci/run` on two cores (`taskset -c 0,1`, `JOBS=2`) | the half hour that CI aims at | 44.0 minutes of wall time, 4,924 CPU seconds, on an earlier revision (missed, listed) | `.ci/run` |
+| `.ci/run` on eight cores (`JOBS=8`) | the half hour that CI aims at | 19.5 minutes of wall time, 5,396 CPU seconds, with a layout run and a synthesis sharing the machine | `.ci/run` |
+
+### Not run
+
+- `make synth` of dn_rx and dn_out since counter 20, and the full-size paths
+  between units where dn_inv, dn_filt or dn_eq is one end.
+  The odd layer counts (`NLAYER` 3, 5 and 7) have not been synthesized.
+- `make pnr` of `inv_shell`, the five `dn_filt` parts, dn_seq, dn_eq, dn_hin
+  and dn_cfg to a finished layout, of dn_slot and dn_out on the release RTL and
+  constraints, and of the whole design.
+- The RE latency and the rate under 70 percent output backpressure at the
+  layout size, because their tests run at the full size only.
+- Narrow filter shapes other than `FILT_MACS` 1 at 4 layers and 12 at 6
+  layers, which come from the same code (listed).
+- A proof of the cycle estimate's upper bound, which rests on the tables run.
 
 ## Build and test
 
@@ -63,230 +190,101 @@ make ci
 ```
 
 It runs `lint`, `elab` and `formal` side by side, then `coverage` and
-`mutants`. `make coverage` runs every test of `make test` on benches built with
-coverage, so the test results and the coverage report come from one build of
-each bench and one run of each test. CI runs `make ci` through `.ci/run`, which
-checks the tools, installs what it can and sets `JOBS` to the number of cores.
+`mutants`. `make coverage` runs the tests of `make test` on benches built with
+coverage, and the test results and the coverage report come from one build of
+each bench and one run of each test. CI runs `make ci` through `.ci/run`,
+which checks the tools, installs what it can and sets `JOBS` to the number of
+cores.
 
-Every bench is compiled through ccache with its cache in `BUILD_DIR`, so the
-Verilator runtime is compiled once for all benches of a run. Construction code
-is compiled at `-O0`, the evaluation code of the top-level bench at `-O1` and
-that of the unit benches at `-O0`, because a unit test runs for a few seconds
-and its build is most of its cost. The test runner starts the top-level builds
-first and never leaves a job waiting on a build that another job has started
-while other work is ready. It reports the CPU time of every build and run and
-writes them to `BUILD_DIR/coverage/cpu_times.tsv`.
+Each bench is compiled through ccache with its cache in `BUILD_DIR`, and the
+Verilator runtime is compiled once per run. The top-level benches compile
+their evaluation code at `-O1` and the unit benches at `-O0`, because a unit
+test runs for a few seconds and its build is most of its cost. The runner
+writes the CPU time of every build and run to
+`BUILD_DIR/coverage/cpu_times.tsv`. The stages below were measured one at a
+time at `JOBS=2` on a shared 8-core machine. Their wall times are upper
+bounds, because other jobs ran beside them.
 
-CI must finish `.ci/run` within 60 minutes on a machine with two cores.
-`.ci/run` on a clean clone, with an empty `HOME`, `CI=true` and `taskset -c 0,1`
-(so `JOBS=2`), passed in 44.0 minutes of wall time and 4,924 CPU seconds. The
-other six cores of the build machine were busy with a layout and a synthesis
-run at the time. The stages below were measured one at a time at `JOBS=2`
-(lint and elab at `-j1`) on the same shared machine, so their wall times are
-upper bounds.
-
-| Stage | Make target | CPU seconds | Wall time on the shared machine |
+| Stage | Make target | CPU seconds | Wall time |
 |---|---|---|---|
 | Lint and elaboration at seven sizes | `make lint elab` | 165 | 4.7 minutes at one job |
 | Proofs | `make formal` | 159 | 3.4 minutes |
-| 7 top-level builds and 98 top-level tests | `make coverage` | 1,959 (builds 1,010, tests 949) | 26.5 minutes |
-| 31 unit builds, 31 unit tests and the model tests | `make coverage` | 1,523 (builds 1,248, tests 259) | 16.6 minutes |
+| 7 top-level builds and 98 top-level tests | `make coverage` | 1,959 | 26.5 minutes |
+| 31 unit builds, 31 unit tests and the model tests | `make coverage` | 1,523 | 16.6 minutes |
 | 30 mutants and 8 baselines | `make mutants` | 1,493 | 15.8 minutes |
-| Whole run on two cores | `.ci/run` | 4,924 | 44.0 minutes |
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the full-size and layout-size builds, with the waivers in `lint/` |
+| `make lint` | Verilator `-Wall` and slang on the seven builds, with the waivers in `lint/` |
 | `make elab` | Yosys reads the whole design and fails on a latch, combinational loop, undriven or multiply driven net |
-| `make test` | Every unit test, the model self-tests and the top-level tests, at fixed seeds, with assertions on and random initial state, on benches built without coverage (`make ci` runs the same tests through `make coverage`) |
+| `make test` | Every unit, model and top-level test at fixed seeds, with assertions on and random initial state, without coverage |
 | `make test-dn_<unit>` | The unit tests of one unit |
-| `make test-top` | The top-level tests at both sizes |
-| `make formal` | The SymbiYosys proofs of the commit, epoch, bank handshake, abort and symbol buffer |
-| `make synth` | ASAP7 synthesis at full size, unit by unit, with the worst paths of each unit (not run in CI) |
-| `make synth-layout` | ASAP7 synthesis of the whole design at layout size (not run in CI) |
-| `make pnr PNR_UNIT=dn_<unit>` | ASAP7 layout of one unit at layout size, or of the whole design without `PNR_UNIT`, then `make pnr-report` (not run in CI) |
-| `make pnr-report PNR_UNIT=...` | Checks finished layouts for unrouted nets, router DRC violations and negative setup or hold slack at the WC and BC corners (not run in CI) |
-| `make gate-x` | Icarus Verilog simulation of the layout-size netlist from an unknown state, failing on an unknown control output after reset (not run in CI) |
-| `make gate-sim` | One 4-layer top-level test on the layout-size netlist under Verilator (not run in CI) |
-| `make coverage` | Every unit, model and top-level test, each bench built once with line, branch and covergroup coverage, then line and branch figures of `rtl/` in total and per unit and the cover bins of `doc/testplan.rst`. It fails on a failing test that is not a known issue, on a missing data file, on a total or unit figure below 90 percent, on an unhit cover bin and on a wrong exclusion. Part of `make ci` |
-| `make mutants` | Each row of `dv/mutants/table.tsv` applied to a copy of the tree and run against its test; a survivor or a row that cannot be judged fails it unless waived |
+| `make test-top` | The top-level tests of all seven builds |
+| `make formal` | The SymbiYosys proofs |
+| `make coverage` | Every test of `make test` with line, branch and covergroup coverage, then the report of `doc/testplan.rst` |
+| `make mutants` | Each row of `dv/mutants/table.tsv` applied to a copy of the tree and run against its test |
+| `make synth` | ASAP7 synthesis at full size, unit group by unit group, with the worst paths (not in CI) |
+| `make synth-layout` | ASAP7 synthesis of the whole design at layout size (not in CI) |
+| `make pnr PNR_UNIT=dn_<unit>` | ASAP7 layout of one unit or part at layout size, then `make pnr-report` (not in CI) |
+| `make gate-x` | Icarus Verilog simulation of the layout-size netlist from an unknown state (not in CI) |
+| `make gate-sim` | One 4-layer top-level test on the layout-size netlist under Verilator (not in CI) |
 
 Set `BUILD_DIR` to keep builds apart, `JOBS` for parallel test runs, and
 `ONLY` to a comma-separated list of test-name globs (such as
 `ONLY='top/abort_*/layout'`) to run part of a test target.
 
-The shipped builds are the full size (`NANT=32 NLAYER=8 NRB_MAX=273
-EQ_ANT_PER_CYCLE=16 GRAM_MACS=32 FILT_MACS=64 INV_II=1`) and the layout size
-(`NANT=8 NLAYER=4 NRB_MAX=25 EQ_ANT_PER_CYCLE=1 GRAM_MACS=1 FILT_MACS=1
-INV_II=64`). The layout size is as narrow as its own rate allows, so that its
-units come close to what the layout flow can take. At 25 PRBs a symbol of
-11,880 cycles carries 300 REs and at most 25 granules, and the narrow units
-take 16 cycles per RE in the equalizer and about 160 cycles per granule in the
-weight path.
+## Verification
 
-Five parameter-range builds cover the rest of the requirements' range of
-`NANT`, `NLAYER` and `NRB_MAX` together with the two shipped sizes. `make lint`
-and `make elab` check them like the shipped sizes, and `make test-top` runs
-one whole-carrier test (`range_l*`) on each at its largest layer count.
+### Formal proofs
 
-| Build | NANT | NLAYER | NRB_MAX | EQ_ANT_PER_CYCLE, GRAM_MACS, FILT_MACS, INV_II | State |
-|---|---|---|---|---|---|
-| `m8x2x25` | 8 | 2 | 25 | 4, 4, 4, 8 | Lint, elaboration and the 2-layer test pass |
-| `m16x3x52` | 16 | 3 | 52 | 8, 8, 9, 4 | Lint, elaboration and the 3-layer test pass |
-| `m16x4x106` | 16 | 4 | 106 | 8, 8, 16, 4 | Lint, elaboration and the 4-layer test pass |
-| `m24x6x273` | 24 | 6 | 273 | 8, 8, 36, 2 | Lint, elaboration and the 6-layer test pass |
-| `m32x8x106` | 32 | 8 | 106 | 16, 32, 64, 1 | Lint, elaboration and the 8-layer test pass |
-
-The 8-layer test runs 11,880-cycle symbols, because 3,000-cycle symbols are
-shorter than the weight path of 53 eight-layer granules.
-
-### Symbol length in the top-level tests
-
-The full-size tests run the real symbol of 11,880 cycles. Below the full size
-the testbench runs 3,000-cycle symbols when the build keeps up with them, so
-that the tests stay short. It takes the cycles that a whole carrier needs from
-the build parameters: the cycle estimate of one allocation of `NLAYER` layers
-over `NRB_MAX` PRBs at 2-PRB granularity (from the C model), plus
-`NANT / EQ_ANT_PER_CYCLE` cycles for every RE of the carrier. When this is
-above 3,000 cycles, every symbol is 11,880 cycles long, and the watchdog and a
-`+lead` given on the test line are stretched in the same proportion. Without a
-`+lead` the intake lead on such symbols is at least that cycle estimate, up to
-half a symbol, because a slot whose intake closes by the lead can have most of
-its weight path still ahead of it. A test line that gives `+sym_cycles` keeps
-its own length. The layout size needs more than 3,000 cycles, because its
-equalizer takes 16 cycles per RE, and runs the real symbol.
-
-## Measured results
-
-Each figure names the target that measured it. Targets are those of the
-requirements.
-
-| Figure | Target | Measured | Make target |
-|---|---|---|---|
-| Equalized error against double-precision MMSE, 1 and 2 layers, 30 dB SNR, Gram condition up to 30 dB | at most -40 dB | -78.1 to -80.1 dB (full size) | `make test-top` (`top/accuracy/full`) |
-| Reported SINR error, up to 30 dB | within 0.3 dB | at most 0.003 dB | `make test-top` (`top/accuracy/full`) |
-| Equalized error, 4 and 8 layers, 30 dB SNR, Gram condition up to 30 dB | at most -40 dB | -78.3 dB (4 layers) and -77.6 dB (8 layers) at full size, -75.7 dB (4 layers) at layout size | `make test-top` (`top/accuracy_p48`) |
-| Reported SINR error, 4 and 8 layers, up to 30 dB | within 0.3 dB | at most 0.032 dB (4 and 8 layers) | `make test-top` (`top/accuracy_p48`) |
-| Sample input stall over two continuous slots, full size, 1 layer, output ready | never | 0 cycles, peak buffer 2,646 of 3,276 REs | `make test-top` (`top/rate_l1/full`) |
-| Sample input stall over two continuous slots, full size, 8 layers, output ready | never | 0 cycles, peak buffer 3,276 of 3,276 REs | `make test-top` (`top/rate_l8/full`) |
-| Sample input stall as above with the output ready in 70 percent of cycles | reported, no target | 0 cycles, peak buffer 3,276 of 3,276 REs | `make test-top` (`top/rate_l8_bp/full`) |
-| Sample input stall over two continuous slots, layout size, 4 layers, 2-PRB, output ready | never | 0 cycles, peak buffer 300 of 300 REs, on 11,880-cycle symbols | `make test-top` (`top/rate_l4/layout`) |
-| Filter rate, full size, 1 to 8 layers | at most 40 cycles per granule | 33.0 at every layer count | `make test-dn_filt` |
-| Gram rate, full size, 8 layers | at most 36 cycles per granule | 36.0 | `make test-dn_gram` |
-| RE latency with weights and output ready, full size | fixed | 24 cycles | `make test-dn_rx` |
-| Weight deadline at 2-PRB granularity, full size (bank ready after the last estimate beat) | within one symbol (11,880 cycles) | 2,470 to 3,203 cycles (5 tables, 1 to 8 layers) | `make test-top` (`top/estimate/full`) |
-| Weight deadline at 2-PRB granularity, layout size, 4 layers, two continuous slots (bank ready after the last estimate beat) | within one symbol (11,880 cycles) | at most 3,026 cycles | `make test-top` (`top/rate_l4/layout`) |
-| Cycle estimate against the measured weight path, full size | measured <= estimate <= 1.05 x measured | 1.000 to 1.008 x measured, 10 of 10 tables within | `make test-top ONLY='top/estimate/*'` (`top/estimate/full`) |
-| Cycle estimate against the measured weight path, layout size | measured <= estimate <= 1.05 x measured | 1.000 to 1.002 x measured, 4 of 4 tables within | `make test-top ONLY='top/estimate/*'` (`top/estimate/layout`) |
-| Cycle estimate against the measured weight path, 30 random layout-size tables of 1 to 25 granules | measured <= estimate <= 1.05 x measured | 1.000 to 1.031 x measured, 30 of 30 tables within | `make test-top ONLY='top/estimate_sweep/*'` (`top/estimate_sweep/layout`) |
-| Cycle estimate against the measured weight path, 10 random full-size tables of 1 to 215 granules | measured <= estimate <= 1.05 x measured | 1.001 to 1.010 x measured, 10 of 10 tables within | `make test-top ONLY='top/estimate_sweep/*'` (`top/estimate_sweep/full`) |
-| REs equalized with another epoch's weights under random commits, 1 to 8 layers, output backpressure | zero | 0 of 57,576 output REs over 12 slots at full size (6 random commits applied, 2 in a boundary cycle, 2 one cycle before), 0 of 32,592 over 40 slots at layout size (24 applied) | `make test-top` (`top/reconfig_all/*`) |
-| Clock in ASAP7, slow corner, before placement | 333 MHz (3.0 ns) | met by every unit: dn_cfg, dn_slot, dn_seq with dn_seq_est, dn_hin, dn_gram, dn_rx, dn_wbank and dn_out on the current RTL (worst slack 422 ps, in dn_rx), dn_inv (1,047 ps, 1.51 M cells) and dn_filt (784 ps, 1.00 M cells) on their RTL before the layout-size narrowing; dn_eq with 1,086 ps (946,209 cells, synthesized alone with one module per multiply lane) | `make synth` |
-| Clock in ASAP7, slow corner, before placement, full size, paths between the default synthesis groups | 333 MHz (3.0 ns) | met among dn_cfg, dn_slot, dn_seq, dn_hin, dn_gram, dn_rx, dn_wbank and dn_out: dn_cfg tables into the dn_hin first-beat decision 1,948 ps, into dn_rx 2,076 ps, worst 1,146 ps (dn_hin granule store into dn_gram). Not timed with dn_inv, dn_filt and dn_eq (listed) | `make synth SYNTH_GROUPS="cfg,slot,seq,hin,rx,wbank,out"` and `SYNTH_GROUPS="slot,hin,gram"`, with `make synth-paths UNIT_PAIRS=1` |
-| Clock in ASAP7, slow corner, before placement, layout size, whole design | 333 MHz (3.0 ns) | met by every unit and every path between units, worst slack 863 ps (dn_wbank weight RAM through the bank select into the dn_eq multiply), worst inside a unit 967 ps (dn_filt), 385,995 cells | `make synth-layout` |
-| Clock in ASAP7, slow corner, before placement, layout size, data path group (dn_rx, dn_eq, dn_wbank, dn_out) at `EQ_ANT_PER_CYCLE=1` | 333 MHz (3.0 ns) | met, worst slack 909 ps (weight RAM macro through the layer-step select into the dn_eq multiply lane) | `make synth-layout` (`DN_UNITS` data path group) |
-| Leaf cells per unit at layout size | about 40,000 per unit (design-review case DR-5), for the layout flow | dn_inv 104,286 (missed), dn_filt 85,343 (missed), dn_cfg 35,679, dn_hin 30,534, dn_wbank 29,971, dn_eq 28,064, dn_seq 24,998, dn_gram 24,930, dn_rx 14,539, dn_out 7,488, dn_slot and top level 163 | `make synth-layout` |
-| Control outputs of the layout-size netlist from an unknown state | known on every cycle from the third reset cycle, 0 in reset | 3,240 of 3,240 checks (12 outputs, 14 reset and 256 idle cycles) | `make gate-x` |
-| Line and branch coverage of `rtl/`, in total and per unit, and cover bins of `doc/testplan.rst` | at least 90 percent, every bin hit | 99.5 percent of lines and 99.1 percent of branches, every unit at 90.9 percent or above, 73 of 73 bins | `make coverage` (in `make ci`) |
-| `.ci/run` on two cores | within 60 minutes | 44.0 minutes, 4,924 CPU seconds | `.ci/run` under `taskset -c 0,1` |
-| Top-level test `gran_l4` on the layout-size netlist against the C model | every check passes | 239,712 checks pass, then the read of counter 20 fails (SLVERR) and stops the test, because the netlist was synthesized before counter 20 was added. Build 15 min 51 s at a peak of 7.35 GB, run 44 s | `make gate-sim` |
-
-The proofs in `make formal` cover the commit and epoch logic (k-induction, 11
-assertions, 8 antennas, 4 layers, 25 PRBs), the bank handshake (abc pdr,
-unbounded) and the abort's effect on the slot contexts and the banks (abc pdr,
-unbounded). The abort proof shows that a bank holding weights when an abort
-starts is never granted to the equalizer afterwards and never offered as usable
-to a later RE.
-
-The symbol buffer proof builds dn_rx with one PRB, so its buffer holds 12 REs
-and both pointers wrap every 12 REs. It runs with one beat per RE (8 antennas,
-as at layout size) and with two (32 antennas, as at full size). The harness
-follows one RE that the solver picks freely, marked in its tag and in the first
-lane of each beat, and counts the REs ahead of it. Every property is proven by
-2-induction (smtbmc with yices) with no bound on the length of the run:
-
-- REs leave in arrival order, each once and with its own beats in order, and
-  no RE is offered that did not arrive.
-- The REs in the tagging stages, the RAM and the output register add up to
-  those that have arrived and not left, and the pointers, occupancy and input
-  flow control agree with them.
-- An RE at the front of the buffer past its deadline leaves within 4 + BEATS
-  cycles in which the output is ready, also after the stamps wrap and the age
-  ticks decide lateness.
-
-The invariants that the induction needs are assertions of the harness. They
-give the place of the tracked RE, the markers of every RAM entry, the stamps
-and age ticks of the tracked RE and how long it can have waited in each place.
-A cover task reaches a full buffer, a pointer wrap, a truncated RE, a late RE
-and a wait of exactly the bound. The harness drives one slot with one
-allocation that covers every RE and a budget of 2 cycles, and leaves the bank
-states, the abort inputs and the output backpressure free. The one-beat proof,
-the two-beat proof and the cover task took 13, 27 and 49 seconds of processor
-time when run one at a time as `make formal` runs them.
+| Proof | Properties | Method and size |
+|---|---|---|
+| `formal/dn_commit` | Commit and epoch logic, 11 assertions | k-induction at 8 antennas, 4 layers and 25 PRBs |
+| `formal/dn_wbank` | Bank handshake, exclusive ownership and expiry at slot `s + 2` | abc pdr, unbounded |
+| `formal/dn_abort` | A bank that holds weights when an abort starts is not granted to the equalizer afterwards and not offered as usable to a later RE | abc pdr, unbounded |
+| `formal/dn_rxbuf` | RE order, conservation and the leave bound of the symbol buffer (`doc/microarchitecture.rst`) | 2-induction with smtbmc and yices, unbounded, on a 12-RE buffer at one and two beats per RE |
 
 ### Mutants
 
-The mutant table `dv/mutants/table.tsv` holds one-line faults on RTL lines that
-`scripts/mutants_draw.py` drew with `shuf` from a committed random source, half
-in control logic and half in the datapath. Each row gives the old and new text
-of its line and the one test that it runs against, named as for `ONLY=`.
-`make mutants` first runs each named test on the unchanged tree, then applies
-each row to a copy of the tree and runs its test there.
-
-A row is killed only by a failing check, a failing assertion or the bench's
-cycle watchdog. A build error, a crash or a wall-clock time-out leaves the row
-not judged. A survivor or a row not judged fails the target unless it is one of
-at most two rows waived with a reason in `dv/mutants/waivers.tsv`. A row finds
-its line at the table's line number or, failing that, as the only line of its
-file with the same text. A row whose line is gone or that does not build leaves
-the table in a commit of its own, and `scripts/mutants_draw.py --add` then draws
-replacement rows, numbered after the highest id so far.
-
-The mutant builds go through ccache, with Verilator's output in separate files,
-so that a mutant recompiles only the files it changes. Lint and style warnings
-are off in these builds, because a mutant that leaves a signal unused still
-builds, but an elaboration-time `$error` stops the build as usual.
-
-The table holds 30 rows, 15 in control logic and 15 in the datapath. M01 and
-M07 left it because their lines are gone and M38 because it does not build, and
-M31 to M37 and M39 were drawn with `--add` in their place and in place of the
-six rows that left earlier. The dn_eq area change then removed the lines of M18
-and M32, and M40 and M41 were drawn in their place. On the RTL before that
-change `make mutants` with `JOBS=2` and an empty ccache killed 29 rows and
-M39 survived every dn_inv bench and was waived, in
-17.1 minutes of wall time and 1,851 CPU seconds on the shared build machine.
-M40 and M41 were then run alone and killed by `dn_hin/tb_dn_hin`. The whole
-table runs in `make ci`, where on a clean clone with 8 jobs it killed 29 rows
-and waived M39, in 361 s of wall time and 1,545 CPU seconds. The inverter
-bank write change then removed the line of M39, so M39 and its waiver left the
-table, and M42 was drawn in its place. Run alone with
-`scripts/mutants_run.py --only M42`, it was killed by `dn_hin/tb_dn_hin`. The
-intake close change in `dn_hin` then removed the line of M41, and M43 was drawn
-in its place. Run alone with `--only M43`, it was killed by `dn_gram/tb_dn_gram`.
+`dv/mutants/table.tsv` holds 30 one-line faults, 15 in control logic and 15 in
+the datapath, on RTL lines that `scripts/mutants_draw.py` drew with `shuf` from
+a committed random source. Each row gives the old and new text of its line and
+the one test it runs against. `make mutants` runs each named test on the
+unchanged tree, then applies each row to a copy of the tree and runs its test
+there. A row is killed only by a failing check, a failing assertion or the
+bench's cycle watchdog. A build error, a crash or a wall-clock time-out leaves
+the row not judged, and a survivor or a row not judged fails the target unless
+it is waived with a reason in `dv/mutants/waivers.tsv` (at most two, none at
+present). A row whose line is gone or that does not build leaves the table in
+a commit of its own, and `scripts/mutants_draw.py --add` draws its
+replacement, numbered after the highest id so far. M31 to M46 were drawn this
+way.
 
 | Test | Rows killed |
 |---|---|
-| `dn_cfg/tb_dn_cfg_small` | M02, M04, M09, M10, M11, M21, M22, M29, M34, M35, M37 |
+| `dn_cfg/tb_dn_cfg_small` | M02, M04, M09, M10, M11, M21, M34, M35, M44 |
 | `top/axil_scramble/layout` | M36 |
 | `dn_inv/tb_dn_inv_psize8` | M03, M05, M12, M23, M25, M27, M28, M30 |
 | `dn_eq/tb_dn_eq_serial` | M14, M16, M26 |
 | `dn_rx/tb_dn_rx` | M08, M33 |
 | `dn_filt/tb_filt` | M24 |
 | `dn_hin/tb_dn_hin` | M31, M40, M42 |
-| `dn_gram/tb_dn_gram` | M43 |
+| `dn_gram/tb_dn_gram` | M43, M45 |
+| `dn_wbank/tb_wbank` | M46 |
 
 M36 survived the dn_cfg benches and `top/commit`, whose AXI4-Lite master holds
-the last address after a handshake. `top/axil_scramble` runs the commit test
-with a master that drives other address, data and strobe values while the
-valids are low (`+axil_scramble`), and kills it.
+the last address after a handshake. `top/axil_scramble` drives other address,
+data and strobe values while the valids are low (`+axil_scramble`) and kills
+it.
 
 ### Cycle estimate
 
 The measured cycles run from the cycle in which the slot's first estimate beat
-is accepted to the first cycle in which its weight bank reads ready on the bank
-status signals of `dn_bank_if`, with the estimates streaming at one beat per
-cycle and no samples. The estimate is the `ESTIMATE` register, which
-`top/estimate` also compares with the C model's value for every table.
+is accepted to the first cycle in which its weight bank reads ready on
+`dn_bank_if`, with the estimates streaming at one beat per cycle and no
+samples. The estimate is the `ESTIMATE` register, which `top/estimate` also
+compares with the C model for each table. The figures come from
+`make test-top ONLY='top/estimate/*'`.
 
 | Build | Table | Granules | Measured | Estimate | Ratio |
 |---|---|---|---|---|---|
@@ -305,44 +303,24 @@ cycle and no samples. The estimate is the `ESTIMATE` register, which
 | Layout | 1 allocation, 4 layers, 1-PRB | 25 | 6,827 | 6,828 | 1.000 |
 | Layout | 16 allocations, 1 to 4 layers, 1-PRB | 25 | 4,976 | 4,982 | 1.001 |
 
-The figures come from `make test-top ONLY='top/estimate/*'`, and every table
-is within the target. The estimate has no margin, and it takes the filter
-latency and the fixed latencies of the other units as they are, so most tables
-are within 0.2%. The slot of 8- and 1-layer allocations in turn is exactly
-equal, because the filter runs at its full rate from the slot's first granule
-on and that granule meets every fixed latency of the recurrence with nothing
-ahead of it. `IRING_HANDOFF` counts a cycle for the filter's bank grant, which
-the filter already has when the slot's close reaches it before the first
-inverter result, so such slots are a cycle or more above.
+The estimate has no margin and takes the filter latency and the fixed
+latencies of the other units as they are, so most tables are within 0.2%.
+`top/estimate_sweep` measures random tables in the same way from fixed seeds,
+30 at the layout size and 10 at the full size, a third of them slots of one to
+three granules. It prints the measured cycles, the estimate and the ratio of
+each table.
 
-`top/estimate_sweep` measures random tables in the same way, 30 at the layout
-size and 10 at the full size, from fixed seeds. Every third table is a slot of
-one to three granules in one or more allocations, and the others are tables of
-1 to 16 allocations with random layer counts, granularities, antenna masks and
-uncovered PRBs. The test prints the measured cycles, the estimate and the ratio
-of every table, then the lowest and highest ratio. With
-`make test-top ONLY='top/estimate_sweep/*'` the ratios are 1.000 to 1.031 at
-the layout size and 1.001 to 1.010 at the full size, and every table is within
-the target.
-
-### Unit timing constants
-
-The estimate uses fixed unit latencies from `dn_pkg` (`HIN_OPEN_CYCLES`,
-`HIN_READ_DELAY`, `gram_latency`, `INV_OPEN_CYCLES`, `IRING_HANDOFF` and
-`WBANK_READY_CYCLES`), which the Cycle estimate section of the Arithmetic
-chapter lists. The bound checker of each unit times its latency whenever
-nothing is ahead of a granule or block, in every unit and top-level test that
-contains the unit, and fails on any other value. Each checker prints how many
-cases it timed when the test ends, and `top/estimate` times all six at both
-sizes.
-
-The deliberate test bugs below were applied to a copy of the tree, never to the
-product, to show that a pipeline one cycle longer fails a test.
+The fixed unit latencies of the estimate are the unit timing constants of
+`dn_pkg`, listed in the Cycle estimate section of `doc/arithmetic.rst`. The
+bound checker of each unit times its latency whenever nothing is ahead of a
+granule or block, in each test that contains the unit, and fails on any other
+value. The deliberate test bugs below were applied to a copy of the tree,
+never to the product, to show that a pipeline one cycle longer fails a test.
 
 | Deliberate test bug, applied to a copy | Test | Failure |
 |---|---|---|
 | `dn_hin_gstore` offers a stored granule to the Gram unit one cycle later, 4 cycles after its last beat | `make test-dn_hin` (`dn_hin/tb_dn_hin`) | `dn_hin_chk: granule not offered 3 cycles after its last beat, HIN_READ_DELAY` |
-| `dn_inv_seq` waits one more cycle before it takes a queued block, so a block starts 4 cycles after its closing commit | `make test-dn_inv` (`dn_inv/tb_dn_inv_p2`, `tb_dn_inv_psize`, `tb_dn_inv_psize64` and `tb_dn_inv_psize8`; `tb_dn_inv_units` passes) and `make test-top ONLY='top/estimate/layout'` | `dn_inv_chk: first step 4 cycles after the closing commit, INV_OPEN_CYCLES is 3` |
+| `dn_inv_seq` waits one more cycle before it takes a queued block, so a block starts 4 cycles after its closing commit | `make test-dn_inv` (`tb_dn_inv_p2`, `tb_dn_inv_psize`, `tb_dn_inv_psize64` and `tb_dn_inv_psize8`, while `tb_dn_inv_units` passes) and `make test-top ONLY='top/estimate/layout'` | `dn_inv_chk: first step 4 cycles after the closing commit, INV_OPEN_CYCLES is 3` |
 
 ## Repository
 
@@ -354,6 +332,7 @@ product, to show that a pipeline one cycle longer fails a test.
 | `dv/tb/` | Top-level testbench and its test list |
 | `dv/model/` | C reference model with its DPI-C functions |
 | `dv/tests/` | Channel-set generator, generated cases and model checks |
+| `dv/gate/` | Netlist testbench and cell models |
 | `formal/` | SymbiYosys proofs |
 | `syn/` | ASAP7 flow configuration and macro mapping |
 | `scripts/` | Test runner, elaboration check and mutant scripts |
