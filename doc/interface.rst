@@ -40,8 +40,10 @@ Parameters
      - Cycles per granule per inverter step
 
 ``NANT * NLAYER`` must be a multiple of 16, so that a granule is a whole
-number of beats. Only throughput depends on the last four. The full-size build
-uses 32, 8, 273, 16, 32, 64 and 1, and the layout size 8, 4, 25, 1, 1, 1 and 64.
+number of beats. The last four change only the timing of the block and its
+cycle estimate, which ``ESTIMATE`` reads and the budget check of a commit uses.
+The full-size build uses 32, 8, 273, 16, 32, 64 and 1, and the layout size 8, 4,
+25, 1, 1, 1 and 64.
 
 Ports
 -----
@@ -372,7 +374,10 @@ taken, and it takes effect in that cycle. Its response is offered from the next
 cycle. A read is accepted in the cycle its address is taken, returns the state
 of that cycle, before any write accepted in the same cycle, and its data is
 offered from the next cycle. Each channel takes a new request in the same cycle
-as the handshake of the previous response.
+as the handshake of the previous response. While no write is in progress, a
+write whose address and data come together is accepted in the first cycle in
+which both are valid, and while no read is in progress, a read address is taken
+in the first cycle in which it is valid.
 
 Byte strobes are honored on read-write registers. Reserved bits read as zero
 and ignore writes. An access to an address not listed below gets ``SLVERR``,
@@ -507,7 +512,8 @@ lanes.
    * - 2
      - [31:0] ``NOISE_VAR``, noise variance in sample LSB squared
    * - 3
-     - [31:0] ``ANT_MASK``, bit ``k`` enables antenna ``k``, bits at or above ``NANT`` ignored
+     - [31:0] ``ANT_MASK``, bit ``k`` enables antenna ``k``. Bits at or above ``NANT`` are
+       stored and read back, but they enable no antenna.
 
 Configuration and commit
 ------------------------
@@ -541,9 +547,9 @@ Arithmetic chapter with ``BUDGET``.
      - None
    * - 1
      - ``ILLEGAL_FIELD``
-     - ``NRB`` is 0 or above ``NRB_MAX``, ``BUDGET`` is 0, ``DET_FLOOR`` is 0 or at least 2^23
-       (allocation index 0), or an enabled allocation has ``LAYERS`` 0 or above ``NLAYER``,
-       ``GRAN`` 3, or ``PRB_COUNT`` 0
+     - ``NRB`` is 0 or above ``NRB_MAX``, ``BUDGET`` is 0, or ``DET_FLOOR`` is 0 or at
+       least 2^23, each reported with allocation index 0. Or an enabled allocation has
+       ``LAYERS`` 0 or above ``NLAYER``, ``GRAN`` 3, or ``PRB_COUNT`` 0.
    * - 2
      - ``PRB_RANGE``
      - ``PRB_START + PRB_COUNT`` is above ``NRB``
@@ -555,8 +561,8 @@ Arithmetic chapter with ``BUDGET``.
      - The PRB range overlaps a lower-index enabled allocation
    * - 5
      - ``OVER_BUDGET``
-     - The cycle estimate of the slot's weight path is above ``BUDGET`` (allocation index
-       of the first allocation at which the running estimate exceeds it)
+     - The cycle estimate of the slot's weight path is above ``BUDGET``. The Arithmetic
+       chapter (section Cycle estimate) gives the allocation index that is reported.
 
 ``COMMIT_STATUS`` reads state 1 (validating) from cycle ``t + 1`` to
 ``t + V - 1`` and the result from cycle ``t + V``. A clean result sets code 0,
@@ -578,7 +584,8 @@ returns to idle. A boundary earlier than ``t + V`` leaves the commit to the
 following boundary, whole, so a slot never runs under two tables. At a boundary
 with no pending commit the previous table still takes the active table. From
 the cycle after the boundary, the ``ACT_*`` registers, ``ACT_DESC``,
-``SLOT_STATUS`` and ``active_epoch`` show the new state.
+``SLOT_STATUS``, the state field of ``COMMIT_STATUS`` and ``active_epoch`` show
+the new state.
 
 A disabled allocation holds no granules. The granule list of a slot is its
 enabled allocations in index order, each in ascending PRB order. Allocation
@@ -899,8 +906,8 @@ another reason keeps that count only.
 
 In the data path, an RE is aborted in either of these cases:
 
-* Its last sample beat was accepted before cycle ``t``, it had not been output
-  by then, and its slot tag named a slot context when it arrived.
+* Its last sample beat was accepted before cycle ``t``, it was not output in
+  cycle ``t`` or earlier, and its slot tag named a slot context when it arrived.
 * Its last sample beat is accepted in cycle ``t`` or later, and its slot tag
   names an aborted slot context in the cycle after that beat.
 
@@ -908,8 +915,9 @@ An aborted RE leaves without waiting for weights, in arrival order and with its
 ``tlast``. It is output zeroed with the flag ``ABORTED``. It keeps
 ``EPOCH_MISMATCH`` if it had it and carries no other flag. No RE is dropped,
 REs in uncovered PRBs are consumed and counted as usual, and a multi-beat RE is
-never split. Up to two REs, the first to leave after ``t``, can leave unchanged,
-because they had already passed the point where the output stage zeroes REs. An
+never split. Up to two REs whose last sample beat was accepted before cycle
+``t``, the first two to leave after cycle ``t``, can leave unchanged, because
+they had already passed the point where the output stage zeroes REs. An
 RE with an unknown slot tag is not aborted. An RE of an aborted slot that
 arrives after the abort has completed is still aborted, until its slot context
 is gone.
@@ -918,8 +926,9 @@ The abort is complete when every RE whose last sample beat was accepted before
 cycle ``t`` has been output or consumed as uncovered. From the second cycle
 after the last of these REs is output, but not before cycle ``t + 4``,
 ``ABORT`` bit 0 reads 0 and interrupt status bit 8 reads 1. With no RE in the
-block at cycle ``t`` this is cycle ``t + 4`` exactly, and when the last of these
-REs are consumed as uncovered it is by cycle ``t + 6``. With
+block at cycle ``t`` this is cycle ``t + 4`` exactly. When the last of these REs
+to arrive is consumed as uncovered, this cycle can be later, but not later than
+cycle ``t + 6`` or the cycle given above, whichever is later. With
 ``m_axis_eq_tready`` held high from cycle ``t``, the abort completes within
 ``(NANT / EQ_ANT_PER_CYCLE + 1) x NRB_MAX x 12 + 512`` cycles of ``t``, because
 the equalizer spends ``NANT / EQ_ANT_PER_CYCLE`` cycles on every zeroed RE.
@@ -959,7 +968,8 @@ commit or a boundary, and a sample RE in a boundary cycle.
 
    * - Requests
      - Outcome
-   * - Commit write while a commit is validating or pending
+   * - Write to ``COMMIT`` while a commit is validating or pending, whatever its data and
+       byte strobes
      - ``SLVERR``, no effect, not counted and no interrupt
    * - Commit write in cycle ``t + V`` of a rejected commit, or in the cycle after the
        boundary that applies a commit
