@@ -107,8 +107,12 @@ names its sizes, and a parameter-range size runs only the lines that name it.
      - Unconsumed weight bank and a slot-number wrap
      - ``expiry``
    * - ``commit``
-     - Commits placed at the boundary and just before or after it
-     - ``commit``, ``commit_after``, ``axil_scramble`` (layout)
+     - Commits placed at the boundary and just before or after it. With
+       ``+mode=edge``, shadow and ``COMMIT`` writes in cycles ``t + V - 1``,
+       ``t + V`` and ``t + V + 1`` of rejected and clean commits, and in the
+       applying boundary cycle and the cycle after it
+     - ``commit``, ``commit_after``, ``commit_edge``, ``axil_scramble``
+       (layout)
    * - ``strobe``
      - Command writes with and without byte lane 0
      - ``commit_strobe``

@@ -830,16 +830,10 @@ static void commit_advance(long long cycle) {
   raise_irq(IRQ_COMMIT_REJECTED, m.commit_cycle + VAL_CYCLES);
 }
 
-// The shadow copy is locked from the commit write through the cycle that applies or rejects it.
-static int shadow_locked(long long cycle) {
-  if (m.commit_state == COMMIT_PENDING) {
-    return 1;
-  }
-  if (m.commit_state == COMMIT_IDLE && m.result_exists && m.commit_result != VAL_OK &&
-      cycle == m.commit_cycle + VAL_CYCLES) {
-    return 1;
-  }
-  return m.commit_state == COMMIT_VALIDATING;
+// The shadow copy is locked from the commit write through the boundary cycle that applies it.
+// A rejection unlocks it in cycle t + V, where the result lands.
+static int shadow_locked(void) {
+  return m.commit_state == COMMIT_VALIDATING || m.commit_state == COMMIT_PENDING;
 }
 
 // Slot records and intake
@@ -1083,7 +1077,7 @@ int dn_m_axil_write(long long cycle, int addr, int data, int strb) {
 
   // Shadow copy
   if (shadow_global || shadow_desc) {
-    if (shadow_locked(cycle)) {
+    if (shadow_locked()) {
       count(CTR_SHADOW_LOCKED, 1);
       raise_irq(IRQ_SHADOW_LOCKED, cycle + 1);
       return AXI_SLVERR;
@@ -1103,7 +1097,7 @@ int dn_m_axil_write(long long cycle, int addr, int data, int strb) {
 
   switch (addr) {
     case REG_COMMIT:
-      if (m.commit_state != COMMIT_IDLE || shadow_locked(cycle)) {
+      if (m.commit_state != COMMIT_IDLE) {
         return AXI_SLVERR;
       }
       if (value & bytes & 1) {

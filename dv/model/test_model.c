@@ -204,12 +204,12 @@ static void test_commit(void) {
   now++;
   check("lane 0 commit applied", dn_m_counter(13, &known), 1);
 
-  // Rejection unlocks the shadow copy from the next cycle
+  // Rejection unlocks the shadow copy in its result cycle
   reg_write(0x040, 0);
   now = 6000;
   reg_write(0x010, 1);
   now = 6000 + VAL;
-  check("write in reject cycle", reg_write(0x040, NRB), 2);
+  check("write in reject cycle", reg_write(0x040, NRB), 0);
   now = 6000 + VAL + 1;
   check("write after reject", reg_write(0x040, NRB), 0);
   check("read data", dn_m_axil_read(now, 0x040, &data, &known), 0);
@@ -316,6 +316,98 @@ static void test_irq_cycles(void) {
   now = 7023;
   check("refused, clear in w + 2", status_bit(6), 0);
   check("interrupt model errors", dn_m_errors(), 0);
+}
+
+// Shadow and COMMIT writes around cycle t + V
+
+static int locked_count(void) {
+  int known;
+  int value = dn_m_counter(12, &known);
+
+  check("counter 12 decided", known, -1);
+  return value;
+}
+
+static void test_commit_edge(void) {
+  char label[80];
+  long long t;
+  long long b;
+  int locked;
+  int known;
+
+  printf("commit edge\n");
+  dn_m_init(NANT, NLAYER, NRB);
+  dn_m_set_build(4, 4, 16, 8);
+  now = 100;
+  reg_write(0x044, BUDGET);
+  shadow_config(0, 1, 0, 0, 2, 5000, 0xFF);
+  reg_write(0x040, 0);
+
+  // Rejected commit: a shadow write is refused in t + V - 1 and accepted from t + V
+  for (int offset = -1; offset <= 1; offset++) {
+    reg_write(0x020, 0x1FF);
+    t = ++now;
+    check("rejected commit", reg_write(0x010, 1), 0);
+    locked = locked_count();
+    now = t + VAL + offset;
+    snprintf(label, sizeof(label), "shadow write at t + V %+d", offset);
+    check(label, reg_write(0x048, 100 + offset), offset < 0 ? 2 : 0);
+    check("COMMIT_STATUS state", reg_read(0x014, NULL) & 3, offset < 0);
+    check("refusal counted", locked_count(), locked + (offset < 0));
+    now += 2;
+    check("interrupt 6", status_bit(6), offset < 0);
+    check("SH_DET_FLOOR", reg_read(0x048, NULL), offset < 0 ? 16 : 100 + offset);
+    reg_write(0x048, 16);
+    now = t + VAL + 10;
+  }
+  check("rejections", dn_m_counter(14, &known), 3);
+
+  // COMMIT in t + V - 1 is refused uncounted, in t + V it starts a new commit
+  reg_write(0x020, 0x1FF);
+  t = ++now;
+  reg_write(0x010, 1);
+  locked = locked_count();
+  now = t + VAL - 1;
+  check("commit in t + V - 1", reg_write(0x010, 1), 2);
+  now = t + VAL;
+  check("result before the new commit", reg_read(0x014, NULL), 1 << 4 | 1 << 16);
+  check("commit in t + V", reg_write(0x010, 1), 0);
+  now = t + VAL + 1;
+  check("new commit validating", reg_read(0x014, NULL), 1 | 1 << 4 | 1 << 16);
+  check("shadow write in t + V + 1 of the new commit", reg_write(0x048, 16), 2);
+  check("commit refusals not counted", locked_count(), locked + 1);
+  check("rejections with the new commit", dn_m_counter(14, &known), 4);
+  now = t + 2 * VAL;
+  check("new commit rejected", reg_read(0x014, NULL), 1 << 4 | 1 << 16);
+  check("rejections after the new commit", dn_m_counter(14, &known), 5);
+  now = t + 2 * VAL + 1;
+  check("commit in t + V + 1", reg_write(0x010, 1), 0);
+  now = t + 3 * VAL + 10;
+
+  // Clean commit: locked through the boundary cycle that applies it
+  reg_write(0x040, NRB);
+  t = ++now;
+  reg_write(0x010, 1);
+  locked = locked_count();
+  for (int offset = -1; offset <= 1; offset++) {
+    now = t + VAL + offset;
+    snprintf(label, sizeof(label), "pending shadow write at t + V %+d", offset);
+    check(label, reg_write(0x048, 100), 2);
+    if (offset == 0) {
+      check("commit while pending", reg_write(0x010, 1), 2);
+    }
+  }
+  check("pending refusals", locked_count(), locked + 3);
+  b = t + VAL + 5;
+  now = b;
+  check("shadow write in the boundary cycle", reg_write(0x048, 100), 2);
+  boundary(3);
+  now = b + 1;
+  check("shadow write after the boundary", reg_write(0x048, 100), 0);
+  check("commit after the boundary", reg_write(0x010, 1), 0);
+  check("boundary refusals", locked_count(), locked + 4);
+  check("applied", dn_m_counter(13, &known), 1);
+  check("edge model errors", dn_m_errors(), 0);
 }
 
 // Data path
@@ -1150,6 +1242,7 @@ int main(void) {
   test_registers();
   test_commit();
   test_irq_cycles();
+  test_commit_edge();
   test_estimate();
   test_datapath();
   test_unknown();

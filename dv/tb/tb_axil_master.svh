@@ -127,6 +127,57 @@ class tb_axil_master;
                 "back-to-back writes got bresp %0d and %0d", resp[0], resp[1]));
   endtask
 
+  // Writes with AW and W together, write n accepted in cycle first + n
+  task write_run(input logic [11:0] addr[$], input logic [31:0] data[$], input longint first,
+                 output logic [1:0] resp[$]);
+    bit aw_done;
+    bit w_done;
+
+    resp.delete();
+    state.check(state.cycle() < first, $sformatf(
+                "no time left to place a write in cycle %0d, now %0d", first, state.cycle()));
+    vif.bready <= 1'b1;
+    while (state.cycle() + 1 < first) @(posedge vif.clk);
+
+    // Offer each write from the cycle in which it must be accepted
+    foreach (addr[n]) begin
+      vif.awvalid <= 1'b1;
+      vif.awaddr  <= addr[n];
+      vif.wvalid  <= 1'b1;
+      vif.wdata   <= data[n];
+      vif.wstrb   <= 4'hF;
+      aw_done = 1'b0;
+      w_done  = 1'b0;
+      do begin
+        @(posedge vif.clk);
+        if (vif.bvalid) resp.push_back(vif.bresp);
+        if (vif.awready && !aw_done) begin
+          aw_done = 1'b1;
+          vif.awvalid <= 1'b0;
+        end
+        if (vif.wready && !w_done) begin
+          w_done = 1'b1;
+          vif.wvalid <= 1'b0;
+        end
+      end while (!(aw_done && w_done));
+      last_write_cycle = state.cycle();
+      state.check(last_write_cycle == first + n, $sformatf(
+                  "write %0d to 0x%03h accepted in cycle %0d, aimed at %0d",
+                  n,
+                  addr[n],
+                  last_write_cycle,
+                  first + n
+                  ));
+    end
+
+    // Take the remaining responses
+    while (resp.size() < addr.size()) begin
+      @(posedge vif.clk);
+      if (vif.bvalid) resp.push_back(vif.bresp);
+    end
+    vif.bready <= 1'b0;
+  endtask
+
   task read(input logic [11:0] addr, output logic [31:0] data, output logic [1:0] resp);
     data = '0;
     resp = 2'b11;

@@ -191,23 +191,27 @@ class tb_env;
     logic [1:0] resp;
     axil.write(REG_COMMIT, 32'd1, resp, order, strb);
     state.check(resp == AXI_OKAY, $sformatf("commit write got bresp %0d", resp));
-    commit_ready = axil.last_write_cycle + VAL_CYCLES;
+    note_commit(cfg, axil.last_write_cycle);
+  endtask
+
+  // Note a commit accepted in a given cycle and when it may apply
+  function void note_commit(tb_slot_cfg cfg, longint accepted);
+    commit_ready = accepted + VAL_CYCLES;
 
     // Take the verdict from the model, which validates by the interface rules alone
     state.check(dn_m_commit_result(commit_code, commit_alloc) != 0, "model saw no commit write");
     if (commit_code == VAL_OK) begin
       commit_cfg = cfg.copy();
       commit_pending = 1'b1;
-      $display("[%0d] commit accepted, may apply from cycle %0d", axil.last_write_cycle,
-               commit_ready);
+      $display("[%0d] commit accepted, may apply from cycle %0d", accepted, commit_ready);
     end else begin
       commits_rejected++;
       reject_alloc = commit_alloc;
       sb.ctr[CTR_COMMIT_REJECTED]++;
       $display("[%0d] commit accepted, rejection with code %0d at allocation %0d due in cycle %0d",
-               axil.last_write_cycle, commit_code, commit_alloc, commit_ready);
+               accepted, commit_code, commit_alloc, commit_ready);
     end
-  endtask
+  endfunction
 
   // Read the validation result once it has landed
   task check_commit_status();
