@@ -524,8 +524,8 @@ shadow copy and, if it is clean, applies it at a slot boundary. Antenna masks
 are part of the table like every other field, so a new mask takes effect at
 the boundary that applies the commit.
 
-The commit write is accepted in cycle ``t`` if no commit is validating or
-pending. The shadow copy is locked while a commit is validating or pending, so
+A ``COMMIT`` write accepted in cycle ``t`` starts a commit if no commit is
+validating or pending in that cycle. The shadow copy is locked while a commit is validating or pending, so
 the table that is applied is the table that was validated. Writes that meet
 the lock are listed under Requests that meet.
 
