@@ -634,7 +634,9 @@ events:
 * The lead close of slot ``s`` is reached, as described below.
 * A granule of the current slot would be judged while slot ``s`` is the
   previous slot, as above.
-* The boundary of slot ``s + 2`` comes. ``x`` is the cycle after it.
+* The boundary of slot ``s + 2`` comes, or where slot numbers are skipped, the
+  first boundary whose slot number minus ``s``, modulo 256, is at least 2.
+  ``x`` is the cycle after it.
 
 A slot with no enabled allocation closes its intake in the cycle after it
 opens. A granule whose last beat is accepted in cycle ``x - 1`` or later is

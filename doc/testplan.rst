@@ -142,6 +142,15 @@ names its sizes, and a parameter-range size runs only the lines that name it.
    * - ``truncate``
      - Sample ``tlast`` in the middle of an RE
      - ``truncate`` (full and ``m24x6x273``)
+   * - ``skip``
+     - Skipped slot numbers (3, 4, 6, 9, 10), with REs of the slot that a skip
+       expires and a granule of a skipped number
+     - ``slot_skip``
+   * - ``boundary``
+     - Sample REs whose last beat is accepted in a boundary cycle, of the slot
+       that loses its context there and of the slot that starts there with a
+       commit
+     - ``boundary_re``
    * - ``irq``
      - Interrupt sources, mask, level output and clear
      - ``irq``, ``irq_abort``, ``irq_abort_cycle``

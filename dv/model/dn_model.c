@@ -1301,14 +1301,6 @@ void dn_m_strobe(long long cycle, int sym_index, int slot_num) {
   m.boundary_seen = 1;
   m.boundary_cycle = cycle;
 
-  // An unknown RE whose last beat came in this cycle shows the epoch of the next one
-  if (m.queue_count > 0) {
-    re_t *last = &m.queue[(m.queue_head + m.queue_count - 1) % RE_QUEUE];
-    if (last->kind == RE_UNKNOWN && last->accept_cycle == cycle) {
-      last->epoch = m.epoch;
-    }
-  }
-
   // Contexts
   m.boundary_serial++;
   m.previous = m.current;
@@ -1341,12 +1333,19 @@ void dn_m_strobe(long long cycle, int sym_index, int slot_num) {
   rec->first_accept_cycle = -1;
   build_list(rec);
 
-  // Boundary s + 2 closes and expires slot s. REs of the slot still in the block may meet the
-  // expiry, so their outcome is left open.
-  expired = slot_by_serial(m.boundary_serial - 2);
-  if (expired) {
-    int was_open = expired->intake == INTAKE_OPEN;
+  // Close and expire every slot whose number the new one passes by 2 or more, modulo 256, oldest
+  // first. A skipped slot number expires the slot just made previous at once. REs of an expired
+  // slot still in the block may meet the expiry, so their outcome is left open.
+  for (long long serial = m.boundary_serial - SLOT_RING + 1; serial < m.boundary_serial; serial++) {
+    int was_open;
     int counted;
+
+    expired = slot_by_serial(serial);
+    if (!expired || expired->expire_cycle != NEVER ||
+        ((m.current.slot - expired->slot) & 0xFF) < 2) {
+      continue;
+    }
+    was_open = expired->intake == INTAKE_OPEN;
     intake_close(expired, cycle);
     expired->expire_cycle = cycle;
     if (expired->res_queued > 0 && !expired->aborted) {
@@ -1358,16 +1357,16 @@ void dn_m_strobe(long long cycle, int sym_index, int slot_num) {
     } else if (counted < 0) {
       m.counter_unsure |= 1u << CTR_BANK_EXPIRED;
     }
+
+    // A bank still held by the expired slot may stall the producer of this slot
+    if (!expired->aborted && expired->res_waiting > 0) {
+      rec->stall_unsure = 1;
+    }
   }
 
-  // A bank still held by slot s - 2 may stall the producer of this slot
-  before = slot_by_serial(m.boundary_serial - 2);
-  if (before && !before->aborted && before->res_waiting > 0) {
-    rec->stall_unsure = 1;
-  }
-
+  // Closing the intake of the slot before may have opened this one already
   before = slot_by_serial(m.boundary_serial - 1);
-  if (!before || before->intake == INTAKE_CLOSED) {
+  if (rec->intake == INTAKE_WAITING && (!before || before->intake == INTAKE_CLOSED)) {
     intake_open(rec, cycle);
   }
 }
@@ -1737,17 +1736,25 @@ static void pack_user(int *tuser, const uint32_t *sinr, int epoch, int flags, in
 // Decide whether the weights of an RE's slot were usable at its deadline: 1 late, 0 not, -1 unsure.
 static int re_late(const re_t *re, const slot_rec_t *rec, long long out_cycle) {
   long long limit = re->deadline < rec->expire_cycle ? re->deadline : rec->expire_cycle;
+  int late;
 
-  if (out_cycle < re->deadline) {
-    return 0;
-  }
-  if (rec->intake != INTAKE_CLOSED || rec->close_cycle >= limit) {
+  // An RE that arrives once its slot's bank has expired never gets weights
+  if (re->accept_cycle >= rec->expire_cycle) {
     return 1;
   }
-  if (rec->close_unsure || rec->stall_unsure) {
+  if (out_cycle < re->deadline) {
+    late = 0;
+  } else if (rec->intake != INTAKE_CLOSED || rec->close_cycle >= limit) {
+    return 1;
+  } else if (rec->close_unsure || rec->stall_unsure) {
     return -1;
+  } else {
+    late = rec->close_cycle + m.weight_latency < limit ? 0 : -1;
   }
-  return rec->close_cycle + m.weight_latency < limit ? 0 : -1;
+
+  // An RE that leaves after the expiry is late unless it started in the equalizer before it,
+  // which the ports do not show
+  return late == 0 && out_cycle > rec->expire_cycle + 1 ? -1 : late;
 }
 
 static void outcome_zero(outcome_t *o, const re_t *re, int flags) {

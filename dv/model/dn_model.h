@@ -37,9 +37,10 @@ extern "C" {
 // Call order. Every call carries the cycle in which the event happens at the
 // ports, counted from any fixed origin, and calls must come in cycle order.
 // Within one cycle, make the calls in this order: dn_m_axil_read,
-// dn_m_axil_write, dn_m_est_beat, dn_m_smp_beat, dn_m_strobe, dn_m_out_next.
-// This gives a read the value before a same-cycle write, and a boundary the
-// registers as written in its own cycle.
+// dn_m_axil_write, dn_m_est_beat, dn_m_strobe, dn_m_smp_beat, dn_m_out_next.
+// This gives a read the value before a same-cycle write, a boundary the
+// registers as written in its own cycle, and a sample RE whose last beat comes
+// in a boundary cycle the contexts of the cycle after.
 //
 // dn_m_init sets the build parameters and resets the model. dn_m_reset is
 // called for every cycle range with rst_n low (once is enough).

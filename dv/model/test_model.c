@@ -367,6 +367,19 @@ static void send_symbol(int slot, int sym, int epoch) {
   }
 }
 
+// REs first to first + count - 1 of a symbol
+static void send_symbol_part(int slot, int sym, int epoch, int first, int count) {
+  int32_t y[2 * NANT];
+  int tdata[16];
+
+  for (int re = first; re < first + count; re++) {
+    make_sample(y, re);
+    pack_beat(tdata, y, NANT);
+    dn_m_smp_beat(now, tdata, re == NRB * 12 - 1, slot | sym << 8 | epoch << 12);
+    now++;
+  }
+}
+
 typedef struct {
   int alloc;
   int layers;
@@ -558,6 +571,16 @@ static void send_unknown(int slot, int sym, int count) {
   }
 }
 
+static void send_unknown_re(int slot, int sym, int re, int tlast) {
+  int32_t y[2 * NANT];
+  int tdata[16];
+
+  make_sample(y, re);
+  pack_beat(tdata, y, NANT);
+  dn_m_smp_beat(now, tdata, tlast, slot | sym << 8 | 3 << 12);
+  now++;
+}
+
 static void expect_unknown(const char *name, int slot, int sym, int epoch, int tlast_want) {
   int tdata[8], tuser[5], known[5], tlast;
   char label[96];
@@ -581,11 +604,12 @@ static void test_unknown(void) {
   now = 100;
   configure_slot_table();
 
-  // The last RE before the boundary has epoch 0, the one in the boundary cycle epoch 1
+  // The last RE before the boundary has epoch 0, the one in the boundary cycle epoch 1. The strobe
+  // comes ahead of a sample beat in its cycle.
   now = 999;
-  send_unknown(40, 2, 2);
-  now = 1000;
+  send_unknown_re(40, 2, 0, 0);
   boundary(5);
+  send_unknown_re(40, 2, 1, 1);
   now = 1010;
   expect_unknown("before the boundary", 40, 2, 0, 0);
   now++;
@@ -762,6 +786,114 @@ static void test_expiry(void) {
   boundary(9);
   expect_expired("bank of a slot with REs of another epoch", 0, 0);
   check("expiry model errors", dn_m_errors(), 0);
+}
+
+// Skipped slot numbers: a slot expires at the first boundary whose number passes its own by 2
+
+static void test_slot_skip(void) {
+  const expect_t normal[3] = {
+      {0, 1, 5000, 0xFF, 1, 0}, {0, 1, 5000, 0xFF, 2, 0}, {1, 2, 3000, 0x0F, 3, 0}};
+  int value;
+
+  printf("skipped slot numbers\n");
+  restart_table_slot();
+  send_table_granules(5, 1);
+  send_symbol(5, 1, 1);
+  check_symbol("before the skip", 5, 1, 1, normal, 0);
+
+  // Slot 6 gets no estimates, and boundary 8 closes its intake while it becomes previous
+  now = 10000;
+  boundary(6);
+  now = 20000;
+  boundary(8);
+  dn_m_settle(now);
+  check("skip closes the previous intake", dn_m_counter(9, &value), 3);
+  expect_expired("skip with no bank to free", 0, 1);
+
+  // Slot 6 is still known, but holds no bank, so its REs leave late
+  now = 20100;
+  send_symbol(6, 1, 1);
+  now = 20100 + BUDGET + 10;
+  check_symbol("previous slot expired by the skip", 6, 1, 1, normal, 0x08);
+
+  // A ready bank of slot 8 expires at boundary 11, one boundary after its own
+  now += 100;
+  send_table_granules(8, 1);
+  now = 40000;
+  boundary(11);
+  expect_expired("bank expired one boundary after its slot", 1, 1);
+  now = 40100;
+  send_symbol(8, 3, 1);
+  now = 40100 + BUDGET + 10;
+  check_symbol("REs after the expiry", 8, 3, 1, normal, 0x08);
+
+  // Slot numbers in order again expire nothing at the next boundary
+  now = 60000;
+  boundary(12);
+  expect_expired("in order after the skip", 1, 1);
+  dn_m_settle(now);
+  check("skip late REs", dn_m_counter(2, &value), 96);
+
+  // REs still in the block when a skip expires their bank may or may not have started in the
+  // equalizer before it
+  now = 60100;
+  send_table_granules(12, 1);
+  send_symbol(12, 1, 1);
+  now = 80000;
+  boundary(14);
+  now = 80010;
+  for (int re = 0; re < 48; re++) {
+    int tdata[8], tuser[5], known[5], tlast;
+    check("REs in the block at the expiry",
+          dn_m_out_next(now++, tdata, &tlast, tuser, known), DN_M_OUT_AMBIGUOUS);
+  }
+  check("skip model errors", dn_m_errors(), 0);
+}
+
+// Sample REs whose last beat comes in a boundary cycle, against the contexts after it
+
+static void test_boundary_context(void) {
+  const expect_t normal[3] = {
+      {0, 1, 5000, 0xFF, 1, 0}, {0, 1, 5000, 0xFF, 2, 0}, {1, 2, 3000, 0x0F, 3, 0}};
+  int value;
+
+  printf("sample REs in a boundary cycle\n");
+  restart_table_slot();
+  send_table_granules(5, 1);
+
+  // Slot 5 as the previous slot, with every RE but the last of its symbol before boundary 7
+  now = 10000;
+  boundary(6);
+  now = 10100;
+  send_symbol_part(5, 1, 1, 0, NRB * 12 - 1);
+  check_symbol("previous slot before the boundary", 5, 1, 1, normal, 0);
+  dn_m_settle(now);
+  check("uncovered before the boundary", dn_m_counter(1, &value), NRB * 12 - 1 - 48);
+
+  // The last RE ends in the boundary cycle, when slot 5 has lost its context
+  now = 20000;
+  boundary(7);
+  send_symbol_part(5, 1, 1, NRB * 12 - 1, 1);
+  now += 10;
+  expect_unknown("slot losing its context", 5, 1, 1, 1);
+  now++;
+  dn_m_settle(now);
+  check("losing slot unknown", dn_m_counter(4, &value), 1);
+  check("losing slot not uncovered", dn_m_counter(1, &value), NRB * 12 - 1 - 48);
+
+  // The first RE of slot 8 ends in the boundary that applies a commit, and is equalized with
+  // the weights of slot 8 under the new epoch
+  now = 20100;
+  reg_write(0x010, 1);
+  now = 30000;
+  boundary(8);
+  check("epoch after the commit", dn_m_active_epoch(30001), 2);
+  send_symbol(8, 2, 2);
+  send_table_granules(8, 2);
+  check_symbol("slot starting at the boundary", 8, 2, 2, normal, 0);
+  dn_m_settle(now);
+  check("starting slot not unknown", dn_m_counter(4, &value), 1);
+  check("boundary model errors", dn_m_errors(), 0);
 }
 
 // Cycle estimate at the full size, against the worked example of the arithmetic chapter
@@ -1154,6 +1286,8 @@ int main(void) {
   test_datapath();
   test_unknown();
   test_expiry();
+  test_slot_skip();
+  test_boundary_context();
   test_abort();
   test_lead();
   test_truncate();

@@ -100,7 +100,8 @@ class tb_env;
     join_none
   endtask
 
-  // Sample every port once per edge, boundary last
+  // Sample every port once per edge. The boundary comes before the sample beat, which is matched
+  // to the contexts of the cycle after it.
   task watch();
     forever begin
       @(posedge ctl.clk);
@@ -121,9 +122,9 @@ class tb_env;
           smp_ready_dropped = 1'b1;
           smp_ready_low_cycles++;
         end
-        smp_mon.sample(cycle);
         out_mon.sample(cycle);
         if (ctl.sym_strobe && ctl.sym_index == 0) boundary(int'(ctl.slot_num), cycle);
+        smp_mon.sample(cycle);
         sb.tick(cycle);
         est_mon.sample(cycle);
         if (cycle % progress_cycles == 0) begin

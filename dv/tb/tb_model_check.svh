@@ -89,7 +89,8 @@ class tb_model_check;
       w_seen = 1'b0;
     end
 
-    // Estimate and sample beats
+    // Estimate beats, the strobe, then sample beats, so that an RE ending in a boundary cycle
+    // meets the new contexts
     if (est.tvalid && est.tready) begin
       foreach (words[i]) words[i] = int'(est.tdata[32*i+:32]);
       rc = dn_m_est_beat(cycle, words, int'(est.tlast), int'(est.tuser[31:0]));
@@ -97,13 +98,12 @@ class tb_model_check;
                   "estimate beat of slot %0d accepted before its slot began", est.tuser[7:0]));
       model_ok(rc, "an estimate beat");
     end
+    if (ctl.sym_strobe) dn_m_strobe(cycle, int'(ctl.sym_index), int'(ctl.slot_num));
     if (smp.tvalid && smp.tready) begin
       foreach (words[i]) words[i] = int'(smp.tdata[32*i+:32]);
       model_ok(dn_m_smp_beat(cycle, words, int'(smp.tlast), int'(smp.tuser[15:0])),
                "a sample beat");
     end
-
-    if (ctl.sym_strobe) dn_m_strobe(cycle, int'(ctl.sym_index), int'(ctl.slot_num));
     if (out.tvalid && out.tready) check_out(cycle);
 
     // Responses

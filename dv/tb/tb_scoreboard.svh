@@ -130,14 +130,12 @@ class tb_scoreboard;
     tb_slot_rec rec = new(index, slot_num, epoch, cycle, cfg);
     abort_close(cycle);
 
-    // An unknown RE whose last beat came in the boundary cycle shows the epoch of the next one
-    if (expected.size() > 0 && expected[$].rec == null && expected[$].accepted == cycle) begin
-      expected[$].active_epoch = epoch;
-    end
+    // Close and expire every slot whose number the new one passes by 2 or more, modulo 256
     foreach (recs[i]) begin
-      if (recs[i].index <= index - 2) begin
+      if (recs[i].expired < 0 && (slot_num - recs[i].slot_num + 256) % 256 >= 2) begin
         ctr[CTR_GRAN_MISSING] += recs[i].close_intake();
         recs[i].timed_close = -1;
+        recs[i].expired = cycle;
       end
     end
     if (plan_skip.exists(index)) begin
@@ -598,6 +596,9 @@ class tb_scoreboard;
     int p = item.pos;
     if (item.src_epoch != rec.epoch) return FLAG_EPOCH_MISMATCH;
     if (rec.late_sym[item.sym]) return FLAG_LATE;
+
+    // An RE that arrives once its slot's bank has expired waits for its deadline
+    if (rec.expired >= 0 && item.accepted >= rec.expired) return FLAG_LATE;
     if (rec.either[p]) begin
       if (rec.taken[p] < 0) begin
         resolve(rec, p, !got.flags[FLAG_EST_MISSING]);

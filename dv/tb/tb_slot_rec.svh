@@ -16,6 +16,7 @@ class tb_slot_rec;
   int last_pos;
   longint last_beat;
   bit intake_closed;
+  longint expired;
   bit aborted;
   bit abort_closed;
   bit closed_at_abort;
@@ -61,6 +62,7 @@ class tb_slot_rec;
     wait_c0 = -1;
     wait_from = -1;
     timed_close = -1;
+    expired = -1;
     intake_closed = (nlist == 0);
   endfunction
 

@@ -10,6 +10,9 @@ class tb_strobe_gen;
   longint next_strobe;
   bit running;
 
+  // Slot numbers of the next boundaries, in place of counting up
+  int planned[$];
+
   function new(virtual tb_ctl_if ctl, tb_run_state state);
     this.ctl = ctl;
     this.state = state;
@@ -47,7 +50,7 @@ class tb_strobe_gen;
       if (running && !state.in_reset && state.cycle() + 1 == next_strobe) begin
         sym = (sym + 1) % syms_per_slot;
         if (sym == 0) begin
-          slot_num = (slot_num + 1) % 256;
+          slot_num = (planned.size() > 0) ? planned.pop_front() : (slot_num + 1) % 256;
         end
         ctl.sym_strobe <= 1'b1;
         ctl.sym_index  <= 4'(sym);

@@ -267,6 +267,14 @@ module tb_top
         automatic tb_test_truncate t = new(env, name);
         test = t;
       end
+      "skip": begin
+        automatic tb_test_skip t = new(env, name);
+        test = t;
+      end
+      "boundary": begin
+        automatic tb_test_boundary t = new(env, name);
+        test = t;
+      end
       default: $fatal(1, "unknown test %s", name);
     endcase
 
