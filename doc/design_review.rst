@@ -37,11 +37,14 @@ First review
      - A bank whose REs all timed out stays ready forever, and after the slot number
        wraps with the same epoch a new slot's REs are equalized with it.
      - High
-     - Banks carry the full slot number and epoch. At boundary ``s + 2`` a bank of slot
-       ``s`` not in use is freed, and one in use is never matched to a new RE.
+     - Banks carry the full slot number and epoch. At the first boundary whose slot number
+       minus ``s``, modulo 256, is at least 2 (boundary ``s + 2`` while numbers run in
+       order) a bank of slot ``s`` not in use is freed, and one in use is never matched
+       to a new RE.
      - ``dn_wbank/tb_wbank`` (banks of slot 254 freed at the boundary of slot 0),
        ``formal/dn_wbank``, ``top/expiry`` (a slot-number wrap with no traffic,
-       then a slot that must use only its own weights)
+       then a slot that must use only its own weights), ``top/slot_skip`` (slot
+       numbers 3, 4, 6, 9, 10, with REs of slots 4 and 6 after their expiry)
    * - DR-3
      - With ``sigma^2 = 0`` and a zero column, ``a d = 0`` defeats a relative
        determinant floor, and a garbage inverse is used unflagged.
