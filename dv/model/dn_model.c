@@ -117,6 +117,7 @@
 #define SLOT_RING 8
 #define RE_QUEUE 8192
 #define IRQ_QUEUE 64
+#define CTR_QUEUE 64
 
 // Cycles after the earliest event cycle of interrupt 4 in which its source may still set it, because
 // the judgment of a granule can wait for the granule store
@@ -270,6 +271,10 @@ static struct {
   uint32_t irq_enable;
   int intake_lead;
   uint32_t counter[NCTR];
+  int ctr_queued;
+  int ctr_queue_index[CTR_QUEUE];
+  long long ctr_queue_shown[CTR_QUEUE];
+  long long ctr_clear_cycle;
   int data_unsure;
   uint32_t counter_unsure;
   uint32_t irq_unsure;
@@ -349,6 +354,50 @@ static void model_error(const char *format, ...) {
 static void count(int index, uint32_t amount) {
   uint64_t value = (uint64_t)m.counter[index] + amount;
   m.counter[index] = value > 0xFFFFFFFFu ? 0xFFFFFFFFu : (uint32_t)value;
+}
+
+// Counters 12 to 15 are decided when their event is known, ahead of the cycle e + 2 from which a
+// read shows it, so their events wait here. A clear waits the same way with index -1.
+static void count_from(int index, long long event_cycle) {
+  if (m.ctr_queued == CTR_QUEUE) {
+    model_error("more than %d counter events ahead of cycle %lld", CTR_QUEUE, m.now);
+    return;
+  }
+  m.ctr_queue_index[m.ctr_queued] = index;
+  m.ctr_queue_shown[m.ctr_queued] = event_cycle + 2;
+  m.ctr_queued++;
+}
+
+// Show the waiting events and clears of the cycles up to a cycle, in order. A clear in cycle w
+// drops the events before w, so it goes ahead of an event shown in the same cycle.
+static void ctr_advance(long long cycle) {
+  for (;;) {
+    int next = -1;
+    for (int i = 0; i < m.ctr_queued; i++) {
+      if (m.ctr_queue_shown[i] > cycle) {
+        continue;
+      }
+      if (next < 0 || m.ctr_queue_shown[i] < m.ctr_queue_shown[next] ||
+          (m.ctr_queue_shown[i] == m.ctr_queue_shown[next] && m.ctr_queue_index[i] < 0)) {
+        next = i;
+      }
+    }
+    if (next < 0) {
+      return;
+    }
+    if (m.ctr_queue_index[next] < 0) {
+      for (int index = CTR_SHADOW_LOCKED; index <= CTR_BANK_EXPIRED; index++) {
+        m.counter[index] = 0;
+      }
+    } else {
+      count(m.ctr_queue_index[next], 1);
+    }
+    m.ctr_queued--;
+    for (int i = next; i < m.ctr_queued; i++) {
+      m.ctr_queue_index[i] = m.ctr_queue_index[i + 1];
+      m.ctr_queue_shown[i] = m.ctr_queue_shown[i + 1];
+    }
+  }
 }
 
 // A source sets its status bit in its event cycle, and the bit reads 1 from the cycle after. A clear
@@ -826,7 +875,7 @@ static void commit_advance(long long cycle) {
   }
   m.commit_state = COMMIT_IDLE;
   m.commit_alloc = m.result_alloc;
-  count(CTR_COMMIT_REJECTED, 1);
+  count_from(CTR_COMMIT_REJECTED, m.commit_cycle + VAL_CYCLES);
   raise_irq(IRQ_COMMIT_REJECTED, m.commit_cycle + VAL_CYCLES);
 }
 
@@ -935,6 +984,7 @@ static void advance(long long cycle) {
 
   irq_advance(cycle);
   commit_advance(cycle);
+  ctr_advance(cycle);
   abort_advance(cycle);
   while ((rec = open_intake()) != NULL) {
     long long deadline = intake_deadline(rec);
@@ -1084,7 +1134,7 @@ int dn_m_axil_write(long long cycle, int addr, int data, int strb) {
   // Shadow copy
   if (shadow_global || shadow_desc) {
     if (shadow_locked(cycle)) {
-      count(CTR_SHADOW_LOCKED, 1);
+      count_from(CTR_SHADOW_LOCKED, cycle + 1);
       raise_irq(IRQ_SHADOW_LOCKED, cycle + 1);
       return AXI_SLVERR;
     }
@@ -1139,7 +1189,12 @@ int dn_m_axil_write(long long cycle, int addr, int data, int strb) {
       return AXI_OKAY;
     case REG_CTR_CLEAR:
       if (value & bytes & 1) {
+        uint32_t held[CTR_BANK_EXPIRED - CTR_SHADOW_LOCKED + 1];
+        memcpy(held, &m.counter[CTR_SHADOW_LOCKED], sizeof(held));
         memset(m.counter, 0, sizeof(m.counter));
+        memcpy(&m.counter[CTR_SHADOW_LOCKED], held, sizeof(held));
+        count_from(-1, cycle);
+        m.ctr_clear_cycle = cycle;
         m.data_unsure = m.queue_count > 0;
         m.counter_unsure = 0;
       }
@@ -1193,6 +1248,13 @@ int dn_m_axil_read(long long cycle, int addr, int *data, int *known) {
     value = m.counter[index];
     dn_m_counter(index, &bits);
     mask = (uint32_t)bits;
+
+    // The other counters are zeroed at the clear, and a read in the cycle after it still shows
+    // the counts before it
+    if ((index < CTR_SHADOW_LOCKED || index > CTR_BANK_EXPIRED) && m.ctr_clear_cycle >= 0 &&
+        cycle == m.ctr_clear_cycle + 1) {
+      mask = 0;
+    }
   } else {
     switch (addr) {
       case REG_ID:
@@ -1295,7 +1357,7 @@ void dn_m_strobe(long long cycle, int sym_index, int slot_num) {
     m.active = m.shadow;
     m.epoch = (m.epoch + 1) & 0xF;
     m.commit_state = COMMIT_IDLE;
-    count(CTR_COMMIT_APPLIED, 1);
+    count_from(CTR_COMMIT_APPLIED, cycle + 1);
     raise_irq(IRQ_COMMIT_APPLIED, cycle + 1);
   }
   m.boundary_seen = 1;
@@ -1354,7 +1416,7 @@ void dn_m_strobe(long long cycle, int sym_index, int slot_num) {
     }
     counted = bank_expiry(expired, was_open, cycle);
     if (counted > 0) {
-      count(CTR_BANK_EXPIRED, 1);
+      count_from(CTR_BANK_EXPIRED, cycle + 1);
     } else if (counted < 0) {
       m.counter_unsure |= 1u << CTR_BANK_EXPIRED;
     }
@@ -2034,6 +2096,8 @@ void dn_m_reset(void) {
   m.now = 0;
   m.intake_lead = LEAD_RESET;
   memset(m.counter, 0, sizeof(m.counter));
+  m.ctr_queued = 0;
+  m.ctr_clear_cycle = -1;
   m.data_unsure = 0;
   m.counter_unsure = 0;
   m.irq_unsure = 0;

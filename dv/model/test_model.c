@@ -145,7 +145,7 @@ static void test_commit(void) {
   expect_reject("masked antennas above NANT", 3, 3);
   shadow_config(3, 2, 1, 1, 2, 100, 0xFF);
   expect_reject("overlap", 4, 3);
-  check("rejections counted", dn_m_counter(14, &known), 8);
+  check("rejections counted", reg_read(0x0B8, &known), 8);
   check("rejection counter known", known, -1);
   check("reject irq", dn_m_irq_status(&known) & 2, 2);
 
@@ -156,7 +156,8 @@ static void test_commit(void) {
   now = 1001;
   check("shadow write locked", reg_write(0x040, 20), 2);
   check("commit while validating", reg_write(0x010, 1), 2);
-  check("locked writes counted", dn_m_counter(12, &known), 1);
+  now = 1004;
+  check("locked writes counted", reg_read(0x0B0, &known), 1);
   now = 1000 + VAL - 1;
   boundary(7);
   check("early boundary keeps epoch", dn_m_active_epoch(1000 + VAL), 0);
@@ -177,8 +178,8 @@ static void test_commit(void) {
   check("SLOT_STATUS", reg_read(0x018, NULL), 1 | 8 << 8 | 1 << 16);
   check("COMMIT_STATUS idle", reg_read(0x014, NULL) & 3, 0);
   check("shadow write after apply", reg_write(0x040, NRB), 0);
-  check("applied counted", dn_m_counter(13, &known), 1);
-  check("locked writes", dn_m_counter(12, &known), 3);
+  check("applied not yet counted", reg_read(0x0B4, &known), 0);
+  check("locked write of the apply cycle not yet counted", reg_read(0x0B0, &known), 2);
 
   // Interrupt status is write-one-to-clear. The applied commit shows from b + 2.
   check("irq status after the boundary", reg_read(0x020, &known) & 0x43, 0x42);
@@ -187,6 +188,9 @@ static void test_commit(void) {
   reg_write(0x020, 0x41);
   check("irq cleared", reg_read(0x020, &known) & 0x43, 0x02);
   check("control irq bits known", known & 0x43, 0x43);
+  now = 5003;
+  check("applied counted", reg_read(0x0B4, &known), 1);
+  check("locked writes", reg_read(0x0B0, &known), 3);
 
   // COMMIT and CTR_CLEAR act only with byte lane 0 strobed
   now = 5100;
@@ -196,13 +200,16 @@ static void test_commit(void) {
   check("clear without lane 0", dn_m_axil_write(now, 0x028, 1, 0xE), 0);
   check("counters kept without lane 0", dn_m_counter(13, &known), 1);
   check("clear with lane 0", dn_m_axil_write(now, 0x028, 1, 0x1), 0);
-  check("counters cleared with lane 0", dn_m_counter(13, &known), 0);
   check("commit with lane 0 only", dn_m_axil_write(now, 0x010, 1, 0x1), 0);
+  now = 5101;
+  check("counters kept in the cycle after the clear", reg_read(0x0B4, &known), 1);
+  now = 5102;
+  check("counters cleared with lane 0", reg_read(0x0B4, &known), 0);
   check("commit started by lane 0", reg_read(0x014, NULL) & 3, 1);
   now = 5100 + VAL + 1;
   boundary(9);
-  now++;
-  check("lane 0 commit applied", dn_m_counter(13, &known), 1);
+  now += 3;
+  check("lane 0 commit applied", reg_read(0x0B4, &known), 1);
 
   // Rejection unlocks the shadow copy from the next cycle
   reg_write(0x040, 0);
@@ -316,6 +323,99 @@ static void test_irq_cycles(void) {
   now = 7023;
   check("refused, clear in w + 2", status_bit(6), 0);
   check("interrupt model errors", dn_m_errors(), 0);
+}
+
+// Counters 12 to 15 around their event cycles
+
+static void expect_count(const char *name, int index, long long cycle, int value) {
+  char label[96];
+  int known;
+
+  now = cycle;
+  snprintf(label, sizeof(label), "%s, counter %d in cycle %lld", name, index, cycle);
+  check(label, reg_read(0x080 + 4 * index, &known), value);
+  snprintf(label, sizeof(label), "%s, counter %d decided in cycle %lld", name, index, cycle);
+  check(label, known, -1);
+}
+
+// Read a counter in cycles e to e + 3 of an event that raises it by one
+static void expect_event(const char *name, int index, long long event, int before) {
+  for (int offset = 0; offset < 4; offset++) {
+    expect_count(name, index, event + offset, before + (offset >= 2));
+  }
+}
+
+static void test_counter_cycles(void) {
+  long long t;
+  long long w;
+  int known;
+
+  printf("counter read cycles\n");
+  dn_m_init(NANT, NLAYER, NRB);
+  dn_m_set_build(4, 4, 16, 8);
+  dn_m_set_latency(1000, 16);
+
+  // Bank expiry of a slot with no allocation, event in b + 1
+  now = 1000;
+  boundary(5);
+  now = 2000;
+  boundary(6);
+  now = 2900;
+  dn_m_settle(now);
+  now = 3000;
+  boundary(7);
+  expect_event("bank expiry", 15, 3001, 0);
+
+  // Shadow write refused in w, event in w + 1
+  now = 3100;
+  shadow_config(0, 1, 0, 0, 2, 5000, 0xFF);
+  now = 3200;
+  check("counter commit", reg_write(0x010, 1), 0);
+  w = 3300;
+  now = w;
+  check("counter refused write", reg_write(0x044, 100), 2);
+  expect_event("refused write", 12, w + 1, 0);
+
+  // Commit applied at a boundary, event in b + 1
+  now = 4000;
+  boundary(8);
+  expect_event("applied commit", 13, 4001, 0);
+
+  // Commit rejected, event in t + V
+  now = 4100;
+  reg_write(0x040, 0);
+  t = 4200;
+  now = t;
+  check("counter rejected commit", reg_write(0x010, 1), 0);
+  expect_event("rejected commit", 14, t + VAL, 0);
+
+  // A clear in the event cycle of counter 12 keeps the event
+  t = 5000;
+  now = t;
+  check("commit before the clears", reg_write(0x010, 1), 0);
+  w = 5100;
+  now = w;
+  check("refused write before a clear", reg_write(0x044, 100), 2);
+  now = w + 1;
+  check("clear in the event cycle", reg_write(0x028, 1), 0);
+  expect_count("read after a clear in e", 12, w + 2, 1);
+  expect_count("read after a clear in e", 13, w + 2, 1);
+  expect_count("clear in e", 12, w + 3, 1);
+  expect_count("clear in e", 13, w + 3, 0);
+  expect_count("clear in e", 14, w + 3, 0);
+
+  // A clear in the cycle after the event of counter 14 drops it, and data path counters are open
+  // in the cycle after a clear
+  now = t + VAL + 1;
+  dn_m_settle(now);
+  check("clear after the event cycle", reg_write(0x028, 1), 0);
+  expect_count("read after a clear in e + 1", 14, t + VAL + 2, 1);
+  reg_read(0x080, &known);
+  check("output counter open after a clear", known, 0);
+  expect_count("clear in e + 1", 14, t + VAL + 3, 0);
+  expect_count("clear in e + 1", 12, t + VAL + 3, 0);
+  expect_count("output counter after a clear", 0, t + VAL + 3, 0);
+  check("counter cycle model errors", dn_m_errors(), 0);
 }
 
 // Data path
@@ -631,6 +731,8 @@ static void expect_expired(const char *name, int count, int decided) {
   char label[80];
   int known;
 
+  // The expiry is counted from the third cycle after the boundary
+  now += 3;
   dn_m_settle(now);
   snprintf(label, sizeof(label), "%s", name);
   if (decided) {
@@ -1150,6 +1252,7 @@ int main(void) {
   test_registers();
   test_commit();
   test_irq_cycles();
+  test_counter_cycles();
   test_estimate();
   test_datapath();
   test_unknown();
