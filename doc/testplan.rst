@@ -145,6 +145,11 @@ names its sizes, and a parameter-range size runs only the lines that name it.
    * - ``irq``
      - Interrupt sources, mask, level output and clear
      - ``irq``, ``irq_abort``, ``irq_abort_cycle``
+   * - ``counter``
+     - Reads of counters 12 to 15 in the cycles around their events and
+       around a counter clear, and a skipped slot number whose boundary
+       expires both weight banks
+     - ``counter_read``, ``counter_expiry``
 
 Running coverage
 ----------------

@@ -1249,9 +1249,9 @@ int dn_m_axil_read(long long cycle, int addr, int *data, int *known) {
     dn_m_counter(index, &bits);
     mask = (uint32_t)bits;
 
-    // The other counters are zeroed at the clear, and a read in the cycle after it still shows
-    // the counts before it
-    if ((index < CTR_SHADOW_LOCKED || index > CTR_BANK_EXPIRED) && m.ctr_clear_cycle >= 0 &&
+    // A read in the cycle after a clear still shows the counts before it, which the model keeps
+    // only for counters 12 to 14
+    if ((index < CTR_SHADOW_LOCKED || index > CTR_COMMIT_REJECTED) && m.ctr_clear_cycle >= 0 &&
         cycle == m.ctr_clear_cycle + 1) {
       mask = 0;
     }

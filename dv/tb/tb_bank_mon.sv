@@ -14,13 +14,18 @@ module tb_bank_mon
   initial cycle = 0;
 
   logic [1:0] was_ready;
+  logic [1:0][SLOT_W-1:0] was_slot;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
     for (int b = 0; b < 2; b++) begin
       was_ready[b] <= rst_n && state[b] == BANK_READY;
+      was_slot[b]  <= slot[b];
       if (rst_n && state[b] == BANK_READY && !was_ready[b]) begin
         tb_pkg::tb_bank_log::ready(int'(slot[b]), cycle);
+      end
+      if (rst_n && state[b] != BANK_READY && was_ready[b]) begin
+        tb_pkg::tb_bank_log::left(int'(was_slot[b]), cycle);
       end
     end
   end

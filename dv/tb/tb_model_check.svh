@@ -20,6 +20,8 @@ class tb_model_check;
   int rknown_due[$];
   int raddr_due[$];
   longint rcycle_due[$];
+  int read_data[int];
+  int read_known[int];
   bit abort_accepted;
 
   longint exact;
@@ -50,6 +52,8 @@ class tb_model_check;
     rknown_due.delete();
     raddr_due.delete();
     rcycle_due.delete();
+    read_data.delete();
+    read_known.delete();
   endfunction
 
   function void model_ok(int rc, string what);
@@ -70,6 +74,8 @@ class tb_model_check;
       rknown_due.push_back(known);
       raddr_due.push_back(int'(axil.araddr));
       rcycle_due.push_back(cycle);
+      read_data[int'(axil.araddr)] = data;
+      read_known[int'(axil.araddr)] = known;
     end
     if (axil.awvalid && axil.awready) begin
       aw_seen = 1'b1;
@@ -189,10 +195,12 @@ class tb_model_check;
     dn_m_settle(cycle);
   endfunction
 
-  // Return 0 when the model leaves the counter open
+  // Compare a counter read with the model's value in the cycle the read was accepted, and return
+  // 0 when the model leaves it open
   function bit check_counter(int index, logic [31:0] value);
-    int known;
-    int want = dn_m_counter(index, known);
+    int addr = int'(REG_CTR_BASE) + 4 * index;
+    int known = read_known.exists(addr) ? read_known[addr] : 0;
+    int want = read_data.exists(addr) ? read_data[addr] : 0;
     if (known == 0) return 1'b0;
     state.check(value == want, $sformatf(
                 "counter %0d is %0d, model expects %0d", index, value, want));

@@ -198,6 +198,7 @@ package tb_pkg;
   `include "tb_test_irq.svh"
   `include "tb_test_strobe.svh"
   `include "tb_test_truncate.svh"
+  `include "tb_test_counter.svh"
 endpackage
 
 // verilator lint_on VARHIDDEN

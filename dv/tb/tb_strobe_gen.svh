@@ -6,6 +6,7 @@ class tb_strobe_gen;
   int sym_cycles;
   int syms_per_slot;
   int slot_num;
+  int skip;
   int sym;
   longint next_strobe;
   bit running;
@@ -28,6 +29,7 @@ class tb_strobe_gen;
   function void start(int first_slot, int delay);
     slot_num = first_slot - 1;
     sym = syms_per_slot - 1;
+    skip = 0;
     next_strobe = state.cycle() + delay;
     running = 1'b1;
   endfunction
@@ -47,7 +49,8 @@ class tb_strobe_gen;
       if (running && !state.in_reset && state.cycle() + 1 == next_strobe) begin
         sym = (sym + 1) % syms_per_slot;
         if (sym == 0) begin
-          slot_num = (slot_num + 1) % 256;
+          slot_num = (slot_num + 1 + skip) % 256;
+          skip = 0;
         end
         ctl.sym_strobe <= 1'b1;
         ctl.sym_index  <= 4'(sym);

@@ -267,6 +267,10 @@ module tb_top
         automatic tb_test_truncate t = new(env, name);
         test = t;
       end
+      "counter": begin
+        automatic tb_test_counter t = new(env, name);
+        test = t;
+      end
       default: $fatal(1, "unknown test %s", name);
     endcase
 
