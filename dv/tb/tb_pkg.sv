@@ -200,6 +200,7 @@ package tb_pkg;
   `include "tb_test_truncate.svh"
   `include "tb_test_skip.svh"
   `include "tb_test_boundary.svh"
+  `include "tb_test_counter.svh"
 endpackage
 
 // verilator lint_on VARHIDDEN

@@ -6,6 +6,7 @@ class tb_strobe_gen;
   int sym_cycles;
   int syms_per_slot;
   int slot_num;
+  int skip;
   int sym;
   longint next_strobe;
   bit running;
@@ -31,6 +32,7 @@ class tb_strobe_gen;
   function void start(int first_slot, int delay);
     slot_num = first_slot - 1;
     sym = syms_per_slot - 1;
+    skip = 0;
     next_strobe = state.cycle() + delay;
     running = 1'b1;
   endfunction
@@ -50,7 +52,12 @@ class tb_strobe_gen;
       if (running && !state.in_reset && state.cycle() + 1 == next_strobe) begin
         sym = (sym + 1) % syms_per_slot;
         if (sym == 0) begin
-          slot_num = (planned.size() > 0) ? planned.pop_front() : (slot_num + 1) % 256;
+          if (planned.size() > 0) begin
+            slot_num = planned.pop_front();
+          end else begin
+            slot_num = (slot_num + 1 + skip) % 256;
+          end
+          skip = 0;
         end
         ctl.sym_strobe <= 1'b1;
         ctl.sym_index  <= 4'(sym);

@@ -275,6 +275,10 @@ module tb_top
         automatic tb_test_boundary t = new(env, name);
         test = t;
       end
+      "counter": begin
+        automatic tb_test_counter t = new(env, name);
+        test = t;
+      end
       default: $fatal(1, "unknown test %s", name);
     endcase
 
