@@ -38,7 +38,8 @@ SLANG_LINT := $(SLANG) -q -Wextra -Werror -f lint/slang.f --top $(TOP) -f $(RTL_
 
 LINT_TARGETS := $(foreach s,$(ALL_SIZES),lint-verilator-$(s) lint-slang-$(s))
 ELAB_TARGETS := $(foreach s,$(ALL_SIZES),elab-$(s))
-UNITS := $(notdir $(wildcard dv/unit/*))
+# Unit bench folders, leaving out the includes they share
+UNITS := $(notdir $(patsubst %/,%,$(wildcard dv/unit/*/)))
 FORMAL_FILES := $(sort $(wildcard formal/*/*.sby))
 
 RUN_TESTS := $(PYTHON) scripts/run_tests.py --build $(BUILD_DIR)/test --jobs $(JOBS) \

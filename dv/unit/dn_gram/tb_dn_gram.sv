@@ -2,6 +2,8 @@
 
 `timescale 1ns / 1ps
 
+`include "../dn_model_dpi.svh"
+
 module tb_dn_gram;
 
   localparam int WATCHDOG_CYCLES = 200_000;
@@ -21,81 +23,43 @@ module tb_dn_gram;
 
   // Small build with two antenna chunks and a ring held full, a two-layer build, the full size,
   // and the layout size at one and two MACs
+  typedef struct packed {
+    int nant;
+    int nlayer;
+    int gram_macs;
+    int granules;
+    logic [31:0] seed;
+    bit hold_ring;
+  } build_t;
+
   localparam int NBENCH = 5;
+  localparam build_t BUILDS[NBENCH] = '{
+      '{nant: 8, nlayer: 4, gram_macs: 4, granules: 240, seed: 32'h1234_5678, hold_ring: 1'b1},
+      '{nant: 8, nlayer: 2, gram_macs: 8, granules: 80, seed: 32'h5EED_0002, hold_ring: 1'b0},
+      '{nant: 32, nlayer: 8, gram_macs: 32, granules: 24, seed: 32'h0BAD_F00D, hold_ring: 1'b0},
+      '{nant: 8, nlayer: 4, gram_macs: 1, granules: 240, seed: 32'h1A70_0001, hold_ring: 1'b1},
+      '{nant: 8, nlayer: 4, gram_macs: 2, granules: 120, seed: 32'h1A70_0002, hold_ring: 1'b0}
+  };
 
   logic [NBENCH-1:0] done;
   int passed[NBENCH];
   int failed[NBENCH];
 
-  tb_dn_gram_bench #(
-      .NANT(8),
-      .NLAYER(4),
-      .GRAM_MACS(4),
-      .GRANULES(240),
-      .SEED(32'h1234_5678),
-      .HOLD_RING(1)
-  ) u_small (
-      .clk(clk),
-      .done(done[0]),
-      .passed(passed[0]),
-      .failed(failed[0])
-  );
-
-  tb_dn_gram_bench #(
-      .NANT(8),
-      .NLAYER(2),
-      .GRAM_MACS(8),
-      .GRANULES(80),
-      .SEED(32'h5EED_0002),
-      .HOLD_RING(0)
-  ) u_tiny (
-      .clk(clk),
-      .done(done[1]),
-      .passed(passed[1]),
-      .failed(failed[1])
-  );
-
-  tb_dn_gram_bench #(
-      .NANT(32),
-      .NLAYER(8),
-      .GRAM_MACS(32),
-      .GRANULES(24),
-      .SEED(32'h0BAD_F00D),
-      .HOLD_RING(0)
-  ) u_full (
-      .clk(clk),
-      .done(done[2]),
-      .passed(passed[2]),
-      .failed(failed[2])
-  );
-
-  tb_dn_gram_bench #(
-      .NANT(8),
-      .NLAYER(4),
-      .GRAM_MACS(1),
-      .GRANULES(240),
-      .SEED(32'h1A70_0001),
-      .HOLD_RING(1)
-  ) u_layout_one (
-      .clk(clk),
-      .done(done[3]),
-      .passed(passed[3]),
-      .failed(failed[3])
-  );
-
-  tb_dn_gram_bench #(
-      .NANT(8),
-      .NLAYER(4),
-      .GRAM_MACS(2),
-      .GRANULES(120),
-      .SEED(32'h1A70_0002),
-      .HOLD_RING(0)
-  ) u_layout_two (
-      .clk(clk),
-      .done(done[4]),
-      .passed(passed[4]),
-      .failed(failed[4])
-  );
+  for (genvar b = 0; b < NBENCH; b++) begin : g_build
+    tb_dn_gram_bench #(
+        .NANT(BUILDS[b].nant),
+        .NLAYER(BUILDS[b].nlayer),
+        .GRAM_MACS(BUILDS[b].gram_macs),
+        .GRANULES(BUILDS[b].granules),
+        .SEED(BUILDS[b].seed),
+        .HOLD_RING(BUILDS[b].hold_ring)
+    ) u_bench (
+        .clk(clk),
+        .done(done[b]),
+        .passed(passed[b]),
+        .failed(failed[b])
+    );
+  end
 
   initial begin
     int passed_all;
@@ -142,26 +106,6 @@ module tb_dn_gram_bench
   // Bench processes keep blocking temporaries and share queues with the stimulus
   /* verilator lint_off BLKSEQ */
   /* verilator lint_off MULTIDRIVEN */
-
-  import "DPI-C" function void dn_c_granule(
-    input int nant,
-    input int nlayer,
-    input int layers,
-    input int unsigned mask,
-    input int unsigned noise_var,
-    input int unsigned det_floor,
-    input int h[512],
-    output int hexp,
-    output int a24[128],
-    output int aexp,
-    output int sigma_m,
-    output int inv_blk[128],
-    output int inv_bexp[16],
-    output int w[512],
-    output int wexp[8],
-    output int sinr[8],
-    output int flags
-  );
 
   logic rst_n = 1'b0;
   localparam int RING_DEPTH = 64;
