@@ -2,6 +2,8 @@
 
 `timescale 1ns / 1ps
 
+`include "../dn_model_dpi.svh"
+
 module tb_dn_hin;
 
   localparam int WATCHDOG_CYCLES = 300_000;
@@ -20,45 +22,37 @@ module tb_dn_hin;
   end
 
   // Two-beat granules run every scenario, the others a subset
-  logic [2:0] done;
-  int passed[3];
-  int failed[3];
+  typedef struct packed {
+    int nant;
+    int nlayer;
+    logic [31:0] seed;
+    bit full_plan;
+  } build_t;
 
-  tb_dn_hin_bench #(
-      .NANT(8),
-      .NLAYER(4),
-      .SEED(32'h2468_ACE1),
-      .FULL_PLAN(1)
-  ) u_small (
-      .clk(clk),
-      .done(done[0]),
-      .passed(passed[0]),
-      .failed(failed[0])
-  );
+  localparam int NBENCH = 3;
+  localparam build_t BUILDS[NBENCH] = '{
+      '{nant: 8, nlayer: 4, seed: 32'h2468_ACE1, full_plan: 1'b1},
+      '{nant: 8, nlayer: 2, seed: 32'h1357_9BDF, full_plan: 1'b0},
+      '{nant: 32, nlayer: 8, seed: 32'h0F0F_1234, full_plan: 1'b0}
+  };
 
-  tb_dn_hin_bench #(
-      .NANT(8),
-      .NLAYER(2),
-      .SEED(32'h1357_9BDF),
-      .FULL_PLAN(0)
-  ) u_single (
-      .clk(clk),
-      .done(done[1]),
-      .passed(passed[1]),
-      .failed(failed[1])
-  );
+  logic [NBENCH-1:0] done;
+  int passed[NBENCH];
+  int failed[NBENCH];
 
-  tb_dn_hin_bench #(
-      .NANT(32),
-      .NLAYER(8),
-      .SEED(32'h0F0F_1234),
-      .FULL_PLAN(0)
-  ) u_full (
-      .clk(clk),
-      .done(done[2]),
-      .passed(passed[2]),
-      .failed(failed[2])
-  );
+  for (genvar b = 0; b < NBENCH; b++) begin : g_build
+    tb_dn_hin_bench #(
+        .NANT(BUILDS[b].nant),
+        .NLAYER(BUILDS[b].nlayer),
+        .SEED(BUILDS[b].seed),
+        .FULL_PLAN(BUILDS[b].full_plan)
+    ) u_bench (
+        .clk(clk),
+        .done(done[b]),
+        .passed(passed[b]),
+        .failed(failed[b])
+    );
+  end
 
   initial begin
     @(posedge clk);
@@ -96,26 +90,6 @@ module tb_dn_hin_bench
   // Bench processes keep blocking temporaries and share queues with the stimulus
   /* verilator lint_off BLKSEQ */
   /* verilator lint_off MULTIDRIVEN */
-
-  import "DPI-C" function void dn_c_granule(
-    input int nant,
-    input int nlayer,
-    input int layers,
-    input int unsigned mask,
-    input int unsigned noise_var,
-    input int unsigned det_floor,
-    input int h[512],
-    output int hexp,
-    output int a24[128],
-    output int aexp,
-    output int sigma_m,
-    output int inv_blk[128],
-    output int inv_bexp[16],
-    output int w[512],
-    output int wexp[8],
-    output int sinr[8],
-    output int flags
-  );
 
   localparam int BEATS = NANT * NLAYER / BEAT_LANES;
   localparam int LIDX_W = $clog2(NLAYER);
