@@ -3,55 +3,7 @@
 `ifndef FILT_BENCH_SVH
 `define FILT_BENCH_SVH
 
-import "DPI-C" function void dn_c_granule(
-  input int nant,
-  input int nlayer,
-  input int layers,
-  input int unsigned mask,
-  input int unsigned noise_var,
-  input int unsigned det_floor,
-  input int h[512],
-  output int hexp,
-  output int a24[128],
-  output int aexp,
-  output int sigma_m,
-  output int inv_blk[128],
-  output int inv_bexp[16],
-  output int w[512],
-  output int wexp[8],
-  output int sinr[8],
-  output int flags
-);
-
-import "DPI-C" function void dn_c_inv2(
-  input int a,
-  input int br,
-  input int bi,
-  input int d,
-  input int e,
-  input int unsigned floor_reg,
-  output int oa,
-  output int obr,
-  output int obi,
-  output int od,
-  output int eo,
-  output int flag
-);
-
-import "DPI-C" function void dn_c_filter(
-  input int nant,
-  input int layers,
-  input int hn[512],
-  input int hexp,
-  input int inv_blk[128],
-  input int inv_bexp[16],
-  input int aexp,
-  input int unsigned sigma_m,
-  output int w[512],
-  output int wexp[8],
-  output int sinr[8],
-  output int flags
-);
+`include "../dn_model_dpi.svh"
 
 /* verilator lint_off DECLFILENAME */
 module filt_bench #(
@@ -837,6 +789,66 @@ module filt_bench #(
         name, granules_checked, granules_dropped, flagged_expected,
         (last_meta_cycle - first_meta_cycle) / ((granules_checked > 1) ? granules_checked - 1 : 1));
     done = 1'b1;
+  end
+
+endmodule
+
+// One bench build with its clock, reset, watchdog and result
+module filt_run #(
+    parameter string NAME = "tb_filt",
+    parameter int WATCHDOG = 400000,
+    parameter int NANT = 8,
+    parameter int NLAYER = 2,
+    parameter int FILT_MACS = 16,
+    parameter int EQ_ANT_PER_CYCLE = 4,
+    parameter int SEED = 1,
+    parameter int RATE_TARGET = 40,
+    parameter bit RATE_CHECK = 1'b0,
+    parameter bit UNREAD_NOISE = 1'b0
+);
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic done;
+  int   passed;
+  int   failed;
+  int   cycle = 0;
+
+  always #5 clk = ~clk;
+
+  filt_bench #(
+      .NANT(NANT),
+      .NLAYER(NLAYER),
+      .FILT_MACS(FILT_MACS),
+      .EQ_ANT_PER_CYCLE(EQ_ANT_PER_CYCLE),
+      .SEED(SEED),
+      .RATE_TARGET(RATE_TARGET),
+      .RATE_CHECK(RATE_CHECK),
+      .UNREAD_NOISE(UNREAD_NOISE)
+  ) u_bench (
+      .clk(clk),
+      .rst_n(rst_n),
+      .done(done),
+      .passed(passed),
+      .failed(failed)
+  );
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) begin
+      $fatal(1, "watchdog expired at cycle %0d", cycle);
+    end
+  end
+
+  initial begin
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    wait (done);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) begin
+      $fatal(1, "%s failed", NAME);
+    end
+    $finish;
   end
 
 endmodule
