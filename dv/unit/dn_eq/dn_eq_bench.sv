@@ -1,5 +1,7 @@
 // Equalizer test bench
 
+`include "../dn_model_dpi.svh"
+
 // Bookkeeping integers index small arrays, so their upper bits go unread
 /* verilator lint_off UNUSEDSIGNAL */
 
@@ -10,16 +12,6 @@ module dn_eq_bench
     parameter int NLAYER = 8,
     parameter int E = 16
 );
-
-  import "DPI-C" function void dn_c_equalize(
-    input int nant,
-    input int layers,
-    input int w[512],
-    input int wexp[8],
-    input int out_shift,
-    input int y[64],
-    output int out[16]
-  );
 
   localparam int BEATS = smp_beats(NANT);
   localparam int WORDS = NANT / E;
