@@ -1,5 +1,7 @@
 // Inverter P = 2 environment, Gram and filter sides around one inverter
 
+`include "../dn_model_dpi.svh"
+
 module dn_inv_p2_env #(
     parameter int II = 1,
     parameter int NLAYER = 8
@@ -13,40 +15,6 @@ module dn_inv_p2_env #(
 );
   import dn_pkg::*;
   import dn_inv_pkg::*;
-
-  import "DPI-C" function void dn_c_inv2(
-    input int a,
-    input int br,
-    input int bi,
-    input int d,
-    input int e,
-    input int unsigned floor_reg,
-    output int oa,
-    output int obr,
-    output int obi,
-    output int od,
-    output int eo,
-    output int flag
-  );
-  import "DPI-C" function void dn_c_granule(
-    input int nant,
-    input int nlayer,
-    input int layers,
-    input int unsigned mask,
-    input int unsigned noise_var,
-    input int unsigned det_floor,
-    input int h[512],
-    output int hexp,
-    output int a24[128],
-    output int aexp,
-    output int sigma_m,
-    output int inv_blk[128],
-    output int inv_bexp[16],
-    output int w[512],
-    output int wexp[8],
-    output int sinr[8],
-    output int flags
-  );
 
   localparam int ALPHA = alpha_of(II);
 

@@ -1,31 +1,13 @@
 // Inverter programs of every size against the model
 
+`include "../dn_model_dpi.svh"
+
 module dn_inv_psize_bench #(
     parameter int NLAYER = 8,
     parameter int INV_II = 1
 );
   import dn_pkg::*;
   import dn_inv_pkg::*;
-
-  import "DPI-C" function void dn_c_granule(
-    input int nant,
-    input int nlayer,
-    input int layers,
-    input int unsigned mask,
-    input int unsigned noise_var,
-    input int unsigned det_floor,
-    input int h[512],
-    output int hexp,
-    output int a24[128],
-    output int aexp,
-    output int sigma_m,
-    output int inv_blk[128],
-    output int inv_bexp[16],
-    output int w[512],
-    output int wexp[8],
-    output int sinr[8],
-    output int flags
-  );
 
   localparam int WATCHDOG = 400000;
   localparam real TOLERANCE = 1.0e-5;

@@ -1,5 +1,7 @@
 // INV2, MUL2 and ADD2 against the reference model
 
+`include "../dn_model_dpi.svh"
+
 module dn_inv_units_bench #(
     parameter int INV_II = 1
 ) (
@@ -9,44 +11,6 @@ module dn_inv_units_bench #(
 );
   import dn_pkg::*;
   import dn_inv_pkg::*;
-
-  import "DPI-C" function void dn_c_inv2(
-    input int a,
-    input int br,
-    input int bi,
-    input int d,
-    input int e,
-    input int unsigned floor_reg,
-    output int oa,
-    output int obr,
-    output int obi,
-    output int od,
-    output int eo,
-    output int flag
-  );
-  import "DPI-C" function void dn_c_mul2(
-    input  int x  [8],
-    input  int xe,
-    input  int opx,
-    input  int y  [8],
-    input  int ye,
-    input  int opy,
-    output int z  [8],
-    output int ze
-  );
-  import "DPI-C" function void dn_c_add2(
-    input  int x [8],
-    input  int xe,
-    input  int sx,
-    input  int y [8],
-    input  int ye,
-    input  int sy,
-    input  int w [8],
-    input  int we,
-    input  int sw,
-    output int z [8],
-    output int ze
-  );
 
   localparam int NRAND = 4000;
   localparam string NAME = $sformatf("dn_inv_units II=%0d", INV_II);
