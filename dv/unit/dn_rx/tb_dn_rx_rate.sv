@@ -1,20 +1,12 @@
 // Data path rate and latency at full size
 
+`include "../dn_model_dpi.svh"
+
 // Bookkeeping integers index small arrays, so their upper bits go unread
 /* verilator lint_off UNUSEDSIGNAL */
 
 module tb_dn_rx_rate;
   import dn_pkg::*;
-
-  import "DPI-C" function void dn_c_equalize(
-    input int nant,
-    input int layers,
-    input int w[512],
-    input int wexp[8],
-    input int out_shift,
-    input int y[64],
-    output int out[16]
-  );
 
   localparam int NANT = 32;
   localparam int NLAYER = 8;
