@@ -2,24 +2,10 @@
 
 `timescale 1ns / 1ps
 
+`include "../dn_bench_run.svh"
 `include "../dn_model_dpi.svh"
 
 module tb_dn_gram;
-
-  localparam int WATCHDOG_CYCLES = 200_000;
-
-  logic clk = 1'b0;
-  int   cyc = 0;
-
-  always #5 clk = ~clk;
-
-  always @(posedge clk) begin
-    cyc <= cyc + 1;
-    if (cyc > WATCHDOG_CYCLES) begin
-      $display("watchdog expired at cycle %0d", cyc);
-      $fatal(1, "watchdog");
-    end
-  end
 
   // Small build with two antenna chunks and a ring held full, a two-layer build, the full size,
   // and the layout size at one and two MACs
@@ -41,9 +27,21 @@ module tb_dn_gram;
       '{nant: 8, nlayer: 4, gram_macs: 2, granules: 120, seed: 32'h1A70_0002, hold_ring: 1'b0}
   };
 
+  logic clk;
   logic [NBENCH-1:0] done;
   int passed[NBENCH];
   int failed[NBENCH];
+
+  dn_bench_run #(
+      .NBENCH(NBENCH),
+      .WATCHDOG_CYCLES(200_000),
+      .NAME("gram test")
+  ) u_run (
+      .clk(clk),
+      .done(done),
+      .passed(passed),
+      .failed(failed)
+  );
 
   for (genvar b = 0; b < NBENCH; b++) begin : g_build
     tb_dn_gram_bench #(
@@ -59,25 +57,6 @@ module tb_dn_gram;
         .passed(passed[b]),
         .failed(failed[b])
     );
-  end
-
-  initial begin
-    int passed_all;
-    int failed_all;
-    @(posedge clk);
-    wait (&done);
-    repeat (2) @(posedge clk);
-    passed_all = 0;
-    failed_all = 0;
-    for (int b = 0; b < NBENCH; b++) begin
-      passed_all += passed[b];
-      failed_all += failed[b];
-    end
-    $display("%0d passed, %0d failed", passed_all, failed_all);
-    if (failed_all != 0) begin
-      $fatal(1, "gram test failed");
-    end
-    $finish;
   end
 
 endmodule
