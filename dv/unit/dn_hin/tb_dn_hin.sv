@@ -2,24 +2,10 @@
 
 `timescale 1ns / 1ps
 
+`include "../dn_bench_run.svh"
 `include "../dn_model_dpi.svh"
 
 module tb_dn_hin;
-
-  localparam int WATCHDOG_CYCLES = 300_000;
-
-  logic clk = 1'b0;
-  int   cyc = 0;
-
-  always #5 clk = ~clk;
-
-  always @(posedge clk) begin
-    cyc <= cyc + 1;
-    if (cyc > WATCHDOG_CYCLES) begin
-      $display("watchdog expired at cycle %0d", cyc);
-      $fatal(1, "watchdog");
-    end
-  end
 
   // Two-beat granules run every scenario, the others a subset
   typedef struct packed {
@@ -36,9 +22,21 @@ module tb_dn_hin;
       '{nant: 32, nlayer: 8, seed: 32'h0F0F_1234, full_plan: 1'b0}
   };
 
+  logic clk;
   logic [NBENCH-1:0] done;
   int passed[NBENCH];
   int failed[NBENCH];
+
+  dn_bench_run #(
+      .NBENCH(NBENCH),
+      .WATCHDOG_CYCLES(300_000),
+      .NAME("ingress test")
+  ) u_run (
+      .clk(clk),
+      .done(done),
+      .passed(passed),
+      .failed(failed)
+  );
 
   for (genvar b = 0; b < NBENCH; b++) begin : g_build
     tb_dn_hin_bench #(
@@ -52,18 +50,6 @@ module tb_dn_hin;
         .passed(passed[b]),
         .failed(failed[b])
     );
-  end
-
-  initial begin
-    @(posedge clk);
-    wait (&done);
-    repeat (2) @(posedge clk);
-    $display("%0d passed, %0d failed", passed[0] + passed[1] + passed[2],
-             failed[0] + failed[1] + failed[2]);
-    if (failed[0] + failed[1] + failed[2] != 0) begin
-      $fatal(1, "ingress test failed");
-    end
-    $finish;
   end
 
 endmodule
