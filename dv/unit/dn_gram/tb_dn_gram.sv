@@ -279,6 +279,16 @@ module tb_dn_gram_bench
     return int'($signed(value));
   endfunction
 
+  // Free every ring slot and forget its writes
+  function automatic void clear_ring();
+    for (int slot = 0; slot < RING_DEPTH; slot++) begin
+      ring_busy[slot] = 1'b0;
+      for (int entry = 0; entry < 64; entry++) begin
+        ring_writes[slot][entry] = 0;
+      end
+    end
+  endfunction
+
   task automatic check_commit();
     granule_t g;
     int slot;
@@ -393,12 +403,7 @@ module tb_dn_gram_bench
     done   = 1'b0;
     passed = 0;
     failed = 0;
-    for (int slot = 0; slot < RING_DEPTH; slot++) begin
-      ring_busy[slot] = 1'b0;
-      for (int entry = 0; entry < 64; entry++) begin
-        ring_writes[slot][entry] = 0;
-      end
-    end
+    clear_ring();
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
@@ -490,12 +495,7 @@ module tb_dn_gram_bench
     sent.delete();
     expect_q.delete();
     release_queue.delete();
-    for (int slot = 0; slot < RING_DEPTH; slot++) begin
-      ring_busy[slot] = 1'b0;
-      for (int entry = 0; entry < 64; entry++) begin
-        ring_writes[slot][entry] = 0;
-      end
-    end
+    clear_ring();
     expect_slot = 0;
     repeat (4) begin
       @(negedge clk);
