@@ -353,11 +353,8 @@ module tb_wbank;
     check("bank 0 FREE again", ref_state[0] == BANK_FREE);
   endtask
 
-  // Directed: an abort with one bank READ and one WRITE, requests held high
-  task automatic test_abort();
-    logic [SLOT_W-1:0] slot_num;
-    $display("[abort] abort with bank 0 READ and bank 1 WRITE");
-    slot_num = cfg_bus.cur.slot;
+  // Release each bank held in READ, one a cycle
+  task automatic release_read_banks();
     for (int b = 0; b < 2; b++) begin
       if (ref_state[b] == BANK_READ) begin
         bank_bus.rel = 1'b1;
@@ -365,6 +362,14 @@ module tb_wbank;
         step();
       end
     end
+  endtask
+
+  // Directed: an abort with one bank READ and one WRITE, requests held high
+  task automatic test_abort();
+    logic [SLOT_W-1:0] slot_num;
+    $display("[abort] abort with bank 0 READ and bank 1 WRITE");
+    slot_num = cfg_bus.cur.slot;
+    release_read_banks();
     abort_start = 1'b1;
     step();
     check("both banks free before the abort test",
@@ -596,13 +601,7 @@ module tb_wbank;
   // Reset in the middle of traffic, with both sides requesting
   task automatic test_reset();
     $display("[reset] reset with one bank READ and one WRITE, requests held high");
-    for (int b = 0; b < 2; b++) begin
-      if (ref_state[b] == BANK_READ) begin
-        bank_bus.rel = 1'b1;
-        bank_bus.rel_bank = 1'(b);
-        step();
-      end
-    end
+    release_read_banks();
     if (ref_state[0] == BANK_WRITE || ref_state[1] == BANK_WRITE) begin
       wr_bus.rel = 1'b1;
       step();
