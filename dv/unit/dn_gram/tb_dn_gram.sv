@@ -36,12 +36,7 @@ module tb_dn_gram;
       .NBENCH(NBENCH),
       .WATCHDOG_CYCLES(200_000),
       .NAME("gram test")
-  ) u_run (
-      .clk(clk),
-      .done(done),
-      .passed(passed),
-      .failed(failed)
-  );
+  ) u_run (.*);
 
   for (genvar b = 0; b < NBENCH; b++) begin : g_build
     tb_dn_gram_bench #(
