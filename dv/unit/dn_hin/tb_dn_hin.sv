@@ -31,12 +31,7 @@ module tb_dn_hin;
       .NBENCH(NBENCH),
       .WATCHDOG_CYCLES(300_000),
       .NAME("ingress test")
-  ) u_run (
-      .clk(clk),
-      .done(done),
-      .passed(passed),
-      .failed(failed)
-  );
+  ) u_run (.*);
 
   for (genvar b = 0; b < NBENCH; b++) begin : g_build
     tb_dn_hin_bench #(
