@@ -123,8 +123,9 @@ names its sizes, and a parameter-range size runs only the lines that name it.
      - Reset in mid-traffic and accesses in the first cycle after it
      - ``reset``, ``reset_stall``
    * - ``reject``
-     - Every validation fault rejected whole while traffic runs
-     - ``reject``
+     - Every validation fault rejected whole while traffic runs. With
+       ``+layer_sweep``, every ``LAYERS`` value from ``NLAYER + 1`` to 15
+     - ``reject``, ``reject_layers`` (full, layout and ``m8x2x25``)
    * - ``reconfig``
      - Random tables committed at random cycles under traffic
      - ``reconfig``, ``reconfig_all``, ``reconfig_lead``,
@@ -133,16 +134,18 @@ names its sizes, and a parameter-range size runs only the lines that name it.
      - Antennas masked and unmasked by commits under traffic
      - ``mask``, ``mask_all``
    * - ``estimate``
-     - Cycle estimate against the measured weight path
-     - ``estimate``, ``estimate_sweep``
+     - Cycle estimate against the measured weight path. With
+       ``+mode=register``, reads of ``ESTIMATE`` around validation
+     - ``estimate``, ``estimate_sweep``, ``estimate_register``,
+       ``estimate_miss`` (full, a known issue)
    * - ``budget``
      - Over-budget rejections while the old table keeps running
      - ``budget``
    * - ``abort``
      - Datapath abort
      - ``abort_random_l1``, ``abort_random_l2`` (layout), ``abort_commit``,
-       ``abort_idle``, ``abort_reset``, ``abort_mid_re`` (full and
-       ``m24x6x273``), ``abort_epoch``
+       ``abort_idle``, ``abort_reset``, ``abort_again`` (full),
+       ``abort_mid_re`` (full and ``m24x6x273``), ``abort_epoch``
    * - ``truncate``
      - Sample ``tlast`` in the middle of an RE
      - ``truncate`` (full and ``m24x6x273``)
@@ -157,7 +160,7 @@ names its sizes, and a parameter-range size runs only the lines that name it.
      - ``boundary_re``
    * - ``irq``
      - Interrupt sources, mask, level output and clear
-     - ``irq``, ``irq_abort``, ``irq_abort_cycle``
+     - ``irq``, ``irq_abort``, ``irq_abort_cycle``, ``irq_unknown``
    * - ``counter``
      - Reads of counters 12 to 15 in the cycles around their events and
        around a counter clear, and a skipped slot number whose boundary
