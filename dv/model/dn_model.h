@@ -51,11 +51,12 @@ extern "C" {
 // dn_m_set_latency gives the bounds that the interface does not fix.
 // weight_latency is the most cycles from the close of a slot's intake to its
 // weights being usable. guard is the number of cycles after a timed intake
-// close in which a granule's last beat leaves it undecided, because the
-// interface does not say whether a granule that ends in the close cycle was in
-// progress, nor whether a symbol waits from the cycle its first RE is
-// accepted. An RE whose outcome depends on a latency inside these bounds is
-// reported as ambiguous. Defaults: 4096 and 1.
+// close in which the model leaves a granule that ends there undecided, and
+// whether a symbol waits from the cycle its first RE is accepted. The
+// interface drops a granule whose last beat is accepted in cycle x - 1 or
+// later, so this window makes the check looser than the interface. An RE whose
+// outcome depends on a latency inside these bounds is reported as ambiguous.
+// Defaults: 4096 and 1.
 //
 // dn_m_axil_write takes the cycle both address and data were accepted and
 // returns BRESP. dn_m_axil_read takes the cycle the address was accepted,
