@@ -460,6 +460,10 @@ Divisions in the table below are integer divisions of build constants.
    * - ``KG(L)``
      - ``H(L) + Kg(P) + 3``
      - Front latency up to the first step of the inverter
+   * - ``Y(L)``
+     - ``H(L) + Kg(P) - P (P + 1) / 2 - 7``
+     - Cycles by which a granule that waits for an input ring slot commits sooner after
+       its release than after its front count
    * - ``Ga``
      - ``min(FILT_MACS / NLAYER^2, 16 / NLAYER, EQ_ANT_PER_CYCLE)``, at least 1
      - Antennas the filter takes per cycle
@@ -542,11 +546,22 @@ the constant follows.
      - ``dn_gram`` commits a granule this long after its last column read when
        no other granule waits for the drain
      - ``dn_gram_chk``
+   * - ``GRAM_REFILL_CYCLES``
+     - 7
+     - A granule that waits for an input ring slot starts its drain in the
+       cycle after the slot is released, and ``dn_gram`` commits it
+       ``P (P + 1) / 2 + 7`` cycles after the release
+     - ``dn_gram_chk``
    * - ``INV_OPEN_CYCLES``
      - 3
      - ``dn_inv`` starts the first step of a block 3 cycles after the commit
        that closes it, when no block is queued or running and the output ring
        has room
+     - ``dn_inv_chk``
+   * - ``INV_FREE_CYCLES``
+     - 1
+     - ``dn_inv`` releases the input ring slot of a granule 1 cycle after the
+       result of its last step
      - ``dn_inv_chk``
    * - ``IRING_HANDOFF``
      - 3
@@ -563,7 +578,8 @@ the constant follows.
      - ``dn_filt_chk`` and ``dn_wbank_chk``
 
 The 2 in ``H`` is ``HIN_OPEN_CYCLES + HIN_READ_DELAY - 2``, the 3 in ``KG`` is
-``INV_OPEN_CYCLES`` and the 2 in ``KF`` is ``WBANK_READY_CYCLES``.
+``INV_OPEN_CYCLES``, the 7 in ``Y`` is ``GRAM_REFILL_CYCLES`` and the 2 in
+``KF`` is ``WBANK_READY_CYCLES``.
 
 For block ``b`` with ``n`` granules, program steps ``M`` and last granule
 layer count ``Ll``
@@ -594,14 +610,16 @@ For the blocks ``b = 0, 1, ...`` in list order, with ``A``, ``G``, ``V`` and
 
 .. code-block:: text
 
-   A[b] = max(A[b-1] + Q[b], V[k] + c[k] * q(Ll[b])
-              over the blocks k up to d with e[k] + 64 > s[b])  if j >= 0
-          A[b-1] + Q[b]                                      otherwise
-   R[b] = D[d] + (j - s[d]) * f(Ll[d])             if j >= 0
-          0                                        otherwise
+   A[b] = max(A[b-1] + Q[b],
+              Z[k] + i[k] * II + (c[k] - 1) * max(q(Ll[b]), II) - Y(Ll[b])
+              over the blocks k up to d with e[k] + 64 > s[b])   if j >= 0
+          A[b-1] + Q[b]                                          otherwise
+   R[b] = D[d] + (j - s[d]) * f(Ll[d])                           if j >= 0
+          0                                                      otherwise
    G[b] = max(A[b] + KG(Ll[b]), G[b-1] + n * P (P + 1) / 2)
    T[b] = max(V[b-1], G[b], R[b])
    V[b] = T[b] + U[b]
+   Z[b] = T[b] + W[b] + II - 1 + 1
    D[b] = max(F[b-1], T[b] + W[b] + II - 1 + 3)
    F[b] = D[b] + S[b]
    E[b] = F[b] + KF(Lm[b], Ll[b])
@@ -609,22 +627,30 @@ For the blocks ``b = 0, 1, ...`` in list order, with ``A``, ``G``, ``V`` and
 ``A`` is the front finish, ``G`` the earliest first inverter step that the
 front allows, ``T`` the first inverter step, ``V`` the earliest start of the
 next block in the inverter, ``D`` the filter start and ``F`` the filter finish
-of a block. ``Lm[b]`` is the largest layer count of the granules of blocks 0 to
-``b``, because a granule that follows one with a longer filter front end keeps
+of a block. ``Z`` is the cycle in which the inverter releases the input ring
+slot of the first granule of the block, and the slot of its ``i``-th granule
+follows ``i * II`` cycles later. ``Lm[b]`` is the largest layer count of the
+granules of blocks 0 to ``b``, because a granule that follows one with a longer filter front end keeps
 that granule's latency while the filter runs at its full rate. The filter
 frees the entry of a granule only at its last bank write, so where the granules
 in flight set the rate, a granule behind a longer one starts no sooner than the
 longer latency allows, which ``f(L, Lm)`` in ``S`` covers. The second term
 of ``G`` holds the inverter back while the Gram unit writes the padded
 triangles of the block, which it starts only after those of the block before.
-In ``D`` the first issue of a step comes ``II - 1`` cycles after its start, and
-the 3 is ``IRING_HANDOFF``. The block ``d`` is the earlier block that holds
+In ``D`` and ``Z`` the first issue of a step comes ``II - 1`` cycles after its
+start, the 3 in ``D`` is ``IRING_HANDOFF`` and the 1 in ``Z`` is
+``INV_FREE_CYCLES``. The block ``d`` is the earlier block that holds
 list position ``j`` (``s[d] <= j < e[d]``), ``Ll[d]`` is the layer count of its
-last granule, and ``c[k] = e[b] - max(s[b], s[k] + 64)``. The inverter input
-and output rings hold 64 granules each. The last ``c[k]`` granules of block
-``b`` reuse input ring slots of block ``k``, which the inverter frees at
-``V[k]``, and ``R`` holds the inverter back until the filter has taken granule ``j`` from
-the output ring. The recurrence has no margin. It does not model the
+last granule, ``c[k] = e[b] - max(s[b], s[k] + 64)`` and
+``i[k] = max(s[b], s[k] + 64) - 64 - s[k]``. The inverter input and output
+rings hold 64 granules each. The last ``c[k]`` granules of block ``b`` reuse
+input ring slots of block ``k``, starting with the slot of its granule
+``i[k]``. The first of them drains into the ring only after that slot is
+released, in cycle ``Z[k] + i[k] * II``, and commits ``Y`` cycles sooner after
+it than ``A`` counts. The later slots are released every ``II`` cycles, so the
+rest follow at the larger of ``q`` and ``II`` each. ``R`` holds the inverter
+back until the filter has taken granule ``j`` from the output ring. The
+recurrence has no margin. It does not model the
 back-pressure of the H store (96 granules), which can hold the front back only
 while the filter is more than 96 granules behind it.
 
@@ -639,6 +665,7 @@ Example
 
 At full size one allocation of 8 layers over 273 PRBs at 2-PRB granularity has
 137 granules in five blocks (four of 32 and one of 9), with ``q = 36``,
-``KG = 76``, ``f = 33`` and ``KF = 136``. Its estimate is ``E = 7510``. The
+``KG = 76``, ``Y = 30``, ``f = 33`` and ``KF = 136``. Its estimate is
+``E = 7506``. The
 same allocation at 1 layer (``q = 16``, ``KG = 28``, ``KF = 117``) has
 ``E = 5276``.

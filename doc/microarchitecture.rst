@@ -126,7 +126,10 @@ Inverses go to an output ring of 64 granules.
 The input ring keeps one row per granule slot. The inverter gathers the
 entries of a granule in a staging register as ``dn_gram`` writes them, one
 granule at a time, and writes the whole row, with the determinant floor, in
-the cycle after the commit. The row is read in one cycle at issue. Both rings
+the cycle after the commit. The row is read in one cycle at issue, and its
+slot is released in the cycle after the result of the granule's last step, so
+the slots of a block come free during its last step rather than when the next
+block starts. Both rings
 stay 64 granules deep at every size, because ``dn_gram`` and ``dn_seq`` count
 the input ring at that depth and the output ring is then never the tighter of
 the two. Both rings are read in every cycle. The fetch and the filter take the

@@ -130,7 +130,8 @@ names its sizes, and a parameter-range size runs only the lines that name it.
      - ``mask``, ``mask_all``
    * - ``estimate``
      - Cycle estimate against the measured weight path
-     - ``estimate``, ``estimate_sweep``
+     - ``estimate``, ``estimate_sweep``, ``estimate_miss`` (full),
+       ``estimate_ring`` (full)
    * - ``budget``
      - Over-budget rejections while the old table keeps running
      - ``budget``

@@ -469,8 +469,15 @@ package dn_pkg;
     return 14 + $clog2(gram_macs) + psize * (psize + 1) / 2;
   endfunction
 
+  // dn_gram: a granule that waits for an input ring slot starts its drain in the cycle after
+  // the release, and commits this many cycles plus its padded triangle after the release
+  localparam int GRAM_REFILL_CYCLES = 7;
+
   // dn_inv: a block's first step starts this many cycles after the commit that closes it
   localparam int INV_OPEN_CYCLES = 3;
+
+  // dn_inv: the input ring slot of a granule is released this many cycles after its last result
+  localparam int INV_FREE_CYCLES = 1;
 
   // dn_inv to dn_filt: cycles from an inverter result to the filter start of its granule, two to
   // the head of an empty output ring and one for a bank grant to an idle filter

@@ -25,6 +25,8 @@ module dn_seq_est
 );
 
   localparam int TIME_W = ESTIMATE_W;
+  // Signed width of a ring release term, which can fall below zero before its clamp
+  localparam int WIDE_W = TIME_W + 4;
   localparam logic [TIME_W-1:0] TIME_MAX = '1;
   localparam int COUNT_W = $clog2(GRAN_BLOCK + 1);
   localparam int NLAYER_CODES = 2 ** LAYER_W;
@@ -157,6 +159,32 @@ module dn_seq_est
     return table_value;
   endfunction
 
+  // Granules behind one that waited for an input ring slot follow no faster than the slots
+  // are released
+  function automatic int refill_step(int layers);
+    return (INV_II > front_cycles(layers)) ? INV_II : front_cycles(layers);
+  endfunction
+
+  function automatic layer_table_t step_table();
+    layer_table_t table_value;
+    for (int l = 0; l < NLAYER_CODES; l++) begin
+      table_value[l] = 16'(refill_step(l));
+    end
+    return table_value;
+  endfunction
+
+  // A granule that waits for a ring slot commits GRAM_REFILL_CYCLES plus its padded triangle
+  // after the release, Y(L) sooner than after its front count. One refill step is taken off
+  // here, because the count of waiting granules multiplies it.
+  function automatic layer_table_t refill_table();
+    layer_table_t table_value;
+    for (int l = 0; l < NLAYER_CODES; l++) begin
+      table_value[l] = 16'(refill_step(l) + read_offset(l) + gram_latency(GRAM_MACS, padded(l))
+          - triangle(padded(l)) - GRAM_REFILL_CYCLES);
+    end
+    return table_value;
+  endfunction
+
   function automatic psize_table_t drain_table();
     psize_table_t table_value;
     for (int p = 0; p < NPSIZE; p++) begin
@@ -179,6 +207,8 @@ module dn_seq_est
   localparam layer_table_t FOLLOW = follow_table();
   localparam layer_table_t LATENCY = latency_table();
   localparam layer_table_t GRAM = gram_table();
+  localparam layer_table_t REFILL = refill_table();
+  localparam layer_table_t REFILL_STEP = step_table();
   localparam psize_table_t DRAIN = drain_table();
   localparam psize_table_t REPEAT = repeat_table();
 
@@ -243,14 +273,16 @@ module dn_seq_est
   logic [MAX_BLOCKS-1:0][LIST_W-1:0] past_end_q;
   logic [MAX_BLOCKS-1:0][LAYER_W-1:0] past_layers_q;
   logic [MAX_BLOCKS-1:0][TIME_W-1:0] past_begin_q;
-  logic [MAX_BLOCKS-1:0][TIME_W-1:0] past_free_q;
+  logic [MAX_BLOCKS-1:0][TIME_W-1:0] past_release_q;
   logic ring_limited_q;
   logic [LIST_W-1:0] ring_reuse;
   logic reuse_valid;
   logic [COUNT_W-1:0] reuse_count;
   logic cand_valid_q;
   logic [COUNT_W-1:0] cand_count_q;
-  logic [TIME_W-1:0] cand_free_q;
+  logic signed [WIDE_W-1:0] cand_release_q;
+  logic [LIST_W-1:0] reuse_offset;
+  logic signed [WIDE_W-1:0] cand_time;
   logic [LIST_W-1:0] ring_granule_q;
   logic [LIST_W-1:0] ring_offset;
   logic [TIME_W-1:0] ring_wait;
@@ -270,6 +302,7 @@ module dn_seq_est
   logic [TIME_W-1:0] ring_q;
   logic [TIME_W-1:0] invert_q;
   logic [TIME_W-1:0] invert_free_q;
+  logic [TIME_W-1:0] release_offset_q;
   logic [TIME_W-1:0] begin_q;
   logic [TIME_W-1:0] filter_q;
   logic [TIME_W-1:0] filter_ready_q;
@@ -307,6 +340,11 @@ module dn_seq_est
   assign reuse_count = COUNT_W'(list_q + LIST_W'(block_count_q) - ((ring_reuse > list_q) ?
       ring_reuse : list_q));
 
+  // Position in that block of the first slot this block reuses, whose release comes first
+  assign reuse_offset = (ring_reuse > list_q) ? '0 : list_q - ring_reuse;
+  assign cand_time = cand_release_q +
+      signed'(WIDE_W'(TIME_W'(cand_count_q) * TIME_W'(REFILL_STEP[block_layers_q])));
+
   // Filter start of the granule that must leave the output ring before this block fits
   assign ring_offset = ring_granule_q - past_start_q[seek_q];
   assign ring_wait = TIME_W'(ring_offset) * TIME_W'(FILTER[past_layers_q[seek_q]]);
@@ -335,6 +373,7 @@ module dn_seq_est
       ring_q <= '0;
       invert_q <= '0;
       invert_free_q <= '0;
+      release_offset_q <= '0;
       begin_q <= '0;
       filter_q <= '0;
       filter_ready_q <= '0;
@@ -344,12 +383,8 @@ module dn_seq_est
       over_index_q <= '0;
     end else begin
       // The front waits for the latest release among the reused blocks
-      if (cand_valid_q) begin
-        front_ring_q <= max2(
-            front_ring_q,
-            sat_add(
-                cand_free_q, TIME_W'(cand_count_q) * TIME_W'(FRONT[block_layers_q]))
-        );
+      if (cand_valid_q && (cand_time > signed'(WIDE_W'(front_ring_q)))) begin
+        front_ring_q <= (cand_time > signed'(WIDE_W'(TIME_MAX))) ? TIME_MAX : TIME_W'(cand_time);
       end
 
       unique case (state_q)
@@ -402,6 +437,7 @@ module dn_seq_est
         // Close the block through the four stages
         ST_FRONT: begin
           filter_ready_q <= handoff + TIME_W'(INV_II - 1 + IRING_HANDOFF);
+          release_offset_q <= handoff + TIME_W'(INV_II - 1 + INV_FREE_CYCLES);
           // The Gram unit drains this block only after the block before it
           chain_q <= sat_add(gram_q, TIME_W'(block_count_q) * TIME_W'(DRAIN[block_psize_q]));
           ring_limited_q <= (list_q + LIST_W'(block_count_q)) > LIST_W'(RING_DEPTH);
@@ -465,11 +501,12 @@ module dn_seq_est
     if (!rst_n) begin
       cand_valid_q <= 1'b0;
       cand_count_q <= '0;
-      cand_free_q  <= '0;
+      cand_release_q <= '0;
     end else begin
       cand_valid_q <= (state_q == ST_SEEK) && reuse_valid;
       cand_count_q <= reuse_count;
-      cand_free_q  <= past_free_q[seek_q];
+      cand_release_q <= signed'(WIDE_W'(past_release_q[seek_q])) +
+          signed'(WIDE_W'(reuse_offset) << II_SHIFT) - signed'(WIDE_W'(REFILL[block_layers_q]));
     end
   end
 
@@ -480,13 +517,13 @@ module dn_seq_est
       past_end_q    <= '0;
       past_layers_q <= '0;
       past_begin_q  <= '0;
-      past_free_q   <= '0;
+      past_release_q <= '0;
     end else if (state_q == ST_FINISH) begin
       past_start_q[block_q]  <= list_q;
       past_end_q[block_q]    <= list_q + LIST_W'(block_count_q);
       past_layers_q[block_q] <= block_layers_q;
       past_begin_q[block_q]  <= begin_q;
-      past_free_q[block_q]   <= invert_free_q;
+      past_release_q[block_q] <= sat_add(invert_q, release_offset_q);
     end
   end
 

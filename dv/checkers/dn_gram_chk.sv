@@ -12,6 +12,9 @@ module dn_gram_chk
     input logic gs_take,
     input logic [1:0] gs_psize,
     input logic fill_start,
+    input logic drain_start,
+    input logic drain_busy,
+    input logic [2:0] drain_top,
 
     input logic wr_en,
     input logic [5:0] wr_slot,
@@ -147,7 +150,60 @@ module dn_gram_chk
     end
   end
 
-  final $display("dn_gram_chk: %0d granules timed against gram_latency", timed);
+  // A granule that waits for a ring slot starts its drain in the cycle after the release and
+  // commits exactly P (P + 1) / 2 + GRAM_REFILL_CYCLES after it, the figure the cycle estimate
+  // uses for a front held back by the input ring
+  typedef struct {
+    int freed;
+    int expected;
+  } refill_t;
+
+  logic waiting_q;
+  refill_t refill_due[$];
+  int refills;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      waiting_q <= 1'b0;
+      refill_due.delete();
+      refills <= 0;
+    end else begin
+      waiting_q <= rel && (ring_used == 7'd64) && (full_count != '0) && !drain_busy;
+      if (waiting_q) begin
+        assert (drain_start)
+        else $error("dn_gram_chk: drain of a waiting granule not started after the ring release");
+      end
+      if (drain_start) begin
+        refill_due.push_back('{freed: waiting_q ? cycle - 1 : -1,
+                               expected: (int'(drain_top) + 1) * (int'(drain_top) + 2) / 2 +
+                               GRAM_REFILL_CYCLES});
+      end
+      if (commit && refill_due.size() != 0) begin
+        if (refill_due[0].freed >= 0) begin
+          refills <= refills + 1;
+          assert (cycle - refill_due[0].freed == refill_due[0].expected)
+          else
+            $error(
+                "dn_gram_chk: waiting granule committed %0d cycles after the ring release, expected %0d",
+                cycle - refill_due[0].freed,
+                refill_due[0].expected
+            );
+        end
+        void'(refill_due.pop_front());
+      end
+    end
+  end
+
+  final
+    $display(
+        "dn_gram_chk: %0d granules timed against gram_latency, %0d against GRAM_REFILL_CYCLES",
+        timed,
+        refills
+    );
+
+  c_refill :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      rel && (ring_used == 7'd64) && (full_count != '0) && !drain_busy);
 
   c_read_alone :
   cover property (@(posedge clk) disable iff (!rst_n)

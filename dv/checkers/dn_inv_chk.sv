@@ -204,6 +204,14 @@ module dn_inv_chk
     end
   end
 
+  // Release the input ring slot of a granule exactly INV_FREE_CYCLES after its last result
+  a_free_time :
+  assert property (@(posedge clk) disable iff (!rst_n) gran_done |-> ##INV_FREE_CYCLES aring_rel);
+
+  a_free_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      aring_rel |-> $past(gran_done, INV_FREE_CYCLES));
+
   // A result that enters an empty output ring heads it exactly IRING_HANDOFF - 1 cycles later.
   // An idle filter that must first acquire a bank starts the head granule one cycle after that,
   // which dn_filt_chk checks.

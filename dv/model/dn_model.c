@@ -58,6 +58,8 @@
 #define EST_OPEN 1
 #define EST_READ_DELAY 3
 #define EST_INV_OPEN 3
+#define EST_REFILL 7
+#define EST_INV_FREE 1
 #define EST_HANDOFF 3
 #define EST_READY 2
 #define ESTIMATE_MAX 0xFFFFF
@@ -621,6 +623,7 @@ typedef struct {
   long long kg;
   long long f;
   long long lf;
+  long long h;
 } est_cost_t;
 
 static est_cost_t est_cost(int layers, int longest, int lg) {
@@ -633,13 +636,25 @@ static est_cost_t est_cost(int layers, int longest, int lg) {
   int ne = est_entries(s);
 
   c.q = max3(bt, reads, p * (p + 1) / 2);
-  c.kg = EST_OPEN + EST_READ_DELAY - 2 + min2(bt, reads) + 14 + lg + p * (p + 1) / 2 + EST_INV_OPEN;
+  c.h = EST_OPEN + EST_READ_DELAY - 2 + min2(bt, reads);
+  c.kg = c.h + 14 + lg + p * (p + 1) / 2 + EST_INV_OPEN;
   c.f = max2(max3(s.np + 1, est_load(layers), (est_latency(s, longest) + ne) / ne), m.inv_ii);
   if (s.narrow && FILT_GAIN_GAP * m.nlayer + 1 > c.f) {
     c.f = FILT_GAIN_GAP * m.nlayer + 1;
   }
   c.lf = lf;
   return c;
+}
+
+// Front term of a block from start to end that reuses the input ring slots of the block
+// from k_start, whose first slot is released at z. The first waiting granule commits
+// p (p + 1) / 2 + EST_REFILL after the release of its slot, and the rest follow at the larger
+// of q and the release interval.
+static long long ring_front(long long z, int k_start, int start, int end, est_cost_t last, int lg) {
+  int first = max2(start, k_start + 64);
+  long long y = last.h + lg + 14 - EST_REFILL;
+  long long step = max2(last.q, m.inv_ii);
+  return z + (long long)(first - 64 - k_start) * m.inv_ii + (end - first - 1) * step - y;
 }
 
 // Cycle estimate of the weight path. *over_alloc is the allocation of the last granule of the
@@ -655,7 +670,7 @@ static long long estimate_cycles(const table_t *t, int *over_alloc) {
   int b_start[LIST_LIMIT];
   int b_end[LIST_LIMIT];
   int b_last_layers[LIST_LIMIT];
-  long long b_v[LIST_LIMIT];
+  long long b_z[LIST_LIMIT];
   long long b_d[LIST_LIMIT];
   int blocks = 0;
   long long a_prev = 0;
@@ -723,11 +738,10 @@ static long long estimate_cycles(const table_t *t, int *over_alloc) {
       int d = 0;
       for (d = 0; b_start[d] > j || j >= b_end[d]; d++) {
         if (b_end[d] + 64 > start) {
-          int c = end - (start > b_start[d] + 64 ? start : b_start[d] + 64);
-          a_now = max2(a_now, b_v[d] + (long long)c * last.q);
+          a_now = max2(a_now, ring_front(b_z[d], b_start[d], start, end, last, lg));
         }
       }
-      a_now = max2(a_now, b_v[d] + (long long)(end - max2(start, b_start[d] + 64)) * last.q);
+      a_now = max2(a_now, ring_front(b_z[d], b_start[d], start, end, last, lg));
       r = b_d[d] + (long long)(j - b_start[d]) * est_cost(b_last_layers[d], b_last_layers[d], lg).f;
     }
     a_now = sat20(a_now);
@@ -746,7 +760,7 @@ static long long estimate_cycles(const table_t *t, int *over_alloc) {
     b_start[blocks] = start;
     b_end[blocks] = end;
     b_last_layers[blocks] = list_layers[end - 1];
-    b_v[blocks] = v_now;
+    b_z[blocks] = sat20(t_now + w + m.inv_ii - 1 + EST_INV_FREE);
     b_d[blocks] = d_now;
     a_prev = a_now;
     g_prev = g_now;

@@ -800,20 +800,20 @@ static void test_estimate(void) {
   dn_m_set_build(16, 32, 64, 1);
   now = 100;
   check("ESTIMATE at reset", reg_read(0x01C, NULL), 0);
-  estimate_case("8 layers, 2-PRB", 8, 65535, 0, 7510);
+  estimate_case("8 layers, 2-PRB", 8, 65535, 0, 7506);
   estimate_case("1 layer, 2-PRB", 1, 65535, 0, 5276);
-  estimate_case("8 layers one above the budget", 8, 7509, 5, 7510);
+  estimate_case("8 layers one above the budget", 8, 7505, 5, 7506);
   estimate_case("1 layer again", 1, 65535, 0, 5276);
-  estimate_case("8 layers at the budget", 8, 7510, 0, 7510);
+  estimate_case("8 layers at the budget", 8, 7506, 0, 7506);
 
   // A fault ahead of the budget check leaves the register alone
   reg_write(0x040, 0);
   check("illegal field", reg_write(0x010, 1), 0);
   now += VAL / 2;
-  check("ESTIMATE while validating", reg_read(0x01C, &known), 7510);
+  check("ESTIMATE while validating", reg_read(0x01C, &known), 7506);
   check("ESTIMATE decided while validating", known, -1);
   now += VAL / 2;
-  check("ESTIMATE kept", reg_read(0x01C, NULL), 7510);
+  check("ESTIMATE kept", reg_read(0x01C, NULL), 7506);
   check("illegal field rejected", (reg_read(0x014, NULL) >> 4) & 0xF, 1);
   now += 10;
   reg_write(0x040, NRB_FULL);
@@ -821,6 +821,37 @@ static void test_estimate(void) {
   shadow_config(1, 1, 1, 0, 2, 100, -1);
   estimate_case("overlap", 8, 65535, 4, 5276);
   check("model errors", dn_m_errors(), 0);
+
+  // Twelve allocations of 167 granules whose padded size changes seven times. The first
+  // granules of block 7 wait for input ring slots that block 3 releases only with the results
+  // of its last step, so its front term is Z[3] + 30 q - Y = 2030 + 1080 - 30 = 3080.
+  {
+    static const int layout[12][5] = {
+        {1, 7, 221, 1, 2},   {2, 1, 123, 2, 0},  {4, 2, 167, 25, 1}, {5, 1, 144, 11, 0},
+        {7, 3, 108, 2, 0},   {8, 7, 113, 5, 0},  {9, 7, 253, 19, 2}, {10, 3, 223, 12, 1},
+        {11, 2, 193, 28, 0}, {12, 3, 125, 19, 0}, {13, 8, 0, 42, 0},  {15, 5, 42, 65, 1}};
+    long long start;
+
+    dn_m_init(32, 8, 273);
+    dn_m_set_build(16, 32, 64, 1);
+    now = 100;
+    for (int k = 0; k < 12; k++) {
+      shadow_config(layout[k][0], layout[k][1], layout[k][4], layout[k][2], layout[k][3], 100, -1);
+    }
+    for (int budget = 7108; budget <= 7109; budget++) {
+      start = now;
+      reg_write(0x044, budget);
+      check("ring table commit", reg_write(0x010, 1), 0);
+      now = start + VAL;
+      check("ring table code", (reg_read(0x014, NULL) >> 4) & 0xF, budget < 7109 ? 5 : 0);
+      if (budget < 7109) {
+        check("ring table index", (reg_read(0x014, NULL) >> 8) & 0xF, 15);
+      }
+      check("ring table ESTIMATE", reg_read(0x01C, NULL), 7109);
+      now += 10;
+    }
+    check("ring table model errors", dn_m_errors(), 0);
+  }
 
   // Layout size by hand: 13 granules in one block, q = 6, KG = 2 + 2 + 19 + 3 = 26, f = 10,
   // KF = 64 and alpha = 146, so A = 78, T = 104, D = 104 + 146 + 7 + 3 = 260, F = 390 and

@@ -574,7 +574,7 @@ module dn_cfg_test
     longint block_first[$];
     longint block_size[$];
     longint start_of[$];
-    longint free_of[$];
+    longint release_of[$];
     longint front = 0;
     longint gram_at = 0;
     longint layers_max = 0;
@@ -617,6 +617,7 @@ module dn_cfg_test
       longint w_time;
       longint u_time;
       longint reads;
+      longint lead;
       longint t_start;
       longint d_start;
       longint estimate_b;
@@ -631,14 +632,21 @@ module dn_cfg_test
       end
       w_time = (n * ii + alpha) * (steps - 1) + alpha;
       u_time = steps * (n * ii + alpha) - alpha + 1;
+      reads = chunks * tri_count(layer_of[e0-1]);
+      lead = 1 + 3 - 2 + ((beats < reads) ? beats : reads);
       front += q_sum;
       if (e0 - 65 >= 0) begin
         longint j = e0 - 65;
         for (int d = 0; d < b; d++) begin
           longint reuse = (block_first[d] + 64 > s0) ? block_first[d] + 64 : s0;
           longint front_ring;
+          // The first granule that waits for a slot of block d commits P (P + 1) / 2 + 7
+          // after the release of that slot, and the rest follow at the larger of q and II
           if (block_first[d] <= j && block_first[d] + block_size[d] + 64 > s0) begin
-            front_ring = free_of[d] + (e0 - reuse) * front_cost(layer_of[e0-1], beats, chunks);
+            longint step = front_cost(layer_of[e0-1], beats, chunks);
+            if (ii > step) step = ii;
+            front_ring = release_of[d] + (reuse - 64 - block_first[d]) * ii +
+                (e0 - reuse - 1) * step - lead - levels - 7;
             if (front_ring > front) front = front_ring;
           end
           if (block_first[d] <= j && j < block_first[d] + block_size[d]) begin
@@ -647,15 +655,13 @@ module dn_cfg_test
           end
         end
       end
-      reads = chunks * tri_count(layer_of[e0-1]);
-      t_start = front + 1 + 3 - 2 + ((beats < reads) ? beats : reads) + 14 + levels +
-          tri_count(size) + 3;
+      t_start = front + lead + 14 + levels + tri_count(size) + 3;
       if (gram_at + n * tri_count(size) > t_start) t_start = gram_at + n * tri_count(size);
       gram_at = t_start;
       if (free_at > t_start) t_start = free_at;
       if (wait_ring > t_start) t_start = wait_ring;
       free_at = t_start + u_time;
-      free_of.push_back(free_at);
+      release_of.push_back(t_start + w_time + ii);
       d_start = t_start + w_time + ii - 1 + 3;
       if (filter_end > d_start) d_start = filter_end;
       start_of.push_back(d_start);
@@ -1787,7 +1793,7 @@ module dn_cfg_test
       bad.alloc[2].layers = LAYER_W'(1);
       part = int'(spec_estimate(bad, over_index));
       $display("[%0d] worked example: estimate %0d at 8 layers, %0d at 1 layer", cyc, whole, part);
-      check(whole == 7510, $sformatf("worked example at 8 layers: estimate %0d, expected 7510",
+      check(whole == 7506, $sformatf("worked example at 8 layers: estimate %0d, expected 7506",
                                      whole));
       check(part == 5276, $sformatf("worked example at 1 layer: estimate %0d, expected 5276", part));
       commit_and_apply(bad, 0, "worked example at 1 layer");

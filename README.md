@@ -102,7 +102,7 @@ the C reference model.
 | Weight banks with exclusive handshake and expiry at slot `s + 2` | Works |
 | Symbol buffer, late release, equalizer, output with `tuser`, counters, interrupt | Works |
 | Truncated REs (a sample `tlast` before the last beat of an RE) | Output zeroed with `TRUNCATED` (flag 6) and counted with counter 20, checked against the C model by `top/truncate` at 24 and 32 antennas |
-| Cycle estimate, over-budget rejection (code 5), `ESTIMATE` register | Works, within the 5% target on every table of `top/estimate` and `top/estimate_sweep` at both sizes. One random table of `top/estimate_miss/full` takes 7,100 cycles against an estimate of 7,091, so the estimate is not an upper bound there (listed) |
+| Cycle estimate, over-budget rejection (code 5), `ESTIMATE` register | Works, within the 5% target on every table of `top/estimate` and `top/estimate_sweep` at both sizes and of `top/estimate_miss` and `top/estimate_ring` at full size. That the estimate is an upper bound rests on these runs (listed) |
 | Datapath abort, counters 16 to 19, interrupt 8 | Works, checked against the C model at both sizes |
 | Synthesis | Every unit at full size within 3.0 ns before placement, dn_inv, dn_filt, dn_cfg, dn_slot and dn_seq on the release RTL, dn_hin, dn_gram, dn_rx, dn_wbank and dn_out on earlier RTL, and the paths between units at full size untimed where dn_inv, dn_filt or dn_eq is one end (listed). At layout size the whole design in one run on the release RTL, every unit and every path between units within 3.0 ns, with dn_inv and dn_filt above the DR-5 cell budget (listed) |
 | Layout and netlist simulation | `make pnr PNR_UNIT=...` lays out one unit or part. `dn_slot`, `dn_out`, `dn_gram`, `dn_wbank`, `dn_rx` and the `dn_inv` parts `inv_mul2`, `inv_add2` and `inv_inv2` pass (`dn_slot` and `dn_out` on earlier constraints or RTL). `inv_shell`, the five `dn_filt` parts, `dn_seq`, `dn_eq`, `dn_hin` and `dn_cfg` have no layout yet (listed). `make gate-x` and `make gate-sim` pass on the whole-design layout-size netlist of the release RTL |
@@ -127,7 +127,7 @@ measured it, with the test in parentheses.
 | Gram rate (unit budget) | at most 36 cycles per granule at full size and 8 layers, 80 at `GRAM_MACS = 1` and 4 layers | 36.0 | 80.0 | `make test-dn_gram` (`tb_dn_gram`) |
 | RE latency, weights and output ready | fixed | 24 cycles | not measured | `make test-dn_rx` (`tb_dn_rx_rate`) |
 | Weight deadline at 2-PRB granularity, last estimate beat to bank ready | within one symbol (11,880 cycles) | 2,470 to 3,203 cycles (5 tables, 1 to 8 layers) | at most 3,026 cycles (4 layers, two continuous slots) | `make test-top` (`top/estimate/full`, `top/rate_l4/layout`) |
-| Cycle estimate against the measured weight path | measured <= estimate <= 1.05 x measured | 1.000 to 1.008 x (10 of 10 tables), 1.001 to 1.010 x (10 of 10 random tables), 0.9987 x on one random table of `top/estimate_miss/full` (missed, listed) | 1.000 to 1.002 x (4 of 4 tables), 1.000 to 1.031 x (30 of 30 random tables) | `make test-top ONLY='top/estimate*'` |
+| Cycle estimate against the measured weight path | measured <= estimate <= 1.05 x measured | 1.000 to 1.011 x (10 of 10 tables), 1.001 to 1.010 x (10 of 10 random tables), 1.001 to 1.007 x (3 of 3 random tables of `top/estimate_miss/full`), 1.000 to 1.007 x (9 of 9 random tables of `top/estimate_ring/full`) | 1.000 to 1.002 x (4 of 4 tables), 1.000 to 1.031 x (30 of 30 random tables) | `make test-top ONLY='top/estimate*'` |
 | REs equalized with another epoch's weights, random commits, 1 to 8 layers, output backpressure | zero | 0 of 57,576 REs over 12 slots (6 commits applied, 2 in a boundary cycle, 2 one cycle before) | 0 of 32,592 REs over 40 slots (24 commits applied) | `make test-top` (`top/reconfig_all/*`) |
 | Clock in ASAP7, slow corner, before placement | 333 MHz (3.0 ns) | met by every unit (table below), paths between units partly timed (see Status) | met by every unit and every path between units (table below) | `make synth`, `make synth-layout` |
 | Leaf cells per unit, for the layout flow | about 40,000 (design-review case DR-5) | not applicable | missed by dn_inv and dn_filt, every other unit within (table below) | `make synth-layout` |
