@@ -563,6 +563,11 @@ the constant follows.
      - ``dn_inv`` releases the input ring slot of a granule 1 cycle after the
        result of its last step
      - ``dn_inv_chk``
+   * - ``INV_ROOM_CYCLES``
+     - 2
+     - ``dn_inv`` starts the first step of a block that waits for output ring
+       room 2 cycles after the release that makes the room
+     - ``dn_inv_chk``
    * - ``IRING_HANDOFF``
      - 3
      - A result that enters an empty output ring heads it 2 cycles later, and
@@ -570,6 +575,11 @@ the constant follows.
        one cycle after that. A filter that already holds the bank starts it a
        cycle sooner.
      - ``dn_inv_chk`` and ``dn_filt_chk``
+   * - ``FILT_FREE_LEAD``
+     - 4
+     - ``dn_filt`` releases the output ring slot of a granule ``Ld(L) - 4``
+       cycles after its start, once its front end has read the inverse
+     - ``dn_filt_chk``
    * - ``WBANK_READY_CYCLES``
      - 2
      - ``dn_filt`` releases the bank of a closed slot 1 cycle after its last
@@ -579,7 +589,8 @@ the constant follows.
 
 The 2 in ``H`` is ``HIN_OPEN_CYCLES + HIN_READ_DELAY - 2``, the 3 in ``KG`` is
 ``INV_OPEN_CYCLES``, the 7 in ``Y`` is ``GRAM_REFILL_CYCLES`` and the 2 in
-``KF`` is ``WBANK_READY_CYCLES``.
+``KF`` is ``WBANK_READY_CYCLES``. In ``R`` below, the 4 is ``FILT_FREE_LEAD``
+and the 2 is ``INV_ROOM_CYCLES``.
 
 For block ``b`` with ``n`` granules, program steps ``M`` and last granule
 layer count ``Ll``
@@ -614,7 +625,7 @@ For the blocks ``b = 0, 1, ...`` in list order, with ``A``, ``G``, ``V`` and
               Z[k] + i[k] * II + (c[k] - 1) * max(q(Ll[b]), II) - Y(Ll[b])
               over the blocks k up to d with e[k] + 64 > s[b])   if j >= 0
           A[b-1] + Q[b]                                          otherwise
-   R[b] = D[d] + (j - s[d]) * f(Ll[d])                           if j >= 0
+   R[b] = D[d] + (j - s[d]) * f(Ll[d]) + Ld(P[d]) - 4 + 2        if j >= 0
           0                                                      otherwise
    G[b] = max(A[b] + KG(Ll[b]), G[b-1] + n * P (P + 1) / 2)
    T[b] = max(V[b-1], G[b], R[b])
@@ -649,10 +660,12 @@ input ring slots of block ``k``, starting with the slot of its granule
 released, in cycle ``Z[k] + i[k] * II``, and commits ``Y`` cycles sooner after
 it than ``A`` counts. The later slots are released every ``II`` cycles, so the
 rest follow at the larger of ``q`` and ``II`` each. ``R`` holds the inverter
-back until the filter has taken granule ``j`` from the output ring. The
-recurrence has no margin. It does not model the
-back-pressure of the H store (96 granules), which can hold the front back only
-while the filter is more than 96 granules behind it.
+back until the filter has released granule ``j`` from the output ring, which
+it does once its front end has read the granule. ``Ld(P[d])`` covers every
+layer count of the padded size ``P[d]`` of block ``d``. The recurrence has no
+margin. It does not model the back-pressure of the H store (96 granules),
+which can hold the front back only while the filter is more than 96 granules
+behind it.
 
 Every value is saturated at ``2^20 - 1``. ``E`` is ``E[b]`` of the last block,
 and 0 for a table with no enabled allocation. The allocation index of a

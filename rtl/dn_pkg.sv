@@ -479,9 +479,17 @@ package dn_pkg;
   // dn_inv: the input ring slot of a granule is released this many cycles after its last result
   localparam int INV_FREE_CYCLES = 1;
 
+  // dn_inv: a block that waits for output ring room starts its first step this many cycles after
+  // the release that makes the room
+  localparam int INV_ROOM_CYCLES = 2;
+
   // dn_inv to dn_filt: cycles from an inverter result to the filter start of its granule, two to
   // the head of an empty output ring and one for a bank grant to an idle filter
   localparam int IRING_HANDOFF = 3;
+
+  // dn_filt: the output ring slot of a granule is released this many cycles before the end of
+  // its front end, Ld(L) minus this after its start
+  localparam int FILT_FREE_LEAD = 4;
 
   // dn_filt and dn_wbank: the bank of a closed slot reads ready this many cycles after its last
   // write, one to the release and one to the ready state

@@ -193,6 +193,18 @@ module dn_seq_est
     return table_value;
   endfunction
 
+  // The filter releases the output ring slot of a granule after its front end has read it, and
+  // a block waiting for that room starts INV_ROOM_CYCLES later. Every layer count of the padded
+  // size is covered.
+  function automatic psize_table_t room_table();
+    psize_table_t table_value;
+    for (int p = 0; p < NPSIZE; p++) begin
+      table_value[p] =
+          16'(filt_load_cycles(psize_value(p)) - FILT_FREE_LEAD + INV_ROOM_CYCLES);
+    end
+    return table_value;
+  endfunction
+
   function automatic psize_table_t repeat_table();
     psize_table_t table_value;
     for (int p = 0; p < NPSIZE; p++) begin
@@ -211,6 +223,7 @@ module dn_seq_est
   localparam layer_table_t REFILL_STEP = step_table();
   localparam psize_table_t DRAIN = drain_table();
   localparam psize_table_t REPEAT = repeat_table();
+  localparam psize_table_t ROOM = room_table();
 
   function automatic logic [TIME_W-1:0] sat_add(logic [TIME_W-1:0] a, logic [TIME_W-1:0] b);
     logic [TIME_W:0] sum;
@@ -272,7 +285,7 @@ module dn_seq_est
   logic [MAX_BLOCKS-1:0][LIST_W-1:0] past_start_q;
   logic [MAX_BLOCKS-1:0][LIST_W-1:0] past_end_q;
   logic [MAX_BLOCKS-1:0][LAYER_W-1:0] past_layers_q;
-  logic [MAX_BLOCKS-1:0][TIME_W-1:0] past_begin_q;
+  logic [MAX_BLOCKS-1:0][TIME_W-1:0] past_room_q;
   logic [MAX_BLOCKS-1:0][TIME_W-1:0] past_release_q;
   logic ring_limited_q;
   logic [LIST_W-1:0] ring_reuse;
@@ -345,7 +358,7 @@ module dn_seq_est
   assign cand_time = cand_release_q +
       signed'(WIDE_W'(TIME_W'(cand_count_q) * TIME_W'(REFILL_STEP[block_layers_q])));
 
-  // Filter start of the granule that must leave the output ring before this block fits
+  // Block start that the output ring allows, after the release of granule j
   assign ring_offset = ring_granule_q - past_start_q[seek_q];
   assign ring_wait = TIME_W'(ring_offset) * TIME_W'(FILTER[past_layers_q[seek_q]]);
 
@@ -456,7 +469,7 @@ module dn_seq_est
         end
         ST_SUM: begin
           front_sum_q <= sat_add(front_q, block_front_q);
-          ring_q <= ring_limited_q ? sat_add(past_begin_q[seek_q], ring_wait) : '0;
+          ring_q <= ring_limited_q ? sat_add(past_room_q[seek_q], ring_wait) : '0;
           state_q <= ST_INVERT;
         end
         ST_INVERT: begin
@@ -516,13 +529,13 @@ module dn_seq_est
       past_start_q  <= '0;
       past_end_q    <= '0;
       past_layers_q <= '0;
-      past_begin_q  <= '0;
+      past_room_q  <= '0;
       past_release_q <= '0;
     end else if (state_q == ST_FINISH) begin
       past_start_q[block_q]  <= list_q;
       past_end_q[block_q]    <= list_q + LIST_W'(block_count_q);
       past_layers_q[block_q] <= block_layers_q;
-      past_begin_q[block_q]  <= begin_q;
+      past_room_q[block_q]  <= sat_add(begin_q, TIME_W'(ROOM[block_psize_q]));
       past_release_q[block_q] <= sat_add(invert_q, release_offset_q);
     end
   end

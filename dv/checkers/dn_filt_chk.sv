@@ -156,12 +156,38 @@ module dn_filt_chk
     end
   end
 
+  // Release the output ring slot of a granule exactly Ld(L) - FILT_FREE_LEAD after its start
+  int free_due;
+  int frees_timed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      free_due <= -1;
+      frees_timed <= 0;
+    end else begin
+      if (ring_rel && free_due >= 0) begin
+        assert (cycle == free_due)
+        else
+          $error(
+              "dn_filt_chk: output ring slot released %0d cycles from its due cycle, Ld(L) - FILT_FREE_LEAD",
+              cycle - free_due
+          );
+        free_due <= -1;
+        frees_timed <= frees_timed + 1;
+      end
+      if (gran_start) begin
+        free_due <= cycle + filt_load_cycles(int'(ring_layers)) - FILT_FREE_LEAD;
+      end
+    end
+  end
+
   final
     $display(
-        "dn_filt_chk: %0d idle starts at the ring head, %0d after a bank grant, %0d bank releases timed",
+        "dn_filt_chk: %0d idle starts at the ring head, %0d after a bank grant, %0d bank releases and %0d output ring releases timed",
         starts_timed,
         grants_timed,
-        releases_timed
+        releases_timed,
+        frees_timed
     );
 
   c_release_timed :

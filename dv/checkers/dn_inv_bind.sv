@@ -11,6 +11,8 @@ bind dn_inv dn_inv_chk #(
     .seq_queued  ((u_seq.fifo_count_q != '0) || u_seq.head_valid_q),
     .block_count (u_seq.push_desc.count),
     .block_pop   (u_seq.pop),
+    .head_valid  (u_seq.head_valid_q),
+    .head_count  (u_seq.head.count),
     .issue_valid (issue.valid),
     .step_start  (step_start),
     .step_count  (step_count),

@@ -16,6 +16,8 @@ module dn_inv_chk
     input logic             seq_queued,
     input logic [GSLOT_W:0] block_count,
     input logic             block_pop,
+    input logic             head_valid,
+    input logic [GSLOT_W:0] head_count,
     input logic             issue_valid,
     input logic             step_start,
     input logic [GSLOT_W:0] step_count,
@@ -212,6 +214,29 @@ module dn_inv_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       aring_rel |-> $past(gran_done, INV_FREE_CYCLES));
 
+  // Start a block that waits only for output ring room exactly INV_ROOM_CYCLES after the
+  // release that makes the room
+  logic room_made;
+
+  assign room_made = iring_rel && (seq_state == 2'd0) && head_valid
+      && (int'(out_reserved) + int'(head_count) == IRING_DEPTH + 1);
+
+  a_room_time :
+  assert property (@(posedge clk) disable iff (!rst_n) room_made |-> ##INV_ROOM_CYCLES step_start);
+
+  c_room_made :
+  cover property (@(posedge clk) disable iff (!rst_n) room_made);
+
+  int rooms_timed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rooms_timed <= 0;
+    end else if (room_made) begin
+      rooms_timed <= rooms_timed + 1;
+    end
+  end
+
   // A result that enters an empty output ring heads it exactly IRING_HANDOFF - 1 cycles later.
   // An idle filter that must first acquire a bank starts the head granule one cycle after that,
   // which dn_filt_chk checks.
@@ -245,8 +270,9 @@ module dn_inv_chk
 
   final
     $display(
-        "dn_inv_chk: %0d blocks timed against INV_OPEN_CYCLES, %0d results against IRING_HANDOFF",
+        "dn_inv_chk: %0d blocks timed against INV_OPEN_CYCLES, %0d against INV_ROOM_CYCLES, %0d results against IRING_HANDOFF",
         blocks_timed,
+        rooms_timed,
         heads_timed
     );
 

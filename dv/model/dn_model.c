@@ -60,6 +60,8 @@
 #define EST_INV_OPEN 3
 #define EST_REFILL 7
 #define EST_INV_FREE 1
+#define EST_FREE_LEAD 4
+#define EST_ROOM 2
 #define EST_HANDOFF 3
 #define EST_READY 2
 #define ESTIMATE_MAX 0xFFFFF
@@ -742,7 +744,8 @@ static long long estimate_cycles(const table_t *t, int *over_alloc) {
         }
       }
       a_now = max2(a_now, ring_front(b_z[d], b_start[d], start, end, last, lg));
-      r = b_d[d] + (long long)(j - b_start[d]) * est_cost(b_last_layers[d], b_last_layers[d], lg).f;
+      r = b_d[d] + (long long)(j - b_start[d]) * est_cost(b_last_layers[d], b_last_layers[d], lg).f +
+          est_load(psize_of(b_last_layers[d])) - EST_FREE_LEAD + EST_ROOM;
     }
     a_now = sat20(a_now);
     r = sat20(r);

@@ -651,7 +651,8 @@ module dn_cfg_test
           end
           if (block_first[d] <= j && j < block_first[d] + block_size[d]) begin
             longint l_last = layer_of[block_first[d]+block_size[d]-1];
-            wait_ring = start_of[d] + (j - block_first[d]) * filter_cost(l_last, l_last);
+            wait_ring = start_of[d] + (j - block_first[d]) * filter_cost(l_last, l_last) +
+                filter_load(padded_size(l_last)) - 4 + 2;
           end
         end
       end
