@@ -314,13 +314,18 @@ The fixed unit latencies of the estimate are the unit timing constants of
 `dn_pkg`, listed in the Cycle estimate section of `doc/arithmetic.rst`. The
 bound checker of each unit times its latency whenever nothing is ahead of a
 granule or block, in each test that contains the unit, and fails on any other
-value. The deliberate test bugs below were applied to a copy of the tree,
-never to the product, to show that a pipeline one cycle longer fails a test.
+value. `GRAM_REFILL_CYCLES` and `INV_ROOM_CYCLES` stand for a wait on a full
+ring of 64 granules instead, so they are timed only in slots of more than 64
+granules, which the layout size cannot hold. The deliberate test bugs below
+were applied to a copy of the tree, never to the product, to show that a
+pipeline one cycle longer fails a test.
 
 | Deliberate test bug, applied to a copy | Test | Failure |
 |---|---|---|
 | `dn_hin_gstore` offers a stored granule to the Gram unit one cycle later, 4 cycles after its last beat | `make test-dn_hin` (`dn_hin/tb_dn_hin`) | `dn_hin_chk: granule not offered 3 cycles after its last beat, HIN_READ_DELAY` |
 | `dn_inv_seq` waits one more cycle before it takes a queued block, so a block starts 4 cycles after its closing commit | `make test-dn_inv` (`tb_dn_inv_p2`, `tb_dn_inv_psize`, `tb_dn_inv_psize64` and `tb_dn_inv_psize8`, while `tb_dn_inv_units` passes) and `make test-top ONLY='top/estimate/layout'` | `dn_inv_chk: first step 4 cycles after the closing commit, INV_OPEN_CYCLES is 3` |
+| `dn_inv` releases the input ring slot of a granule 2 cycles after its last result | `make test-dn_inv ONLY='dn_inv/tb_dn_inv_p2'` | `dn_inv_chk` assertion `a_free_time` (`INV_FREE_CYCLES`) |
+| `dn_filt_load` releases the output ring slot of a granule one cycle later | `make test-dn_filt ONLY='dn_filt/tb_filt_full'` | `dn_filt_chk: output ring slot released 1 cycles from its due cycle, Ld(L) - FILT_FREE_LEAD` |
 
 ## Repository
 
