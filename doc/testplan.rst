@@ -137,7 +137,7 @@ names its sizes, and a parameter-range size runs only the lines that name it.
      - Cycle estimate against the measured weight path. With
        ``+mode=register``, reads of ``ESTIMATE`` around validation
      - ``estimate``, ``estimate_sweep``, ``estimate_register``,
-       ``estimate_miss`` (full, a known issue)
+       ``estimate_miss`` (full), ``estimate_ring`` (full)
    * - ``budget``
      - Over-budget rejections while the old table keeps running
      - ``budget``

@@ -102,7 +102,7 @@ the C reference model.
 | Weight banks with exclusive handshake and expiry at slot `s + 2` | Works |
 | Symbol buffer, late release, equalizer, output with `tuser`, counters, interrupt | Works |
 | Truncated REs (a sample `tlast` before the last beat of an RE) | Output zeroed with `TRUNCATED` (flag 6) and counted with counter 20, checked against the C model by `top/truncate` at 24 and 32 antennas |
-| Cycle estimate, over-budget rejection (code 5), `ESTIMATE` register | Works, within the 5% target on every table of `top/estimate` and `top/estimate_sweep` at both sizes. One random table of `top/estimate_miss/full` takes 7,100 cycles against an estimate of 7,091, so the estimate is not an upper bound there (listed) |
+| Cycle estimate, over-budget rejection (code 5), `ESTIMATE` register | Works, within the 5% target on every table of `top/estimate` and `top/estimate_sweep` at both sizes and of `top/estimate_miss` and `top/estimate_ring` at full size. That the estimate is an upper bound rests on these runs (listed) |
 | Datapath abort, counters 16 to 19, interrupt 8 | Works, checked against the C model at both sizes |
 | Synthesis | Every unit at full size within 3.0 ns before placement, every unit but dn_gram on the release RTL, dn_gram on its current RTL in an earlier run, and the paths between units at full size untimed where dn_inv, dn_filt or dn_eq is one end (listed). At layout size the whole design in one run on the release RTL, every unit and every path between units within 3.0 ns, with dn_inv and dn_filt above the DR-5 cell budget (listed) |
 | Layout and netlist simulation | `make pnr PNR_UNIT=...` lays out one unit or part. `dn_slot`, `dn_out`, `dn_gram`, `dn_wbank`, `dn_rx` and the `dn_inv` parts `inv_mul2`, `inv_add2` and `inv_inv2` pass (`dn_slot` and `dn_out` on earlier constraints or RTL). `inv_shell`, the five `dn_filt` parts, `dn_seq`, `dn_eq`, `dn_hin` and `dn_cfg` have no layout yet (listed). `make gate-x` and `make gate-sim` pass on the whole-design layout-size netlist of the release RTL |
@@ -127,7 +127,7 @@ measured it, with the test in parentheses.
 | Gram rate (unit budget) | at most 36 cycles per granule at full size and 8 layers, 80 at `GRAM_MACS = 1` and 4 layers | 36.0 | 80.0 | `make test-dn_gram` (`tb_dn_gram`) |
 | RE latency, weights and output ready | fixed | 24 cycles | not measured | `make test-dn_rx` (`tb_dn_rx_rate`) |
 | Weight deadline at 2-PRB granularity, last estimate beat to bank ready | within one symbol (11,880 cycles) | 2,470 to 3,203 cycles (5 tables, 1 to 8 layers) | at most 3,026 cycles (4 layers, two continuous slots) | `make test-top` (`top/estimate/full`, `top/rate_l4/layout`) |
-| Cycle estimate against the measured weight path | measured <= estimate <= 1.05 x measured | 1.000 to 1.008 x (10 of 10 tables), 1.001 to 1.010 x (10 of 10 random tables), 0.9987 x on one random table of `top/estimate_miss/full` (missed, listed) | 1.000 to 1.002 x (4 of 4 tables), 1.000 to 1.031 x (30 of 30 random tables) | `make test-top ONLY='top/estimate*'` |
+| Cycle estimate against the measured weight path | measured <= estimate <= 1.05 x measured | 1.000 to 1.011 x (10 of 10 tables), 1.001 to 1.010 x (10 of 10 random tables), 1.001 to 1.007 x (3 of 3 random tables of `top/estimate_miss/full`), 1.000 to 1.007 x (9 of 9 random tables of `top/estimate_ring/full`) | 1.000 to 1.002 x (4 of 4 tables), 1.000 to 1.031 x (30 of 30 random tables) | `make test-top ONLY='top/estimate*'` |
 | REs equalized with another epoch's weights, random commits, 1 to 8 layers, output backpressure | zero | 0 of 57,576 REs over 12 slots (6 commits applied, 2 in a boundary cycle, 2 one cycle before) | 0 of 32,592 REs over 40 slots (24 commits applied) | `make test-top` (`top/reconfig_all/*`) |
 | Clock in ASAP7, slow corner, before placement | 333 MHz (3.0 ns) | met by every unit (table below), paths between units partly timed (see Status) | met by every unit and every path between units (table below) | `make synth`, `make synth-layout` |
 | Leaf cells per unit, for the layout flow | about 40,000 (design-review case DR-5) | not applicable | missed by dn_inv and dn_filt, every other unit within (table below) | `make synth-layout` |
@@ -314,13 +314,18 @@ The fixed unit latencies of the estimate are the unit timing constants of
 `dn_pkg`, listed in the Cycle estimate section of `doc/arithmetic.rst`. The
 bound checker of each unit times its latency whenever nothing is ahead of a
 granule or block, in each test that contains the unit, and fails on any other
-value. The deliberate test bugs below were applied to a copy of the tree,
-never to the product, to show that a pipeline one cycle longer fails a test.
+value. `GRAM_REFILL_CYCLES` and `INV_ROOM_CYCLES` stand for a wait on a full
+ring of 64 granules instead, so they are timed only in slots of more than 64
+granules, which the layout size cannot hold. The deliberate test bugs below
+were applied to a copy of the tree, never to the product, to show that a
+pipeline one cycle longer fails a test.
 
 | Deliberate test bug, applied to a copy | Test | Failure |
 |---|---|---|
 | `dn_hin_gstore` offers a stored granule to the Gram unit one cycle later, 4 cycles after its last beat | `make test-dn_hin` (`dn_hin/tb_dn_hin`) | `dn_hin_chk: granule not offered 3 cycles after its last beat, HIN_READ_DELAY` |
 | `dn_inv_seq` waits one more cycle before it takes a queued block, so a block starts 4 cycles after its closing commit | `make test-dn_inv` (`tb_dn_inv_p2`, `tb_dn_inv_psize`, `tb_dn_inv_psize64` and `tb_dn_inv_psize8`, while `tb_dn_inv_units` passes) and `make test-top ONLY='top/estimate/layout'` | `dn_inv_chk: first step 4 cycles after the closing commit, INV_OPEN_CYCLES is 3` |
+| `dn_inv` releases the input ring slot of a granule 2 cycles after its last result | `make test-dn_inv ONLY='dn_inv/tb_dn_inv_p2'` | `dn_inv_chk` assertion `a_free_time` (`INV_FREE_CYCLES`) |
+| `dn_filt_load` releases the output ring slot of a granule one cycle later | `make test-dn_filt ONLY='dn_filt/tb_filt_full'` | `dn_filt_chk: output ring slot released 1 cycles from its due cycle, Ld(L) - FILT_FREE_LEAD` |
 
 ## Repository
 
