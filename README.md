@@ -104,7 +104,7 @@ the C reference model.
 | Truncated REs (a sample `tlast` before the last beat of an RE) | Output zeroed with `TRUNCATED` (flag 6) and counted with counter 20, checked against the C model by `top/truncate` at 24 and 32 antennas |
 | Cycle estimate, over-budget rejection (code 5), `ESTIMATE` register | Works, within the 5% target on every table of `top/estimate` and `top/estimate_sweep` at both sizes and of `top/estimate_miss` and `top/estimate_ring` at full size. That the estimate is an upper bound rests on these runs (listed) |
 | Datapath abort, counters 16 to 19, interrupt 8 | Works, checked against the C model at both sizes |
-| Synthesis | Every unit at full size within 3.0 ns before placement, every unit but dn_gram on the release RTL, dn_gram on its current RTL in an earlier run, and the paths between units at full size untimed where dn_inv, dn_filt or dn_eq is one end (listed). At layout size the whole design in one run on the release RTL, every unit and every path between units within 3.0 ns, with dn_inv and dn_filt above the DR-5 cell budget (listed) |
+| Synthesis | Every unit at full size within 3.0 ns before placement, on the release RTL (dn_eq alone with its lane modules), and the paths between units at full size untimed where dn_inv, dn_filt or dn_eq is one end (listed). At layout size the whole design in one run on the release RTL, every unit and every path between units within 3.0 ns, with dn_inv and dn_filt above the DR-5 cell budget (listed) |
 | Layout and netlist simulation | `make pnr PNR_UNIT=...` lays out one unit or part. `dn_slot`, `dn_out`, `dn_gram`, `dn_wbank`, `dn_rx` and the `dn_inv` parts `inv_mul2`, `inv_add2` and `inv_inv2` pass (`dn_slot` and `dn_out` on earlier constraints or RTL). `inv_shell`, the five `dn_filt` parts, `dn_seq`, `dn_eq`, `dn_hin` and `dn_cfg` have no layout yet (listed). `make gate-x` and `make gate-sim` pass on the whole-design layout-size netlist of the release RTL |
 
 Every open point is listed in `dv/known_issues.txt` with its reason.
@@ -145,9 +145,9 @@ and the RTL of each row. Slack is the setup slack at the slow corner against
 |---|---|---|---|---|
 | `dn_cfg` | 35,613 | 1,802 | 36,265 | 1,834 |
 | `dn_slot` and top level | 163 | 1,848 | 163 | 1,814 |
-| `dn_seq` | 27,828 | 1,408 | 25,016 | 1,357 |
+| `dn_seq` | 28,571 | 1,445 | 25,016 | 1,357 |
 | `dn_hin` | 152,331 | 1,678 | 30,501 | 1,640 |
-| `dn_gram` | 248,012 | 1,146 | 24,934 | 1,233 |
+| `dn_gram` | 248,012 | 1,153 | 24,934 | 1,233 |
 | `dn_inv` | 911,250 | 1,043 | 105,312 | 1,293 |
 | `dn_filt` | 992,020 | 707 | 86,166 | 1,015 |
 | `dn_wbank` | 85,776 | 2,205 | 30,000 | 1,623 |
