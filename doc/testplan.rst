@@ -163,6 +163,11 @@ names its sizes, and a parameter-range size runs only the lines that name it.
        around a counter clear, and a skipped slot number whose boundary
        expires both weight banks
      - ``counter_read``, ``counter_expiry``
+   * - ``inflight``
+     - Output held across the boundary that expires the bank of a slot, with
+       REs of the slot filling the symbol buffer, for slot numbers in order and
+       for a skipped number
+     - ``expiry_inflight``
 
 Running coverage
 ----------------

@@ -116,6 +116,8 @@
 #define NEVER (1LL << 62)
 #define SLOT_RING 8
 #define RE_QUEUE 8192
+#define LATE_EITHER 2
+#define UNCOVERED_HOLD 8
 #define IRQ_QUEUE 64
 #define CTR_QUEUE 64
 
@@ -202,6 +204,7 @@ typedef struct {
   int res_waiting;
   int res_queued;
   int bank_used;
+  int expiry_late;
   long long first_accept_cycle;
   long long last_re_serial;
 
@@ -224,6 +227,7 @@ typedef struct {
   long long deadline;
   long long serial;
   long long accept_cycle;
+  long long buffered_at;
   int aborted;
   int truncated;
   int32_t y[2 * DN_NANT_LIMIT];
@@ -287,6 +291,7 @@ static struct {
   long long abort_done_first;
   long long abort_done_last;
   int last_re_uncovered;
+  long long last_uncovered_cycle;
   int abort_uncovered_tail;
   int abort_grace_left;
   int abort_grace_open;
@@ -294,6 +299,11 @@ static struct {
   outcome_t either_aborted;
   long long either_cycle;
   int either_open;
+
+  // RE that may have met the expiry of its bank
+  int either_expiry;
+  outcome_t either_late;
+  re_t either_re;
 
   // Commit
   int commit_state;
@@ -1393,8 +1403,8 @@ void dn_m_strobe(long long cycle, int sym_index, int slot_num) {
 
   // Close and expire every slot whose number the new one passes by 2 or more, modulo 256, oldest
   // first. A skipped slot number expires the slot just made previous at once. REs of an expired
-  // slot still in the block may meet the expiry, so their outcome is left open. Counter 15 counts
-  // one per boundary, however many banks it frees.
+  // slot still in the block may meet the expiry, so they may leave LATE instead of their normal
+  // outcome. Counter 15 counts one per boundary, however many banks it frees.
   banks_freed = 0;
   banks_unsure = 0;
   for (long long serial = m.boundary_serial - SLOT_RING + 1; serial < m.boundary_serial; serial++) {
@@ -1409,9 +1419,6 @@ void dn_m_strobe(long long cycle, int sym_index, int slot_num) {
     was_open = expired->intake == INTAKE_OPEN;
     intake_close(expired, cycle);
     expired->expire_cycle = cycle;
-    if (expired->res_queued > 0 && !expired->aborted) {
-      m.data_unsure = 1;
-    }
     counted = bank_expiry(expired, was_open, cycle);
     banks_freed |= counted > 0;
     banks_unsure |= counted < 0;
@@ -1668,6 +1675,7 @@ static void re_done(long long cycle, int tlast, int truncated) {
   re.sym = sym;
   re.serial = m.re_serial++;
   re.accept_cycle = cycle;
+  re.buffered_at = -1;
   re.truncated = truncated;
   memcpy(re.y, m.smp_y, sizeof(re.y));
 
@@ -1709,6 +1717,7 @@ static void re_done(long long cycle, int tlast, int truncated) {
   if (alloc < 0) {
     count(CTR_RE_UNCOVERED, 1);
     m.last_re_uncovered = 1;
+    m.last_uncovered_cycle = cycle;
     return;
   }
 
@@ -1796,13 +1805,15 @@ static void pack_user(int *tuser, const uint32_t *sinr, int epoch, int flags, in
                    (uint32_t)(slot & 0xFF) << 20 | (uint32_t)(layers & 0xF) << 28);
 }
 
-// Decide whether the weights of an RE's slot were usable at its deadline: 1 late, 0 not, -1 unsure.
+// Decide whether the weights of an RE's slot were usable at its deadline: 1 late, 0 not, -1 unsure,
+// LATE_EITHER when it may have met the expiry of its bank
 static int re_late(const re_t *re, const slot_rec_t *rec, long long out_cycle) {
   long long limit = re->deadline < rec->expire_cycle ? re->deadline : rec->expire_cycle;
   int late;
 
-  // An RE that arrives once its slot's bank has expired never gets weights
-  if (re->accept_cycle >= rec->expire_cycle) {
+  // An RE that arrives once its slot's bank has expired, or still waits in the buffer in the cycle
+  // of the expiry or later, never gets weights
+  if (re->accept_cycle >= rec->expire_cycle || re->buffered_at > rec->expire_cycle) {
     return 1;
   }
   if (out_cycle < re->deadline) {
@@ -1816,8 +1827,12 @@ static int re_late(const re_t *re, const slot_rec_t *rec, long long out_cycle) {
   }
 
   // An RE that leaves after the expiry is late unless it started in the equalizer before it,
-  // which the ports do not show
-  return late == 0 && out_cycle > rec->expire_cycle + 1 ? -1 : late;
+  // which the ports do not show. REs start in arrival order, so once one has left late every
+  // later RE of its slot must too.
+  if (late == 0 && out_cycle > rec->expire_cycle + 1) {
+    return rec->expiry_late ? 1 : LATE_EITHER;
+  }
+  return late;
 }
 
 static void outcome_zero(outcome_t *o, const re_t *re, int flags) {
@@ -1832,8 +1847,25 @@ static void outcome_zero(outcome_t *o, const re_t *re, int flags) {
   pack_user(o->tuser, no_sinr, re->epoch, flags, re->alloc, re->sym, re->slot_tag, re->layers);
 }
 
-// Outcome of an RE as if no abort had happened
-static void normal_outcome(const re_t *re, slot_rec_t *rec, long long cycle, outcome_t *o) {
+static void outcome_late(outcome_t *o, const re_t *re) {
+  outcome_zero(o, re, FLAG_LATE);
+  o->counters = 1u << CTR_RE_LATE;
+  o->irqs = 1u << IRQ_LATE;
+}
+
+// Only the identity of the RE is decided
+static void outcome_open(outcome_t *o, const re_t *re) {
+  outcome_zero(o, re, 0);
+  o->kind = DN_M_OUT_AMBIGUOUS;
+  for (int i = 0; i < 4; i++) {
+    o->tuser_known[i] = 0;
+  }
+  o->tuser_known[4] = (int)0xFFFFF00Fu;
+}
+
+// Outcome of an RE as if no abort had happened. Returns 1 when the RE may leave LATE instead,
+// because its bank expired while it was in the block.
+static int normal_outcome(const re_t *re, slot_rec_t *rec, long long cycle, outcome_t *o) {
   int late;
   int state;
 
@@ -1841,30 +1873,28 @@ static void normal_outcome(const re_t *re, slot_rec_t *rec, long long cycle, out
     outcome_zero(o, re, FLAG_EPOCH_MISMATCH | (re->truncated ? FLAG_TRUNCATED : 0));
     o->counters = 1u << CTR_RE_EPOCH | (re->truncated ? 1u << CTR_RE_TRUNCATED : 0);
     o->irqs = 1u << IRQ_EPOCH_MISMATCH;
-    return;
+    return 0;
   }
   if (re->kind == RE_TRUNCATED) {
     outcome_zero(o, re, FLAG_TRUNCATED);
     o->counters = 1u << CTR_RE_TRUNCATED;
-    return;
+    return 0;
   }
 
   late = rec ? re_late(re, rec, cycle) : -1;
-  state = rec && late == 0 ? rec->state[re->pos] : GRAN_UNSURE;
+  state = rec && (late == 0 || late == LATE_EITHER) ? rec->state[re->pos] : GRAN_UNSURE;
 
   // Late, missing or equalized
   if (late == 1) {
-    outcome_zero(o, re, FLAG_LATE);
-    o->counters = 1u << CTR_RE_LATE;
-    o->irqs = 1u << IRQ_LATE;
-    return;
+    outcome_late(o, re);
+    return 0;
   }
-  if (late == 0 && state == GRAN_MISSING) {
+  if (late != -1 && state == GRAN_MISSING) {
     outcome_zero(o, re, FLAG_EST_MISSING);
     o->counters = 1u << CTR_RE_MISSING;
-    return;
+    return late == LATE_EITHER;
   }
-  if (late == 0 && state == GRAN_ACCEPTED) {
+  if (late != -1 && state == GRAN_ACCEPTED) {
     const dn_granule_t *g = rec->weights[re->pos];
     int32_t out[2 * DN_NLAYER_LIMIT];
     int flags = 0;
@@ -1878,16 +1908,24 @@ static void normal_outcome(const re_t *re, slot_rec_t *rec, long long cycle, out
     }
     pack_user(o->tuser, g->sinr, re->epoch, flags, re->alloc, re->sym, re->slot_tag, re->layers);
     o->counters = 1u << CTR_RE_EQUALIZED;
-    return;
+    return late == LATE_EITHER;
   }
 
   // Outcome depends on a latency the interface leaves open
-  outcome_zero(o, re, 0);
-  o->kind = DN_M_OUT_AMBIGUOUS;
-  for (int i = 0; i < 4; i++) {
-    o->tuser_known[i] = 0;
+  outcome_open(o, re);
+  return 0;
+}
+
+// An RE that leaves equalized or missing has taken the bank of its slot, and a late or truncated
+// one never takes it
+static void bank_take(slot_rec_t *rec, const re_t *re, const outcome_t *o) {
+  if (rec && re->kind == RE_WAITING &&
+      o->counters & (1u << CTR_RE_EQUALIZED | 1u << CTR_RE_MISSING)) {
+    rec->bank_used = BANK_USED;
+  } else if (rec && re->kind != RE_TRUNCATED && !(o->counters >> CTR_RE_LATE & 1) &&
+             rec->bank_used == BANK_UNUSED) {
+    rec->bank_used = BANK_MAYBE_USED;
   }
-  o->tuser_known[4] = (int)0xFFFFF00Fu;
 }
 
 static int outcome_take(const outcome_t *o, long long cycle, int *tdata, int *tlast, int *tuser,
@@ -1963,17 +2001,17 @@ int dn_m_out_next(long long cycle, int *tdata, int *tlast, int *tuser, int *tuse
     rec->res_waiting--;
   }
   if (!re.aborted) {
-    normal_outcome(&re, rec, cycle, &outcome);
-
-    // An RE that leaves equalized or missing has taken the bank of its slot, and a late or
-    // truncated one never takes it
-    if (rec && re.kind == RE_WAITING &&
-        outcome.counters & (1u << CTR_RE_EQUALIZED | 1u << CTR_RE_MISSING)) {
-      rec->bank_used = BANK_USED;
-    } else if (rec && re.kind != RE_TRUNCATED && !(outcome.counters >> CTR_RE_LATE & 1) &&
-               rec->bank_used == BANK_UNUSED) {
-      rec->bank_used = BANK_MAYBE_USED;
+    // Let the beat show whether the RE met the expiry of its bank
+    if (normal_outcome(&re, rec, cycle, &outcome)) {
+      m.either_normal = outcome;
+      outcome_late(&m.either_late, &re);
+      m.either_re = re;
+      m.either_cycle = cycle;
+      m.either_expiry = 1;
+      m.either_open = 1;
+      return DN_M_OUT_EITHER;
     }
+    bank_take(rec, &re, &outcome);
     return outcome_take(&outcome, cycle, tdata, tlast, tuser, tuser_known);
   }
 
@@ -1987,9 +2025,12 @@ int dn_m_out_next(long long cycle, int *tdata, int *tlast, int *tuser, int *tuse
     outcome.counters = 1u << CTR_RE_ABORTED;
   }
   if (grace && re.accept_cycle < m.abort_cycle) {
-    normal_outcome(&re, rec, cycle, &m.either_normal);
+    if (normal_outcome(&re, rec, cycle, &m.either_normal)) {
+      outcome_open(&m.either_normal, &re);
+    }
     m.either_aborted = outcome;
     m.either_cycle = cycle;
+    m.either_expiry = 0;
     m.either_open = 1;
     return DN_M_OUT_EITHER;
   }
@@ -1997,13 +2038,25 @@ int dn_m_out_next(long long cycle, int *tdata, int *tlast, int *tuser, int *tuse
   return outcome_take(&outcome, cycle, tdata, tlast, tuser, tuser_known);
 }
 
-int dn_m_out_resolve(int aborted, int *tdata, int *tlast, int *tuser, int *tuser_known) {
+int dn_m_out_resolve(int flags, int *tdata, int *tlast, int *tuser, int *tuser_known) {
   if (!m.either_open) {
     model_error("output resolved with no open choice");
     return DN_M_OUT_NONE;
   }
   m.either_open = 0;
-  if (aborted) {
+  if (m.either_expiry) {
+    slot_rec_t *rec = slot_by_serial(m.either_re.slot_serial);
+    m.either_expiry = 0;
+    if (flags & FLAG_LATE) {
+      if (rec) {
+        rec->expiry_late = 1;
+      }
+      return outcome_take(&m.either_late, m.either_cycle, tdata, tlast, tuser, tuser_known);
+    }
+    bank_take(rec, &m.either_re, &m.either_normal);
+    return outcome_take(&m.either_normal, m.either_cycle, tdata, tlast, tuser, tuser_known);
+  }
+  if (flags & FLAG_ABORTED) {
     m.abort_grace_open = 0;
     return outcome_take(&m.either_aborted, m.either_cycle, tdata, tlast, tuser, tuser_known);
   }
@@ -2011,6 +2064,27 @@ int dn_m_out_resolve(int aborted, int *tdata, int *tlast, int *tuser, int *tuser
 }
 
 int dn_m_out_pending(void) { return m.queue_count; }
+
+void dn_m_smp_stall(long long cycle) {
+  int full = m.nrb_max * SC_PER_PRB - (m.smp_beat > 0);
+
+  advance(cycle);
+
+  // With the newest REs all of the waiting kind, the buffer holds those. An RE whose first beats
+  // are in, and an uncovered RE for a few cycles until it is consumed, may hold a place too.
+  if (m.abort_active || m.queue_count < full || cycle <= m.last_uncovered_cycle + UNCOVERED_HOLD) {
+    return;
+  }
+  for (int k = 0; k < full; k++) {
+    const re_t *re = &m.queue[(m.queue_head + m.queue_count - 1 - k) % RE_QUEUE];
+    if (re->kind != RE_WAITING || re->aborted) {
+      return;
+    }
+  }
+  for (int k = 0; k < full; k++) {
+    m.queue[(m.queue_head + m.queue_count - 1 - k) % RE_QUEUE].buffered_at = cycle;
+  }
+}
 
 long long dn_m_estimate(void) { return m.estimate_reached ? m.estimate_result : -1; }
 
@@ -2120,6 +2194,8 @@ void dn_m_reset(void) {
   m.abort_grace_left = 0;
   m.abort_grace_open = 0;
   m.either_open = 0;
+  m.either_expiry = 0;
+  m.last_uncovered_cycle = -NEVER;
   m.commit_state = COMMIT_IDLE;
   m.commit_cycle = 0;
   m.commit_code = 0;

@@ -22,8 +22,9 @@ extern "C" {
 //   import "DPI-C" function int dn_m_est_beat(input longint cycle, input int tdata[16], input int tlast, input int tuser);
 //   import "DPI-C" function int dn_m_smp_beat(input longint cycle, input int tdata[16], input int tlast, input int tuser);
 //   import "DPI-C" function int dn_m_out_next(input longint cycle, output int tdata[8], output int tlast, output int tuser[5], output int tuser_known[5]);
-//   import "DPI-C" function int dn_m_out_resolve(input int aborted, output int tdata[8], output int tlast, output int tuser[5], output int tuser_known[5]);
+//   import "DPI-C" function int dn_m_out_resolve(input int flags, output int tdata[8], output int tlast, output int tuser[5], output int tuser_known[5]);
 //   import "DPI-C" function int dn_m_out_pending();
+//   import "DPI-C" function void dn_m_smp_stall(input longint cycle);
 //   import "DPI-C" function int dn_m_commit_result(output int code, output int alloc);
 //   import "DPI-C" function longint dn_m_estimate();
 //   import "DPI-C" function longint dn_m_estimate_whole(input int layers, input int gran_code, input int nrb);
@@ -37,7 +38,8 @@ extern "C" {
 // Call order. Every call carries the cycle in which the event happens at the
 // ports, counted from any fixed origin, and calls must come in cycle order.
 // Within one cycle, make the calls in this order: dn_m_axil_read,
-// dn_m_axil_write, dn_m_est_beat, dn_m_strobe, dn_m_smp_beat, dn_m_out_next.
+// dn_m_axil_write, dn_m_est_beat, dn_m_strobe, dn_m_smp_beat, dn_m_out_next,
+// dn_m_smp_stall.
 // This gives a read the value before a same-cycle write, a boundary the
 // registers as written in its own cycle, and a sample RE whose last beat comes
 // in a boundary cycle the contexts of the cycle after.
@@ -87,9 +89,19 @@ extern "C" {
 // the given layer count and granularity code over PRBs 0 to nrb - 1, without
 // a commit, so that a bench can size its symbols for the build.
 // An RE of an aborted slot that may still carry its normal outcome returns
-// DN_M_OUT_EITHER with nothing decided. Call dn_m_out_resolve at once with 1
-// when the beat carries ABORTED and 0 when not, and compare the beat with what
-// it returns as for dn_m_out_next.
+// DN_M_OUT_EITHER with nothing decided. So does an RE whose bank expired while
+// it was in the block, which leaves LATE unless it had started in the
+// equalizer. Call dn_m_out_resolve at once with the flags of the beat (bits
+// 139:132 of TUSER), and compare the beat with what it returns as for
+// dn_m_out_next. ABORTED selects the aborted outcome of the first case and
+// LATE the late outcome of the second. Once an RE has left LATE by the
+// expiry, every later RE of its slot is expected LATE.
+//
+// dn_m_smp_stall is called for every cycle out of reset in which
+// s_axis_smp_tvalid is high and s_axis_smp_tready low. NRB_MAX x 12 REs then
+// wait in the buffer, so when the newest REs in the block are all of the
+// waiting kind, each of them is expected LATE if the boundary that expires
+// its bank came before that cycle.
 //
 // dn_m_abort_done reports that the block showed a completed abort by the given
 // cycle (ABORT read 0 or interrupt 8), for the cycles in which the interface
@@ -122,8 +134,9 @@ int dn_m_axil_read(long long cycle, int addr, int *data, int *known);
 int dn_m_est_beat(long long cycle, const int *tdata, int tlast, int tuser);
 int dn_m_smp_beat(long long cycle, const int *tdata, int tlast, int tuser);
 int dn_m_out_next(long long cycle, int *tdata, int *tlast, int *tuser, int *tuser_known);
-int dn_m_out_resolve(int aborted, int *tdata, int *tlast, int *tuser, int *tuser_known);
+int dn_m_out_resolve(int flags, int *tdata, int *tlast, int *tuser, int *tuser_known);
 int dn_m_out_pending(void);
+void dn_m_smp_stall(long long cycle);
 int dn_m_commit_result(int *code, int *alloc);
 long long dn_m_estimate(void);
 long long dn_m_estimate_whole(int layers, int gran_code, int nrb);

@@ -1032,8 +1032,8 @@ static void test_slot_skip(void) {
   dn_m_settle(now);
   check("skip late REs", dn_m_counter(2, &value), 96);
 
-  // REs still in the block when a skip expires their bank may or may not have started in the
-  // equalizer before it
+  // REs still in the block when a skip expires their bank leave with their outcome or LATE, and
+  // after the first late one every later RE of the slot is late
   now = 60100;
   send_table_granules(12, 1);
   send_symbol(12, 1, 1);
@@ -1042,9 +1042,48 @@ static void test_slot_skip(void) {
   now = 80010;
   for (int re = 0; re < 48; re++) {
     int tdata[8], tuser[5], known[5], tlast;
-    check("REs in the block at the expiry",
-          dn_m_out_next(now++, tdata, &tlast, tuser, known), DN_M_OUT_AMBIGUOUS);
+    int status = dn_m_out_next(now++, tdata, &tlast, tuser, known);
+    if (re <= 10) {
+      check("RE in the block at the expiry", status, DN_M_OUT_EITHER);
+      status = dn_m_out_resolve(re == 10 ? 0x08 : 0, tdata, &tlast, tuser, known);
+    }
+    check("RE in the block at the expiry resolved", status, DN_M_OUT_EXACT);
+    check("RE in the block at the expiry flags", tuser[4] >> 4 & 0xFE, re < 10 ? 0 : 0x08);
+    if (re >= 10) {
+      check("late RE in the block at the expiry data", tdata[0] | tdata[1], 0);
+    }
   }
+  dn_m_settle(now);
+  check("late REs in the block at the expiry", dn_m_counter(2, &value), 96 + 38);
+  check("late REs in the block at the expiry decided", value, -1);
+
+  // Seven symbols fill the buffer of 300 REs with the newest of them, so a stall of the sample
+  // input after the expiry leaves those REs late whatever the REs ahead of them did
+  now = 90000;
+  boundary(15);
+  now = 90100;
+  send_table_granules(15, 1);
+  for (int sym = 1; sym <= 7; sym++) {
+    send_symbol(15, sym, 1);
+  }
+  now = 110000;
+  boundary(17);
+  dn_m_smp_stall(110002);
+  now = 110010;
+  for (int re = 0; re < 7 * 48; re++) {
+    int tdata[8], tuser[5], known[5], tlast;
+    int status = dn_m_out_next(now++, tdata, &tlast, tuser, known);
+    if (re < 7 * 48 - NRB * 12) {
+      check("RE ahead of the stall", status, DN_M_OUT_EITHER);
+      status = dn_m_out_resolve(0, tdata, &tlast, tuser, known);
+      check("RE ahead of the stall flags", tuser[4] >> 4 & 0xFE, 0);
+    } else {
+      check("RE in the buffer at the stall", status, DN_M_OUT_EXACT);
+      check("RE in the buffer at the stall flags", tuser[4] >> 4 & 0xFF, 0x08);
+    }
+  }
+  dn_m_settle(now);
+  check("late REs in the buffer at the expiry", dn_m_counter(2, &value), 96 + 38 + NRB * 12);
   check("skip model errors", dn_m_errors(), 0);
 }
 

@@ -125,6 +125,8 @@ class tb_env;
         out_mon.sample(cycle);
         if (ctl.sym_strobe && ctl.sym_index == 0) boundary(int'(ctl.slot_num), cycle);
         smp_mon.sample(cycle);
+        if (smp_vif.tvalid && !smp_vif.tready)
+          sb.smp_stall(cycle, nrb_max * SC_PER_PRB, smp_mon.beat != 0);
         sb.tick(cycle);
         est_mon.sample(cycle);
         if (cycle % progress_cycles == 0) begin

@@ -111,6 +111,7 @@ class tb_model_check;
                "a sample beat");
     end
     if (out.tvalid && out.tready) check_out(cycle);
+    if (smp.tvalid && !smp.tready && !state.in_reset) dn_m_smp_stall(cycle);
 
     // Responses
     if (axil.bvalid && axil.bready) begin
@@ -162,7 +163,7 @@ class tb_model_check;
     // Either outcome is allowed, so the beat tells the model which one the block took
     if (kind == DN_M_OUT_EITHER) begin
       either++;
-      kind = dn_m_out_resolve(int'(got.flags[FLAG_ABORTED]), data, last, user, mask);
+      kind = dn_m_out_resolve(int'(got.flags), data, last, user, mask);
     end
 
     // The output return codes are not error codes, so only the model's own error count is read

@@ -128,13 +128,14 @@ package tb_pkg;
     output int tuser_known[5]
   );
   import "DPI-C" function int dn_m_out_resolve(
-    input int aborted,
+    input int flags,
     output int tdata[8],
     output int tlast,
     output int tuser[5],
     output int tuser_known[5]
   );
   import "DPI-C" function int dn_m_out_pending();
+  import "DPI-C" function void dn_m_smp_stall(input longint cycle);
   import "DPI-C" function longint dn_m_estimate();
   import "DPI-C" function longint dn_m_estimate_whole(
     input int layers,
@@ -201,6 +202,7 @@ package tb_pkg;
   `include "tb_test_skip.svh"
   `include "tb_test_boundary.svh"
   `include "tb_test_counter.svh"
+  `include "tb_test_inflight.svh"
 endpackage
 
 // verilator lint_on VARHIDDEN

@@ -10,6 +10,7 @@ class tb_re_item;
   int pos;
   longint sym_start;
   longint accepted;
+  longint buffered_at = -1;
   bit aborted;
   bit truncated;
   bit carried_last;

@@ -35,6 +35,9 @@ class tb_scoreboard;
   longint peak_occupancy;
   longint late_delay_min;
   longint late_delay_max;
+  longint last_uncovered = -1000;
+  longint expiry_late;
+  longint expiry_normal;
   bit accuracy_on;
   real err_power[NALLOC];
   real ref_power[NALLOC];
@@ -362,6 +365,7 @@ class tb_scoreboard;
       item.alloc = rec.cfg.alloc_of_prb(sc / SC_PER_PRB);
       if (item.alloc < 0) begin
         ctr[CTR_RE_UNCOVERED]++;
+        last_uncovered = item.accepted;
         return;
       end
       item.pos = rec.pos_of(
@@ -375,6 +379,20 @@ class tb_scoreboard;
     end
     expected.push_back(item);
     if (longint'(expected.size()) > peak_occupancy) peak_occupancy = expected.size();
+  endfunction
+
+  // Sample tready low: NRB_MAX x 12 REs wait in the buffer. When the newest REs all wait for weights,
+  // they are those REs, less one when an RE is part way in. An uncovered RE is given a few cycles to
+  // be consumed, in case it holds a place until then.
+  function void smp_stall(longint cycle, int full, bit partial);
+    int n = full - int'(partial);
+    if (expected.size() < n || cycle <= last_uncovered + 8) return;
+    for (int k = expected.size() - n; k < expected.size(); k++) begin
+      tb_re_item item = expected[k];
+      if (item.rec == null || item.aborted || item.truncated || item.src_epoch != item.rec.epoch)
+        return;
+    end
+    for (int k = expected.size() - n; k < expected.size(); k++) expected[k].buffered_at = cycle;
   endfunction
 
   // Compare one output beat with the head of the queue
@@ -446,7 +464,7 @@ class tb_scoreboard;
         ctr[CTR_RE_EPOCH]++;
       end
     end else begin
-      reason = expected_reason(item, got, where);
+      reason = expected_reason(item, got, cycle, where);
     end
 
     case (reason)
@@ -458,7 +476,9 @@ class tb_scoreboard;
         longint delay = cycle - item.sym_start;
         want.flags[FLAG_LATE] = 1'b1;
         ctr[CTR_RE_LATE]++;
-        state.check(delay >= item.rec.cfg.budget, $sformatf(
+
+        // An RE that had left the buffer when its bank expired may leave late before its deadline
+        state.check(delay >= item.rec.cfg.budget || expiry_either(item, cycle), $sformatf(
                     "%s: late RE left %0d cycles after its symbol began, budget %0d",
                     where,
                     delay,
@@ -590,15 +610,34 @@ class tb_scoreboard;
     return 1'b1;
   endfunction
 
+  // An RE in the block when its bank expired, which may not have started in the equalizer by then
+  function bit expiry_either(tb_re_item item, longint cycle);
+    return item.rec.expired >= 0 && item.accepted < item.rec.expired &&
+        cycle > item.rec.expired + 1 && item.buffered_at <= item.rec.expired;
+  endfunction
+
   // Decide how an RE must leave: 0 equalized, else the flag that zeroes it
-  function int expected_reason(tb_re_item item, dn_out_user_t got, string where);
+  function int expected_reason(tb_re_item item, dn_out_user_t got, longint cycle, string where);
     tb_slot_rec rec = item.rec;
     int p = item.pos;
     if (item.src_epoch != rec.epoch) return FLAG_EPOCH_MISMATCH;
     if (rec.late_sym[item.sym]) return FLAG_LATE;
 
-    // An RE that arrives once its slot's bank has expired waits for its deadline
-    if (rec.expired >= 0 && item.accepted >= rec.expired) return FLAG_LATE;
+    // An RE that arrives once its slot's bank has expired, or still waits in the buffer after the
+    // expiry, waits for its deadline
+    if (rec.expired >= 0 && (item.accepted >= rec.expired || item.buffered_at > rec.expired))
+      return FLAG_LATE;
+
+    // REs start in the equalizer in arrival order, so after the first RE of a slot that leaves late
+    // by the expiry every later one does too
+    if (expiry_either(item, cycle)) begin
+      if (rec.expiry_late || got.flags[FLAG_LATE]) begin
+        rec.expiry_late = 1'b1;
+        expiry_late++;
+        return FLAG_LATE;
+      end
+      expiry_normal++;
+    end
     if (rec.either[p]) begin
       if (rec.taken[p] < 0) begin
         resolve(rec, p, !got.flags[FLAG_EST_MISSING]);

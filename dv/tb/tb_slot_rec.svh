@@ -17,6 +17,7 @@ class tb_slot_rec;
   longint last_beat;
   bit intake_closed;
   longint expired;
+  bit expiry_late;
   bit aborted;
   bit abort_closed;
   bit closed_at_abort;

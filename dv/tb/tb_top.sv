@@ -279,6 +279,10 @@ module tb_top
         automatic tb_test_counter t = new(env, name);
         test = t;
       end
+      "inflight": begin
+        automatic tb_test_inflight t = new(env, name);
+        test = t;
+      end
       default: $fatal(1, "unknown test %s", name);
     endcase
 
