@@ -224,8 +224,11 @@ Slot timing
 
 A cycle with ``sym_strobe`` high and ``sym_index`` equal to 0 is a slot
 boundary, and the slot that starts there is named by ``slot_num`` in that
-cycle. Strobes with any other ``sym_index`` have no effect. The block keeps two
-slot contexts, the current slot and the previous slot, each with its slot
+cycle. Strobes with any other ``sym_index`` have no effect. From one boundary
+to the next, the slot number must advance by 1 to 127, modulo 256. A number can
+be skipped, but one that repeats or steps back (for example 4, 5, 4) leaves the
+outcome of the granules and REs of the slots involved undefined. The block
+keeps two slot contexts, the current slot and the previous slot, each with its slot
 number, its epoch and its table (the active table for the current slot, the
 previous table for the slot before). From the cycle after a boundary in cycle
 ``b``, the slot named at ``b`` is current and the slot that was current is
