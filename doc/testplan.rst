@@ -120,7 +120,8 @@ names its sizes, and a parameter-range size runs only the lines that name it.
      - Source epochs that disagree and estimates just after the next boundary
      - ``epoch``
    * - ``reset``
-     - Reset in mid-traffic and accesses in the first cycle after it
+     - Reset in mid-traffic, accesses in the first cycle after it, and
+       ``VERSION`` and ``PARAM`` against the build
      - ``reset``, ``reset_stall``
    * - ``reject``
      - Every validation fault rejected whole while traffic runs
@@ -156,13 +157,21 @@ names its sizes, and a parameter-range size runs only the lines that name it.
        commit
      - ``boundary_re``
    * - ``irq``
-     - Interrupt sources, mask, level output and clear
+     - Interrupt sources, mask, level output and clear. For sources 0, 1, 6
+       and 8, ``irq`` in the exact cycles after the event, an
+       ``IRQ_ENABLE`` write and a status clear
      - ``irq``, ``irq_abort``, ``irq_abort_cycle``
    * - ``counter``
      - Reads of counters 12 to 15 in the cycles around their events and
        around a counter clear, and a skipped slot number whose boundary
        expires both weight banks
      - ``counter_read``, ``counter_expiry``
+   * - ``est_order``
+     - One estimate granule per slot dropped on counter 8 with interrupt 4,
+       for an early ``tlast``, a late ``tlast``, a disabled allocation and an
+       index past its allocation, with every listed granule of the slot
+       still accepted and equalizing its REs
+     - ``est_order``
 
 Running coverage
 ----------------

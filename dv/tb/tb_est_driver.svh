@@ -51,7 +51,7 @@ class tb_est_driver;
     int beats;
     forever begin
       pending.get(granule);
-      beats = est_beats(nant, nlayer);
+      beats = (granule.beats > 0) ? granule.beats : est_beats(nant, nlayer);
       for (int b = 0; b < beats; b++) begin
         if (state.in_reset) break;
         while (gap_pct > 0 && $urandom_range(99) < gap_pct) @(posedge vif.clk);

@@ -5,6 +5,7 @@ class tb_granule;
   int epoch;
   int alloc;
   int gidx;
+  int beats;
   longint first_beat;
   int h[512];
 

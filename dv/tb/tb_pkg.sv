@@ -201,6 +201,7 @@ package tb_pkg;
   `include "tb_test_skip.svh"
   `include "tb_test_boundary.svh"
   `include "tb_test_counter.svh"
+  `include "tb_test_est_order.svh"
 endpackage
 
 // verilator lint_on VARHIDDEN

@@ -7,6 +7,7 @@ class tb_test_irq extends tb_test;
   int write_latency;
   int sources;
   int past_carrier;
+  bit irq_level[longint];
 
   function new(tb_env env, string name);
     super.new(env, name);
@@ -446,6 +447,117 @@ class tb_test_irq extends tb_test;
              last_out, clear, offset <= 1 ? "stayed set" : "cleared");
   endtask
 
+  // Note the level of irq in every cycle up to a set cycle
+  task record_irq(longint last);
+    irq_level.delete();
+    while (env.state.cycle() < last) begin
+      @(posedge env.ctl.clk);
+      irq_level[env.state.cycle()] = env.ctl.irq;
+    end
+  endtask
+
+  // Check that irq takes a level in exactly one cycle and keeps it for two more
+  function void expect_edge(longint from, bit level, string what);
+    bit seen[4];
+    env.state.check(irq_level.exists(from - 1) && irq_level.exists(from + 2), $sformatf(
+                    "irq not recorded around cycle %0d (%s)", from, what));
+    for (int i = 0; i < 4; i++) seen[i] = irq_level[from-1+i];
+    env.state.check(seen[0] == !level && seen[1] == level && seen[2] == level && seen[3] == level,
+                    $sformatf(
+                    "irq reads %0d%0d%0d%0d in cycles %0d to %0d, expected %0d from cycle %0d (%s)",
+                    seen[0],
+                    seen[1],
+                    seen[2],
+                    seen[3],
+                    from - 1,
+                    from + 2,
+                    level,
+                    from,
+                    what
+                    ));
+  endfunction
+
+  // Write a register with AW and W together while irq is recorded, and return the write cycle
+  task write_seen(logic [11:0] addr, logic [31:0] data, logic [1:0] resp, output longint w);
+    fork
+      record_irq(env.state.cycle() + 40);
+      env.axil.write_check(addr, data, resp, 0);
+    join
+    w = env.axil.last_write_cycle;
+  endtask
+
+  // With only one source enabled, irq rises two cycles after the event of that source, and follows
+  // IRQ_ENABLE writes and the status clear by two cycles
+  task check_irq_cycle(int bit_index);
+    logic [31:0] mask = 32'(1 << bit_index);
+    logic [31:0] value;
+    longint e, t, w;
+    string what;
+
+    env.axil.write_check(REG_IRQ_ENABLE, 32'd0);
+    env.axil.write_check(REG_IRQ_STATUS, ALL_SOURCES);
+    env.axil.write_check(REG_IRQ_ENABLE, mask);
+    env.state.wait_cycles(4);
+    case (bit_index)
+      IRQ_COMMIT_APPLIED: begin
+        env.write_cfg(cfg);
+        env.commit(cfg);
+        e = env.strobe.next_boundary();
+        if (e < env.commit_ready) e += longint'(syms_per_slot) * sym_cycles;
+        e++;
+        env.state.wait_until(e - 8);
+        record_irq(e + 6);
+        what = "commit applied";
+      end
+      IRQ_COMMIT_REJECTED: begin
+        env.axil.write_check(REG_SH_NRB, 32'd0);
+        env.axil.write_check(REG_COMMIT, 32'd1, AXI_OKAY, 0);
+        t = env.axil.last_write_cycle;
+        env.sb.ctr[CTR_COMMIT_REJECTED]++;
+        e = t + VAL_CYCLES;
+        env.state.wait_until(e - 8);
+        record_irq(e + 6);
+        env.axil.write_check(REG_SH_NRB, cfg.nrb);
+        what = "commit rejected";
+      end
+      IRQ_SHADOW_LOCKED: begin
+        while (env.commit_pending) env.wait_boundary();
+        env.axil.write_check(REG_SH_NRB, 32'd0);
+        env.axil.write_check(REG_COMMIT, 32'd1, AXI_OKAY, 0);
+        t = env.axil.last_write_cycle;
+        env.sb.ctr[CTR_COMMIT_REJECTED]++;
+        write_seen(REG_SH_BUDGET, cfg.budget, AXI_SLVERR, w);
+        env.sb.ctr[CTR_SHADOW_LOCKED]++;
+        env.state.check(w < t + VAL_CYCLES, "shadow write placed after the validation");
+        e = w + 1;
+        env.state.wait_until(t + VAL_CYCLES + 1);
+        env.axil.write_check(REG_SH_NRB, cfg.nrb);
+        what = "shadow write refused";
+      end
+      default: begin
+        write_seen(REG_ABORT, 32'd1, AXI_OKAY, t);
+        do env.axil.read_check(REG_ABORT, value); while (value[0]);
+        env.sb.ctr[CTR_ABORT_DONE]++;
+
+        // With no RE in the block, bit 8 reads 1 from cycle t + 4
+        e = t + 3;
+        what = "abort completed with no RE in the block";
+      end
+    endcase
+    expect_edge(e + 2, 1'b1, $sformatf("source %0d, %s in cycle %0d", bit_index, what, e));
+    $display("[%0d] source %0d: event in cycle %0d, irq high from cycle %0d", env.state.cycle(),
+             bit_index, e, e + 2);
+
+    // Mask, unmask and clear
+    write_seen(REG_IRQ_ENABLE, 32'd0, AXI_OKAY, w);
+    expect_edge(w + 2, 1'b0, $sformatf("IRQ_ENABLE cleared in cycle %0d", w));
+    write_seen(REG_IRQ_ENABLE, mask, AXI_OKAY, w);
+    expect_edge(w + 2, 1'b1, $sformatf("IRQ_ENABLE set in cycle %0d", w));
+    write_seen(REG_IRQ_STATUS, mask, AXI_OKAY, w);
+    expect_edge(w + 2, 1'b0, $sformatf("status bit %0d cleared in cycle %0d", bit_index, w));
+    env.axil.write_check(REG_IRQ_ENABLE, 32'd0);
+  endtask
+
   virtual task run();
     int order[IRQ_W] = '{
         IRQ_COMMIT_APPLIED,
@@ -476,6 +588,8 @@ class tb_test_irq extends tb_test;
       if (!sources[order[i]]) continue;
       check_source(order[i]);
       check_same_cycle(order[i]);
+      if (order[i] inside {IRQ_COMMIT_APPLIED, IRQ_COMMIT_REJECTED, IRQ_SHADOW_LOCKED, IRQ_ABORT_DONE})
+        check_irq_cycle(order[i]);
       if (order[i] == IRQ_ABORT_DONE && $test$plusargs("abort_cycle")) begin
         check_abort_cycle(2);
         check_abort_cycle(1);

@@ -10,6 +10,8 @@ class tb_test_reset extends tb_test;
     tb_granule list[$];
     logic [31:0] id;
     logic [31:0] version;
+    logic [31:0] param;
+    logic [31:0] build_param = {7'd0, 9'(env.nrb_max), 4'd0, 4'(env.nlayer), 2'd0, 6'(env.nant)};
     logic [1:0] resp;
     longint released;
     int tag;
@@ -61,6 +63,19 @@ class tb_test_reset extends tb_test;
     env.axil.read(12'h008, version, resp);
     env.state.check(resp == AXI_OKAY && version == 32'h0000_0100, $sformatf(
                     "VERSION read 0x%08h resp %0d, expected release 1.0", version, resp));
+
+    // Check the build parameters
+    env.axil.read(REG_PARAM, param, resp);
+    env.state.check(resp == AXI_OKAY && param == build_param, $sformatf(
+                    "PARAM read 0x%08h resp %0d, expected 0x%08h (NANT %0d, NLAYER %0d, NRB_MAX %0d)",
+                    param,
+                    resp,
+                    build_param,
+                    env.nant,
+                    env.nlayer,
+                    env.nrb_max
+                    ));
+    $display("[%0d] PARAM 0x%08h", env.state.cycle(), param);
 
     // Normal traffic after the reset
     intake_lead = default_lead();
