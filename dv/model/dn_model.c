@@ -117,7 +117,7 @@
 #define SLOT_RING 8
 #define RE_QUEUE 8192
 #define IRQ_QUEUE 64
-#define CTR_QUEUE 64
+#define CTR_QUEUE 256
 
 // Cycles after the earliest event cycle of interrupt 4 in which its source may still set it, because
 // the judgment of a granule can wait for the granule store
@@ -274,6 +274,7 @@ static struct {
   int ctr_queued;
   int ctr_queue_index[CTR_QUEUE];
   long long ctr_queue_shown[CTR_QUEUE];
+  uint32_t ctr_queue_amount[CTR_QUEUE];
   long long ctr_clear_cycle;
   int data_unsure;
   uint32_t counter_unsure;
@@ -320,6 +321,7 @@ static struct {
   // Estimate assembly
   int est_beats;
   long long est_first_cycle;
+  long long est_break_cycle;
   int est_tuser;
   int32_t est_h[2 * DN_NANT_LIMIT * DN_NLAYER_LIMIT];
 
@@ -356,16 +358,59 @@ static void count(int index, uint32_t amount) {
   m.counter[index] = value > 0xFFFFFFFFu ? 0xFFFFFFFFu : (uint32_t)value;
 }
 
-// Counters 12 to 15 are decided when their event is known, ahead of the cycle e + 2 from which a
-// read shows it, so their events wait here. A clear waits the same way with index -1.
-static void count_from(int index, long long event_cycle) {
+// A counter event whose cycle e the interface fixes at the ports is decided ahead of the cycle
+// e + 2 from which a read shows it, so it waits here. These are counters 12 to 15, the output
+// counters, counter 1, counter 6 and the framing drops of counter 8. A clear of counters 12 to 15
+// waits the same way with index -1.
+static void count_event(int index, uint32_t amount, long long event_cycle) {
   if (m.ctr_queued == CTR_QUEUE) {
     model_error("more than %d counter events ahead of cycle %lld", CTR_QUEUE, m.now);
     return;
   }
   m.ctr_queue_index[m.ctr_queued] = index;
   m.ctr_queue_shown[m.ctr_queued] = event_cycle + 2;
+  m.ctr_queue_amount[m.ctr_queued] = amount;
   m.ctr_queued++;
+}
+
+static void count_from(int index, long long event_cycle) { count_event(index, 1, event_cycle); }
+
+// Value of a counter once every event already given to the model is shown
+static uint32_t ctr_eventual(int index) {
+  uint64_t value = m.counter[index];
+  long long cleared = -1;
+
+  for (int i = 0; i < m.ctr_queued; i++) {
+    if (m.ctr_queue_index[i] < 0 && index >= CTR_SHADOW_LOCKED && index <= CTR_BANK_EXPIRED &&
+        m.ctr_queue_shown[i] > cleared) {
+      cleared = m.ctr_queue_shown[i];
+      value = 0;
+    }
+  }
+  for (int i = 0; i < m.ctr_queued; i++) {
+    if (m.ctr_queue_index[i] == index && m.ctr_queue_shown[i] >= cleared) {
+      value += m.ctr_queue_amount[i];
+    }
+  }
+  return value > 0xFFFFFFFFu ? 0xFFFFFFFFu : (uint32_t)value;
+}
+
+// A clear in cycle w drops the waiting events of the counters it zeroes at once that come before w
+static void ctr_drop_before(long long cycle) {
+  int kept = 0;
+
+  for (int i = 0; i < m.ctr_queued; i++) {
+    int index = m.ctr_queue_index[i];
+    if (index >= 0 && (index < CTR_SHADOW_LOCKED || index > CTR_BANK_EXPIRED) &&
+        m.ctr_queue_shown[i] < cycle + 2) {
+      continue;
+    }
+    m.ctr_queue_index[kept] = index;
+    m.ctr_queue_shown[kept] = m.ctr_queue_shown[i];
+    m.ctr_queue_amount[kept] = m.ctr_queue_amount[i];
+    kept++;
+  }
+  m.ctr_queued = kept;
 }
 
 // Show the waiting events and clears of the cycles up to a cycle, in order. A clear in cycle w
@@ -390,12 +435,13 @@ static void ctr_advance(long long cycle) {
         m.counter[index] = 0;
       }
     } else {
-      count(m.ctr_queue_index[next], 1);
+      count(m.ctr_queue_index[next], m.ctr_queue_amount[next]);
     }
     m.ctr_queued--;
     for (int i = next; i < m.ctr_queued; i++) {
       m.ctr_queue_index[i] = m.ctr_queue_index[i + 1];
       m.ctr_queue_shown[i] = m.ctr_queue_shown[i + 1];
+      m.ctr_queue_amount[i] = m.ctr_queue_amount[i + 1];
     }
   }
 }
@@ -1187,6 +1233,7 @@ int dn_m_axil_write(long long cycle, int addr, int data, int strb) {
         memcpy(held, &m.counter[CTR_SHADOW_LOCKED], sizeof(held));
         memset(m.counter, 0, sizeof(m.counter));
         memcpy(&m.counter[CTR_SHADOW_LOCKED], held, sizeof(held));
+        ctr_drop_before(cycle);
         count_from(-1, cycle);
         m.ctr_clear_cycle = cycle;
         m.data_unsure = m.queue_count > 0;
@@ -1573,7 +1620,13 @@ static void granule_done(long long first_cycle, long long last_cycle, int tuser)
   rec->last_pos = pos;
   rec->last_beat_cycle = last_cycle;
   rec->beat_cycle[pos] = last_cycle;
-  count(CTR_GRAN_ACCEPTED, 1);
+
+  // The intake takes a later beat in the cycle after it, and a lone first beat when it is judged
+  if (m.nant * m.nlayer > BEAT_LANES) {
+    count_event(CTR_GRAN_ACCEPTED, 1, last_cycle + 2);
+  } else {
+    count(CTR_GRAN_ACCEPTED, 1);
+  }
 
   // Weights through the bit-accurate path
   rec->weights[pos] = (dn_granule_t *)malloc(sizeof(dn_granule_t));
@@ -1624,15 +1677,25 @@ int dn_m_est_beat(long long cycle, const int *tdata, int tlast, int tuser) {
     }
   }
   m.est_beats++;
+  if (m.est_beats == beats && !tlast) {
+    m.est_break_cycle = cycle;
+  }
 
   if (!tlast) {
     return status;
   }
 
-  // A granule framed wrong is dropped
+  // A granule framed wrong is dropped. The beat that breaks the framing is its tlast when the tlast
+  // is early, and the beat where the tlast was due when it is late. Where that is a later beat, the
+  // intake takes it in the cycle after its acceptance, so the event is two cycles after it.
   if (m.est_beats != beats) {
-    count(CTR_GRAN_ORDER, 1);
-    raise_est_error(cycle + 2);
+    long long broken = m.est_beats > beats ? m.est_break_cycle : cycle;
+    if (broken > m.est_first_cycle) {
+      count_event(CTR_GRAN_ORDER, 1, broken + 2);
+    } else {
+      count(CTR_GRAN_ORDER, 1);
+    }
+    raise_est_error(broken + 2);
   } else if (status == DN_M_OK) {
     granule_done(m.est_first_cycle, cycle, m.est_tuser);
   }
@@ -1707,7 +1770,7 @@ static void re_done(long long cycle, int tlast, int truncated) {
     }
   }
   if (alloc < 0) {
-    count(CTR_RE_UNCOVERED, 1);
+    count_event(CTR_RE_UNCOVERED, 1, cycle + 4);
     m.last_re_uncovered = 1;
     return;
   }
@@ -1892,10 +1955,10 @@ static void normal_outcome(const re_t *re, slot_rec_t *rec, long long cycle, out
 
 static int outcome_take(const outcome_t *o, long long cycle, int *tdata, int *tlast, int *tuser,
                         int *tuser_known) {
-  count(CTR_RE_OUT, 1);
+  count_event(CTR_RE_OUT, 1, cycle);
   for (int i = 0; i < NCTR; i++) {
     if (o->counters >> i & 1) {
-      count(i, 1);
+      count_event(i, 1, cycle);
     }
   }
   for (int bit = 0; bit < NIRQ; bit++) {
@@ -2055,7 +2118,7 @@ int dn_m_counter(int index, int *known) {
   if (m.counter_unsure >> index & 1 || (index == CTR_ABORT_DONE && m.abort_active)) {
     *known = 0;
   }
-  return (int)m.counter[index];
+  return (int)ctr_eventual(index);
 }
 
 int dn_m_irq_status(int *known) {

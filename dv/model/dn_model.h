@@ -62,8 +62,8 @@ extern "C" {
 // returns RRESP and gives the data and a mask of the bits whose value the
 // model decides. Counters and interrupt bits driven by the data path are only
 // decided after dn_m_settle. A read shows a counter event from cycle e + 2 of
-// the interface, and dn_m_counter gives the value that a read in the latest
-// cycle given to the model returns.
+// the interface, and dn_m_counter gives the value once every event already
+// given to the model is shown.
 //
 // dn_m_est_beat and dn_m_smp_beat take each accepted beat. tdata[i] is bits
 // 32i+31:32i. They return DN_M_OK, or DN_M_EARLY when the beat belongs to an

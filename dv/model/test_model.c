@@ -753,6 +753,93 @@ static void test_datapath(void) {
   check("late irq", dn_m_irq_status(&value) & 0x04, 0x04);
 }
 
+// Data path counters around the event cycles the ports fix
+
+static void test_data_counter_cycles(void) {
+  int tdata[8], tuser[5], known[5], tlast;
+  long long e;
+  long long c;
+  long long w;
+
+  printf("data path counter read cycles\n");
+  dn_m_init(NANT, NLAYER, NRB);
+  dn_m_set_latency(1000, 16);
+  now = 100;
+  configure_slot_table();
+  now = 200 + VAL;
+  boundary(5);
+  now = 300 + VAL;
+  send_table_granules(5, 1);
+
+  // Counter 1 in cycle c + 4 of the last beat of an uncovered RE, RE 24 after the 24 REs of
+  // allocation 0 have left
+  now = 1000 + VAL;
+  send_symbol_part(5, 2, 1, 0, 24);
+  for (int re = 0; re < 24; re++) {
+    dn_m_out_next(now++, tdata, &tlast, tuser, known);
+  }
+  c = now;
+  send_symbol_part(5, 2, 1, 24, 1);
+  dn_m_settle(now);
+  for (int offset = 0; offset < 8; offset++) {
+    expect_count("uncovered RE", 1, c + offset, offset >= 6);
+  }
+
+  // Output counter 0 in the handshake cycle e of the last RE of allocation 1
+  now = 1100 + VAL;
+  send_symbol_part(5, 2, 1, 25, NRB * 12 - 25);
+  for (int re = 48; re < 71; re++) {
+    dn_m_out_next(now++, tdata, &tlast, tuser, known);
+  }
+  now += 4;
+  e = now;
+  check("last RE out", dn_m_out_next(now, tdata, &tlast, tuser, known), DN_M_OUT_EXACT);
+  dn_m_settle(now);
+  expect_event("output RE", 0, e, 47);
+  expect_count("equalized REs", 16, e + 4, 48);
+
+  // A clear in cycle w drops an output event of cycle w - 1
+  now = 2000 + VAL;
+  send_symbol_part(5, 3, 1, 0, 1);
+  w = 2100 + VAL;
+  now = w - 1;
+  check("RE out ahead of a clear", dn_m_out_next(now, tdata, &tlast, tuser, known),
+        DN_M_OUT_EXACT);
+  now = w;
+  check("clear after an output event", reg_write(0x028, 1), 0);
+  now += 10;
+  dn_m_settle(now);
+  expect_count("output REs after a clear", 0, now, 0);
+  expect_count("uncovered REs after a clear", 1, now, 0);
+  check("data counter cycle model errors", dn_m_errors(), 0);
+}
+
+// A late estimate tlast at 8 antennas and 4 layers, two beats a granule. The second beat breaks the
+// framing, so counter 8 and interrupt 4 have their event two cycles after it.
+static void test_frame_cycles(void) {
+  int tdata[16] = {0};
+  long long broken;
+  int known;
+
+  printf("estimate framing cycles\n");
+  dn_m_init(8, 4, NRB);
+  dn_m_set_latency(1000, 16);
+  now = 100;
+  boundary(5);
+  now = 200;
+  dn_m_est_beat(now++, tdata, 0, 5);
+  broken = now;
+  dn_m_est_beat(now++, tdata, 0, 5);
+  dn_m_est_beat(now, tdata, 1, 5);
+  dn_m_settle(now);
+  for (int offset = 2; offset < 6; offset++) {
+    expect_count("late tlast", 8, broken + offset, offset >= 4);
+    check("late tlast interrupt", reg_read(0x020, &known) >> 4 & 1, offset >= 3);
+    check("late tlast interrupt decided", known >> 4 & 1, 1);
+  }
+  check("framing model errors", dn_m_errors(), 0);
+}
+
 // Unknown slot tags at a boundary and past the carrier, and interrupt 7 at the output handshake
 
 static void send_unknown(int slot, int sym, int count) {
@@ -1459,6 +1546,8 @@ static void test_truncate(void) {
   check("truncated uncovered", dn_m_counter(1, &value), 7 + 24);
   check("truncated unknown", dn_m_counter(4, &value), 1);
   check("truncated late", dn_m_counter(2, &value), 0);
+  check("counter 20 read in e + 1", reg_read(0x0D0, &value), 2);
+  now++;
   check("counter 20 read", reg_read(0x0D0, &value), 3);
   check("counter 20 decided", value, -1);
   check("past counter 20", dn_m_axil_read(now, 0x0D4, &value, tuser), 2);
@@ -1482,6 +1571,8 @@ int main(void) {
   test_irq_cycles();
   test_commit_edge();
   test_counter_cycles();
+  test_data_counter_cycles();
+  test_frame_cycles();
   test_estimate();
   test_datapath();
   test_unknown();
