@@ -167,10 +167,12 @@ names its sizes, and a parameter-range size runs only the lines that name it.
        expires both weight banks
      - ``counter_read``, ``counter_expiry``
    * - ``est_order``
-     - One estimate granule per slot dropped on counter 8 with interrupt 4,
-       for an early ``tlast``, a late ``tlast``, a disabled allocation and an
-       index past its allocation, with every listed granule of the slot
-       still accepted and equalizing its REs
+     - Estimate granules dropped on counter 8 with interrupt 4, one slot
+       each for an early ``tlast``, a late ``tlast``, a disabled allocation
+       and an index past its allocation, with every listed granule of the
+       slot still accepted and equalizing its REs. Counter 8 is read in
+       cycles ``e + 1`` and ``e + 2`` of the framing drops where the ports
+       fix ``e``
      - ``est_order``
 
 Running coverage

@@ -4,6 +4,9 @@ class tb_test_est_order extends tb_test;
   localparam logic [31:0] ALL_SOURCES = (1 << IRQ_W) - 1;
   localparam int BAD_BEFORE = 2;
   tb_slot_cfg cfg;
+  int read_latency;
+  int send_latency;
+  longint beat_cycles[$];
 
   function new(tb_env env, string name);
     super.new(env, name);
@@ -15,6 +18,86 @@ class tb_test_est_order extends tb_test;
     env.axil.read_check(REG_CTR_BASE + 12'(4 * index), value);
     env.state.check(env.model.read_known.exists(addr) && env.model.read_known[addr] == -1,
                     $sformatf("model leaves counter %0d open", index));
+  endtask
+
+  // Measure how many cycles the slave takes to accept a read issued from an idle port
+  task measure_read();
+    logic [31:0] value;
+    longint start;
+    env.state.wait_cycles(4);
+    start = env.state.cycle();
+    env.axil.read_check(REG_IRQ_ENABLE, value);
+    read_latency = int'(env.axil.last_read_cycle - start);
+    env.state.wait_cycles(4);
+  endtask
+
+  // Send one granule alone and measure the delay from the send to its first beat
+  task send_measured(tb_granule granule);
+    longint start = env.state.cycle();
+    env.est.send(granule);
+    while (env.est.busy > 0) @(posedge env.ctl.clk);
+    send_latency = int'(env.est_mon.granule.first_beat - start);
+  endtask
+
+  // Note the cycle of every estimate beat accepted up to a set cycle
+  task record_beats(longint last);
+    beat_cycles.delete();
+    while (env.state.cycle() < last) begin
+      @(posedge env.ctl.clk);
+      if (env.est_vif.tvalid && env.est_vif.tready) beat_cycles.push_back(env.state.cycle());
+    end
+  endtask
+
+  // Read counter 8 in a given cycle and compare it with the interface and the model
+  task read_order_at(longint target, longint expected, string what);
+    logic [31:0] value;
+    int addr = int'(REG_CTR_BASE) + 4 * CTR_GRAN_ORDER;
+    env.state.check(env.state.cycle() <= target - read_latency, $sformatf(
+                    "no time left to read counter 8 in cycle %0d", target));
+    env.state.wait_until(target - read_latency);
+    env.axil.read_check(12'(addr), value);
+    env.state.check(env.axil.last_read_cycle == target, $sformatf(
+                    "read of counter 8 landed in cycle %0d, not %0d", env.axil.last_read_cycle, target));
+    env.state.check(value == 32'(expected), $sformatf(
+                    "counter 8 reads %0d in cycle %0d (%s), expected %0d", value, target, what,
+                    expected));
+    env.state.check(env.model.read_known[addr] == -1, $sformatf(
+                    "model leaves counter 8 open in cycle %0d", target));
+    $display("[%0d] counter 8 reads %0d in cycle %0d, %s", env.state.cycle(), value, target, what);
+  endtask
+
+  // Send a badly framed granule with its beats back to back, and read counter 8 in cycle
+  // e + offset of the beat that breaks the framing. An early tlast breaks it, and a late one
+  // breaks it at the beat where the tlast was due. The intake takes that beat in the cycle
+  // after it, and e is the cycle after that.
+  task send_framed(tb_granule bad, int offset);
+    int beats = est_beats(env.nant, env.nlayer);
+    int broken = (bad.beats < beats) ? bad.beats - 1 : beats - 1;
+    longint first = env.state.cycle() + 40;
+    longint e = first + broken + 2;
+    longint counted = env.sb.ctr[CTR_GRAN_ORDER];
+    fork
+      begin
+        env.state.wait_until(first - send_latency);
+        env.est.send(bad);
+      end
+      record_beats(first + bad.beats + 2);
+      begin
+        env.state.wait_until(e);
+        env.model.settle(e);
+      end
+      read_order_at(e + offset, counted + (offset >= 2), $sformatf(
+                    "e + %0d of a tlast after %0d of %0d beats", offset, bad.beats, beats));
+    join
+    env.state.check(beat_cycles.size() == bad.beats && beat_cycles[0] == first &&
+                    beat_cycles[bad.beats-1] == first + bad.beats - 1, $sformatf(
+                    "%0d beats of the bad granule taken from cycle %0d to %0d, aimed at %0d to %0d",
+                    beat_cycles.size(),
+                    beat_cycles.size() > 0 ? beat_cycles[0] : -1,
+                    beat_cycles.size() > 0 ? beat_cycles[$] : -1,
+                    first,
+                    first + bad.beats - 1
+                    ));
   endtask
 
   // A granule that the intake must drop, sent ahead of list position BAD_BEFORE
@@ -50,6 +133,7 @@ class tb_test_est_order extends tb_test;
     logic [31:0] status;
     int counters[3] = '{CTR_GRAN_ACCEPTED, CTR_GRAN_ORDER, CTR_GRAN_MISSING};
     longint missing_res = env.sb.ctr[CTR_RE_MISSING];
+    bit exact;
     int tag;
 
     env.wait_boundary();
@@ -68,20 +152,30 @@ class tb_test_est_order extends tb_test;
     env.state.check(!status[IRQ_EST_ERROR], $sformatf(
                     "interrupt status 0x%03h before the bad granule", status));
 
-    // Send the list with the bad granule in it
-    foreach (list[p]) begin
-      if (p == BAD_BEFORE) env.est.send(bad);
-      env.est.send(list[p]);
+    // Send the list with the bad granule in it. Where the ports fix the event cycle of a framing
+    // drop, send the bad granule twice and read counter 8 in e + 1 and e + 2.
+    exact = (kind == "late") || (kind == "early" && bad.beats > 1);
+    env.state.wait_cycles(10);
+    send_measured(list[0]);
+    for (int p = 1; p < BAD_BEFORE; p++) env.est.send(list[p]);
+    while (env.est.busy > 0) @(posedge env.ctl.clk);
+    if (exact) begin
+      send_framed(bad, 1);
+      send_framed(bad, 2);
+    end else begin
+      env.est.send(bad);
     end
+    for (int p = BAD_BEFORE; p < list.size(); p++) env.est.send(list[p]);
     while (env.est.busy > 0) @(posedge env.ctl.clk);
     env.state.wait_cycles(20);
     env.model.settle(env.state.cycle());
 
     // One granule dropped on counter 8, every listed one accepted, none missing
     foreach (counters[i]) read_counter(counters[i], later[i]);
-    env.state.check(later[1] == prior[1] + 1 && later[1] == 32'(env.sb.ctr[CTR_GRAN_ORDER]),
-                    $sformatf("%s: counter 8 went from %0d to %0d, expected one more (%0d)", kind,
-                              prior[1], later[1], env.sb.ctr[CTR_GRAN_ORDER]));
+    env.state.check(
+        later[1] == prior[1] + (exact ? 2 : 1) && later[1] == 32'(env.sb.ctr[CTR_GRAN_ORDER]),
+        $sformatf("%s: counter 8 went from %0d to %0d, expected %0d more (%0d)", kind, prior[1],
+                  later[1], exact ? 2 : 1, env.sb.ctr[CTR_GRAN_ORDER]));
     env.state.check(later[0] == prior[0] + 32'(list.size()), $sformatf(
                     "%s: counter 6 went from %0d to %0d, expected %0d more",
                     kind,
@@ -118,6 +212,7 @@ class tb_test_est_order extends tb_test;
     cfg.set_alloc(2, layers, 2, 8, 8, stim.noise_for(snr_db), all_antennas());
     setup();
     env.configure(cfg);
+    measure_read();
     env.strobe.start(first_slot, 20);
     foreach (kinds[i]) run_case(kinds[i]);
     env.check_counters();
