@@ -631,7 +631,9 @@ marks the skipped granules missing at once. A granule whose list position is
 not above the last accepted one, whose allocation is disabled, or whose index
 is beyond its allocation is dropped and counted. A granule whose ``tlast``
 comes early or late is dropped and counted, and the block resynchronizes on
-the next ``tlast``.
+the next ``tlast``. Such a granule is judged at its first beat like any other,
+so the granules it skips are marked missing and a later copy of one of them is
+dropped, while its own list position stays open.
 
 The intake of slot ``s`` closes in the cycle ``x`` of the earliest of these
 events:
