@@ -54,7 +54,7 @@ known_or_fail = name=$(1); \
 	done < dv/known_issues.txt; \
 	echo "FAIL $$name"; exit 1
 
-.PHONY: ci lint elab test test-top test-model coverage formal synth synth-layout synth-paths pnr pnr-report pnr-hold \
+.PHONY: ci lint elab test test-top test-model coverage formal synth synth-layout synth-paths pnr pnr-report pnr-hold pnr-corners \
 	gate-x gate-sim mutants clean help \
 	$(LINT_TARGETS) $(ELAB_TARGETS) $(addprefix test-,$(UNITS))
 
@@ -73,6 +73,7 @@ help:
 	@echo "make pnr         ASAP7 layout at layout size, of one unit or part with PNR_UNIT=dn_UNIT[/PATH]"
 	@echo "make pnr-report  layout pass check of the runs of PNR_UNIT"
 	@echo "make pnr-hold    port hold after clock tree synthesis of the placed run of PNR_UNIT"
+	@echo "make pnr-corners corner report of the finished run of PNR_UNIT written again"
 	@echo "make gate-x      layout-size netlist leaves reset with known control outputs"
 	@echo "make gate-sim    layout-size netlist runs one top-level traffic test"
 	@echo "make mutants     the mutant table against its tests"
@@ -232,6 +233,14 @@ pnr-hold:
 	@if [ -z "$${FLOW_HOME:-}" ]; then echo "pnr-hold: FLOW_HOME is not set"; exit 1; fi
 	TMPDIR=/tmp $(MAKE) $(ORFS_ARGS) DN_SIZE=layout DN_PNR_UNIT='$(PNR_UNIT)' DN_PNR_BLACKBOX='$(PNR_BLACKBOX)' \
 		NUM_CORES=1 RUN_SCRIPT=$(CURDIR)/syn/cts_hold.tcl RUN_LOG_NAME_STEM=cts_hold run
+
+# Write the corner report of the finished run of PNR_UNIT again, with the current
+# syn/corner_report.tcl, and check it
+pnr-corners:
+	@if [ -z "$${FLOW_HOME:-}" ]; then echo "pnr-corners: FLOW_HOME is not set"; exit 1; fi
+	TMPDIR=/tmp $(MAKE) $(ORFS_ARGS) DN_SIZE=layout DN_PNR_UNIT='$(PNR_UNIT)' DN_PNR_BLACKBOX='$(PNR_BLACKBOX)' \
+		NUM_CORES=1 RUN_SCRIPT=$(CURDIR)/syn/corner_rerun.tcl RUN_LOG_NAME_STEM=corners run
+	$(MAKE) --no-print-directory pnr-report
 
 # Check the routed runs of PNR_UNIT (one or more units) against the layout pass criteria
 pnr-report:

@@ -39,6 +39,12 @@ foreach net [$block getNets] {
 puts $report "nets $signal_nets"
 puts $report "unrouted_nets $unrouted_nets"
 
+# Read the parasitics again for each corner. Read once, they load every BC driver with the
+# smaller input pin capacitances of the WC libraries.
+foreach name $::env(CORNERS) {
+  read_spef -corner $name $::env(RESULTS_DIR)/6_final.spef
+}
+
 # Give the worst setup and hold slack of each corner in picoseconds
 foreach name $::env(CORNERS) {
   foreach {check delay} {setup max hold min} {
