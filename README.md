@@ -168,9 +168,8 @@ Results of the whole suite:
 
 ### Not run
 
-- `make synth` of dn_rx and dn_out since counter 20, and the full-size paths
-  between units where dn_inv, dn_filt or dn_eq is one end.
-  The odd layer counts (`NLAYER` 3, 5 and 7) have not been synthesized.
+- The full-size paths between units where dn_inv, dn_filt or dn_eq is one end,
+  and the synthesis of the odd layer counts (`NLAYER` 3, 5 and 7).
 - `make pnr` of `inv_shell`, the five `dn_filt` parts, dn_seq, dn_eq, dn_hin
   and dn_cfg to a finished layout, of dn_slot and dn_out on the release RTL and
   constraints, and of the whole design.
