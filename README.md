@@ -145,7 +145,7 @@ and the RTL of each row. Slack is the setup slack at the slow corner against
 |---|---|---|---|---|
 | `dn_cfg` | 35,613 | 1,802 | 36,265 | 1,834 |
 | `dn_slot` and top level | 163 | 1,848 | 163 | 1,814 |
-| `dn_seq` | 28,571 | 1,445 | 25,016 | 1,357 |
+| `dn_seq` | 28,571 | 1,445 | 25,361 (`make synth-layout DN_UNITS=dn_seq`) | 1,415 |
 | `dn_hin` | 152,331 | 1,678 | 30,501 | 1,640 |
 | `dn_gram` | 248,012 | 1,153 | 24,934 | 1,233 |
 | `dn_inv` | 911,250 | 1,043 | 105,312 | 1,293 |
