@@ -87,8 +87,8 @@ export PLACE_DENSITY = 0.60
 export MACRO_PLACE_HALO = 2 2
 
 # Timing repair
-# Repair hold to 20 ps instead of 0. The repair times the parasitics estimated after placement and
-# global routing, and the extracted ones left a register-file data pin of filt_pass2 0.7 ps short.
+# Repair hold to 20 ps instead of 0. The repair times estimated parasitics, and with the extracted
+# ones a register-file data pin of filt_pass2 ended 0.7 ps short of its hold time.
 export HOLD_SLACK_MARGIN = 20
 
 # Reports
