@@ -163,8 +163,8 @@ Results of the whole suite:
 | Line and branch coverage of `rtl/`, in total and per unit, over all seven builds, and the cover bins of `doc/testplan.rst` | at least 90 percent, every bin hit | 99.8 percent of lines, 99.3 percent of branches, each unit at 96.9 percent or above (the branches of dn_out), 73 of 73 bins | `make coverage` (in `.ci/run`) |
 | Mutants killed | 30 rows, at most two waived | 30 of 30 killed, none waived | `make mutants` (in `.ci/run`) |
 | Proofs | every property proved, every cover reached | 9 of 9 tasks of the 4 proofs pass (see Formal proofs) | `make formal` (in `.ci/run`) |
-| `.ci/run` on two cores (`taskset -c 0,1`, `JOBS=2`) | the half hour that CI aims at | 44.0 minutes of wall time, 4,924 CPU seconds, on an earlier revision (missed, listed) | `.ci/run` |
-| `.ci/run` on eight cores (`JOBS=8`) | the half hour that CI aims at | 19.5 minutes of wall time, 5,396 CPU seconds, with a layout run and a synthesis sharing the machine | `.ci/run` |
+| `.ci/run` on two cores (`taskset -c 0,1`, `JOBS=2`) | the half hour that CI aims at | 62.0 minutes of wall time, 6,449 CPU seconds, with a layout on the other six cores and, for its last 20 minutes, another `.ci/run` (missed, listed) | `.ci/run` |
+| `.ci/run` on eight cores (`JOBS=8`) | the half hour that CI aims at | 24.4 minutes of wall time, 6,319 CPU seconds, with a layout and the two-core run sharing the machine | `.ci/run` |
 
 ### Not run
 
