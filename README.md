@@ -105,7 +105,7 @@ the C reference model.
 | Cycle estimate, over-budget rejection (code 5), `ESTIMATE` register | Works, within the 5% target on every table of `top/estimate` and `top/estimate_sweep` at both sizes and of `top/estimate_miss` and `top/estimate_ring` at full size. That the estimate is an upper bound rests on these runs (listed) |
 | Datapath abort, counters 16 to 19, interrupt 8 | Works, checked against the C model at both sizes |
 | Synthesis | Every unit at full size within 3.0 ns before placement, on the release RTL (dn_eq alone with its lane modules), and the paths between units at full size untimed where dn_inv, dn_filt or dn_eq is one end (listed). At layout size the whole design in one run on the release RTL, every unit and every path between units within 3.0 ns, with dn_inv and dn_filt above the DR-5 cell budget (listed) |
-| Layout and netlist simulation | `make pnr PNR_UNIT=...` lays out one unit or part. `dn_slot`, `dn_out`, `dn_gram`, `dn_wbank`, `dn_rx`, the `dn_inv` parts `inv_mul2`, `inv_add2` and `inv_inv2` and the `dn_filt` parts `filt_gain`, `filt_pass2` (second run, with a 20 ps hold repair margin) and `filt_pass3` pass (BC hold of `dn_gram` and `dn_wbank` not confirmed, listed). `inv_shell`, `filt_shell`, `filt_pass1`, `dn_seq`, `dn_eq`, `dn_hin` and `dn_cfg` have no layout yet (listed). `make gate-x` and `make gate-sim` pass on the whole-design layout-size netlist of the release RTL |
+| Layout and netlist simulation | `make pnr PNR_UNIT=...` lays out one unit or part. `dn_slot`, `dn_out`, `dn_gram`, `dn_wbank`, `dn_rx`, the `dn_inv` parts `inv_mul2`, `inv_add2` and `inv_inv2` and the `dn_filt` parts `filt_gain`, `filt_pass2` (second run, with a 20 ps hold repair margin) and `filt_pass3`, and `dn_seq` pass (BC hold of `dn_gram` and `dn_wbank` not confirmed, listed). `inv_shell`, `filt_shell`, `filt_pass1`, `dn_eq`, `dn_hin` and `dn_cfg` have no layout yet (listed). `make gate-x` and `make gate-sim` pass on the whole-design layout-size netlist of the release RTL |
 
 Every open point is listed in `dv/known_issues.txt` with its reason.
 
@@ -170,8 +170,8 @@ Results of the whole suite:
 
 - The full-size paths between units where dn_inv, dn_filt or dn_eq is one end,
   and the synthesis of the odd layer counts (`NLAYER` 3, 5 and 7).
-- `make pnr` of `inv_shell`, `filt_shell`, `filt_pass1`, dn_seq, dn_eq, dn_hin
-  and dn_cfg to a finished layout, and of the whole design.
+- `make pnr` of `inv_shell`, `filt_shell`, `filt_pass1`, dn_eq, dn_hin and
+  dn_cfg to a finished layout, and of the whole design.
 - The RE latency and the rate under 70 percent output backpressure at the
   layout size, because their tests run at the full size only.
 - Narrow filter shapes other than `FILT_MACS` 1 at 4 layers and 12 at 6
