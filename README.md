@@ -164,7 +164,7 @@ Results of the whole suite:
 | Mutants killed | 30 rows, at most two waived | 30 of 30 killed, none waived | `make mutants` (in `.ci/run`) |
 | Proofs | every property proved, every cover reached | 9 of 9 tasks of the 4 proofs pass (see Formal proofs) | `make formal` (in `.ci/run`) |
 | `.ci/run` on two cores (`taskset -c 0,1`, `JOBS=2`) | the half hour that CI aims at | 62.0 minutes of wall time, 6,449 CPU seconds, with a layout on the other six cores and, for its last 20 minutes, another `.ci/run` (missed, listed) | `.ci/run` |
-| `.ci/run` on eight cores (`JOBS=8`) | the half hour that CI aims at | 24.4 minutes of wall time, 6,319 CPU seconds, with a layout and the two-core run sharing the machine | `.ci/run` |
+| `.ci/run` on eight cores (`JOBS=8`) | the half hour that CI aims at | 18.4 minutes of wall time, 5,837 CPU seconds, with nothing else running | `.ci/run` |
 
 ### Not run
 
