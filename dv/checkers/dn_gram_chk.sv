@@ -158,9 +158,12 @@ module dn_gram_chk
     int expected;
   } refill_t;
 
+  logic ring_wait_release;
   logic waiting_q;
   refill_t refill_due[$];
   int refills;
+
+  assign ring_wait_release = rel && (ring_used == 7'd64) && (full_count != '0) && !drain_busy;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -168,7 +171,7 @@ module dn_gram_chk
       refill_due.delete();
       refills <= 0;
     end else begin
-      waiting_q <= rel && (ring_used == 7'd64) && (full_count != '0) && !drain_busy;
+      waiting_q <= ring_wait_release;
       if (waiting_q) begin
         assert (drain_start)
         else $error("dn_gram_chk: drain of a waiting granule not started after the ring release");
@@ -202,8 +205,7 @@ module dn_gram_chk
     );
 
   c_refill :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      rel && (ring_used == 7'd64) && (full_count != '0) && !drain_busy);
+  cover property (@(posedge clk) disable iff (!rst_n) ring_wait_release);
 
   c_read_alone :
   cover property (@(posedge clk) disable iff (!rst_n)
