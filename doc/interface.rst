@@ -528,9 +528,12 @@ are part of the table like every other field, so a new mask takes effect at
 the boundary that applies the commit.
 
 A ``COMMIT`` write accepted in cycle ``t`` starts a commit if no commit is
-validating or pending in that cycle. The shadow copy is locked while a commit is validating or pending, so
-the table that is applied is the table that was validated. Writes that meet
-the lock are listed under Requests that meet.
+validating or pending in that cycle. The shadow copy is locked while a commit
+is validating or pending, so the table that is applied is the table that was
+validated. Writes that meet the lock are listed under Requests that meet.
+Reads of the shadow copy are answered with ``OKAY`` at any time. The shadow
+copy keeps its contents through a commit, whether it is applied or rejected,
+so the next configuration needs only the fields that change.
 
 Validation takes ``V = 320`` cycles. It reports the first fault it finds,
 checking the global fields first and then each enabled allocation in index
@@ -688,9 +691,13 @@ no bank.
 
 At the boundary of slot ``s + 2``, in the cycle after the strobe, a bank of
 slot ``s`` that is being written or is ready is freed. Counter 15 counts this,
-with or without granules in the bank. The equalizer gives a bank back when
-an RE of another known slot reaches it, or once the bank has expired and no RE
-waits. A bank that the equalizer took for an RE of slot ``s`` and still holds
+with or without granules in the bank. The equalizer takes the ready bank of
+a slot for the first RE of that slot that starts in it with the bank's slot
+and epoch and with no flag yet that zeroes it. An RE that leaves with
+``EPOCH_MISMATCH``, ``LATE``, ``UNKNOWN_SLOT`` or ``TRUNCATED`` has
+therefore taken no bank. The equalizer gives a bank back when an RE of another known
+slot reaches it, whatever the RE's flags, or once the bank has expired and no
+RE waits. A bank that the equalizer took for an RE of slot ``s`` and still holds
 at the boundary of slot ``s + 2`` is not matched to a new RE, and it is freed
 without being counted once its REs have left. A bank taken by the equalizer is
 therefore never counted by counter 15. The test at a
@@ -874,7 +881,8 @@ register write and ``t`` the cycle of a commit or abort write.
      - An abort completed
      - 19
 
-An interrupt source sets its status bit in the event cycle ``e`` of its
+The events of counters 0, 1, 5, 6, 15 to 18 and 20 set no status bit. An
+interrupt source sets its status bit in the event cycle ``e`` of its
 counter, and the bit reads 1 from cycle ``e + 1``. Writing 1 to a status bit
 in cycle ``w`` clears it from cycle ``w + 1``, unless an event of that source
 is in cycle ``w``. The set then wins and the bit stays 1. ``irq`` is high in
@@ -947,17 +955,22 @@ cycles by an abort.
 Reset
 -----
 
-A reset clears all control state, returns the tables to their reset values,
-the epoch to 0, the slot contexts to unknown, the weight banks to free, the
-counters and interrupt status to 0 and the sample buffer to empty. A reset
-during an abort ends it, and a register write or read in progress gets no
-response. While ``rst_n`` is low, ``s_axis_smp_tready``, ``s_axis_est_tready``,
+A reset clears all control state. Every register returns to the value in the
+Reset column of the register map, so a commit that was validating or pending
+is dropped. The epoch returns to 0, the slot contexts to unknown and the
+weight banks to free. The REs and granules in the block are discarded and
+never output. A reset during an abort ends it, and a register write or read
+in progress gets no response.
+
+While ``rst_n`` is low, ``s_axis_smp_tready``, ``s_axis_est_tready``,
 ``s_axil_awready``, ``s_axil_wready`` and ``s_axil_arready`` are low, and
-``m_axis_eq_tvalid``, ``s_axil_bvalid``, ``s_axil_rvalid`` and ``irq`` are low.
-The register port and the sample input can accept a transfer in the first
-cycle after ``rst_n`` rises. The estimate input accepts a granule once its slot
-has begun, as described under Estimate intake. The block has one clock and one
-reset, so no part of it is reset alone.
+``m_axis_eq_tvalid``, ``s_axil_bvalid``, ``s_axil_rvalid`` and ``irq`` are
+low, so no port takes or offers a transfer in reset. The register port and the
+sample input can accept a transfer in the first cycle after ``rst_n`` rises.
+The estimate input accepts a granule once its slot has begun, as described
+under Estimate intake. The block has one clock and one reset input, so no
+port resets a part of it alone. The datapath abort clears the work in flight
+without a reset, as given under Datapath abort.
 
 Requests that meet
 ------------------
@@ -965,10 +978,12 @@ Requests that meet
 Where two requests can meet on one register, table, bank or status bit in one
 cycle, or a request meets the end of a state, the outcome is given by the
 rules above or by this table. The rules above decide a read in a boundary
-cycle, a read and a write of one register in one cycle, a ``CTR_CLEAR`` or
-``IRQ_STATUS`` write that meets an event, reads of ``COMMIT_STATUS`` and
-``ESTIMATE`` at the end of validation, a commit and a boundary, an abort and a
-commit or a boundary, and a sample RE in a boundary cycle.
+cycle, a read and a write of one register in one cycle, a counter read in or
+just after its event cycle, a ``CTR_CLEAR`` or ``IRQ_STATUS`` write that meets
+an event, an ``IRQ_ENABLE`` write that meets an event, reads of
+``COMMIT_STATUS`` and ``ESTIMATE`` at the end of validation, an abort and a
+commit or a boundary, a sample RE in a boundary cycle and an estimate granule
+judged near a boundary, an intake close or an abort.
 
 .. list-table::
    :header-rows: 1
@@ -978,6 +993,14 @@ commit or a boundary, and a sample RE in a boundary cycle.
    * - Write to ``COMMIT`` while a commit is validating or pending, whatever its data and
        byte strobes
      - ``SLVERR``, no effect, not counted and no interrupt
+   * - Commit write in a boundary cycle, with no commit validating or pending
+     - The commit starts, and that boundary does not apply it. It is applied by the first
+       boundary in cycle ``t + V`` or later.
+   * - Boundary in cycle ``t + V - 1`` of a clean validation, the last cycle that reads
+       state 1
+     - The commit is not applied and stays pending for the next boundary
+   * - Boundary in cycle ``t + V`` of a clean validation
+     - The commit is applied
    * - Commit write in cycle ``t + V`` of a rejected commit, or in the cycle after the
        boundary that applies a commit
      - Accepted as a new commit
@@ -1007,6 +1030,10 @@ commit or a boundary, and a sample RE in a boundary cycle.
      - The bank is freed and not counted
    * - Any bank acquire in cycle ``t + 1`` of an abort
      - Not granted
+   * - Abort write in the boundary cycle of slot ``s + 2``, while a bank of slot ``s`` is
+       being written or is ready
+     - The bank expires in cycle ``t + 1``, the cycle in which the abort frees it, and it is
+       counted with counter 15
    * - Strobe while ``rst_n`` is low
      - Ignored
    * - Strobe in the first cycle after ``rst_n`` rises

@@ -57,15 +57,19 @@ ranges and the values of the two build sizes.
    * - ``dn_inv``
      - Block former and step sequencer, input and output rings, two INV2,
        four MUL2 and two ADD2 units with their interconnect, feedback banks
-     - ``dn_inv_seq``, ``dn_inv_aring``, ``dn_inv_xbar``, ``dn_inv_fbank``,
-       ``dn_inv_oring``, ``dn_inv_dline``, ``dn_inv2``, ``dn_mul2``,
-       ``dn_add2``, ``dn_inv2_serial``, ``dn_mul2_serial``,
-       ``dn_add2_serial``, ``dn_inv_bnorm``, ``dn_inv_snorm``, ``dn_recip``
+     - ``dn_inv_seq``, ``dn_inv_aring``, ``dn_inv_fbank``, ``dn_inv_oring``,
+       and ``dn_inv_xbar`` with ``dn_inv_dline`` and the units ``dn_inv2``,
+       ``dn_mul2`` and ``dn_add2``. Below ``INV_II = 64`` a unit ends in
+       ``dn_inv_bnorm`` and ``dn_inv2`` uses ``dn_recip``. At ``INV_II = 64``
+       a unit is its serial form (``dn_inv2_serial`` with
+       ``dn_recip_seed``, ``dn_mul2_serial``, ``dn_add2_serial``), which ends
+       in ``dn_inv_snorm``.
    * - ``dn_filt``
      - ``G = A^-1 H^H``, gain, SINR, unbiased weights, H store, bank producer
      - ``dn_filt_load``, ``dn_filt_pass1`` (``dn_filt_row`` or
-       ``dn_filt_mac``), ``dn_filt_pass2``, ``dn_filt_gain`` (``dn_recip`` or
-       ``dn_recip_serial``), ``dn_filt_pass3``, ``dn_filt_round``
+       ``dn_filt_mac``), ``dn_filt_pass2`` and ``dn_filt_pass3`` (each with
+       ``dn_filt_round``), ``dn_filt_gain`` (two ``dn_recip`` or one
+       ``dn_recip_serial``)
    * - ``dn_wbank``
      - Two weight banks with the exclusive acquire and release handshake and
        expiry
@@ -447,14 +451,31 @@ Control plane
 
 ``dn_cfg`` holds the shadow, active and previous tables in flops, because the
 whole table is broadcast to the units. ``ID`` and ``VERSION`` read constants
-of ``dn_pkg``, and ``PARAM`` reads the build parameters. ``dn_seq`` validates a commit
-in a fixed number of cycles (``VAL_CYCLES``), one allocation at a time against
-all others, and derives the granule counts, list bases, padded sizes and block
-ends. Its estimate unit ``dn_seq_est`` then walks the allocations once more,
-forms the inverter blocks and steps the cycle-estimate recurrence in seven
-cycles per block, with a pointer that only moves forward over the blocks
-already done for the ring limits. ``dn_slot`` applies a pending commit in the
-boundary cycle and keeps the two slot contexts.
+of ``dn_pkg``, and ``PARAM`` reads the build parameters. ``dn_slot`` applies a
+pending commit in the boundary cycle and keeps the two slot contexts.
+
+``dn_seq`` validates a commit in exactly ``VAL_CYCLES`` cycles of a step
+counter. Steps 1 to 16 select one allocation each, and in the next cycle its
+fields, PRB range and enabled antennas are checked and its PRB range is
+compared with every lower-index enabled allocation at once. The same pass
+lays out the granule list (granule counts, list bases and padded sizes) and
+marks the list positions that end an inverter block. The estimate unit
+``dn_seq_est`` starts at step 18, and its budget result is taken at step
+``VAL_CYCLES - 2``. The bound checker of ``dn_seq`` asserts that the estimate
+has ended when the result is reported.
+
+``dn_seq_est`` computes the recurrence of the Arithmetic chapter (section
+Cycle estimate). It walks the allocations again and adds the granules of one
+allocation to the open block in each cycle. It then closes the block in seven
+states (front, seek, sum, invert, begin, filter and finish), where the seek
+state takes one more cycle for each earlier block that it steps over. Every
+cost term that depends only on a layer count or a padded size is a table
+built at elaboration from the build parameters, the filter functions and the
+unit timing constants of ``dn_pkg``, so the walk needs only adders,
+comparators and a few small multiplies. For the ring limits the
+unit keeps the list range, last layer count, room time and release time of up
+to 32 earlier blocks in flops, and its seek pointer only moves forward over
+them.
 
 Datapath abort
 --------------
@@ -484,10 +505,11 @@ Memories
 
 Every RAM sits behind ``dn_ram_1p`` (one port) or ``dn_ram_1r1w`` (one read
 and one write port), and both have a read latency of one cycle. The table
-gives the wrapper parameters of the elaborated design at the two build sizes,
-as instances of words x bits. The ASAP7 flow builds an array of up to 4,096
-bits from flops and tiles a larger one from macros (``syn/README.rst``,
-section Memories).
+gives the wrapper instances of the design as Yosys elaborates it for ``make
+elab`` at the two build sizes, as words x bits. The ASAP7 flow builds an
+array of up to 4,096 bits from flops and tiles a larger one from macros
+(ASAP7 implementation, section Memories, which names the macros of each
+instance).
 
 .. list-table::
    :header-rows: 1
