@@ -42,8 +42,9 @@ module dn_inv_seq
   localparam int WAIT_W = $clog2(ALPHA + 1);
   localparam int DESC_W = N_W + 2;
 
-  if (INV_II < 1 || INV_II > 64 || INV_II != 2 ** $clog2(INV_II)) begin : g_ii_check
-    $error("INV_II must be a power of two from 1 to 64");
+  // The serial units and the cycle estimate are defined for these values only
+  if (!(INV_II inside {1, 2, 4, 8, SERIAL_II})) begin : g_ii_check
+    $error("INV_II must be 1, 2, 4, 8 or 64");
   end
 
   // Blocks take consecutive ring slots, so a descriptor needs no start slot

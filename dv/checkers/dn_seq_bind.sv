@@ -7,6 +7,7 @@ bind dn_seq dn_seq_chk u_dn_seq_chk (
     .busy(busy_q),
     .done(commit_bus.done),
     .estimate_busy(estimate_busy),
+    .budget_step(busy_q && (step_q == STEP_BUDGET)),
     .derived(commit_bus.derived),
     .shadow(commit_bus.shadow)
 );

@@ -10,6 +10,7 @@ module dn_seq_chk
     input logic busy,
     input logic done,
     input logic estimate_busy,
+    input logic budget_step,
     input dn_slot_drv_t derived,
     input dn_slot_cfg_t shadow
 );
@@ -25,6 +26,10 @@ module dn_seq_chk
   // The cycle estimate has ended when the result is reported
   a_estimate_ended :
   assert property (@(posedge clk) disable iff (!rst_n) done |-> !estimate_busy);
+
+  // The budget fault is taken from the estimate in this step
+  a_estimate_ended_budget :
+  assert property (@(posedge clk) disable iff (!rst_n) budget_step |-> !estimate_busy);
 
   a_done_busy :
   assert property (@(posedge clk) disable iff (!rst_n) done |-> busy);
