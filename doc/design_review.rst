@@ -223,8 +223,8 @@ Third review
        the constants at both sizes (``GRAM_REFILL_CYCLES`` and
        ``INV_ROOM_CYCLES`` only at full size, in slots of more than 64
        granules), ``top/estimate_miss`` and ``top/estimate_ring`` at full size,
-       and the four deliberate test bugs of the README, section Unit timing
-       constants
+       and the four deliberate test bugs of the Test plan chapter, section
+       Cycle estimate
    * - R3-4
      - A truncated RE is flagged ``EST_MISSING`` and counted with counter 5, so a fault
        of the sample stream reads as a missing channel estimate.

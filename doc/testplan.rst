@@ -302,3 +302,283 @@ The layer count of a granule in ``cg_program`` is taken from the table of the
 epoch in its ``tuser``, which is the table that the block uses only when the
 source epoch is right. The abort classes of ``cg_abort`` describe the ports in
 the accept cycle and do not show which REs are still inside the block.
+
+Symbol length
+-------------
+
+A top-level test line with ``+sym_cycles`` sets its own symbol length. The
+other tests run the real symbol of 11,880 cycles, except in a range build
+whose whole carrier fits 3,000 cycles, which keeps the tests short. The
+carrier takes the C model's cycle estimate of one ``NLAYER``-layer allocation
+over ``NRB_MAX`` PRBs at 2-PRB granularity plus ``NANT / EQ_ANT_PER_CYCLE``
+cycles per RE. On 11,880-cycle symbols the watchdog and any ``+lead`` are
+stretched in proportion.
+
+Formal proofs
+-------------
+
+``make formal`` runs the SymbiYosys proofs under ``formal/``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 52 30
+
+   * - Proof
+     - Properties
+     - Method and size
+   * - ``formal/dn_commit``
+     - Commit and epoch logic, 11 assertions
+     - k-induction at 8 antennas, 4 layers and 25 PRBs
+   * - ``formal/dn_wbank``
+     - Bank handshake, exclusive ownership and expiry at slot ``s + 2``
+     - abc pdr, unbounded
+   * - ``formal/dn_abort``
+     - A bank that holds weights when an abort starts is not granted to the
+       equalizer afterwards and not offered as usable to a later RE
+     - abc pdr, unbounded
+   * - ``formal/dn_rxbuf``
+     - RE order, conservation and the leave bound of the symbol buffer (see
+       the Microarchitecture chapter)
+     - 2-induction with smtbmc and yices, unbounded, on a 12-RE buffer at one
+       and two beats per RE
+
+Mutants
+-------
+
+``dv/mutants/table.tsv`` holds 30 one-line faults, 15 in control logic and 15
+in the datapath, on RTL lines that ``scripts/mutants_draw.py`` drew with
+``shuf`` from a committed random source. Each row gives the old and new text
+of its line and the one test it runs against. ``make mutants`` runs each named
+test on the unchanged tree, then applies each row to a copy of the tree and
+runs its test there.
+
+A row is killed only by a failing check, a failing assertion or the bench's
+cycle watchdog. A build error, a crash or a wall-clock time-out leaves the row
+not judged. A survivor or a row not judged fails the target unless it is
+waived with a reason in ``dv/mutants/waivers.tsv``, which may hold at most two
+rows and holds none at present. A row whose line is gone or that does not
+build leaves the table in a commit of its own, and
+``scripts/mutants_draw.py --add`` draws its replacement, numbered after the
+highest id so far. M31 to M46 were drawn this way.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Test
+     - Rows killed
+   * - ``dn_cfg/tb_dn_cfg_small``
+     - M02, M04, M09, M10, M11, M21, M34, M35, M44
+   * - ``top/axil_scramble/layout``
+     - M36
+   * - ``dn_inv/tb_dn_inv_psize8``
+     - M03, M05, M12, M23, M25, M27, M28, M30
+   * - ``dn_eq/tb_dn_eq_serial``
+     - M14, M16, M26
+   * - ``dn_rx/tb_dn_rx``
+     - M08, M33
+   * - ``dn_filt/tb_filt``
+     - M24
+   * - ``dn_hin/tb_dn_hin``
+     - M31, M40, M42
+   * - ``dn_gram/tb_dn_gram``
+     - M43, M45
+   * - ``dn_wbank/tb_wbank``
+     - M46
+
+M36 survived the ``dn_cfg`` benches and ``top/commit``, whose AXI4-Lite master
+holds the last address after a handshake. ``top/axil_scramble`` drives other
+address, data and strobe values while the valids are low
+(``+axil_scramble``) and kills it.
+
+Cycle estimate
+--------------
+
+``top/estimate`` measures the weight path of fixed tables and compares it with
+the cycle estimate of the Arithmetic chapter (section Cycle estimate). The
+measured cycles run from the cycle in which the slot's first estimate beat is
+accepted to the first cycle in which its weight bank reads ready on
+``dn_bank_if``, with the estimates streaming at one beat per cycle and no
+samples. The estimate is read from the ``ESTIMATE`` register, which the test
+also compares with the C model for each table. The figures below come from
+``make test-top ONLY='top/estimate/*'``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 42 12 12 12 12
+
+   * - Build
+     - Table
+     - Granules
+     - Measured
+     - Estimate
+     - Ratio
+   * - Full
+     - 1 allocation, 1 layer, 2-PRB
+     - 137
+     - 5,275
+     - 5,276
+     - 1.000
+   * - Full
+     - 1 allocation, 2 layers, 1-PRB
+     - 273
+     - 9,765
+     - 9,766
+     - 1.000
+   * - Full
+     - 16 allocations, 2 layers, 2-PRB
+     - 144
+     - 5,508
+     - 5,512
+     - 1.001
+   * - Full
+     - 16 allocations, 1 and 2 layers, 4-PRB
+     - 80
+     - 3,394
+     - 3,401
+     - 1.002
+   * - Full
+     - 1 allocation, 8 layers, 1-PRB
+     - 273
+     - 12,551
+     - 12,564
+     - 1.001
+   * - Full
+     - 1 allocation, 8 layers, 2-PRB
+     - 137
+     - 7,505
+     - 7,510
+     - 1.001
+   * - Full
+     - 1 allocation, 8 layers, 4-PRB
+     - 69
+     - 4,982
+     - 4,983
+     - 1.000
+   * - Full
+     - 16 allocations, 1 to 8 layers, 2-PRB
+     - 144
+     - 6,834
+     - 6,886
+     - 1.008
+   * - Full
+     - 16 allocations, 8 and 1 layers in turn, 1-PRB
+     - 273
+     - 10,929
+     - 10,929
+     - 1.000
+   * - Full
+     - 1 and 8 layers, 2-PRB
+     - 137
+     - 6,070
+     - 6,074
+     - 1.001
+   * - Layout
+     - 1 allocation, 2 layers, 2-PRB
+     - 13
+     - 3,141
+     - 3,148
+     - 1.002
+   * - Layout
+     - 16 allocations, 1 and 2 layers, 1-PRB
+     - 25
+     - 5,227
+     - 5,240
+     - 1.002
+   * - Layout
+     - 1 allocation, 4 layers, 1-PRB
+     - 25
+     - 6,827
+     - 6,828
+     - 1.000
+   * - Layout
+     - 16 allocations, 1 to 4 layers, 1-PRB
+     - 25
+     - 4,976
+     - 4,982
+     - 1.001
+
+The estimate has no margin and takes the filter latency and the fixed
+latencies of the other units as they are, so most tables are within 0.2%.
+``top/estimate_sweep`` measures random tables in the same way from fixed
+seeds, 30 at the layout size and 10 at the full size, a third of them slots of
+one to three granules. It prints the measured cycles, the estimate and the
+ratio of each table.
+
+The unit timing constants of the estimate are timed by the bound checkers as
+the Arithmetic chapter describes. ``GRAM_REFILL_CYCLES`` and
+``INV_ROOM_CYCLES`` stand for a wait on a full ring of 64 granules, so they
+are timed only in slots of more than 64 granules, which the layout size cannot
+hold. To show that a pipeline one cycle longer fails a test, each deliberate
+test bug below was applied to a copy of the tree, never to the product.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 32 32
+
+   * - Deliberate test bug, applied to a copy
+     - Test
+     - Failure
+   * - ``dn_hin_gstore`` offers a stored granule to the Gram unit one cycle
+       later, 4 cycles after its last beat
+     - ``make test-dn_hin`` (``dn_hin/tb_dn_hin``)
+     - ``dn_hin_chk: granule not offered 3 cycles after its last beat,
+       HIN_READ_DELAY``
+   * - ``dn_inv_seq`` waits one more cycle before it takes a queued block, so
+       a block starts 4 cycles after its closing commit
+     - ``make test-dn_inv`` (``tb_dn_inv_p2``, ``tb_dn_inv_psize``,
+       ``tb_dn_inv_psize64`` and ``tb_dn_inv_psize8``, while
+       ``tb_dn_inv_units`` passes) and
+       ``make test-top ONLY='top/estimate/layout'``
+     - ``dn_inv_chk: first step 4 cycles after the closing commit,
+       INV_OPEN_CYCLES is 3``
+   * - ``dn_inv`` releases the input ring slot of a granule 2 cycles after its
+       last result
+     - ``make test-dn_inv ONLY='dn_inv/tb_dn_inv_p2'``
+     - ``dn_inv_chk`` assertion ``a_free_time`` (``INV_FREE_CYCLES``)
+   * - ``dn_filt_load`` releases the output ring slot of a granule one cycle
+       later
+     - ``make test-dn_filt ONLY='dn_filt/tb_filt_full'``
+     - ``dn_filt_chk: output ring slot released 1 cycles from its due cycle,
+       Ld(L) - FILT_FREE_LEAD``
+
+Run time
+--------
+
+Each bench is compiled through ccache with its cache in ``BUILD_DIR``, and the
+Verilator runtime is compiled once per run. The top-level benches compile
+their evaluation code at ``-O1`` and the unit benches at ``-O0``, because a
+unit test runs for a few seconds and its build is most of its cost. The runner
+writes the CPU time of every build and run to
+``BUILD_DIR/coverage/cpu_times.tsv``. The stages below were measured one at a
+time at ``JOBS=2`` on a shared 8-core machine. Their wall times are upper
+bounds, because other jobs ran beside them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 16 24
+
+   * - Stage
+     - Make target
+     - CPU seconds
+     - Wall time
+   * - Lint and elaboration at seven sizes
+     - ``make lint elab``
+     - 165
+     - 4.7 minutes at one job
+   * - Proofs
+     - ``make formal``
+     - 159
+     - 3.4 minutes
+   * - 7 top-level builds and 98 top-level tests
+     - ``make coverage``
+     - 1,959
+     - 26.5 minutes
+   * - 31 unit builds, 31 unit tests and the model tests
+     - ``make coverage``
+     - 1,523
+     - 16.6 minutes
+   * - 30 mutants and 8 baselines
+     - ``make mutants``
+     - 1,493
+     - 15.8 minutes
