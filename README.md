@@ -49,7 +49,7 @@ This is release 1.0. The `VERSION` register at 0x008 reads 0x00000100.
 
 | Document | Content |
 |---|---|
-| `doc/interface.rst` | Parameters, ports, slot timing, stream formats, register map, commit, estimate intake, counters and interrupts, datapath abort, reset, and requests that meet in one cycle |
+| `doc/interface.rst` | Parameters, ports, slot timing, stream formats, register map, commit, estimate intake, counters and interrupts, datapath abort, reset, and requests that meet |
 | `doc/arithmetic.rst` | The numeric definition that the RTL and the C model share, and the cycle estimate |
 | `doc/microarchitecture.rst` | Units, dataflow, pipelines and memories |
 | `doc/design_review.rst` | Review cases of the architecture and the test that covers each |
@@ -134,7 +134,7 @@ given once in the full-size column.
 | REs equalized with another epoch's weights, random commits, 1 to 8 layers, output backpressure | zero | 0 of 57,576 REs over 12 slots (6 commits applied, 2 in a boundary cycle, 2 one cycle before) | 0 of 32,592 REs over 40 slots (24 commits applied) | `make test-top` (`top/reconfig_all/*`) |
 | Abort drain with the output ready, from the `ABORT` write to `ABORT` reading 0 | within the bound of `doc/interface.rst`, section Datapath abort (10,340 cycles at full size, 3,212 at layout size), and 6 cycles with no RE in the block | 2,874 cycles with REs in flight (1 abort), 4 cycles with none | 4 to 270 cycles with REs in flight (4 aborts), 4 cycles with none | `make test-top` (`top/abort_random_l1/*`, `top/abort_random_l2/layout`, `top/abort_idle/*`) |
 | Longest run of the estimate input held not ready during an abort | at most 64 cycles | 0 cycles | 17 cycles | `make test-top` (`top/abort_random_l1/*`, `top/abort_random_l2/layout`, `top/abort_idle/*`) |
-| Register read, register write and sample beat in the first cycle after a reset in mid-traffic | each accepted in that cycle (`doc/interface.rst`, section Reset) | accepted after a reset with 2,646 REs in flight, 130,056 and 130,037 of as many checks | accepted after a reset with 280 REs in flight, 33,815 and 33,837 of as many checks | `make test-top` (`top/reset/*`, `top/reset_stall/*`) |
+| Register read, register write and sample beat in the first cycle after a reset in mid-traffic | each accepted in that cycle (`doc/interface.rst`, section Reset) | accepted after a reset with 2,646 REs in flight, every check passes (130,056 and 130,037) | accepted after a reset with 280 REs in flight, every check passes (33,815 and 33,837) | `make test-top` (`top/reset/*`, `top/reset_stall/*`) |
 | Clock in ASAP7, slow corner, before placement | 333 MHz (3.0 ns) | met by every unit, paths between units partly timed (see Status) | met by every unit and every path between units | `make synth`, `make synth-layout` (each unit in `syn/README.rst`, section Results) |
 | Leaf cells per unit, for the layout flow | about 40,000 (design-review case DR-5) | not applicable | missed by dn_inv and dn_filt, every other unit within | `make synth-layout` (each unit in `syn/README.rst`, section Results) |
 | Layout, every net routed, no DRC violation, no negative setup or hold slack at WC and BC | every unit or part passes | not applicable | dn_slot, dn_out, dn_gram, dn_wbank, dn_rx, `inv_mul2`, `inv_add2`, `inv_inv2`, `filt_gain`, `filt_pass2`, `filt_pass3` and dn_seq pass (BC hold of dn_gram and dn_wbank not confirmed), and `inv_shell`, `filt_shell`, `filt_pass1`, dn_eq, dn_hin and dn_cfg have no layout yet (figures in `syn/README.rst`, section Layout results) | `make pnr PNR_UNIT=...` and `make pnr-report` |
