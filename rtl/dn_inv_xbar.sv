@@ -87,18 +87,23 @@ module dn_inv_xbar
     return m;
   endfunction
 
+  // Source of one unit operand at a step, or none when the build cannot run the step
+  function automatic dn_src_t step_src(int s, int u, int p);
+    dn_step_t entry;
+    entry = step_entry(STEP_W'(s));
+    return step_reachable(s) ? entry.src[u][p] : '0;
+  endfunction
+
   // Source groups and fetch slots that feed one unit operand
   function automatic logic [NGROUP-1:0] operand_groups(int u, int p);
     logic [NGROUP-1:0] m;
     m = '0;
     for (int s = 0; s < NSTEP; s++) begin
-      dn_step_t entry;
-      dn_src_t  src;
-      entry = step_entry(STEP_W'(s));
-      src   = entry.src[u][p];
-      if (step_reachable(s) && src.kind == SRC_FETCH) begin
+      dn_src_t src;
+      src = step_src(s, u, p);
+      if (src.kind == SRC_FETCH) begin
         m[G_FETCH] = 1'b1;
-      end else if (step_reachable(s) && src.kind == SRC_UNIT) begin
+      end else if (src.kind == SRC_UNIT) begin
         m[int'(src.idx)] = 1'b1;
       end
     end
@@ -109,11 +114,9 @@ module dn_inv_xbar
     logic [NFETCH-1:0] m;
     m = '0;
     for (int s = 0; s < NSTEP; s++) begin
-      dn_step_t entry;
-      dn_src_t  src;
-      entry = step_entry(STEP_W'(s));
-      src   = entry.src[u][p];
-      if (step_reachable(s) && src.kind == SRC_FETCH) begin
+      dn_src_t src;
+      src = step_src(s, u, p);
+      if (src.kind == SRC_FETCH) begin
         m[int'(src.idx)] = 1'b1;
       end
     end
