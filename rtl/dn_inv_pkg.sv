@@ -322,7 +322,7 @@ package dn_inv_pkg;
 
   // One block row of X^H C for a Hermitian C, with the X column in fetch slots 0
   // and 1 and the upper blocks of C in 2 to 4. Both sums take the given sign.
-  function automatic dn_route_t herm_row_route(logic [1:0] sign);
+  function automatic dn_route_t hermitian_row_route(logic [1:0] sign);
     dn_route_t r;
     r = '0;
     r.src[U_MUL_A][0] = sfetch(0);
@@ -352,9 +352,9 @@ package dn_inv_pkg;
     return r;
   endfunction
 
-  // W - X Y over the first ncol blocks of one block row, with the X row in fetch
-  // slots 0 and 1, then each Y column in two slots, then each W block
-  function automatic dn_route_t update_route(int ncol);
+  // W - X Y over the first one or two blocks of a block row, with the X row in
+  // fetch slots 0 and 1, then each Y column in two slots, then each W block
+  function automatic dn_route_t update_route(int blocks);
     dn_route_t r;
     r = '0;
     r.src[U_MUL_A][0] = sfetch(0);
@@ -367,11 +367,11 @@ package dn_inv_pkg;
     r.op[U_MUL_B][1] = OP_ID;
     r.src[U_ADD_A][0] = sunit(U_MUL_A);
     r.src[U_ADD_A][1] = sunit(U_MUL_B);
-    r.src[U_ADD_A][2] = sfetch(2 + 2 * ncol);
+    r.src[U_ADD_A][2] = sfetch(2 + 2 * blocks);
     r.op[U_ADD_A][0] = SG_NEG;
     r.op[U_ADD_A][1] = SG_NEG;
     r.op[U_ADD_A][2] = SG_POS;
-    if (ncol > 1) begin
+    if (blocks > 1) begin
       r.src[U_MUL_C][0] = sfetch(0);
       r.src[U_MUL_C][1] = sfetch(4);
       r.op[U_MUL_C][0]  = OP_ID;
@@ -441,7 +441,7 @@ package dn_inv_pkg;
         s.fetch[2] = fbank(BANK_C1, 0, 0);
         s.fetch[3] = fbank(BANK_C1, 0, 1);
         s.fetch[4] = fbank(BANK_C1, 1, 1);
-        route = herm_row_route(SG_POS);
+        route = hermitian_row_route(SG_POS);
         s.write[0] = wbank(U_ADD_A, BANK_C2, c - 2, 0);
         s.write[1] = wbank(U_ADD_B, BANK_C2, c - 2, 1);
       end
@@ -493,7 +493,7 @@ package dn_inv_pkg;
         s.fetch[2] = fbank(BANK_C5, 0, 0);
         s.fetch[3] = fbank(BANK_C5, 0, 1);
         s.fetch[4] = fbank(BANK_C5, 1, 1);
-        route = herm_row_route(SG_NEG);
+        route = hermitian_row_route(SG_NEG);
         s.write[0] = wbank(U_ADD_A, BANK_C6, r, 0);
         s.write[1] = wbank(U_ADD_B, BANK_C6, r, 1);
         s.write[2] = wout(U_ADD_A, r, 2);
