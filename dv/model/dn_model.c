@@ -150,6 +150,9 @@
 #define BANK_MAYBE_USED 1
 #define BANK_USED 2
 
+// Counter 15 at an expiry that the REs of the slot still in the block decide as they leave
+#define EXPIRY_WAITS 2
+
 // RE kinds in the output queue
 #define RE_UNKNOWN 0
 #define RE_MISMATCH 1
@@ -209,6 +212,9 @@ typedef struct {
   int res_queued;
   int bank_used;
   int expiry_late;
+  int expiry_pending;
+  int expiry_counted;
+  long long expiry_last_serial;
   long long first_accept_cycle;
   long long last_re_serial;
 
@@ -1379,19 +1385,21 @@ int dn_m_axil_read(long long cycle, int addr, int *data, int *known) {
 
 // Slot timing
 
-// Whether the bank of a slot is counted when it expires at a boundary: 1 yes, 0 no, -1 not decided
-static int bank_expiry(const slot_rec_t *rec, int was_open, long long cycle) {
+// Whether the bank of a slot is counted when it expires at a boundary: 1 yes, 0 no, -1 not decided,
+// EXPIRY_WAITS when the waiting REs of the slot still in the block decide it as they leave
+static int bank_expiry(slot_rec_t *rec, int was_open, long long cycle) {
+  int abort_here = rec->aborted && rec->abort_cycle == cycle;
   long long taken_by;
 
-  // An abort frees the bank uncounted, and a slot with no accepted granule takes its bank only
-  // after its intake closes
-  if (rec->aborted || (was_open && rec->last_pos < 0)) {
+  // An earlier abort freed the bank uncounted, and a slot with no accepted granule takes its bank
+  // only after its intake closes. An abort in the boundary cycle frees the bank in the cycle of the
+  // expiry, which counts it.
+  if ((rec->aborted && !abort_here) || (was_open && rec->last_pos < 0)) {
     return 0;
   }
 
-  // A bank that the equalizer took is freed uncounted, by its release once an RE of another slot
-  // reaches it or by this expiry
-  if (rec->bank_used == BANK_USED && rec->res_queued == 0) {
+  // A bank that the equalizer took is never counted
+  if (rec->bank_used == BANK_USED) {
     return 0;
   }
 
@@ -1401,12 +1409,57 @@ static int bank_expiry(const slot_rec_t *rec, int was_open, long long cycle) {
     return -1;
   }
 
-  // REs still in the block may take the bank, and the interface does not say whether an RE of
-  // another source epoch takes it
-  if (rec->res_queued > 0 || rec->bank_used != BANK_UNUSED) {
+  // An RE whose outcome the model leaves open may have taken the bank
+  if (rec->bank_used == BANK_MAYBE_USED) {
     return -1;
   }
+
+  // A waiting RE in the block may have started in the equalizer with the bank. Its beat shows
+  // that, unless the abort of this cycle zeroes it.
+  if (rec->res_waiting > 0) {
+    if (abort_here) {
+      return -1;
+    }
+    rec->expiry_last_serial = rec->last_re_serial;
+    return EXPIRY_WAITS;
+  }
   return 1;
+}
+
+// Count one expiry per boundary, however many banks it frees
+static void expiry_count(long long cycle) {
+  for (int i = 0; i < SLOT_RING; i++) {
+    slot_rec_t *rec = m.slots[i];
+    if (rec && rec->used && rec->expire_cycle == cycle && rec->expiry_counted) {
+      return;
+    }
+  }
+  for (int i = 0; i < SLOT_RING; i++) {
+    slot_rec_t *rec = m.slots[i];
+    if (rec && rec->used && rec->expire_cycle == cycle) {
+      rec->expiry_counted = 1;
+      rec->expiry_pending = 0;
+    }
+  }
+  count_from(CTR_BANK_EXPIRED, cycle + 1);
+}
+
+// Decide a waiting expiry once an RE of its slot has left. The bank was counted unless an RE of
+// the slot took it, and a clear after the event cycle drops the count.
+static void expiry_settle(slot_rec_t *rec, const re_t *re) {
+  if (!rec || !rec->expiry_pending ||
+      (rec->bank_used != BANK_USED && re->serial < rec->expiry_last_serial)) {
+    return;
+  }
+  rec->expiry_pending = 0;
+  if (rec->bank_used == BANK_USED || m.ctr_clear_cycle > rec->expire_cycle + 1) {
+    return;
+  }
+  if (rec->bank_used == BANK_MAYBE_USED) {
+    m.counter_unsure |= 1u << CTR_BANK_EXPIRED;
+    return;
+  }
+  expiry_count(rec->expire_cycle);
 }
 
 void dn_m_strobe(long long cycle, int sym_index, int slot_num) {
@@ -1447,6 +1500,10 @@ void dn_m_strobe(long long cycle, int sym_index, int slot_num) {
     rec = (slot_rec_t *)calloc(1, sizeof(slot_rec_t));
     m.slots[m.boundary_serial % SLOT_RING] = rec;
   } else {
+    // A waiting expiry of a slot record reused here is never decided
+    if (rec->used && rec->expiry_pending) {
+      m.counter_unsure |= 1u << CTR_BANK_EXPIRED;
+    }
     slot_free(rec);
   }
   memset(rec, 0, sizeof(*rec));
@@ -1484,8 +1541,9 @@ void dn_m_strobe(long long cycle, int sym_index, int slot_num) {
     intake_close(expired, cycle);
     expired->expire_cycle = cycle;
     counted = bank_expiry(expired, was_open, cycle);
-    banks_freed |= counted > 0;
+    banks_freed |= counted == 1;
     banks_unsure |= counted < 0;
+    expired->expiry_pending = counted == EXPIRY_WAITS;
 
     // A bank still held by the expired slot may stall the producer of this slot
     if (!expired->aborted && expired->res_waiting > 0) {
@@ -1493,9 +1551,14 @@ void dn_m_strobe(long long cycle, int sym_index, int slot_num) {
     }
   }
   if (banks_freed) {
-    count_from(CTR_BANK_EXPIRED, cycle + 1);
+    expiry_count(cycle);
   } else if (banks_unsure) {
     m.counter_unsure |= 1u << CTR_BANK_EXPIRED;
+    for (int i = 0; i < SLOT_RING; i++) {
+      if (m.slots[i] && m.slots[i]->used && m.slots[i]->expire_cycle == cycle) {
+        m.slots[i]->expiry_pending = 0;
+      }
+    }
   }
 
   // Closing the intake of the slot before may have opened this one already
@@ -1996,14 +2059,24 @@ static int normal_outcome(const re_t *re, slot_rec_t *rec, long long cycle, outc
   return 0;
 }
 
-// An RE that leaves equalized or missing has taken the bank of its slot, and a late or truncated
-// one never takes it
+// An RE that leaves equalized or missing has taken the bank of its slot, and one whose outcome the
+// model leaves open may have. An RE that leaves late, truncated or with another epoch never takes it.
 static void bank_take(slot_rec_t *rec, const re_t *re, const outcome_t *o) {
-  if (rec && re->kind == RE_WAITING &&
-      o->counters & (1u << CTR_RE_EQUALIZED | 1u << CTR_RE_MISSING)) {
+  if (!rec || re->kind != RE_WAITING) {
+    return;
+  }
+  if (o->counters & (1u << CTR_RE_EQUALIZED | 1u << CTR_RE_MISSING)) {
     rec->bank_used = BANK_USED;
-  } else if (rec && re->kind != RE_TRUNCATED && !(o->counters >> CTR_RE_LATE & 1) &&
-             rec->bank_used == BANK_UNUSED) {
+  } else if (o->kind == DN_M_OUT_AMBIGUOUS && rec->bank_used == BANK_UNUSED) {
+    rec->bank_used = BANK_MAYBE_USED;
+  }
+}
+
+// An aborted RE leaves zeroed, so it may have started in the equalizer with the bank unless it
+// was still waiting at the expiry
+static void bank_take_aborted(slot_rec_t *rec, const re_t *re) {
+  if (rec && re->kind == RE_WAITING && rec->bank_used == BANK_UNUSED &&
+      re->accept_cycle < rec->expire_cycle && re->buffered_at <= rec->expire_cycle) {
     rec->bank_used = BANK_MAYBE_USED;
   }
 }
@@ -2092,6 +2165,7 @@ int dn_m_out_next(long long cycle, int *tdata, int *tlast, int *tuser, int *tuse
       return DN_M_OUT_EITHER;
     }
     bank_take(rec, &re, &outcome);
+    expiry_settle(rec, &re);
     return outcome_take(&outcome, cycle, tdata, tlast, tuser, tuser_known);
   }
 
@@ -2108,6 +2182,7 @@ int dn_m_out_next(long long cycle, int *tdata, int *tlast, int *tuser, int *tuse
     if (normal_outcome(&re, rec, cycle, &m.either_normal)) {
       outcome_open(&m.either_normal, &re);
     }
+    m.either_re = re;
     m.either_aborted = outcome;
     m.either_cycle = cycle;
     m.either_expiry = 0;
@@ -2115,31 +2190,41 @@ int dn_m_out_next(long long cycle, int *tdata, int *tlast, int *tuser, int *tuse
     return DN_M_OUT_EITHER;
   }
   m.abort_grace_open = 0;
+  bank_take_aborted(rec, &re);
+  expiry_settle(rec, &re);
   return outcome_take(&outcome, cycle, tdata, tlast, tuser, tuser_known);
 }
 
 int dn_m_out_resolve(int flags, int *tdata, int *tlast, int *tuser, int *tuser_known) {
+  slot_rec_t *rec;
+
   if (!m.either_open) {
     model_error("output resolved with no open choice");
     return DN_M_OUT_NONE;
   }
   m.either_open = 0;
+  rec = m.either_re.kind == RE_UNKNOWN ? NULL : slot_by_serial(m.either_re.slot_serial);
   if (m.either_expiry) {
-    slot_rec_t *rec = slot_by_serial(m.either_re.slot_serial);
     m.either_expiry = 0;
     if (flags & FLAG_LATE) {
       if (rec) {
         rec->expiry_late = 1;
       }
+      expiry_settle(rec, &m.either_re);
       return outcome_take(&m.either_late, m.either_cycle, tdata, tlast, tuser, tuser_known);
     }
     bank_take(rec, &m.either_re, &m.either_normal);
+    expiry_settle(rec, &m.either_re);
     return outcome_take(&m.either_normal, m.either_cycle, tdata, tlast, tuser, tuser_known);
   }
   if (flags & FLAG_ABORTED) {
     m.abort_grace_open = 0;
+    bank_take_aborted(rec, &m.either_re);
+    expiry_settle(rec, &m.either_re);
     return outcome_take(&m.either_aborted, m.either_cycle, tdata, tlast, tuser, tuser_known);
   }
+  bank_take(rec, &m.either_re, &m.either_normal);
+  expiry_settle(rec, &m.either_re);
   return outcome_take(&m.either_normal, m.either_cycle, tdata, tlast, tuser, tuser_known);
 }
 

@@ -1056,7 +1056,8 @@ static void test_expiry(void) {
   boundary(7);
   expect_expired("bank used by its REs", 0, 1);
 
-  // Whether REs of another source epoch take the bank is left open
+  // REs of another source epoch never take the bank, so it is counted. The first granule of slot 7
+  // closes the intake of slot 6, whose empty bank expires at boundary 8.
   now = 30100;
   send_table_granules(7, 1);
   send_symbol(7, 1, 0);
@@ -1069,8 +1070,121 @@ static void test_expiry(void) {
   boundary(8);
   now = 50000;
   boundary(9);
-  expect_expired("bank of a slot with REs of another epoch", 0, 0);
+  expect_expired("bank of a slot with REs of another epoch", 2, 1);
   check("expiry model errors", dn_m_errors(), 0);
+}
+
+// Slot 5 with a ready bank and one symbol in the block when boundary 7 expires the bank. The REs
+// then leave resolved with LATE from late_from on, or aborted after the expiry.
+static void expiry_in_block(const char *name, int epoch, int late_from, int aborted, int count,
+                            int decided) {
+  char label[96];
+  int known;
+
+  restart_table_slot();
+  send_table_granules(5, 1);
+  send_symbol(5, 1, epoch);
+  now = 10000;
+  boundary(6);
+  now = 20000;
+  boundary(7);
+  dn_m_settle(now);
+  dn_m_counter(15, &known);
+  snprintf(label, sizeof(label), "%s, open while the REs are in the block", name);
+  check(label, known, 0);
+  if (aborted) {
+    now = 20005;
+    check("abort after the expiry", reg_write(0x02C, 1), 0);
+  }
+
+  now = 20010;
+  for (int re = 0; re < 48; re++) {
+    int tdata[8], tuser[5], mask[5], tlast;
+    int status = dn_m_out_next(now++, tdata, &tlast, tuser, mask);
+    int want = aborted ? 0x20 : epoch != 1 ? 0x04 : re < late_from ? 0 : 0x08;
+    if (status == DN_M_OUT_EITHER) {
+      status = dn_m_out_resolve(want, tdata, &tlast, tuser, mask);
+    }
+    snprintf(label, sizeof(label), "%s, RE %d", name, re);
+    check(label, status, DN_M_OUT_EXACT);
+    check(label, tuser[4] >> 4 & 0xFE, want);
+  }
+  expect_expired(name, count, decided);
+  snprintf(label, sizeof(label), "%s, model errors", name);
+  check(label, dn_m_errors(), 0);
+}
+
+static void test_expiry_in_block(void) {
+  printf("bank expiry with REs in the block\n");
+
+  // The first RE that leaves normally had taken the bank before the expiry
+  expiry_in_block("REs that leave late", 1, 0, 0, 1, 1);
+  expiry_in_block("REs that leave late after equalized ones", 1, 10, 0, 0, 1);
+  expiry_in_block("REs that leave normally", 1, 48, 0, 0, 1);
+
+  // REs of another source epoch never wait for the bank, so the expiry is counted at once
+  expiry_in_block("REs of another epoch", 0, 0, 0, 1, 1);
+
+  // An aborted RE leaves zeroed whether or not it had started with the bank
+  expiry_in_block("REs aborted after the expiry", 1, 0, 1, 0, 0);
+}
+
+// Abort in cycle 20000 + offset around the boundary in cycle 20000 that expires the ready bank of
+// slot 5, with or without a symbol of slot 5 in the block
+static void expiry_abort(const char *name, int offset, int with_res, int count, int decided) {
+  restart_table_slot();
+  send_table_granules(5, 1);
+  if (with_res) {
+    send_symbol(5, 1, 1);
+  }
+  now = 10000;
+  boundary(6);
+  now = 20000 + offset;
+  if (offset < 0) {
+    check(name, reg_write(0x02C, 1), 0);
+  }
+  now = 20000;
+  if (offset == 0) {
+    check(name, reg_write(0x02C, 1), 0);
+  }
+  boundary(7);
+  if (offset > 0) {
+    now = 20000 + offset;
+    check(name, reg_write(0x02C, 1), 0);
+  }
+
+  // The REs in the block leave aborted
+  now = 20010;
+  for (int re = 0; re < 48 && with_res; re++) {
+    int tdata[8], tuser[5], mask[5], tlast;
+    if (dn_m_out_next(now++, tdata, &tlast, tuser, mask) == DN_M_OUT_EITHER) {
+      dn_m_out_resolve(0x20, tdata, &tlast, tuser, mask);
+    }
+    check(name, tuser[4] >> 4 & 0xFF, 0x20);
+  }
+
+  // Event in b + 1, shown from b + 3
+  if (!with_res) {
+    dn_m_settle(20000 + offset);
+    expect_count(name, 15, 20002, 0);
+    expect_count(name, 15, 20003, count);
+    now = 20010;
+  }
+  expect_expired(name, count, decided);
+}
+
+static void test_expiry_abort(void) {
+  printf("abort at the expiry\n");
+  expiry_abort("abort in the boundary cycle", 0, 0, 1, 1);
+  expiry_abort("abort in the cycle after the boundary", 1, 0, 1, 1);
+
+  // An abort before the boundary frees the bank uncounted
+  expiry_abort("abort in the cycle before the boundary", -1, 0, 0, 1);
+
+  // With REs of the slot in the block the abort zeroes them, so the ports do not show whether one
+  // had taken the bank
+  expiry_abort("abort in the boundary cycle with REs in the block", 0, 1, 0, 0);
+  check("expiry abort model errors", dn_m_errors(), 0);
 }
 
 // Skipped slot numbers: a slot expires at the first boundary whose number passes its own by 2
@@ -1647,6 +1761,8 @@ int main(void) {
   test_datapath();
   test_unknown();
   test_expiry();
+  test_expiry_in_block();
+  test_expiry_abort();
   test_slot_skip();
   test_boundary_context();
   test_abort();

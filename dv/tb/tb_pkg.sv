@@ -196,6 +196,7 @@ package tb_pkg;
   `include "tb_test_estimate.svh"
   `include "tb_test_budget.svh"
   `include "tb_test_abort.svh"
+  `include "tb_test_bank.svh"
   `include "tb_test_irq.svh"
   `include "tb_test_strobe.svh"
   `include "tb_test_truncate.svh"

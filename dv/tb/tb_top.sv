@@ -255,6 +255,10 @@ module tb_top
         automatic tb_test_abort t = new(env, name);
         test = t;
       end
+      "bank": begin
+        automatic tb_test_bank t = new(env, name);
+        test = t;
+      end
       "irq": begin
         automatic tb_test_irq t = new(env, name);
         test = t;
