@@ -174,6 +174,14 @@ names its sizes, and a parameter-range size runs only the lines that name it.
        REs of the slot filling the symbol buffer, for slot numbers in order and
        for a skipped number
      - ``expiry_inflight``
+   * - ``bank``
+     - Counter 15 read in cycles ``b + 1`` to ``b + 3`` of the boundary that
+       expires a ready bank. With ``+mode=abort``, an ``ABORT`` write accepted
+       in that boundary cycle (read in ``b + 1`` and ``b + 3``, and in
+       ``b + 2``), in the cycle before it and in the cycle after it. With
+       ``+mode=epoch`` and ``+mode=late``, a slot whose REs all leave with
+       ``EPOCH_MISMATCH`` or with ``LATE``, so that no RE takes its bank
+     - ``abort_expiry``, ``expiry_epoch``, ``expiry_late``
    * - ``est_order``
      - Estimate granules dropped on counter 8 with interrupt 4, one slot
        each for an early ``tlast``, a late ``tlast``, a disabled allocation

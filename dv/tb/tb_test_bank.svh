@@ -184,6 +184,7 @@ class tb_test_bank extends tb_test_abort;
     measure_latency();
     env.strobe.start(first_slot, 20);
 
+    // A slot whose bank is taken, which its expiry does not count
     taken_slot(cfg);
 
     if (late) begin
