@@ -23,13 +23,7 @@ module dn_eq_bench
       | (1 << FLAG_EPOCH_MISMATCH) | (1 << FLAG_LATE) | (1 << FLAG_UNKNOWN_SLOT)
       | (1 << FLAG_ABORTED) | (1 << FLAG_TRUNCATED));
 
-  logic clk;
-  logic rst_n;
-
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = !clk;
-  end
+  `include "../dn_bench_clock.svh"
 
   dn_re_if #(.NANT(NANT)) re_bus ();
   dn_eqo_if eqo_bus ();
@@ -56,80 +50,23 @@ module dn_eq_bench
       .abort_bus(abort_bus.eq)
   );
 
-  int passed;
-  int failed;
-  longint cycle;
-
-  task automatic check(input bit ok, input string what);
-    if (ok) begin
-      passed++;
-    end else begin
-      failed++;
-      $display("FAIL at cycle %0d: %s", cycle, what);
-    end
-  endtask
-
-  // Stop a hung test
-  initial begin
-    cycle = 0;
-    forever begin
-      @(posedge clk);
-      cycle++;
-      if (cycle > WATCHDOG) begin
-        $display("%0d passed, %0d failed", passed, failed + 1);
-        $fatal(1, "watchdog expired at cycle %0d", cycle);
-      end
-    end
-  end
+  `include "../dn_bench_watchdog.svh"
 
   // ---------------------------------------------------------------------------
   // Weight bank model
 
-  int w_re[2][NGRAN][NLAYER][NANT];
-  int w_im[2][NGRAN][NLAYER][NANT];
-  int g_wexp[2][NGRAN][NLAYER];
-  int g_sinr[2][NGRAN][NLAYER];
-  logic [FLAG_W-1:0] g_flags[2][NGRAN];
-  bit g_present[2][NGRAN];
+  `include "../dn_bank_model.svh"
 
-  logic [1:0][1:0] b_state;
-  logic [1:0][SLOT_W-1:0] b_slot;
-  logic [1:0][EPOCH_W-1:0] b_epoch;
-  logic [1:0] b_expired;
   bit owned[2];
   int reads;
   int releases[2];
   int acquires[2];
-
-  assign bank_bus.state = b_state;
-  assign bank_bus.slot = b_slot;
-  assign bank_bus.epoch = b_epoch;
-  assign bank_bus.expired = b_expired;
-  assign bank_bus.acq_gnt = bank_bus.acq_req && (b_state[bank_bus.acq_bank] == BANK_READY)
-      && !b_expired[bank_bus.acq_bank];
-
-  localparam int RD_LAT = bank_bus.RD_LAT;
-
-  logic [RD_LAT-1:0] rd_v;
-  int rd_b[RD_LAT];
-  int rd_g[RD_LAT];
-  int rd_w[RD_LAT];
 
   // Check ownership and apply the handshake
   initial begin
     reads = 0;
     forever begin
       @(posedge clk);
-      for (int s = RD_LAT - 1; s > 0; s--) begin
-        rd_v[s] <= rd_v[s-1];
-        rd_b[s] <= rd_b[s-1];
-        rd_g[s] <= rd_g[s-1];
-        rd_w[s] <= rd_w[s-1];
-      end
-      rd_v[0] <= rst_n && bank_bus.rd_en;
-      rd_b[0] <= int'(bank_bus.rd_bank);
-      rd_g[0] <= int'(bank_bus.rd_gidx);
-      rd_w[0] <= int'(bank_bus.rd_word);
       if (rst_n && bank_bus.rd_en) begin
         reads++;
         if (!(owned[bank_bus.rd_bank] || (bank_bus.acq_gnt && bank_bus.acq_bank == bank_bus.rd_bank)))
@@ -158,32 +95,6 @@ module dn_eq_bench
   always @(posedge clk) begin
     if (rst_n && rd_v[RD_LAT-1] && !owned[rd_b[RD_LAT-1]]) begin
       check(0, "weights returned from a bank released before its read completed");
-    end
-  end
-
-  // Return the addressed word RD_LAT cycles after the read
-  int rd_ant;
-  always_comb begin
-    rd_ant = 0;
-    bank_bus.rd_wgt = {$bits(bank_bus.rd_wgt) {1'b1}};
-    bank_bus.rd_wexp = '1;
-    bank_bus.rd_sinr = '1;
-    bank_bus.rd_flags = '1;
-    bank_bus.rd_present = 1'b0;
-    if (rd_v[RD_LAT-1]) begin
-      for (int l = 0; l < NLAYER; l++) begin
-        for (int k = 0; k < E; k++) begin
-          rd_ant = rd_w[RD_LAT-1] * E + k;
-          bank_bus.rd_wgt[l][k] = {
-            WGT_W'(w_im[rd_b[RD_LAT-1]][rd_g[RD_LAT-1]][l][rd_ant]),
-            WGT_W'(w_re[rd_b[RD_LAT-1]][rd_g[RD_LAT-1]][l][rd_ant])
-          };
-        end
-        bank_bus.rd_wexp[l] = WEXP_W'(g_wexp[rd_b[RD_LAT-1]][rd_g[RD_LAT-1]][l]);
-        bank_bus.rd_sinr[l] = SINR_W'(g_sinr[rd_b[RD_LAT-1]][rd_g[RD_LAT-1]][l]);
-      end
-      bank_bus.rd_flags   = g_flags[rd_b[RD_LAT-1]][rd_g[RD_LAT-1]];
-      bank_bus.rd_present = g_present[rd_b[RD_LAT-1]][rd_g[RD_LAT-1]];
     end
   end
 

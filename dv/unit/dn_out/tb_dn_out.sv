@@ -12,13 +12,7 @@ module tb_dn_out;
       | (1 << FLAG_EPOCH_MISMATCH) | (1 << FLAG_LATE) | (1 << FLAG_UNKNOWN_SLOT)
       | (1 << FLAG_ABORTED) | (1 << FLAG_TRUNCATED));
 
-  logic clk;
-  logic rst_n;
-
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = !clk;
-  end
+  `include "../dn_bench_clock.svh"
 
   dn_eqo_if eqo_bus ();
   dn_stat_if stat_bus ();
@@ -52,31 +46,7 @@ module tb_dn_out;
       .irq(irq)
   );
 
-  int passed;
-  int failed;
-  longint cycle;
-
-  task automatic check(input bit ok, input string what);
-    if (ok) begin
-      passed++;
-    end else begin
-      failed++;
-      if (failed < 40) $display("FAIL at cycle %0d: %s", cycle, what);
-    end
-  endtask
-
-  // Stop a hung test
-  initial begin
-    cycle = 0;
-    forever begin
-      @(posedge clk);
-      cycle++;
-      if (cycle > WATCHDOG) begin
-        $display("%0d passed, %0d failed", passed, failed + 1);
-        $fatal(1, "watchdog expired at cycle %0d", cycle);
-      end
-    end
-  end
+  `include "../dn_bench_watchdog.svh"
 
   // ---------------------------------------------------------------------------
   // Stimulus knobs

@@ -16,13 +16,7 @@ module dn_rx_bench
   localparam longint WRAP_HOLD = longint'(1) << 19;
   localparam int HOLD_DRAIN = BEATS * (DEPTH + 20) + 200;
 
-  logic clk;
-  logic rst_n;
-
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = !clk;
-  end
+  `include "../dn_bench_clock.svh"
 
   dn_cfg_if cfg_bus ();
   dn_stat_if stat_bus ();
@@ -112,19 +106,6 @@ module dn_rx_bench
                       bank_bus.rd_bank, bank_bus.rd_gidx, bank_bus.rd_word, bank_bus.rd_wgt,
                       bank_bus.rd_wexp, bank_bus.rd_sinr, bank_bus.rd_flags,
                       bank_bus.rd_present, 32'(BANK_RD_LAT)};
-
-  int passed;
-  int failed;
-  longint cycle;
-
-  task automatic check(input bit ok, input string what);
-    if (ok) begin
-      passed++;
-    end else begin
-      failed++;
-      if (failed < 40) $display("FAIL at cycle %0d: %s", cycle, what);
-    end
-  endtask
 
   // ---------------------------------------------------------------------------
   // Slot contexts, tables and bank status
@@ -572,6 +553,38 @@ module dn_rx_bench
     cfg_bus.prev = prev;
   endtask
 
+  // Start a scenario with a 2000-cycle budget in the current slot, from forgotten contexts
+  task automatic start_short_budget(input string name, input int budget_prev,
+                                    input logic [1:0][1:0] banks);
+    $display("[%0d] %s", cycle, name);
+    set_tables(2000, budget_prev);
+    set_banks(banks);
+    forget_slots();
+  endtask
+
+  // Pulse the abort start, aborting both slot contexts when asked
+  task automatic start_abort(input bit contexts);
+    abort_start = 1'b1;
+    abort_gen = !abort_gen;
+    if (contexts) begin
+      cur_aborted  = 1'b1;
+      prev_aborted = 1'b1;
+    end
+    @(negedge clk);
+    abort_start = 1'b0;
+  endtask
+
+  // Reset in mid-traffic, dropping the beats not yet driven
+  task automatic reset_traffic();
+    #2;
+    rst_n = 1'b0;
+    beat_q.delete();
+    expect_q.delete();
+    driver_flush = 1;
+    repeat (3) @(posedge clk);
+    driver_flush = 0;
+  endtask
+
   task automatic drain(input string what, input int limit);
     int guard;
     guard = 0;
@@ -673,10 +686,7 @@ module dn_rx_bench
     drain("TLAST resynchronization", 20000);
 
     // Late release exactly one budget after the symbol's first beat
-    $display("[%0d] late release", cycle);
-    set_tables(2000, 8000);
-    set_banks({BANK_READ, BANK_FREE});
-    forget_slots();
+    start_short_budget("late release", 8000, {BANK_READ, BANK_FREE});
     ready_pct = 60;
     valid_pct = 100;
     late_first_cycle = -1;
@@ -700,10 +710,7 @@ module dn_rx_bench
 
     // A waiting symbol behind a head that moves slowly with its bank is reported urgent
     // one lead before its deadline, while the head still belongs to the other slot
-    $display("[%0d] urgent behind a moving head", cycle);
-    set_tables(2000, 20000);
-    set_banks({BANK_READ, BANK_FREE});
-    forget_slots();
+    start_short_budget("urgent behind a moving head", 20000, {BANK_READ, BANK_FREE});
     ready_pct = 3;
     valid_pct = 100;
     urgent_first_cycle = -1;
@@ -723,10 +730,7 @@ module dn_rx_bench
 
     // With the lead above the budget the first waiting RE is urgent two cycles after its
     // last beat, so the intake closes in the third
-    $display("[%0d] lead above the budget", cycle);
-    set_tables(2000, 20000);
-    set_banks({BANK_READ, BANK_READY});
-    forget_slots();
+    start_short_budget("lead above the budget", 20000, {BANK_READ, BANK_READY});
     @(negedge clk);
     cfg_bus.intake_lead = 16'd3000;
     urgent_first_cycle  = -1;
@@ -747,10 +751,7 @@ module dn_rx_bench
     // covered and uncovered PRBs, as a symbol's first RE, with an unknown slot or a
     // differing source epoch, and behind a late symbol without LATE
     if (BEATS > 1) begin
-      $display("[%0d] truncated REs", cycle);
-      set_tables(2000, 20000);
-      set_banks({BANK_READ, BANK_READY});
-      forget_slots();
+      start_short_budget("truncated REs", 20000, {BANK_READ, BANK_READY});
       ready_pct = 70;
       valid_pct = 80;
       make_symbol(8'd10, 4'd1, 4'd2, 7 * SC_PER_PRB + 5, 0, 1);
@@ -769,10 +770,7 @@ module dn_rx_bench
 
     // Hold a symbol past 2^19 cycles behind a stalled output, with REs still outside the
     // full buffer, then take its bank away: every RE not yet offered leaves late at once
-    $display("[%0d] late release after a long hold", cycle);
-    set_tables(2000, 20000);
-    set_banks({BANK_READ, BANK_READY});
-    forget_slots();
+    start_short_budget("late release after a long hold", 20000, {BANK_READ, BANK_READY});
     expect_bank_check = 0;
     ready_pct = 0;
     valid_pct = 100;
@@ -823,12 +821,7 @@ module dn_rx_bench
     @(negedge clk);
     while (BEATS > 1 && beat_index != 1) @(negedge clk);
     check(res_out > 0, "some REs leave before the abort");
-    abort_start = 1'b1;
-    abort_gen = !abort_gen;
-    cur_aborted = 1'b1;
-    prev_aborted = 1'b1;
-    @(negedge clk);
-    abort_start = 1'b0;
+    start_abort(1);
     ready_pct   = 100;
     drain("abort mid-symbol", 40000);
     check(abort_old > abort_out_at_start, $sformatf(
@@ -847,10 +840,7 @@ module dn_rx_bench
     // Abort with nothing waiting: the old REs are reported gone at once
     $display("[%0d] abort with no RE waiting", cycle);
     @(negedge clk);
-    abort_start = 1'b1;
-    abort_gen   = !abort_gen;
-    @(negedge clk);
-    abort_start = 1'b0;
+    start_abort(0);
     repeat (4) @(posedge clk);
     check(rx_old_fall == abort_cycle + 1, $sformatf(
           "idle abort at %0d reported done at %0d", abort_cycle, rx_old_fall));
@@ -862,22 +852,11 @@ module dn_rx_bench
     make_symbol(8'd9, 4'd6, 4'd1, DEPTH, 0);
     repeat (200) @(posedge clk);
     @(negedge clk);
-    abort_start = 1'b1;
-    abort_gen = !abort_gen;
-    cur_aborted = 1'b1;
-    prev_aborted = 1'b1;
     ready_pct = 5;
-    @(negedge clk);
-    abort_start = 1'b0;
+    start_abort(1);
     repeat (20) @(posedge clk);
     check(abort_bus.rx_old, "old REs still held before the reset");
-    #2;
-    rst_n = 1'b0;
-    beat_q.delete();
-    expect_q.delete();
-    driver_flush = 1;
-    repeat (3) @(posedge clk);
-    driver_flush = 0;
+    reset_traffic();
     #1;
     check(!abort_bus.rx_old && !s_tready && !re_bus.valid, "reset ends the drain");
     cur_aborted = 1'b0;
@@ -895,13 +874,7 @@ module dn_rx_bench
     set_tables(8000, 8000);
     make_symbol(8'd10, 4'd13, 4'd2, DEPTH, 0);
     repeat (200) @(posedge clk);
-    #2;
-    rst_n = 1'b0;
-    beat_q.delete();
-    expect_q.delete();
-    driver_flush = 1;
-    repeat (3) @(posedge clk);
-    driver_flush = 0;
+    reset_traffic();
     check(!s_tready && !re_bus.valid, "quiet in reset under traffic");
     uncovered_seen = 0;
     uncovered_expected = 0;

@@ -22,13 +22,7 @@ module tb_dn_rx_rate;
   // RE latency stated by the interface document for the full-size build
   localparam longint RE_LATENCY = 24;
 
-  logic clk;
-  logic rst_n;
-
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = !clk;
-  end
+  `include "../dn_bench_clock.svh"
 
   dn_cfg_if cfg_bus ();
   dn_stat_if stat_bus ();
@@ -123,19 +117,6 @@ module tb_dn_rx_rate;
   wire unused_tie = ^{cfg_bus.boundary, deadline_bus.slot,
                       deadline_bus.urgent, stat_bus.irq_status, irq};
 
-  int passed;
-  int failed;
-  longint cycle;
-
-  task automatic check(input bit ok, input string what);
-    if (ok) begin
-      passed++;
-    end else begin
-      failed++;
-      if (failed < 40) $display("FAIL at cycle %0d: %s", cycle, what);
-    end
-  endtask
-
   // ---------------------------------------------------------------------------
   // Tables: one 8-layer allocation over the carrier at 2-PRB granules
 
@@ -150,72 +131,20 @@ module tb_dn_rx_rate;
   // ---------------------------------------------------------------------------
   // Weight bank model, one bank per slot
 
-  int w_re[2][NGRAN][NLAYER][NANT];
-  int w_im[2][NGRAN][NLAYER][NANT];
-  int g_wexp[2][NGRAN][NLAYER];
-  int g_sinr[2][NGRAN][NLAYER];
+  `include "../dn_bank_model.svh"
 
-  logic [1:0][1:0] b_state;
-  logic [1:0][SLOT_W-1:0] b_slot;
-  logic [1:0][EPOCH_W-1:0] b_epoch;
-
-  assign bank_bus.state = b_state;
-  assign bank_bus.slot = b_slot;
-  assign bank_bus.epoch = b_epoch;
-  assign bank_bus.expired = '0;
-  assign bank_bus.acq_gnt = bank_bus.acq_req && (b_state[bank_bus.acq_bank] == BANK_READY);
-
-  localparam int RD_LAT = bank_bus.RD_LAT;
-  logic [RD_LAT-1:0] rd_v;
-  int rd_b[RD_LAT];
-  int rd_g[RD_LAT];
-  int rd_w[RD_LAT];
   int releases;
 
+  // Apply the handshake
   initial begin
     releases = 0;
     forever begin
       @(posedge clk);
-      for (int s = RD_LAT - 1; s > 0; s--) begin
-        rd_v[s] <= rd_v[s-1];
-        rd_b[s] <= rd_b[s-1];
-        rd_g[s] <= rd_g[s-1];
-        rd_w[s] <= rd_w[s-1];
-      end
-      rd_v[0] <= rst_n && bank_bus.rd_en;
-      rd_b[0] <= int'(bank_bus.rd_bank);
-      rd_g[0] <= int'(bank_bus.rd_gidx);
-      rd_w[0] <= int'(bank_bus.rd_word);
       if (rst_n && bank_bus.acq_gnt) b_state[bank_bus.acq_bank] <= BANK_READ;
       if (rst_n && bank_bus.rel) begin
         b_state[bank_bus.rel_bank] <= BANK_FREE;
         releases++;
       end
-    end
-  end
-
-  int rd_ant;
-  always_comb begin
-    rd_ant = 0;
-    bank_bus.rd_wgt = '1;
-    bank_bus.rd_wexp = '1;
-    bank_bus.rd_sinr = '1;
-    bank_bus.rd_flags = '1;
-    bank_bus.rd_present = 1'b0;
-    if (rd_v[RD_LAT-1]) begin
-      for (int l = 0; l < NLAYER; l++) begin
-        for (int k = 0; k < E; k++) begin
-          rd_ant = rd_w[RD_LAT-1] * E + k;
-          bank_bus.rd_wgt[l][k] = {
-            WGT_W'(w_im[rd_b[RD_LAT-1]][rd_g[RD_LAT-1]][l][rd_ant]),
-            WGT_W'(w_re[rd_b[RD_LAT-1]][rd_g[RD_LAT-1]][l][rd_ant])
-          };
-        end
-        bank_bus.rd_wexp[l] = WEXP_W'(g_wexp[rd_b[RD_LAT-1]][rd_g[RD_LAT-1]][l]);
-        bank_bus.rd_sinr[l] = SINR_W'(g_sinr[rd_b[RD_LAT-1]][rd_g[RD_LAT-1]][l]);
-      end
-      bank_bus.rd_flags   = '0;
-      bank_bus.rd_present = 1'b1;
     end
   end
 
@@ -229,6 +158,8 @@ module tb_dn_rx_rate;
         g_wexp[b][g][l] = -30 - $urandom_range(8);
         g_sinr[b][g][l] = $urandom_range(65535);
       end
+      g_flags[b][g]   = '0;
+      g_present[b][g] = 1'b1;
     end
   endtask
 
@@ -399,6 +330,7 @@ module tb_dn_rx_rate;
     b_state = {BANK_READY, BANK_READY};
     b_slot  = {8'd41, 8'd40};
     b_epoch = {4'd3, 4'd3};
+    b_expired = '0;
     repeat (4) @(posedge clk);
     rst_n = 1'b1;
 
