@@ -113,18 +113,7 @@ module tb_dn_gram_bench
       .aring_bus(aring_bus.gram)
   );
 
-  logic [31:0] rng = SEED;
-
-  function automatic logic [31:0] rand32();
-    rng = rng ^ (rng << 13);
-    rng = rng ^ (rng >> 17);
-    rng = rng ^ (rng << 5);
-    return rng;
-  endfunction
-
-  function automatic int rand_range(int low, int high);
-    return low + int'(rand32() % 32'(high - low + 1));
-  endfunction
+  `include "../dn_bench_random.svh"
 
   function automatic void check(bit ok, string what);
     if (ok) begin

@@ -141,18 +141,7 @@ module tb_dn_hin_bench
       .abort_bus(abort_bus.hin)
   );
 
-  logic [31:0] rng = SEED;
-
-  function automatic logic [31:0] rand32();
-    rng = rng ^ (rng << 13);
-    rng = rng ^ (rng >> 17);
-    rng = rng ^ (rng << 5);
-    return rng;
-  endfunction
-
-  function automatic int rand_range(int low, int high);
-    return low + int'(rand32() % 32'(high - low + 1));
-  endfunction
+  `include "../dn_bench_random.svh"
 
   function automatic void check(bit ok, string what);
     if (ok) begin
@@ -604,6 +593,15 @@ module tb_dn_hin_bench
   // ---------------------------------------------------------------------
   // Scenarios
 
+  // Send the five granules of allocations 2 and 3 of the basic table
+  task automatic send_later_allocs(int slot, int epoch, string prefix);
+    for (int g = 0; g < 3; g++) begin
+      send(slot, epoch, 2, g, 0, 1'b1, $sformatf("%s a2 g%0d", prefix, g));
+    end
+    send(slot, epoch, 3, 0, 0, 1'b1, {prefix, " a3 g0"});
+    send(slot, epoch, 3, 1, 0, 1'b1, {prefix, " a3 g1"});
+  endtask
+
   dn_slot_cfg_t tbl_basic;
   dn_slot_cfg_t tbl_long;
   dn_slot_cfg_t tbl_short;
@@ -621,11 +619,7 @@ module tb_dn_hin_bench
     for (int g = 0; g < 5; g++) begin
       send(10, 1, 0, g, 0, 1'b1, $sformatf("basic a0 g%0d", g), (g == 1) ? 1 : (g == 2) ? 2 : 0);
     end
-    for (int g = 0; g < 3; g++) begin
-      send(10, 1, 2, g, 0, 1'b1, $sformatf("basic a2 g%0d", g));
-    end
-    send(10, 1, 3, 0, 0, 1'b1, "basic a3 g0");
-    send(10, 1, 3, 1, 0, 1'b1, "basic a3 g1");
+    send_later_allocs(10, 1, "basic");
     gap_percent = 0;
     wait_consumed();
     expect_events("basic slot", 10, 0, 0, 0, 0);
@@ -660,11 +654,7 @@ module tb_dn_hin_bench
     if (BEATS >= NLAYER + 4) begin
       check(span <= 5 * BEATS, $sformatf("rate: %0d cycles for %0d beats", span, 5 * BEATS));
     end
-    for (int g = 0; g < 3; g++) begin
-      send(11, 1, 2, g, 0, 1'b1, $sformatf("rate a2 g%0d", g));
-    end
-    send(11, 1, 3, 0, 0, 1'b1, "rate a3 g0");
-    send(11, 1, 3, 1, 0, 1'b1, "rate a3 g1");
+    send_later_allocs(11, 1, "rate");
     wait_consumed();
     expect_events("rate", 10, 0, 0, 0, 0);
     expect_close("rate slot", 11, 1, 10);
@@ -971,11 +961,7 @@ module tb_dn_hin_bench
     for (int g = 0; g < 5; g++) begin
       send(41, 7, 0, g, 0, 1'b1, $sformatf("after abort a0 g%0d", g));
     end
-    for (int g = 0; g < 3; g++) begin
-      send(41, 7, 2, g, 0, 1'b1, $sformatf("after abort a2 g%0d", g));
-    end
-    send(41, 7, 3, 0, 0, 1'b1, "after abort a3 g0");
-    send(41, 7, 3, 1, 0, 1'b1, "after abort a3 g1");
+    send_later_allocs(41, 7, "after abort");
     wait_consumed();
     expect_events("after abort", 10, 0, 0, 0, 0);
     expect_close("slot after the abort, last listed granule", 41, 7, 10);
