@@ -303,6 +303,16 @@ module tb_wbank;
     wr_bus.acq_epoch = 4'(slot_num);
   endtask
 
+  task automatic consumer_acquire(input logic bank);
+    bank_bus.acq_req  = 1'b1;
+    bank_bus.acq_bank = bank;
+  endtask
+
+  task automatic consumer_release(input logic bank);
+    bank_bus.rel = 1'b1;
+    bank_bus.rel_bank = bank;
+  endtask
+
   // Fill granules of the producer bank, leaving gaps where present is false
   task automatic fill_bank(input int skip_gidx);
     for (int g = 0; g < NRB_MAX; g++) begin
@@ -342,13 +352,11 @@ module tb_wbank;
     fill_bank(3);
     wr_bus.rel = 1'b1;
     step();
-    bank_bus.acq_req  = 1'b1;
-    bank_bus.acq_bank = 1'b0;
+    consumer_acquire(1'b0);
     step();
     check("bank 0 in READ", ref_state[0] == BANK_READ);
     read_bank(1'b0);
-    bank_bus.rel = 1'b1;
-    bank_bus.rel_bank = 1'b0;
+    consumer_release(1'b0);
     step();
     check("bank 0 FREE again", ref_state[0] == BANK_FREE);
   endtask
@@ -357,8 +365,7 @@ module tb_wbank;
   task automatic release_read_banks();
     for (int b = 0; b < 2; b++) begin
       if (ref_state[b] == BANK_READ) begin
-        bank_bus.rel = 1'b1;
-        bank_bus.rel_bank = 1'(b);
+        consumer_release(1'(b));
         step();
       end
     end
@@ -379,24 +386,21 @@ module tb_wbank;
     fill_bank(-1);
     wr_bus.rel = 1'b1;
     step();
-    bank_bus.acq_req  = 1'b1;
-    bank_bus.acq_bank = 1'b0;
+    consumer_acquire(1'b0);
     step();
     producer_acquire(slot_num);
     step();
     check("bank 0 READ and bank 1 WRITE", ref_state[0] == BANK_READ && ref_state[1] == BANK_WRITE);
     abort_start = 1'b1;
     write_granule_part(GIDX_W'(0), 1'b0, 1'b1);
-    bank_bus.acq_req  = 1'b1;
-    bank_bus.acq_bank = 1'b1;
+    consumer_acquire(1'b1);
     step();
     check("abort frees the producer bank and expires the read one",
           bank_bus.state[1] == BANK_FREE && bank_bus.state[0] == BANK_READ && bank_bus.expired[0]);
     bank_bus.rd_en   = 1'b1;
     bank_bus.rd_bank = 1'b0;
     step();
-    bank_bus.rel = 1'b1;
-    bank_bus.rel_bank = 1'b0;
+    consumer_release(1'b0);
     step();
     producer_acquire(slot_num);
     step();
@@ -404,11 +408,9 @@ module tb_wbank;
           ref_state[0] == BANK_WRITE || ref_state[1] == BANK_WRITE);
     wr_bus.rel = 1'b1;
     step();
-    bank_bus.acq_req  = 1'b1;
-    bank_bus.acq_bank = ref_state[0] == BANK_READY ? 1'b0 : 1'b1;
+    consumer_acquire(ref_state[0] == BANK_READY ? 1'b0 : 1'b1);
     step();
-    bank_bus.rel = 1'b1;
-    bank_bus.rel_bank = ref_state[0] == BANK_READ ? 1'b0 : 1'b1;
+    consumer_release(ref_state[0] == BANK_READ ? 1'b0 : 1'b1);
     step();
     check("both banks free", ref_state[0] == BANK_FREE && ref_state[1] == BANK_FREE);
   endtask
@@ -420,30 +422,25 @@ module tb_wbank;
     step();
     fill_bank(-1);
     wr_bus.rel = 1'b1;
-    bank_bus.acq_req = 1'b1;
-    bank_bus.acq_bank = 1'b0;
+    consumer_acquire(1'b0);
     step();
     check("release not visible in the same cycle", ref_state[0] == BANK_READY);
     boundary_to(8'd11);
     producer_acquire(8'd11);
-    bank_bus.acq_req  = 1'b1;
-    bank_bus.acq_bank = 1'b0;
+    consumer_acquire(1'b0);
     step();
     check("consumer got bank 0", ref_state[0] == BANK_READ);
     check("producer got bank 1", ref_state[1] == BANK_WRITE);
     wr_bus.rel = 1'b1;
-    bank_bus.rel = 1'b1;
-    bank_bus.rel_bank = 1'b0;
+    consumer_release(1'b0);
     step();
     producer_acquire(8'd11);
-    bank_bus.acq_req  = 1'b1;
-    bank_bus.acq_bank = 1'b1;
+    consumer_acquire(1'b1);
     step();
     check("producer got bank 0 while consumer took bank 1",
           ref_state[0] == BANK_WRITE && ref_state[1] == BANK_READ);
     wr_bus.rel = 1'b1;
-    bank_bus.rel = 1'b1;
-    bank_bus.rel_bank = 1'b1;
+    consumer_release(1'b1);
     step();
   endtask
 
@@ -451,11 +448,9 @@ module tb_wbank;
   task automatic test_expiry_wrap();
     int expired_before;
     $display("[expiry] READY and WRITE banks of slot 254 expire at boundary 0");
-    bank_bus.acq_req  = 1'b1;
-    bank_bus.acq_bank = 1'b0;
+    consumer_acquire(1'b0);
     step();
-    bank_bus.rel = 1'b1;
-    bank_bus.rel_bank = 1'b0;
+    consumer_release(1'b0);
     step();
     boundary_to(8'd254);
     step();
@@ -474,8 +469,7 @@ module tb_wbank;
           ref_state[0] == BANK_READY && ref_state[1] == BANK_WRITE);
     expired_before = expired_events;
     boundary_to(8'd0);
-    bank_bus.acq_req  = 1'b1;
-    bank_bus.acq_bank = 1'b0;
+    consumer_acquire(1'b0);
     step();
     check("both banks FREE after boundary 0",
           ref_state[0] == BANK_FREE && ref_state[1] == BANK_FREE);
@@ -493,20 +487,17 @@ module tb_wbank;
   // Directed: a bank held in READ when it expires
   task automatic test_expiry_read();
     $display("[expiry] bank of slot 255 held in READ at boundary 1");
-    bank_bus.acq_req  = 1'b1;
-    bank_bus.acq_bank = 1'b0;
+    consumer_acquire(1'b0);
     step();
     boundary_to(8'd1);
     step();
     check("READ bank kept", ref_state[0] == BANK_READ);
     check("READ bank marked expired", ref_expired[0]);
     read_bank(1'b0);
-    bank_bus.acq_req  = 1'b1;
-    bank_bus.acq_bank = 1'b0;
+    consumer_acquire(1'b0);
     step();
     check("expired bank not granted", ref_state[0] == BANK_READ && ref_expired[0]);
-    bank_bus.rel = 1'b1;
-    bank_bus.rel_bank = 1'b0;
+    consumer_release(1'b0);
     step();
     check("released expired bank FREE", ref_state[0] == BANK_FREE && !ref_expired[0]);
     producer_acquire(8'd1);
@@ -514,11 +505,9 @@ module tb_wbank;
     check("freed bank reacquired clean", ref_state[0] == BANK_WRITE && !ref_expired[0]);
     wr_bus.rel = 1'b1;
     step();
-    bank_bus.acq_req  = 1'b1;
-    bank_bus.acq_bank = 1'b0;
+    consumer_acquire(1'b0);
     step();
-    bank_bus.rel = 1'b1;
-    bank_bus.rel_bank = 1'b0;
+    consumer_release(1'b0);
     step();
   endtask
 
@@ -570,13 +559,11 @@ module tb_wbank;
             0, 7
         ))
           0, 1: begin
-            bank_bus.acq_req  = 1'b1;
-            bank_bus.acq_bank = pick;
+            consumer_acquire(pick);
           end
           2: begin
             if (ref_state[pick] == BANK_READ) begin
-              bank_bus.rel = 1'b1;
-              bank_bus.rel_bank = pick;
+              consumer_release(pick);
             end
           end
           default: begin
@@ -616,8 +603,7 @@ module tb_wbank;
     step();
     wr_bus.rel = 1'b1;
     step();
-    bank_bus.acq_req  = 1'b1;
-    bank_bus.acq_bank = 1'b0;
+    consumer_acquire(1'b0);
     step();
     producer_acquire(cfg_bus.cur.slot);
     step();
@@ -628,8 +614,7 @@ module tb_wbank;
     rst_n = 1'b0;
     for (int i = 0; i < 3; i++) begin
       producer_acquire(cfg_bus.cur.slot);
-      bank_bus.acq_req  = 1'b1;
-      bank_bus.acq_bank = 1'(i % 2);
+      consumer_acquire(1'(i % 2));
       #1;
       check("no producer grant in reset", !wr_bus.acq_gnt);
       check("no consumer grant in reset", !bank_bus.acq_gnt);
@@ -657,12 +642,10 @@ module tb_wbank;
     fill_bank(-1);
     wr_bus.rel = 1'b1;
     step();
-    bank_bus.acq_req  = 1'b1;
-    bank_bus.acq_bank = 1'b0;
+    consumer_acquire(1'b0);
     step();
     read_bank(1'b0);
-    bank_bus.rel = 1'b1;
-    bank_bus.rel_bank = 1'b0;
+    consumer_release(1'b0);
     step();
   endtask
 
