@@ -1,7 +1,8 @@
 // Weight bank model of the equalizer benches
 
-// Included inside a bench module that has NANT, NLAYER, E, NGRAN and bank_bus. The bench
-// fills the weights and applies the acquire and release handshake itself.
+// Include this inside a bench module that has NANT, NLAYER, E, NGRAN and bank_bus. The
+// bench fills the weights and applies the acquire and release handshake itself, and keeps
+// b_expired low where it never expires a bank.
 
   int w_re[2][NGRAN][NLAYER][NANT];
   int w_im[2][NGRAN][NLAYER][NANT];

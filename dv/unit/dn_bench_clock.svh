@@ -1,6 +1,8 @@
 // Clock and check counts of a single-build bench
 
-// Included inside the bench module, which reports passed and failed at its end.
+// Include this inside the bench module, which clears passed and failed at its start and
+// reports them at its end. There is no include guard, because every bench module that
+// includes it takes its own copy.
 
   logic clk;
   logic rst_n;

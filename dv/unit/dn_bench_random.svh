@@ -1,7 +1,7 @@
 // Random numbers of one bench build
 
-// Included inside a bench module with a SEED parameter. Each build draws its own xorshift
-// sequence, so that several builds in one simulation do not disturb each other's stimulus.
+// Include this inside a bench module with a SEED parameter. Each build draws its own
+// xorshift sequence, so several builds in one simulation leave each other's stimulus alone.
 
   logic [31:0] rng = SEED;
 

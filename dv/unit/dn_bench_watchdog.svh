@@ -1,6 +1,6 @@
 // Cycle count and watchdog of a single-build bench
 
-// Included inside the bench module after dn_bench_clock.svh, with WATCHDOG in cycles.
+// Include this after dn_bench_clock.svh in a bench module with a WATCHDOG limit in cycles.
 
   // Stop a hung test
   initial begin
