@@ -183,6 +183,18 @@ names its sizes, and a parameter-range size runs only the lines that name it.
        fix ``e``
      - ``est_order``
 
+A top-level test that sends samples ends by draining the block, and it fails
+if a sample symbol or estimate granule it queued has not been taken, or an
+accepted RE has not left, by the end of the drain. In every cycle in which
+``s_axis_smp_tready`` is low with a sample beat waiting, the testbench counts
+the REs in the block and fails when there are fewer than ``NRB_MAX x 12``,
+less one while an RE is part way in. An RE in an uncovered PRB is given 8
+cycles to be consumed before such a cycle is judged. The tests also compare
+their totals with what they sent. The carrier tests require every covered RE
+to leave equalized and every granule to be accepted, ``singular`` requires
+every RE to leave equalized, and ``drop`` requires exactly the REs of its two
+missing granules to leave with ``EST_MISSING``.
+
 Running coverage
 ----------------
 

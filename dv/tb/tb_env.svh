@@ -259,6 +259,11 @@ class tb_env;
     while ((smp.busy > 0 || est.busy > 0 || sb.expected.size() > 0) && state.cycle() < deadline) begin
       @(posedge ctl.clk);
     end
+
+    // Fail on a symbol or granule that the block never took
+    state.check(smp.busy == 0 && est.busy == 0, $sformatf(
+                "%0d sample symbols and %0d estimate granules not taken after %0d cycles", smp.busy,
+                est.busy, limit));
     state.check(sb.expected.size() == 0, $sformatf(
                 "%0d REs still outstanding after %0d cycles", sb.expected.size(), limit));
     state.check(dn_m_out_pending() == 0, $sformatf(

@@ -36,6 +36,8 @@ class tb_scoreboard;
   longint late_delay_min;
   longint late_delay_max;
   longint last_uncovered = -1000;
+  longint last_out = -1;
+  longint stalls_judged;
   longint expiry_late;
   longint expiry_normal;
   bit accuracy_on;
@@ -386,7 +388,14 @@ class tb_scoreboard;
   // be consumed, in case it holds a place until then.
   function void smp_stall(longint cycle, int full, bit partial);
     int n = full - int'(partial);
-    if (expected.size() < n || cycle <= last_uncovered + 8) return;
+    if (cycle <= last_uncovered + 8) return;
+
+    // Count an RE that left in this cycle, because it held its place until the edge
+    state.check(expected.size() + int'(last_out == cycle) >= n, $sformatf(
+                "s_axis_smp_tready low with %0d REs in the block, the buffer holds %0d",
+                expected.size() + int'(last_out == cycle), n));
+    stalls_judged++;
+    if (expected.size() < n) return;
     for (int k = expected.size() - n; k < expected.size(); k++) begin
       tb_re_item item = expected[k];
       if (item.rec == null || item.aborted || item.truncated || item.src_epoch != item.rec.epoch)
@@ -410,6 +419,7 @@ class tb_scoreboard;
     state.check(expected.size() > 0, "output beat with no RE outstanding");
     item = expected.pop_front();
     outputs++;
+    last_out = cycle;
 
     // Up to two REs, the first to leave after an abort, may leave unchanged. A beat in the cycle of
     // the abort write is already on the port and does not use one up.

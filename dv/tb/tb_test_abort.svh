@@ -78,9 +78,9 @@ class tb_test_abort extends tb_test;
     return longest;
   endfunction
 
-  // An abort with no RE in the block completes by t + 6
+  // An abort with no RE in the block completes in cycle t + 4
   function longint drain_bound(bit idle);
-    if (idle) return 6;
+    if (idle) return 4;
     return longint'(env.nant / env.eq_ant_per_cycle + 1) * env.nrb_max * SC_PER_PRB + 512;
   endfunction
 
@@ -99,7 +99,10 @@ class tb_test_abort extends tb_test;
     longint stall;
     do begin
       env.axil.read_check(REG_ABORT, value);
-      env.state.check(!(ready_held && value[0] && env.axil.last_read_cycle > t + bound), $sformatf(
+      env.state.check(value[0] || env.axil.last_read_cycle >= t + 4, $sformatf(
+                      "ABORT reads 0 in cycle %0d, before cycle t + 4 of the abort of cycle %0d",
+                      env.axil.last_read_cycle, t));
+      env.state.check(!(ready_held && value[0] && env.axil.last_read_cycle >= t + bound), $sformatf(
                       "ABORT still reads 1 in cycle %0d, %0d cycles after the abort, bound %0d",
                       env.axil.last_read_cycle,
                       env.axil.last_read_cycle - t,
@@ -175,6 +178,7 @@ class tb_test_abort extends tb_test;
       abort_and_wait(n % 2 == 0);
     end
     env.state.check(env.sb.ctr[CTR_GRAN_ABORTED] > 0, "no granule of an aborted slot arrived after an abort");
+    env.state.check(env.sb.ctr[CTR_RE_ABORTED] > 0, "no RE left with ABORTED");
     clean_slot(cfg);
   endtask
 

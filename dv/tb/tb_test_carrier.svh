@@ -55,6 +55,23 @@ class tb_test_carrier extends tb_test;
     run_slots(cfg, slots, data_syms);
     env.drain();
     env.check_counters();
+    check_totals(cfg);
     report();
   endtask
+
+  // Every covered RE sent leaves equalized and every granule sent is accepted
+  function void check_totals(tb_slot_cfg cfg);
+    longint covered = 0;
+    longint res;
+    longint granules = longint'(slots) * cfg.list_total();
+    for (int a = 0; a < NALLOC; a++) if (cfg.enable[a]) covered += cfg.prb_count[a] * SC_PER_PRB;
+    res = longint'(slots) * data_syms * covered;
+    env.state.check(res > 0 && env.sb.outputs == res && env.sb.ctr[CTR_RE_EQUALIZED] == res,
+                    $sformatf("%0d REs out, %0d equalized, expected %0d", env.sb.outputs,
+                              env.sb.ctr[CTR_RE_EQUALIZED], res));
+    env.state.check(env.sb.ctr[CTR_GRAN_ACCEPTED] == granules, $sformatf(
+                    "%0d granules accepted, expected %0d", env.sb.ctr[CTR_GRAN_ACCEPTED], granules));
+    $display("[%0d] %0d REs equalized and %0d granules accepted, as sent", env.state.cycle(), res,
+             granules);
+  endfunction
 endclass

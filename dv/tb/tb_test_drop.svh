@@ -20,14 +20,22 @@ class tb_test_drop extends tb_test;
     end
   endtask
 
+  // PRBs of one granule of allocation 0, the last one possibly short
+  function int prbs_of(tb_slot_cfg cfg, int index);
+    int left = cfg.prb_count[0] - index * cfg.gran[0];
+    return (left < cfg.gran[0]) ? left : cfg.gran[0];
+  endfunction
+
   virtual task run();
     tb_slot_cfg cfg = base_cfg();
     tb_granule list[$];
     int last;
     int tag;
+    longint missing;
     cfg.set_alloc(0, layers, 2, 0, env.nrb_max, stim.noise_for(snr_db), all_antennas());
     last = cfg.list_total() - 1;
     if (drop_pos > last) drop_pos = last / 2;
+    missing = prbs_of(cfg, drop_pos) * SC_PER_PRB + prbs_of(cfg, last) * SC_PER_PRB;
     $display("%0d granules, dropping %0d, then %0d, then repeating %0d", last + 1, drop_pos, last,
              drop_pos);
     env.sb.plan_skip[0][drop_pos] = 1'b1;
@@ -50,7 +58,9 @@ class tb_test_drop extends tb_test;
     end
     env.drain(300000);
     env.check_counters();
-    env.state.check(env.sb.ctr[CTR_RE_MISSING] > 0, "no RE flagged EST_MISSING");
+    env.state.check(env.sb.ctr[CTR_RE_MISSING] == missing, $sformatf(
+                    "%0d REs flagged EST_MISSING, expected %0d of the two dropped granules",
+                    env.sb.ctr[CTR_RE_MISSING], missing));
     env.state.check(env.sb.ctr[CTR_GRAN_ORDER] == 1, "repeated granule not dropped");
     report();
   endtask

@@ -63,6 +63,14 @@ class tb_test_expiry extends tb_test;
     env.axil.read_check(REG_CTR_BASE + 12'(4 * CTR_BANK_EXPIRED), expired);
     $display("%0d weight banks expired", expired);
     env.state.check(expired >= 1, "the unconsumed bank was not expired");
+
+    // Counter 15 has no scoreboard tally. Where the model leaves it open, the late REs of the first
+    // slot may have taken its bank, so only the lower bound above holds.
+    if (env.model.check_counter(CTR_BANK_EXPIRED, expired)) begin
+      $display("counter 15 matches the model");
+    end else begin
+      $display("counter 15 left open by the model, checked only to be at least 1");
+    end
     report();
   endtask
 endclass

@@ -74,9 +74,9 @@ class tb_test_inflight extends tb_test;
     env.drain();
 
     late = env.sb.ctr[CTR_RE_LATE] - late_before;
-    env.state.check(late >= res, $sformatf(
-                    "%s: %0d REs left late, expected at least the %0d REs in the buffer", what, late,
-                    res));
+    env.state.check(late >= res && late <= 2 * res, $sformatf(
+                    "%s: %0d REs left late, expected at least the %0d REs in the buffer and at most the two symbols",
+                    what, late, res));
     $display("[%0d] %s: %0d REs late, of which %0d met the expiry after leaving the buffer, %0d kept their outcome",
              env.state.cycle(), what, late, env.sb.expiry_late - met_before,
              env.sb.expiry_normal - kept_before);

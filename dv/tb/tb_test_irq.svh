@@ -575,6 +575,9 @@ class tb_test_irq extends tb_test;
     cfg = base_cfg();
     cfg.set_alloc(0, 2, 1, 0, 4, 0, all_antennas());
     cfg.set_alloc(1, layers, 2, 4, env.nrb_max - 4, stim.noise_for(snr_db), all_antennas());
+    env.state.check(sources != 0 && (sources & ~int'(ALL_SOURCES)) == 0, $sformatf(
+                    "+sources=%0h names no interrupt source or one beyond bit %0d", sources,
+                    IRQ_W - 1));
     setup();
     env.strobe.start(first_slot, 20);
 

@@ -38,10 +38,11 @@ class tb_test_rate extends tb_test;
              env.sb.peak_occupancy * beats, env.nrb_max * SC_PER_PRB);
     $display("s_axis_smp_tready low in %0d cycles while traffic ran", env.smp_ready_low_cycles);
 
-    // Under output backpressure the stall is reported, not judged
+    // Under output backpressure the buffer may fill, so the scoreboard judges each stall cycle
+    // against the REs in the block instead
     if (env.out_mon.ready_pct < 100) begin
-      $display("output ready %0d percent of cycles, sample stall not judged",
-               env.out_mon.ready_pct);
+      $display("output ready %0d percent of cycles, %0d stall cycles judged against a full buffer",
+               env.out_mon.ready_pct, env.sb.stalls_judged);
     end else begin
       env.state.check(!env.smp_ready_dropped, $sformatf(
                       "s_axis_smp_tready dropped in %0d cycles", env.smp_ready_low_cycles));
@@ -54,10 +55,12 @@ class tb_test_rate extends tb_test;
   function void check_deadline();
     longint limit = (sym_cycles < int'(BUDGET_RESET)) ? sym_cycles : int'(BUDGET_RESET);
     longint worst = -1;
+    int timed = 0;
     foreach (env.sb.recs[i]) begin
       tb_slot_rec rec = env.sb.recs[i];
       longint ready;
       if (rec.last_beat < 0) continue;
+      timed++;
       ready = tb_bank_log::ready_cycle(rec.slot_num, rec.last_beat);
       env.state.check(ready >= 0, $sformatf(
                       "slot %0d: no weight bank READY after the last estimate beat", rec.slot_num));
@@ -71,7 +74,8 @@ class tb_test_rate extends tb_test;
                       ));
       if (ready - rec.last_beat > worst) worst = ready - rec.last_beat;
     end
-    env.state.check(worst >= 0, "no slot received estimates");
+    env.state.check(timed == slots, $sformatf(
+                    "%0d slots received estimates, %0d were sent them", timed, slots));
     $display("weight deadline: at most %0d cycles after the last estimate beat, limit %0d, symbols of %0d cycles",
              worst, limit, sym_cycles);
   endfunction

@@ -14,6 +14,7 @@ class tb_test_reset extends tb_test;
     logic [31:0] build_param = {7'd0, 9'(env.nrb_max), 4'd0, 4'(env.nlayer), 2'd0, 6'(env.nant)};
     logic [1:0] resp;
     longint released;
+    longint res = longint'(env.nrb_max) * SC_PER_PRB;
     int tag;
 
     cfg.set_alloc(0, layers, 2, 0, env.nrb_max, stim.noise_for(snr_db), all_antennas());
@@ -57,6 +58,11 @@ class tb_test_reset extends tb_test;
                     released
                     ));
     env.drain();
+
+    // Check that the whole symbol left with an unknown slot
+    env.state.check(env.sb.ctr[CTR_RE_OUT] == res && env.sb.ctr[CTR_RE_UNKNOWN] == res, $sformatf(
+                    "%0d REs out after the reset, %0d with UNKNOWN_SLOT, expected %0d",
+                    env.sb.ctr[CTR_RE_OUT], env.sb.ctr[CTR_RE_UNKNOWN], res));
     $display("[%0d] unknown-slot symbol returned zeroed", env.state.cycle());
 
     // Check the release number
@@ -88,6 +94,9 @@ class tb_test_reset extends tb_test;
     $display("[%0d] slot %0d sent after reset", env.state.cycle(), tag);
     env.drain();
     env.check_counters();
+    env.state.check(env.sb.ctr[CTR_RE_EQUALIZED] == res, $sformatf(
+                    "%0d REs equalized after the reset, expected %0d", env.sb.ctr[CTR_RE_EQUALIZED],
+                    res));
     report();
   endtask
 endclass

@@ -10,6 +10,7 @@ class tb_test_singular extends tb_test;
     tb_granule list[$];
     tb_slot_rec rec;
     int tag;
+    longint covered = 0;
 
     // P = 2 by default, every case at the requested count above two layers
     int wide = (layers > 2) ? layers : 2;
@@ -73,6 +74,12 @@ class tb_test_singular extends tb_test;
                         "allocation %0d granule %0d not near-singular in the model", a, p));
       end
     end
+
+    // Check that every RE left equalized, the degenerate ones with the floor
+    for (int a = 0; a < NALLOC; a++) if (cfg.enable[a]) covered += cfg.prb_count[a] * SC_PER_PRB;
+    env.state.check(env.sb.ctr[CTR_RE_EQUALIZED] == covered && env.sb.outputs == covered, $sformatf(
+                    "%0d REs out and %0d equalized, expected %0d", env.sb.outputs,
+                    env.sb.ctr[CTR_RE_EQUALIZED], covered));
     $display("%0d near-singular granules", env.sb.ctr[CTR_GRAN_SINGULAR]);
     report();
   endtask

@@ -25,9 +25,9 @@ class tb_test_skip extends tb_test;
     while ((env.smp.busy > 0 || env.sb.expected.size() > 0) && env.state.cycle() < limit) begin
       @(posedge env.ctl.clk);
     end
-    env.state.check(env.sb.expected.size() == 0, $sformatf(
-                    "%0d REs still outstanding at the boundary of cycle %0d after %s",
-                    env.sb.expected.size(), limit, what));
+    env.state.check(env.smp.busy == 0 && env.sb.expected.size() == 0, $sformatf(
+                    "%0d symbols not taken and %0d REs still outstanding at the boundary of cycle %0d after %s",
+                    env.smp.busy, env.sb.expected.size(), limit, what));
     $display("[%0d] %s: every RE has left", env.state.cycle(), what);
   endtask
 

@@ -110,8 +110,11 @@ class tb_test_strobe extends tb_test;
     check_no_abort();
     env.drain();
     env.check_counters();
-    env.state.check(env.sb.ctr[CTR_ABORT_DONE] == 0 && env.sb.ctr[CTR_RE_EQUALIZED] > 0,
-                    "traffic after the ignored abort was not equalized");
+
+    // Check that the ignored abort left every RE of the new table equalized
+    env.state.check(env.sb.ctr[CTR_RE_EQUALIZED] == b.prb_count[0] * SC_PER_PRB, $sformatf(
+                    "%0d REs equalized after the ignored abort, expected %0d",
+                    env.sb.ctr[CTR_RE_EQUALIZED], b.prb_count[0] * SC_PER_PRB));
     report();
   endtask
 endclass

@@ -162,7 +162,7 @@ class tb_test_traffic extends tb_test;
 
   // Check that every RE sent left the block or was counted as uncovered
   function void check_accounting();
-    env.state.check(env.sb.res_accepted == res_sent, $sformatf(
+    env.state.check(res_sent > 0 && env.sb.res_accepted == res_sent, $sformatf(
                     "%0d REs accepted, %0d sent", env.sb.res_accepted, res_sent));
     env.state.check(env.sb.outputs + env.sb.ctr[CTR_RE_UNCOVERED] == env.sb.res_accepted, $sformatf(
                     "%0d REs out and %0d uncovered, %0d accepted",
