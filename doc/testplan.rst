@@ -180,8 +180,20 @@ names its sizes, and a parameter-range size runs only the lines that name it.
        and an index past its allocation, with every listed granule of the
        slot still accepted and equalizing its REs. Counter 8 is read in
        cycles ``e + 1`` and ``e + 2`` of the framing drops where the ports
-       fix ``e``
+       fix ``e``. Two more slots send the early and the late ``tlast`` two
+       list positions ahead, so that the two skipped granules are marked
+       missing, their later copies are dropped on counter 8 and the badly
+       framed granule's own position is still taken by its copy
      - ``est_order``
+   * - ``est_close``
+     - Granules that end next to a timed intake close, one slot each. With
+       ``INTAKE_LEAD`` above the budget, a granule ends in cycle ``c``,
+       ``c + 1`` or ``c + 2`` of the first waiting RE, and with a lead
+       close of ``D - INTAKE_LEAD`` in cycle ``x - 2`` or ``x - 1``. At the
+       ``BUDGET`` timer a granule starts in cycle ``x - 2`` or ``x - 1``.
+       Counters 6 to 9 and the REs of every granule show which granules
+       were taken
+     - ``est_close``
 
 Running coverage
 ----------------

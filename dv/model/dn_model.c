@@ -125,9 +125,13 @@
 #define IRQ_QUEUE 64
 #define CTR_QUEUE 256
 
-// Cycles after the earliest event cycle of interrupt 4 in which its source may still set it, because
-// the judgment of a granule can wait for the granule store
+// Cycles by which a full granule store can delay the judgment of a granule's first beat beyond the
+// cycle that the ports fix. Interrupt 4 may be set this late, and in builds of one beat a granule,
+// a granule judged this close to a timed close of its intake may fall on either side of it.
 #define JUDGE_SLACK 8
+
+// Estimate granules between their first beat and their judgment or tlast
+#define EST_QUEUE 4
 
 // Abort timing
 #define ABORT_GRACE 2
@@ -194,14 +198,16 @@ typedef struct {
   long long open_cycle;
   long long close_cycle;
   int timed_close;
+  int close_slack;
   int close_unsure;
   int stall_unsure;
+  int later_unsure;
   int last_pos;
-  long long last_beat_cycle;
+  long long timer_from;
+  int timer_slack;
   long long oldest_wait_c0;
   long long oldest_wait_from;
   unsigned char state[LIST_LIMIT];
-  long long beat_cycle[LIST_LIMIT];
   dn_granule_t *weights[LIST_LIMIT];
 
   // Data path
@@ -237,6 +243,26 @@ typedef struct {
   int32_t y[2 * DN_NANT_LIMIT];
 } re_t;
 
+// Estimate granule from its first beat until it is judged and complete
+typedef struct {
+  int status;
+  int tuser;
+  long long first_cycle;
+  long long last_cycle;
+  long long broken_cycle;
+  long long take_cycle;
+  long long judge_cycle;
+  long long timer_close;
+  int complete;
+  int framed;
+  int judged;
+  int verdict;
+  long long slot_serial;
+  int pos;
+  int unsure;
+  int32_t h[2 * DN_NANT_LIMIT * DN_NLAYER_LIMIT];
+} est_gran_t;
+
 // Expected output beat and the counts it makes
 typedef struct {
   int kind;
@@ -264,7 +290,6 @@ static struct {
   int filt_macs;
   int inv_ii;
   int weight_latency;
-  int guard;
 
   // Registers
   table_t shadow;
@@ -334,10 +359,10 @@ static struct {
 
   // Estimate assembly
   int est_beats;
-  long long est_first_cycle;
-  long long est_break_cycle;
-  int est_tuser;
-  int32_t est_h[2 * DN_NANT_LIMIT * DN_NLAYER_LIMIT];
+  est_gran_t est[EST_QUEUE];
+  int est_head;
+  int est_count;
+  long long est_judged_last;
 
   // Sample assembly
   int smp_beat;
@@ -1009,7 +1034,7 @@ static void intake_open(slot_rec_t *rec, long long cycle) {
   rec->intake = INTAKE_OPEN;
   rec->open_cycle = cycle;
   if (rec->gran_total == 0) {
-    intake_close(rec, cycle);
+    intake_close(rec, cycle + 2);
   }
 }
 
@@ -1023,43 +1048,78 @@ static slot_rec_t *open_intake(void) {
   return NULL;
 }
 
-// Earliest timed close of the open intake
-static long long intake_deadline(const slot_rec_t *rec) {
+// Next timed close x of the open intake, given as x - 1, the first cycle in which a granule that
+// ends there is dropped. A close record holds x - 1 the same way, and an intake record holds the
+// cycle two before it opens, so that the next intake opens two cycles after the close record.
+static long long intake_deadline(const slot_rec_t *rec, int *by_timer) {
   long long deadline = NEVER;
 
-  if (rec->last_beat_cycle >= 0) {
-    deadline = rec->last_beat_cycle + rec->table.budget;
+  *by_timer = 0;
+  if (rec->timer_from >= 0) {
+    deadline = rec->timer_from + rec->table.budget;
+    *by_timer = 1;
   }
-  if (rec->oldest_wait_c0 >= 0) {
-    long long lead = rec->oldest_wait_c0 + rec->table.budget - m.intake_lead;
 
-    // The symbol is within the lead no earlier than its first waiting RE
-    if (lead < rec->oldest_wait_from) {
-      lead = rec->oldest_wait_from;
-    }
-    if (lead < deadline) {
+  // Lead close, never before the cycle after c + 2, and ahead of the timer in a tie
+  if (rec->oldest_wait_c0 >= 0) {
+    long long lead = max2(rec->oldest_wait_c0 + rec->table.budget - m.intake_lead,
+                          rec->oldest_wait_from + 2);
+    if (lead <= deadline) {
       deadline = lead;
+      *by_timer = 0;
     }
   }
-  return deadline != NEVER && deadline < rec->open_cycle ? rec->open_cycle : deadline;
+
+  // A close due before the intake opens comes in the cycle after it opens
+  return deadline != NEVER && deadline < rec->open_cycle + 2 ? rec->open_cycle + 2 : deadline;
 }
 
 static void abort_advance(long long cycle);
+static long long judge_cycle(const est_gran_t *g);
+static void judge(est_gran_t *g, long long cycle);
+static void est_retire(void);
 
+static est_gran_t *est_unjudged(void) {
+  for (int i = 0; i < m.est_count; i++) {
+    est_gran_t *g = &m.est[(m.est_head + i) % EST_QUEUE];
+    if (!g->judged) {
+      return g;
+    }
+  }
+  return NULL;
+}
+
+// Take the judgments of first beats and the timed closes up to a cycle in their order. A judgment
+// can restart the timer, and a close can leave a later judgment to the closed intake.
 static void advance(long long cycle) {
-  slot_rec_t *rec;
-
   irq_advance(cycle);
   commit_advance(cycle);
   ctr_advance(cycle);
   abort_advance(cycle);
-  while ((rec = open_intake()) != NULL) {
-    long long deadline = intake_deadline(rec);
-    if (deadline > cycle) {
+  for (;;) {
+    slot_rec_t *rec = open_intake();
+    est_gran_t *g = est_unjudged();
+    long long close_at = NEVER;
+    long long judge_at = NEVER;
+    int by_timer = 0;
+
+    if (rec) {
+      close_at = intake_deadline(rec, &by_timer);
+    }
+    if (g) {
+      judge_at = judge_cycle(g);
+    }
+    if (judge_at <= cycle && judge_at <= close_at) {
+      judge(g, judge_at);
+      est_retire();
+      continue;
+    }
+    if (close_at > cycle) {
       break;
     }
-    intake_close(rec, deadline);
+    intake_close(rec, close_at);
     rec->timed_close = 1;
+    rec->close_slack = by_timer && rec->timer_slack;
   }
 }
 
@@ -1385,7 +1445,7 @@ static int bank_expiry(const slot_rec_t *rec, int was_open, long long cycle) {
 
   // An abort frees the bank uncounted, and a slot with no accepted granule takes its bank only
   // after its intake closes
-  if (rec->aborted || (was_open && rec->last_pos < 0)) {
+  if (rec->aborted || (was_open && rec->first_accept_cycle < 0)) {
     return 0;
   }
 
@@ -1458,7 +1518,7 @@ void dn_m_strobe(long long cycle, int sym_index, int slot_num) {
   rec->start_cycle = cycle;
   rec->expire_cycle = NEVER;
   rec->last_pos = -1;
-  rec->last_beat_cycle = -1;
+  rec->timer_from = -1;
   rec->oldest_wait_c0 = -1;
   rec->oldest_wait_from = -1;
   rec->last_re_serial = -1;
@@ -1514,55 +1574,183 @@ int dn_m_active_epoch(long long cycle) {
 
 // Estimates
 
-// A granule whose last beat comes up to guard cycles after a timed close of its slot may have been
-// taken by the block.
-static void late_granule(int slot_tag, int alloc, int index, long long last_cycle) {
-  for (long long serial = m.boundary_serial - 2; serial <= m.boundary_serial; serial++) {
+static int one_beat(void) { return m.nant * m.nlayer == BEAT_LANES; }
+
+// Slot named by a tag among the slots whose intake can still take or drop granules
+static slot_rec_t *tagged_slot(int slot_tag) {
+  for (long long serial = m.boundary_serial; serial >= m.boundary_serial - 2; serial--) {
     slot_rec_t *rec = slot_by_serial(serial);
-    int pos;
-    if (!rec || rec->aborted || rec->slot != slot_tag || !rec->timed_close ||
-        last_cycle > rec->close_cycle + m.guard || !rec->table.alloc[alloc].enable ||
-        index >= rec->gran_count[alloc]) {
-      continue;
+    if (rec && !rec->aborted && rec->slot == slot_tag) {
+      return rec;
     }
-    pos = rec->gran_base[alloc] + index;
-    if (rec->state[pos] == GRAN_MISSING) {
-      rec->state[pos] = GRAN_UNSURE;
-    }
-    rec->close_unsure = 1;
-    m.data_unsure = 1;
   }
+  return NULL;
 }
 
-// The first waiting RE can set a lead close in its own cycle, after a granule that ends in that
-// cycle was taken, so leave that granule undecided.
-static void lead_unsure(slot_rec_t *rec) {
-  long long deadline;
+// Cycle in which a first beat is judged: the cycle after its acceptance, and after the judgment of
+// the granule before it, moved past the cycle after a boundary or an abort request and past the
+// cycles in which an intake opens or closes. A full granule store can delay it further.
+static long long judge_cycle(const est_gran_t *g) {
+  long long d = max2(g->first_cycle, m.est_judged_last) + 1;
+  int blocked;
 
-  if (rec->intake != INTAKE_OPEN) {
+  do {
+    blocked = (m.boundary_seen && d == m.boundary_cycle + 1) ||
+              (m.abort_cycle >= 0 && d == m.abort_cycle + 1);
+    for (int i = 0; i < SLOT_RING && !blocked; i++) {
+      const slot_rec_t *rec = m.slots[i];
+      if (!rec || !rec->used || rec->intake == INTAKE_WAITING) {
+        continue;
+      }
+      blocked = d == rec->open_cycle + 2 ||
+                (rec->intake == INTAKE_CLOSED && d == rec->close_cycle + 1);
+    }
+    d += blocked;
+  } while (blocked);
+  return d;
+}
+
+// A granule that the model cannot place on one side of a close leaves its slot's close, its own
+// position and every later granule of the slot undecided
+static void slot_unsure(slot_rec_t *rec) {
+  rec->later_unsure = 1;
+  rec->close_unsure = 1;
+  m.data_unsure = 1;
+}
+
+// Restart the BUDGET timer with a beat that the intake takes in a cycle
+static void timer_take(est_gran_t *g, long long take) {
+  slot_rec_t *rec;
+
+  g->take_cycle = max2(g->take_cycle, take);
+  if (!g->judged || g->slot_serial < 0) {
     return;
   }
-  deadline = intake_deadline(rec);
-  for (int pos = 0; pos <= rec->last_pos; pos++) {
-    if (rec->state[pos] == GRAN_ACCEPTED && rec->beat_cycle[pos] >= deadline) {
-      rec->state[pos] = GRAN_UNSURE;
-      rec->close_unsure = 1;
-      m.data_unsure = 1;
-    }
+  rec = slot_by_serial(g->slot_serial);
+  if (rec && rec->intake == INTAKE_OPEN && g->take_cycle >= rec->timer_from) {
+    rec->timer_from = g->take_cycle;
+    rec->timer_slack = 0;
   }
 }
 
-static void granule_done(long long first_cycle, long long last_cycle, int tuser) {
-  int slot_tag = tuser & 0xFF;
-  int epoch = (tuser >> 8) & 0xF;
-  int alloc = (tuser >> 12) & 0xF;
-  int index = (tuser >> 16) & 0x1FF;
+// Judge a first beat by the intake rules, placing the granule in its slot's list. Drops are counted
+// once the granule is complete, because a framing drop takes counter 8 in their place.
+static void judge(est_gran_t *g, long long cycle) {
+  int slot_tag = g->tuser & 0xFF;
+  int epoch = (g->tuser >> 8) & 0xF;
+  int alloc = (g->tuser >> 12) & 0xF;
+  int index = (g->tuser >> 16) & 0x1FF;
   slot_rec_t *rec = open_intake();
   slot_rec_t *current = slot_by_serial(m.current.serial);
+  slot_rec_t *tagged;
+  const alloc_t *d;
+  long long timer_close;
+  int by_timer;
+  int pos;
+
+  g->judged = 1;
+  g->judge_cycle = cycle;
+  g->verdict = CTR_GRAN_OLD;
+  m.est_judged_last = cycle;
+  if (g->status != DN_M_OK) {
+    return;
+  }
+
+  // A granule of the current slot closes the intake of the slot before in this cycle, and is
+  // judged once the current intake has opened, two cycles later
+  if (current && slot_tag == current->slot && rec != current && (!rec || rec->slot != slot_tag)) {
+    if (rec) {
+      intake_close(rec, cycle - 1);
+      g->judge_cycle = cycle + 2;
+      m.est_judged_last = cycle + 2;
+    }
+    rec = open_intake();
+  }
+
+  // In builds of one beat a granule, one judged within JUDGE_SLACK cycles after a close of the
+  // BUDGET timer, which then may come later, could still be taken
+  tagged = tagged_slot(slot_tag);
+  if (tagged && (tagged->later_unsure ||
+                 (one_beat() && tagged->intake == INTAKE_CLOSED && tagged->close_slack &&
+                  g->judge_cycle <= tagged->close_cycle + 1 + JUDGE_SLACK))) {
+    g->unsure = 1;
+    slot_unsure(tagged);
+  }
+
+  if (!rec || slot_tag != rec->slot) {
+    return;
+  }
+  if (epoch != rec->epoch) {
+    g->verdict = CTR_GRAN_EPOCH;
+    return;
+  }
+  d = &rec->table.alloc[alloc];
+  pos = rec->gran_base[alloc] + index;
+  if (!d->enable || index >= rec->gran_count[alloc] || pos <= rec->last_pos) {
+    g->verdict = CTR_GRAN_ORDER;
+    return;
+  }
+
+  // Mark the skipped granules missing at once. The granule holds its own position only until it
+  // ends, so that a copy can still take it if it is dropped.
+  if (pos > rec->last_pos + 1) {
+    count(CTR_GRAN_MISSING, (uint32_t)(pos - rec->last_pos - 1));
+    raise_est_error(g->first_cycle + 2);
+    for (int p = rec->last_pos + 1; p < pos; p++) {
+      rec->state[p] = GRAN_MISSING;
+    }
+  }
+  rec->last_pos = pos - 1;
+  g->verdict = -1;
+  g->slot_serial = rec->serial;
+  g->pos = pos;
+
+  // In builds of one beat a granule, a full store could move the judgment past a timed close that
+  // is due within JUDGE_SLACK cycles. Where the BUDGET timer gives that close, the granule decides
+  // whether it comes, so later granules are undecided too. In other builds only a second beat at
+  // or after a timer close shows that the judgment could have come after it.
+  timer_close = intake_deadline(rec, &by_timer);
+  if (timer_close != NEVER && one_beat() && timer_close + 1 <= g->judge_cycle + JUDGE_SLACK) {
+    g->unsure = 1;
+    m.data_unsure = 1;
+    if (by_timer) {
+      slot_unsure(rec);
+    }
+  }
+  g->timer_close = by_timer ? timer_close + 1 : NEVER;
+
+  // The intake takes the first beat in this cycle
+  timer_take(g, g->judge_cycle);
+  rec->timer_slack = one_beat();
+}
+
+// A dropped granule that may have been taken leaves its position undecided
+static void drop_unsure(const est_gran_t *g) {
+  int alloc = (g->tuser >> 12) & 0xF;
+  int index = (g->tuser >> 16) & 0x1FF;
+  slot_rec_t *rec = tagged_slot(g->tuser & 0xFF);
+
+  if (!g->unsure || !rec || !rec->table.alloc[alloc].enable || index >= rec->gran_count[alloc]) {
+    return;
+  }
+  if (rec->state[rec->gran_base[alloc] + index] != GRAN_ACCEPTED) {
+    rec->state[rec->gran_base[alloc] + index] = GRAN_UNSURE;
+  }
+}
+
+// A whole granule whose first beat has been judged
+static void granule_done(est_gran_t *g) {
+  int slot_tag = g->tuser & 0xFF;
+  int epoch = (g->tuser >> 8) & 0xF;
+  int alloc = (g->tuser >> 12) & 0xF;
+  int index = (g->tuser >> 16) & 0x1FF;
+  long long first_cycle = g->first_cycle;
+  long long last_cycle = g->last_cycle;
+  slot_rec_t *rec;
   slot_rec_t *gone;
   const alloc_t *d;
-  int pos;
-  int unsure = 0;
+  int pos = g->pos;
+  int unsure = g->unsure;
   int in_progress;
 
   // A granule that started before the abort cycle and ends in it or later was decided at its
@@ -1591,37 +1779,20 @@ static void granule_done(long long first_cycle, long long last_cycle, int tuser)
     return;
   }
 
-  // Match the slot tag
-  if (current && slot_tag == current->slot && rec != current &&
-      (!rec || rec->slot != slot_tag)) {
-    if (rec) {
-      intake_close(rec, first_cycle);
-    }
-    rec = open_intake();
-  }
-  if (!rec || slot_tag != rec->slot) {
-    late_granule(slot_tag, alloc, index, last_cycle);
-    count(CTR_GRAN_OLD, 1);
-    raise_est_error(first_cycle + 2);
-    return;
-  }
-  if (epoch != rec->epoch) {
-    count(CTR_GRAN_EPOCH, 1);
+  // Dropped at the first beat
+  if (g->verdict >= 0) {
+    drop_unsure(g);
+    count(g->verdict, 1);
     raise_est_error(first_cycle + 2);
     return;
   }
 
-  // Place by list position
-  d = &rec->table.alloc[alloc];
-  if (!d->enable || index >= rec->gran_count[alloc]) {
-    count(CTR_GRAN_ORDER, 1);
-    raise_est_error(first_cycle + 2);
-    return;
-  }
-  pos = rec->gran_base[alloc] + index;
-  if (pos <= rec->last_pos) {
-    count(CTR_GRAN_ORDER, 1);
-    raise_est_error(first_cycle + 2);
+  // Dropped in progress at a close, which marked its position missing
+  rec = slot_by_serial(g->slot_serial);
+  if (!rec || rec->intake != INTAKE_OPEN) {
+    drop_unsure(g);
+    count(CTR_GRAN_OLD, 1);
+    raise_est_error(rec ? max2(first_cycle, rec->close_cycle) + 2 : first_cycle + 2);
     return;
   }
 
@@ -1631,31 +1802,23 @@ static void granule_done(long long first_cycle, long long last_cycle, int tuser)
     return;
   }
 
-  if (pos > rec->last_pos + 1) {
-    count(CTR_GRAN_MISSING, (uint32_t)(pos - rec->last_pos - 1));
-    raise_est_error(first_cycle + 2);
-    for (int p = rec->last_pos + 1; p < pos; p++) {
-      rec->state[p] = GRAN_MISSING;
-    }
-  }
-  if (rec->last_pos < 0) {
+  if (rec->first_accept_cycle < 0) {
     rec->first_accept_cycle = last_cycle;
   }
   rec->last_pos = pos;
-  rec->last_beat_cycle = last_cycle;
-  rec->beat_cycle[pos] = last_cycle;
 
   // The intake takes a later beat in the cycle after it, and a lone first beat when it is judged
-  if (m.nant * m.nlayer > BEAT_LANES) {
+  if (!one_beat()) {
     count_event(CTR_GRAN_ACCEPTED, 1, last_cycle + 2);
   } else {
     count(CTR_GRAN_ACCEPTED, 1);
   }
 
   // Weights through the bit-accurate path
+  d = &rec->table.alloc[alloc];
   rec->weights[pos] = (dn_granule_t *)malloc(sizeof(dn_granule_t));
-  dn_granule(m.nant, m.nlayer, d->layers, d->ant_mask, d->noise_var, rec->table.det_floor,
-             m.est_h, rec->weights[pos]);
+  dn_granule(m.nant, m.nlayer, d->layers, d->ant_mask, d->noise_var, rec->table.det_floor, g->h,
+             rec->weights[pos]);
   if (rec->weights[pos]->flags & DN_GFLAG_BAD_ARGS) {
     model_error("granule %d of slot %d: %d layers are out of the model's range", pos, rec->slot,
                 d->layers);
@@ -1667,14 +1830,51 @@ static void granule_done(long long first_cycle, long long last_cycle, int tuser)
   }
   rec->state[pos] = unsure ? GRAN_UNSURE : GRAN_ACCEPTED;
 
+  // The last listed granule closes the intake in the cycle after its last beat is taken
   if (pos == rec->gran_total - 1) {
-    intake_close(rec, last_cycle);
+    intake_close(rec, g->take_cycle);
+  }
+}
+
+// Finish a granule that is judged and complete. A framing drop keeps the position that the
+// judgment gave the granule open, after the granules it skipped were marked missing. The interface
+// does not say which counter takes a badly framed granule that its first beat would drop for
+// another reason, or whether its beats restart the timer. The model counts it on counter 8 alone,
+// and lets the beats up to the one that breaks the framing restart the timer once the first beat
+// passed.
+static void est_finish(est_gran_t *g) {
+  if (g->status != DN_M_OK) {
+    return;
+  }
+  if (!g->framed) {
+    if (g->broken_cycle > g->first_cycle) {
+      count_event(CTR_GRAN_ORDER, 1, g->broken_cycle + 2);
+    } else {
+      count(CTR_GRAN_ORDER, 1);
+    }
+    raise_est_error(g->broken_cycle + 2);
+    return;
+  }
+  granule_done(g);
+}
+
+// Finish the granules at the head of the queue in order
+static void est_retire(void) {
+  while (m.est_count > 0) {
+    est_gran_t *g = &m.est[m.est_head];
+    if (!g->judged || !g->complete) {
+      return;
+    }
+    est_finish(g);
+    m.est_head = (m.est_head + 1) % EST_QUEUE;
+    m.est_count--;
   }
 }
 
 int dn_m_est_beat(long long cycle, const int *tdata, int tlast, int tuser) {
   int beats = m.nant * m.nlayer / BEAT_LANES;
   int status = DN_M_OK;
+  est_gran_t *g;
 
   advance(cycle);
   m.settled = 0;
@@ -1683,28 +1883,57 @@ int dn_m_est_beat(long long cycle, const int *tdata, int tlast, int tuser) {
   if (m.est_beats == 0) {
     int slot_tag = tuser & 0xFF;
     int ahead = m.current.valid ? ((slot_tag - m.current.slot) & 0xFF) : 1;
-    m.est_first_cycle = cycle;
-    m.est_tuser = tuser;
+    if (m.est_count == EST_QUEUE) {
+      model_error("more than %d estimate granules wait for their judgment in cycle %lld",
+                  EST_QUEUE, cycle);
+      return DN_M_ERROR;
+    }
+    g = &m.est[(m.est_head + m.est_count) % EST_QUEUE];
+    m.est_count++;
+    memset(g, 0, sizeof(*g));
+    g->status = DN_M_OK;
+    g->tuser = tuser;
+    g->first_cycle = cycle;
+    g->take_cycle = -1;
+    g->judge_cycle = -1;
+    g->slot_serial = -1;
+    g->pos = -1;
+    g->timer_close = NEVER;
     if (ahead >= 1 && ahead <= 127) {
       model_error("estimate for slot %d accepted in cycle %lld before its slot began", slot_tag,
                   cycle);
+      g->status = DN_M_EARLY;
       status = DN_M_EARLY;
     }
   }
+  g = &m.est[(m.est_head + m.est_count - 1) % EST_QUEUE];
 
   // Collect the entries
   if (m.est_beats < beats) {
     for (int lane = 0; lane < BEAT_LANES; lane++) {
       int e = m.est_beats * BEAT_LANES + lane;
-      m.est_h[2 * e] = dn_sext(tdata[lane], 16);
-      m.est_h[2 * e + 1] = dn_sext((uint32_t)tdata[lane] >> 16, 16);
+      g->h[2 * e] = dn_sext(tdata[lane], 16);
+      g->h[2 * e + 1] = dn_sext((uint32_t)tdata[lane] >> 16, 16);
     }
+  }
+
+  // The intake takes a later beat in the cycle after it, and each beat up to the one where the
+  // tlast is due restarts the timer. The intake takes the first beat when it is judged, before the
+  // second beat is accepted, so a second beat at or after a timer close leaves the granule open.
+  if (m.est_beats > 0 && m.est_beats < beats) {
+    if (m.est_beats == 1 && g->judged && g->slot_serial >= 0 && cycle >= g->timer_close) {
+      slot_rec_t *rec = slot_by_serial(g->slot_serial);
+      g->unsure = 1;
+      if (rec) {
+        slot_unsure(rec);
+      }
+    }
+    timer_take(g, cycle + 1);
   }
   m.est_beats++;
   if (m.est_beats == beats && !tlast) {
-    m.est_break_cycle = cycle;
+    g->broken_cycle = cycle;
   }
-
   if (!tlast) {
     return status;
   }
@@ -1712,18 +1941,14 @@ int dn_m_est_beat(long long cycle, const int *tdata, int tlast, int tuser) {
   // A granule framed wrong is dropped. The beat that breaks the framing is its tlast when the tlast
   // is early, and the beat where the tlast was due when it is late. Where that is a later beat, the
   // intake takes it in the cycle after its acceptance, so the event is two cycles after it.
-  if (m.est_beats != beats) {
-    long long broken = m.est_beats > beats ? m.est_break_cycle : cycle;
-    if (broken > m.est_first_cycle) {
-      count_event(CTR_GRAN_ORDER, 1, broken + 2);
-    } else {
-      count(CTR_GRAN_ORDER, 1);
-    }
-    raise_est_error(broken + 2);
-  } else if (status == DN_M_OK) {
-    granule_done(m.est_first_cycle, cycle, m.est_tuser);
+  g->framed = m.est_beats == beats;
+  if (m.est_beats < beats) {
+    g->broken_cycle = cycle;
   }
+  g->last_cycle = cycle;
+  g->complete = 1;
   m.est_beats = 0;
+  est_retire();
   return status;
 }
 
@@ -1822,7 +2047,6 @@ static void re_done(long long cycle, int tlast, int truncated) {
     if (rec->oldest_wait_c0 < 0) {
       rec->oldest_wait_c0 = m.smp_symbol_c0;
       rec->oldest_wait_from = cycle;
-      lead_unsure(rec);
     }
   }
   rec->res_queued++;
@@ -2235,10 +2459,7 @@ void dn_m_set_build(int eq_ant_per_cycle, int gram_macs, int filt_macs, int inv_
   m.inv_ii = inv_ii;
 }
 
-void dn_m_set_latency(int weight_latency, int guard) {
-  m.weight_latency = weight_latency;
-  m.guard = guard;
-}
+void dn_m_set_latency(int weight_latency) { m.weight_latency = weight_latency; }
 
 void dn_m_reset(void) {
   for (int i = 0; i < SLOT_RING; i++) {
@@ -2296,6 +2517,9 @@ void dn_m_reset(void) {
   m.previous.serial = -1;
   m.boundary_serial = 0;
   m.est_beats = 0;
+  m.est_head = 0;
+  m.est_count = 0;
+  m.est_judged_last = -1;
   m.smp_beat = 0;
   m.smp_re_index = 0;
   m.queue_head = 0;
@@ -2313,7 +2537,6 @@ int dn_m_init(int nant, int nlayer, int nrb_max) {
   m.nlayer = nlayer;
   m.nrb_max = nrb_max;
   m.weight_latency = 4096;
-  m.guard = 1;
   m.errors = 0;
   m.message[0] = 0;
   if (!m.queue) {

@@ -14,7 +14,7 @@ extern "C" {
 //   import "DPI-C" function int dn_m_init(input int nant, input int nlayer, input int nrb_max);
 //   import "DPI-C" function void dn_m_reset();
 //   import "DPI-C" function void dn_m_set_build(input int eq_ant_per_cycle, input int gram_macs, input int filt_macs, input int inv_ii);
-//   import "DPI-C" function void dn_m_set_latency(input int weight_latency, input int guard);
+//   import "DPI-C" function void dn_m_set_latency(input int weight_latency);
 //   import "DPI-C" function void dn_m_strobe(input longint cycle, input int sym_index, input int slot_num);
 //   import "DPI-C" function int dn_m_active_epoch(input longint cycle);
 //   import "DPI-C" function int dn_m_axil_write(input longint cycle, input int addr, input int data, input int strb);
@@ -50,15 +50,19 @@ extern "C" {
 // dn_m_set_build gives the parallelism parameters that the cycle estimate
 // needs. Call it after dn_m_init and before the first commit.
 //
-// dn_m_set_latency gives the bounds that the interface does not fix.
+// dn_m_set_latency gives the bound that the interface does not fix.
 // weight_latency is the most cycles from the close of a slot's intake to its
-// weights being usable. guard is the number of cycles after a timed intake
-// close in which the model leaves a granule that ends there undecided, and
-// whether a symbol waits from the cycle its first RE is accepted. The
-// interface drops a granule whose last beat is accepted in cycle x - 1 or
-// later, so this window makes the check looser than the interface. An RE whose
-// outcome depends on a latency inside these bounds is reported as ambiguous.
-// Defaults: 4096 and 1.
+// weights being usable. An RE whose outcome depends on a latency inside this
+// bound is reported as ambiguous. Default: 4096.
+//
+// An estimate granule is judged at its first beat in the cycle the interface
+// gives, and a granule whose last beat is accepted in cycle x - 1 of a close
+// or later is dropped. A full granule store can delay a judgment, which the
+// ports do not show. In builds of one beat a granule the model therefore
+// leaves undecided a granule judged within 8 cycles of a timed close of its
+// intake (before it, or after a close of the BUDGET timer), and in other
+// builds one whose second beat comes at or after the close of the BUDGET
+// timer it restarts. Every later granule of that slot is then undecided too.
 //
 // dn_m_axil_write takes the cycle both address and data were accepted and
 // returns BRESP. dn_m_axil_read takes the cycle the address was accepted,
@@ -127,7 +131,7 @@ extern "C" {
 int dn_m_init(int nant, int nlayer, int nrb_max);
 void dn_m_reset(void);
 void dn_m_set_build(int eq_ant_per_cycle, int gram_macs, int filt_macs, int inv_ii);
-void dn_m_set_latency(int weight_latency, int guard);
+void dn_m_set_latency(int weight_latency);
 void dn_m_strobe(long long cycle, int sym_index, int slot_num);
 int dn_m_active_epoch(long long cycle);
 int dn_m_axil_write(long long cycle, int addr, int data, int strb);

@@ -449,7 +449,7 @@ static void test_counter_cycles(void) {
   printf("counter read cycles\n");
   dn_m_init(NANT, NLAYER, NRB);
   dn_m_set_build(4, 4, 16, 8);
-  dn_m_set_latency(1000, 16);
+  dn_m_set_latency(1000);
 
   // Bank expiry of a slot with no allocation, event in b + 1
   now = 1000;
@@ -666,7 +666,7 @@ static void test_datapath(void) {
 
   printf("data path\n");
   dn_m_init(NANT, NLAYER, NRB);
-  dn_m_set_latency(1000, 16);
+  dn_m_set_latency(1000);
   now = 100;
   configure_slot_table();
   now = 200 + VAL;
@@ -763,7 +763,7 @@ static void test_data_counter_cycles(void) {
 
   printf("data path counter read cycles\n");
   dn_m_init(NANT, NLAYER, NRB);
-  dn_m_set_latency(1000, 16);
+  dn_m_set_latency(1000);
   now = 100;
   configure_slot_table();
   now = 200 + VAL;
@@ -823,7 +823,7 @@ static void test_frame_cycles(void) {
 
   printf("estimate framing cycles\n");
   dn_m_init(8, 4, NRB);
-  dn_m_set_latency(1000, 16);
+  dn_m_set_latency(1000);
   now = 100;
   boundary(5);
   now = 200;
@@ -955,7 +955,7 @@ static void expect_expired(const char *name, int count, int decided) {
 static void restart_table_slot(void) {
   dn_m_init(NANT, NLAYER, NRB);
   dn_m_set_build(4, 4, 16, 8);
-  dn_m_set_latency(1000, 16);
+  dn_m_set_latency(1000);
   now = 100;
   configure_slot_table();
   now = 1000;
@@ -973,7 +973,7 @@ static void test_expiry(void) {
   // Slots of the reset table have no allocation and close their intake at once
   dn_m_init(NANT, NLAYER, NRB);
   dn_m_set_build(4, 4, 16, 8);
-  dn_m_set_latency(1000, 16);
+  dn_m_set_latency(1000);
   now = 1000;
   boundary(5);
   now = 2000;
@@ -1364,7 +1364,7 @@ static void test_abort(void) {
 
   printf("abort\n");
   dn_m_init(NANT, NLAYER, NRB);
-  dn_m_set_latency(1000, 16);
+  dn_m_set_latency(1000);
 
   // Abort with no slot begun completes from t + 4 to t + 6
   now = 50;
@@ -1488,15 +1488,16 @@ static void test_lead(void) {
 
   printf("intake lead\n");
   dn_m_init(NANT, NLAYER, NRB);
-  dn_m_set_latency(1000, 1);
+  dn_m_set_latency(1000);
   now = 100;
   configure_slot_table();
   reg_write(0x030, BUDGET + 1000);
   now = 500;
   boundary(5);
 
-  // The symbol starts in cycle 610 and closes the intake there. Granules that end in that cycle
-  // and the next are undecided, one that ends a cycle later is dropped.
+  // The symbol starts in cycle 610 and closes the intake in 613. A granule is one beat here, and a
+  // full granule store could hold the judgment of the granules that end in 610 and 611 past the
+  // close, so they are undecided. One that ends in 612 is judged after the close and dropped.
   now = 610;
   for (int re = 0; re < NRB * 12; re++) {
     if (now >= 610 && now <= 612) {
@@ -1525,6 +1526,293 @@ static void test_lead(void) {
     now++;
   }
   check("lead model errors", dn_m_errors(), 0);
+}
+
+// Timed intake closes and framing drops at 8 antennas and 4 layers, two beats a granule, where the
+// ports fix the judgment of every first beat
+
+#define WIDE_LAYERS 4
+#define WIDE_BUDGET 2000
+
+static int32_t wide_h[2 * NANT * WIDE_LAYERS];
+static int wide_epoch;
+
+static void make_wide_estimate(int seed) {
+  for (int e = 0; e < NANT * WIDE_LAYERS; e++) {
+    wide_h[2 * e] = (int32_t)((e * 977 + seed * 313) % 4001) - 2000;
+    wide_h[2 * e + 1] = (int32_t)((e * 541 + seed * 719) % 3001) - 1500;
+  }
+}
+
+// Send the beats of one granule in the given cycles, the last with tlast
+static void send_wide(int slot, int alloc, int index, int seed, const long long *cycles, int beats) {
+  int tuser = slot | wide_epoch << 8 | alloc << 12 | index << 16;
+  int tdata[16];
+
+  make_wide_estimate(seed);
+  for (int beat = 0; beat < beats; beat++) {
+    pack_beat(tdata, wide_h + 32 * (beat % 2), 16);
+    check("wide estimate accepted", dn_m_est_beat(cycles[beat], tdata, beat == beats - 1, tuser),
+          0);
+  }
+}
+
+static void send_pair(int slot, int alloc, int index, int seed, long long first) {
+  long long cycles[2] = {first, first + 1};
+  send_wide(slot, alloc, index, seed, cycles, 2);
+  now = first + 2;
+}
+
+// Table of configure_slot_table with its own budget: list positions 0 and 1 in allocation 0, 2 in
+// allocation 1
+static void configure_wide(int budget, int lead) {
+  reg_write(0x044, budget);
+  shadow_config(0, 1, 0, 0, 2, 5000, 0xFF);
+  shadow_config(1, 2, 1, 4, 2, 3000, 0x0F);
+  reg_write(0x030, lead);
+  reg_write(0x010, 1);
+}
+
+// Send one symbol of a slot from cycle c0, with estimate pairs placed by the cycle of their first
+// beat, from two cycles before c0
+static void send_symbol_with(int slot, long long c0, const int *pos, const long long *pair, int pairs) {
+  int32_t y[2 * NANT];
+  int tdata[16];
+
+  for (now = c0 - 2; now < c0 + NRB * 12; now++) {
+    int re = (int)(now - c0);
+
+    // Estimate beats ahead of the sample beat of their cycle
+    for (int i = 0; i < pairs; i++) {
+      int alloc = pos[i] < 2 ? 0 : 1;
+      int index = pos[i] < 2 ? pos[i] : 0;
+      int tuser = slot | wide_epoch << 8 | alloc << 12 | index << 16;
+      if (pair[i] == now || pair[i] + 1 == now) {
+        int second = pair[i] + 1 == now;
+        make_wide_estimate(10 + pos[i]);
+        pack_beat(tdata, wide_h + 32 * second, 16);
+        check("wide estimate accepted", dn_m_est_beat(now, tdata, second, tuser), 0);
+      }
+    }
+    if (re >= 0) {
+      make_sample(y, re);
+      pack_beat(tdata, y, NANT);
+      dn_m_smp_beat(now, tdata, re == NRB * 12 - 1, slot | 1 << 8 | wide_epoch << 12);
+    }
+  }
+}
+
+// Read the covered REs of one symbol and check each list position for EST_MISSING, or for an
+// outcome the model leaves open
+static void expect_positions(const char *name, const int *missing, const int *open) {
+  int tdata[8], tuser[5], known[5], tlast;
+  char label[96];
+
+  for (int re = 0; re < NRB * 12; re++) {
+    int prb = re / 12;
+    int pos = prb < 2 ? prb : 2;
+    int status;
+    if (!(prb < 2 || (prb >= 4 && prb < 6))) {
+      continue;
+    }
+    status = dn_m_out_next(now++, tdata, &tlast, tuser, known);
+    snprintf(label, sizeof(label), "%s RE %d decided", name, re);
+    check(label, status, open[pos] ? DN_M_OUT_AMBIGUOUS : DN_M_OUT_EXACT);
+    if (!open[pos]) {
+      snprintf(label, sizeof(label), "%s RE %d missing", name, re);
+      check(label, tuser[4] >> 5 & 1, missing[pos]);
+    }
+  }
+}
+
+static void expect_counters(const char *name, const int *before, int accepted, int closed,
+                            int order, int missing) {
+  const int index[4] = {6, 7, 8, 9};
+  const int more[4] = {accepted, closed, order, missing};
+  char label[96];
+  int known;
+
+  dn_m_settle(now);
+  for (int i = 0; i < 4; i++) {
+    snprintf(label, sizeof(label), "%s counter %d", name, index[i]);
+    check(label, dn_m_counter(index[i], &known) - before[i], more[i]);
+    snprintf(label, sizeof(label), "%s counter %d decided", name, index[i]);
+    check(label, known, -1);
+  }
+}
+
+static void counters_now(int *before) {
+  const int index[4] = {6, 7, 8, 9};
+  int known;
+
+  dn_m_settle(now);
+  for (int i = 0; i < 4; i++) {
+    before[i] = dn_m_counter(index[i], &known);
+  }
+}
+
+static void test_close_exact(void) {
+  const int none[3] = {0, 0, 0};
+  const int last_missing[3] = {0, 0, 1};
+  const int two_missing[3] = {0, 1, 1};
+  const int both_open[3] = {0, 1, 1};
+  int before[4];
+  long long x;
+
+  printf("timed intake closes\n");
+  dn_m_init(NANT, WIDE_LAYERS, NRB);
+  dn_m_set_latency(1000);
+  wide_epoch = 1;
+  now = 100;
+
+  // A lead close at c + 3 of the first waiting RE, with the lead above the budget. Granules that
+  // end in cycle c and c + 1 are taken, and ones that end in c + 2 and c + 3 are dropped.
+  configure_wide(BUDGET, BUDGET + 1000);
+  now = 1000;
+  boundary(5);
+  send_pair(5, 0, 0, 10, 1100);
+  counters_now(before);
+  {
+    const int pos[2] = {1, 2};
+    const long long pair[2] = {1199, 1201};
+    send_symbol_with(5, 1200, pos, pair, 2);
+  }
+  expect_positions("lead close at c", last_missing, none);
+  expect_counters("lead close at c", before, 1, 1, 0, 1);
+
+  now = 20000;
+  boundary(6);
+  send_pair(6, 0, 0, 10, 20100);
+  counters_now(before);
+  {
+    const int pos[2] = {1, 2};
+    const long long pair[2] = {20200, 20202};
+    send_symbol_with(6, 20200, pos, pair, 2);
+  }
+  expect_positions("lead close at c + 1", last_missing, none);
+  expect_counters("lead close at c + 1", before, 1, 1, 0, 1);
+
+  // A lead close of D - INTAKE_LEAD after c + 2 takes a granule that ends in cycle x - 2 and drops
+  // one that ends in x - 1
+  now = 40000;
+  reg_write(0x030, BUDGET - 250);
+  boundary(7);
+  send_pair(7, 0, 0, 10, 40100);
+  counters_now(before);
+  {
+    const int pos[2] = {1, 2};
+    const long long pair[2] = {40447, 40449};
+    send_symbol_with(7, 40200, pos, pair, 2);
+  }
+  expect_positions("lead close of the deadline", last_missing, none);
+  expect_counters("lead close of the deadline", before, 1, 1, 0, 1);
+
+  // The BUDGET timer closes in x = f + BUDGET + 1, with f the cycle after the last beat of position
+  // 0. A granule whose first beat comes in x - 2 is judged in x - 1 and restarts the timer.
+  now = 60000;
+  reg_write(0x030, 0);
+  now = 60400;
+  configure_wide(WIDE_BUDGET, 0);
+  now = 61000;
+  boundary(8);
+  wide_epoch = 2;
+  counters_now(before);
+  send_pair(8, 0, 0, 10, 61100);
+  x = 61102 + WIDE_BUDGET + 1;
+  send_pair(8, 0, 1, 11, x - 2);
+  send_pair(8, 1, 0, 12, x);
+  send_symbol_with(8, x + 100, NULL, NULL, 0);
+  expect_positions("timer, first beat in x - 2", none, none);
+  expect_counters("timer, first beat in x - 2", before, 3, 0, 0, 0);
+
+  // One whose first beat comes in x - 1 would be judged in x, when the intake closes, so it is
+  // dropped with the position after it, and so is a later copy
+  now = 80000;
+  boundary(9);
+  counters_now(before);
+  send_pair(9, 0, 0, 10, 80100);
+  x = 80102 + WIDE_BUDGET + 1;
+  send_pair(9, 0, 1, 11, x - 1);
+  send_pair(9, 1, 0, 12, x + 1);
+  send_symbol_with(9, x + 100, NULL, NULL, 0);
+  expect_positions("timer, first beat in x - 1", two_missing, none);
+  expect_counters("timer, first beat in x - 1", before, 1, 2, 0, 2);
+
+  // A second beat in x or later may follow a judgment that a full store moved past x, so the
+  // granule and every later one of the slot are undecided
+  now = 100000;
+  boundary(10);
+  send_pair(10, 0, 0, 10, 100100);
+  x = 100102 + WIDE_BUDGET + 1;
+  {
+    long long cycles[2] = {x - 4, x};
+    send_wide(10, 0, 1, 11, cycles, 2);
+  }
+  send_pair(10, 1, 0, 12, x + 2);
+  send_symbol_with(10, x + 100, NULL, NULL, 0);
+  expect_positions("timer, second beat in x", none, both_open);
+  dn_m_settle(now);
+  dn_m_counter(6, &before[0]);
+  check("timer, second beat in x, counter 6 decided", before[0], 0);
+  check("close model errors", dn_m_errors(), 0);
+}
+
+// A badly framed granule is judged at its first beat like any other. The granules it skips are
+// missing, a later copy of one of them is dropped, and its own position stays open.
+static void test_frame_skip(void) {
+  const int middle_missing[3] = {0, 1, 0};
+  const int none[3] = {0, 0, 0};
+  int before[4];
+  long long cycles[3];
+
+  printf("framing drop that skips ahead\n");
+  dn_m_init(NANT, WIDE_LAYERS, NRB);
+  dn_m_set_latency(1000);
+  wide_epoch = 1;
+  now = 100;
+  configure_wide(BUDGET, 2048);
+
+  // Early tlast at position 2, then a copy of position 1 and a good position 2
+  now = 1000;
+  boundary(5);
+  counters_now(before);
+  send_pair(5, 0, 0, 10, 1100);
+  cycles[0] = 1110;
+  send_wide(5, 1, 0, 12, cycles, 1);
+  send_pair(5, 0, 1, 11, 1120);
+  send_pair(5, 1, 0, 12, 1130);
+  send_symbol_with(5, 1200, NULL, NULL, 0);
+  expect_positions("early tlast ahead", middle_missing, none);
+  expect_counters("early tlast ahead", before, 2, 0, 2, 1);
+
+  // Late tlast at position 2
+  now = 20000;
+  boundary(6);
+  counters_now(before);
+  send_pair(6, 0, 0, 10, 20100);
+  cycles[0] = 20110;
+  cycles[1] = 20111;
+  cycles[2] = 20112;
+  send_wide(6, 1, 0, 12, cycles, 3);
+  send_pair(6, 0, 1, 11, 20120);
+  send_pair(6, 1, 0, 12, 20130);
+  send_symbol_with(6, 20200, NULL, NULL, 0);
+  expect_positions("late tlast ahead", middle_missing, none);
+  expect_counters("late tlast ahead", before, 2, 0, 2, 1);
+
+  // At the next position the framing drop marks nothing missing
+  now = 40000;
+  boundary(7);
+  counters_now(before);
+  send_pair(7, 0, 0, 10, 40100);
+  cycles[0] = 40110;
+  send_wide(7, 0, 1, 11, cycles, 1);
+  send_pair(7, 0, 1, 11, 40120);
+  send_pair(7, 1, 0, 12, 40130);
+  send_symbol_with(7, 40200, NULL, NULL, 0);
+  expect_positions("early tlast in order", none, none);
+  expect_counters("early tlast in order", before, 3, 0, 1, 0);
+  check("framing skip model errors", dn_m_errors(), 0);
 }
 
 // Truncated REs at 32 antennas, where an RE takes two beats
@@ -1571,7 +1859,7 @@ static void test_truncate(void) {
 
   printf("truncated REs\n");
   dn_m_init(32, 2, NRB);
-  dn_m_set_latency(1000, 1);
+  dn_m_set_latency(1000);
   now = 100;
   configure_slot_table();
   now = 200 + VAL;
@@ -1651,6 +1939,8 @@ int main(void) {
   test_boundary_context();
   test_abort();
   test_lead();
+  test_close_exact();
+  test_frame_skip();
   test_truncate();
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;

@@ -86,10 +86,7 @@ package tb_pkg;
     input int filt_macs,
     input int inv_ii
   );
-  import "DPI-C" function void dn_m_set_latency(
-    input int weight_latency,
-    input int out_latency
-  );
+  import "DPI-C" function void dn_m_set_latency(input int weight_latency);
   import "DPI-C" function void dn_m_strobe(
     input longint cycle,
     input int sym_index,
@@ -204,6 +201,7 @@ package tb_pkg;
   `include "tb_test_counter.svh"
   `include "tb_test_inflight.svh"
   `include "tb_test_est_order.svh"
+  `include "tb_test_est_close.svh"
 endpackage
 
 // verilator lint_on VARHIDDEN

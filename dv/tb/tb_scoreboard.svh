@@ -191,8 +191,9 @@ class tb_scoreboard;
     end
   endfunction
 
-  // A granule whose last beat comes in the cycle of a timed close or the cycle after may have been
-  // taken or dropped. After one such granule at a budget timer close, so may any later granule.
+  // A granule whose first beat comes in the cycle of a timed close or the cycle after, or earlier
+  // while its last beat comes later, may have been taken or dropped. After one such granule at a
+  // budget timer close, so may any later granule.
   function bit near_close(tb_slot_rec rec, longint cycle);
     if (rec.aborted || rec.timed_close < 0) return 1'b0;
     return cycle <= rec.timed_close + 1 || (rec.timer_close && rec.timer_unsure);
@@ -223,6 +224,26 @@ class tb_scoreboard;
     endcase
   endfunction
 
+  // A badly framed granule is judged at its first beat, so the granules it skips are missing while
+  // its own position stays open
+  function void frame_skip(tb_granule g, tb_slot_rec rec, longint cycle);
+    int pos;
+    int skipped;
+    if (rec == null || rec.aborted || rec.intake_closed || g.epoch != rec.epoch ||
+        g.alloc >= NALLOC || !rec.cfg.enable[g.alloc] || g.gidx >= rec.cfg.gran_count(g.alloc))
+      return;
+    pos = rec.pos_of(g.alloc, g.gidx);
+    skipped = pos - rec.last_pos - 1;
+    if (skipped <= 0) return;
+    for (int p = rec.last_pos + 1; p < pos; p++) begin
+      rec.missing[p] = 1'b1;
+      ctr[CTR_GRAN_MISSING]++;
+    end
+    rec.last_pos = pos - 1;
+    $display("[%0d] badly framed granule %0d of slot %0d marks %0d granules missing", cycle, pos,
+             rec.slot_num, skipped);
+  endfunction
+
   // Run one accepted granule through the intake rules and the model
   function void granule(tb_granule g, int beats, longint cycle);
     tb_slot_rec rec = lookup(g.slot_tag);
@@ -233,6 +254,7 @@ class tb_scoreboard;
 
     abort_close(cycle);
     if (beats != est_beats(nant, nlayer)) begin
+      frame_skip(g, rec, cycle);
       ctr[CTR_GRAN_ORDER]++;
       return;
     end
@@ -256,7 +278,9 @@ class tb_scoreboard;
       ctr[CTR_GRAN_OLD]++;
       return;
     end
-    if (rec.intake_closed && !near_close(rec, cycle)) begin
+    // The intake judges a granule at its first beat, which can come before the close when the
+    // last beat comes after it
+    if (rec.intake_closed && !near_close(rec, g.first_beat)) begin
       if (rec.timed_close >= 0 && cycle < rec.timed_close + 64) begin
         $display("[%0d] granule of slot %0d allocation %0d index %0d ended %0d cycles after the timed close of cycle %0d, dropped",
                  cycle, rec.slot_num, g.alloc, g.gidx, cycle - rec.timed_close, rec.timed_close);

@@ -100,9 +100,10 @@ class tb_test_est_order extends tb_test;
                     ));
   endtask
 
-  // A granule that the intake must drop, sent ahead of list position BAD_BEFORE
-  function tb_granule make_bad(string kind, tb_granule list[$]);
-    tb_granule next = list[BAD_BEFORE];
+  // A granule that the intake must drop, sent ahead of list position BAD_BEFORE. A badly framed
+  // one names the position skip places further on.
+  function tb_granule make_bad(string kind, int skip, tb_granule list[$]);
+    tb_granule next = list[BAD_BEFORE + skip];
     tb_granule bad;
     int beats = est_beats(env.nant, env.nlayer);
     case (kind)
@@ -123,9 +124,23 @@ class tb_test_est_order extends tb_test;
     return bad;
   endfunction
 
+  // Sample REs in the list positions from first to first + count - 1
+  function int list_res(tb_granule list[$], int first, int count);
+    int res = 0;
+    for (int p = first; p < first + count; p++) begin
+      int a = list[p].alloc;
+      int start = cfg.prb_start[a] + list[p].gidx * cfg.gran[a];
+      int stop = start + cfg.gran[a];
+      if (stop > cfg.prb_start[a] + cfg.prb_count[a]) stop = cfg.prb_start[a] + cfg.prb_count[a];
+      res += (stop - start) * SC_PER_PRB;
+    end
+    return res;
+  endfunction
+
   // Send one slot's list with a bad granule in it, then check the counters, interrupt status
-  // bit 4 and the REs of every granule of the slot
-  task run_case(string kind);
+  // bit 4 and the REs of every granule of the slot. A badly framed granule that skips positions
+  // marks them missing, and their copies later in the list are dropped on counter 8.
+  task run_case(string kind, int skip);
     tb_granule list[$];
     tb_granule bad;
     logic [31:0] prior[3];
@@ -135,14 +150,15 @@ class tb_test_est_order extends tb_test;
     longint missing_res = env.sb.ctr[CTR_RE_MISSING];
     bit exact;
     int tag;
+    int framing_drops;
 
     env.wait_boundary();
     tag = env.sb.current().slot_num;
     stim.make_granules(cfg, tag, env.epoch, list);
-    bad = make_bad(kind, list);
-    $display("[%0d] slot %0d, %s: allocation %0d index %0d of %0d beats ahead of list position %0d",
+    bad = make_bad(kind, skip, list);
+    $display("[%0d] slot %0d, %s: allocation %0d index %0d of %0d beats ahead of list position %0d, skipping %0d",
              env.state.cycle(), tag, kind, bad.alloc, bad.gidx,
-             bad.beats > 0 ? bad.beats : est_beats(env.nant, env.nlayer), BAD_BEFORE);
+             bad.beats > 0 ? bad.beats : est_beats(env.nant, env.nlayer), BAD_BEFORE, skip);
 
     // Counts and status before the slot's estimates
     env.model.settle(env.state.cycle());
@@ -170,24 +186,28 @@ class tb_test_est_order extends tb_test;
     env.state.wait_cycles(20);
     env.model.settle(env.state.cycle());
 
-    // One granule dropped on counter 8, every listed one accepted, none missing
+    // The bad granule and the copies of the skipped ones dropped on counter 8, the skipped ones
+    // missing and every other listed one accepted
+    framing_drops = exact ? 2 : 1;
     foreach (counters[i]) read_counter(counters[i], later[i]);
     env.state.check(
-        later[1] == prior[1] + (exact ? 2 : 1) && later[1] == 32'(env.sb.ctr[CTR_GRAN_ORDER]),
+        later[1] == prior[1] + 32'(framing_drops + skip) &&
+            later[1] == 32'(env.sb.ctr[CTR_GRAN_ORDER]),
         $sformatf("%s: counter 8 went from %0d to %0d, expected %0d more (%0d)", kind, prior[1],
-                  later[1], exact ? 2 : 1, env.sb.ctr[CTR_GRAN_ORDER]));
-    env.state.check(later[0] == prior[0] + 32'(list.size()), $sformatf(
+                  later[1], framing_drops + skip, env.sb.ctr[CTR_GRAN_ORDER]));
+    env.state.check(later[0] == prior[0] + 32'(list.size() - skip), $sformatf(
                     "%s: counter 6 went from %0d to %0d, expected %0d more",
                     kind,
                     prior[0],
                     later[0],
-                    list.size()
+                    list.size() - skip
                     ));
-    env.state.check(later[2] == prior[2], $sformatf(
-                    "%s: counter 9 went from %0d to %0d, expected no granule missing",
+    env.state.check(later[2] == prior[2] + 32'(skip), $sformatf(
+                    "%s: counter 9 went from %0d to %0d, expected %0d granules missing",
                     kind,
                     prior[2],
-                    later[2]
+                    later[2],
+                    skip
                     ));
     env.axil.read_check(REG_IRQ_STATUS, status);
     env.state.check(status[IRQ_EST_ERROR] && status[31:IRQ_W] == '0, $sformatf(
@@ -195,12 +215,16 @@ class tb_test_est_order extends tb_test;
     $display("[%0d] %s: counter 8 %0d to %0d, counter 6 %0d to %0d, interrupt status 0x%03h",
              env.state.cycle(), kind, prior[1], later[1], prior[0], later[0], status);
 
-    // Every granule of the list equalizes its REs, the bad one's neighbours included
+    // Every other granule of the list equalizes its REs, the bad one's neighbours included, and
+    // the REs of the skipped ones are missing
     env.smp.send(stim.make_symbol(cfg, list, tag, 0, env.epoch));
     env.drain();
-    env.state.check(env.sb.ctr[CTR_RE_MISSING] == missing_res, $sformatf(
-                    "%s: %0d REs flagged EST_MISSING", kind, env.sb.ctr[CTR_RE_MISSING] - missing_res));
-    $display("[%0d] %s: slot %0d equalized", env.state.cycle(), kind, tag);
+    env.state.check(
+        env.sb.ctr[CTR_RE_MISSING] - missing_res == longint'(list_res(list, BAD_BEFORE, skip)),
+        $sformatf("%s: %0d REs flagged EST_MISSING, expected %0d", kind,
+                  env.sb.ctr[CTR_RE_MISSING] - missing_res, list_res(list, BAD_BEFORE, skip)));
+    $display("[%0d] %s: slot %0d equalized, %0d REs missing", env.state.cycle(), kind, tag,
+             env.sb.ctr[CTR_RE_MISSING] - missing_res);
   endtask
 
   virtual task run();
@@ -214,7 +238,11 @@ class tb_test_est_order extends tb_test;
     env.configure(cfg);
     measure_read();
     env.strobe.start(first_slot, 20);
-    foreach (kinds[i]) run_case(kinds[i]);
+    foreach (kinds[i]) run_case(kinds[i], 0);
+
+    // Badly framed granules that skip two list positions
+    run_case("early", 2);
+    run_case("late", 2);
     env.check_counters();
     report();
   endtask

@@ -287,6 +287,10 @@ module tb_top
         automatic tb_test_est_order t = new(env, name);
         test = t;
       end
+      "est_close": begin
+        automatic tb_test_est_close t = new(env, name);
+        test = t;
+      end
       default: $fatal(1, "unknown test %s", name);
     endcase
 
