@@ -183,7 +183,9 @@ names its sizes, and a parameter-range size runs only the lines that name it.
        fix ``e``. Two more slots send the early and the late ``tlast`` two
        list positions ahead, so that the two skipped granules are marked
        missing, their later copies are dropped on counter 8 and the badly
-       framed granule's own position is still taken by its copy
+       framed granule's own position is still taken by its copy. In a last
+       slot an early ``tlast`` of the current slot closes the intake of the
+       slot before, whose outstanding granules are then missing
      - ``est_order``
    * - ``est_close``
      - Granules that end next to a timed intake close, one slot each. With

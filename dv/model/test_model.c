@@ -1761,6 +1761,7 @@ static void test_close_exact(void) {
 // missing, a later copy of one of them is dropped, and its own position stays open.
 static void test_frame_skip(void) {
   const int middle_missing[3] = {0, 1, 0};
+  const int two_missing[3] = {0, 1, 1};
   const int none[3] = {0, 0, 0};
   int before[4];
   long long cycles[3];
@@ -1812,6 +1813,26 @@ static void test_frame_skip(void) {
   send_symbol_with(7, 40200, NULL, NULL, 0);
   expect_positions("early tlast in order", none, none);
   expect_counters("early tlast in order", before, 3, 0, 1, 0);
+
+  // A badly framed granule of the current slot closes the intake of the slot before, whose
+  // outstanding granules are then missing and whose later granules are dropped
+  now = 60000;
+  boundary(8);
+  counters_now(before);
+  send_pair(8, 0, 0, 10, 60100);
+  now = 60500;
+  boundary(9);
+  cycles[0] = 60600;
+  send_wide(9, 0, 0, 10, cycles, 1);
+  send_pair(8, 0, 1, 11, 60610);
+  send_pair(9, 0, 0, 10, 60620);
+  send_pair(9, 0, 1, 11, 60630);
+  send_pair(9, 1, 0, 12, 60640);
+  send_symbol_with(8, 60700, NULL, NULL, 0);
+  expect_positions("framing drop closing the slot before", two_missing, none);
+  send_symbol_with(9, 61100, NULL, NULL, 0);
+  expect_positions("framing drop of the current slot", none, none);
+  expect_counters("framing drop of the current slot", before, 4, 1, 1, 2);
   check("framing skip model errors", dn_m_errors(), 0);
 }
 

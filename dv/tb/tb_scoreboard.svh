@@ -224,11 +224,19 @@ class tb_scoreboard;
     endcase
   endfunction
 
-  // A badly framed granule is judged at its first beat, so the granules it skips are missing while
-  // its own position stays open
+  // A badly framed granule is judged at its first beat. One of the current slot closes the
+  // previous intake, and the granules it skips are missing while its own position stays open.
   function void frame_skip(tb_granule g, tb_slot_rec rec, longint cycle);
     int pos;
     int skipped;
+    if (rec != null && rec == current() && !rec.aborted) begin
+      foreach (recs[i]) begin
+        if (recs[i] != rec) begin
+          ctr[CTR_GRAN_MISSING] += recs[i].close_intake();
+          recs[i].timed_close = -1;
+        end
+      end
+    end
     if (rec == null || rec.aborted || rec.intake_closed || g.epoch != rec.epoch ||
         g.alloc >= NALLOC || !rec.cfg.enable[g.alloc] || g.gidx >= rec.cfg.gran_count(g.alloc))
       return;

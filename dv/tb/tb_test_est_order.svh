@@ -227,6 +227,66 @@ class tb_test_est_order extends tb_test;
              env.sb.ctr[CTR_RE_MISSING] - missing_res);
   endtask
 
+  // A badly framed granule of the current slot closes the intake of the slot before, whose
+  // outstanding granules are then missing and whose later granules are dropped on counter 7
+  task run_close_case();
+    tb_granule earlier[$];
+    tb_granule list[$];
+    tb_granule bad;
+    logic [31:0] prior[4];
+    logic [31:0] later[4];
+    int counters[4] = '{CTR_GRAN_ACCEPTED, CTR_GRAN_OLD, CTR_GRAN_ORDER, CTR_GRAN_MISSING};
+    longint missing_res;
+    int old_tag;
+    int tag;
+
+    // Only the first granule of a slot, late enough that its timer does not close the intake
+    env.wait_boundary();
+    old_tag = env.sb.current().slot_num;
+    stim.make_granules(cfg, old_tag, env.epoch, earlier);
+    env.model.settle(env.state.cycle());
+    foreach (counters[i]) read_counter(counters[i], prior[i]);
+    env.state.wait_until(env.strobe.next_boundary() - cfg.budget / 2);
+    env.est.send(earlier[0]);
+    env.wait_boundary();
+
+    // An early tlast at the first position of the next slot, then the rest of the slot before
+    tag = env.sb.current().slot_num;
+    stim.make_granules(cfg, tag, env.epoch, list);
+    bad = new(tag, env.epoch, list[0].alloc, list[0].gidx);
+    bad.beats = est_beats(env.nant, env.nlayer) - 1;
+    stim.rayleigh(bad, layers);
+    $display("[%0d] slot %0d: early tlast at list position 0 while the intake of slot %0d is open",
+             env.state.cycle(), tag, old_tag);
+    env.est.send(bad);
+    env.est.send(earlier[1]);
+    foreach (list[i]) env.est.send(list[i]);
+    while (env.est.busy > 0) @(posedge env.ctl.clk);
+    env.state.wait_cycles(20);
+    env.model.settle(env.state.cycle());
+    foreach (counters[i]) read_counter(counters[i], later[i]);
+    env.state.check(later[0] - prior[0] == 32'(1 + list.size()) && later[1] - prior[1] == 1 &&
+                    later[2] - prior[2] == 1 && later[3] - prior[3] == 32'(earlier.size() - 1),
+                    $sformatf(
+                    "closing tlast: counters 6, 7, 8 and 9 rose by %0d, %0d, %0d and %0d, expected %0d, 1, 1 and %0d",
+                    later[0] - prior[0], later[1] - prior[1], later[2] - prior[2],
+                    later[3] - prior[3], 1 + list.size(), earlier.size() - 1));
+
+    // The slot before equalizes only its first granule, and the current slot every granule
+    missing_res = env.sb.ctr[CTR_RE_MISSING];
+    env.smp.send(stim.make_symbol(cfg, earlier, old_tag, 0, env.epoch));
+    env.smp.send(stim.make_symbol(cfg, list, tag, 0, env.epoch));
+    env.drain();
+    env.state.check(
+        env.sb.ctr[CTR_RE_MISSING] - missing_res ==
+            longint'(list_res(earlier, 1, earlier.size() - 1)),
+        $sformatf("closing tlast: %0d REs flagged EST_MISSING, expected %0d",
+                  env.sb.ctr[CTR_RE_MISSING] - missing_res,
+                  list_res(earlier, 1, earlier.size() - 1)));
+    $display("[%0d] closing tlast: slot %0d kept %0d granule, slot %0d equalized", env.state.cycle(),
+             old_tag, later[0] - prior[0] - list.size(), tag);
+  endtask
+
   virtual task run();
     string kinds[4] = '{"early", "late", "disabled", "beyond"};
 
@@ -243,6 +303,7 @@ class tb_test_est_order extends tb_test;
     // Badly framed granules that skip two list positions
     run_case("early", 2);
     run_case("late", 2);
+    run_close_case();
     env.check_counters();
     report();
   endtask
