@@ -141,7 +141,14 @@ def runner(argv):
         mdir, cmd = build_sim(*args)
         return mdir, cmd[:1] + ["--output-groups", "0", "-Wno-fatal"] + cmd[1:]
 
+    # Compile every mutant bench at -O0, the top-level one too, because the build is most of
+    # the cost of a mutant. Keep the separate files, which the one-file build of a unit bench
+    # would merge.
+    def split_flags(test):
+        return ["OPT_FAST=-O0", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
+
     run_tests.build_sim = split_build
+    run_tests.opt_flags = split_flags
     sys.argv = [str(script)] + argv[1:]
     return run_tests.main()
 
@@ -201,10 +208,9 @@ def main():
             shutil.rmtree(tree)
         return test, (outcome, seconds)
 
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        base = dict(pool.map(lambda pair: baseline(*pair), enumerate(tests, start=1)))
+    base = {}
 
-    # Run the mutants side by side, longest test first, each in its own copy of the tree
+    # Run the mutants side by side, each in its own copy of the tree
     def mutant(row):
         outcome, seconds = base[row["test"]]
         if outcome != "pass":
@@ -224,9 +230,21 @@ def main():
             shutil.rmtree(tree)
         return row["id"], (result, detail)
 
-    order = sorted(rows_left, key=lambda r: -base[r["test"]][1])
+    # Queue a test's mutants as soon as its baseline ends, so that no job waits for the
+    # slowest baseline. Start the top-level baselines first, because they build longest.
+    def baseline_then_mutants(index, test):
+        test, outcome = baseline(index, test)
+        base[test] = outcome
+        return [pool.submit(mutant, r) for r in rows_left if r["test"] == test]
+
+    order = sorted(tests, key=lambda t: (not t.startswith("top/"),
+                                         -sum(r["test"] == t for r in rows_left), t))
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results.update(pool.map(mutant, order))
+        queued = [pool.submit(baseline_then_mutants, index, test)
+                  for index, test in enumerate(order, start=1)]
+        for job in queued:
+            for mutant_job in job.result():
+                results.update([mutant_job.result()])
 
     # Report every row, then the waivers that apply
     report = build / "results.tsv"

@@ -131,7 +131,7 @@ def discover(args):
                     plusargs = [w for w in words[1:] if not w.startswith("@")]
                     prefix = "gate" if args.gate else "top"
                     tests.append(Test(f"{prefix}/{words[0]}/{size}", "top", bench=bench,
-                                      top="tb_top", size=size, params=params.split(),
+                                      top="tb_top", size=size, default=default, params=params.split(),
                                       plusargs=plusargs, csrc=sorted(bench.parent.glob("*.c"))))
     if args.only:
         tests = [t for t in tests if any(fnmatch.fnmatch(t.name, p) for p in args.only.split(","))]
@@ -249,12 +249,18 @@ def split_cells(args, cells):
     return netlist, copies
 
 
+# Unit benches whose run at -O0 takes longer than their build at -O1
+LONG_UNIT_RUNS = {"dn_rx/tb_dn_rx_rate"}
+
+
 def opt_flags(test):
-    # Compile construction code at -O0. Evaluation code is compiled at -O1 only for the
-    # top-level bench, whose tests run for minutes; a unit test runs for seconds, and there
-    # -O1 doubles the build time for a gain of a few seconds.
-    fast = "-O1" if test.kind == "top" else "-O0"
-    return [f"OPT_FAST={fast}", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
+    # Compile the full and layout top-level benches, whose tests run for minutes, with
+    # evaluation code at -O1 in file groups that share a precompiled header. Most unit benches
+    # and the parameter-range sizes run for seconds, so they are compiled at -O0 as one file,
+    # which needs no precompiled header and parses the runtime headers once.
+    if (test.kind == "top" and test.default) or test.name in LONG_UNIT_RUNS:
+        return ["OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
+    return ["OPT_FAST=-O0", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1", "VM_PARALLEL_BUILDS=0"]
 
 
 def build_sim(test, args, rtl, models):
@@ -268,7 +274,9 @@ def build_sim(test, args, rtl, models):
         key += "_cov"
     mdir = args.build / "sim" / key
     mdir.mkdir(parents=True, exist_ok=True)
-    includes = " ".join(f"-I{d}" for d in (ROOT / "dv/model", test.bench.parent))
+    # Give every bench the same C++ flags, so that ccache finds the runtime and model objects
+    # of one bench by their command line in every other
+    includes = f"-I{ROOT / 'dv/model'}"
     checkers = sorted((ROOT / "dv/checkers").glob("*.sv"))
     cmd = ["verilator", "--binary", "--timing", "--assert", "-Wall",
            "--x-initial", "unique", "--x-assign", "unique", "--timescale", "1ps/1ps",
