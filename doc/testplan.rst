@@ -580,9 +580,12 @@ Run time
 --------
 
 Each bench is compiled through ccache with its cache in ``BUILD_DIR``, and the
-Verilator runtime is compiled once per run. The top-level benches compile
-their evaluation code at ``-O1`` and the unit benches at ``-O0``, because a
-unit test runs for a few seconds and its build is most of its cost. The runner
+Verilator runtime is compiled once per run. The full and layout top-level
+benches compile their evaluation code at ``-O1``. The unit benches, except
+``dn_rx/tb_dn_rx_rate``, and the top-level benches of the five range builds are
+compiled at ``-O0`` as one file, because their tests run for seconds and the
+build is most of their cost. Mutant benches are compiled at ``-O0`` in
+separate files, so that ccache rebuilds only what a mutant changes. The runner
 writes the CPU time of every build and run to
 ``BUILD_DIR/coverage/cpu_times.tsv``. The stages below were measured one at a
 time at ``JOBS=2`` on a shared 8-core machine. Their wall times are upper
