@@ -93,10 +93,10 @@ First review
        ``syn/README.rst``). ``dn_slot``, ``dn_out``, ``dn_gram``, ``dn_wbank``,
        ``dn_rx``, the ``dn_inv`` parts ``inv_mul2``, ``inv_add2`` and
        ``inv_inv2`` and the ``dn_filt`` parts ``filt_gain``, ``filt_pass2``
-       and ``filt_pass3``, ``dn_seq`` and ``dn_hin`` are routed with no DRC violation and
+       and ``filt_pass3``, ``dn_seq``, ``dn_hin`` and ``dn_eq`` are routed with no DRC violation and
        no negative slack at WC and BC (BC hold of ``dn_gram`` and ``dn_wbank``
        not confirmed, ``pnr/bc-pin-cap``). ``inv_shell``, ``filt_shell``,
-       ``filt_pass1``, ``dn_eq`` and ``dn_cfg`` have no passing
+       ``filt_pass1`` and ``dn_cfg`` have no passing
        layout, so no run covers the fix in full (``pnr/not-run`` in
        ``dv/known_issues.txt``).
    * - DR-6
