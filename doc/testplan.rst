@@ -202,8 +202,14 @@ names its sizes, and a parameter-range size runs only the lines that name it.
        close of ``D - INTAKE_LEAD`` in cycle ``x - 2`` or ``x - 1``. At the
        ``BUDGET`` timer a granule starts in cycle ``x - 2`` or ``x - 1``.
        Counters 6 to 9 and the REs of every granule show which granules
-       were taken
-     - ``est_close``
+       were taken. In the boundary mode the slots run one symbol each, and
+       the first granule of slot ``s`` ends in cycle ``b - 1``, ``b`` or
+       ``b + 1`` of the boundary ``b`` of slot ``s + 2``, its last beat held
+       back to that cycle. Counters 6 to 9 are read from cycle ``b + 64``
+       against the model and show that only the granule ending in ``b - 1``
+       is taken. Slot ``s`` sends no REs, because a slot whose intake closes
+       at that boundary holds no bank
+     - ``est_close``, ``est_boundary``
 
 A top-level test that sends samples ends by draining the block, and it fails
 if a sample symbol or estimate granule it queued has not been taken, or an

@@ -665,6 +665,7 @@ static int gran_prbs(int code) { return 1 << code; }
 static int psize_of(int layers) { return layers <= 2 ? 2 : layers <= 4 ? 4 : 8; }
 
 static long long max2(long long a, long long b) { return a > b ? a : b; }
+static long long earliest(long long a, long long b) { return a < b ? a : b; }
 
 static int min2(int a, int b) { return a < b ? a : b; }
 
@@ -1083,7 +1084,7 @@ static long long intake_deadline(const slot_rec_t *rec, int *by_timer) {
 static void abort_advance(long long cycle);
 static long long judge_cycle(const est_gran_t *g);
 static void judge(est_gran_t *g, long long cycle);
-static void est_retire(void);
+static int est_retire(long long before);
 
 static est_gran_t *est_unjudged(void) {
   for (int i = 0; i < m.est_count; i++) {
@@ -1095,9 +1096,11 @@ static est_gran_t *est_unjudged(void) {
   return NULL;
 }
 
-// Take the judgments of first beats and the timed closes up to a cycle in their order. A judgment
-// can restart the timer, and a close can leave a later judgment to the closed intake.
+// Take the judgments of first beats, the ends of granules and the timed closes up to a cycle in
+// their order. A judgment can restart the timer, and a close can leave a later judgment or a
+// granule still in progress to the closed intake.
 static void advance(long long cycle) {
+  est_retire(cycle);
   irq_advance(cycle);
   commit_advance(cycle);
   ctr_advance(cycle);
@@ -1115,9 +1118,11 @@ static void advance(long long cycle) {
     if (g) {
       judge_at = judge_cycle(g);
     }
+    if (est_retire(earliest(earliest(judge_at, close_at), cycle))) {
+      continue;
+    }
     if (judge_at <= cycle && judge_at <= close_at) {
       judge(g, judge_at);
-      est_retire();
       continue;
     }
     if (close_at > cycle) {
@@ -1921,17 +1926,24 @@ static void est_finish(est_gran_t *g) {
   granule_done(g);
 }
 
-// Finish the granules at the head of the queue in order
-static void est_retire(void) {
+// Finish the granules at the head of the queue in order, those whose last beat came before a
+// cycle. A granule ending in cycle c waits for the strobe of c, because the testbench gives the
+// beats of a cycle ahead of its strobe and a boundary in c closes an intake in c + 1, which drops
+// a granule ending in c.
+static int est_retire(long long before) {
+  int finished = 0;
+
   while (m.est_count > 0) {
     est_gran_t *g = &m.est[m.est_head];
-    if (!g->judged || !g->complete) {
-      return;
+    if (!g->judged || !g->complete || g->last_cycle >= before) {
+      break;
     }
     est_finish(g);
     m.est_head = (m.est_head + 1) % EST_QUEUE;
     m.est_count--;
+    finished++;
   }
+  return finished;
 }
 
 int dn_m_est_beat(long long cycle, const int *tdata, int tlast, int tuser) {
@@ -2011,7 +2023,6 @@ int dn_m_est_beat(long long cycle, const int *tdata, int tlast, int tuser) {
   g->last_cycle = cycle;
   g->complete = 1;
   m.est_beats = 0;
-  est_retire();
   return status;
 }
 

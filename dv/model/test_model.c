@@ -1871,6 +1871,63 @@ static void test_close_exact(void) {
   check("close model errors", dn_m_errors(), 0);
 }
 
+// The boundary of slot s + 2 in cycle b closes the intake of slot s in b + 1, so a granule of slot
+// s whose last beat comes in b - 1 is taken and one whose last beat comes in b or b + 1 is dropped
+// on counter 7 with its position missing. The testbench gives the beats of a cycle ahead of its
+// strobe, and so does this test.
+static void boundary_round(const char *name, int beats, int slot, long long b, int offset,
+                           int taken) {
+  int tdata[16];
+  int before[4];
+  int tuser = slot | wide_epoch << 8;
+  int beat = 0;
+  long long first = b + offset - beats + 1;
+
+  now = b - 2000;
+  boundary(slot);
+  now = b - 1000;
+  boundary(slot + 1);
+  counters_now(before);
+
+  // Beats up to b + offset, the strobe of b after the beat of its cycle
+  make_wide_estimate(10);
+  for (now = first < b ? first : b; now <= b || now <= b + offset; now++) {
+    if (now >= first && now <= b + offset) {
+      pack_beat(tdata, wide_h + 32 * beat++, 16);
+      check("boundary estimate accepted", dn_m_est_beat(now, tdata, now == b + offset, tuser), 0);
+    }
+    if (now == b) {
+      boundary(slot + 2);
+    }
+  }
+  now = b + 100;
+  expect_counters(name, before, taken, !taken, 0, taken ? 2 : 3);
+}
+
+static void test_boundary_granule(void) {
+  printf("granules at the boundary that closes their intake\n");
+  dn_m_init(NANT, WIDE_LAYERS, NRB);
+  dn_m_set_latency(1000);
+  wide_epoch = 1;
+  now = 100;
+  configure_wide(BUDGET, 0);
+
+  boundary_round("two beats, last in b - 1", 2, 5, 3000, -1, 1);
+  boundary_round("two beats, last in b", 2, 8, 6000, 0, 0);
+  boundary_round("two beats, last in b + 1", 2, 11, 9000, 1, 0);
+  check("boundary model errors", dn_m_errors(), 0);
+
+  // A lone beat in b - 1 is judged in b and taken, one in b or b + 1 is judged after the close
+  dn_m_init(NANT, NLAYER, NRB);
+  dn_m_set_latency(1000);
+  now = 100;
+  configure_wide(BUDGET, 0);
+  boundary_round("one beat in b - 1", 1, 5, 3000, -1, 1);
+  boundary_round("one beat in b", 1, 8, 6000, 0, 0);
+  boundary_round("one beat in b + 1", 1, 11, 9000, 1, 0);
+  check("one-beat boundary model errors", dn_m_errors(), 0);
+}
+
 // A badly framed granule is judged at its first beat like any other. The granules it skips are
 // missing, a later copy of one of them is dropped, and its own position stays open.
 static void test_frame_skip(void) {
@@ -2077,6 +2134,7 @@ int main(void) {
   test_abort();
   test_lead();
   test_close_exact();
+  test_boundary_granule();
   test_frame_skip();
   test_truncate();
   printf("%d passed, %d failed\n", passed, failed);

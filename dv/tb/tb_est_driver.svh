@@ -9,6 +9,9 @@ class tb_est_driver;
   mailbox #(tb_granule) pending;
   int unsigned busy;
 
+  // Cycle in which the last beat of the next granule is offered, where set
+  longint last_at = -1;
+
   function new(virtual tb_axis_if vif, tb_run_state state, int nant, int nlayer);
     this.vif = vif;
     this.state = state;
@@ -55,6 +58,12 @@ class tb_est_driver;
       for (int b = 0; b < beats; b++) begin
         if (state.in_reset) break;
         while (gap_pct > 0 && $urandom_range(99) < gap_pct) @(posedge vif.clk);
+
+        // Hold the last beat back to its set cycle
+        if (b == beats - 1 && last_at >= 0) begin
+          while (state.cycle() + 1 < last_at) @(posedge vif.clk);
+          last_at = -1;
+        end
         vif.tvalid <= 1'b1;
         vif.tdata  <= beat_data(granule, b);
         vif.tlast  <= (b == beats - 1);

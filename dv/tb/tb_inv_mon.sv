@@ -78,6 +78,7 @@ module tb_inv_mon
   int bounded;
   int flagged;
   int ill_conditioned;
+  int discarded;
   real worst_ratio;
 
   function automatic int key_of(dn_gran_hdr_t hdr);
@@ -252,6 +253,15 @@ module tb_inv_mon
     name   = name_of(g.hdr);
     layers = int'(g.hdr.layers);
 
+    // Count a granule released with no block read as discarded. The filter drops the granules of a
+    // slot that holds no bank, such as one whose intake closes at the boundary of slot s + 2, and
+    // their weights are never output. A granule read only in part still fails.
+    if (g.read.sum() with (int'(item)) == 0) begin
+      discarded++;
+      $display("inverter monitor: %s released unread, discarded", name);
+      return;
+    end
+
     for (int r = 0; 2 * r < layers; r++) begin
       for (int c = r; 2 * c < layers; c++) begin
         if (!g.read[4*r+c]) begin
@@ -307,8 +317,8 @@ module tb_inv_mon
 
   final begin
     $display(
-        "inverter monitor: %0d inverses checked, residual bound on %0d (worst %.3f of kappa 2^-20), %0d near-singular, %0d above kappa 1000, %0d left in the inverter",
-        granules, bounded, worst_ratio, flagged, ill_conditioned, open.size());
+        "inverter monitor: %0d inverses checked, residual bound on %0d (worst %.3f of kappa 2^-20), %0d near-singular, %0d above kappa 1000, %0d discarded unread, %0d left in the inverter",
+        granules, bounded, worst_ratio, flagged, ill_conditioned, discarded, open.size());
   end
 
 endmodule

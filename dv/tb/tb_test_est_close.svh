@@ -2,12 +2,14 @@
 
 class tb_test_est_close extends tb_test;
   tb_slot_cfg cfg;
+  string mode;
   int send_latency;
   longint beat_cycles[$];
   int failures;
 
   function new(tb_env env, string name);
     super.new(env, name);
+    if (!$value$plusargs("mode=%s", mode)) mode = "timed";
   endfunction
 
   // Read a counter once nothing is in flight, with the model deciding it
@@ -66,6 +68,27 @@ class tb_test_est_close extends tb_test;
       $display("[%0d] granule %0d took its beats from cycle %0d to %0d", env.state.cycle(),
                granule.gidx, beat_cycles[0], beat_cycles[beats-1]);
     end
+  endtask
+
+  // Send a granule from a set first cycle and hold its last beat back to a set cycle
+  task send_split(tb_granule granule, longint first, longint last);
+    int beats = est_beats(env.nant, env.nlayer);
+    env.state.check(env.state.cycle() <= first - send_latency, $sformatf(
+                    "no time left to send a granule for cycle %0d", first));
+    fork
+      begin
+        env.state.wait_until(first - send_latency);
+        env.est.last_at = last;
+        env.est.send(granule);
+      end
+      record_beats(last + 8);
+    join
+    env.state.check(beat_cycles.size() == beats && beat_cycles[0] == first &&
+                    beat_cycles[beats-1] == last, $sformatf(
+                    "%0d beats of granule %0d taken from cycle %0d to %0d, aimed at %0d to %0d",
+                    beat_cycles.size(), granule.gidx,
+                    beat_cycles.size() > 0 ? beat_cycles[0] : -1,
+                    beat_cycles.size() > 0 ? beat_cycles[$] : -1, first, last));
   endtask
 
   // Send a symbol whose first beat is accepted in a set cycle, with the last beat of its first RE
@@ -170,6 +193,56 @@ class tb_test_est_close extends tb_test;
                taken ? 0 : 2 * cfg.gran[0] * SC_PER_PRB);
   endtask
 
+  // Position 0 of slot s ends in cycle b + offset, with b the boundary of slot s + 2, which closes
+  // the intake of slot s in b + 1. Its first beat comes a few cycles ahead of b, so that it is
+  // judged before the boundary, and its last beat is held back. Slot s sends nothing before it, so
+  // no timer closes the intake first, and it sends no REs, because the close at that boundary
+  // leaves the slot without a bank.
+  task boundary_case(string what, int offset, bit taken);
+    tb_granule list[$];
+    tb_slot_rec rec;
+    logic [31:0] prior[4];
+    longint missing_before = env.sb.ctr[CTR_RE_MISSING];
+    longint b;
+    int beats = est_beats(env.nant, env.nlayer);
+
+    env.wait_boundary();
+    rec = env.sb.previous();
+    b = env.strobe.next_boundary();
+    stim.make_granules(cfg, rec.slot_num, rec.epoch, list);
+    read_counters(prior);
+    $display("[%0d] %s: slot %0d closes at the boundary of cycle %0d, granule 0 ends in %0d",
+             env.state.cycle(), what, rec.slot_num, b, b + offset);
+    send_split(list[0], b - beats - 4, b + offset);
+    env.state.check(env.sb.current().slot_num == (rec.slot_num + 2) % 256 &&
+                    env.sb.current().boundary == b, $sformatf(
+                    "%s: boundary of slot %0d in cycle %0d, expected slot %0d in cycle %0d", what,
+                    env.sb.current().slot_num, env.sb.current().boundary,
+                    (rec.slot_num + 2) % 256, b));
+
+    // Read the counters from a set cycle after the close
+    env.state.wait_until(b + 64);
+    check_slot(what, prior, taken ? 1 : 0, taken ? 0 : 1, taken ? rec.nlist - 1 : rec.nlist,
+               missing_before, 0);
+  endtask
+
+  // Take the delay from a send to its first beat with a granule of a slot long gone, which the
+  // intake drops
+  task measure_latency();
+    tb_granule list[$];
+    stim.make_granules(cfg, (env.sb.current().slot_num + 256 - 8) % 256, env.epoch, list);
+    send_measured(list[0]);
+    $display("[%0d] %0d cycles from a send to its first beat", env.state.cycle(), send_latency);
+  endtask
+
+  task run_boundary();
+    env.wait_boundary();
+    measure_latency();
+    boundary_case("boundary close, granule ends in b - 1", -1, 1'b1);
+    boundary_case("boundary close, granule ends in b", 0, 1'b0);
+    boundary_case("boundary close, granule ends in b + 1", 1, 1'b0);
+  endtask
+
   virtual task run();
     int budget;
 
@@ -181,6 +254,12 @@ class tb_test_est_close extends tb_test;
     env.configure(cfg);
     $display("[%0d] budget %0d, estimate %0d", env.state.cycle(), budget, dn_m_estimate());
     env.strobe.start(first_slot, 20);
+    if (mode == "boundary") begin
+      run_boundary();
+      env.check_counters();
+      report();
+      return;
+    end
 
     // Lead at or above the budget: the first waiting RE closes the intake in c + 3
     lead_case("lead close, granule ends in c", budget + 1000, -3, 1'b1);
