@@ -208,7 +208,8 @@ names its sizes, and a parameter-range size runs only the lines that name it.
        back to that cycle. Counters 6 to 9 are read from cycle ``b + 64``
        against the model and show that only the granule ending in ``b - 1``
        is taken. Slot ``s`` sends no REs, because a slot whose intake closes
-       at that boundary holds no bank
+       at that boundary holds no bank. This mode also runs at the
+       ``m8x2x25`` size, where a granule is one beat
      - ``est_close``, ``est_boundary``
 
 A top-level test that sends samples ends by draining the block, and it fails

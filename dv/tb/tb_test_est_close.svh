@@ -194,8 +194,8 @@ class tb_test_est_close extends tb_test;
   endtask
 
   // Position 0 of slot s ends in cycle b + offset, with b the boundary of slot s + 2, which closes
-  // the intake of slot s in b + 1. Its first beat comes a few cycles ahead of b, so that it is
-  // judged before the boundary, and its last beat is held back. Slot s sends nothing before it, so
+  // the intake of slot s in b + 1. A first beat that is not the last comes a few cycles ahead of
+  // b, so that it is judged before the boundary, and the last beat is held back. Slot s sends nothing before it, so
   // no timer closes the intake first, and it sends no REs, because the close at that boundary
   // leaves the slot without a bank.
   task boundary_case(string what, int offset, bit taken);
@@ -213,7 +213,7 @@ class tb_test_est_close extends tb_test;
     read_counters(prior);
     $display("[%0d] %s: slot %0d closes at the boundary of cycle %0d, granule 0 ends in %0d",
              env.state.cycle(), what, rec.slot_num, b, b + offset);
-    send_split(list[0], b - beats - 4, b + offset);
+    send_split(list[0], (beats == 1) ? b + offset : b - beats - 4, b + offset);
     env.state.check(env.sb.current().slot_num == (rec.slot_num + 2) % 256 &&
                     env.sb.current().boundary == b, $sformatf(
                     "%s: boundary of slot %0d in cycle %0d, expected slot %0d in cycle %0d", what,
