@@ -594,9 +594,11 @@ compiled at ``-O0`` as one file, because their tests run for seconds and the
 build is most of their cost. Mutant benches are compiled at ``-O0`` in
 separate files, so that ccache rebuilds only what a mutant changes. The runner
 writes the CPU time of every build and run to
-``BUILD_DIR/coverage/cpu_times.tsv``. The stages below were measured one at a
-time at ``JOBS=2`` on a shared 8-core machine. Their wall times are upper
-bounds, because other jobs ran beside them.
+``BUILD_DIR/coverage/cpu_times.tsv``. The stages below come from one
+``.ci/run`` of the release on two cores (``taskset -c 0,1``, ``JOBS=2``), with
+a layout on the other six cores of the machine. ``make coverage`` builds and
+runs the top-level and unit benches in one queue, so its wall time is given
+once.
 
 .. list-table::
    :header-rows: 1
@@ -606,23 +608,19 @@ bounds, because other jobs ran beside them.
      - Make target
      - CPU seconds
      - Wall time
-   * - Lint and elaboration at seven sizes
-     - ``make lint elab``
-     - 165
-     - 4.7 minutes at one job
-   * - Proofs
-     - ``make formal``
-     - 159
-     - 3.4 minutes
-   * - 7 top-level builds and 98 top-level tests
+   * - Lint and elaboration at seven sizes, and the proofs, side by side
+     - ``make lint elab formal``
+     - 313 (the rest of the run)
+     - 2.8 minutes
+   * - 7 top-level builds and 132 top-level tests
      - ``make coverage``
-     - 1,959
-     - 26.5 minutes
-   * - 31 unit builds, 31 unit tests and the model tests
+     - 1,980
+     - 24.7 minutes for both rows
+   * - 31 unit builds, the unit tests and the model tests
      - ``make coverage``
-     - 1,523
-     - 16.6 minutes
-   * - 30 mutants and 8 baselines
+     - 935
+     - see above
+   * - 30 mutants and their baselines
      - ``make mutants``
-     - 1,493
-     - 15.8 minutes
+     - 1,622
+     - 13.9 minutes
