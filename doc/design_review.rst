@@ -92,11 +92,10 @@ First review
        cells after synthesis (``PNR_UNIT=dn_inv/<instance>``,
        ``syn/README.rst``). ``dn_slot``, ``dn_out``, ``dn_gram``, ``dn_wbank``,
        ``dn_rx``, the ``dn_inv`` parts ``inv_mul2``, ``inv_add2`` and
-       ``inv_inv2`` and the ``dn_filt`` parts ``filt_gain``, ``filt_pass1``,
-       ``filt_pass2`` and ``filt_pass3``, ``dn_seq``, ``dn_hin`` and
+       ``inv_inv2``, every ``dn_filt`` part, ``dn_seq``, ``dn_hin`` and
        ``dn_eq`` are routed with no DRC violation and no negative slack at WC
        and BC (BC hold of ``dn_gram`` and ``dn_wbank`` not confirmed,
-       ``pnr/bc-pin-cap``). ``inv_shell``, ``filt_shell`` and ``dn_cfg`` have
+       ``pnr/bc-pin-cap``). ``inv_shell`` and ``dn_cfg`` have
        no passing layout, so no run covers the fix in full (``pnr/not-run``
        in ``dv/known_issues.txt``).
    * - DR-6

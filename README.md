@@ -106,7 +106,7 @@ the C reference model.
 | Cycle estimate, over-budget rejection (code 5), `ESTIMATE` register | Works, within the 5% target on every table of `top/estimate` and `top/estimate_sweep` at both sizes and of `top/estimate_miss` and `top/estimate_ring` at full size. That the estimate is an upper bound rests on these runs (listed) |
 | Datapath abort, counters 16 to 19, interrupt 8 | Works, checked against the C model at both sizes |
 | Synthesis | Every unit at full size within 3.0 ns before placement, on the release RTL (dn_eq alone with its lane modules), and the paths between units at full size untimed where dn_inv, dn_filt or dn_eq is one end (listed). At layout size the whole design in one run on the release RTL, every unit and every path between units within 3.0 ns, with dn_inv and dn_filt above the DR-5 cell budget (listed) |
-| Layout and netlist simulation | `make pnr PNR_UNIT=...` lays out one unit or part. `dn_slot`, `dn_out`, `dn_gram`, `dn_wbank`, `dn_rx`, the `dn_inv` parts `inv_mul2`, `inv_add2` and `inv_inv2` and the `dn_filt` parts `filt_gain`, `filt_pass1`, `filt_pass2` (second run, with a 20 ps hold repair margin) and `filt_pass3`, `dn_seq`, `dn_hin` and `dn_eq` pass (BC hold of `dn_gram` and `dn_wbank` not confirmed, listed). `inv_shell`, `filt_shell` and `dn_cfg` have no layout yet (listed). `make gate-x` and `make gate-sim` pass on the whole-design layout-size netlist of the release RTL |
+| Layout and netlist simulation | `make pnr PNR_UNIT=...` lays out one unit or part. `dn_slot`, `dn_out`, `dn_gram`, `dn_wbank`, `dn_rx`, the `dn_inv` parts `inv_mul2`, `inv_add2` and `inv_inv2` and the `dn_filt` parts `filt_shell`, `filt_gain`, `filt_pass1`, `filt_pass2` (second run, with a 20 ps hold repair margin) and `filt_pass3`, `dn_seq`, `dn_hin` and `dn_eq` pass (BC hold of `dn_gram` and `dn_wbank` not confirmed, listed). `inv_shell` and `dn_cfg` have no layout yet (listed). `make gate-x` and `make gate-sim` pass on the whole-design layout-size netlist of the release RTL |
 
 Every open point is listed in `dv/known_issues.txt` with its reason.
 
@@ -137,7 +137,7 @@ given once in the full-size column.
 | Register read, register write and sample beat in the first cycle after a reset in mid-traffic | each accepted in that cycle (`doc/interface.rst`, section Reset) | accepted after a reset with 2,646 REs in flight, every check passes (130,056 and 130,037) | accepted after a reset with 280 REs in flight, every check passes (33,815 and 33,837) | `make test-top` (`top/reset/*`, `top/reset_stall/*`) |
 | Clock in ASAP7, slow corner, before placement | 333 MHz (3.0 ns) | met by every unit, paths between units partly timed (see Status) | met by every unit and every path between units | `make synth`, `make synth-layout` (each unit in `syn/README.rst`, section Results) |
 | Leaf cells per unit, for the layout flow | about 40,000 (design-review case DR-5) | not applicable | missed by dn_inv and dn_filt, every other unit within | `make synth-layout` (each unit in `syn/README.rst`, section Results) |
-| Layout, every net routed, no DRC violation, no negative setup or hold slack at WC and BC | every unit or part passes | not applicable | dn_slot, dn_out, dn_gram, dn_wbank, dn_rx, `inv_mul2`, `inv_add2`, `inv_inv2`, `filt_gain`, `filt_pass1`, `filt_pass2`, `filt_pass3`, dn_seq, dn_hin and dn_eq pass (BC hold of dn_gram and dn_wbank not confirmed), and `inv_shell`, `filt_shell` and dn_cfg have no layout yet (figures in `syn/README.rst`, section Layout results) | `make pnr PNR_UNIT=...` and `make pnr-report` |
+| Layout, every net routed, no DRC violation, no negative setup or hold slack at WC and BC | every unit or part passes | not applicable | dn_slot, dn_out, dn_gram, dn_wbank, dn_rx, `inv_mul2`, `inv_add2`, `inv_inv2`, `filt_shell`, `filt_gain`, `filt_pass1`, `filt_pass2`, `filt_pass3`, dn_seq, dn_hin and dn_eq pass (BC hold of dn_gram and dn_wbank not confirmed), and `inv_shell` and dn_cfg have no layout yet (figures in `syn/README.rst`, section Layout results) | `make pnr PNR_UNIT=...` and `make pnr-report` |
 | Control outputs of the netlist from an unknown state | known from the third reset cycle, 0 in reset | not applicable | 3,240 of 3,240 checks (12 outputs, 14 reset and 256 idle cycles) | `make gate-x` |
 | Top-level test `gran_l4` on the netlist against the C model | every check passes | not applicable | 240,354 of 240,354 checks, 1,584 of 1,584 output beats exact | `make gate-sim` |
 | Line and branch coverage of `rtl/`, in total and per unit, over all seven builds, and the cover bins of `doc/testplan.rst` | at least 90 percent, every bin hit | 99.8 percent of lines, 99.3 percent of branches, each unit at 96.9 percent or above (the branches of dn_out), 73 of 73 bins | whole suite | `make coverage`, run by `make ci` in `.ci/run` |
@@ -150,8 +150,8 @@ given once in the full-size column.
 
 - The full-size paths between units where dn_inv, dn_filt or dn_eq is one end,
   and the synthesis of the odd layer counts (`NLAYER` 3, 5 and 7).
-- `make pnr` of `inv_shell`, `filt_shell` and dn_cfg to a finished layout,
-  and of the whole design.
+- `make pnr` of `inv_shell` and dn_cfg to a finished layout, and of the whole
+  design.
 - The RE latency and the rate under 70 percent output backpressure at the
   layout size, because their tests run at the full size only.
 - Narrow filter shapes other than `FILT_MACS` 1 at 4 layers and 12 at 6
