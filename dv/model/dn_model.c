@@ -1491,19 +1491,21 @@ static int bank_expiry(slot_rec_t *rec, int was_open, long long cycle) {
   return 1;
 }
 
+static int expires_at(const slot_rec_t *rec, long long cycle) {
+  return rec && rec->used && rec->expire_cycle == cycle;
+}
+
 // Count one expiry per boundary, however many banks it frees
 static void expiry_count(long long cycle) {
   for (int i = 0; i < SLOT_RING; i++) {
-    slot_rec_t *rec = m.slots[i];
-    if (rec && rec->used && rec->expire_cycle == cycle && rec->expiry_counted) {
+    if (expires_at(m.slots[i], cycle) && m.slots[i]->expiry_counted) {
       return;
     }
   }
   for (int i = 0; i < SLOT_RING; i++) {
-    slot_rec_t *rec = m.slots[i];
-    if (rec && rec->used && rec->expire_cycle == cycle) {
-      rec->expiry_counted = 1;
-      rec->expiry_pending = 0;
+    if (expires_at(m.slots[i], cycle)) {
+      m.slots[i]->expiry_counted = 1;
+      m.slots[i]->expiry_pending = 0;
     }
   }
   count_from(CTR_BANK_EXPIRED, cycle + 1);
@@ -1620,7 +1622,7 @@ void dn_m_strobe(long long cycle, int sym_index, int slot_num) {
   } else if (banks_unsure) {
     m.counter_unsure |= 1u << CTR_BANK_EXPIRED;
     for (int i = 0; i < SLOT_RING; i++) {
-      if (m.slots[i] && m.slots[i]->used && m.slots[i]->expire_cycle == cycle) {
+      if (expires_at(m.slots[i], cycle)) {
         m.slots[i]->expiry_pending = 0;
       }
     }
