@@ -126,7 +126,7 @@ module dn_add2_serial
   always_ff @(posedge clk) begin
     logic [3:0][ENT_W-1:0] ent;
     ent = opnd_q[op_q].ent;
-    mant1_q <= ent[comp_q/2][comp_q[0]*MANT_W+:MANT_W];
+    mant1_q <= ent[comp_q[2:1]][comp_q[0]*MANT_W+:MANT_W];
     dist1_q <= dist_q[op_q];
     used1_q <= used_q[op_q];
     neg1_q  <= neg_q[op_q];

@@ -184,9 +184,13 @@ module dn_filt_pass1
   logic [OFFSET_W-1:0] offset;
 
   if (!STRADDLE) begin : g_whole_beat
-    assign hstore_beat = BEAT_IDX_W'(int'(count_q) / GROUPS_PER_BEAT);
+    // Split the group count into beat and group within the beat
+    localparam int BEAT_SHIFT = $clog2(GROUPS_PER_BEAT);
+    localparam int LANE_SHIFT = $clog2(GROUP_LANES);
+
+    assign hstore_beat = BEAT_IDX_W'(int'(count_q) >> BEAT_SHIFT);
     assign window = hstore_rd_data;
-    assign offset = OFFSET_W'((int'(tag_q[0].group) % GROUPS_PER_BEAT) * GROUP_LANES);
+    assign offset = OFFSET_W'((int'(tag_q[0].group) & (GROUPS_PER_BEAT - 1)) << LANE_SHIFT);
   end else begin : g_split_beat
     // A group that runs over a beat boundary reads the beat holding its last entry and takes
     // its first entries from the previous read. Groups issue back to back and group 0 starts a
