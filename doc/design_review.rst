@@ -1,14 +1,16 @@
 Design review
 =============
 
-Each row below gives a failing case that a review of the architecture
-showed, its severity, the fix that the design carries, and what covers it. A
-covering test is named as ``make`` runs it (``dn_cfg/tb_dn_cfg`` for a unit
-bench of ``make test-dn_cfg``, ``top/NAME`` for a line of ``dv/tb/tests.list``
-at every size it runs, ``top/NAME/SIZE`` at one size, ``tests/NAME`` for a
-script of ``make test-model``), a proof by its folder under ``formal/`` (run by
-``make formal``), and a run by its ``make`` target. A case that no test covers
-in full says so in its row and is listed in ``dv/known_issues.txt``.
+The architecture was reviewed before design work began, and again after each
+change to it. Each row gives a failing case that a review showed, its
+severity, the fix that the design carries, and the tests and runs that cover
+it. A test is named as ``make`` runs it: ``dn_cfg/tb_dn_cfg`` is a unit bench
+of ``make test-dn_cfg``, ``top/NAME`` a line of ``dv/tb/tests.list`` at every
+size it runs, ``top/NAME/SIZE`` that line at one size, and ``tests/NAME`` a
+script of ``make test-model``. A proof is named by its folder under
+``formal/`` (``make formal``), and a run by its ``make`` target. A case that
+no test covers in full says so in its row and is listed in
+``dv/known_issues.txt``.
 
 First review
 ------------
@@ -28,11 +30,13 @@ First review
      - High
      - The shadow copy is locked from the commit write until apply or reject. Writes in
        that window get ``SLVERR`` and are counted.
-     - ``dn_cfg/tb_dn_cfg`` (a shadow write in each of the first and last nine
-       cycles of the validation window, in every 13th cycle between them, in
-       every cycle of the pending window, and in the first cycle after apply
-       and after reject), ``formal/dn_commit`` (no shadow write accepted while
-       locked, the applied table equal to the shadow copy of the commit cycle)
+     - ``dn_cfg/tb_dn_cfg``, ``tb_dn_cfg_layout`` and ``tb_dn_cfg_small`` (a
+       shadow write in each of the first and last eight cycles of the
+       validation window, in every 13th cycle between them, in every cycle of
+       the pending window, and in the first cycle after apply and after
+       reject, with the locked count and the applied table checked),
+       ``formal/dn_commit`` (no shadow write accepted while locked, the applied
+       table equal to the shadow copy of the commit cycle)
    * - DR-2
      - A bank whose REs all timed out stays ready forever, and after the slot number
        wraps with the same epoch a new slot's REs are equalized with it.
@@ -41,20 +45,31 @@ First review
        minus ``s``, modulo 256, is at least 2 (boundary ``s + 2`` while numbers run in
        order) a bank of slot ``s`` not in use is freed, and one in use is never matched
        to a new RE.
-     - ``dn_wbank/tb_wbank`` (banks of slot 254 freed at the boundary of slot 0),
-       ``formal/dn_wbank``, ``top/expiry`` (a slot-number wrap with no traffic,
-       then a slot that must use only its own weights), ``top/slot_skip`` (slot
-       numbers 3, 4, 6, 9, 10, with REs of slots 4 and 6 after their expiry)
+     - ``dn_wbank/tb_wbank`` (a ready and a written bank of slot 254 freed at
+       the boundary of slot 0), ``formal/dn_wbank`` (a ready or written bank of
+       slot ``s`` free after boundary ``s + 2``, an expired bank never
+       granted), ``top/expiry`` (a bank left unconsumed by late REs, a
+       slot-number wrap with no traffic, then a slot whose REs must match the
+       C model with its own weights), ``top/slot_skip`` (slot numbers 3, 4, 6,
+       9, 10, with REs of slots 4 and 6 after their expiry)
    * - DR-3
      - With ``sigma^2 = 0`` and a zero column, ``a d = 0`` defeats a relative
        determinant floor, and a garbage inverse is used unflagged.
      - High
      - An absolute floor in the granule's normalized scale. Pivots and determinants
        below it are raised to it and the granule is flagged. The gain and its complement are clamped.
-     - ``dn_filt/tb_filt``, ``dn_gram/tb_dn_gram``, ``dn_inv/tb_dn_inv_units``, ``top/singular``
-       at P = 2, and ``top/singular_l4`` and ``top/singular_l8`` at P = 4 and 8 (a zero column, a
-       repeated column and a zero matrix in the first block, and a first column copied into the last,
-       so that only the Schur complement is singular)
+     - ``dn_gram/tb_dn_gram`` and ``dn_filt/tb_filt`` (``sigma^2 = 0`` with a
+       zero column and with equal columns, and all-zero H at 1 layer),
+       ``dn_inv/tb_dn_inv_units`` (INV2 with zero and negative determinants,
+       negative pivots and a rounded negative Schur pivot, against the C
+       model), ``top/singular`` at P = 2, and ``top/singular_l4`` and
+       ``top/singular_l8`` at P = 4 and 8 (a zero column, a repeated column and
+       a zero matrix, and above P = 2 a first column copied into the last, so
+       that only the Schur complement is singular). Every granule is flagged
+       and every RE matches the C model. The P = 4 and P = 8 cases make the
+       Schur complement singular but do not show that it rounds below zero,
+       so a negative pivot is tested only at the INV2 unit
+       (``tb/schur-negative``).
    * - DR-4
      - The cycle estimate omits ingress, buffer serialization and the last step, so
        an over-budget commit is accepted.
@@ -68,8 +83,13 @@ First review
        run at full size, at the layout size (narrow filter, ``INV_II = 64``)
        and at 8 antennas and 2 layers with ``FILT_MACS = 4`` and
        ``INV_II = 8``. ``top/estimate`` (measured against
-       estimated cycles on 14 tables) and ``top/estimate_sweep`` (40 random
-       tables), every table within 5%, ``top/budget`` and ``top/reject``
+       estimated cycles on 14 tables), ``top/estimate_sweep`` (40 random
+       tables) and ``top/estimate_miss`` and ``top/estimate_ring`` at full
+       size (12 random tables), every table within 5%, ``top/budget`` and
+       ``top/reject``. A single allocation over the carrier is measured at 1,
+       2 and 8 layers at full size and at 2 and 4 at the layout size. Layer
+       counts 3 to 7 at full size are measured only within the 16-allocation
+       tables and the random tables (``tb/estimate-layers``).
    * - DR-5
      - With fixed array sizes the layout-size build is far beyond what the layout flow
        can route.
@@ -78,26 +98,32 @@ First review
        ``INV_II`` with narrow values at the layout size.
      - ``top/rate_l4/layout`` (the rate and the weight deadline on the real
        11,880-cycle symbol). The layout size runs at ``EQ_ANT_PER_CYCLE = 1``,
-       ``GRAM_MACS = 1``, ``FILT_MACS = 1`` and ``INV_II = 64``, chosen from
-       its own rate, and every layout-size top-level test runs with these
-       values. ``make synth-layout`` of the whole design at these values gives
-       ``dn_inv`` 105,312 and ``dn_filt`` 86,166 leaf cells, above about
-       40,000. Every other unit is within it, the largest being ``dn_cfg``
-       (36,265), ``dn_hin`` (30,501), ``dn_wbank`` (30,000), ``dn_eq``
-       (27,880), ``dn_seq`` (25,016) and ``dn_gram`` (24,934). Every unit and
-       every path between units meets 3.0 ns before placement, the worst with
-       909 ps of slack from the ``dn_wbank`` weight RAM into ``dn_eq``.
+       ``GRAM_MACS = 1``, ``FILT_MACS = 1`` and ``INV_II = 64``, and every
+       layout-size top-level test runs with these values.
+
+       ``make synth-layout`` of the whole design gives ``dn_inv`` 105,312 and
+       ``dn_filt`` 86,166 leaf cells, above the budget of about 40,000. Every
+       other unit is within it, the largest being ``dn_cfg`` (36,265),
+       ``dn_hin`` (30,501), ``dn_wbank`` (30,000), ``dn_eq`` (27,880),
+       ``dn_seq`` (25,016) and ``dn_gram`` (24,934).
+
+       Every unit and every path between units meets 3.0 ns before placement
+       in the same run, the worst with 909 ps of slack from the ``dn_wbank``
+       weight RAM into ``dn_eq``.
+
        ``make pnr PNR_UNIT=dn_<unit>`` lays out one unit at a time, and
        ``dn_inv`` and ``dn_filt`` as four and five parts of at most 26,313
-       cells after synthesis (``PNR_UNIT=dn_inv/<instance>``,
-       ``syn/README.rst``). ``dn_slot``, ``dn_out``, ``dn_gram``, ``dn_wbank``,
-       ``dn_rx``, the ``dn_inv`` parts ``inv_mul2``, ``inv_add2`` and
-       ``inv_inv2``, every ``dn_filt`` part, ``dn_seq``, ``dn_hin`` and
-       ``dn_eq`` are routed with no DRC violation and no negative slack at WC
-       and BC (BC hold of ``dn_gram`` and ``dn_wbank`` not confirmed,
-       ``pnr/bc-pin-cap``). ``inv_shell`` and ``dn_cfg`` have
-       no passing layout, so no run covers the fix in full (``pnr/not-run``
-       in ``dv/known_issues.txt``).
+       cells after synthesis (``syn/README.rst``, section Layout of a part of
+       a unit).
+
+       ``dn_slot``, ``dn_out``, ``dn_gram``, ``dn_wbank``, ``dn_rx``, the
+       ``dn_inv`` parts ``inv_mul2``, ``inv_add2`` and ``inv_inv2``, every
+       ``dn_filt`` part, ``dn_seq``, ``dn_hin`` and ``dn_eq`` are routed with
+       no DRC violation and no negative slack at WC and BC (BC hold of
+       ``dn_gram`` and ``dn_wbank`` not confirmed, ``pnr/bc-pin-cap``).
+
+       ``inv_shell`` and ``dn_cfg`` have no passing layout, so no run covers
+       the fix in full (``pnr/not-run``).
    * - DR-6
      - An abort drops REs without ``tlast`` or splits an RE between its beats.
      - Medium
@@ -107,12 +133,14 @@ First review
        ``tb_dn_rx_layout`` (abort mid-symbol with REs waiting and leaving,
        between the beats of an RE at 24 and 32 antennas, and a reset during the
        drain), every ``dn_eq`` bench (REs in flight and an RE between its beats),
-       ``dn_hin/tb_dn_hin`` (abort mid-granule with the estimate source paused),
+       ``dn_hin/tb_dn_hin`` (abort with a granule paused after its first beat,
+       at 8 antennas and 4 layers and at full size),
        ``dn_wbank/tb_wbank`` (abort with one bank read and one written),
-       ``dn_out/tb_dn_out`` (abort completion), ``formal/dn_abort``,
+       ``dn_out/tb_dn_out`` (abort completion), ``formal/dn_abort``
+       (weights from before an abort never granted or matched to a later RE),
        ``top/abort_random_l1``, ``top/abort_random_l2/layout``,
        ``top/abort_commit``, ``top/abort_idle``, ``top/abort_reset``,
-       ``top/abort_mid_re`` and ``top/abort_epoch`` (aborts at random cycles
+       ``top/abort_again/full``, ``top/abort_mid_re`` and ``top/abort_epoch`` (aborts at random cycles
        and mid-granule, during validation, on a boundary, idle, across a reset
        and between the beats of an RE, with RE conservation, ``tlast`` framing
        and the drain bound)
@@ -121,19 +149,31 @@ First review
      - Medium
      - Granules are placed by index, skipped ones are marked missing, and the intake closes
        on its last listed granule, a timeout, or a later boundary.
-     - ``dn_hin/tb_dn_hin`` (granule 60 of 137 dropped, last granule dropped, a repeated granule), ``top/drop``
+     - ``dn_hin/tb_dn_hin`` at 8 antennas and 4 layers (granule 60 of 137
+       dropped with granule 30 repeated, then the last granule dropped),
+       ``top/drop`` (one slot each with a middle granule dropped, granule 60
+       at full size, with the last granule dropped and with a repeated
+       granule, and exactly the REs of the two dropped granules flagged
+       ``EST_MISSING``)
    * - DR-8
      - A near-singular granule's REs are zeroed, including layers that are fully resolvable.
      - Medium
      - Near-singular is a warning. REs are equalized with the floored weights and flagged.
-     - ``top/singular``, ``dn_eq/tb_dn_eq`` (near-singular granule equalized and flagged)
+     - ``top/singular_l4`` (the case above, 4 layers with two equal columns
+       and ``sigma^2 = 0``), ``top/singular`` and ``top/singular_l8`` (every
+       RE equalized and matched to the C model, every degenerate granule
+       flagged), ``dn_eq/tb_dn_eq`` (near-singular granule equalized and
+       flagged)
    * - DR-9
      - SINR formed from ``1 - diag(G H)`` loses the 0.3 dB accuracy at 30 dB.
      - Medium
      - ``1 - beta`` is taken as ``sigma^2 [A^-1]_ll``.
-     - ``top/accuracy`` (the SINR error of every layer up to 30 dB against
-       double precision within the target), ``tests/check_double`` (the bit-accurate model
-       against its double-precision path for the same targets)
+     - ``top/accuracy`` at 1 and 2 layers and ``top/accuracy_p48`` at 4 and 8
+       layers (the SINR error of every layer whose double-precision SINR is at
+       most 30 dB, for Gram condition numbers of 0 to 30 dB at 30 dB input
+       SNR, and at 10 and 20 dB input SNR at full size),
+       ``tests/check_double`` (the bit-accurate model against its
+       double-precision path for the same targets)
 
 Second review
 -------------
@@ -171,14 +211,25 @@ Second review
      - Medium
      - The intake also closes when the oldest waiting symbol of its slot comes within
        ``INTAKE_LEAD`` cycles of its late release.
-     - ``dn_hin/tb_dn_hin`` (close by either deadline entry), ``dn_rx/tb_dn_rx``, ``tb_dn_rx_narrow``, ``tb_dn_rx_one_beat`` and ``tb_dn_rx_layout`` (deadline signal timing, a waiting symbol behind a moving head, a lead above the budget), ``top/drop`` (last granule lost, only its REs flagged), ``top/reconfig_lead``, ``top/reconfig_lead_all`` and ``top/reconfig_lead_race/layout`` (lead close with the lead not below the budget)
+     - ``dn_hin/tb_dn_hin`` (a close by the deadline entry of its own slot,
+       with deadlines of other slots ignored), ``dn_rx/tb_dn_rx``,
+       ``tb_dn_rx_narrow``, ``tb_dn_rx_one_beat`` and ``tb_dn_rx_layout``
+       (deadline signal timing, a waiting symbol behind a moving head, a lead
+       above the budget), ``top/drop`` (last granule lost, only its REs
+       flagged), ``top/reconfig_lead``, ``top/reconfig_lead_all`` and
+       ``top/reconfig_lead_race/layout`` (random commits under traffic with
+       an intake lead set, and in the first two 60 percent of the tables with
+       a budget of a half to a seventh of a symbol)
    * - R2-4
      - Estimates that arrive just after the next boundary are dropped as an earlier
        slot's, though their REs may still wait.
      - Medium
      - The intake of a slot stays open past its boundary until it closes by its own
        rules or a later slot's estimate arrives, and later slots' estimates wait.
-     - ``top/epoch`` (estimates sent after the next boundary are used for the waiting REs), ``dn_hin/tb_dn_hin``
+     - ``top/epoch`` (estimates sent after the next boundary are used for the
+       waiting REs), ``dn_hin/tb_dn_hin`` at 8 antennas and 4 layers (an
+       intake open through the next boundary and closed at the one after, and
+       an estimate of a later slot that waits for its boundary)
 
 Third review
 ------------
