@@ -391,6 +391,13 @@ act only when byte lane 0 is strobed and bit 0 is 1, and other writes to them
 have no effect. A write to ``IRQ_STATUS`` clears only bits in strobed byte
 lanes.
 
+The register header of the block names each register with the prefix
+``DN_MMSE_`` (``DN_MMSE_COMMIT_STATUS``), and each field, bit and code of this
+chapter with the prefix and the name of its group (for example
+``DN_MMSE_COMMIT_STATUS_CODE_MASK``, ``DN_MMSE_DESC_LAYERS_MASK``,
+``DN_MMSE_GRAN_2PRB``, ``DN_MMSE_COMMIT_PENDING``, ``DN_MMSE_IRQ_LATE``,
+``DN_MMSE_CTR_RE_LATE``, ``DN_MMSE_FLAG_LATE`` and ``DN_MMSE_VAL_OVERLAP``).
+
 .. list-table:: Register map
    :header-rows: 1
 
@@ -413,24 +420,25 @@ lanes.
      - ``VERSION``
      - RO
      - 0x00000100
-     - [15:8] major, [7:0] minor release number (1.0)
+     - [15:8] ``MAJOR``, [7:0] ``MINOR`` release number (1.0)
    * - 0x010
      - ``COMMIT``
      - WO
      - 0
-     - [0] write 1 to request a commit
+     - [0] ``REQUEST``, write 1 to request a commit
    * - 0x014
      - ``COMMIT_STATUS``
      - RO
      - 0
-     - [1:0] state (0 idle, 1 validating, 2 pending), [7:4] last result code,
-       [11:8] allocation index of the last rejection, [16] a result exists
+     - [1:0] ``STATE`` (0 ``IDLE``, 1 ``VALIDATING``, 2 ``PENDING``), [7:4] ``CODE``,
+       the last result code, [11:8] ``INDEX``, the allocation index of the last
+       rejection, [16] ``VALID``, a result exists
    * - 0x018
      - ``SLOT_STATUS``
      - RO
      - 0
-     - [3:0] epoch of the current slot context, [15:8] current slot number,
-       [16] a boundary has been seen
+     - [3:0] ``EPOCH``, the epoch of the current slot context, [15:8] ``SLOT``, the
+       current slot number, [16] ``SEEN``, a boundary has been seen
    * - 0x01C
      - ``ESTIMATE``
      - RO
@@ -441,22 +449,23 @@ lanes.
      - ``IRQ_STATUS``
      - RW1C
      - 0
-     - [8:0] interrupt status
+     - [8:0] interrupt status, one bit per source of the Interrupts table
    * - 0x024
      - ``IRQ_ENABLE``
      - RW
      - 0
-     - [8:0] interrupt enable
+     - [8:0] interrupt enable, one bit per source
    * - 0x028
      - ``CTR_CLEAR``
      - WO
      - 0
-     - [0] write 1 to clear every counter
+     - [0] ``ALL``, write 1 to clear every counter
    * - 0x02C
      - ``ABORT``
      - RW
      - 0
-     - [0] write 1 to request a datapath abort, reads 1 while an abort is in progress
+     - [0] ``REQUEST`` on a write, 1 to request a datapath abort, and ``BUSY`` on a
+       read, 1 while an abort is in progress
    * - 0x030
      - ``INTAKE_LEAD``
      - RW
@@ -481,7 +490,7 @@ lanes.
      - ``SH_OUT_SHIFT``
      - RW, shadow
      - 12
-     - [4:0] output scale
+     - [4:0] output scale ``OUT_SHIFT``
    * - 0x050 to 0x05C
      - ``ACT_NRB`` to ``ACT_OUT_SHIFT``
      - RO
@@ -507,14 +516,20 @@ lanes.
    :header-rows: 1
 
    * - Word
+     - Name
      - Fields
    * - 0
-     - [0] ``EN``, [7:4] ``LAYERS`` (1 to 8), [9:8] ``GRAN`` (0 for 1 PRB, 1 for 2, 2 for 4), [24:16] ``PRB_START``
+     - ``CTRL``
+     - [0] ``EN``, [7:4] ``LAYERS`` (1 to 8), [9:8] ``GRAN`` (0 ``1PRB``, 1 ``2PRB``,
+       2 ``4PRB``, for 1, 2 or 4 PRBs), [24:16] ``PRB_START``
    * - 1
+     - ``COUNT``
      - [8:0] ``PRB_COUNT``
    * - 2
+     - ``NOISE``
      - [31:0] ``NOISE_VAR``, noise variance in sample LSB squared
    * - 3
+     - ``MASK``
      - [31:0] ``ANT_MASK``, bit ``k`` enables antenna ``k``. Bits at or above ``NANT`` are
        stored and read back, but they enable no antenna.
 
@@ -721,8 +736,13 @@ of its symbol are output zeroed and flagged ``LATE``, even if the weights
 arrive while they leave. The first late RE is offered to the equalizer in the
 deadline cycle. An RE that reaches the head of the buffer after its deadline,
 for example behind a long output stall, is released late at once, however long
-it has waited. An RE whose bank expires after it has left the buffer and
-before it starts in the equalizer is also output ``LATE``.
+it has waited. An RE that still waits in the buffer when the bank of its slot
+expires, or that arrives after the expiry, gets no weights, so it leaves
+``LATE`` once its deadline is reached. An RE whose bank expires after it has
+left the buffer and before it starts in the equalizer is also output ``LATE``,
+possibly before its deadline. REs start in the equalizer in arrival order,
+so once an RE has left ``LATE`` this way, every later RE of its slot that
+waits for weights leaves ``LATE`` too.
 ``s_axis_smp_tready`` is low only in reset and when ``NRB_MAX x 12`` REs are
 waiting, so no RE is ever lost.
 
@@ -779,71 +799,93 @@ register write and ``t`` the cycle of a commit or abort write.
    :header-rows: 1
 
    * - i
+     - Name
      - Counts
      - Event cycle ``e``
    * - 0
+     - ``RE_OUT``
      - Output REs
      - Output handshake
    * - 1
+     - ``RE_UNCOVERED``
      - Sample REs of a known slot in PRBs that no allocation covers, consumed and not output
      - ``c + 4``, with ``c`` the cycle of the RE's last sample beat
    * - 2
+     - ``RE_LATE``
      - REs output with ``LATE``
      - Output handshake
    * - 3
+     - ``RE_EPOCH``
      - REs output with ``EPOCH_MISMATCH``
      - Output handshake
    * - 4
+     - ``RE_UNKNOWN``
      - REs output with ``UNKNOWN_SLOT``
      - Output handshake
    * - 5
+     - ``RE_MISSING``
      - REs output with ``EST_MISSING``
      - Output handshake
    * - 6
+     - ``GRAN_ACCEPTED``
      - Estimate granules accepted
      - The cycle after the intake takes the granule's last beat
    * - 7
+     - ``GRAN_OLD``
      - Estimate granules dropped for an earlier, closed or unknown slot, or in progress at a close
      - ``d + 1``, or ``x + 1`` for a granule in progress
    * - 8
+     - ``GRAN_ORDER``
      - Estimate granules dropped as out of order, repeated, beyond the list, of a disabled
        allocation or badly framed
      - ``d + 1``, or the cycle after the intake takes the beat that breaks the framing
    * - 9
+     - ``GRAN_MISSING``
      - Listed granules marked missing
      - ``d + 1`` of the granule that skips ahead, or ``x + 1``
    * - 10
+     - ``GRAN_EPOCH``
      - Estimate granules dropped for a source epoch mismatch
      - ``d + 1``
    * - 11
+     - ``GRAN_SINGULAR``
      - Granules flagged near-singular
      - The cycle the granule's SINR and flags are written to its bank. This is not fixed at
        the ports, but it comes before the bank is ready.
    * - 12
+     - ``SHADOW_LOCKED``
      - Shadow writes refused while locked
      - ``w + 1``
    * - 13
+     - ``COMMIT_APPLIED``
      - Commits applied
      - ``b + 1``
    * - 14
+     - ``COMMIT_REJECTED``
      - Commits rejected
      - ``t + V``
    * - 15
+     - ``BANK_EXPIRED``
      - Weight banks expired
      - ``b + 1`` of the boundary of slot ``s + 2``
    * - 16
+     - ``RE_EQUALIZED``
      - REs output equalized, that is with no flag that zeroes the RE
      - Output handshake
    * - 17
+     - ``RE_ABORTED``
      - REs output with ``ABORTED``
      - Output handshake
    * - 18
+     - ``GRAN_ABORTED``
      - Estimate granules of an aborted slot consumed and dropped
      - ``d + 1``, or ``t + 2`` for a granule in progress at the abort
    * - 19
+     - ``ABORT_DONE``
      - Aborts completed
      - The last cycle in which ``ABORT`` reads 1
    * - 20
+     - ``RE_TRUNCATED``
      - REs output with ``TRUNCATED``
      - Output handshake
 
@@ -851,44 +893,55 @@ register write and ``t`` the cycle of a commit or abort write.
    :header-rows: 1
 
    * - Bit
+     - Name
      - Set by
      - Event of counter
    * - 0
+     - ``COMMIT_APPLIED``
      - A commit applied
      - 13
    * - 1
+     - ``COMMIT_REJECTED``
      - A commit rejected
      - 14
    * - 2
+     - ``LATE``
      - A late RE
      - 2
    * - 3
+     - ``NEAR_SINGULAR``
      - A near-singular granule
      - 11
    * - 4
+     - ``EST_ERROR``
      - An estimate granule dropped or marked missing
      - 7 to 10
    * - 5
+     - ``EPOCH_MISMATCH``
      - An RE with ``EPOCH_MISMATCH``
      - 3
    * - 6
+     - ``SHADOW_LOCKED``
      - A shadow write refused
      - 12
    * - 7
+     - ``UNKNOWN_SLOT``
      - An RE with ``UNKNOWN_SLOT``
      - 4
    * - 8
+     - ``ABORT_DONE``
      - An abort completed
      - 19
 
 The events of counters 0, 1, 5, 6, 15 to 18 and 20 set no status bit. An
 interrupt source sets its status bit in the event cycle ``e`` of its
-counter, and the bit reads 1 from cycle ``e + 1``. Writing 1 to a status bit
-in cycle ``w`` clears it from cycle ``w + 1``, unless an event of that source
-is in cycle ``w``. The set then wins and the bit stays 1. ``irq`` is high in
-cycle ``n + 1`` when an enabled status bit reads 1 in cycle ``n``, so it
-follows an event, an ``IRQ_ENABLE`` write and an ``IRQ_STATUS`` clear by two
-cycles.
+counter, and the bit reads 1 from cycle ``e + 1``. The bit is set whether or
+not the source is enabled, because ``IRQ_ENABLE`` masks only ``irq``. Writing
+1 to a status bit in cycle ``w`` clears it from cycle ``w + 1``, unless an
+event of that source is in cycle ``w``. The set then wins and the bit
+stays 1. ``irq`` is high in cycle ``n + 1`` when an enabled status bit reads 1
+in cycle ``n``, so it follows an event, an ``IRQ_ENABLE`` write and an
+``IRQ_STATUS`` clear by two cycles.
 
 A ``CTR_CLEAR`` write in cycle ``w`` zeroes every counter and keeps the events
 of cycle ``w`` and later. Reads accepted in cycles ``w`` and ``w + 1`` still
@@ -967,6 +1020,9 @@ While ``rst_n`` is low, ``s_axis_smp_tready``, ``s_axis_est_tready``,
 ``m_axis_eq_tvalid``, ``s_axil_bvalid``, ``s_axil_rvalid`` and ``irq`` are
 low, so no port takes or offers a transfer in reset. The register port and the
 sample input can accept a transfer in the first cycle after ``rst_n`` rises.
+An RE or granule that was partly taken when the reset came is not continued,
+so the first sample beat after the reset is the first beat of subcarrier 0 of
+a new symbol, and the first estimate beat is the first beat of a granule.
 The estimate input accepts a granule once its slot has begun, as described
 under Estimate intake. The block has one clock and one reset input, so no
 port resets a part of it alone. The datapath abort clears the work in flight
