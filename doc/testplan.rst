@@ -7,8 +7,7 @@ checks every output RE, register and counter against the C model. Bound
 checkers (``dv/checkers``) assert the unit properties in every simulation that
 contains the unit, and the proofs under ``formal/`` cover the commit, the
 weight banks, the abort and the symbol buffer. The tests run at fixed seeds
-under Verilator. You run them with the targets of the Makefile, and you
-measure the coverage of the suite as described below.
+under Verilator, and you run them with the targets of the Makefile.
 
 Tests
 -----
@@ -400,7 +399,7 @@ waived with a reason in ``dv/mutants/waivers.tsv``, which may hold at most two
 rows and holds none at present. A row whose line is gone or that does not
 build leaves the table in a commit of its own, and
 ``scripts/mutants_draw.py --add`` draws its replacement, numbered after the
-highest id so far. M31 to M46 were drawn this way.
+highest id so far. Rows M31 to M46 are such replacements.
 
 .. list-table::
    :header-rows: 1
@@ -427,10 +426,10 @@ highest id so far. M31 to M46 were drawn this way.
    * - ``dn_wbank/tb_wbank``
      - M46
 
-M36 survived the ``dn_cfg`` benches and ``top/commit``, whose AXI4-Lite master
-holds the last address after a handshake. ``top/axil_scramble`` drives other
-address, data and strobe values while the valids are low
-(``+axil_scramble``) and kills it.
+M36 runs against ``top/axil_scramble``, which drives other address, data and
+strobe values while the valids are low (``+axil_scramble``). The AXI4-Lite
+master of the ``dn_cfg`` benches and of ``top/commit`` holds the last address
+after a handshake, so those tests do not catch it.
 
 Cycle estimate
 --------------
@@ -543,8 +542,11 @@ The estimate has no margin and takes the filter latency and the fixed
 latencies of the other units as they are, so most tables are within 0.2%.
 ``top/estimate_sweep`` measures random tables in the same way from fixed
 seeds, 30 at the layout size and 10 at the full size, a third of them slots of
-one to three granules. It prints the measured cycles, the estimate and the
-ratio of each table.
+one to three granules. ``top/estimate_miss`` and ``top/estimate_ring`` do the
+same at full size with 3 and 9 tables from their own seeds. Each prints the
+measured cycles, the estimate and the ratio of every table, and fails when a
+table is outside measured to 1.05 x measured. Their figures come from
+``make test-top ONLY='top/estimate*'``.
 
 The unit timing constants of the estimate are timed by the bound checkers as
 the Arithmetic chapter describes. ``GRAM_REFILL_CYCLES`` and
