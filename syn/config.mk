@@ -86,12 +86,16 @@ export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60
 export MACRO_PLACE_HALO = 2 2
 
-# Unit floorplans. The 5,945 ports of dn_hin need a longer die edge than 40 percent
-# utilization gives (PPL-0024), so its die is drawn at 18 percent. The register files
+# Unit floorplans. The 5,945 ports of dn_hin and the 7,119 ports of dn_cfg need a longer die
+# edge than 40 percent utilization gives (PPL-0024), so their dies are drawn at 18 and 15
+# percent. The register files
 # of the dn_inv and dn_filt shells get a 4 um halo, because with 2 um the power grid
 # found a channel between two of them too narrow for the M2 rails (PDN-0179).
 ifeq ($(DN_PNR_TAG),hin)
 export CORE_UTILIZATION = 18
+endif
+ifeq ($(DN_PNR_TAG),cfg)
+export CORE_UTILIZATION = 15
 endif
 ifneq ($(filter inv_shell filt_shell,$(DN_PNR_TAG)),)
 export MACRO_PLACE_HALO = 4 4
