@@ -265,8 +265,9 @@ Let ``Minv`` be the inverse assembled as the filter reads it (below) in the
 scale of ``A24``, and ``kappa`` the 2-norm condition number of the padded
 ``A24``, both in double precision. For a granule that is not flagged
 near-singular and has ``kappa <= 1000`` (30 dB), every entry of
-``A24 Minv - I`` is at most ``kappa * 2^-20`` in magnitude. Tests check this
-bound on every such granule.
+``A24 Minv - I`` is at most ``kappa * 2^-20`` in magnitude. The inverter
+monitor of the top-level testbench (``dv/tb/tb_inv_mon.sv``) and
+``tests/check_double`` check this bound on every such granule.
 
 Filter, gain and SINR (dn_filt)
 -------------------------------
@@ -679,6 +680,5 @@ Example
 At full size one allocation of 8 layers over 273 PRBs at 2-PRB granularity has
 137 granules in five blocks (four of 32 and one of 9), with ``q = 36``,
 ``KG = 76``, ``Y = 30``, ``f = 33`` and ``KF = 136``. Its estimate is
-``E = 7506``. The
-same allocation at 1 layer (``q = 16``, ``KG = 28``, ``KF = 117``) has
-``E = 5276``.
+``E = 7506``. The same allocation at 1 layer (``q = 16``, ``KG = 28``,
+``KF = 117``) has ``E = 5276``.
