@@ -17,15 +17,15 @@ holds the registers, the slot timing and the commit of new configurations.
                    |
                    +-------> dn_seq (validation, granule list, block plan)
 
+Units are connected by SystemVerilog interfaces with modports
+(``rtl/dn_*_if.sv``), and the top level ``dn_top`` has flat ports. You trade
+area against throughput with ``EQ_ANT_PER_CYCLE``, ``GRAM_MACS``,
+``FILT_MACS`` and ``INV_II``, which set the width of ``dn_eq``, ``dn_gram``,
+``dn_filt`` and ``dn_inv``. The Interface chapter (section Parameters) gives
+their ranges and the values of the two build sizes.
+
 Units
 -----
-
-Units are connected by SystemVerilog interfaces with modports
-(``rtl/dn_*_if.sv``), and the top level ``dn_top`` has flat ports. The
-parameters ``EQ_ANT_PER_CYCLE``, ``GRAM_MACS``, ``FILT_MACS`` and ``INV_II``
-set the width of ``dn_eq``, ``dn_gram``, ``dn_filt`` and ``dn_inv``. You trade
-area against throughput with them, and the Interface chapter gives their
-ranges and the values of the two build sizes.
 
 .. list-table::
    :header-rows: 1
@@ -41,7 +41,7 @@ ranges and the values of the two build sizes.
      - ``dn_cfg_axil``
    * - ``dn_slot``
      - Boundary detection, commit apply, epoch, current and previous slot
-       contexts
+       contexts, abort start
      -
    * - ``dn_seq``
      - Commit validation in a fixed number of cycles, granule list, block plan
@@ -52,24 +52,18 @@ ranges and the values of the two build sizes.
        granule store
      - ``dn_hin_gstore``
    * - ``dn_gram``
-     - Upper triangle of ``A = H^H H + sigma^2 I``, normalization and padding
+     - Upper triangle of ``A = H^H H + sigma^2 I``, normalization, padding and
+       the entry FIFO
      - ``dn_gram_norm``
    * - ``dn_inv``
      - Block former and step sequencer, input and output rings, two INV2,
        four MUL2 and two ADD2 units with their interconnect, feedback banks
-     - ``dn_inv_seq``, ``dn_inv_aring``, ``dn_inv_fbank``, ``dn_inv_oring``,
-       and ``dn_inv_xbar`` with ``dn_inv_dline`` and the units ``dn_inv2``,
-       ``dn_mul2`` and ``dn_add2``. Below ``INV_II = 64`` a unit ends in
-       ``dn_inv_bnorm`` and ``dn_inv2`` uses ``dn_recip``. At ``INV_II = 64``
-       a unit is its serial form (``dn_inv2_serial`` with
-       ``dn_recip_seed``, ``dn_mul2_serial``, ``dn_add2_serial``), which ends
-       in ``dn_inv_snorm``.
+     - ``dn_inv_seq``, ``dn_inv_aring``, ``dn_inv_oring``, ``dn_inv_fbank``,
+       ``dn_inv_xbar``
    * - ``dn_filt``
      - ``G = A^-1 H^H``, gain, SINR, unbiased weights, H store, bank producer
-     - ``dn_filt_load``, ``dn_filt_pass1`` (``dn_filt_row`` or
-       ``dn_filt_mac``), ``dn_filt_pass2`` and ``dn_filt_pass3`` (each with
-       ``dn_filt_round``), ``dn_filt_gain`` (two ``dn_recip`` or one
-       ``dn_recip_serial``)
+     - ``dn_filt_load``, ``dn_filt_pass1``, ``dn_filt_pass2``,
+       ``dn_filt_pass3``, ``dn_filt_gain``
    * - ``dn_wbank``
      - Two weight banks with the exclusive acquire and release handshake and
        expiry
@@ -81,10 +75,216 @@ ranges and the values of the two build sizes.
    * - ``dn_eq``
      - Input register slice, bank consumer, multiply-accumulate lanes,
        exponent and output scale, output FIFO
-     - ``dn_skid``, ``dn_eq_mac`` (``dn_eq_tree``), ``dn_eq_round``
+     - ``dn_skid``, ``dn_eq_mac``, ``dn_eq_round``
    * - ``dn_out``
      - Output skid buffer, counters and interrupt
      -
+
+The sub-modules below the units are listed in the next table. Where a module
+exists only in some builds, the build parameters select it at elaboration.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 40 20
+
+   * - Module
+     - Instantiated in
+     - Function
+     - Builds
+   * - ``dn_cfg_axil``
+     - ``dn_cfg``
+     - AXI4-Lite slave of the register port
+     - All
+   * - ``dn_seq_est``
+     - ``dn_seq``
+     - Cycle estimate of a validated table
+     - All
+   * - ``dn_hin_gstore``
+     - ``dn_hin``
+     - Two-granule store in flops, read by ``dn_gram``
+     - All
+   * - ``dn_gram_norm``
+     - ``dn_gram``
+     - Rounding and saturation of the normalized real, imaginary and noise
+       terms
+     - All
+   * - ``dn_inv_seq``
+     - ``dn_inv``
+     - Block former, block descriptor queue and step issue
+     - All
+   * - ``dn_inv_aring``, ``dn_inv_oring``
+     - ``dn_inv``
+     - Input ring of Gram entries and output ring of inverses, 64 granules
+       each
+     - All
+   * - ``dn_inv_fbank``
+     - ``dn_inv``
+     - Feedback banks of the intermediate matrices
+     - ``NLAYER`` above 4
+   * - ``dn_inv_xbar``
+     - ``dn_inv``
+     - Step interconnect with the eight datapath units and their delay lines
+     - All
+   * - ``dn_inv_dline``
+     - ``dn_inv_xbar``
+     - Fixed-length delay line of one operand or result
+     - All
+   * - ``dn_inv2``, ``dn_mul2``, ``dn_add2``
+     - ``dn_inv_xbar``
+     - 2x2 inverse with determinant floor, 2x2 product and 2x2 sum, each in
+       the form that ``INV_II`` selects
+     - All
+   * - ``dn_inv_bnorm``
+     - ``dn_inv2``, ``dn_mul2``, ``dn_add2``
+     - Block normalization to 24-bit mantissas once every phase of a granule
+       is in
+     - ``INV_II`` below 64
+   * - ``dn_recip``
+     - ``dn_inv2``, ``dn_filt_gain``
+     - Pipelined Newton-Raphson reciprocal, two iterations
+     - ``dn_inv2`` at ``INV_II`` below 64, ``dn_filt_gain`` in a wide filter
+   * - ``dn_inv2_serial``, ``dn_mul2_serial``, ``dn_add2_serial``
+     - ``dn_inv2``, ``dn_mul2``, ``dn_add2``
+     - Single-lane unit that holds the operands of one granule
+     - ``INV_II`` = 64
+   * - ``dn_inv_snorm``
+     - The three serial units
+     - Normalization and clamp of one component per cycle
+     - ``INV_II`` = 64
+   * - ``dn_recip_seed``
+     - ``dn_recip``, ``dn_recip_serial``, ``dn_inv2_serial``
+     - Reciprocal seed table of 64 entries, generated by
+       ``rtl/gen_recip_seed.py``
+     - All
+   * - ``dn_filt_load``
+     - ``dn_filt``
+     - Front end that reads the inverse from the output ring and assembles it
+     - All
+   * - ``dn_filt_pass1``
+     - ``dn_filt``
+     - ``G = A^-1 H^H`` and the row shifts, with the H copy and ``G`` row
+       buffers
+     - All
+   * - ``dn_filt_row``
+     - ``dn_filt_pass1``
+     - Whole rows of ``G`` for one antenna group per cycle
+     - ``FILT_MACS`` of at least ``NLAYER^2`` (wide)
+   * - ``dn_filt_mac``
+     - ``dn_filt_pass1``
+     - ``R`` rows of ``T`` terms per cycle, accumulated over the term cycles
+     - ``FILT_MACS`` below ``NLAYER^2`` (narrow)
+   * - ``dn_filt_pass2``
+     - ``dn_filt``
+     - Normalized rows and ``beta = diag(G H)``
+     - All
+   * - ``dn_filt_gain``
+     - ``dn_filt``
+     - Gain and complement reciprocals and the SINR
+     - All
+   * - ``dn_recip_serial``
+     - ``dn_filt_gain``
+     - Newton-Raphson reciprocal and a second product on one multiplier
+     - Narrow filter
+   * - ``dn_filt_pass3``
+     - ``dn_filt``
+     - Unbiased 18-bit weights and the meta word of a granule into the bank
+     - All
+   * - ``dn_filt_round``
+     - ``dn_filt_pass2``, ``dn_filt_pass3``
+     - Rounding and saturation of the row results
+     - All
+   * - ``dn_skid``
+     - ``dn_eq``
+     - Two-entry register slice of the RE beats
+     - All
+   * - ``dn_eq_mac``
+     - ``dn_eq``
+     - Multiply-accumulate lane of one layer, or of two layers in turn
+     - All
+   * - ``dn_eq_tree``
+     - ``dn_eq_mac``
+     - Antenna adder tree of a lane
+     - All
+   * - ``dn_eq_round``
+     - ``dn_eq``
+     - Exponent shift, rounding and saturation to 16 bits
+     - All
+   * - ``dn_ram_1p``, ``dn_ram_1r1w``
+     - Several units
+     - RAM wrappers (see Memories)
+     - All
+
+Pipelines
+---------
+
+Every latency of the block is fixed by a constant or function of the RTL.
+The weight-path timing constants of ``dn_pkg`` (``HIN_OPEN_CYCLES`` to
+``WBANK_READY_CYCLES``), the filter functions and the inverter step latency
+alpha are given with their values in the Arithmetic chapter (section Cycle
+estimate), where the bound checker that times each of them is named. If you
+change the pipeline of a unit, you must change its constant as well, or the
+unit fails its own tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 36 30
+
+   * - Pipeline
+     - Latency
+     - Defined by
+   * - ``dn_hin``, last estimate beat to the offer to ``dn_gram``
+     - ``HIN_READ_DELAY``
+     - ``dn_pkg``
+   * - ``dn_gram``, last column read to the input ring commit
+     - ``Kg(P)``
+     - ``gram_latency`` of ``dn_pkg``
+   * - ``dn_inv``, block close to its first step
+     - ``INV_OPEN_CYCLES``
+     - ``dn_pkg``
+   * - ``dn_inv``, issue to the operands of the first unit
+     - 2 cycles, a ring or bank read and the operand select
+     - ``FETCH_LAT`` of ``dn_inv_pkg``
+   * - ``dn_inv``, one datapath unit
+     - Table below
+     - ``inv2_lat``, ``mul2_lat`` and ``add2_lat`` of ``dn_inv_pkg``
+   * - ``dn_inv``, issue of a granule to the result write of its step
+     - alpha, the fetch and the eight units in chain order
+     - ``alpha_of`` of ``dn_inv_pkg``
+   * - ``dn_inv`` to ``dn_filt``, result to filter start
+     - ``IRING_HANDOFF``
+     - ``dn_pkg``
+   * - ``dn_filt`` front end
+     - ``Ld(L)``
+     - ``filt_load_cycles`` of ``dn_pkg``
+   * - ``dn_filt``, granule start to its last bank write
+     - ``Lf(L)``
+     - ``filt_latency`` of ``dn_pkg``
+   * - ``dn_recip``
+     - 5 cycles, a seed stage and two stages for each iteration
+     - ``STAGES`` of ``dn_recip``
+   * - ``dn_filt`` to ``dn_wbank``, last write to bank ready
+     - ``WBANK_READY_CYCLES``
+     - ``dn_pkg``
+   * - ``dn_wbank``, weight read address to data
+     - 2 cycles
+     - ``RD_LAT`` of ``dn_bank_if``
+   * - ``dn_inv_oring``, inverse read address to data
+     - 1 cycle
+     - ``RD_LAT`` of ``dn_iring_if``
+   * - ``dn_eq``, group issue to its accumulation
+     - ``RD_LAT + 2 + log2(EQ_ANT_PER_CYCLE)``, 8 cycles at full size and 4
+       at layout size
+     - ``ACC_STAGE`` of ``dn_eq``
+   * - ``dn_eq``, end of an RE's accumulation to its rounded result
+     - 4 cycles, or the rounding passes plus 2 above two passes (10 at layout
+       size)
+     - ``ROUND_LAT`` of ``dn_eq``
+   * - ``dn_rx`` to ``dn_out``, last sample beat of an RE to its output
+     - The RE latency of the Interface chapter (section Data path)
+     - Measured by ``make test-dn_rx``
+   * - ``dn_seq`` validation
+     - ``V`` of the Interface chapter (section Configuration and commit)
+     - ``VAL_CYCLES`` of ``dn_pkg``
 
 Weight path
 -----------
@@ -111,9 +311,7 @@ use an adder tree, and the normalization shift and rounding have their own
 stages. The entries wait in a FIFO of three granules and eight more entries. A
 build whose FIFO would fit under the 4,096-bit flop limit of the layout flow
 gets 64 entries instead, so that the FIFO maps to register-file macros. A
-granule's entries are written row by row into the inverter's input ring, and
-``gram_latency`` of ``dn_pkg`` gives the cycles from the last column read of a
-granule to its commit there.
+granule's entries are written row by row into the inverter's input ring.
 
 Inverter
 ~~~~~~~~
@@ -133,10 +331,9 @@ granule at a time, and writes the whole row, with the determinant floor, in
 the cycle after the commit. The row is read in one cycle at issue, and its
 slot is released in the cycle after the result of the granule's last step, so
 the slots of a block come free during its last step rather than when the next
-block starts. Both rings
-stay 64 granules deep at every size, because ``dn_gram`` and ``dn_seq`` count
-the input ring at that depth and the output ring is then never the tighter of
-the two. Both rings are read in every cycle. The fetch and the filter take the
+block starts. Both rings stay 64 granules deep at every size, because
+``dn_gram`` and ``dn_seq`` count the input ring at that depth and the output
+ring is then never the tighter of the two. Both rings are read in every cycle. The fetch and the filter take the
 read data only in the cycle after the read.
 
 Every 24-bit multiply in MUL2 and INV2 is split into two partial products
@@ -161,11 +358,8 @@ adjugate products. In all three the components are then normalized and
 clamped one per cycle (``dn_inv_snorm``). A unit in this form takes a new
 granule at most once every 64 cycles.
 
-The unit latencies are the functions ``inv2_lat``, ``mul2_lat`` and
-``add2_lat`` of ``dn_inv_pkg``. Alpha is the two fetch cycles plus the
-latencies of the eight units in chain order (``alpha_of``). ``make
-test-dn_inv`` (``dn_inv/tb_dn_inv_units``) checks every result of each unit at
-the latency below.
+The unit latencies are given below. ``make test-dn_inv``
+(``dn_inv/tb_dn_inv_units``) checks every result of each unit at its latency.
 
 .. list-table::
    :header-rows: 1
@@ -203,9 +397,10 @@ cycles, a line of ``d`` cycles keeps one word per ``INV_II`` cycles of delay.
 A line of at most ``INV_II`` cycles is a single register that loads on its
 write enable. A longer line is a circular RAM of
 ``(d + 2 INV_II - 2) / INV_II`` words in integer division, rounded up to a
-power of two and at least two, with its own read and write address counters. A RAM line that
-would fit under the 4,096-bit flop limit of the layout flow but is wider than
-128 bits gets 32 words, so that it maps to register-file macros.
+power of two and at least two, with its own read and write address counters.
+A RAM line that would fit under the 4,096-bit flop limit of the layout flow
+but is wider than 128 bits gets 32 words, so that it maps to register-file
+macros.
 
 Only valid bits, step numbers and ring slots travel through flops beside the
 datapath. They move once per window of ``INV_II`` cycles, each with the phase
@@ -387,13 +582,13 @@ A sample ``tlast`` inside an RE ends that RE early. It is stored with zero
 data and ``TRUNCATED``, never waits for weights, and leaves zeroed like an RE
 with a differing source epoch.
 
-``formal/dn_rxbuf`` checks the buffer at one PRB (12 REs) at one and two
-beats per RE, with one slot context, a budget of 2 cycles and an allocation
-that covers every RE. The REs carry that slot or an unknown one, with any
-source epochs, bank states, aborts and output stalls. 2-induction shows, with no bound on the run, that no RE is
-lost, duplicated or reordered, and that the oldest RE, once past its deadline,
-leaves after at most ``4 + BEATS`` cycles in which the output is ready. The
-bound checker of ``dn_rx`` asserts the same properties in every simulation.
+``formal/dn_rxbuf`` proves on a small buffer (Test plan, section Formal
+proofs) that no RE is lost, duplicated or reordered, and that the oldest RE,
+once past its deadline, leaves after at most ``4 + BEATS`` cycles in which the
+output is ready. The proof has one slot context, a budget of 2 cycles and an
+allocation that covers every RE, and its REs carry that slot or an unknown
+one, with any source epochs, bank states, aborts and output stalls. The bound
+checker of ``dn_rx`` asserts the same properties in every simulation.
 
 Equalizer
 ~~~~~~~~~
@@ -443,9 +638,6 @@ Output
 Counter increments are registered before they are added, so an event in the
 cycle of a counter clear is counted after the clear.
 
-The RE latency that the Interface chapter gives (section Data path) is
-measured by ``make test-dn_rx`` (``dn_rx/tb_dn_rx_rate``).
-
 Control plane
 -------------
 
@@ -472,10 +664,9 @@ state takes one more cycle for each earlier block that it steps over. Every
 cost term that depends only on a layer count or a padded size is a table
 built at elaboration from the build parameters, the filter functions and the
 unit timing constants of ``dn_pkg``, so the walk needs only adders,
-comparators and a few small multiplies. For the ring limits the
-unit keeps the list range, last layer count, room time and release time of up
-to 32 earlier blocks in flops, and its seek pointer only moves forward over
-them.
+comparators and a few small multiplies. For the ring limits the unit keeps
+the list range, last layer count, room time and release time of up to 32
+earlier blocks in flops, and its seek pointer only moves forward over them.
 
 Datapath abort
 --------------
@@ -503,105 +694,143 @@ output.
 Memories
 --------
 
-Every RAM sits behind ``dn_ram_1p`` (one port) or ``dn_ram_1r1w`` (one read
-and one write port), and both have a read latency of one cycle. The table
-gives the wrapper instances of the design as Yosys elaborates it for ``make
-elab`` at the two build sizes, as words x bits. The ASAP7 flow builds an
-array of up to 4,096 bits from flops and tiles a larger one from macros
-(ASAP7 implementation, section Memories, which names the macros of each
-instance).
+Every RAM sits behind one of two wrappers in ``rtl/``, and both have a read
+latency of one cycle. For the ASAP7 flow, ``syn/`` holds wrappers with the
+same parameters and ports that keep an array of up to 4,096 bits in flops and
+tile a larger one from macros (ASAP7 implementation, section Memories, gives
+the rule by which the macro shape is chosen).
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 16 8 27 27
+   :widths: 16 40 44
+
+   * - Wrapper
+     - Ports
+     - ASAP7 macros above 4,096 bits
+   * - ``dn_ram_1p``
+     - One port that reads or writes
+     - One-port ``fakeram7`` macros
+   * - ``dn_ram_1r1w``
+     - One read and one write port. A read of the address written in the same
+       cycle returns the old word.
+     - ``fakeregfile`` register-file macros, with the write mask tied high
+
+The table gives every wrapper instance of the design as Yosys with
+``read_slang`` elaborates it at the two build sizes, as words x bits, and the
+macros of each instance.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 17 15 7 19 15 27
 
    * - Memory
      - Module
      - Wrapper
      - Full size
      - Layout size
+     - Macros per instance, full and layout size
    * - Symbol buffer banks
      - ``dn_rx``
      - 1p
      - 2 of 1,638 x 1,093
      - 2 of 150 x 325
+     - 29 ``fakeram7_2048x39``, 2 ``fakeram7_256x256``
    * - Weight RAMs
      - ``dn_wbank``
      - 1p
      - 2 of 546 x 4,608
      - 2 of 200 x 144
+     - 54 ``fakeram7_256x256``, 1 ``fakeram7_256x256``
    * - Granule metadata
      - ``dn_wbank``
      - 1p
      - 2 of 273 x 200
      - 2 of 25 x 104
+     - 2 ``fakeram7_256x256``, flops
    * - H store
      - ``dn_filt``
      - 1r1w
      - 1,536 x 512
      - 192 x 512
+     - 96 and 16 ``fakeregfile_128x64``
    * - H copy
      - ``dn_filt_pass1``
      - 1r1w
      - 256 x 256
      - 33 x 128
+     - 8 ``fakeregfile_128x64``, 2 ``fakeregfile_64x64``
    * - ``G`` rows
      - ``dn_filt_pass1``
      - 1r1w
      - 256 x 704
      - 64 x 86
+     - 22 ``fakeregfile_128x64``, 2 ``fakeregfile_64x64``
    * - Normalized rows
      - ``dn_filt_pass2``
      - 1r1w
      - 256 x 384
      - 86 x 48
+     - 12 and 1 ``fakeregfile_128x64``
    * - Entry FIFO
      - ``dn_gram``
      - 1r1w
      - 116 x 76
      - 64 x 76
+     - 2 ``fakeregfile_128x64``, 2 ``fakeregfile_64x64``
    * - Block descriptors
      - ``dn_inv_seq``
      - 1r1w
      - 64 x 8
      - 64 x 8
+     - Flops
    * - Input ring rows
      - ``dn_inv_aring``
      - 1r1w
      - 64 x 1,752
      - 64 x 504
+     - 28 and 8 ``fakeregfile_64x64``
    * - Ring headers
      - ``dn_inv_aring``, ``dn_inv_oring``
      - 1r1w
      - 2 of 64 x 125
      - 2 of 64 x 125
+     - 2 ``fakeregfile_64x64``
    * - Output ring lanes
      - ``dn_inv_oring``
      - 1r1w
      - 10 of 64 x 202
      - 3 of 64 x 202
+     - 4 ``fakeregfile_64x64``
    * - Feedback banks
      - ``dn_inv_fbank``
      - 1p
      - 17 of 32 x 202
-     - none
+     - None
+     - 1 ``fakeram7_64x256``
    * - Operand and result delay lines
      - ``dn_inv_dline``
      - 1r1w
      - 6 of 128 x 202, 7 of 64 x 202, 10 of 32 x 202
      - 8 of 32 x 202
+     - 4 ``fakeregfile_128x64`` (128 words), else 4 ``fakeregfile_64x64``
    * - Floor and flag delay lines
      - ``dn_inv_dline``
      - 1r1w
      - 64 x 24
      - 8 x 24, 2 of 8 x 1
+     - Flops
    * - Output FIFO
      - ``dn_eq``
      - 1r1w
      - 32 x 417
      - 32 x 225
+     - 7 and 4 ``fakeregfile_64x64``
 
-Some storage is kept in flops outside the wrappers, because it is read
-whole or written in parts in one cycle. This is the granule store of
-``dn_hin`` (two granules, 16,384 bits at full size), the slot tables of
-``dn_cfg``, and the granule contexts and inverse copies of ``dn_filt``.
+The feedback banks exist only in builds of more than four layers. At
+``INV_II = 1`` the flag delay lines are shift registers, so the full size has
+no wrapper for them.
+
+Some storage is kept in flops outside the wrappers, because it is read whole
+or written in parts in one cycle. This is the granule store of ``dn_hin`` (two
+granules, 16,384 bits at full size), the slot tables of ``dn_cfg``, and the
+granule contexts and inverse copies of ``dn_filt``.
