@@ -117,11 +117,16 @@ class tb_test_counter extends tb_test;
 
   // Clear the counters in cycle e + offset of a rejection. A clear in e keeps the event, a clear
   // in e + 1 drops it, and a read in the cycle after the clear still shows the counts before it.
+  // The clear leaves the interrupt status as the rejection set it.
   task check_clear(int offset);
     longint t;
     longint w;
     longint rejected = env.sb.ctr[CTR_COMMIT_REJECTED];
+    logic [31:0] status;
+    int status_known;
 
+    // Empty the interrupt status, so that the rejection sets the only bit
+    env.axil.write_check(REG_IRQ_STATUS, 32'((1 << IRQ_W) - 1));
     reject_commit(t);
     w = t + VAL_CYCLES + offset;
     fork
@@ -133,6 +138,20 @@ class tb_test_counter extends tb_test;
         read_at(CTR_COMMIT_REJECTED, w + 3, 0, "w + 3 of a clear in e + 1");
       end
     join
+
+    // Read the status after the clear and hold it to the model and to the rejection bit
+    env.axil.read_check(REG_IRQ_STATUS, status);
+    status_known = env.model.read_known[int'(REG_IRQ_STATUS)];
+    env.state.check(status_known[IRQ_COMMIT_REJECTED] && status == 32'(1 << IRQ_COMMIT_REJECTED),
+                    $sformatf(
+                    "interrupt status 0x%03h in cycle %0d after a counter clear in %0d, expected 0x%03h",
+                    status,
+                    env.axil.last_read_cycle,
+                    w,
+                    1 << IRQ_COMMIT_REJECTED
+                    ));
+    $display("[%0d] interrupt status 0x%03h in cycle %0d, after a counter clear in cycle %0d",
+             env.state.cycle(), status, env.axil.last_read_cycle, w);
     env.sb.clear_counters();
     if (offset == 0) env.sb.ctr[CTR_COMMIT_REJECTED] = 1;
     env.axil.write_check(REG_SH_NRB, cfg.nrb);
