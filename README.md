@@ -18,9 +18,7 @@ This is release 1.0. The `VERSION` register at 0x008 reads 0x00000100.
  samples   -----------------------------------------------------> dn_rx ----+
  AXI4-Lite --> dn_cfg <--> dn_slot <-- slot/symbol strobe
                  |            |
-                 |            +--> abort start, one cycle after the ABORT write: dn_gram, dn_inv and
-                 |                 dn_filt reset, dn_hin stores emptied, idle dn_wbank banks freed,
-                 |                 REs of aborted slots sent out zeroed by dn_rx, dn_eq and dn_out
+                 |            +--> abort start to the datapath units
                  |
                  +--> dn_seq (validation, granule list, block plan, cycle estimate against BUDGET)
 ```
@@ -51,7 +49,7 @@ This is release 1.0. The `VERSION` register at 0x008 reads 0x00000100.
 |---|---|
 | `doc/interface.rst` | Parameters, ports, slot timing, stream formats, register map, commit, estimate intake, counters and interrupts, datapath abort, reset, and requests that meet |
 | `doc/arithmetic.rst` | The numeric definition that the RTL and the C model share, and the cycle estimate |
-| `doc/microarchitecture.rst` | Units, dataflow, pipelines and memories |
+| `doc/microarchitecture.rst` | Units and sub-modules, pipelines, dataflow and memories |
 | `doc/design_review.rst` | Review cases of the architecture and the test that covers each |
 | `doc/testplan.rst` | Test list, coverage measurement, exclusions, cover points, symbol length of the tests, formal proofs, mutants, the measured cycle estimate of each table with the deliberate test bugs, and the run time of each stage |
 | `syn/README.rst` | ASAP7 synthesis, layout and netlist simulation, with their results |
@@ -63,31 +61,23 @@ This is release 1.0. The `VERSION` register at 0x008 reads 0x00000100.
 Two sizes are shipped. The full size is the product. The layout size is the
 one that `make pnr` lays out, with the narrowest throughput values that its
 units accept, so that each unit comes close to what one layout run can take
-(`syn/README.rst`, sections Running the flow and Layout of one unit, gives the
-reasons). Five more builds cover the parameter range of the requirements, and
-`make lint` and `make elab` check all seven.
+(ASAP7 implementation, `syn/README.rst`, sections Running the flow and Layout
+of one unit). Five more builds cover the parameter range of the requirements,
+and `make lint` and `make elab` check all seven.
 
 | Build | `NANT` | `NLAYER` | `NRB_MAX` | `EQ_ANT_PER_CYCLE` | `GRAM_MACS` | `FILT_MACS` | `INV_II` | Top-level tests that pass |
 |---|---|---|---|---|---|---|---|---|
-| `full` | 32 | 8 | 273 | 16 | 32 | 64 | 1 | The test list at 1, 2, 3, 4, 6 and 8 layers |
-| `layout` | 8 | 4 | 25 | 1 | 1 | 1 | 64 | The test list at 1 to 4 layers |
-| `m8x2x25` | 8 | 2 | 25 | 4 | 4 | 4 | 8 | `range_l2` |
+| `full` | 32 | 8 | 273 | 16 | 32 | 64 | 1 | Every line of the test list that names the full size or no size, at 1, 2, 3, 4, 6 and 8 layers |
+| `layout` | 8 | 4 | 25 | 1 | 1 | 1 | 64 | Every line that names the layout size or no size, at 1 to 4 layers |
+| `m8x2x25` | 8 | 2 | 25 | 4 | 4 | 4 | 8 | `range_l2`, `reject_layers`, `est_boundary` |
 | `m16x3x52` | 16 | 3 | 52 | 8 | 8 | 9 | 4 | `range_l3` |
 | `m16x4x106` | 16 | 4 | 106 | 8 | 8 | 16 | 4 | `range_l4` |
-| `m24x6x273` | 24 | 6 | 273 | 8 | 8 | 36 | 2 | `range_l6` |
+| `m24x6x273` | 24 | 6 | 273 | 8 | 8 | 36 | 2 | `range_l6`, `abort_mid_re`, `truncate` |
 | `m32x8x106` | 32 | 8 | 106 | 16 | 32 | 64 | 1 | `range_l8` |
 
-The RTL accepts the range of the Interface chapter (`doc/interface.rst`,
-section Parameters): `NANT` of 8, 16, 24 or 32, `NLAYER` of 2 to 8, `NRB_MAX`
-of 25 to 273, `EQ_ANT_PER_CYCLE` of 1, 2, 4, 8 or 16, `GRAM_MACS` of 1 to 32,
-`FILT_MACS` of 1 to 64 and `INV_II` of 1, 2, 4, 8 or 64, with `NANT * NLAYER`
-a multiple of 16. Elaboration stops with an error when `NLAYER` is outside 2
-to 8, `NANT * NLAYER` is not a multiple of 16, `GRAM_MACS` or
-`EQ_ANT_PER_CYCLE` does not divide `NANT`, `FILT_MACS` is below 1 or `INV_II`
-is not 1, 2, 4, 8 or 64. A simulation stops at time 0 when an RE takes more
-than two sample beats (`NANT` above 32) or `EQ_ANT_PER_CYCLE` does not divide
-16. The symbol length of the top-level tests in each build is given in
-`doc/testplan.rst`, section Symbol length.
+The RTL accepts `NANT` of 8 to 32 in steps of 8, `NLAYER` of 2 to 8,
+`NRB_MAX` of 25 to 273, and the throughput values that the Interface chapter
+(`doc/interface.rst`, section Parameters) gives with their rules.
 
 ## Status
 
@@ -129,12 +119,12 @@ given once in the full-size column.
 | Filter rate (unit budget) | at most 40 cycles per granule at full size, 240 at `FILT_MACS = 1` | 33.0 at 1 to 8 layers | 159.1 at 1 and 2 layers, 161.5 at 3 and 4 | `make test-dn_filt` (`tb_filt_full`, `tb_filt_layout`) |
 | Gram rate (unit budget) | at most 36 cycles per granule at full size and 8 layers, 80 at `GRAM_MACS = 1` and 4 layers | 36.0 | 80.0 | `make test-dn_gram` (`tb_dn_gram`) |
 | RE latency, weights and output ready | fixed | 24 cycles | not run | `make test-dn_rx` (`tb_dn_rx_rate`) |
-| Weight deadline at 2-PRB granularity, last estimate beat to bank ready | within one symbol (11,880 cycles) | 2,470 to 3,203 cycles (5 tables, 1 to 8 layers) | at most 3,026 cycles (4 layers, two continuous slots) | `make test-top` (`top/estimate/full`, `top/rate_l4/layout`) |
+| Weight deadline at 2-PRB granularity, last estimate beat to bank ready | within one symbol (11,880 cycles) | 2,470 to 3,204 cycles (5 tables, 1 to 8 layers) | at most 3,026 cycles (4 layers, two continuous slots) | `make test-top` (`top/estimate/full`, `top/rate_l4/layout`) |
 | Cycle estimate against the measured weight path | measured <= estimate <= 1.05 x measured | 1.000 to 1.011 x (10 of 10 tables), 1.001 to 1.010 x (10 of 10 random tables), 1.001 to 1.007 x (3 of 3 random tables of `top/estimate_miss/full`), 1.000 to 1.007 x (9 of 9 random tables of `top/estimate_ring/full`) | 1.000 to 1.002 x (4 of 4 tables), 1.000 to 1.031 x (30 of 30 random tables) | `make test-top ONLY='top/estimate*'` (each table in `doc/testplan.rst`, section Cycle estimate) |
-| REs equalized with another epoch's weights, random commits, 1 to 8 layers, output backpressure | zero | 0 of 57,576 REs over 12 slots (6 commits applied, 2 in a boundary cycle, 2 one cycle before) | 0 of 32,592 REs over 40 slots (24 commits applied) | `make test-top` (`top/reconfig_all/*`) |
-| Abort drain with the output ready, from the `ABORT` write to `ABORT` reading 0 | within the bound of `doc/interface.rst`, section Datapath abort (10,340 cycles at full size, 3,212 at layout size), and 6 cycles with no RE in the block | 2,874 cycles with REs in flight (1 abort), 4 cycles with none | 4 to 270 cycles with REs in flight (4 aborts), 4 cycles with none | `make test-top` (`top/abort_random_l1/*`, `top/abort_random_l2/layout`, `top/abort_idle/*`) |
+| REs equalized with another epoch's weights, random commits, 1 to 8 layers, output backpressure | zero | 0 of 57,576 REs over 12 slots (7 commits applied, 2 in a boundary cycle, 2 one cycle before) | 0 of 29,616 REs over 40 slots (23 commits applied, 3 rejected) | `make test-top` (`top/reconfig_all/*`) |
+| Abort drain with the output ready, from the `ABORT` write to `ABORT` reading 0 | within the bound of `doc/interface.rst`, section Datapath abort (10,340 cycles at full size, 3,212 at layout size), and exactly 4 cycles with no RE in the block | 2,874 cycles with REs in flight (1 abort), 4 cycles with none | 4 to 270 cycles with REs in flight (4 aborts), 4 cycles with none | `make test-top` (`top/abort_random_l1/*`, `top/abort_random_l2/layout`, `top/abort_idle/*`) |
 | Longest run of the estimate input held not ready during an abort | at most 64 cycles | 0 cycles | 17 cycles | `make test-top` (`top/abort_random_l1/*`, `top/abort_random_l2/layout`, `top/abort_idle/*`) |
-| Register read, register write and sample beat in the first cycle after a reset in mid-traffic | each accepted in that cycle (`doc/interface.rst`, section Reset) | accepted after a reset with 2,646 REs in flight, every check passes (130,056 and 130,037) | accepted after a reset with 280 REs in flight, every check passes (33,815 and 33,837) | `make test-top` (`top/reset/*`, `top/reset_stall/*`) |
+| Register read, register write and sample beat in the first cycle after a reset in mid-traffic | each accepted in that cycle (`doc/interface.rst`, section Reset) | accepted after a reset with 2,646 REs in flight, every check passes (130,060 and 130,041) | accepted after a reset with 280 REs in flight, every check passes (33,819 and 33,841) | `make test-top` (`top/reset/*`, `top/reset_stall/*`) |
 | Clock in ASAP7, slow corner, before placement | 333 MHz (3.0 ns) | met by every unit, paths between units partly timed (see Status) | met by every unit and every path between units | `make synth`, `make synth-layout` (each unit in `syn/README.rst`, section Results) |
 | Leaf cells per unit, for the layout flow | about 40,000 (design-review case DR-5) | not applicable | missed by dn_inv and dn_filt, every other unit within | `make synth-layout` (each unit in `syn/README.rst`, section Results) |
 | Layout, every net routed, no DRC violation, no negative setup or hold slack at WC and BC | every unit or part passes | not applicable | dn_slot, dn_out, dn_gram, dn_wbank, dn_rx, `inv_mul2`, `inv_add2`, `inv_inv2`, `filt_shell`, `filt_gain`, `filt_pass1`, `filt_pass2`, `filt_pass3`, dn_seq, dn_hin and dn_eq pass (BC hold of dn_gram and dn_wbank not confirmed), and `inv_shell` and dn_cfg have no layout yet (figures in `syn/README.rst`, section Layout results) | `make pnr PNR_UNIT=...` and `make pnr-report` |
