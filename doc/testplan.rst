@@ -481,14 +481,14 @@ also compares with the C model for each table. The figures below come from
      - 1 allocation, 8 layers, 1-PRB
      - 273
      - 12,551
-     - 12,564
-     - 1.001
+     - 12,552
+     - 1.000
    * - Full
      - 1 allocation, 8 layers, 2-PRB
      - 137
      - 7,505
-     - 7,510
-     - 1.001
+     - 7,506
+     - 1.000
    * - Full
      - 1 allocation, 8 layers, 4-PRB
      - 69
@@ -499,8 +499,8 @@ also compares with the C model for each table. The figures below come from
      - 16 allocations, 1 to 8 layers, 2-PRB
      - 144
      - 6,834
-     - 6,886
-     - 1.008
+     - 6,908
+     - 1.011
    * - Full
      - 16 allocations, 8 and 1 layers in turn, 1-PRB
      - 273
@@ -540,13 +540,43 @@ also compares with the C model for each table. The figures below come from
 
 The estimate has no margin and takes the filter latency and the fixed
 latencies of the other units as they are, so most tables are within 0.2%.
-``top/estimate_sweep`` measures random tables in the same way from fixed
-seeds, 30 at the layout size and 10 at the full size, a third of them slots of
-one to three granules. ``top/estimate_miss`` and ``top/estimate_ring`` do the
-same at full size with 3 and 9 tables from their own seeds. Each prints the
-measured cycles, the estimate and the ratio of every table, and fails when a
-table is outside measured to 1.05 x measured. Their figures come from
-``make test-top ONLY='top/estimate*'``.
+``top/estimate_sweep``, ``top/estimate_miss`` and ``top/estimate_ring``
+measure random tables in the same way, each from a fixed seed of its own.
+Every third table, starting with the first, is a slot of one to three
+granules. Each test prints the measured cycles, the estimate and the ratio of
+every table, and fails when a table is outside measured to 1.05 x measured.
+The figures below come from ``make test-top
+ONLY='top/estimate_sweep/*,top/estimate_miss/*,top/estimate_ring/*'``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 12 16 30
+
+   * - Test
+     - Build
+     - Tables
+     - Granules
+     - Ratio
+   * - ``top/estimate_sweep``
+     - Layout
+     - 30
+     - 1 to 25
+     - 1.000 to 1.031
+   * - ``top/estimate_sweep``
+     - Full
+     - 10
+     - 1 to 215
+     - 1.001 to 1.010
+   * - ``top/estimate_miss``
+     - Full
+     - 3
+     - 1 to 167
+     - 1.001 to 1.007
+   * - ``top/estimate_ring``
+     - Full
+     - 9
+     - 1 to 211
+     - 1.000 to 1.007
 
 The unit timing constants of the estimate are timed by the bound checkers as
 the Arithmetic chapter describes. ``GRAM_REFILL_CYCLES`` and
