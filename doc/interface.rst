@@ -309,6 +309,8 @@ One beat is one RE. Layer ``l`` holds I in bits ``32l+15:32l`` and Q in bits
 zero. ``tlast`` is high on the last RE of an allocation within a symbol, that
 is the RE of the allocation's last PRB and subcarrier 11, and on the RE that
 carried the sample ``tlast``. REs leave in the order their samples arrived.
+``tdata``, ``tlast`` and ``tuser`` are not reset and have no defined value
+while ``tvalid`` is low.
 
 .. list-table:: Output ``tuser``
    :header-rows: 1
@@ -944,9 +946,11 @@ in cycle ``n``, so it follows an event, an ``IRQ_ENABLE`` write and an
 ``IRQ_STATUS`` clear by two cycles.
 
 A ``CTR_CLEAR`` write in cycle ``w`` zeroes every counter and keeps the events
-of cycle ``w`` and later. Reads accepted in cycles ``w`` and ``w + 1`` still
-return the counts before the clear, including the events up to cycle ``w - 1``.
-From cycle ``w + 2`` each counter holds only the events from cycle ``w`` on.
+of cycle ``w`` and later. A read accepted in cycle ``w`` or ``w + 1`` returns
+the count it would return without the clear, so a read in cycle ``w + 1``
+includes the events up to cycle ``w - 1``. This holds for all 21
+counters. From cycle ``w + 2`` each counter holds only the events from cycle
+``w`` on. The write does not change ``IRQ_STATUS`` or ``irq``.
 
 Datapath abort
 --------------
@@ -1015,16 +1019,48 @@ weight banks to free. The REs and granules in the block are discarded and
 never output. A reset during an abort ends it, and a register write or read
 in progress gets no response.
 
-While ``rst_n`` is low, ``s_axis_smp_tready``, ``s_axis_est_tready``,
-``s_axil_awready``, ``s_axil_wready`` and ``s_axil_arready`` are low, and
-``m_axis_eq_tvalid``, ``s_axil_bvalid``, ``s_axil_rvalid`` and ``irq`` are
-low, so no port takes or offers a transfer in reset. The register port and the
-sample input can accept a transfer in the first cycle after ``rst_n`` rises.
-An RE or granule that was partly taken when the reset came is not continued,
-so the first sample beat after the reset is the first beat of subcarrier 0 of
-a new symbol, and the first estimate beat is the first beat of a granule.
-The estimate input accepts a granule once its slot has begun, as described
-under Estimate intake. The block has one clock and one reset input, so no
+One cycle with ``rst_n`` low is enough. Every unit clears its control state at
+the first clock edge at which ``rst_n`` is low, and nothing is cleared in a
+later cycle, so a longer reset has the same effect. In the table, ``r`` is the
+first cycle with ``rst_n`` low and ``u`` the first cycle after ``rst_n``
+rises, which is ``r + 1`` for a reset of one cycle.
+
+.. list-table:: Outputs in reset
+   :header-rows: 1
+
+   * - Outputs
+     - Cycle ``r``
+     - Later cycles with ``rst_n`` low
+     - Cycle ``u``
+   * - ``s_axis_smp_tready``, ``s_axil_awready``, ``s_axil_wready``,
+       ``s_axil_arready``
+     - 0
+     - 0
+     - 1
+   * - ``s_axis_est_tready``, ``m_axis_eq_tvalid``, ``s_axil_bvalid``,
+       ``s_axil_rvalid``, ``irq``
+     - 0
+     - 0
+     - 0
+   * - ``active_epoch``, ``s_axil_bresp``, ``s_axil_rresp``, ``s_axil_rdata``
+     - Not yet reset
+     - 0
+     - 0
+   * - ``m_axis_eq_tdata``, ``m_axis_eq_tlast``, ``m_axis_eq_tuser``
+     - Not defined
+     - Not defined
+     - Not defined
+
+No port therefore takes or offers a transfer in reset. The register port and
+the sample input can accept a transfer from cycle ``u``, so a read address, or
+a write address and data that come together, valid in cycle ``u`` are accepted
+in that cycle. The estimate input takes no beat before the cycle after the
+first boundary, which is ``u + 1`` when the strobe comes in cycle ``u``, and
+then accepts a granule once its slot has begun, as described under Estimate
+intake. An RE or granule that was partly taken when the reset came is not
+continued, so the first sample beat after the reset is the first beat of
+subcarrier 0 of a new symbol, and the first estimate beat is the first beat of
+a granule. The block has one clock and one reset input, so no
 port resets a part of it alone. The datapath abort clears the work in flight
 without a reset, as given under Datapath abort.
 
