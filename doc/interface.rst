@@ -45,6 +45,14 @@ cycle estimate, which ``ESTIMATE`` reads and the budget check of a commit uses.
 The full-size build uses 32, 8, 273, 16, 32, 64 and 1, and the layout size 8, 4,
 25, 1, 1, 1 and 64.
 
+Elaboration stops with an error when ``NLAYER`` is outside 2 to 8,
+``NANT * NLAYER`` is not a multiple of 16, ``GRAM_MACS`` or
+``EQ_ANT_PER_CYCLE`` does not divide ``NANT``, ``FILT_MACS`` is below 1 or
+``INV_II`` is not one of its five values. A simulation stops at time 0 when an
+RE takes more than two sample beats (``NANT`` above 32) or
+``EQ_ANT_PER_CYCLE`` does not divide 16. Other values outside the table are
+not checked, and you must not use them.
+
 Ports
 -----
 
