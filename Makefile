@@ -54,7 +54,7 @@ known_or_fail = name=$(1); \
 	done < dv/known_issues.txt; \
 	echo "FAIL $$name"; exit 1
 
-.PHONY: ci lint elab test test-top test-model coverage formal synth synth-layout synth-paths pnr pnr-report pnr-hold pnr-corners \
+.PHONY: ci lint elab test test-top test-model coverage formal synth synth-layout synth-paths synth-top pnr pnr-report pnr-hold pnr-corners \
 	gate-x gate-sim mutants clean help \
 	$(LINT_TARGETS) $(ELAB_TARGETS) $(addprefix test-,$(UNITS))
 
@@ -70,6 +70,7 @@ help:
 	@echo "make formal      every proof in formal/"
 	@echo "make synth       ASAP7 synthesis at full size, unit by unit, with the worst paths"
 	@echo "make synth-layout ASAP7 synthesis of the whole design at layout size"
+	@echo "make synth-top   full-size dn_top timed with a timing model of each make synth unit"
 	@echo "make pnr         ASAP7 layout at layout size, of one unit or part with PNR_UNIT=dn_UNIT[/PATH]"
 	@echo "make pnr-report  layout pass check of the runs of PNR_UNIT"
 	@echo "make pnr-hold    port hold after clock tree synthesis of the placed run of PNR_UNIT"
@@ -160,8 +161,9 @@ ORFS_ARGS = -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	WORK_HOME=$(abspath $(BUILD_DIR))/orfs DN_ROOT=$(CURDIR)
 
 # The whole full-size design does not fit the build machine's memory, so make synth runs the
-# units in these groups one after another.
-SYNTH_GROUPS := cfg,slot,seq hin gram rx,eq,wbank,out inv filt
+# units in these groups one after another. dn_eq runs alone, because ABC was killed at 10 GB
+# on the data path group with dn_eq in it.
+SYNTH_GROUPS := cfg,slot,seq hin,rx,wbank,out gram eq inv filt
 space := $() $()
 DN_SIZE ?= full
 DN_TAG = dunite_$(DN_SIZE)$(if $(DN_UNITS),_$(subst $(space),_,$(strip $(DN_UNITS:dn_%=%))))
@@ -207,6 +209,49 @@ synth-paths:
 		DN_UNIT_PAIRS=$(UNIT_PAIRS) sta -no_init -exit syn/unit_paths.tcl > $(BUILD_DIR)/orfs/$(DN_TAG).paths 2>&1; \
 	grep -E '^(unit|path|pair|cells) ' $(BUILD_DIR)/orfs/$(DN_TAG).paths; \
 	grep -q '^unit paths: done' $(BUILD_DIR)/orfs/$(DN_TAG).paths
+
+# Time the full-size dn_top with a timing model of every unit, each extracted from the netlist
+# of its make synth group, and report the worst path between every two units. A model is
+# extracted again only when its netlist or syn/unit_model.tcl is newer than the model.
+SYNTH_TOP_DIR = $(abspath $(BUILD_DIR))/orfs/synth_top
+SYNTH_TOP_UNITS := cfg seq hin gram inv filt wbank rx eq out
+
+synth-top:
+	@if [ -z "$${FLOW_HOME:-}" ]; then echo "synth-top: FLOW_HOME is not set"; exit 1; fi
+	@mkdir -p $(SYNTH_TOP_DIR)
+	@results=$(abspath $(BUILD_DIR))/orfs/results/asap7; \
+	netlist() { \
+		for group in $(SYNTH_GROUPS); do \
+			case ",$$group," in *,$$1,*) echo $$results/dunite_full_$$(echo $$group | tr , _)/base/1_2_yosys.v; return;; esac; \
+		done; \
+		echo "synth-top: dn_$$1 is in no group of SYNTH_GROUPS" >&2; exit 1; \
+	}; \
+	for unit in slot $(SYNTH_TOP_UNITS); do \
+		file=$$(netlist $$unit); \
+		test -f $$file || { echo "synth-top: no netlist $$file, run make synth"; exit 1; }; \
+	done; \
+	libs=$$($(MAKE) -s $(ORFS_ARGS) DN_SIZE=full print-LIB_FILES | sed 's/^LIB_FILES: //'); \
+	models=""; \
+	for unit in $(SYNTH_TOP_UNITS); do \
+		file=$$(netlist $$unit); \
+		model=$(SYNTH_TOP_DIR)/dn_$$unit.lib; \
+		models="$$models $$model"; \
+		if [ $$model -nt $$file ] && [ $$model -nt syn/unit_model.tcl ] && [ -f $(SYNTH_TOP_DIR)/dn_$$unit.ports ]; then \
+			echo "synth-top: dn_$$unit model is up to date"; continue; \
+		fi; \
+		rm -f $$model $(SYNTH_TOP_DIR)/dn_$$unit.ports; \
+		echo "synth-top: dn_$$unit model from $$file (log $(SYNTH_TOP_DIR)/dn_$$unit.log)"; \
+		DN_LIBS="$$libs" DN_UNIT=dn_$$unit DN_NETLIST=$$file DN_PERIOD=$$(cat $$(dirname $$file)/clock_period.txt) \
+			DN_MODEL=$$model /usr/bin/time -f "synth-top: dn_$$unit model %e s, peak %M KB" \
+			sta -no_init -exit syn/unit_model.tcl 2>&1 | tee $(SYNTH_TOP_DIR)/dn_$$unit.log | grep --line-buffered '^synth-top: '; \
+		test -s $$model || { echo "synth-top: no model $$model"; exit 1; }; \
+	done; \
+	file=$$(netlist slot); \
+	echo "synth-top: dn_top from $$file (log $(SYNTH_TOP_DIR)/top.log)"; \
+	DN_LIBS="$$libs" DN_MODELS="$$models" DN_UNITS="$(SYNTH_TOP_UNITS)" DN_NETLIST=$$file \
+		DN_SDC=syn/constraint.sdc /usr/bin/time -f "synth-top: dn_top %e s, peak %M KB" \
+		sta -no_init -exit syn/top_paths.tcl 2>&1 | tee $(SYNTH_TOP_DIR)/top.log | grep --line-buffered -E '^(synth-top:|pair) '; \
+	grep -q '^synth-top: passed$$' $(SYNTH_TOP_DIR)/top.log
 
 # Lay out the unit PNR_UNIT at layout size, or the whole design when it is empty. PNR_UNIT
 # can also name a part of a unit by instance path (dn_inv/u_xbar.g_unit[1].g_mul.u_mul2), and
