@@ -1,0 +1,116 @@
+#!/usr/bin/env bash
+# Equivalence of changed parts
+
+set -euo pipefail
+
+# Take the revisions and the build folder. Without a gate revision the gate is the working tree.
+if [ $# -lt 2 ]; then
+  echo "usage: $0 GOLD_REVISION BUILD_FOLDER [GATE_REVISION]" >&2
+  exit 2
+fi
+gold_revision=$1
+build=$2
+gate_revision=${3:-}
+jobs=${JOBS:-2}
+root=$(git rev-parse --show-toplevel)
+template=$root/syn/equiv/part.eqy
+
+# Parts: run name, size, elaborated module. dn_add2_serial is built only from INV_II = 64
+# (SERIAL_II) on, which is the layout size alone, so it has no full-size run.
+runs=(
+  'filt_pass1 layout dn_filt_pass1$dn_top.u_filt.u_pass1'
+  'filt_pass1 full dn_filt_pass1$dn_top.u_filt.u_pass1'
+  'add2_serial layout dn_add2_serial$dn_top.u_inv.u_xbar.g_unit[3].g_add.u_add2.g_single.u_serial'
+)
+
+# Copy the files of rtl/dn_rtl.f of one revision, or of the working tree
+extract() {
+  local side=$1 revision=$2 dir=$build/$1
+  rm -rf "$dir"
+  mkdir -p "$dir/rtl"
+  if [ -n "$revision" ]; then
+    git -C "$root" show "$revision:rtl/dn_rtl.f" > "$dir/dn_rtl.f"
+    while read -r file || [ -n "$file" ]; do
+      if [ -n "$file" ]; then
+        git -C "$root" show "$revision:$file" > "$dir/$file"
+      fi
+    done < "$dir/dn_rtl.f"
+    echo "equiv: $side is $(git -C "$root" rev-parse "$revision")"
+  else
+    cp "$root/rtl/dn_rtl.f" "$dir/dn_rtl.f"
+    while read -r file || [ -n "$file" ]; do
+      if [ -n "$file" ]; then
+        cp "$root/$file" "$dir/$file"
+      fi
+    done < "$dir/dn_rtl.f"
+    echo "equiv: $side is the working tree at $(git -C "$root" rev-parse HEAD)"
+  fi
+}
+
+mkdir -p "$build"
+build=$(cd "$build" && pwd)
+extract gold "$gold_revision"
+extract gate "$gate_revision"
+
+# The RAM wrappers are black boxes in every run, so both sides must hold the same one
+if ! cmp -s "$build/gold/rtl/dn_ram_1r1w.sv" "$build/gate/rtl/dn_ram_1r1w.sv"; then
+  echo "equiv: FAIL, rtl/dn_ram_1r1w.sv differs between gold and gate"
+  exit 1
+fi
+
+failed=0
+for run in "${runs[@]}"; do
+  read -r part size module <<< "$run"
+  name=${part}_$size
+
+  # Take the top-level parameters of the size from PARAMS_layout or PARAMS_full
+  params_var=PARAMS_$size
+  if [ -z "${!params_var:-}" ]; then
+    echo "equiv: $params_var is not set"
+    exit 2
+  fi
+  params=$(printf -- '-G %s ' ${!params_var})
+
+  # Write the run file and prove it
+  sed -e "s|@PARAMS@|$params|" -e "s|@MODULE@|$module|g" "$template" > "$build/$name.eqy"
+  echo "equiv: $part at $size size, $module (log $build/$name.log)"
+  start=$(date +%s)
+  status=0
+  (cd "$build" && eqy -f -j "$jobs" -d "$name" "$name.eqy") > "$build/$name.log" 2>&1 || status=$?
+  seconds=$(($(date +%s) - start))
+
+  # Count the partitions and the strategy that proved each one
+  partitions=0
+  by_pdr=0
+  by_sat=0
+  open=0
+  if [ -f "$build/$name/partition.list" ]; then
+    while read -r _ partition _; do
+      partitions=$((partitions + 1))
+      result=$build/$name/strategies/$partition
+      if grep -qx PASS "$result/sat/status" 2> /dev/null; then
+        by_sat=$((by_sat + 1))
+      elif grep -qx PASS "$result/pdr/status" 2> /dev/null; then
+        by_pdr=$((by_pdr + 1))
+      else
+        open=$((open + 1))
+        echo "equiv:   partition $partition not proved"
+      fi
+    done < "$build/$name/partition.list"
+  fi
+
+  if [ $status -eq 0 ] && [ $partitions -gt 0 ] && [ $open -eq 0 ] \
+    && grep -q 'DONE (PASS, rc=0)' "$build/$name.log"; then
+    echo "equiv: $part at $size size PASS, $partitions partitions proved ($by_sat by sat, $by_pdr by abc pdr), $seconds s"
+  else
+    echo "equiv: $part at $size size FAIL, $open of $partitions partitions not proved, eqy status $status, $seconds s"
+    tail -n 5 "$build/$name.log"
+    failed=$((failed + 1))
+  fi
+done
+
+if [ $failed -ne 0 ]; then
+  echo "equiv: $failed run(s) did not prove equivalence"
+  exit 1
+fi
+echo "equiv: every part is equivalent to $gold_revision"
