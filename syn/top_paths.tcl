@@ -12,7 +12,7 @@ proc fail {message} {
   incr failures
 }
 
-# Read the cells, the unit models and their tied outputs
+# Read the cells, the unit models and the notes on their outputs
 foreach lib $::env(DN_LIBS) {
   read_liberty $lib
 }
@@ -152,6 +152,21 @@ if {[llength $unclocked] > 0} {
 }
 puts "synth-top: unclocked ends reached only from rst_n: $excused_reset,\
   only from tied outputs: $excused_tie"
+
+# Report the slowest edge into a unit. A model takes its setup and hold
+# margins for an ideal edge at the pin, so this slew is not in them.
+set worst_slew 0
+set worst_slew_pin ""
+foreach unit $units {
+  foreach pin [get_pins -of_objects [get_cells $unit] -filter "direction == input"] {
+    set slew [get_property $pin slew_max]
+    if {$slew ne "" && $slew > $worst_slew} {
+      set worst_slew $slew
+      set worst_slew_pin [get_full_name $pin]
+    }
+  }
+}
+puts [format "synth-top: slowest edge into a unit %.0f ps at %s" $worst_slew $worst_slew_pin]
 
 # Sort the start and end points into units, the top level and the ports
 foreach unit $units {
