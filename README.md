@@ -61,8 +61,8 @@ This is release 1.0. The `VERSION` register at 0x008 reads 0x00000100.
 Two sizes are shipped. The full size is the product. The layout size is the
 one that `make pnr` lays out, with the narrowest throughput values that its
 units accept, so that each unit comes close to what one layout run can take
-(ASAP7 implementation, `syn/README.rst`, sections Running the flow and Layout
-of one unit). Five more builds cover the parameter range of the requirements,
+(ASAP7 implementation, `syn/README.rst`, its opening and section Layout of
+one unit). Five more builds cover the parameter range of the requirements,
 and `make lint` and `make elab` check all seven.
 
 | Build | `NANT` | `NLAYER` | `NRB_MAX` | `EQ_ANT_PER_CYCLE` | `GRAM_MACS` | `FILT_MACS` | `INV_II` | Top-level tests that pass |
@@ -95,7 +95,7 @@ the C reference model.
 | Truncated REs (a sample `tlast` before the last beat of an RE) | Output zeroed with `TRUNCATED` (flag 6) and counted with counter 20, checked against the C model by `top/truncate` at 24 and 32 antennas |
 | Cycle estimate, over-budget rejection (code 5), `ESTIMATE` register | Works, within the 5% target on every table of `top/estimate` and `top/estimate_sweep` at both sizes and of `top/estimate_miss` and `top/estimate_ring` at full size. That the estimate is an upper bound rests on these runs (listed) |
 | Datapath abort, counters 16 to 19, interrupt 8 | Works, checked against the C model at both sizes |
-| Synthesis | Every unit at full size within 3.0 ns before placement, on the release RTL (dn_eq alone with its lane modules), and the paths between units at full size untimed where dn_inv, dn_filt or dn_eq is one end (listed). At layout size the whole design in one run on the release RTL, every unit and every path between units within 3.0 ns, with dn_inv and dn_filt above the DR-5 cell budget (listed) |
+| Synthesis | Every unit at full size within 3.0 ns before placement, on the release RTL, and every path between units at full size within 3.0 ns, timed with a timing model of each unit (limits listed). At layout size the whole design in one run on the release RTL, every unit and every path between units within 3.0 ns, with dn_inv and dn_filt above the DR-5 cell budget (listed) |
 | Layout and netlist simulation | `make pnr PNR_UNIT=...` lays out one unit or part. `dn_slot`, `dn_out`, `dn_gram`, `dn_wbank`, `dn_rx`, the `dn_inv` parts `inv_mul2`, `inv_add2` and `inv_inv2` and the `dn_filt` parts `filt_shell`, `filt_gain`, `filt_pass1`, `filt_pass2` (second run, with a 20 ps hold repair margin) and `filt_pass3`, `dn_seq`, `dn_hin` and `dn_eq` pass (BC hold of `dn_gram` and `dn_wbank` not confirmed, listed). `inv_shell` and `dn_cfg` have no layout yet (listed). `make gate-x` and `make gate-sim` pass on the whole-design layout-size netlist of the release RTL |
 
 Every open point is listed in `dv/known_issues.txt` with its reason.
@@ -125,21 +125,21 @@ given once in the full-size column.
 | Abort drain with the output ready, from the `ABORT` write to `ABORT` reading 0 | within the bound of `doc/interface.rst`, section Datapath abort (10,340 cycles at full size, 3,212 at layout size), and exactly 4 cycles with no RE in the block | 2,874 cycles with REs in flight (1 abort), 4 cycles with none | 4 to 270 cycles with REs in flight (4 aborts), 4 cycles with none | `make test-top` (`top/abort_random_l1/*`, `top/abort_random_l2/layout`, `top/abort_idle/*`) |
 | Longest run of the estimate input held not ready during an abort | at most 64 cycles | 0 cycles | 17 cycles | `make test-top` (`top/abort_random_l1/*`, `top/abort_random_l2/layout`, `top/abort_idle/*`) |
 | Register read, register write and sample beat in the first cycle after a reset in mid-traffic | each accepted in that cycle (`doc/interface.rst`, section Reset) | accepted after a reset with 2,646 REs in flight, every check passes (130,060 and 130,041) | accepted after a reset with 280 REs in flight, every check passes (33,819 and 33,841) | `make test-top` (`top/reset/*`, `top/reset_stall/*`) |
-| Clock in ASAP7, slow corner, before placement | 333 MHz (3.0 ns) | met by every unit, paths between units partly timed (see Status) | met by every unit and every path between units | `make synth`, `make synth-layout` (each unit in `syn/README.rst`, section Results) |
+| Clock in ASAP7, slow corner, before placement | 333 MHz (3.0 ns) | met by every unit (worst 367 ps of slack, dn_rx) and every path between units (worst 729 ps, dn_wbank into dn_eq, with unit timing models) | met by every unit and every path between units (worst 909 ps, dn_wbank into dn_eq) | `make synth`, `make synth-top`, `make synth-layout` (`syn/README.rst`, section Results) |
 | Leaf cells per unit, for the layout flow | about 40,000 (design-review case DR-5) | not applicable | missed by dn_inv and dn_filt, every other unit within | `make synth-layout` (each unit in `syn/README.rst`, section Results) |
 | Layout, every net routed, no DRC violation, no negative setup or hold slack at WC and BC | every unit or part passes | not applicable | dn_slot, dn_out, dn_gram, dn_wbank, dn_rx, `inv_mul2`, `inv_add2`, `inv_inv2`, `filt_shell`, `filt_gain`, `filt_pass1`, `filt_pass2`, `filt_pass3`, dn_seq, dn_hin and dn_eq pass (BC hold of dn_gram and dn_wbank not confirmed), and `inv_shell` and dn_cfg have no layout yet (figures in `syn/README.rst`, section Layout results) | `make pnr PNR_UNIT=...` and `make pnr-report` |
 | Control outputs of the netlist from an unknown state | known from the third reset cycle, 0 in reset | not applicable | 3,240 of 3,240 checks (12 outputs, 14 reset and 256 idle cycles) | `make gate-x` |
-| Top-level test `gran_l4` on the netlist against the C model | every check passes | not applicable | 240,354 of 240,354 checks, 1,584 of 1,584 output beats exact | `make gate-sim` |
+| Top-level test `gran_l4` on the netlist against the C model | every check passes | not applicable | 240,374 of 240,374 checks, 1,584 of 1,584 output beats exact | `make gate-sim` |
 | Line and branch coverage of `rtl/`, in total and per unit, over all seven builds, and the cover bins of `doc/testplan.rst` | at least 90 percent, every bin hit | 99.8 percent of lines, 99.3 percent of branches, each unit at 96.9 percent or above (the branches of dn_out), 73 of 73 bins | whole suite | `make coverage`, run by `make ci` in `.ci/run` |
 | Mutants killed | 30 rows, at most two waived | 30 of 30 killed, none waived | whole suite | `make mutants`, run by `make ci` in `.ci/run` |
 | Proofs | every property proved, every cover reached | 9 of 9 tasks of the 4 proofs pass (`doc/testplan.rst`, section Formal proofs) | whole suite | `make formal`, run by `make ci` in `.ci/run` |
-| `.ci/run` on two cores (`taskset -c 0,1`, `JOBS=2`) | the half hour that CI aims at | 41.4 minutes of wall time, 4,848 CPU seconds, with a layout on the other six cores (missed, listed) | whole suite | `.ci/run`, which runs `make ci` |
-| `.ci/run` on six cores (`taskset -c 2-7`, `JOBS=6`) | the half hour that CI aims at | 19.0 minutes of wall time, 5,095 CPU seconds, beside a layout on the same cores | whole suite | `.ci/run`, which runs `make ci` |
+| `.ci/run` on two cores (`taskset -c 0,1`, `JOBS=2`) | the half hour that CI aims at | 41.4 minutes of wall time, 4,848 CPU seconds, with a layout on the other six cores, before the last few tests (missed, listed) | whole suite | `.ci/run`, which runs `make ci` |
+| `.ci/run` on six cores (`taskset -c 0-5`, `JOBS=6`) | the half hour that CI aims at | 13.1 minutes of wall time, 3,525 CPU seconds, beside synthesis runs on the other cores | whole suite | `.ci/run`, which runs `make ci` |
 
 ### Not run
 
-- The full-size paths between units where dn_inv, dn_filt or dn_eq is one end,
-  and the synthesis of the odd layer counts (`NLAYER` 3, 5 and 7).
+- The synthesis of the odd layer counts (`NLAYER` 3, 5 and 7), and any timing
+  of the full size after placement.
 - `make pnr` of `inv_shell` and dn_cfg to a finished layout, and of the whole
   design.
 - The RE latency and the rate under 70 percent output backpressure at the
@@ -174,6 +174,7 @@ sets `JOBS` to the number of cores. The CPU time of each stage is given in
 | `make coverage` | Every test of `make test` with line, branch and covergroup coverage, then the report of `doc/testplan.rst` |
 | `make mutants` | Each row of `dv/mutants/table.tsv` applied to a copy of the tree and run against its test |
 | `make synth` | ASAP7 synthesis at full size, unit group by unit group, with the worst paths (not in CI) |
+| `make synth-top` | Timing of the full-size `dn_top` with a timing model of each unit from `make synth` (not in CI) |
 | `make synth-layout` | ASAP7 synthesis of the whole design at layout size (not in CI) |
 | `make pnr PNR_UNIT=dn_<unit>` | ASAP7 layout of one unit or part at layout size, then `make pnr-report` (not in CI) |
 | `make gate-x` | Icarus Verilog simulation of the layout-size netlist from an unknown state (not in CI) |
