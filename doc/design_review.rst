@@ -101,11 +101,11 @@ First review
        ``GRAM_MACS = 1``, ``FILT_MACS = 1`` and ``INV_II = 64``, and every
        layout-size top-level test runs with these values.
 
-       ``make synth-layout`` of the whole design gives ``dn_inv`` 105,312 and
-       ``dn_filt`` 86,166 leaf cells, above the budget of about 40,000. Every
+       ``make synth-layout`` of the whole design gives ``dn_inv`` 104,849 and
+       ``dn_filt`` 86,441 leaf cells, above the budget of about 40,000. Every
        other unit is within it, the largest being ``dn_cfg`` (36,265),
        ``dn_hin`` (30,501), ``dn_wbank`` (30,000), ``dn_eq`` (27,880),
-       ``dn_seq`` (25,016) and ``dn_gram`` (24,934).
+       ``dn_seq`` (25,355) and ``dn_gram`` (24,748).
 
        Every unit and every path between units meets 3.0 ns before placement
        in the same run, the worst with 909 ps of slack from the ``dn_wbank``

@@ -627,10 +627,10 @@ build is most of their cost. Mutant benches are compiled at ``-O0`` in
 separate files, so that ccache rebuilds only what a mutant changes. The runner
 writes the CPU time of every build and run to
 ``BUILD_DIR/coverage/cpu_times.tsv``. The stages below come from one
-``.ci/run`` of the release on two cores (``taskset -c 0,1``, ``JOBS=2``), with
-a layout on the other six cores of the machine. ``make coverage`` builds and
-runs the top-level and unit benches in one queue, so its wall time is given
-once.
+``.ci/run`` on two cores (``taskset -c 0,1``, ``JOBS=2``), with a layout on
+the other six cores of the machine, before the last three top-level runs were
+added. ``make coverage`` builds and runs the top-level and unit benches in one
+queue, so its wall time is given once.
 
 .. list-table::
    :header-rows: 1
@@ -656,3 +656,9 @@ once.
      - ``make mutants``
      - 1,622
      - 13.9 minutes
+
+On the release RTL, ``.ci/run`` on six cores (``taskset -c 0-5``,
+``JOBS=6``), beside synthesis runs on the other cores, took 13.1 minutes of
+wall time and 3,525 CPU seconds. ``make coverage`` took 7.2 minutes of it,
+with 1,440 CPU seconds for the 7 top-level builds and 135 top-level tests and
+650 for the 31 unit builds, the unit tests and the model tests.
