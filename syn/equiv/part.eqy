@@ -20,14 +20,20 @@ prep -top part
 check -assert
 
 # Map the small arrays of the part to flops. An out-of-range read (opnd_q[3] in
-# dn_add2_serial) is left undriven, and eqy turns it into x, which is what it reads in the RTL.
+# dn_add2_serial) is left undriven. eqy makes it x, as the language does, and an x in the gold
+# is a don't-care.
 memory_map
 opt -keepdc -fast
 
-# Aliased nets, such as a register that is also a field of a struct, must stay one net. With
-# the default buffers between them, eqy cuts the aliases apart and equal logic fails to prove.
-[options]
-insbuf off
+# Match only ports and registers, keep each register output on its register, and drive every
+# output port through a kept buffer. An output port can be a plain copy of a register in one
+# revision and logic in the other (hstore_beat of count_q in dn_filt_pass1). Without the buffer
+# eqy merges the two names, or cuts the register feedback at the port, and the proof is wrong or
+# fails.
+rename -hide w:* x:* %d t:$*dff* %x:+[Q] t:$*dff* %d %d
+setattr -set keep 1 t:$*dff* %x:+[Q] t:$*dff* %d
+insbuf o:*
+setattr -set keep 1 t:$_BUF_
 
 # Plain SAT proves most partitions in about a second. It times out on the multipliers of
 # dn_filt_mac, and abc pdr proves those.
