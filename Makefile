@@ -54,7 +54,7 @@ known_or_fail = name=$(1); \
 	done < dv/known_issues.txt; \
 	echo "FAIL $$name"; exit 1
 
-.PHONY: ci lint elab test test-top test-model coverage formal synth synth-layout synth-paths synth-top pnr pnr-report pnr-hold pnr-corners \
+.PHONY: ci lint elab test test-top test-model coverage formal synth synth-layout synth-paths synth-top equiv pnr pnr-report pnr-hold pnr-corners \
 	gate-x gate-sim mutants clean help \
 	$(LINT_TARGETS) $(ELAB_TARGETS) $(addprefix test-,$(UNITS))
 
@@ -71,6 +71,7 @@ help:
 	@echo "make synth       ASAP7 synthesis at full size, unit by unit, with the worst paths"
 	@echo "make synth-layout ASAP7 synthesis of the whole design at layout size"
 	@echo "make synth-top   full-size dn_top timed with a timing model of each make synth unit"
+	@echo "make equiv       eqy proof that parts changed after their layout runs equal the RTL of those runs"
 	@echo "make pnr         ASAP7 layout at layout size, of one unit or part with PNR_UNIT=dn_UNIT[/PATH]"
 	@echo "make pnr-report  layout pass check of the runs of PNR_UNIT"
 	@echo "make pnr-hold    port hold after clock tree synthesis of the placed run of PNR_UNIT"
@@ -252,6 +253,19 @@ synth-top:
 		DN_SDC=syn/constraint.sdc /usr/bin/time -f "synth-top: dn_top %e s, peak %M KB" \
 		sta -no_init -exit syn/top_paths.tcl 2>&1 | tee $(SYNTH_TOP_DIR)/top.log | grep --line-buffered -E '^(synth-top:|pair) '; \
 	grep -q '^synth-top: passed$$' $(SYNTH_TOP_DIR)/top.log
+
+# Prove with eqy that the parts changed after their layout runs equal the RTL of those runs:
+# the rewritten divides against the revision before them, and the parts that import the
+# inverter step table against the revision before its shared routes. Never part of CI.
+EQUIV_DIVIDE_GOLD ?= 0b14b851d2c4b1c6106676b7aac7654e89ebce5d
+EQUIV_STEPS_GOLD ?= ba0a2971b0d50a67b2f6ab3b65ab77712986be41
+EQUIV_GATE ?=
+
+equiv:
+	PARAMS_layout="$(PARAMS_layout)" PARAMS_full="$(PARAMS_full)" JOBS=$(JOBS) \
+		syn/equiv/equiv.sh divide $(EQUIV_DIVIDE_GOLD) $(BUILD_DIR)/equiv $(EQUIV_GATE)
+	PARAMS_layout="$(PARAMS_layout)" PARAMS_full="$(PARAMS_full)" JOBS=$(JOBS) \
+		syn/equiv/equiv.sh steps $(EQUIV_STEPS_GOLD) $(BUILD_DIR)/equiv $(EQUIV_GATE)
 
 # Lay out the unit PNR_UNIT at layout size, or the whole design when it is empty. PNR_UNIT
 # can also name a part of a unit by instance path (dn_inv/u_xbar.g_unit[1].g_mul.u_mul2), and

@@ -3,25 +3,46 @@
 
 set -euo pipefail
 
-# Take the revisions and the build folder. Without a gate revision the gate is the working tree.
-if [ $# -lt 2 ]; then
-  echo "usage: $0 GOLD_REVISION BUILD_FOLDER [GATE_REVISION]" >&2
+# Take the part set, the revisions and the build folder. Without a gate revision the gate is
+# the working tree.
+if [ $# -lt 3 ]; then
+  echo "usage: $0 divide|steps GOLD_REVISION BUILD_FOLDER [GATE_REVISION]" >&2
   exit 2
 fi
-gold_revision=$1
-build=$2
-gate_revision=${3:-}
+set_name=$1
+gold_revision=$2
+build=$3/$1
+gate_revision=${4:-}
 jobs=${JOBS:-2}
 root=$(git rev-parse --show-toplevel)
 template=$root/syn/equiv/part.eqy
 
-# Parts: run name, size, elaborated module. dn_add2_serial is built only from INV_II = 64
-# (SERIAL_II) on, which is the layout size alone, so it has no full-size run.
-runs=(
-  'filt_pass1 layout dn_filt_pass1$dn_top.u_filt.u_pass1'
-  'filt_pass1 full dn_filt_pass1$dn_top.u_filt.u_pass1'
-  'add2_serial layout dn_add2_serial$dn_top.u_inv.u_xbar.g_unit[3].g_add.u_add2.g_single.u_serial'
-)
+# Parts: run name, size, elaborated module. The divide set holds the parts whose divides were
+# rewritten as shifts and bit selects. dn_add2_serial is built only from INV_II = 64 (SERIAL_II)
+# on, which is the layout size alone, so it has no full-size run. The steps set holds the laid
+# out parts that import the inverter step table of dn_inv_pkg, which was rewritten with shared
+# routes after their layout runs.
+case $set_name in
+  divide)
+    runs=(
+      'filt_pass1 layout dn_filt_pass1$dn_top.u_filt.u_pass1'
+      'filt_pass1 full dn_filt_pass1$dn_top.u_filt.u_pass1'
+      'add2_serial layout dn_add2_serial$dn_top.u_inv.u_xbar.g_unit[3].g_add.u_add2.g_single.u_serial'
+    )
+    ;;
+  steps)
+    runs=(
+      'inv_mul2 layout dn_mul2$dn_top.u_inv.u_xbar.g_unit[1].g_mul.u_mul2'
+      'inv_add2 layout dn_add2$dn_top.u_inv.u_xbar.g_unit[3].g_add.u_add2'
+      'inv_inv2 layout dn_inv2$dn_top.u_inv.u_xbar.g_unit[0].g_inv.u_inv2'
+      'seq_est layout dn_seq_est$dn_top.u_seq.u_est'
+    )
+    ;;
+  *)
+    echo "equiv: unknown part set $set_name" >&2
+    exit 2
+    ;;
+esac
 
 # Copy the files of rtl/dn_rtl.f of one revision, or of the working tree
 extract() {
