@@ -124,8 +124,9 @@ First review
        ``pnr/bc-pin-cap``). ``make equiv`` shows that the parts changed after
        their layout runs equal the RTL of those runs.
 
-       ``inv_shell`` has no finished layout, so no run covers the fix in full
-       (``pnr/not-run``).
+       ``inv_shell`` is routed with no DRC violation and no negative slack,
+       but the flow's power grid check finds cells without a VSS connection,
+       so no run covers the fix in full (``pnr/inv-shell-power``).
    * - DR-6
      - An abort drops REs without ``tlast`` or splits an RE between its beats.
      - Medium
