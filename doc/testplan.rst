@@ -657,8 +657,10 @@ queue, so its wall time is given once.
      - 1,622
      - 13.9 minutes
 
-On the release RTL, ``.ci/run`` on six cores (``taskset -c 0-5``,
-``JOBS=6``), beside synthesis runs on the other cores, took 13.1 minutes of
-wall time and 3,525 CPU seconds. ``make coverage`` took 7.2 minutes of it,
+On the release RTL, ``.ci/run`` on two cores (``taskset -c 0,1``,
+``JOBS=2``), with a layout on the other six cores for most of the run, took
+31.4 minutes of wall time and 3,690 CPU seconds, the mutants 11.0 minutes of
+it. On six cores (``taskset -c 0-5``, ``JOBS=6``), beside synthesis runs on
+the other cores, it took 13.1 minutes of wall time and 3,525 CPU seconds. ``make coverage`` took 7.2 minutes of it,
 with 1,440 CPU seconds for the 7 top-level builds and 135 top-level tests and
 650 for the 31 unit builds, the unit tests and the model tests.
