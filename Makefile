@@ -213,7 +213,7 @@ synth-paths:
 
 # Time the full-size dn_top with a timing model of every unit, each extracted from the netlist
 # of its make synth group, and report the worst path between every two units. A model is
-# extracted again only when its netlist or syn/unit_model.tcl is newer than the model.
+# extracted again only when its netlist or one of its scripts is newer than the model.
 SYNTH_TOP_DIR = $(abspath $(BUILD_DIR))/orfs/synth_top
 SYNTH_TOP_UNITS := cfg seq hin gram inv filt wbank rx eq out
 
@@ -237,7 +237,7 @@ synth-top:
 		file=$$(netlist $$unit); \
 		model=$(SYNTH_TOP_DIR)/dn_$$unit.lib; \
 		models="$$models $$model"; \
-		if [ $$model -nt $$file ] && [ $$model -nt syn/unit_model.tcl ] && [ -f $(SYNTH_TOP_DIR)/dn_$$unit.ports ]; then \
+		if [ $$model -nt $$file ] && [ $$model -nt syn/unit_model.tcl ] && [ $$model -nt syn/sta_procs.tcl ] && [ -f $(SYNTH_TOP_DIR)/dn_$$unit.ports ]; then \
 			echo "synth-top: dn_$$unit model is up to date"; continue; \
 		fi; \
 		rm -f $$model $(SYNTH_TOP_DIR)/dn_$$unit.ports; \

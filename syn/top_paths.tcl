@@ -1,5 +1,7 @@
 # Paths between units at the top level
 
+source [file join [file dirname [info script]] sta_procs.tcl]
+
 set units {}
 foreach unit $::env(DN_UNITS) {
   lappend units u_$unit
@@ -37,19 +39,8 @@ foreach model $::env(DN_MODELS) {
 # Link dn_top. Every instance must find a cell or a model, and every unit port
 # must be connected. A model takes the place of the unit's own module where
 # the group netlist has one.
-read_verilog $::env(DN_NETLIST)
-sta::redirect_string_begin
-set linked [link_design dn_top]
-set link_report [sta::redirect_string_end]
-if {!$linked} {
-  puts $link_report
-  puts "synth-top: FAIL: dn_top does not link"
-  exit 1
-}
-foreach line [split $link_report \n] {
-  if {[string trim $line] eq ""} {
-    continue
-  } elseif {[regexp {^Warning 198: .* Creating black box for (\S+)\.$} $line -> instance]} {
+foreach line [link_netlist dn_top "synth-top: FAIL: dn_top does not link"] {
+  if {[regexp {^Warning 198: .* Creating black box for (\S+)\.$} $line -> instance]} {
     fail "$instance has no model and is a black box"
   } elseif {[regexp {^Warning 201: .* instance (\S+) port (\S+) not found\.$} $line -> \
       instance port]} {

@@ -1,5 +1,7 @@
 # Timing model of one unit
 
+source [file join [file dirname [info script]] sta_procs.tcl]
+
 set unit $::env(DN_UNIT)
 set model $::env(DN_MODEL)
 set ports [file rootname $model].ports
@@ -17,21 +19,12 @@ foreach lib $::env(DN_LIBS) {
   read_liberty $lib
 }
 set start_time [clock seconds]
-read_verilog $::env(DN_NETLIST)
-sta::redirect_string_begin
-set linked [link_design $cell_name]
-set link_report [sta::redirect_string_end]
-if {!$linked} {
-  puts $link_report
-  puts "synth-top: $unit FAIL: no module $cell_name in $::env(DN_NETLIST)"
-  exit 1
-}
+set link_lines [link_netlist $cell_name \
+  "synth-top: $unit FAIL: no module $cell_name in $::env(DN_NETLIST)"]
 
 # Check the link report. A black box inside the unit would hide its paths.
-foreach line [split $link_report \n] {
-  if {[string trim $line] eq ""} {
-    continue
-  } elseif {[regexp {^Warning 198: .* Creating black box for (\S+)\.$} $line -> instance]} {
+foreach line $link_lines {
+  if {[regexp {^Warning 198: .* Creating black box for (\S+)\.$} $line -> instance]} {
     fail "black box $instance inside the unit"
   } else {
     fail "unparsed link line: $line"
@@ -71,17 +64,6 @@ foreach port [all_outputs] {
 
 # Note the register behind each clocked output, for the start of a path at
 # the top level
-proc path_levels {path_end} {
-  set cells {}
-  foreach point [get_property $path_end points] {
-    set cell [file dirname [get_full_name [get_property $point pin]]]
-    if {$cell != "."} {
-      lappend cells $cell
-    }
-  }
-  return [expr {[llength [lsort -unique $cells]] - 1}]
-}
-
 set_output_delay 0 -clock clk [all_outputs]
 set outputs [llength [all_outputs]]
 set clocked 0

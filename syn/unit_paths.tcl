@@ -1,5 +1,7 @@
 # Setup paths per unit after synthesis
 
+source [file join [file dirname [info script]] sta_procs.tcl]
+
 foreach lib $::env(DN_LIBS) {
   read_liberty $lib
 }
@@ -34,19 +36,6 @@ foreach pin $endpoints {
   if {[info exists unit_pins($unit)]} {
     lappend unit_pins($unit) $pin
   }
-}
-
-# Count the cells a path passes through, without its start register
-proc path_levels {path_end} {
-  set cells {}
-  foreach point [get_property $path_end points] {
-    set name [get_full_name [get_property $point pin]]
-    set cell [file dirname $name]
-    if {$cell != "."} {
-      lappend cells $cell
-    }
-  }
-  return [expr {[llength [lsort -unique $cells]] - 1}]
 }
 
 proc report_ends {label path_ends} {
