@@ -45,25 +45,27 @@ case $set_name in
 esac
 
 # Copy the files of rtl/dn_rtl.f of one revision, or of the working tree
+show_file() {
+  if [ -n "$1" ]; then
+    git -C "$root" show "$1:$2"
+  else
+    cat "$root/$2"
+  fi
+}
+
 extract() {
   local side=$1 revision=$2 dir=$build/$1
   rm -rf "$dir"
   mkdir -p "$dir/rtl"
+  show_file "$revision" rtl/dn_rtl.f > "$dir/dn_rtl.f"
+  while read -r file || [ -n "$file" ]; do
+    if [ -n "$file" ]; then
+      show_file "$revision" "$file" > "$dir/$file"
+    fi
+  done < "$dir/dn_rtl.f"
   if [ -n "$revision" ]; then
-    git -C "$root" show "$revision:rtl/dn_rtl.f" > "$dir/dn_rtl.f"
-    while read -r file || [ -n "$file" ]; do
-      if [ -n "$file" ]; then
-        git -C "$root" show "$revision:$file" > "$dir/$file"
-      fi
-    done < "$dir/dn_rtl.f"
     echo "equiv: $side is $(git -C "$root" rev-parse "$revision")"
   else
-    cp "$root/rtl/dn_rtl.f" "$dir/dn_rtl.f"
-    while read -r file || [ -n "$file" ]; do
-      if [ -n "$file" ]; then
-        cp "$root/$file" "$dir/$file"
-      fi
-    done < "$dir/dn_rtl.f"
     echo "equiv: $side is the working tree at $(git -C "$root" rev-parse HEAD)"
   fi
 }
