@@ -80,8 +80,8 @@ Units
      - Output skid buffer, counters and interrupt
      -
 
-The sub-modules below the units are listed in the next table. Where a module
-exists only in some builds, the build parameters select it at elaboration.
+The units contain the sub-modules below. Where a module exists only in some
+builds, the build parameters select it at elaboration.
 
 .. list-table::
    :header-rows: 1
@@ -305,13 +305,13 @@ Gram matrix
 ``dn_gram`` has ``GRAM_MACS`` complex multipliers and spends
 ``NANT / GRAM_MACS`` cycles on each entry of the upper triangle. At full size
 that is one entry per cycle, so an 8-layer granule takes 36 cycles and a 1- or
-2-layer granule 3 cycles. With one multiplier at ``NANT = 8`` a 4-layer
-granule takes 80 cycles (``make test-dn_gram``). Products are exact, the sums
-use an adder tree, and the normalization shift and rounding have their own
-stages. The entries wait in a FIFO of three granules and eight more entries. A
-build whose FIFO would fit under the 4,096-bit flop limit of the layout flow
-gets 64 entries instead, so that the FIFO maps to register-file macros. A
-granule's entries are written row by row into the inverter's input ring.
+2-layer granule 3 cycles. The measured rates are in the README, section
+Measured results. Products are exact, the sums use an adder tree, and the
+normalization shift and rounding have their own stages. The entries wait in a
+FIFO of three granules and eight more entries. A build whose FIFO would be
+kept in flops (see Memories) gets 64 entries instead, so that the FIFO maps to
+register-file macros. A granule's entries are written row by row into the
+inverter's input ring.
 
 Inverter
 ~~~~~~~~
@@ -333,8 +333,9 @@ slot is released in the cycle after the result of the granule's last step, so
 the slots of a block come free during its last step rather than when the next
 block starts. Both rings stay 64 granules deep at every size, because
 ``dn_gram`` and ``dn_seq`` count the input ring at that depth and the output
-ring is then never the tighter of the two. Both rings are read in every cycle. The fetch and the filter take the
-read data only in the cycle after the read.
+ring is then never the tighter of the two. Both rings are read in every
+cycle. The fetch and the filter take the read data only in the cycle after the
+read.
 
 Every 24-bit multiply in MUL2 and INV2 is split into two partial products
 against the halves of its second factor, which are added in the next stage.
@@ -398,9 +399,8 @@ A line of at most ``INV_II`` cycles is a single register that loads on its
 write enable. A longer line is a circular RAM of
 ``(d + 2 INV_II - 2) / INV_II`` words in integer division, rounded up to a
 power of two and at least two, with its own read and write address counters.
-A RAM line that would fit under the 4,096-bit flop limit of the layout flow
-but is wider than 128 bits gets 32 words, so that it maps to register-file
-macros.
+A RAM line wider than 128 bits that would be kept in flops (see Memories) gets
+32 words, so that it maps to register-file macros.
 
 Only valid bits, step numbers and ring slots travel through flops beside the
 datapath. They move once per window of ``INV_II`` cycles, each with the phase
@@ -463,13 +463,15 @@ stage. Each layer takes two runs, the gain reciprocal with the weight
 magnitude and then the complement reciprocal with the SINR product, so layers
 are issued ``FILT_GAIN_GAP`` cycles apart. The two granules in flight make the
 context registers and row buffers a quarter of the full-size ones. The H copy
-and normalized rows would then come under 4,096 bits, which the RAM wrappers
-would build from flops, so ``filt_buffer_depth`` gives them a few more words
-and they map to register-file macros.
+and normalized rows would then be kept in flops (see Memories), so
+``filt_buffer_depth`` gives them a few more words and they map to
+register-file macros.
 
 ``make test-dn_filt`` measures the sustained rate with the ring kept full. It
 checks that the rate is within ``filt_cycles`` of ``dn_pkg`` and that the
-latency of the first granule equals ``filt_latency``.
+latency of the first granule equals ``filt_latency``. The rates of the full
+and the layout size are in the README, section Measured results, and the
+table gives those of the other builds of the bench.
 
 .. list-table::
    :header-rows: 1
@@ -478,18 +480,6 @@ latency of the first granule equals ``filt_latency``.
      - Bench
      - Layers
      - Cycles per granule
-   * - Full size
-     - ``dn_filt/tb_filt_full``
-     - 1, 2, 3, 4, 6 and 8
-     - 33.0
-   * - Layout size
-     - ``dn_filt/tb_filt_layout``
-     - 1 and 2
-     - 159.1
-   * - Layout size
-     - ``dn_filt/tb_filt_layout``
-     - 3 and 4
-     - 161.5
    * - 8 antennas, 2 layers, ``FILT_MACS = 16``
      - ``dn_filt/tb_filt``
      - 1 and 2
@@ -582,13 +572,11 @@ A sample ``tlast`` inside an RE ends that RE early. It is stored with zero
 data and ``TRUNCATED``, never waits for weights, and leaves zeroed like an RE
 with a differing source epoch.
 
-``formal/dn_rxbuf`` proves on a small buffer (Test plan, section Formal
-proofs) that no RE is lost, duplicated or reordered, and that the oldest RE,
+No RE is lost, duplicated or reordered in the buffer, and the oldest RE,
 once past its deadline, leaves after at most ``4 + BEATS`` cycles in which the
-output is ready. The proof has one slot context, a budget of 2 cycles and an
-allocation that covers every RE, and its REs carry that slot or an unknown
-one, with any source epochs, bank states, aborts and output stalls. The bound
-checker of ``dn_rx`` asserts the same properties in every simulation.
+output is ready. The bound checker of ``dn_rx`` asserts these properties in
+every simulation, and ``formal/dn_rxbuf`` proves them on a small buffer (Test
+plan, section Formal proofs).
 
 Equalizer
 ~~~~~~~~~
@@ -696,9 +684,10 @@ Memories
 
 Every RAM sits behind one of two wrappers in ``rtl/``, and both have a read
 latency of one cycle. For the ASAP7 flow, ``syn/`` holds wrappers with the
-same parameters and ports that keep an array of up to 4,096 bits in flops and
-tile a larger one from macros (ASAP7 implementation, section Memories, gives
-the rule by which the macro shape is chosen).
+same parameters and ports that keep a small array in flops and tile a larger
+one from macros. The ASAP7 implementation chapter (section Memories) gives the
+size up to which an array stays in flops and the rule by which the macro shape
+is chosen.
 
 .. list-table::
    :header-rows: 1
@@ -706,7 +695,7 @@ the rule by which the macro shape is chosen).
 
    * - Wrapper
      - Ports
-     - ASAP7 macros above 4,096 bits
+     - ASAP7 macros of a larger array
    * - ``dn_ram_1p``
      - One port that reads or writes
      - One-port ``fakeram7`` macros
