@@ -4,13 +4,26 @@ Design review
 The architecture was reviewed before design work began, and again after each
 change to it. Each row gives a failing case that a review showed, its
 severity, the fix that the design carries, and the tests and runs that cover
-it. A test is named as ``make`` runs it: ``dn_cfg/tb_dn_cfg`` is a unit bench
-of ``make test-dn_cfg``, ``top/NAME`` a line of ``dv/tb/tests.list`` at every
-size it runs, ``top/NAME/SIZE`` that line at one size, and ``tests/NAME`` a
-script of ``make test-model``. A proof is named by its folder under
-``formal/`` (``make formal``), and a run by its ``make`` target. A case that
-no test covers in full says so in its row and is listed in
+it. A case that no test covers in full says so in its row and is listed in
 ``dv/known_issues.txt``.
+
+Tests are named as in the Test plan chapter (section Tests). The other names
+in the tables are given below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Name
+     - Meaning
+   * - ``top/NAME``
+     - Line ``NAME`` of ``dv/tb/tests.list`` at every size at which it runs
+   * - ``tests/NAME``
+     - Script ``NAME`` of ``make test-model``
+   * - ``formal/NAME``
+     - Proof in that folder, run by ``make formal``
+   * - A known-issue name (``tb/schur-negative``)
+     - The line of ``dv/known_issues.txt`` that begins with the name
 
 First review
 ------------
@@ -41,10 +54,9 @@ First review
      - A bank whose REs all timed out stays ready forever, and after the slot number
        wraps with the same epoch a new slot's REs are equalized with it.
      - High
-     - Banks carry the full slot number and epoch. At the first boundary whose slot number
-       minus ``s``, modulo 256, is at least 2 (boundary ``s + 2`` while numbers run in
-       order) a bank of slot ``s`` not in use is freed, and one in use is never matched
-       to a new RE.
+     - Banks carry the full slot number and epoch and expire at the boundary of slot
+       ``s + 2`` as the Interface chapter defines it (section Weight banks). An expired
+       bank that is not in use is freed, and one in use is never matched to a new RE.
      - ``dn_wbank/tb_wbank`` (a ready and a written bank of slot 254 freed at
        the boundary of slot 0), ``formal/dn_wbank`` (a ready or written bank of
        slot ``s`` free after boundary ``s + 2``, an expired bank never
@@ -249,10 +261,10 @@ Third review
    * - R3-1
      - The filter latency term of the cycle estimate keeps an older, longer fit, so the
        full-size estimate of a slot of one to three granules is 6 to 10 percent above
-       the measured cycles (1 granule of 2 layers: 321 against 292).
+       the measured cycles (321 against 292 for one granule of 2 layers).
      - Medium
-     - ``filt_latency`` is the filter's own latency, ``3 Ng + NLAYER + 38 + Ld(L)`` in
-       wide builds.
+     - ``filt_latency`` is the filter's own latency, the term ``Lf(L)`` of the Arithmetic
+       chapter (section Cycle estimate).
      - ``top/estimate/full`` and ``top/estimate_sweep/full`` (every table within 5%)
    * - R3-2
      - At the layout size a 3-granule slot of 4, 1 and 3 layers is estimated at 1,320
@@ -279,11 +291,11 @@ Third review
        and the four deliberate test bugs of the Test plan chapter, section
        Cycle estimate
    * - R3-4
-     - A truncated RE is flagged ``EST_MISSING`` and counted with counter 5, so a fault
-       of the sample stream reads as a missing channel estimate.
+     - A truncated RE is flagged ``EST_MISSING`` and counted with ``RE_MISSING``, so a
+       fault of the sample stream reads as a missing channel estimate.
      - Medium
-     - Flag bit 6 ``TRUNCATED`` and counter 20. ``EST_MISSING`` and counter 5 are left
-       to estimate faults.
+     - A flag of its own (``TRUNCATED``) and a counter of its own (``RE_TRUNCATED``).
+       ``EST_MISSING`` and ``RE_MISSING`` are left to estimate faults.
      - ``dn_rx/tb_dn_rx`` (truncated REs zeroed with ``TRUNCATED``),
        ``dn_out/tb_dn_out`` (flag bit and counter index), ``dn_cfg/tb_dn_cfg``
        (register header constants and counter reset values),
