@@ -125,11 +125,11 @@ The INV2 unit and the filter use this function. Two iterations are fixed.
 Determinant floor
 -----------------
 
-The register ``DET_FLOOR`` holds ``F``, a 24-bit unsigned value between 1 and
-``2^23 - 1``. It sets the floor ``f = F / 2^23`` as a fraction of full scale in
-the granule's normalized domain. A pivot is floored at ``f`` times full scale,
-and a determinant at ``f`` times full scale squared. A commit with any other
-value of ``F`` is rejected, as the Interface chapter describes.
+The register ``DET_FLOOR`` holds ``F``, an unsigned value in the range that a
+commit accepts (Interface chapter, section Configuration and commit). It sets
+the floor ``f = F / 2^23`` as a fraction of full scale in the granule's
+normalized domain. A pivot is floored at ``f`` times full scale, and a
+determinant at ``f`` times full scale squared.
 
 INV2
 ----
@@ -404,12 +404,14 @@ Cycle estimate
 --------------
 
 At commit validation the block computes a cycle estimate ``E`` of the weight
-path for the shadow table and rejects the commit with code 5 when ``E`` is
-above ``BUDGET``. ``E`` is meant as an upper bound on the cycles from the
-cycle in which the slot's first estimate beat is accepted to the cycle in which
-its weight bank becomes ready, with the estimates streaming at one beat per
-cycle, and to be at most 5% above them. It is exact integer arithmetic on the
-table and the build parameters, so you can compute the same number.
+path for the shadow table, which the budget check of the Interface chapter
+(section Configuration and commit) compares with ``BUDGET``. ``E`` is meant as
+an upper bound on the cycles from the cycle in which the slot's first estimate
+beat is accepted to the cycle in which its weight bank becomes ready, with the
+estimates streaming at one beat per cycle. The Test plan chapter (section
+Cycle estimate) gives how the tests measure it and how close they require it
+to be. ``E`` is exact integer arithmetic on the table and the build
+parameters, so you can compute the same number.
 
 The weight path is modeled as three stages in a pipeline: the front (estimate
 ingress and the Gram unit), the inverter and the filter. The inverter works on
@@ -419,8 +421,8 @@ in list order.
 Blocks
 ~~~~~~
 
-The granule list of the slot is the one described under configuration and
-commit in the Interface chapter. Each granule has the layer count ``L`` of its
+The granule list of the slot is defined in the Interface chapter (section
+Configuration and commit). Each granule has the layer count ``L`` of its
 allocation and the padded size ``P`` of ``L`` (see Gram matrix). A run is a
 longest sequence of consecutive list granules with the same ``P``, which may
 span several allocations. Each run is cut into blocks of 32 granules from its
@@ -642,8 +644,9 @@ next block in the inverter, ``D`` the filter start and ``F`` the filter finish
 of a block. ``Z`` is the cycle in which the inverter releases the input ring
 slot of the first granule of the block, and the slot of its ``i``-th granule
 follows ``i * II`` cycles later. ``Lm[b]`` is the largest layer count of the
-granules of blocks 0 to ``b``, because a granule that follows one with a longer filter front end keeps
-that granule's latency while the filter runs at its full rate. The filter
+granules of blocks 0 to ``b``, because a granule that follows one with a
+longer filter front end keeps that granule's latency while the filter runs at
+its full rate. The filter
 frees the entry of a granule only at its last bank write, so where the granules
 in flight set the rate, a granule behind a longer one starts no sooner than the
 longer latency allows, which ``f(L, Lm)`` in ``S`` covers. The second term

@@ -215,13 +215,14 @@ A top-level test that sends samples ends by draining the block, and it fails
 if a sample symbol or estimate granule it queued has not been taken, or an
 accepted RE has not left, by the end of the drain. In every cycle in which
 ``s_axis_smp_tready`` is low with a sample beat waiting, the testbench counts
-the REs in the block and fails when there are fewer than ``NRB_MAX x 12``,
-less one while an RE is part way in. An RE in an uncovered PRB is given 8
-cycles to be consumed before such a cycle is judged. The tests also compare
-their totals with what they sent. The carrier tests require every covered RE
-to leave equalized and every granule to be accepted, ``singular`` requires
-every RE to leave equalized, and ``drop`` requires exactly the REs of its two
-missing granules to leave with ``EST_MISSING``.
+the REs in the block and fails when they are fewer than the symbol buffer
+holds (Interface chapter, section Data path). One RE fewer is allowed while an
+RE is part way in, and an RE in an uncovered PRB is given 8 cycles to be
+consumed before such a cycle is judged. The tests also compare their totals
+with what they sent. The carrier tests require every covered RE to leave
+equalized and every granule to be accepted, ``singular`` requires every RE to
+leave equalized, and ``drop`` requires exactly the REs of its two missing
+granules to leave with ``EST_MISSING``.
 
 Running coverage
 ----------------
@@ -346,13 +347,13 @@ the accept cycle and do not show which REs are still inside the block.
 Symbol length
 -------------
 
-A top-level test line with ``+sym_cycles`` sets its own symbol length. The
-other tests run the real symbol of 11,880 cycles, except in a range build
-whose whole carrier fits 3,000 cycles, which keeps the tests short. The
-carrier takes the C model's cycle estimate of one ``NLAYER``-layer allocation
-over ``NRB_MAX`` PRBs at 2-PRB granularity plus ``NANT / EQ_ANT_PER_CYCLE``
-cycles per RE. On 11,880-cycle symbols the watchdog and any ``+lead`` are
-stretched in proportion.
+The top-level tests run the real symbol of 11,880 cycles. A range build whose
+whole carrier fits 3,000 cycles runs symbols of 3,000 cycles instead, which
+keeps its tests short. A carrier is taken to need the C model's cycle
+estimate of one ``NLAYER``-layer allocation over ``NRB_MAX`` PRBs at 2-PRB
+granularity, plus ``NANT / EQ_ANT_PER_CYCLE`` cycles per RE. On real symbols
+the watchdog and any ``+lead`` are stretched in proportion. A test line with
+``+sym_cycles`` sets its own symbol length.
 
 Formal proofs
 -------------
@@ -377,10 +378,12 @@ Formal proofs
        equalizer afterwards and not offered as usable to a later RE
      - abc pdr, unbounded
    * - ``formal/dn_rxbuf``
-     - RE order, conservation and the leave bound of the symbol buffer (see
-       the Microarchitecture chapter)
+     - RE order, conservation and the leave bound of the symbol buffer
+       (Microarchitecture chapter, section Symbol buffer)
      - 2-induction with smtbmc and yices, unbounded, on a 12-RE buffer at one
-       and two beats per RE
+       and two beats per RE, with one slot context, a budget of 2 cycles and an
+       allocation that covers every RE. Its REs carry that slot or an unknown
+       one, with any source epochs, bank states, aborts and output stalls.
 
 Mutants
 -------
@@ -396,10 +399,10 @@ A row is killed only by a failing check, a failing assertion or the bench's
 cycle watchdog. A build error, a crash or a wall-clock time-out leaves the row
 not judged. A survivor or a row not judged fails the target unless it is
 waived with a reason in ``dv/mutants/waivers.tsv``, which may hold at most two
-rows and holds none at present. A row whose line is gone or that does not
-build leaves the table in a commit of its own, and
-``scripts/mutants_draw.py --add`` draws its replacement, numbered after the
-highest id so far. Rows M31 to M46 are such replacements.
+rows and holds none. A row whose line is gone or that does not build leaves
+the table in a commit of its own, and ``scripts/mutants_draw.py --add`` draws
+its replacement, numbered after the highest id so far. Rows M31 to M46 are
+such replacements.
 
 .. list-table::
    :header-rows: 1
@@ -440,7 +443,9 @@ measured cycles run from the cycle in which the slot's first estimate beat is
 accepted to the first cycle in which its weight bank reads ready on
 ``dn_bank_if``, with the estimates streaming at one beat per cycle and no
 samples. The estimate is read from the ``ESTIMATE`` register, which the test
-also compares with the C model for each table. The figures below come from
+also compares with the C model for each table. The test prints the measured
+cycles, the estimate and the ratio of every table, and it fails when a table
+is outside measured to 1.05 x measured. The figures below come from
 ``make test-top ONLY='top/estimate/*'``.
 
 .. list-table::
@@ -541,42 +546,36 @@ also compares with the C model for each table. The figures below come from
 The estimate has no margin and takes the filter latency and the fixed
 latencies of the other units as they are, so most tables are within 0.2%.
 ``top/estimate_sweep``, ``top/estimate_miss`` and ``top/estimate_ring``
-measure random tables in the same way, each from a fixed seed of its own.
-Every third table, starting with the first, is a slot of one to three
-granules. Each test prints the measured cycles, the estimate and the ratio of
-every table, and fails when a table is outside measured to 1.05 x measured.
-The figures below come from ``make test-top
+measure and check random tables in the same way, each from a fixed seed of its
+own. Every third table, starting with the first, is a slot of one to three
+granules. The table below gives the random tables of each test. Their ratios
+are in the README, section Measured results, and come from ``make test-top
 ONLY='top/estimate_sweep/*,top/estimate_miss/*,top/estimate_ring/*'``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 12 12 16 30
+   :widths: 40 20 20 20
 
    * - Test
      - Build
      - Tables
      - Granules
-     - Ratio
    * - ``top/estimate_sweep``
      - Layout
      - 30
      - 1 to 25
-     - 1.000 to 1.031
    * - ``top/estimate_sweep``
      - Full
      - 10
      - 1 to 215
-     - 1.001 to 1.010
    * - ``top/estimate_miss``
      - Full
      - 3
      - 1 to 167
-     - 1.001 to 1.007
    * - ``top/estimate_ring``
      - Full
      - 9
      - 1 to 211
-     - 1.000 to 1.007
 
 The unit timing constants of the estimate are timed by the bound checkers as
 the Arithmetic chapter describes. ``GRAM_REFILL_CYCLES`` and
