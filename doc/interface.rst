@@ -42,8 +42,8 @@ Parameters
 ``NANT * NLAYER`` must be a multiple of 16, so that a granule is a whole
 number of beats. The last four change only the timing of the block and its
 cycle estimate, which ``ESTIMATE`` reads and the budget check of a commit uses.
-The full-size build uses 32, 8, 273, 16, 32, 64 and 1, and the layout size 8, 4,
-25, 1, 1, 1 and 64.
+The values of the full-size build, the layout size and the other shipped
+builds are listed in the README, section Sizes.
 
 Elaboration stops with an error when ``NLAYER`` is outside 2 to 8,
 ``NANT * NLAYER`` is not a multiple of 16, ``GRAM_MACS`` or
@@ -232,15 +232,17 @@ Slot timing
 
 A cycle with ``sym_strobe`` high and ``sym_index`` equal to 0 is a slot
 boundary, and the slot that starts there is named by ``slot_num`` in that
-cycle. Strobes with any other ``sym_index`` have no effect. From one boundary
-to the next, the slot number must advance by 1 to 127, modulo 256. A number can
-be skipped, but one that repeats or steps back (for example 4, 5, 4) leaves the
-outcome of the granules and REs of the slots involved undefined. The block
-keeps two slot contexts, the current slot and the previous slot, each with its slot
+cycle. Strobes with any other ``sym_index`` have no effect. The block keeps two
+slot contexts, the current slot and the previous slot, each with its slot
 number, its epoch and its table (the active table for the current slot, the
 previous table for the slot before). From the cycle after a boundary in cycle
 ``b``, the slot named at ``b`` is current and the slot that was current is
 previous. The slot that was previous then has no context.
+
+From one boundary to the next, the slot number must advance by 1 to 127,
+modulo 256. A number can be skipped, but one that repeats or steps back (for
+example 4, 5, 4) leaves the outcome of the granules and REs of the slots
+involved undefined.
 
 A sample RE is matched to a context by its slot tag, with the contexts and
 tables of the cycle after its last sample beat is accepted. An RE whose last
@@ -401,7 +403,7 @@ act only when byte lane 0 is strobed and bit 0 is 1, and other writes to them
 have no effect. A write to ``IRQ_STATUS`` clears only bits in strobed byte
 lanes.
 
-The register header of the block names each register with the prefix
+The register header ``sw/dn_mmse_regs.h`` names each register with the prefix
 ``DN_MMSE_`` (``DN_MMSE_COMMIT_STATUS``), and each field, bit and code of this
 chapter with the prefix and the name of its group (for example
 ``DN_MMSE_COMMIT_STATUS_CODE_MASK``, ``DN_MMSE_DESC_LAYERS_MASK``,
@@ -689,7 +691,7 @@ The lead close is set by the first RE of slot ``s`` that waits for weights,
 that is the first sample RE tagged with slot ``s`` that is stored in the symbol
 buffer with its source epoch equal to the slot's epoch, is not truncated and is
 not aborted. Let ``c`` be the cycle in which its last sample beat is accepted
-and ``D`` the deadline of its symbol (see Data path). The lead close is in
+and ``D`` the deadline of its symbol (see Late release). The lead close is in
 cycle ``x = max(D - INTAKE_LEAD, c + 2) + 1``, whichever REs of slot ``s``
 have left by then. When ``INTAKE_LEAD`` is not below the symbol budget, ``x``
 is therefore ``c + 3``. If that cycle comes before the intake of slot ``s``
@@ -706,67 +708,74 @@ Every slot whose intake closes takes a bank, whether or not any of its
 granules was accepted. The weight path takes the bank when one of the two
 banks is free and it has released the bank of the slot before, either when the
 slot's first computed granule reaches it or after the slot's intake closes. It
-releases the bank ready once the slot's accepted granules are written. A slot
-with no accepted granule therefore has a ready bank with no granule in it, and
+releases the bank ready once the slot's accepted granules are written.
+
+The equalizer takes the ready bank of a slot for the first RE of that slot
+that starts in it with the bank's slot and epoch and with no flag yet that
+zeroes it. An RE that leaves with ``EPOCH_MISMATCH``, ``LATE``,
+``UNKNOWN_SLOT`` or ``TRUNCATED`` has therefore taken no bank. The equalizer
+gives a bank back when an RE of another known slot reaches it, whatever the
+RE's flags, or once the bank has expired and no RE waits.
+
+A slot with no accepted granule has a ready bank with no granule in it, and
 each of its REs that waits for weights leaves with ``EST_MISSING`` once that
 bank is ready, unless its deadline comes first. A slot whose intake is closed
 by an abort, or whose bank is still not taken at the boundary of slot
 ``s + 2``, which includes a slot whose intake closes at that boundary, holds
 no bank.
 
-At the boundary of slot ``s + 2``, in the cycle after the strobe, a bank of
-slot ``s`` that is being written or is ready is freed. Counter 15 counts this,
-with or without granules in the bank. The equalizer takes the ready bank of
-a slot for the first RE of that slot that starts in it with the bank's slot
-and epoch and with no flag yet that zeroes it. An RE that leaves with
-``EPOCH_MISMATCH``, ``LATE``, ``UNKNOWN_SLOT`` or ``TRUNCATED`` has
-therefore taken no bank. The equalizer gives a bank back when an RE of another known
-slot reaches it, whatever the RE's flags, or once the bank has expired and no
-RE waits. A bank that the equalizer took for an RE of slot ``s`` and still holds
-at the boundary of slot ``s + 2`` is not matched to a new RE, and it is freed
-without being counted once its REs have left. A bank taken by the equalizer is
-therefore never counted by counter 15. The test at a
-boundary is that the current slot number minus the bank's slot number, modulo
-256, is at least 2, which also covers skipped slot numbers. The weights of a
-slot therefore cannot be used after its slot number wraps around.
+The bank of slot ``s`` expires at the boundary of slot ``s + 2``. The test at
+a boundary is that the current slot number minus the bank's slot number,
+modulo 256, is at least 2. This also covers skipped slot numbers, and it keeps
+the weights of a slot from being used after its slot number wraps around. In
+the cycle after the strobe, a bank of slot ``s`` that is being written or is
+ready is freed, and counter 15 counts this, with or without granules in the
+bank. A bank that the equalizer took for an RE of slot ``s`` and still holds
+at that boundary is not matched to a new RE, and it is freed without being
+counted once its REs have left. A bank taken by the equalizer is therefore
+never counted by counter 15.
 
 Data path
 ---------
 
-Each RE is tagged with its slot context, allocation and granule. REs of a
-known slot in PRBs that no enabled allocation covers, including REs past the
-carrier when a ``tlast`` is missing, are consumed, counted and not output.
+Each RE is tagged with its slot context, allocation and granule. A whole RE
+of a known slot whose source epoch equals its slot's epoch, in a PRB that an
+enabled allocation covers, waits in a buffer of one symbol (``NRB_MAX x 12``
+REs) until the weights of its slot are available. With the weights available
+and the output ready, an RE leaves exactly 24 cycles after its last sample
+beat is accepted in the full-size build (measured by ``make test-dn_rx``).
 
-Every other whole RE of a known slot whose source epoch equals its slot's epoch
-waits in a buffer of one symbol (``NRB_MAX x 12`` REs) until the weights of its slot
-are available. The deadline of a symbol is its first beat's acceptance cycle
-plus the symbol budget of its slot's table. If the oldest waiting RE reaches
-its deadline while the weights are not available, that RE and every later RE
-of its symbol are output zeroed and flagged ``LATE``, even if the weights
-arrive while they leave. The first late RE is offered to the equalizer in the
-deadline cycle. An RE that reaches the head of the buffer after its deadline,
-for example behind a long output stall, is released late at once, however long
-it has waited. An RE that still waits in the buffer when the bank of its slot
-expires, or that arrives after the expiry, gets no weights, so it leaves
-``LATE`` once its deadline is reached. An RE whose bank expires after it has
-left the buffer and before it starts in the equalizer is also output ``LATE``,
-possibly before its deadline. REs start in the equalizer in arrival order,
-so once an RE has left ``LATE`` this way, every later RE of its slot that
-waits for weights leaves ``LATE`` too.
-``s_axis_smp_tready`` is low only in reset and when ``NRB_MAX x 12`` REs are
-waiting, so no RE is ever lost.
+The output keeps ``tvalid`` high and the beat unchanged while
+``m_axis_eq_tready`` is low. Backpressure stalls the data path and, once the
+buffer is full, the sample input. ``s_axis_smp_tready`` is low only in reset
+and when ``NRB_MAX x 12`` REs are waiting, so no RE is ever lost.
 
-With the weights available and the output ready, an RE leaves exactly 24 cycles
-after its last sample beat is accepted at the full-size build (measured by
-``make test-dn_rx``).
-
-An RE whose granule is missing is output zeroed and flagged ``EST_MISSING``.
 An RE of a near-singular granule is equalized with the floored weights and
-carries ``NEAR_SINGULAR``.
+carries ``NEAR_SINGULAR``. An RE whose granule is missing is output zeroed and
+flagged ``EST_MISSING``.
 
-``m_axis_eq`` follows AXI4-Stream rules: ``tvalid`` is never withdrawn and
-the beat does not change while ``tready`` is low. Backpressure stalls the data
-path and, once the buffer is full, the sample input.
+REs of a known slot in PRBs that no enabled allocation covers, including REs
+past the carrier when a ``tlast`` is missing, are consumed, counted and not
+output.
+
+Late release
+~~~~~~~~~~~~
+
+The deadline of a symbol is its first beat's acceptance cycle plus the symbol
+budget of its slot's table. If the oldest waiting RE reaches its deadline
+while the weights are not available, that RE and every later RE of its symbol
+are output zeroed and flagged ``LATE``, even if the weights arrive while they
+leave. The first late RE is offered to the equalizer in the deadline cycle. An
+RE that reaches the head of the buffer after its deadline, for example behind
+a long output stall, is released late at once, however long it has waited.
+
+An RE that still waits in the buffer when the bank of its slot expires, or
+that arrives after the expiry, gets no weights, so it leaves ``LATE`` once its
+deadline is reached. An RE whose bank expires after it has left the buffer
+and before it starts in the equalizer is also output ``LATE``, possibly before
+its deadline. REs start in the equalizer in arrival order, so once an RE has
+left ``LATE`` this way, every later RE of its slot that waits for weights
+leaves ``LATE`` too.
 
 REs that do not wait
 ~~~~~~~~~~~~~~~~~~~~
@@ -788,10 +797,11 @@ A ``tlast`` on a beat that is not the last of its RE truncates that RE. A
 truncated RE is tagged like a whole RE, from its slot tag, the PRB and
 subcarrier it would have had, and its source epoch. A truncated RE of a known
 slot in a PRB that no enabled allocation covers is consumed and counted as
-uncovered. Otherwise it is output in arrival order without waiting for weights, zeroed and flagged
-``TRUNCATED``, besides ``UNKNOWN_SLOT`` or ``EPOCH_MISMATCH`` where these
-apply. It does not carry ``LATE`` or ``EST_MISSING``. Because it carries
-``tlast``, it is the last RE of its allocation in that symbol.
+uncovered. Otherwise it is output in arrival order without waiting for
+weights, zeroed and flagged ``TRUNCATED``, besides ``UNKNOWN_SLOT`` or
+``EPOCH_MISMATCH`` where these apply. It does not carry ``LATE`` or
+``EST_MISSING``. Because it carries ``tlast``, it is the last RE of its
+allocation in that symbol.
 
 Counters and interrupts
 -----------------------
@@ -954,11 +964,11 @@ in cycle ``n``, so it follows an event, an ``IRQ_ENABLE`` write and an
 ``IRQ_STATUS`` clear by two cycles.
 
 A ``CTR_CLEAR`` write in cycle ``w`` zeroes every counter and keeps the events
-of cycle ``w`` and later. A read accepted in cycle ``w`` or ``w + 1`` returns
-the count it would return without the clear, so a read in cycle ``w + 1``
-includes the events up to cycle ``w - 1``. This holds for all 21
-counters. From cycle ``w + 2`` each counter holds only the events from cycle
-``w`` on. The write does not change ``IRQ_STATUS`` or ``irq``.
+of cycle ``w`` and later. For every counter, a read accepted in cycle ``w`` or
+``w + 1`` returns the count it would return without the clear, so a read in
+cycle ``w + 1`` includes the events up to cycle ``w - 1``. From cycle ``w + 2``
+each counter holds only the events from cycle ``w`` on. The write does not
+change ``IRQ_STATUS`` or ``irq``.
 
 Datapath abort
 --------------
@@ -982,7 +992,8 @@ in cycle ``t`` or later is consumed to its ``tlast``, dropped and counted with
 counter 18, and raises no interrupt. A granule whose first beat comes in cycle
 ``t`` or later is judged after the abort, so a granule of a slot that is not
 aborted is accepted as usual. A granule that was already being dropped for
-another reason keeps that count only.
+another reason keeps that count only. ``s_axis_est_tready`` is never held low
+for more than 64 cycles by an abort.
 
 In the data path, an RE is aborted in either of these cases:
 
@@ -997,10 +1008,10 @@ An aborted RE leaves without waiting for weights, in arrival order and with its
 REs in uncovered PRBs are consumed and counted as usual, and a multi-beat RE is
 never split. Up to two REs whose last sample beat was accepted before cycle
 ``t``, the first two to leave after cycle ``t``, can leave unchanged, because
-they had already passed the point where the output stage zeroes REs. An
-RE with an unknown slot tag is not aborted. An RE of an aborted slot that
-arrives after the abort has completed is still aborted, until its slot context
-is gone.
+they had already passed the point where the output stage zeroes REs. An RE
+with an unknown slot tag is not aborted. An RE of an aborted slot that arrives
+after the abort has completed is still aborted, until its slot context is
+gone.
 
 The abort is complete when every RE whose last sample beat was accepted before
 cycle ``t`` has been output or consumed as uncovered. From the second cycle
@@ -1008,14 +1019,14 @@ after the last of these REs is output, but not before cycle ``t + 4``,
 ``ABORT`` bit 0 reads 0 and interrupt status bit 8 reads 1. With no RE in the
 block at cycle ``t`` this is cycle ``t + 4`` exactly. When the last of these REs
 to arrive is consumed as uncovered, this cycle can be later, but not later than
-cycle ``t + 6`` or the cycle given above, whichever is later. With
-``m_axis_eq_tready`` held high from cycle ``t``, the abort completes within
+cycle ``t + 6`` or the cycle given above, whichever is later.
+
+With ``m_axis_eq_tready`` held high from cycle ``t``, the abort completes within
 ``(NANT / EQ_ANT_PER_CYCLE + 1) x NRB_MAX x 12 + 512`` cycles of ``t``, because
 the equalizer spends ``NANT / EQ_ANT_PER_CYCLE`` cycles on every zeroed RE.
 An equalized RE takes twice as long where ``EQ_ANT_PER_CYCLE`` is 1 and
 ``NLAYER`` is even, and at most two REs leave unchanged after the abort, which
-the 512 cycles cover. ``s_axis_est_tready`` is never held low for more than 64
-cycles by an abort.
+the 512 cycles cover.
 
 Reset
 -----
@@ -1077,15 +1088,34 @@ Requests that meet
 
 Where two requests can meet on one register, table, bank or status bit in one
 cycle, or a request meets the end of a state, the outcome is given by the
-rules above or by this table. The rules above decide a read in a boundary
-cycle, a read and a write of one register in one cycle, a counter read in or
-just after its event cycle, a ``CTR_CLEAR`` or ``IRQ_STATUS`` write that meets
-an event, an ``IRQ_ENABLE`` write that meets an event, reads of
-``COMMIT_STATUS`` and ``ESTIMATE`` at the end of validation, an abort and a
-commit or a boundary, a sample RE in a boundary cycle and an estimate granule
-judged near a boundary, an intake close or an abort.
+rules of an earlier section or by the second table below. The first table
+names the section that decides each case of the first kind.
 
-.. list-table::
+.. list-table:: Cases decided in earlier sections
+   :header-rows: 1
+
+   * - Requests
+     - Section
+   * - A register read in a boundary cycle
+     - Registers, Configuration and commit
+   * - A read and a write of one register in one cycle
+     - Registers
+   * - A counter read in or just after its event cycle
+     - Counters and interrupts
+   * - A ``CTR_CLEAR``, ``IRQ_STATUS`` or ``IRQ_ENABLE`` write that meets an event
+     - Counters and interrupts
+   * - Reads of ``COMMIT_STATUS`` and ``ESTIMATE`` at the end of validation
+     - Configuration and commit
+   * - An abort and a commit or a boundary
+     - Datapath abort
+   * - A sample RE whose last beat is accepted in a boundary cycle
+     - Slot timing
+   * - An estimate granule judged near a boundary or an intake close
+     - Estimate intake
+   * - An estimate granule judged near an abort
+     - Estimate intake, Datapath abort
+
+.. list-table:: Other requests that meet
    :header-rows: 1
 
    * - Requests
@@ -1105,7 +1135,7 @@ judged near a boundary, an intake close or an abort.
        boundary that applies a commit
      - Accepted as a new commit
    * - Shadow write from cycle ``t`` to ``t + V - 1`` of a rejected commit, or from cycle
-       ``t`` to the boundary cycle of an applied one
+       ``t`` to the boundary cycle of an applied one, whatever its data and byte strobes
      - ``SLVERR``, shadow copy unchanged, counted with counter 12 and interrupt 6
    * - Shadow write in cycle ``t + V`` of a rejected commit, or in the cycle after the
        boundary that applies a commit
