@@ -49,7 +49,7 @@ check (see Status).
 
 | Document | Content |
 |---|---|
-| `doc/interface.rst` | Parameters, ports, slot timing, stream formats, register map, commit, estimate intake, counters and interrupts, datapath abort, reset, and requests that meet |
+| `doc/interface.rst` | Parameters, ports, slot timing, stream formats, register map, commit, estimate intake, weight banks, data path, counters and interrupts, datapath abort, reset, and requests that meet |
 | `doc/arithmetic.rst` | The numeric definition that the RTL and the C model share, and the cycle estimate |
 | `doc/microarchitecture.rst` | Units and sub-modules, pipelines, dataflow and memories |
 | `doc/design_review.rst` | Review cases of the architecture and the test that covers each |
@@ -77,9 +77,9 @@ and `make lint` and `make elab` check all seven.
 | `m24x6x273` | 24 | 6 | 273 | 8 | 8 | 36 | 2 | `range_l6`, `abort_mid_re`, `truncate` |
 | `m32x8x106` | 32 | 8 | 106 | 16 | 32 | 64 | 1 | `range_l8` |
 
-The RTL accepts `NANT` of 8 to 32 in steps of 8, `NLAYER` of 2 to 8,
-`NRB_MAX` of 25 to 273, and the throughput values that the Interface chapter
-(`doc/interface.rst`, section Parameters) gives with their rules.
+The range that the RTL accepts for each parameter, and the rules that tie
+them together, are given in the Interface chapter (`doc/interface.rst`,
+section Parameters).
 
 ## Status
 
@@ -90,14 +90,14 @@ the C reference model.
 |---|---|
 | Registers, shadow, active and previous tables, commit lock, validation codes 1 to 4 | Works |
 | Slot boundaries, commit at the boundary, 4-bit epoch, `active_epoch` output | Works |
-| Estimate intake by slot with source-epoch check, placement, missing and dropped granules | Works, with the lead close at `max(D - INTAKE_LEAD, c + 2)` as the interface defines it |
+| Estimate intake by slot with source-epoch check, placement, missing and dropped granules | Works, with the lead close of the Interface chapter, section Estimate intake |
 | Gram matrix, inversion at P = 2, 4 and 8, filter, unbiased weights, SINR | Works at 1 to 8 layers |
 | Weight banks with exclusive handshake and expiry at slot `s + 2` | Works |
 | Symbol buffer, late release, equalizer, output with `tuser`, counters, interrupt | Works |
-| Truncated REs (a sample `tlast` before the last beat of an RE) | Output zeroed with `TRUNCATED` (flag 6) and counted with counter 20, checked against the C model by `top/truncate` at 24 and 32 antennas |
-| Cycle estimate, over-budget rejection (code 5), `ESTIMATE` register | Works, within the 5% target on every table of `top/estimate` and `top/estimate_sweep` at both sizes and of `top/estimate_miss` and `top/estimate_ring` at full size. That the estimate is an upper bound rests on these runs (listed) |
+| Truncated REs (a sample `tlast` before the last beat of an RE), zeroed, flagged and counted | Checked against the C model by `top/truncate` at 24 and 32 antennas |
+| Cycle estimate, over-budget rejection (code 5), `ESTIMATE` register | Works, within the 5% target on every table measured (see Measured results). That the estimate is an upper bound rests on these runs (listed) |
 | Datapath abort, counters 16 to 19, interrupt 8 | Works, checked against the C model at both sizes |
-| Synthesis | Every unit at full size within 3.0 ns before placement, on the release RTL, and every path between units at full size within 3.0 ns, timed with a timing model of each unit (limits listed). At layout size the whole design in one run on the release RTL, every unit and every path between units within 3.0 ns, with dn_inv and dn_filt above the DR-5 cell budget (listed) |
+| Synthesis | Every unit and every path between units within 3.0 ns before placement at both sizes, on the release RTL (see Measured results). At full size the paths between units are timed with a timing model of each unit (limits listed). At layout size the whole design is synthesized in one run, and dn_inv and dn_filt are above the DR-5 cell budget (listed) |
 | Layout and netlist simulation | `make pnr PNR_UNIT=...` lays out one unit or part. Every unit and part but `inv_shell` passes every check: `dn_slot`, `dn_cfg`, `dn_seq`, `dn_hin`, `dn_gram`, `dn_wbank`, `dn_rx`, `dn_eq`, `dn_out`, the `dn_inv` parts `inv_mul2`, `inv_add2` and `inv_inv2`, and the `dn_filt` parts `filt_shell`, `filt_gain`, `filt_pass1`, `filt_pass2` and `filt_pass3` (BC hold of `dn_gram` and `dn_wbank` not confirmed, listed). `make equiv` proves the parts changed after their layout runs equal to the RTL of those runs. `inv_shell` is routed with no DRC violation and no negative slack, but the flow's final report stops at its power grid check, with a strip of cells not connected to VSS (listed). `make gate-x` and `make gate-sim` pass on the whole-design layout-size netlist of the release RTL |
 
 Every open point is listed in `dv/known_issues.txt` with its reason.
@@ -120,7 +120,7 @@ given once in the full-size column.
 | Sample input stall as above, output ready in 70 percent of cycles | reported, no target | 0 cycles, peak buffer 3,276 of 3,276 REs | not run | `make test-top` (`top/rate_l8_bp/full`) |
 | Filter rate (unit budget) | at most 40 cycles per granule at full size, 240 at `FILT_MACS = 1` | 33.0 at 1 to 8 layers | 159.1 at 1 and 2 layers, 161.5 at 3 and 4 | `make test-dn_filt` (`tb_filt_full`, `tb_filt_layout`) |
 | Gram rate (unit budget) | at most 36 cycles per granule at full size and 8 layers, 80 at `GRAM_MACS = 1` and 4 layers | 36.0 | 80.0 | `make test-dn_gram` (`tb_dn_gram`) |
-| RE latency, weights and output ready | fixed | 24 cycles | not run | `make test-dn_rx` (`tb_dn_rx_rate`) |
+| RE latency, weights and output ready | the fixed latency of `doc/interface.rst`, section Data path | 24 cycles | not run | `make test-dn_rx` (`tb_dn_rx_rate`) |
 | Weight deadline at 2-PRB granularity, last estimate beat to bank ready | within one symbol (11,880 cycles) | 2,470 to 3,204 cycles (5 tables, 1 to 8 layers) | at most 3,026 cycles (4 layers, two continuous slots) | `make test-top` (`top/estimate/full`, `top/rate_l4/layout`) |
 | Cycle estimate against the measured weight path | measured <= estimate <= 1.05 x measured | 1.000 to 1.011 x (10 of 10 tables), 1.001 to 1.010 x (10 of 10 random tables), 1.001 to 1.007 x (3 of 3 random tables of `top/estimate_miss/full`), 1.000 to 1.007 x (9 of 9 random tables of `top/estimate_ring/full`) | 1.000 to 1.002 x (4 of 4 tables), 1.000 to 1.031 x (30 of 30 random tables) | `make test-top ONLY='top/estimate*'` (each table in `doc/testplan.rst`, section Cycle estimate) |
 | REs equalized with another epoch's weights, random commits, 1 to 8 layers, output backpressure | zero | 0 of 57,576 REs over 12 slots (7 commits applied, 2 in a boundary cycle, 2 one cycle before) | 0 of 29,616 REs over 40 slots (23 commits applied, 3 rejected) | `make test-top` (`top/reconfig_all/*`) |
@@ -153,7 +153,7 @@ given once in the full-size column.
 ## Build and test
 
 You need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, a C
-compiler, ccache and Python 3 with NumPy. The test command is
+compiler, ccache and Python 3 with NumPy. You run the whole suite with
 
 ```
 make ci
