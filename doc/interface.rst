@@ -16,34 +16,49 @@ Parameters
 
    * - Parameter
      - Range
+     - Full size
+     - Layout size
      - Meaning
    * - ``NANT``
      - 8, 16, 24, 32
+     - 32
+     - 8
      - Receive antennas
    * - ``NLAYER``
      - 2 to 8
+     - 8
+     - 4
      - Largest layer count of an allocation
    * - ``NRB_MAX``
      - 25 to 273
+     - 273
+     - 25
      - Largest carrier in resource blocks (PRBs)
    * - ``EQ_ANT_PER_CYCLE``
      - 1, 2, 4, 8, 16
+     - 16
+     - 1
      - Antennas the equalizer takes per cycle, dividing ``NANT``
    * - ``GRAM_MACS``
      - 1 to 32
+     - 32
+     - 1
      - Complex multipliers of the Gram unit, dividing ``NANT``
    * - ``FILT_MACS``
      - 1 to 64
+     - 64
+     - 1
      - Complex multipliers of the filter unit
    * - ``INV_II``
      - 1, 2, 4, 8, 64
+     - 1
+     - 64
      - Cycles per granule per inverter step
 
 ``NANT * NLAYER`` must be a multiple of 16, so that a granule is a whole
-number of beats. The last four change only the timing of the block and its
-cycle estimate, which ``ESTIMATE`` reads and the budget check of a commit uses.
-The values of the full-size build, the layout size and the other shipped
-builds are listed in the README, section Sizes.
+number of beats. The last four parameters change only the timing of the block
+and its cycle estimate, which ``ESTIMATE`` reads and the budget check of a
+commit uses.
 
 Elaboration stops with an error when ``NLAYER`` is outside 2 to 8,
 ``NANT * NLAYER`` is not a multiple of 16, ``GRAM_MACS`` or

@@ -64,22 +64,32 @@ Two sizes are shipped. The full size is the product. The layout size is the
 one that `make pnr` lays out, with the narrowest throughput values that its
 units accept, so that each unit comes close to what one layout run can take
 (ASAP7 implementation, `syn/README.rst`, its opening and section Layout of
-one unit). Five more builds cover the parameter range of the requirements,
-and `make lint` and `make elab` check all seven.
+one unit). The Interface chapter (`doc/interface.rst`, section Parameters)
+gives the parameter values of both sizes, the range that the RTL accepts and
+the rules that tie the parameters together.
 
-| Build | `NANT` | `NLAYER` | `NRB_MAX` | `EQ_ANT_PER_CYCLE` | `GRAM_MACS` | `FILT_MACS` | `INV_II` | Top-level tests that pass |
-|---|---|---|---|---|---|---|---|---|
-| `full` | 32 | 8 | 273 | 16 | 32 | 64 | 1 | Every line of the test list that names the full size or no size, at 1, 2, 3, 4, 6 and 8 layers |
-| `layout` | 8 | 4 | 25 | 1 | 1 | 1 | 64 | Every line that names the layout size or no size, at 1 to 4 layers |
-| `m8x2x25` | 8 | 2 | 25 | 4 | 4 | 4 | 8 | `range_l2`, `reject_layers`, `est_boundary` |
-| `m16x3x52` | 16 | 3 | 52 | 8 | 8 | 9 | 4 | `range_l3` |
-| `m16x4x106` | 16 | 4 | 106 | 8 | 8 | 16 | 4 | `range_l4` |
-| `m24x6x273` | 24 | 6 | 273 | 8 | 8 | 36 | 2 | `range_l6`, `abort_mid_re`, `truncate` |
-| `m32x8x106` | 32 | 8 | 106 | 16 | 32 | 64 | 1 | `range_l8` |
+Five more builds cover the parameter range of the requirements, and
+`make lint` and `make elab` check all seven.
 
-The range that the RTL accepts for each parameter, and the rules that tie
-them together, are given in the Interface chapter (`doc/interface.rst`,
-section Parameters).
+| Build | `NANT` | `NLAYER` | `NRB_MAX` | `EQ_ANT_PER_CYCLE` | `GRAM_MACS` | `FILT_MACS` | `INV_II` |
+|---|---|---|---|---|---|---|---|
+| `m8x2x25` | 8 | 2 | 25 | 4 | 4 | 4 | 8 |
+| `m16x3x52` | 16 | 3 | 52 | 8 | 8 | 9 | 4 |
+| `m16x4x106` | 16 | 4 | 106 | 8 | 8 | 16 | 4 |
+| `m24x6x273` | 24 | 6 | 273 | 8 | 8 | 36 | 2 |
+| `m32x8x106` | 32 | 8 | 106 | 16 | 32 | 64 | 1 |
+
+The top-level tests that pass in each build are listed below.
+
+| Build | Top-level tests that pass |
+|---|---|
+| `full` | Every line of the test list that names the full size or no size, at 1, 2, 3, 4, 6 and 8 layers |
+| `layout` | Every line that names the layout size or no size, at 1 to 4 layers |
+| `m8x2x25` | `range_l2`, `reject_layers`, `est_boundary` |
+| `m16x3x52` | `range_l3` |
+| `m16x4x106` | `range_l4` |
+| `m24x6x273` | `range_l6`, `abort_mid_re`, `truncate` |
+| `m32x8x106` | `range_l8` |
 
 ## Status
 
