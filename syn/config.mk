@@ -100,6 +100,12 @@ endif
 ifneq ($(filter inv_shell filt_shell,$(DN_PNR_TAG)),)
 export MACRO_PLACE_HALO = 4 4
 endif
+# The rows of inv_shell are cut 4 um to each side of a register file, as far as its halo, instead of
+# 2 um. The macro placer sets its columns 8 um apart, and with 2 um a row stub 4 um long was left
+# in each channel, where no VSS strap of the power grid reached the cells placed on it (PSM-0069).
+ifeq ($(DN_PNR_TAG),inv_shell)
+export MACRO_ROWS_HALO_X = 4
+endif
 
 # Timing repair
 # Repair hold to 20 ps instead of 0. The repair times estimated parasitics, and with the extracted
