@@ -384,6 +384,11 @@ Formal proofs
        and two beats per RE, with one slot context, a budget of 2 cycles and an
        allocation that covers every RE. Its REs carry that slot or an unknown
        one, with any source epochs, bank states, aborts and output stalls.
+   * - ``formal/dn_add2_serial``
+     - The operand index of ``dn_add2_serial`` stays below 3 from the first
+       reset on, so every read of its operand arrays is in range
+     - k-induction with smtbmc and yices, unbounded, on the module alone with
+       free inputs (it has no parameters and is built only at the layout size)
 
 Mutants
 -------

@@ -20,8 +20,8 @@ prep -top part
 check -assert
 
 # Map the small arrays of the part to flops. An out-of-range read (opnd_q[3] in
-# dn_add2_serial) is left undriven. eqy makes it x, as the language does, and an x in the gold
-# is a don't-care.
+# dn_add2_serial, which formal/dn_add2_serial proves unreachable) is left undriven. eqy makes it x,
+# as the language does, and an x in the gold is a don't-care.
 memory_map
 opt -keepdc -fast
 

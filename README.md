@@ -144,7 +144,7 @@ given once in the full-size column.
 | Top-level test `gran_l4` on the netlist against the C model | every check passes | not applicable | 240,374 of 240,374 checks, 1,584 of 1,584 output beats exact | `make gate-sim` |
 | Line and branch coverage of `rtl/`, in total and per unit, over all seven builds, and the cover bins of `doc/testplan.rst` | at least 90 percent, every bin hit | 99.8 percent of lines, 99.3 percent of branches, each unit at 96.9 percent or above (the branches of dn_out), 73 of 73 bins | whole suite | `make coverage`, run by `make ci` in `.ci/run` |
 | Mutants killed | 30 rows, at most two waived | 30 of 30 killed, none waived | whole suite | `make mutants`, run by `make ci` in `.ci/run` |
-| Proofs | every property proved, every cover reached | 9 of 9 tasks of the 4 proofs pass (`doc/testplan.rst`, section Formal proofs) | whole suite | `make formal`, run by `make ci` in `.ci/run` |
+| Proofs | every property proved, every cover reached | 11 of 11 tasks of the 5 proofs pass (`doc/testplan.rst`, section Formal proofs) | whole suite | `make formal`, run by `make ci` in `.ci/run` |
 | `.ci/run` on two cores (`taskset -c 0,1`, `JOBS=2`) | the half hour that CI aims at | 31.4 minutes of wall time, 3,690 CPU seconds, with a layout on the other six cores for most of the run (missed, listed) | whole suite | `.ci/run`, which runs `make ci` |
 | `.ci/run` on six cores (`taskset -c 0-5`, `JOBS=6`) | the half hour that CI aims at | 13.1 minutes of wall time, 3,525 CPU seconds, beside synthesis runs on the other cores | whole suite | `.ci/run`, which runs `make ci` |
 
