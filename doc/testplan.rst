@@ -351,9 +351,12 @@ The top-level tests run the real symbol of 11,880 cycles. A range build whose
 whole carrier fits 3,000 cycles runs symbols of 3,000 cycles instead, which
 keeps its tests short. A carrier is taken to need the C model's cycle
 estimate of one ``NLAYER``-layer allocation over ``NRB_MAX`` PRBs at 2-PRB
-granularity, plus ``NANT / EQ_ANT_PER_CYCLE`` cycles per RE. On real symbols
-the watchdog and any ``+lead`` are stretched in proportion. A test line with
-``+sym_cycles`` sets its own symbol length.
+granularity, plus ``NANT / EQ_ANT_PER_CYCLE`` cycles per RE. A build whose
+carrier is at most 4,000 sample beats a symbol and that runs real symbols has
+its watchdog and any ``+lead`` stretched in proportion, because the test lines
+give them for 3,000-cycle symbols. The builds with a larger carrier, the full
+size among them, take them as given. A test line with ``+sym_cycles`` sets its
+own symbol length.
 
 Formal proofs
 -------------

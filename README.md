@@ -128,7 +128,7 @@ given once in the full-size column.
 | Reported SINR error, 4 and 8 layers | within 0.3 dB | at most 0.032 dB | at most 0.003 dB (4 layers) | `make test-top` (`top/accuracy_p48/*`) |
 | Sample input stall over two continuous slots, output ready | never | 0 cycles at 1 layer (peak buffer 2,646 of 3,276 REs) and 8 layers (3,276 of 3,276) | 0 cycles at 1 layer and at 4 layers, 2-PRB (peak buffer 300 of 300 REs in both) | `make test-top` (`top/rate_l1/*`, `top/rate_l8/full`, `top/rate_l4/layout`) |
 | Sample input stall as above, output ready in 70 percent of cycles | reported, no target | 0 cycles, peak buffer 3,276 of 3,276 REs | not run | `make test-top` (`top/rate_l8_bp/full`) |
-| Filter rate (unit budget) | at most 40 cycles per granule at full size, 240 at `FILT_MACS = 1` | 33.0 at 1 to 8 layers | 159.1 at 1 and 2 layers, 161.5 at 3 and 4 | `make test-dn_filt` (`tb_filt_full`, `tb_filt_layout`) |
+| Filter rate (unit budget) | at most 40 cycles per granule at full size, 240 at `FILT_MACS = 1` | 33.0 at 1, 2, 3, 4, 6 and 8 layers (5 and 7 not measured) | 159.1 at 1 and 2 layers, 161.5 at 3 and 4 | `make test-dn_filt` (`tb_filt_full`, `tb_filt_layout`) |
 | Gram rate (unit budget) | at most 36 cycles per granule at full size and 8 layers, 80 at `GRAM_MACS = 1` and 4 layers | 36.0 | 80.0 | `make test-dn_gram` (`tb_dn_gram`) |
 | RE latency, weights and output ready | the fixed latency of `doc/interface.rst`, section Data path | 24 cycles | not run | `make test-dn_rx` (`tb_dn_rx_rate`) |
 | Weight deadline at 2-PRB granularity, last estimate beat to bank ready | within one symbol (11,880 cycles) | 2,470 to 3,204 cycles (5 tables, 1 to 8 layers) | at most 3,026 cycles (4 layers, two continuous slots) | `make test-top` (`top/estimate/full`, `top/rate_l4/layout`) |
