@@ -156,8 +156,8 @@ static int clamp_block(int32_t *values, int count, int exponent) {
   return exponent;
 }
 
-int dn_inv2(int32_t a, int32_t b_re, int32_t b_im, int32_t d, int exponent,
-            uint32_t floor_reg, int32_t out[4], int *out_exponent) {
+static int inv2_core(int32_t a, int32_t b_re, int32_t b_im, int32_t d, int exponent,
+                     uint32_t floor_reg, int32_t out[4], int *out_exponent, dn_pivot_t *pivot) {
   dn_wide_t floor_mant = dn_rhaz(floor_reg, exponent);
   dn_wide_t a_floored;
   dn_wide_t d_floored;
@@ -186,9 +186,20 @@ int dn_inv2(int32_t a, int32_t b_re, int32_t b_im, int32_t d, int exponent,
 
   // Floor the determinant
   det = a_floored * d_floored - ((dn_wide_t)b_re * b_re + (dn_wide_t)b_im * b_im);
+  if (pivot) {
+    pivot->a = a;
+    pivot->d = d;
+    pivot->block_det =
+        (int64_t)((dn_wide_t)a * d - ((dn_wide_t)b_re * b_re + (dn_wide_t)b_im * b_im));
+    pivot->det = (int64_t)det;
+    pivot->exponent = exponent;
+  }
   if (det < floor_mant << 23) {
     det = floor_mant << 23;
     flag = 1;
+  }
+  if (pivot) {
+    pivot->flag = flag;
   }
 
   // Normalize and take the reciprocal
@@ -208,6 +219,11 @@ int dn_inv2(int32_t a, int32_t b_re, int32_t b_im, int32_t d, int exponent,
   }
   *out_exponent = clamp_block(out, 4, -47 - k - exponent + shift);
   return flag;
+}
+
+int dn_inv2(int32_t a, int32_t b_re, int32_t b_im, int32_t d, int exponent,
+            uint32_t floor_reg, int32_t out[4], int *out_exponent) {
+  return inv2_core(a, b_re, b_im, d, exponent, floor_reg, out, out_exponent, NULL);
 }
 
 // MUL2 and ADD2
@@ -376,9 +392,10 @@ static block_t add(const block_t *x, int x_sign, const block_t *y, int y_sign, c
   return z;
 }
 
-static int inv2_block(const block_t *x, uint32_t det_floor, block_t *z) {
+static int inv2_block(const block_t *x, uint32_t det_floor, block_t *z, dn_granule_t *g) {
   int32_t out[4];
-  int flag = dn_inv2(x->m[0], x->m[2], x->m[3], x->m[6], x->e, det_floor, out, &z->e);
+  dn_pivot_t *pivot = g->inv2_count < DN_INV2_LIMIT ? &g->inv2[g->inv2_count++] : NULL;
+  int flag = inv2_core(x->m[0], x->m[2], x->m[3], x->m[6], x->e, det_floor, out, &z->e, pivot);
 
   z->m[0] = out[0];
   z->m[1] = 0;
@@ -393,15 +410,15 @@ static int inv2_block(const block_t *x, uint32_t det_floor, block_t *z) {
 
 // Blocks 00, 01 and 11 of the inverse of [[w11, w12], [w12^H, w22]]
 static int chain4(const block_t *w11, const block_t *w12, const block_t *w22, uint32_t det_floor,
-                  block_t inverse[3]) {
+                  block_t inverse[3], dn_granule_t *g) {
   block_t c1, c2, c3, c4, c5, m6, c7;
   int flag;
 
-  flag = inv2_block(w11, det_floor, &c1);
+  flag = inv2_block(w11, det_floor, &c1, g);
   c2 = mul(w12, DN_OP_HERM, &c1, 0);
   c3 = mul(&c2, 0, w12, 0);
   c4 = add(w22, 1, &c3, -1, NULL, 0);
-  flag |= inv2_block(&c4, det_floor, &c5);
+  flag |= inv2_block(&c4, det_floor, &c5, g);
   m6 = mul(&c2, DN_OP_HERM, &c5, DN_OP_NEG);
   c7 = mul(&m6, 0, &c2, 0);
 
@@ -421,13 +438,13 @@ static block_t dot2(int sign, const block_t *x0, int x0_op, const block_t *y0, i
   return add(&p0, sign, &p1, sign, w, w ? 1 : 0);
 }
 
-static int invert8(block_t a[4][4], uint32_t det_floor, block_t out[4][4]) {
+static int invert8(block_t a[4][4], uint32_t det_floor, block_t out[4][4], dn_granule_t *g) {
   enum { H = DN_OP_HERM };
   block_t c1[3], c5[3], c2[2][2], c4_00, c4_01, c4_11, n6[2][2];
   int flag;
 
   // C1 = W11^-1
-  flag = chain4(&a[0][0], &a[0][1], &a[1][1], det_floor, c1);
+  flag = chain4(&a[0][0], &a[0][1], &a[1][1], det_floor, c1, g);
 
   // C2 = W12^H C1, with C1[1][0] = C1[0][1]^H
   c2[0][0] = dot2(1, &a[0][2], H, &c1[0], 0, &a[1][2], H, &c1[1], H, NULL);
@@ -441,7 +458,7 @@ static int invert8(block_t a[4][4], uint32_t det_floor, block_t out[4][4]) {
   c4_11 = dot2(-1, &c2[1][0], 0, &a[0][3], 0, &c2[1][1], 0, &a[1][3], 0, &a[3][3]);
 
   // C5 = C4^-1
-  flag |= chain4(&c4_00, &c4_01, &c4_11, det_floor, c5);
+  flag |= chain4(&c4_00, &c4_01, &c4_11, det_floor, c5, g);
 
   // N6 = -C2^H C5
   n6[0][0] = dot2(-1, &c2[0][0], H, &c5[0], 0, &c2[1][0], H, &c5[1], H, NULL);
@@ -490,16 +507,17 @@ uint32_t dn_invert(dn_granule_t *g, uint32_t det_floor) {
       out[r][c].e = DN_BEXP_MIN;
     }
   }
+  g->inv2_count = 0;
   if (g->psize == 2) {
-    flag = inv2_block(&a[0][0], det_floor, &out[0][0]);
+    flag = inv2_block(&a[0][0], det_floor, &out[0][0], g);
   } else if (g->psize == 4) {
     block_t inverse[3];
-    flag = chain4(&a[0][0], &a[0][1], &a[1][1], det_floor, inverse);
+    flag = chain4(&a[0][0], &a[0][1], &a[1][1], det_floor, inverse, g);
     out[0][0] = inverse[0];
     out[0][1] = inverse[1];
     out[1][1] = inverse[2];
   } else {
-    flag = invert8(a, det_floor, out);
+    flag = invert8(a, det_floor, out, g);
   }
 
   // Keep the upper blocks only

@@ -52,6 +52,20 @@ void dn_add2(const int32_t x[8], int x_exp, int x_sign, const int32_t y[8], int 
              int y_sign, const int32_t w[8], int w_exp, int w_sign, int32_t z[8],
              int *z_exp);
 
+// Block handed to one INV2 of the inverter program. block_det is a d - |b|^2 of
+// the block as handed, det the value that INV2 compares with its floor, after
+// raising a and d to the floor mantissa.
+#define DN_INV2_LIMIT 4
+
+typedef struct {
+  int32_t a;
+  int32_t d;
+  int64_t block_det;
+  int64_t det;
+  int exponent;
+  int flag;
+} dn_pivot_t;
+
 // One granule through ingress, gram, inverter and filter
 typedef struct {
   int hexp;
@@ -60,6 +74,8 @@ typedef struct {
   int aexp;
   uint32_t sigma_m;
   int psize;
+  int inv2_count;
+  dn_pivot_t inv2[DN_INV2_LIMIT];
   int32_t inv_blk[DN_NLAYER_LIMIT / 2][DN_NLAYER_LIMIT / 2][8];
   int inv_bexp[DN_NLAYER_LIMIT / 2][DN_NLAYER_LIMIT / 2];
   int32_t inv[DN_NLAYER_LIMIT][DN_NLAYER_LIMIT][2];
@@ -73,7 +89,9 @@ typedef struct {
 uint32_t dn_granule(int nant, int nlayer, int layers, uint32_t ant_mask, uint32_t noise_var,
                     uint32_t det_floor, const int32_t *h, dn_granule_t *out);
 
-// Inverter program on the padded a24, upper blocks into inv_blk and inv_bexp
+// Inverter program on the padded a24, upper blocks into inv_blk and inv_bexp,
+// and the block of each INV2 in program order into inv2 (1, 2 or 4 of them at
+// P = 2, 4 and 8). The last one is the innermost Schur complement.
 uint32_t dn_invert(dn_granule_t *g, uint32_t det_floor);
 
 // Filter from hexp, hn, aexp, sigma_m, inv_blk and inv_bexp; fills inv with the

@@ -87,6 +87,23 @@ void dn_c_granule(int nant, int nlayer, int layers, unsigned int mask, unsigned 
   }
 }
 
+int dn_c_pivots(int nant, int nlayer, int layers, unsigned int mask, unsigned int noise_var,
+                unsigned int det_floor, const int *h, int *a, int *d, long long *block_det,
+                long long *det, int *flag) {
+  dn_granule_t g;
+
+  dn_granule(nant, nlayer, layers, mask, noise_var, det_floor & 0xFFFFFFu, h, &g);
+  for (int i = 0; i < DN_INV2_LIMIT; i++) {
+    int used = i < g.inv2_count;
+    a[i] = used ? g.inv2[i].a : 0;
+    d[i] = used ? g.inv2[i].d : 0;
+    block_det[i] = used ? g.inv2[i].block_det : 0;
+    det[i] = used ? g.inv2[i].det : 0;
+    flag[i] = used ? g.inv2[i].flag : 0;
+  }
+  return g.inv2_count;
+}
+
 void dn_c_filter(int nant, int layers, const int *hn, int hexp, const int *inv_blk,
                  const int *inv_bexp, int aexp, unsigned int sigma_m, int *w, int *wexp, int *sinr,
                  int *flags) {

@@ -406,6 +406,97 @@ static void test_programs(void) {
   }
 }
 
+// Block (r, c) of the padded a24, exponent 0
+static void a24_block(const dn_granule_t *g, int r, int c, int32_t m[8]) {
+  for (int e = 0; e < 4; e++) {
+    m[2 * e] = g->a24[2 * r + e / 2][2 * c + e % 2][0];
+    m[2 * e + 1] = g->a24[2 * r + e / 2][2 * c + e % 2][1];
+  }
+}
+
+static void check_pivot(const char *name, const dn_pivot_t *pivot, const int32_t m[8],
+                        int exponent) {
+  char label[96];
+  long long block_det = (long long)m[0] * m[6] - (long long)m[2] * m[2] - (long long)m[3] * m[3];
+
+  snprintf(label, sizeof(label), "%s a", name);
+  check(label, pivot->a, m[0]);
+  snprintf(label, sizeof(label), "%s d", name);
+  check(label, pivot->d, m[6]);
+  snprintf(label, sizeof(label), "%s block det", name);
+  check(label, pivot->block_det, block_det);
+  snprintf(label, sizeof(label), "%s exponent", name);
+  check(label, pivot->exponent, exponent);
+}
+
+static void test_pivots(void) {
+  static int32_t h[512];
+  static dn_granule_t g;
+  static const int32_t unused[8] = {0};
+  int32_t w11[8], w12[8], w22[8], c1[8] = {0}, c2[8], c3[8], c4[8], out[4];
+  int e1, e2, e3, e4;
+  char label[96];
+
+  printf("inv2 blocks of the programs\n");
+
+  // Layer 3 a copy of layer 0 without noise, so only the Schur complement is singular
+  for (int k = 0; k < 8; k++) {
+    for (int l = 0; l < 4; l++) {
+      int source = l == 3 ? 0 : l;
+      h[2 * (k * 4 + l)] = (int32_t)(((k * 7 + source * 13) % 17) * 900 - 7000);
+      h[2 * (k * 4 + l) + 1] = (int32_t)(((k * 5 + source * 3) % 11) * 1100 - 5000);
+    }
+  }
+  dn_granule(8, 4, 4, 0xFF, 0, 16, h, &g);
+  check("p4 inv2 count", g.inv2_count, 2);
+  a24_block(&g, 0, 0, w11);
+  a24_block(&g, 0, 1, w12);
+  a24_block(&g, 1, 1, w22);
+  check_pivot("p4 first", &g.inv2[0], w11, 0);
+
+  // Rebuild the Schur complement c4 with the units alone
+  dn_inv2(w11[0], w11[2], w11[3], w11[6], 0, 16, out, &e1);
+  c1[0] = out[0];
+  c1[2] = out[1];
+  c1[3] = out[2];
+  c1[4] = out[1];
+  c1[5] = -out[2];
+  c1[6] = out[3];
+  dn_mul2(w12, 0, DN_OP_HERM, c1, e1, 0, c2, &e2);
+  dn_mul2(c2, e2, 0, w12, 0, 0, c3, &e3);
+  dn_add2(w22, 0, 1, c3, e3, -1, unused, DN_BEXP_MIN, 0, c4, &e4);
+  check_pivot("p4 schur", &g.inv2[1], c4, e4);
+  check("p4 schur flag", g.inv2[1].flag, 1);
+  check("p4 granule flag", (long long)g.flags, DN_GFLAG_NEAR_SINGULAR);
+  printf("p4 schur block: a %d d %d block det %lld det %lld\n", g.inv2[1].a, g.inv2[1].d,
+         (long long)g.inv2[1].block_det, (long long)g.inv2[1].det);
+
+  // P = 2 has one INV2, P = 8 four, the first on block 00 of a24
+  dn_granule(8, 2, 2, 0xFF, 100, 16, h, &g);
+  check("p2 inv2 count", g.inv2_count, 1);
+  a24_block(&g, 0, 0, w11);
+  check_pivot("p2 only", &g.inv2[0], w11, 0);
+  for (int k = 0; k < 8; k++) {
+    for (int l = 0; l < 8; l++) {
+      int source = l == 7 ? 0 : l;
+      h[2 * (k * 8 + l)] = (int32_t)(((k * 7 + source * 13) % 17) * 900 - 7000);
+      h[2 * (k * 8 + l) + 1] = (int32_t)(((k * 5 + source * 3) % 11) * 1100 - 5000);
+    }
+  }
+  dn_granule(8, 8, 8, 0xFF, 0, 16, h, &g);
+  check("p8 inv2 count", g.inv2_count, 4);
+  a24_block(&g, 0, 0, w11);
+  check_pivot("p8 first", &g.inv2[0], w11, 0);
+  for (int i = 0; i < 4; i++) {
+    snprintf(label, sizeof(label), "p8 inv2 %d det unraised", i);
+    check(label, g.inv2[i].flag || g.inv2[i].det == g.inv2[i].block_det, 1);
+  }
+  check("p8 schur flag", g.inv2[3].flag, 1);
+  check("p8 granule flag", (long long)g.flags, DN_GFLAG_NEAR_SINGULAR);
+  printf("p8 schur block: a %d d %d block det %lld det %lld\n", g.inv2[3].a, g.inv2[3].d,
+         (long long)g.inv2[3].block_det, (long long)g.inv2[3].det);
+}
+
 int main(void) {
   test_helpers();
   test_recip();
@@ -414,6 +505,7 @@ int main(void) {
   test_add2();
   test_granule();
   test_programs();
+  test_pivots();
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }
