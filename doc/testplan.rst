@@ -97,7 +97,9 @@ names its sizes, and a parameter-range size runs only the lines that name it.
        backpressure
      - ``late_est``, ``late_est_all``
    * - ``singular``
-     - Near-singular granules
+     - Near-singular granules. Above two layers, the first granule of
+       allocation 4 is drawn again, up to 32 times, until its innermost INV2
+       block has a negative pivot in the model.
      - ``singular``, ``singular_l4``, ``singular_l8`` (full)
    * - ``drop``
      - Dropped, last-dropped and repeated estimate granules
@@ -220,9 +222,12 @@ holds (Interface chapter, section Data path). One RE fewer is allowed while an
 RE is part way in, and an RE in an uncovered PRB is given 8 cycles to be
 consumed before such a cycle is judged. The tests also compare their totals
 with what they sent. The carrier tests require every covered RE to leave
-equalized and every granule to be accepted, ``singular`` requires every RE to
-leave equalized, and ``drop`` requires exactly the REs of its two missing
-granules to leave with ``EST_MISSING``.
+equalized and every granule to be accepted. ``singular`` requires every RE to
+leave equalized, and at 4 and 8 layers every granule of allocation 4 with a
+negative innermost determinant to leave with ``NEAR_SINGULAR``, the model's
+SINR and data on each RE, with counter 11 equal to the flagged granules and
+``irq`` high with bit 3 enabled. ``drop`` requires exactly the REs of its two
+missing granules to leave with ``EST_MISSING``.
 
 Running coverage
 ----------------
