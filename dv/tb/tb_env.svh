@@ -33,6 +33,7 @@ class tb_env;
   int commit_alloc;
   int reject_alloc;
   longint progress_cycles;
+  longint reset_start;
 
   // Tallies of the sustained-rate test
   bit smp_ready_dropped;
@@ -154,6 +155,7 @@ class tb_env;
   // Hold reset for a number of cycles, with every input quiet
   task reset(int cycles);
     @(negedge ctl.clk);
+    reset_start = state.cycle();
     state.in_reset = 1'b1;
     ctl.rst_n = 1'b0;
     smp_vif.tvalid = 1'b0;

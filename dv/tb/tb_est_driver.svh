@@ -56,8 +56,9 @@ class tb_est_driver;
       pending.get(granule);
       beats = (granule.beats > 0) ? granule.beats : est_beats(nant, nlayer);
       for (int b = 0; b < beats; b++) begin
+        // End a gap at a reset, because a reset of one cycle can pass inside it
+        while (gap_pct > 0 && !state.in_reset && $urandom_range(99) < gap_pct) @(posedge vif.clk);
         if (state.in_reset) break;
-        while (gap_pct > 0 && $urandom_range(99) < gap_pct) @(posedge vif.clk);
 
         // Hold the last beat back to its set cycle
         if (b == beats - 1 && last_at >= 0) begin

@@ -68,8 +68,9 @@ class tb_smp_driver;
       foreach (symbol.re[r]) begin
         for (int b = 0; b < beats; b++) begin
           bit cut = (r == symbol.truncate_at && b == 0);
+          // End a gap at a reset, because a reset of one cycle can pass inside it
+          while (gap_pct > 0 && !state.in_reset && $urandom_range(99) < gap_pct) @(posedge vif.clk);
           if (state.in_reset) break;
-          while (gap_pct > 0 && $urandom_range(99) < gap_pct) @(posedge vif.clk);
           if (r == hold_re && b == hold_beat) begin
             held = 1'b1;
             while (!state.in_reset && (release_at < 0 || state.cycle() + 1 < release_at)) begin

@@ -1,9 +1,46 @@
 // Reset in mid-traffic and accesses in the first cycle after it
 
 class tb_test_reset extends tb_test;
+  int reset_cycles;
+
   function new(tb_env env, string name);
     super.new(env, name);
+    if (!$value$plusargs("reset_cycles=%d", reset_cycles)) reset_cycles = 5;
   endfunction
+
+  // Compare the outputs of the first cycle after reset with their reset values
+  task check_first_cycle(longint released);
+    virtual tb_axil_if axil = env.axil.vif;
+    bit ready;
+    bit quiet;
+    bit cleared;
+    @(negedge env.ctl.clk);
+    ready   = env.smp_vif.tready && axil.awready && axil.wready && axil.arready;
+    quiet   = !env.est_vif.tready && !env.out_vif.tvalid && !axil.bvalid && !axil.rvalid;
+    cleared = !env.ctl.irq && env.ctl.active_epoch == 0 && axil.bresp == 0 && axil.rresp == 0;
+    env.state.check(env.state.cycle() == released, $sformatf(
+                    "outputs sampled in cycle %0d, the first cycle after reset is %0d",
+                    env.state.cycle(),
+                    released
+                    ));
+    env.state.check(ready && quiet && cleared && axil.rdata == 0, $sformatf(
+                    "first cycle after reset: sample, AW, W, AR ready %0d%0d%0d%0d, estimate tready %0d, output tvalid %0d, bvalid %0d, rvalid %0d, irq %0d, active_epoch %0d, bresp %0d, rresp %0d, rdata 0x%08h",
+                    env.smp_vif.tready,
+                    axil.awready,
+                    axil.wready,
+                    axil.arready,
+                    env.est_vif.tready,
+                    env.out_vif.tvalid,
+                    axil.bvalid,
+                    axil.rvalid,
+                    env.ctl.irq,
+                    env.ctl.active_epoch,
+                    axil.bresp,
+                    axil.rresp,
+                    axil.rdata
+                    ));
+    $display("[%0d] outputs of the first cycle after reset at their reset values", released);
+  endtask
 
   virtual task run();
     tb_slot_cfg cfg = base_cfg();
@@ -27,8 +64,15 @@ class tb_test_reset extends tb_test;
     // Reset once output is flowing and samples are still arriving
     while (env.out_mon.beats < 20) @(posedge env.ctl.clk);
     $display("[%0d] reset with %0d REs in flight", env.state.cycle(), env.sb.expected.size());
-    env.reset(5);
+    env.reset(reset_cycles);
     released = env.state.cycle();
+    env.state.check(released - env.reset_start == reset_cycles, $sformatf(
+                    "rst_n low from cycle %0d to %0d, expected %0d cycles",
+                    env.reset_start,
+                    released - 1,
+                    reset_cycles
+                    ));
+    $display("[%0d] rst_n was low from cycle %0d to %0d", released, env.reset_start, released - 1);
 
     // First cycle: a register read, a register write and an unknown-slot sample symbol
     stim.make_granules(cfg, 77, 0, list);
@@ -37,6 +81,7 @@ class tb_test_reset extends tb_test;
     // Send AW and W together, because a random order may hold one of them back past the first
     // cycle
     fork
+      check_first_cycle(released);
       env.axil.read(REG_ID, id, resp);
       env.axil.write_check(REG_IRQ_ENABLE, 32'hFF, AXI_OKAY, 0);
     join
