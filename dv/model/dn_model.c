@@ -2040,7 +2040,9 @@ static void queue_push(const re_t *re) {
 }
 
 // A truncated RE is one whose sample tlast came before its last beat. It ends its symbol, waits
-// for no weights and leaves zeroed with TRUNCATED as the last RE of its allocation.
+// for no weights and leaves zeroed with TRUNCATED as the last RE of its allocation. A tlast on the
+// last beat of any other RE ends the symbol there, and that RE leaves with tlast. REs past the
+// carrier, after a late or missing tlast, are uncovered.
 static void re_done(long long cycle, int tlast, int truncated) {
   int slot_tag = m.smp_tuser & 0xFF;
   int sym = (m.smp_tuser >> 8) & 0xF;
@@ -2079,15 +2081,6 @@ static void re_done(long long cycle, int tlast, int truncated) {
 
   // Find the allocation that covers the RE
   prb = m.smp_re_index / SC_PER_PRB;
-  if (prb >= rec->table.nrb) {
-    model_error("slot %d symbol %d holds more than %d REs", slot_tag, sym,
-                rec->table.nrb * SC_PER_PRB);
-    return;
-  }
-  if (tlast && !truncated && m.smp_re_index != rec->table.nrb * SC_PER_PRB - 1) {
-    model_error("slot %d symbol %d ends after %d of %d REs", slot_tag, sym, m.smp_re_index + 1,
-                rec->table.nrb * SC_PER_PRB);
-  }
   for (int a = 0; a < NALLOC; a++) {
     const alloc_t *d = &rec->table.alloc[a];
     if (d->enable && prb >= d->prb_start && prb < d->prb_start + d->prb_count) {
@@ -2107,7 +2100,7 @@ static void re_done(long long cycle, int tlast, int truncated) {
     re.alloc = alloc;
     re.layers = d->layers;
     re.pos = rec->gran_base[alloc] + (prb - d->prb_start) / rec->gran_size[alloc];
-    re.tlast = truncated || m.smp_re_index == (d->prb_start + d->prb_count) * SC_PER_PRB - 1;
+    re.tlast = tlast || m.smp_re_index == (d->prb_start + d->prb_count) * SC_PER_PRB - 1;
   }
   re.slot_serial = rec->serial;
   re.epoch = rec->epoch;

@@ -197,6 +197,7 @@ package tb_pkg;
   `include "tb_test_irq.svh"
   `include "tb_test_strobe.svh"
   `include "tb_test_truncate.svh"
+  `include "tb_test_framing.svh"
   `include "tb_test_skip.svh"
   `include "tb_test_boundary.svh"
   `include "tb_test_counter.svh"

@@ -490,7 +490,7 @@ class tb_scoreboard;
     want.sym = 4'(item.sym);
     want.alloc = 4'(item.alloc);
     want.epoch = 4'(item.rec.epoch);
-    want_last = item.truncated || (item.sc == item.rec.cfg.last_sc(item.alloc));
+    want_last = item.carried_last || (item.sc == item.rec.cfg.last_sc(item.alloc));
     if (item.aborted && check_aborted(item, data, got, last, grace, where)) return;
     ctr[CTR_RE_OUT]++;
 
@@ -647,8 +647,8 @@ class tb_scoreboard;
                 got.epoch,
                 got.layers
                 ));
-    state.check(last == (item.truncated || item.sc == item.rec.cfg.last_sc(item.alloc)), $sformatf(
-                "%s: aborted RE tlast %0d", where, last));
+    state.check(last == (item.carried_last || item.sc == item.rec.cfg.last_sc(item.alloc)),
+                $sformatf("%s: aborted RE tlast %0d", where, last));
     return 1'b1;
   endfunction
 

@@ -68,6 +68,7 @@ class tb_smp_driver;
       foreach (symbol.re[r]) begin
         for (int b = 0; b < beats; b++) begin
           bit cut = (r == symbol.truncate_at && b == 0);
+          bit ends = !symbol.open_end && (r == symbol.re.size() - 1) && (b == beats - 1);
           // End a gap at a reset, because a reset of one cycle can pass inside it
           while (gap_pct > 0 && !state.in_reset && $urandom_range(99) < gap_pct) @(posedge vif.clk);
           if (state.in_reset) break;
@@ -81,7 +82,7 @@ class tb_smp_driver;
           end
           vif.tvalid <= 1'b1;
           vif.tdata  <= beat_data(symbol.re[r], b);
-          vif.tlast  <= cut || ((r == symbol.re.size() - 1) && (b == beats - 1));
+          vif.tlast  <= cut || ends;
           vif.tuser  <= 160'(symbol.user());
           do @(posedge vif.clk); while (!vif.tready && !state.in_reset);
           vif.tvalid <= 1'b0;

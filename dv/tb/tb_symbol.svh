@@ -5,6 +5,7 @@ class tb_symbol;
   int sym;
   int epoch;
   int truncate_at;
+  bit open_end;
   tb_re re[$];
 
   function new(int slot_tag, int sym, int epoch);
@@ -12,6 +13,7 @@ class tb_symbol;
     this.sym = sym;
     this.epoch = epoch;
     truncate_at = -1;
+    open_end = 1'b0;
   endfunction
 
   function logic [15:0] user();

@@ -271,6 +271,10 @@ module tb_top
         automatic tb_test_truncate t = new(env, name);
         test = t;
       end
+      "framing": begin
+        automatic tb_test_framing t = new(env, name);
+        test = t;
+      end
       "skip": begin
         automatic tb_test_skip t = new(env, name);
         test = t;
