@@ -773,6 +773,11 @@ REs of a known slot in PRBs that no enabled allocation covers, including REs
 past the carrier when a ``tlast`` is missing, are consumed, counted and not
 output.
 
+The block does not report a symbol that is shorter or longer than the carrier
+by itself. A short symbol shows only in the output ``tlast`` it causes, and a
+long one only in counter 1, together with the uncovered PRBs. No bound is
+placed on how far REs may run past the carrier.
+
 Late release
 ~~~~~~~~~~~~
 

@@ -121,9 +121,20 @@ names its sizes, and a parameter-range size runs only the lines that name it.
      - Source epochs that disagree and estimates just after the next boundary
      - ``epoch``
    * - ``reset``
-     - Reset in mid-traffic, accesses in the first cycle after it, and
-       ``VERSION`` and ``PARAM`` against the build
-     - ``reset``, ``reset_stall``
+     - Reset in mid-traffic, the outputs and accesses of the first cycle after
+       it, and ``VERSION`` and ``PARAM`` against the build. ``rst_n`` is low
+       for 5 cycles, or for exactly one with ``+reset_cycles=1``
+     - ``reset``, ``reset_stall``, ``reset_short``
+   * - ``framing``
+     - Sample ``tlast`` early and late against the symbol framing among whole
+       symbols, on a carrier of ``NRB_MAX - 1`` PRBs with two allocations and
+       two uncovered PRBs between them. An early ``tlast`` falls in allocation
+       0, in the uncovered PRBs and in allocation 1, a late one 13 REs past
+       the carrier, a missing one takes the next symbol past the carrier, and
+       one falls 3 REs past it. Counters 0, 1, 2, 5, 16 and 20, the output
+       ``tlast`` count, ``IRQ_STATUS`` and ``irq`` are compared with what the
+       framing gives
+     - ``framing``
    * - ``reject``
      - Every validation fault rejected whole while traffic runs. With
        ``+layer_sweep``, every ``LAYERS`` value from ``NLAYER + 1`` to 15

@@ -105,6 +105,7 @@ the C reference model.
 | Weight banks with exclusive handshake and expiry at slot `s + 2` | Works |
 | Symbol buffer, late release, equalizer, output with `tuser`, counters, interrupt | Works |
 | Truncated REs (a sample `tlast` before the last beat of an RE), zeroed, flagged and counted | Checked against the C model by `top/truncate` at 24 and 32 antennas |
+| Sample `tlast` early or late at an RE boundary | REs before an early `tlast` are equalized and the RE that carried it leaves with `tlast`. REs past the carrier are counted with counter 1 and not output. Checked by `top/framing` at both sizes |
 | Cycle estimate, over-budget rejection (code 5), `ESTIMATE` register | Works, within the 5% target on every table measured (see Measured results). That the estimate is an upper bound rests on these runs (listed) |
 | Datapath abort, counters 16 to 19, interrupt 8 | Works, checked against the C model at both sizes |
 | Synthesis | Every unit and every path between units within 3.0 ns before placement at both sizes, on the release RTL (see Measured results). At full size the paths between units are timed with a timing model of each unit (limits listed). At layout size the whole design is synthesized in one run, and dn_inv and dn_filt are above the DR-5 cell budget (listed) |
