@@ -128,17 +128,13 @@ First review
        cells after synthesis (``syn/README.rst``, section Layout of a part of
        a unit).
 
-       ``dn_slot``, ``dn_cfg``, ``dn_seq``, ``dn_hin``, ``dn_gram``,
-       ``dn_wbank``, ``dn_rx``, ``dn_eq``, ``dn_out``, the ``dn_inv`` parts
-       ``inv_mul2``, ``inv_add2`` and ``inv_inv2``, and every ``dn_filt`` part
-       are routed with no DRC violation and no negative slack at WC and BC
-       (BC hold of ``dn_gram`` and ``dn_wbank`` not confirmed,
-       ``pnr/bc-pin-cap``). ``make equiv`` shows that the parts changed after
-       their layout runs equal the RTL of those runs.
-
-       ``inv_shell`` is routed with no DRC violation and no negative slack,
-       but the flow's power grid check finds cells without a VSS connection,
-       so no run covers the fix in full (``pnr/inv-shell-power``).
+       Every unit, the ``dn_inv`` parts ``inv_shell``, ``inv_mul2``,
+       ``inv_add2`` and ``inv_inv2``, and every ``dn_filt`` part are routed
+       with no DRC violation and no negative slack at WC and BC, and pass the
+       flow's final report with its power grid check (BC hold of ``dn_gram``
+       and ``dn_wbank`` not confirmed, ``pnr/bc-pin-cap``). ``make equiv``
+       shows that the parts changed after their layout runs equal the RTL of
+       those runs.
    * - DR-6
      - An abort drops REs without ``tlast`` or splits an RE between its beats.
      - Medium

@@ -9,9 +9,7 @@ AXI4-Stream. Slot configurations are written through AXI4-Lite and committed
 at slot boundaries while traffic runs. The block runs on one 333 MHz clock in
 ASAP7.
 
-The `VERSION` register at 0x008 reads 0x00000100 (version 1.0). Release 1.0
-waits for the layout of the `inv_shell` part of dn_inv to pass its power grid
-check (see Status).
+This is release 1.0, and the `VERSION` register reads version 1.0.
 
 ```
  estimates --> dn_hin --> dn_gram --> dn_inv --> dn_filt --> dn_wbank --> dn_eq --> dn_out --> symbols
@@ -109,7 +107,7 @@ the C reference model.
 | Cycle estimate, over-budget rejection (code 5), `ESTIMATE` register | Works, within the 5% target on every table measured (see Measured results). That the estimate is an upper bound rests on these runs (listed) |
 | Datapath abort, counters 16 to 19, interrupt 8 | Works, checked against the C model at both sizes |
 | Synthesis | Every unit and every path between units within 3.0 ns before placement at both sizes, on the release RTL (see Measured results). At full size the paths between units are timed with a timing model of each unit (limits listed). At layout size the whole design is synthesized in one run, and dn_inv and dn_filt are above the DR-5 cell budget (listed) |
-| Layout and netlist simulation | `make pnr PNR_UNIT=...` lays out one unit or part. Every unit and part but `inv_shell` passes every check: `dn_slot`, `dn_cfg`, `dn_seq`, `dn_hin`, `dn_gram`, `dn_wbank`, `dn_rx`, `dn_eq`, `dn_out`, the `dn_inv` parts `inv_mul2`, `inv_add2` and `inv_inv2`, and the `dn_filt` parts `filt_shell`, `filt_gain`, `filt_pass1`, `filt_pass2` and `filt_pass3` (BC hold of `dn_gram` and `dn_wbank` not confirmed, listed). `make equiv` proves the parts changed after their layout runs equal to the RTL of those runs. `inv_shell` is routed with no DRC violation and no negative slack, but the flow's final report stops at its power grid check, with a strip of cells not connected to VSS (listed). `make gate-x` and `make gate-sim` pass on the whole-design layout-size netlist of the release RTL |
+| Layout and netlist simulation | `make pnr PNR_UNIT=...` lays out one unit or part. Every unit, and every part of dn_inv and dn_filt, passes every check and the flow's final report (BC hold of `dn_gram` and `dn_wbank` not confirmed, listed). `make equiv` proves the parts changed after their layout runs equal to the RTL of those runs. `make gate-x` and `make gate-sim` pass on the whole-design layout-size netlist of the release RTL |
 
 Every open point is listed in `dv/known_issues.txt` with its reason.
 
@@ -140,7 +138,7 @@ given once in the full-size column.
 | Register read, register write and sample beat in the first cycle after a reset in mid-traffic | each accepted in that cycle (`doc/interface.rst`, section Reset) | accepted after a reset with 2,646 REs in flight, every check passes (130,060 and 130,041) | accepted after a reset with 280 REs in flight, every check passes (33,819 and 33,841) | `make test-top` (`top/reset/*`, `top/reset_stall/*`) |
 | Clock in ASAP7, slow corner, before placement | 333 MHz (3.0 ns) | met by every unit (worst 367 ps of slack, dn_rx) and every path between units (worst 729 ps, dn_wbank into dn_eq, with unit timing models) | met by every unit and every path between units (worst 909 ps, dn_wbank into dn_eq) | `make synth`, `make synth-top`, `make synth-layout` (`syn/README.rst`, section Results) |
 | Leaf cells per unit, for the layout flow | about 40,000 (design-review case DR-5) | not applicable | missed by dn_inv and dn_filt, every other unit within | `make synth-layout` (each unit in `syn/README.rst`, section Results) |
-| Layout, every net routed, no DRC violation, no negative setup or hold slack at WC and BC | every unit or part passes | not applicable | every unit and part but `inv_shell` passes (BC hold of dn_gram and dn_wbank not confirmed), and `inv_shell` is routed with no DRC violation and no negative slack but fails the flow's power grid check (figures in `syn/README.rst`, section Layout results) | `make pnr PNR_UNIT=...`, `make pnr-report` and `make equiv` |
+| Layout, every net routed, no DRC violation, no negative setup or hold slack at WC and BC | every unit or part passes | not applicable | every unit and part passes, 18 of 18 runs (BC hold of dn_gram and dn_wbank not confirmed, listed), figures in `syn/README.rst`, section Layout results | `make pnr PNR_UNIT=...`, `make pnr-report` and `make equiv` |
 | Control outputs of the netlist from an unknown state | known from the third reset cycle, 0 in reset | not applicable | 3,240 of 3,240 checks (12 outputs, 14 reset and 256 idle cycles) | `make gate-x` |
 | Top-level test `gran_l4` on the netlist against the C model | every check passes | not applicable | 240,374 of 240,374 checks, 1,584 of 1,584 output beats exact | `make gate-sim` |
 | Line and branch coverage of `rtl/`, in total and per unit, over all seven builds, and the cover bins of `doc/testplan.rst` | at least 90 percent, every bin hit | 99.8 percent of lines, 99.3 percent of branches, each unit at 96.9 percent or above (the branches of dn_out), 73 of 73 bins | whole suite | `make coverage`, run by `make ci` in `.ci/run` |
@@ -153,8 +151,8 @@ given once in the full-size column.
 
 - The synthesis of the odd layer counts (`NLAYER` 3, 5 and 7), and any timing
   of the full size after placement.
-- A finished `make pnr` of `inv_shell`, and `make pnr` of the whole design in
-  one run.
+- `make pnr` of the whole design in one run. Each unit is laid out alone,
+  and dn_inv and dn_filt as their parts.
 - The RE latency and the rate under 70 percent output backpressure at the
   layout size, because their tests run at the full size only.
 - Narrow filter shapes other than `FILT_MACS` 1 at 4 layers and 12 at 6
