@@ -650,10 +650,11 @@ build is most of their cost. Mutant benches are compiled at ``-O0`` in
 separate files, so that ccache rebuilds only what a mutant changes. The runner
 writes the CPU time of every build and run to
 ``BUILD_DIR/coverage/cpu_times.tsv``. The stages below come from one
-``.ci/run`` on two cores (``taskset -c 0,1``, ``JOBS=2``), with a layout on
-the other six cores of the machine, before the last three top-level runs were
-added. ``make coverage`` builds and runs the top-level and unit benches in one
-queue, so its wall time is given once.
+``.ci/run`` of the release RTL on a clean clone with an empty ``HOME``, on two
+cores (``taskset -c 0,1``, ``JOBS=2``) of an otherwise idle machine. It took
+29.5 minutes of wall time and 3,471 CPU seconds. ``make coverage`` builds and
+runs the top-level and unit benches in one queue, so its wall time is given
+once.
 
 .. list-table::
    :header-rows: 1
@@ -665,25 +666,17 @@ queue, so its wall time is given once.
      - Wall time
    * - Lint and elaboration at seven sizes, and the proofs, side by side
      - ``make lint elab formal``
-     - 313 (the rest of the run)
-     - 2.8 minutes
-   * - 7 top-level builds and 132 top-level tests
+     - 226 (the rest of the run)
+     - 2.0 minutes
+   * - 7 top-level builds and 139 top-level tests
      - ``make coverage``
-     - 1,980
-     - 24.7 minutes for both rows
+     - 1,470
+     - 17.6 minutes for both rows
    * - 31 unit builds, the unit tests and the model tests
      - ``make coverage``
-     - 935
-     - see above
+     - 613
+     - see the row above
    * - 30 mutants and their baselines
      - ``make mutants``
-     - 1,622
-     - 13.9 minutes
-
-On the release RTL, ``.ci/run`` on two cores (``taskset -c 0,1``,
-``JOBS=2``), with a layout on the other six cores for most of the run, took
-31.4 minutes of wall time and 3,690 CPU seconds, the mutants 11.0 minutes of
-it. On six cores (``taskset -c 0-5``, ``JOBS=6``), beside synthesis runs on
-the other cores, it took 13.1 minutes of wall time and 3,525 CPU seconds. ``make coverage`` took 7.2 minutes of it,
-with 1,440 CPU seconds for the 7 top-level builds and 135 top-level tests and
-650 for the 31 unit builds, the unit tests and the model tests.
+     - 1,162
+     - 9.9 minutes

@@ -116,7 +116,7 @@ Every open point is listed in `dv/known_issues.txt` with its reason.
 Targets are those of the requirements, or, where a row says so, the unit
 budget that a unit test checks or the bound that the interface gives. Each
 figure names the make target that measured it, with the test in parentheses.
-The last five rows are figures of the whole suite, not of one size, and are
+The last four rows are figures of the whole suite, not of one size, and are
 given once in the full-size column.
 
 | Figure | Target | Full size | Layout size | Make target |
@@ -144,8 +144,7 @@ given once in the full-size column.
 | Line and branch coverage of `rtl/`, in total and per unit, over all seven builds, and the cover bins of `doc/testplan.rst` | at least 90 percent, every bin hit | 99.8 percent of lines, 99.3 percent of branches, each unit at 96.9 percent or above (the branches of dn_out), 73 of 73 bins | whole suite | `make coverage`, run by `make ci` in `.ci/run` |
 | Mutants killed | 30 rows, at most two waived | 30 of 30 killed, none waived | whole suite | `make mutants`, run by `make ci` in `.ci/run` |
 | Proofs | every property proved, every cover reached | 11 of 11 tasks of the 5 proofs pass (`doc/testplan.rst`, section Formal proofs) | whole suite | `make formal`, run by `make ci` in `.ci/run` |
-| `.ci/run` on two cores (`taskset -c 0,1`, `JOBS=2`) | the half hour that CI aims at | 31.4 minutes of wall time, 3,690 CPU seconds, with a layout on the other six cores for most of the run (missed, listed) | whole suite | `.ci/run`, which runs `make ci` |
-| `.ci/run` on six cores (`taskset -c 0-5`, `JOBS=6`) | the half hour that CI aims at | 13.1 minutes of wall time, 3,525 CPU seconds, beside synthesis runs on the other cores | whole suite | `.ci/run`, which runs `make ci` |
+| `.ci/run` on two cores (`taskset -c 0,1`, `JOBS=2`) | the half hour that CI aims at | 29.5 minutes of wall time, 3,471 CPU seconds, 174 tests passed | whole suite | `.ci/run`, which runs `make ci` |
 
 ### Not run
 
