@@ -135,7 +135,7 @@ given once in the full-size column.
 | REs equalized with another epoch's weights, random commits, 1 to 8 layers, output backpressure | zero | 0 of 57,576 REs over 12 slots (7 commits applied, 2 in a boundary cycle, 2 one cycle before) | 0 of 29,616 REs over 40 slots (23 commits applied, 3 rejected) | `make test-top` (`top/reconfig_all/*`) |
 | Abort drain with the output ready, from the `ABORT` write to `ABORT` reading 0 | within the bound of `doc/interface.rst`, section Datapath abort (10,340 cycles at full size, 3,212 at layout size), and exactly 4 cycles with no RE in the block | 2,874 cycles with REs in flight (1 abort), 4 cycles with none | 4 to 270 cycles with REs in flight (4 aborts), 4 cycles with none | `make test-top` (`top/abort_random_l1/*`, `top/abort_random_l2/layout`, `top/abort_idle/*`) |
 | Longest run of the estimate input held not ready during an abort | at most 64 cycles | 0 cycles | 17 cycles | `make test-top` (`top/abort_random_l1/*`, `top/abort_random_l2/layout`, `top/abort_idle/*`) |
-| Register read, register write and sample beat in the first cycle after a reset in mid-traffic | each accepted in that cycle (`doc/interface.rst`, section Reset) | accepted after a reset with 2,646 REs in flight, every check passes (130,060 and 130,041) | accepted after a reset with 280 REs in flight, every check passes (33,819 and 33,841) | `make test-top` (`top/reset/*`, `top/reset_stall/*`) |
+| Register read, register write and sample beat in the first cycle after a reset in mid-traffic | each accepted in that cycle (`doc/interface.rst`, section Reset) | accepted after a reset of 5 cycles and of one cycle with 2,646 REs in flight, every check passes (130,063, 130,044 and 130,063) | accepted after a reset of 5 cycles and of one cycle with 280 REs in flight, every check passes (33,822, 33,844 and 33,822) | `make test-top` (`top/reset/*`, `top/reset_stall/*`, `top/reset_short/*`) |
 | Clock in ASAP7, slow corner, before placement | 333 MHz (3.0 ns) | met by every unit (worst 367 ps of slack, dn_rx) and every path between units (worst 729 ps, dn_wbank into dn_eq, with unit timing models) | met by every unit and every path between units (worst 909 ps, dn_wbank into dn_eq) | `make synth`, `make synth-top`, `make synth-layout` (`syn/README.rst`, section Results) |
 | Leaf cells per unit, for the layout flow | about 40,000 (design-review case DR-5) | not applicable | missed by dn_inv and dn_filt, every other unit within | `make synth-layout` (each unit in `syn/README.rst`, section Results) |
 | Layout, every net routed, no DRC violation, no negative setup or hold slack at WC and BC | every unit or part passes | not applicable | every unit and part passes, 18 of 18 runs (BC hold of dn_gram and dn_wbank not confirmed, listed), figures in `syn/README.rst`, section Layout results | `make pnr PNR_UNIT=...`, `make pnr-report` and `make equiv` |
