@@ -326,6 +326,17 @@ static void check_diagonal_inverse(const char *name, const dn_granule_t *g) {
   }
 }
 
+// Eight antennas of a fixed channel, with layer copy a copy of layer 0
+static void copied_layer_channel(int32_t *h, int layers, int copy) {
+  for (int k = 0; k < 8; k++) {
+    for (int l = 0; l < layers; l++) {
+      int source = l == copy ? 0 : l;
+      h[2 * (k * layers + l)] = (int32_t)(((k * 7 + source * 13) % 17) * 900 - 7000);
+      h[2 * (k * layers + l) + 1] = (int32_t)(((k * 5 + source * 3) % 11) * 1100 - 5000);
+    }
+  }
+}
+
 static void test_programs(void) {
   static int32_t h[512];
   static dn_granule_t g;
@@ -361,12 +372,7 @@ static void test_programs(void) {
   // Two equal layers without noise hit the floor at P = 4 and P = 8
   for (int layers = 4; layers <= 8; layers += 4) {
     memset(h, 0, sizeof(h));
-    for (int k = 0; k < 8; k++) {
-      for (int l = 0; l < layers; l++) {
-        h[2 * (k * layers + l)] = (int32_t)(((k * 7 + (l == 1 ? 0 : l) * 13) % 17) * 900 - 7000);
-        h[2 * (k * layers + l) + 1] = (int32_t)(((k * 5 + (l == 1 ? 0 : l) * 3) % 11) * 1100 - 5000);
-      }
-    }
+    copied_layer_channel(h, layers, 1);
     dn_granule(8, layers, layers, 0xFF, 0, 16, h, &g);
     snprintf(label, sizeof(label), "equal l%d flags", layers);
     check(label, (long long)g.flags, DN_GFLAG_NEAR_SINGULAR);
@@ -440,13 +446,7 @@ static void test_pivots(void) {
   printf("inv2 blocks of the programs\n");
 
   // Layer 3 a copy of layer 0 without noise, so only the Schur complement is singular
-  for (int k = 0; k < 8; k++) {
-    for (int l = 0; l < 4; l++) {
-      int source = l == 3 ? 0 : l;
-      h[2 * (k * 4 + l)] = (int32_t)(((k * 7 + source * 13) % 17) * 900 - 7000);
-      h[2 * (k * 4 + l) + 1] = (int32_t)(((k * 5 + source * 3) % 11) * 1100 - 5000);
-    }
-  }
+  copied_layer_channel(h, 4, 3);
   dn_granule(8, 4, 4, 0xFF, 0, 16, h, &g);
   check("p4 inv2 count", g.inv2_count, 2);
   a24_block(&g, 0, 0, w11);
@@ -476,13 +476,7 @@ static void test_pivots(void) {
   check("p2 inv2 count", g.inv2_count, 1);
   a24_block(&g, 0, 0, w11);
   check_pivot("p2 only", &g.inv2[0], w11, 0);
-  for (int k = 0; k < 8; k++) {
-    for (int l = 0; l < 8; l++) {
-      int source = l == 7 ? 0 : l;
-      h[2 * (k * 8 + l)] = (int32_t)(((k * 7 + source * 13) % 17) * 900 - 7000);
-      h[2 * (k * 8 + l) + 1] = (int32_t)(((k * 5 + source * 3) % 11) * 1100 - 5000);
-    }
-  }
+  copied_layer_channel(h, 8, 7);
   dn_granule(8, 8, 8, 0xFF, 0, 16, h, &g);
   check("p8 inv2 count", g.inv2_count, 4);
   a24_block(&g, 0, 0, w11);
