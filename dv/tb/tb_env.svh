@@ -315,6 +315,18 @@ class tb_env;
   endtask
 
   // Compare the counters with the expected tallies
+  // Read one counter, compare it with a count, and require the model to decide it
+  task expect_counter(int index, longint want, string source);
+    logic [31:0] value;
+    model.settle(state.cycle());
+    axil.read_check(REG_CTR_BASE + 12'(4 * index), value);
+    state.check(longint'(value) == want, $sformatf(
+                "counter %0d is %0d, %s gives %0d", index, value, source, want));
+    state.check(model.check_counter(index, value), $sformatf(
+                "the model left counter %0d undecided", index));
+    $display("[%0d] counter %0d = %0d", state.cycle(), index, value);
+  endtask
+
   task check_counters(bit check_missing = 1'b1);
     logic [31:0] value;
     longint open_gran = 0;

@@ -83,17 +83,6 @@ class tb_test_framing extends tb_test;
     return symbol;
   endfunction
 
-  // Read one counter and compare it with the count of the framing and with the model
-  task check_counter(int index, longint want);
-    logic [31:0] value;
-    env.axil.read_check(REG_CTR_BASE + 12'(4 * index), value);
-    env.state.check(longint'(value) == want, $sformatf(
-                    "counter %0d is %0d, the framing gives %0d", index, value, want));
-    env.state.check(env.model.check_counter(index, value), $sformatf(
-                    "the model left counter %0d undecided", index));
-    $display("[%0d] counter %0d = %0d", env.state.cycle(), index, value);
-  endtask
-
   task watch_ports();
     forever begin
       @(posedge env.ctl.clk);
@@ -151,12 +140,12 @@ class tb_test_framing extends tb_test;
     env.check_counters();
 
     // Check the outcome that the framing gives at the ports
-    check_counter(CTR_RE_OUT, want_out);
-    check_counter(CTR_RE_UNCOVERED, want_uncovered);
-    check_counter(CTR_RE_EQUALIZED, want_out);
-    check_counter(CTR_RE_LATE, 0);
-    check_counter(CTR_RE_MISSING, 0);
-    check_counter(TB_CTR_RE_TRUNCATED, 0);
+    env.expect_counter(CTR_RE_OUT, want_out, "the framing");
+    env.expect_counter(CTR_RE_UNCOVERED, want_uncovered, "the framing");
+    env.expect_counter(CTR_RE_EQUALIZED, want_out, "the framing");
+    env.expect_counter(CTR_RE_LATE, 0, "the framing");
+    env.expect_counter(CTR_RE_MISSING, 0, "the framing");
+    env.expect_counter(TB_CTR_RE_TRUNCATED, 0, "the framing");
     env.state.check(env.sb.outputs == want_out, $sformatf(
                     "%0d output beats, the framing gives %0d", env.sb.outputs, want_out));
     env.state.check(out_last == want_last, $sformatf(

@@ -73,23 +73,11 @@ class tb_test_truncate extends tb_test;
     env.state.check(env.sb.ctr[TB_CTR_RE_TRUNCATED] == expected, $sformatf(
                     "counter 20 expects %0d, %0d truncated REs were output",
                     env.sb.ctr[TB_CTR_RE_TRUNCATED], expected));
-    check_counter(CTR_RE_MISSING);
-    check_counter(TB_CTR_RE_TRUNCATED);
+    env.expect_counter(CTR_RE_MISSING, env.sb.ctr[CTR_RE_MISSING], "the scoreboard");
+    env.expect_counter(TB_CTR_RE_TRUNCATED, env.sb.ctr[TB_CTR_RE_TRUNCATED], "the scoreboard");
     $display("[%0d] %0d truncated REs output, counter 5 expects %0d, counter 20 expects %0d",
              env.state.cycle(), env.sb.truncated_out, env.sb.ctr[CTR_RE_MISSING],
              env.sb.ctr[TB_CTR_RE_TRUNCATED]);
     report();
-  endtask
-
-  // Read one counter and compare it with the scoreboard and the model, which must both decide it
-  task check_counter(int index);
-    logic [31:0] value;
-    env.model.settle(env.state.cycle());
-    env.axil.read_check(REG_CTR_BASE + 12'(4 * index), value);
-    env.state.check(longint'(value) == env.sb.ctr[index], $sformatf(
-                    "counter %0d is %0d, expected %0d", index, value, env.sb.ctr[index]));
-    env.state.check(env.model.check_counter(index, value), $sformatf(
-                    "the model left counter %0d undecided", index));
-    $display("[%0d] counter %0d = %0d", env.state.cycle(), index, value);
   endtask
 endclass
