@@ -400,6 +400,230 @@ samples and noise variance, the equalized error is at least 40 dB below layer
 power at 30 dB input SNR for Gram condition numbers up to 30 dB, and the
 reported SINR is within 0.3 dB of ``beta / (1 - beta)`` up to 30 dB.
 
+Interference-rejection combining
+--------------------------------
+
+An allocation with ``IRC`` set (Interface chapter, section Registers) is
+detected against an estimated interference-plus-noise covariance ``R`` instead
+of ``noise_var * I``. The block loads ``R`` with ``noise_var``, inverts it once
+per covariance group, whitens each channel granule of the group with the
+inverse, and runs the Gram matrix, inverter and filter of the sections above on
+the whitened granule.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Definition
+     - Unit
+   * - Loaded covariance
+     - ``Rl = R + noise_var I``, with masked antennas replaced by the identity
+     - ``dn_cinv``
+   * - Covariance inverse
+     - ``Q = Rl^-1``, once per covariance group
+     - ``dn_cinv``
+   * - Whitened channel
+     - ``B = Q H``
+     - ``dn_wht``
+   * - Gram matrix
+     - ``A = H^H B + I``, upper triangle only
+     - ``dn_gram``
+   * - Filter
+     - ``G = A^-1 B^H``
+     - ``dn_filt``
+   * - Gain and its complement
+     - ``1 - beta_l = [A^-1]_ll``
+     - ``dn_filt``
+
+This is the MMSE-IRC filter ``(H^H Rl^-1 H + I)^-1 H^H Rl^-1``. Because
+``H^H B = A - I`` is Hermitian, ``G H = I - A^-1``, so the gain needs only the
+diagonal of the inverse. The stored weights are the unbiased rows
+``G_l / beta_l`` as in MMSE mode.
+
+Covariance input
+~~~~~~~~~~~~~~~~
+
+A covariance entry carries ``R = D M D`` in sample LSB squared. ``M`` is the
+upper triangle of a Hermitian ``NANT x NANT`` matrix with 16-bit I and Q
+mantissas, and ``D = diag(2^d[k])`` with a signed 5-bit exponent ``d[k]`` in
+[-16, 15] per antenna, so ``R[i][j] = M[i][j] * 2^(d[i] + d[j])``. Only the real
+part of a diagonal entry of ``M`` is used. The Interface chapter (section
+Estimates) gives the beat layout.
+
+Working matrix
+~~~~~~~~~~~~~~
+
+``dn_cinv`` brings ``Rl`` into a 24-bit working matrix ``X`` with one shift
+``c`` per group. Antenna ``i`` is unmasked when its bit of the allocation's
+``ANT_MASK`` is 1. The intake tracks
+
+.. code-block:: text
+
+   um = max over unmasked i of (2 d[i] + bitlen(max(re(M[i][i]), 0)))
+   u  = max(um, bitlen(noise_var)) + 1           um is left out with no antenna unmasked
+   c  = u - 22
+
+so that every loaded diagonal is at most ``2^22``. For ``i <= j``
+
+.. code-block:: text
+
+   both unmasked, i < j:  X[i][j] = sat(rhaz(M[i][j], c - d[i] - d[j]), 24)        I and Q each
+   unmasked, i = j:       X[i][i] = sat(rhaz(re(M[i][i]), c - 2 d[i]) + rhaz(noise_var, c), 24)
+   masked, i = j:         X[i][i] = 2^22
+   otherwise:             X[i][j] = 0
+
+Diagonal entries have a zero imaginary part, and ``X[j][i] = conj(X[i][j])``.
+A masked antenna's row and column are those of the identity at full scale,
+so they pass through the factorization unchanged and its rows of ``B`` are
+zero because its rows of ``H`` are. ``rhaz`` with a negative shift is an exact
+left shift, which ``sat`` then clamps.
+
+Reciprocal square root
+~~~~~~~~~~~~~~~~~~~~~~
+
+``rsqrt(P)`` takes an integer ``P >= 2^21`` and returns a 25-bit ``y`` and a
+signed ``e`` with ``P * (y * 2^(-35 - e))^2`` close to 1. With
+``b = bitlen(P) - 1``
+
+.. code-block:: text
+
+   e  = floor((b - 22) / 2)                         -1 to 11
+   pm = trunc(P, 2 e)                                in [2^22, 2^24)
+   y  = RSEED[pm[23:17]]
+   repeat 2 times:
+       t = trunc(y * y, 24)
+       v = trunc(pm * t, 22)
+       y = trunc(y * (3 * 2^24 - v), 25)
+
+   RSEED[i] = floor(2^35 / sqrt((i + 0.5) * 2^17) + 0.5),   i = 32 .. 127
+
+``y`` is at most ``2^24``, because the iteration approaches ``2^35 / sqrt(pm)``
+from below. The seed table is a generated constant table like that of the
+reciprocal.
+
+Cholesky factorization
+~~~~~~~~~~~~~~~~~~~~~~
+
+``L`` is lower triangular with 24-bit complex entries and
+``L L^H = X * 2^22``. The register ``DET_FLOOR`` sets the pivot floor
+``Pf = F * 2^21``, which is ``F / 2^23`` of full scale as in MMSE mode. For each
+column ``j = 0 .. NANT - 1``
+
+.. code-block:: text
+
+   a[i][j] = X[i][j] * 2^22 - sum over k < j of L[i][k] * conj(L[j][k])     i >= j, exact
+   P[j]    = re(a[j][j]),  or Pf if that is below Pf
+   y[j], e[j] = rsqrt(P[j])
+   pm      = trunc(P[j], 2 e[j])
+   L[j][j] = rhaz(pm * y[j], 35 - e[j])                                       real
+   am      = sat(rhaz(a[i][j], e[j] + 10), 26)                                i > j
+   L[i][j] = sat(rhaz(am * y[j], 25), 24)
+
+Every product is exact, and ``sat`` and ``rhaz`` act on I and Q separately.
+``r[j] = y[j] * 2^(-35 - e[j])`` stands for ``1 / L[j][j]``.
+
+Triangular inverse
+~~~~~~~~~~~~~~~~~~
+
+``V = L^-1`` is lower triangular with 24-bit mantissas and one exponent ``gv``
+for the group, ``V = Vm * 2^gv``. The exponent puts the largest diagonal entry
+in ``[2^18, 2^19]``, which leaves four bits for the off-diagonal entries.
+
+.. code-block:: text
+
+   gv       = max over i of (bitlen(y[i]) - 35 - e[i]) - 19
+   Vm[i][i] = rhaz(y[i], 35 + e[i] + gv)                                      real
+   for each row i = 1 .. NANT - 1, and j < i:
+       S[i][j]  = sum over k = j .. i - 1 of L[i][k] * Vm[k][j]               exact
+       Sr       = sat(rhaz(S[i][j], e[i] + 9), 28)
+       Vm[i][j] = sat(rhaz(-Sr * y[i], 26), 24)
+
+Row ``i`` needs every earlier row, which sets the dependency chain of this
+stage. The shift of ``Vm[i][i]`` is always 5 to 18 bits to the right.
+
+Inverse
+~~~~~~~
+
+``Q = V^H V``, with the upper triangle formed for ``i <= j``.
+
+.. code-block:: text
+
+   Qw[i][j] = sum over k = j .. NANT - 1 of conj(Vm[k][i]) * Vm[k][j]         exact
+   Qm, sq   = blocknorm(Qw over i <= j, 24)
+   qexp     = 2 gv + sq + 22 - c
+
+Because ``Qw`` is the exact Gram matrix of the columns of ``Vm``, its largest
+component is on the diagonal, so the shift ``sq`` follows from the diagonal
+alone and ``blocknorm`` never saturates. ``Qm[i][i]`` has a zero imaginary
+part. The inverse of the loaded covariance is ``Rl^-1 = Qm * 2^qexp`` in units
+of one over sample LSB squared, with ``Qm[j][i] = conj(Qm[i][j])``.
+
+The group is flagged near-singular if a pivot was raised to ``Pf``, or if a
+``sat`` clamped any value of ``Sr`` or ``Vm``. Every IRC granule of the group
+then carries ``NEAR_SINGULAR``, and the granule is counted as near-singular
+like one flagged by its own inversion.
+
+Covariance residual
+~~~~~~~~~~~~~~~~~~~
+
+Let ``Xd`` be ``X`` as a double-precision matrix, ``Qd = Qm * 2^(2 gv + sq + 22)``
+and ``kappa`` the 2-norm condition number of ``Xd``. For a group that is not
+flagged near-singular and has ``kappa <= 10^4``, every entry of
+``Xd Qd - I`` is at most ``kappa * 2^-14`` in magnitude. The bound monitor of
+``dn_cinv`` checks this on every such group in the unit testbench.
+
+Whitening (dn_wht)
+~~~~~~~~~~~~~~~~~~
+
+For an IRC granule with normalized estimate ``Hn`` and block exponent ``s``
+(section Estimate ingress), with ``Qf[k][m] = Qm[k][m]`` for ``k <= m`` and
+``conj(Qm[m][k])`` otherwise
+
+.. code-block:: text
+
+   Bw[k][l] = sum over m of Qf[k][m] * Hn[m][l]                               exact
+   Bm, sb   = blocknorm(Bw over k < NANT and l < NLAYER, 16)                   sb = 0 if all zero
+   w        = 2 s - sb - qexp
+
+``Bm`` has 16-bit I and Q like ``Hn``. It goes to the Gram unit with ``Hn``
+and takes the place of the estimate in the H store, so the filter reads it
+with no shift.
+
+Gram matrix, filter and gain
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+For an IRC granule the Gram matrix of section Gram matrix becomes
+
+.. code-block:: text
+
+   Aw[i][j] = sum over k of conj(Hn[k][i]) * Bm[k][j]            i <= j
+   Aw[i][i] = Aw[i][i] + one_n,   one_n = 2^min(max(w, 0), 61)
+
+and everything after it, from the 24-bit scaling to ``sigma_m``, is unchanged
+with ``one_n`` in place of ``sigma_n``. ``one_n`` is the identity of
+``A = H^H B + I`` in the scale of ``Aw``. The clamp at 0 adds at most one LSB
+where the identity is smaller, and the clamp at 61 keeps it inside the range of
+``sigma_n``.
+
+The filter of section Filter, gain and SINR forms ``G`` with ``Bm`` in place of
+``Hn``, and the complement ``(vo, xo)`` from ``Ow = sigma_m * Mi[l][l]`` with
+its clamps as before. The gain comes from the complement instead of from
+``Bw``.
+
+.. code-block:: text
+
+   Bi = 2^47 - vo * 2^(xo + 24)                   beta = Bi * 2^-47
+
+``(vb, xb)`` is the normalized form of ``Bi * 2^-47``, and the gain clamp of
+section Filter, gain and SINR applies to it, so ``Bi = 0`` (a complement of 1)
+gives the floored gain and the near-singular flag. The reciprocals, the SINR,
+the weights and ``wexp`` are then formed exactly as in MMSE mode, including the
+estimate's exponent ``s``.
+
+A granule whose covariance group is missing is whitened with ``Bm = 0`` and
+``w = 0``. Its bank entry carries ``COV_MISSING`` alone and SINR 0 on every
+layer, and its REs are zeroed.
+
 Cycle estimate
 --------------
 

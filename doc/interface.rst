@@ -54,16 +54,27 @@ Parameters
      - 1
      - 64
      - Cycles per granule per inverter step
+   * - ``WHT_MACS``
+     - 1 to ``NANT * NLAYER``, dividing ``NANT * NLAYER``
+     - 256
+     - 8
+     - Complex multipliers of the whitening unit
+   * - ``CINV_MACS``
+     - 1 to ``NANT * NANT``, dividing ``NANT * NANT``
+     - 128
+     - 4
+     - Complex multipliers of the covariance inverter
 
 ``NANT * NLAYER`` must be a multiple of 16, so that a granule is a whole
-number of beats. The last four parameters change only the timing of the block
+number of beats. The last six parameters change only the timing of the block
 and its cycle estimate, which ``ESTIMATE`` reads and the budget check of a
 commit uses.
 
 Elaboration stops with an error when ``NLAYER`` is outside 2 to 8,
 ``NANT * NLAYER`` is not a multiple of 16, ``GRAM_MACS`` or
 ``EQ_ANT_PER_CYCLE`` does not divide ``NANT``, ``FILT_MACS`` is below 1 or
-``INV_II`` is not one of its five values. A simulation stops at time 0 when an
+``INV_II`` is not one of its five values, or ``WHT_MACS`` or ``CINV_MACS`` is
+outside its range. A simulation stops at time 0 when an
 RE takes more than two sample beats (``NANT`` above 32) or
 ``EQ_ANT_PER_CYCLE`` does not divide 16. Other values outside the table are
 not checked, and you must not use them.
@@ -320,11 +331,28 @@ disabled in its ``ANT_MASK``, are ignored.
    * - 15:12
      - Allocation index
    * - 24:16
-     - Granule index within the allocation, ascending PRB
-   * - 31:25
+     - Granule index within the allocation, ascending PRB, or the covariance group index
+   * - 25
+     - Entry kind for an allocation with ``IRC`` set: 0 for a channel granule, 1 for a
+       covariance entry. Ignored for an allocation with ``IRC`` clear.
+   * - 31:26
      - Reserved, ignored
 
-``tuser`` is sampled on the first beat of a granule.
+``tuser`` is sampled on the first beat of an entry. A source written for an
+allocation with ``IRC`` clear can drive bits 31:25 to any value.
+
+A covariance entry carries the interference-plus-noise covariance ``R`` of one
+covariance group (section Configuration and commit) as ``R = D M D``, in
+sample LSB squared. Its first beat is a header with the exponent ``d[k]`` of
+antenna ``k``, a signed 5-bit value in bits ``16k+4:16k``. The other header bits
+are ignored. The upper triangle of ``M`` follows in row-major order, entry
+``(i, j)`` with ``i <= j`` as entry ``e = i * NANT - i (i - 1) / 2 + (j - i)``,
+in beat ``1 + e / 16`` at lane ``e % 16`` with the lane layout of the samples.
+Lanes past the last entry are ignored, and ``tlast`` marks the last beat. An
+entry therefore takes ``1 + ceil(NANT (NANT + 1) / 32)`` beats: 4, 10, 20 and
+34 at 8, 16, 24 and 32 antennas. The Arithmetic chapter (section
+Interference-rejection combining) defines how the entry is used. Entries of
+masked antennas and the imaginary parts of the diagonal are ignored.
 
 Output
 ~~~~~~
@@ -387,8 +415,9 @@ while ``tvalid`` is low.
      - ``TRUNCATED``
      - A sample ``tlast`` truncated the RE. The RE is zeroed.
    * - 7
-     - Reserved
-     - Always 0
+     - ``COV_MISSING``
+     - The RE belongs to an IRC granule whose covariance entry is missing or was
+       dropped. The RE is zeroed.
 
 A zeroed RE has all data and every SINR field at zero. A flag is set only on
 the REs it applies to.
@@ -524,7 +553,7 @@ chapter with the prefix and the name of its group (for example
      - as above
      - Active copy of the four registers above, in the same order
    * - 0x080 + 4i
-     - ``CTR[i]``, i = 0 to 20
+     - ``CTR[i]``, i = 0 to 24
      - RO
      - 0
      - Counter ``i``
@@ -548,13 +577,16 @@ chapter with the prefix and the name of its group (for example
    * - 0
      - ``CTRL``
      - [0] ``EN``, [7:4] ``LAYERS`` (1 to 8), [9:8] ``GRAN`` (0 ``1PRB``, 1 ``2PRB``,
-       2 ``4PRB``, for 1, 2 or 4 PRBs), [24:16] ``PRB_START``
+       2 ``4PRB``, for 1, 2 or 4 PRBs), [10] ``IRC`` (0 MMSE, 1 interference-rejection
+       combining), [13:12] ``COV_GROUP`` (0 ``COV4``, 1 ``COV8``, 2 ``COV16``,
+       3 ``COV32``, for covariance groups of 4, 8, 16 or 32 PRBs), [24:16] ``PRB_START``
    * - 1
      - ``COUNT``
      - [8:0] ``PRB_COUNT``
    * - 2
      - ``NOISE``
-     - [31:0] ``NOISE_VAR``, noise variance in sample LSB squared
+     - [31:0] ``NOISE_VAR``, noise variance in sample LSB squared, or the diagonal load of
+       the covariance when ``IRC`` is set
    * - 3
      - ``MASK``
      - [31:0] ``ANT_MASK``, bit ``k`` enables antenna ``k``. Bits at or above ``NANT`` are
@@ -642,6 +674,19 @@ list position is the sum of the granule counts of the lower-index enabled
 allocations. A granule covers ``granularity`` PRBs from
 ``PRB_START + index * granularity``, and the last one may cover fewer.
 
+An enabled allocation with ``IRC`` set also holds
+``ceil(PRB_COUNT / cg)`` covariance groups, with ``cg`` the group size of its
+``COV_GROUP`` field. Group ``g`` covers ``cg`` PRBs from
+``PRB_START + g * cg``, and the last one may cover fewer, so a group holds whole
+granules and granule ``n`` belongs to group ``n * granularity / cg``. The slot's
+list begins with one covariance entry per group of every IRC allocation, in
+allocation order and ascending group order, and continues with the granule
+list above, so ``Nc``, the number of covariance groups of the slot, is added to
+every granule's list position. ``COV_GROUP`` is ignored when ``IRC`` is clear,
+and a slot with no IRC allocation has the list of release 1.0. ``Nc`` is at most
+``floor((NRB_MAX + 48) / 4)``, 80 at full size, which the covariance store
+holds.
+
 Estimate intake
 ---------------
 
@@ -711,6 +756,39 @@ cycle ``x = max(D - INTAKE_LEAD, c + 2) + 1``, whichever REs of slot ``s``
 have left by then. When ``INTAKE_LEAD`` is not below the symbol budget, ``x``
 is therefore ``c + 3``. If that cycle comes before the intake of slot ``s``
 opens, the intake closes in the cycle after it opens.
+
+Covariance entries
+~~~~~~~~~~~~~~~~~~
+
+A covariance entry is an estimate entry with ``tuser[25]`` set whose
+allocation has ``IRC`` set in the table of its slot, enabled or not. It is
+judged, placed and closed out by every rule above, with the list of section
+Configuration and commit, so the covariance entries of a slot come before its
+granules. These rules differ:
+
+* Its list position is that of covariance group ``tuser[24:16]`` of its
+  allocation. A group index beyond the allocation's groups drops the entry.
+* Its ``tlast`` must come on beat ``1 + ceil(NANT (NANT + 1) / 32)``.
+* It is counted with counters 21 to 23 in place of counters 6 to 10. An entry
+  of an aborted slot is counted with counter 18, as a granule is.
+* Beats of an accepted covariance entry restart the ``BUDGET`` timer of the
+  close, as beats of an accepted granule do.
+
+A covariance group is present when its entry is accepted, and missing when
+its list position is skipped, left open at the close or held by an entry that
+was dropped. An IRC granule of a missing group is still accepted, computed
+with no covariance and written to its bank with ``COV_MISSING``, so each of its
+REs leaves zeroed with that flag (Arithmetic chapter, section
+Interference-rejection combining). A granule that arrives before its group's
+covariance entry skips that entry's list position, so the group is missing and
+a later copy of the entry is dropped as out of order.
+
+The block holds the covariance entries of one slot while their groups are
+inverted and whitened. While a slot's granules are still being whitened with
+its covariance groups, the first beat of a covariance entry of the next slot
+can wait with ``s_axis_est_tready`` low, until the groups of the earlier slot
+that the entry's store room holds have been whitened. This needs nothing from
+the estimate input, so the input never waits on itself.
 
 Weight banks
 ------------
@@ -829,7 +907,8 @@ Counters and interrupts
 Counters are 32 bits and stop at 2^32 - 1. Each counter and interrupt source
 has an event cycle ``e``, given below. A counter reads its new value from cycle
 ``e + 2``. An RE with several flags increments each matching counter, counter 9
-adds the number of granules marked missing in one step, and counter 15
+and counter 23 add the number of granules or groups marked missing in one
+step, and counter 15
 increments by one at a boundary even when it frees both banks. In the table,
 ``d`` is the cycle in which a granule's first beat is judged, ``x`` the cycle
 in which an intake closes, ``b`` a boundary cycle, ``w`` the cycle of a
@@ -928,6 +1007,23 @@ register write and ``t`` the cycle of a commit or abort write.
      - ``RE_TRUNCATED``
      - REs output with ``TRUNCATED``
      - Output handshake
+   * - 21
+     - ``COV_ACCEPTED``
+     - Covariance entries accepted
+     - The cycle after the intake takes the entry's last beat
+   * - 22
+     - ``COV_DROPPED``
+     - Covariance entries dropped for any reason that counters 7, 8 and 10 count for a
+       granule
+     - As counters 7, 8 and 10
+   * - 23
+     - ``COV_MISSING``
+     - Listed covariance groups marked missing
+     - ``d + 1`` of the entry that skips ahead, or ``x + 1``
+   * - 24
+     - ``RE_COV_MISSING``
+     - REs output with ``COV_MISSING``
+     - Output handshake
 
 .. list-table:: Interrupts
    :header-rows: 1
@@ -954,8 +1050,8 @@ register write and ``t`` the cycle of a commit or abort write.
      - 11
    * - 4
      - ``EST_ERROR``
-     - An estimate granule dropped or marked missing
-     - 7 to 10
+     - An estimate granule or covariance entry dropped or marked missing
+     - 7 to 10, 22 and 23
    * - 5
      - ``EPOCH_MISMATCH``
      - An RE with ``EPOCH_MISMATCH``
@@ -973,7 +1069,7 @@ register write and ``t`` the cycle of a commit or abort write.
      - An abort completed
      - 19
 
-The events of counters 0, 1, 5, 6, 15 to 18 and 20 set no status bit. An
+The events of counters 0, 1, 5, 6, 15 to 18, 20, 21 and 24 set no status bit. An
 interrupt source sets its status bit in the event cycle ``e`` of its
 counter, and the bit reads 1 from cycle ``e + 1``. The bit is set whether or
 not the source is enabled, because ``IRQ_ENABLE`` masks only ``irq``. Writing
@@ -1004,11 +1100,12 @@ boundary is in cycle ``t`` or later runs normally.
 In the weight path, the estimate intakes of the aborted slots close in cycle
 ``t + 1`` and do not open again. This close marks no granule missing and is not
 counted. Every granule held between the estimate input and the weight banks is
-discarded in cycle ``t + 1``, and every weight bank that the equalizer is not
+discarded in cycle ``t + 1``, with every covariance entry held for inversion and
+every inverse held for whitening, and every weight bank that the equalizer is not
 reading is freed in that cycle without being counted. A bank that the
 equalizer is reading is not matched to a new RE and is freed once its REs
-have left. An estimate granule of an aborted slot whose last beat is accepted
-in cycle ``t`` or later is consumed to its ``tlast``, dropped and counted with
+have left. An estimate granule or covariance entry of an aborted slot whose last beat is
+accepted in cycle ``t`` or later is consumed to its ``tlast``, dropped and counted with
 counter 18, and raises no interrupt. A granule whose first beat comes in cycle
 ``t`` or later is judged after the abort, so a granule of a slot that is not
 aborted is accepted as usual. A granule that was already being dropped for
@@ -1042,7 +1139,9 @@ to arrive is consumed as uncovered, this cycle can be later, but not later than
 cycle ``t + 6`` or the cycle given above, whichever is later.
 
 With ``m_axis_eq_tready`` held high from cycle ``t``, the abort completes within
-``(NANT / EQ_ANT_PER_CYCLE + 1) x NRB_MAX x 12 + 512`` cycles of ``t``, because
+``(NANT / EQ_ANT_PER_CYCLE + 1) x NRB_MAX x 12 + 512`` cycles of ``t``, in IRC
+mode as in MMSE mode, because the covariance inverter and the whitening unit
+are cleared in cycle ``t + 1`` with the rest of the weight path, and because
 the equalizer spends ``NANT / EQ_ANT_PER_CYCLE`` cycles on every zeroed RE.
 An equalized RE takes twice as long where ``EQ_ANT_PER_CYCLE`` is 1 and
 ``NLAYER`` is even, and at most two REs leave unchanged after the abort, which
@@ -1134,6 +1233,9 @@ names the section that decides each case of the first kind.
      - Estimate intake
    * - An estimate granule judged near an abort
      - Estimate intake, Datapath abort
+   * - A covariance entry and a granule of its group, a close, a commit that changes
+       ``IRC`` or an abort
+     - Covariance entries, Configuration and commit, Datapath abort
 
 .. list-table:: Other requests that meet
    :header-rows: 1

@@ -33,6 +33,7 @@ package dn_pkg;
   localparam int OSHIFT_W = 5;
   localparam int LEAD_W = 16;
   localparam int ESTIMATE_W = 20;
+  localparam int COVG_W = 2;
 
   // Arithmetic formats
   localparam int MANT_W = 24;
@@ -44,6 +45,18 @@ package dn_pkg;
   localparam int SINR_W = 16;
   localparam int OUT_W = 16;
   localparam int RECIP_W = 25;
+
+  // Covariance formats
+  localparam int DEXP_W = 5;
+  localparam int CSH_W = 8;
+  localparam int QEXP_W = 10;
+  localparam int UEXP_W = 10;
+  localparam int RSQRT_W = 25;
+  localparam int RSQRT_EXP_W = 5;
+  localparam int LMANT_W = 24;
+  localparam int VGEXP_W = 8;
+  localparam int WHT_W = 16;
+  localparam int QRING_DEPTH = 4;
 
   // Block exponent of an all-zero 2x2 block, so it never wins an alignment
   localparam logic signed [BEXP_W-1:0] BEXP_MIN = -(2 ** (BEXP_W - 1));
@@ -113,6 +126,7 @@ package dn_pkg;
   localparam int FLAG_UNKNOWN_SLOT = 4;
   localparam int FLAG_ABORTED = 5;
   localparam int FLAG_TRUNCATED = 6;
+  localparam int FLAG_COV_MISSING = 7;
 
   // Interrupt status bits
   localparam int IRQ_W = 9;
@@ -148,7 +162,11 @@ package dn_pkg;
   localparam int CTR_GRAN_ABORTED = 18;
   localparam int CTR_ABORT_DONE = 19;
   localparam int CTR_RE_TRUNCATED = 20;
-  localparam int NCTR = 21;
+  localparam int CTR_COV_ACCEPTED = 21;
+  localparam int CTR_COV_DROPPED = 22;
+  localparam int CTR_COV_MISSING = 23;
+  localparam int CTR_RE_COV_MISSING = 24;
+  localparam int NCTR = 25;
   localparam int CTR_W = 32;
   localparam int CTR_INC_W = GIDX_W + 1;
 
@@ -192,11 +210,21 @@ package dn_pkg;
   localparam logic [1:0] AXI_OKAY = 2'b00;
   localparam logic [1:0] AXI_SLVERR = 2'b10;
 
+  // Covariance group codes
+  typedef enum logic [COVG_W-1:0] {
+    COV_4PRB  = 2'd0,
+    COV_8PRB  = 2'd1,
+    COV_16PRB = 2'd2,
+    COV_32PRB = 2'd3
+  } dn_covg_e;
+
   // One allocation descriptor
   typedef struct packed {
     logic enable;
     logic [LAYER_W-1:0] layers;
     logic [1:0] gran;
+    logic irc;
+    logic [COVG_W-1:0] cov_group;
     logic [PRB_W-1:0] prb_start;
     logic [PRB_W-1:0] prb_count;
     logic [NOISE_W-1:0] noise_var;
@@ -217,10 +245,13 @@ package dn_pkg;
     logic [GIDX_W-1:0] gran_count;
     logic [GIDX_W-1:0] gran_base;
     logic [1:0] psize;
+    logic [GIDX_W-1:0] cov_count;
+    logic [GIDX_W-1:0] cov_base;
   } dn_alloc_drv_t;
 
   typedef struct packed {
     logic [GIDX_W:0] gran_total;
+    logic [GIDX_W-1:0] cov_total;
     dn_alloc_drv_t [NALLOC-1:0] alloc;
     logic [NRB_LIMIT-1:0] block_last;
   } dn_slot_drv_t;
@@ -244,7 +275,35 @@ package dn_pkg;
     logic [HEXP_W-1:0] hexp;
     logic [NOISE_W-1:0] noise_var;
     logic [FLOOR_W-1:0] det_floor;
+    logic irc;
+    logic cov_missing;
+    logic cov_singular;
+    logic signed [UEXP_W-1:0] uexp;
+    logic [GIDX_W-1:0] cov_pos;
   } dn_gran_hdr_t;
+
+  // Covariance entry or missing run, queued from the intake to the covariance inverter
+  typedef struct packed {
+    logic [SLOT_W-1:0] slot;
+    logic [EPOCH_W-1:0] epoch;
+    logic [GIDX_W-1:0] cov_pos;
+    logic missing;
+    logic [GIDX_W-1:0] run;
+    logic signed [CSH_W-1:0] csh;
+    logic [MASK_W-1:0] ant_mask;
+    logic [NOISE_W-1:0] noise_var;
+    logic [FLOOR_W-1:0] det_floor;
+  } dn_cov_hdr_t;
+
+  // Header of one covariance inverse in the ring to the whitening unit
+  typedef struct packed {
+    logic [SLOT_W-1:0] slot;
+    logic [EPOCH_W-1:0] epoch;
+    logic [GIDX_W-1:0] cov_pos;
+    logic missing;
+    logic singular;
+    logic signed [QEXP_W-1:0] qexp;
+  } dn_qring_hdr_t;
 
   // Sideband that dn_gram adds for the inverter and the filter
   typedef struct packed {
@@ -262,7 +321,8 @@ package dn_pkg;
 
   // Estimate stream TUSER
   typedef struct packed {
-    logic [6:0] reserved;
+    logic [5:0] reserved;
+    logic cov;
     logic [GIDX_W-1:0] gran;
     logic [ALLOC_W-1:0] alloc;
     logic [EPOCH_W-1:0] epoch;
@@ -290,6 +350,25 @@ package dn_pkg;
 
   function automatic int est_beats(int nant, int nlayer);
     return (nant * nlayer) / BEAT_LANES;
+  endfunction
+
+  // Covariance entry geometry: a header beat of exponents, then the upper triangle of M
+  function automatic int cov_entries(int nant);
+    return nant * (nant + 1) / 2;
+  endfunction
+
+  function automatic int cov_beats(int nant);
+    return 1 + (cov_entries(nant) + BEAT_LANES - 1) / BEAT_LANES;
+  endfunction
+
+  // Covariance groups of one slot at most, every allocation with 4-PRB groups
+  function automatic int cov_groups_max(int nrb_max);
+    return (nrb_max + 3 * NALLOC) / 4;
+  endfunction
+
+  // PRBs of a covariance group code
+  function automatic logic [5:0] cov_prbs(logic [COVG_W-1:0] code);
+    return 6'd4 << code;
   endfunction
 
   // Largest divisor of a layer count that is at most limit

@@ -10,6 +10,8 @@ rtl/dn_iring_if.sv
 rtl/dn_eqo_if.sv
 rtl/dn_gstore_if.sv
 rtl/dn_hstore_if.sv
+rtl/dn_cov_if.sv
+rtl/dn_qring_if.sv
 rtl/dn_wbank_wr_if.sv
 rtl/dn_bank_if.sv
 rtl/dn_re_if.sv
