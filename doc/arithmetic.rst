@@ -596,11 +596,15 @@ For an IRC granule the Gram matrix of section Gram matrix becomes
 
 .. code-block:: text
 
-   Aw[i][j] = sum over k of conj(Hn[k][i]) * Bm[k][j]            i <= j
-   Aw[i][i] = Aw[i][i] + one_n,   one_n = 2^min(max(w, 0), 61)
+   Aw[i][j] = sum over k of conj(Hn[k][i]) * Bm[k][j]            i < j
+   Aw[i][i] = re(sum over k of conj(Hn[k][i]) * Bm[k][i]) + one_n
+   one_n    = 2^min(max(w, 0), 61)
 
-and everything after it, from the 24-bit scaling to ``sigma_m``, is unchanged
-with ``one_n`` in place of ``sigma_n``. ``one_n`` is the identity of
+The imaginary part of a diagonal entry is dropped, so A is exactly Hermitian
+even though ``Bm`` is rounded. Everything after it, from the 24-bit scaling to
+``sigma_m``, is unchanged with ``one_n`` in place of ``sigma_n``. The shift
+``t`` is taken from the largest diagonal entry, as in MMSE mode, and ``sat``
+clamps an off-diagonal entry that the rounding of ``Bm`` has pushed above it. ``one_n`` is the identity of
 ``A = H^H B + I`` in the scale of ``Aw``. The clamp at 0 adds at most one LSB
 where the identity is smaller, and the clamp at 61 keeps it inside the range of
 ``sigma_n``.
