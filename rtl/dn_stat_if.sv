@@ -10,6 +10,9 @@ interface dn_stat_if;
   logic ev_gran_epoch;
   logic ev_gran_aborted;
   logic [CTR_INC_W-1:0] ev_gran_missing;
+  logic ev_cov_accepted;
+  logic ev_cov_dropped;
+  logic [CTR_INC_W-1:0] ev_cov_missing;
 
   // Data path events
   logic ev_re_uncovered;
@@ -36,7 +39,10 @@ interface dn_stat_if;
       output ev_gran_order,
       output ev_gran_epoch,
       output ev_gran_aborted,
-      output ev_gran_missing
+      output ev_gran_missing,
+      output ev_cov_accepted,
+      output ev_cov_dropped,
+      output ev_cov_missing
   );
 
   modport rx(output ev_re_uncovered);
@@ -63,6 +69,9 @@ interface dn_stat_if;
       input ev_gran_epoch,
       input ev_gran_aborted,
       input ev_gran_missing,
+      input ev_cov_accepted,
+      input ev_cov_dropped,
+      input ev_cov_missing,
       input ev_re_uncovered,
       input ev_gran_singular,
       input ev_bank_expired,
