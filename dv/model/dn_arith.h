@@ -23,9 +23,25 @@ __extension__ typedef __int128 dn_wide_t;
 #define DN_WEXP_MAX 127
 #define DN_RECIP_SEEDS 64
 
-// Granule flags
+// Granule flags, bit 0 and bit 7 as in the bank
 #define DN_GFLAG_NEAR_SINGULAR 0x1u
+#define DN_GFLAG_COV_MISSING 0x80u
 #define DN_GFLAG_BAD_ARGS 0x40000000u
+
+// Covariance formats
+#define DN_COV_LANES 16
+#define DN_COV_BEATS_LIMIT 34
+#define DN_COV_WORDS (DN_COV_LANES * DN_COV_BEATS_LIMIT)
+#define DN_DEXP_W 5
+#define DN_CSH_W 8
+#define DN_QEXP_W 10
+#define DN_UEXP_W 10
+#define DN_RSQRT_W 25
+#define DN_RSQRT_EXP_W 5
+#define DN_VGEXP_W 8
+#define DN_WHT_W 16
+#define DN_RSQRT_SEED_FIRST 32
+#define DN_RSQRT_SEED_LAST 127
 
 // Helpers
 int dn_bitlen(dn_wide_t v);
@@ -84,6 +100,12 @@ typedef struct {
   int wexp[DN_NLAYER_LIMIT];
   uint32_t sinr[DN_NLAYER_LIMIT];
   uint32_t flags;
+
+  // IRC granule only: sigma_m above holds one_m, and bm the whitened estimate
+  int irc;
+  int32_t bm[DN_NANT_LIMIT][DN_NLAYER_LIMIT][2];
+  int sb;
+  int uexp;
 } dn_granule_t;
 
 uint32_t dn_granule(int nant, int nlayer, int layers, uint32_t ant_mask, uint32_t noise_var,
@@ -97,6 +119,66 @@ uint32_t dn_invert(dn_granule_t *g, uint32_t det_floor);
 // Filter from hexp, hn, aexp, sigma_m, inv_blk and inv_bexp; fills inv with the
 // aligned rows, row_exp, w, wexp and sinr
 uint32_t dn_filter(int nant, int layers, dn_granule_t *g);
+
+// Interference-rejection combining
+
+// One covariance group, matrices indexed [i][j] with I and Q last. x is full
+// Hermitian, l and v are lower triangular, q is the upper triangle only.
+typedef struct {
+  int nant;
+  uint32_t ant_mask;
+  int dexp[DN_NANT_LIMIT];
+  int32_t m[DN_NANT_LIMIT][DN_NANT_LIMIT][2];
+  int csh;
+  int32_t x[DN_NANT_LIMIT][DN_NANT_LIMIT][2];
+  int64_t pivot[DN_NANT_LIMIT];
+  uint32_t rsqrt[DN_NANT_LIMIT];
+  int rsqrt_exp[DN_NANT_LIMIT];
+  int32_t l[DN_NANT_LIMIT][DN_NANT_LIMIT][2];
+  int gv;
+  int32_t v[DN_NANT_LIMIT][DN_NANT_LIMIT][2];
+  int sq;
+  int32_t q[DN_NANT_LIMIT][DN_NANT_LIMIT][2];
+  int qexp;
+  int floored;
+  int clamped;
+  int singular;
+} dn_cov_t;
+
+// Beats of one covariance entry, header included
+int dn_cov_beats(int nant);
+
+// Exponents and upper triangle of M from raw entry beats, raw[16 * beat + lane]
+void dn_cov_unpack(int nant, const uint32_t *raw, int dexp[DN_NANT_LIMIT],
+                   int32_t m[DN_NANT_LIMIT][DN_NANT_LIMIT][2]);
+
+// Reciprocal square root: y with P (y 2^(-35 - e))^2 close to 1, for P >= 2^21
+uint32_t dn_rsqrt_seed(int index);
+uint32_t dn_rsqrt(int64_t p, int *exponent);
+
+// Load, factor and invert the covariance of one group. Returns
+// DN_GFLAG_NEAR_SINGULAR when the group is flagged.
+uint32_t dn_cov_invert(int nant, uint32_t ant_mask, uint32_t noise_var, uint32_t det_floor,
+                       const uint32_t *raw, dn_cov_t *out);
+
+// Largest |Xd Qd - I| entry of a group and the 2-norm condition number of Xd
+double dn_cov_residual(const dn_cov_t *cov, double *kappa);
+
+// Whiten a normalized estimate hn[k][l] with Qm (upper triangle), returning
+// uexp = 2 s - sb - qexp
+int dn_whiten(int nant, int nlayer, const int32_t q[DN_NANT_LIMIT][DN_NANT_LIMIT][2], int qexp,
+              const int32_t hn[DN_NANT_LIMIT][DN_NLAYER_LIMIT][2], int hexp,
+              int32_t bm[DN_NANT_LIMIT][DN_NLAYER_LIMIT][2], int *sb);
+
+// One IRC granule through ingress, whitening, gram, inverter and filter. A
+// missing group gives bm = 0 and uexp = 0, flags COV_MISSING alone and SINR 0.
+// cov_singular adds NEAR_SINGULAR from the group.
+uint32_t dn_granule_irc(int nant, int nlayer, int layers, uint32_t ant_mask, uint32_t det_floor,
+                        const int32_t *h, const int32_t q[DN_NANT_LIMIT][DN_NANT_LIMIT][2],
+                        int qexp, int cov_singular, int cov_missing, dn_granule_t *out);
+
+// IRC filter from hexp, bm, aexp, sigma_m (one_m), inv_blk and inv_bexp
+uint32_t dn_filter_irc(int nant, int layers, dn_granule_t *g);
 
 // Largest |A24 Minv - I| entry over the first layers rows and columns, with the
 // 2-norm condition number of the padded A24. Minv is assembled from inv_blk and
@@ -128,10 +210,24 @@ uint32_t dn_dgranule(int nant, int nlayer, int layers, uint32_t ant_mask, uint32
 void dn_dequalize(int nant, int layers, const dn_dgranule_t *granule, const int32_t *y,
                   double out[DN_NLAYER_LIMIT][2]);
 
+// Double-precision loaded covariance Rl = R + noise_var I from a raw entry,
+// masked antennas as the identity, [i][j] with real part first
+void dn_dcov_loaded(int nant, uint32_t ant_mask, uint32_t noise_var, const uint32_t *raw,
+                    double rl[DN_NANT_LIMIT][DN_NANT_LIMIT][2]);
+
+// Double-precision unbiased MMSE-IRC, (H^H Rl^-1 H + I)^-1 H^H Rl^-1, on the
+// same masked estimates. Flags as dn_dgranule, singular also for a singular Rl.
+uint32_t dn_dgranule_irc(int nant, int nlayer, int layers, uint32_t ant_mask,
+                         const double rl[DN_NANT_LIMIT][DN_NANT_LIMIT][2], const int32_t *h,
+                         dn_dgranule_t *out);
+
 // Flat entry points for ctypes and DPI-C, weights at [2 * (l * 32 + k)]
 uint32_t dn_d_granule(int nant, int nlayer, int layers, uint32_t ant_mask, uint32_t noise_var,
                       const int32_t *h, double *w, double *beta, double *sinr);
 void dn_d_equalize(int nant, int layers, const double *w, const int32_t *y, double *out);
+uint32_t dn_d_granule_irc(int nant, int nlayer, int layers, uint32_t ant_mask, uint32_t noise_var,
+                          const uint32_t *raw, const int32_t *h, double *w, double *beta,
+                          double *sinr);
 
 #ifdef __cplusplus
 }

@@ -92,4 +92,101 @@ import "DPI-C" function void dn_c_equalize(
   output int out[16]
 );
 
+// Covariance inverse of one group. raw[16 * b + j] is lane j of entry beat b as
+// on the wire, I in bits 15:0 and Q in 31:16, beat 0 the exponent header. q holds
+// Qm[i][j] for i <= j, I at q[2 * (32 * i + j)] and Q at q[2 * (32 * i + j) + 1],
+// and 0 elsewhere. csh is the shift c.
+import "DPI-C" function void dn_c_cov_invert(
+  input int nant,
+  input int unsigned mask,
+  input int unsigned noise_var,
+  input int unsigned det_floor,
+  input int raw[544],
+  output int csh,
+  output int q[2048],
+  output int qexp,
+  output int singular
+);
+
+// Intermediate values of one group in the indexing of q: x full Hermitian, l and
+// v (Vm) lower triangular, y and e the rsqrt result of each column, pivot P[j]
+// after the floor
+import "DPI-C" function void dn_c_cov_detail(
+  input int nant,
+  input int unsigned mask,
+  input int unsigned noise_var,
+  input int unsigned det_floor,
+  input int raw[544],
+  output int x[2048],
+  output int l[2048],
+  output int y[32],
+  output int e[32],
+  output longint pivot[32],
+  output int gv,
+  output int v[2048],
+  output int sq
+);
+
+// Whitening. hn and bm take the layout of h of dn_c_granule, entry
+// e = antenna * nlayer + layer with I at [2 * e] and Q at [2 * e + 1]. q and qexp
+// are as dn_c_cov_invert gives them, hexp is the block exponent s, and uexp is
+// 2 s - sb - qexp.
+import "DPI-C" function void dn_c_whiten(
+  input int nant,
+  input int nlayer,
+  input int q[2048],
+  input int qexp,
+  input int hn[512],
+  input int hexp,
+  output int bm[512],
+  output int sb,
+  output int uexp
+);
+
+// Whole IRC granule. h and bm as in dn_c_whiten, the rest as in dn_c_granule,
+// with one_m in place of sigma_m. A missing group gives bm 0, uexp 0, flags
+// COV_MISSING (bit 7) alone and SINR 0.
+import "DPI-C" function void dn_c_granule_irc(
+  input int nant,
+  input int nlayer,
+  input int layers,
+  input int unsigned mask,
+  input int unsigned det_floor,
+  input int h[512],
+  input int q[2048],
+  input int qexp,
+  input int cov_singular,
+  input int cov_missing,
+  output int hexp,
+  output int bm[512],
+  output int sb,
+  output int uexp,
+  output int a24[128],
+  output int aexp,
+  output int one_m,
+  output int inv_blk[128],
+  output int inv_bexp[16],
+  output int w[512],
+  output int wexp[8],
+  output int sinr[8],
+  output int flags
+);
+
+// IRC filter. bm takes the layout of hn of dn_c_filter, entry
+// antenna * 8 + layer, whatever the layer count.
+import "DPI-C" function void dn_c_filter_irc(
+  input int nant,
+  input int layers,
+  input int bm[512],
+  input int hexp,
+  input int inv_blk[128],
+  input int inv_bexp[16],
+  input int aexp,
+  input int unsigned one_m,
+  output int w[512],
+  output int wexp[8],
+  output int sinr[8],
+  output int flags
+);
+
 `endif
