@@ -587,8 +587,10 @@ static void assemble_rows(int layers, dn_granule_t *g) {
   }
 }
 
-uint32_t dn_filter(int nant, int layers, dn_granule_t *g) {
+// An IRC filter reads bm in place of hn and takes the gain from the complement
+static uint32_t filter_core(int nant, int layers, dn_granule_t *g, int irc) {
   uint32_t flags = 0;
+  const int32_t(*source)[DN_NLAYER_LIMIT][2] = irc ? g->bm : g->hn;
 
   memset(g->w, 0, sizeof(g->w));
   memset(g->wexp, 0, sizeof(g->wexp));
@@ -604,6 +606,7 @@ uint32_t dn_filter(int nant, int layers, dn_granule_t *g) {
     uint32_t gain, complement;
     int gain_scale, complement_scale;
     int row_shift, weight_shift;
+    int gain_exp = 0;
     uint32_t gain_recip, complement_recip;
     int row_exp = g->row_exp[l];
     int any = 0;
@@ -615,8 +618,8 @@ uint32_t dn_filter(int nant, int layers, dn_granule_t *g) {
       for (int j = 0; j < layers; j++) {
         dn_wide_t mr = g->inv[l][j][0];
         dn_wide_t mi = g->inv[l][j][1];
-        dn_wide_t hr = g->hn[k][j][0];
-        dn_wide_t hi = g->hn[k][j][1];
+        dn_wide_t hr = source[k][j][0];
+        dn_wide_t hi = source[k][j][1];
         re += mr * hr + mi * hi;
         im += mi * hr - mr * hi;
       }
@@ -626,22 +629,12 @@ uint32_t dn_filter(int nant, int layers, dn_granule_t *g) {
     row_shift = dn_blocknorm(row, 2 * nant, DN_MANT_W);
 
     // Gain and complement
-    for (int k = 0; k < nant; k++) {
-      gain_wide += row[2 * k] * g->hn[k][l][0] - row[2 * k + 1] * g->hn[k][l][1];
-    }
     complement_wide = (dn_wide_t)g->sigma_m * g->inv[l][l][0];
-
-    if (gain_wide <= 0) {
-      gain = 1u << 23;
-      gain_scale = -16;
-      flags |= DN_GFLAG_NEAR_SINGULAR;
-    } else {
-      normalize_positive(gain_wide, row_shift + row_exp - g->aexp, &gain, &gain_scale);
-      if (gain_scale < -16) {
-        gain = 1u << 23;
-        gain_scale = -16;
-        flags |= DN_GFLAG_NEAR_SINGULAR;
+    if (!irc) {
+      for (int k = 0; k < nant; k++) {
+        gain_wide += row[2 * k] * g->hn[k][l][0] - row[2 * k + 1] * g->hn[k][l][1];
       }
+      gain_exp = row_shift + row_exp - g->aexp;
     }
 
     if (complement_wide <= 0) {
@@ -655,6 +648,25 @@ uint32_t dn_filter(int nant, int layers, dn_granule_t *g) {
       } else if (complement_scale >= 0) {
         complement = 1u << 23;
         complement_scale = 0;
+      }
+    }
+
+    // IRC gain 1 - complement, in units of 2^-47
+    if (irc) {
+      gain_wide = ((dn_wide_t)1 << 47) - ((dn_wide_t)complement << (complement_scale + 24));
+      gain_exp = -47;
+    }
+
+    if (gain_wide <= 0) {
+      gain = 1u << 23;
+      gain_scale = -16;
+      flags |= DN_GFLAG_NEAR_SINGULAR;
+    } else {
+      normalize_positive(gain_wide, gain_exp, &gain, &gain_scale);
+      if (gain_scale < -16) {
+        gain = 1u << 23;
+        gain_scale = -16;
+        flags |= DN_GFLAG_NEAR_SINGULAR;
       }
     }
 
@@ -680,24 +692,17 @@ uint32_t dn_filter(int nant, int layers, dn_granule_t *g) {
   return flags;
 }
 
-uint32_t dn_granule(int nant, int nlayer, int layers, uint32_t ant_mask, uint32_t noise_var,
-                    uint32_t det_floor, const int32_t *h, dn_granule_t *out) {
-  dn_wide_t gram[DN_NLAYER_LIMIT][DN_NLAYER_LIMIT][2];
-  dn_wide_t sigma_n;
-  dn_wide_t largest = 0;
-  int shift;
-  int psize;
+uint32_t dn_filter(int nant, int layers, dn_granule_t *g) { return filter_core(nant, layers, g, 0); }
+
+uint32_t dn_filter_irc(int nant, int layers, dn_granule_t *g) {
+  return filter_core(nant, layers, g, 1);
+}
+
+// Mask the estimate and normalize it by its block exponent
+static void ingress(int nant, int nlayer, int layers, uint32_t ant_mask, const int32_t *h,
+                    dn_granule_t *out) {
   int s = 15;
 
-  memset(out, 0, sizeof(*out));
-  if (!granule_args_ok(nant, nlayer, layers)) {
-    out->flags = DN_GFLAG_BAD_ARGS;
-    return out->flags;
-  }
-  psize = psize_of(layers);
-  out->psize = psize;
-
-  // Mask and find the block exponent
   for (int k = 0; k < nant; k++) {
     for (int l = 0; l < layers; l++) {
       int e = k * nlayer + l;
@@ -721,9 +726,47 @@ uint32_t dn_granule(int nant, int nlayer, int layers, uint32_t ant_mask, uint32_
       out->hn[k][l][1] *= 1 << s;
     }
   }
+}
+
+// Scale the upper triangle to 24 bits by the shift of largest, pad, and scale the noise term
+static void gram_finish(int layers, dn_wide_t gram[DN_NLAYER_LIMIT][DN_NLAYER_LIMIT][2],
+                        dn_wide_t largest, dn_wide_t noise, dn_granule_t *out) {
+  int shift = largest ? dn_bitlen(largest) - 23 : 0;
+  dn_wide_t noise_m = dn_rhaz(noise, shift);
+
+  for (int i = 0; i < layers; i++) {
+    for (int j = i; j < layers; j++) {
+      int32_t re = (int32_t)dn_sat(dn_rhaz(gram[i][j][0], shift), DN_MANT_W);
+      int32_t im = (int32_t)dn_sat(dn_rhaz(gram[i][j][1], shift), DN_MANT_W);
+      out->a24[i][j][0] = re;
+      out->a24[i][j][1] = im;
+      out->a24[j][i][0] = re;
+      out->a24[j][i][1] = -im;
+    }
+  }
+  for (int i = layers; i < out->psize; i++) {
+    out->a24[i][i][0] = 1 << 22;
+  }
+  out->aexp = shift;
+  out->sigma_m = (uint32_t)(noise_m > FULL_SCALE_24 ? FULL_SCALE_24 : noise_m);
+}
+
+uint32_t dn_granule(int nant, int nlayer, int layers, uint32_t ant_mask, uint32_t noise_var,
+                    uint32_t det_floor, const int32_t *h, dn_granule_t *out) {
+  dn_wide_t gram[DN_NLAYER_LIMIT][DN_NLAYER_LIMIT][2];
+  dn_wide_t sigma_n;
+  dn_wide_t largest = 0;
+
+  memset(out, 0, sizeof(*out));
+  if (!granule_args_ok(nant, nlayer, layers)) {
+    out->flags = DN_GFLAG_BAD_ARGS;
+    return out->flags;
+  }
+  out->psize = psize_of(layers);
+  ingress(nant, nlayer, layers, ant_mask, h, out);
 
   // Upper triangle of the Gram matrix plus noise
-  sigma_n = (dn_wide_t)noise_var << (2 * s);
+  sigma_n = (dn_wide_t)noise_var << (2 * out->hexp);
   for (int i = 0; i < layers; i++) {
     for (int j = i; j < layers; j++) {
       dn_wide_t re = 0;
@@ -749,27 +792,7 @@ uint32_t dn_granule(int nant, int nlayer, int layers, uint32_t ant_mask, uint32_
       }
     }
   }
-
-  // Scale to 24 bits and pad
-  shift = largest ? dn_bitlen(largest) - 23 : 0;
-  for (int i = 0; i < layers; i++) {
-    for (int j = i; j < layers; j++) {
-      int32_t re = (int32_t)dn_sat(dn_rhaz(gram[i][j][0], shift), DN_MANT_W);
-      int32_t im = (int32_t)dn_sat(dn_rhaz(gram[i][j][1], shift), DN_MANT_W);
-      out->a24[i][j][0] = re;
-      out->a24[i][j][1] = im;
-      out->a24[j][i][0] = re;
-      out->a24[j][i][1] = -im;
-    }
-  }
-  for (int i = layers; i < psize; i++) {
-    out->a24[i][i][0] = 1 << 22;
-  }
-  out->aexp = shift;
-  {
-    dn_wide_t sigma_m = dn_rhaz(sigma_n, shift);
-    out->sigma_m = (uint32_t)(sigma_m > FULL_SCALE_24 ? FULL_SCALE_24 : sigma_m);
-  }
+  gram_finish(layers, gram, largest, sigma_n, out);
 
   // Invert, then filter, gain, SINR and weights
   out->flags = dn_invert(out, det_floor);
@@ -1101,4 +1124,711 @@ void dn_d_equalize(int nant, int layers, const double *w, const int32_t *y, doub
   memset(&granule, 0, sizeof(granule));
   memcpy(granule.w, w, sizeof(granule.w));
   dn_dequalize(nant, layers, &granule, y, (double(*)[2])out);
+}
+
+// Interference-rejection combining
+
+// Stop on a value outside the width the arithmetic gives it
+static void claim(int holds, const char *what) {
+  if (!holds) {
+    fprintf(stderr, "dn_arith: %s\n", what);
+    abort();
+  }
+}
+
+static int fits_signed(dn_wide_t value, int width) {
+  dn_wide_t limit = (dn_wide_t)1 << (width - 1);
+  return value >= -limit && value < limit;
+}
+
+int dn_cov_beats(int nant) { return 1 + (nant * (nant + 1) / 2 + DN_COV_LANES - 1) / DN_COV_LANES; }
+
+void dn_cov_unpack(int nant, const uint32_t *raw, int dexp[DN_NANT_LIMIT],
+                   int32_t m[DN_NANT_LIMIT][DN_NANT_LIMIT][2]) {
+  int entry = 0;
+
+  memset(dexp, 0, DN_NANT_LIMIT * sizeof(dexp[0]));
+  memset(m, 0, DN_NANT_LIMIT * sizeof(m[0]));
+
+  // Header beat, 16 bits per antenna
+  for (int k = 0; k < nant; k++) {
+    dexp[k] = dn_sext(raw[k / 2] >> (16 * (k % 2)), DN_DEXP_W);
+  }
+
+  // Upper triangle in row-major order from beat 1
+  for (int i = 0; i < nant; i++) {
+    for (int j = i; j < nant; j++) {
+      uint32_t word = raw[DN_COV_LANES + entry++];
+      m[i][j][0] = dn_sext(word, 16);
+      m[i][j][1] = dn_sext(word >> 16, 16);
+    }
+  }
+}
+
+// Reciprocal square root
+
+uint32_t dn_rsqrt_seed(int index) {
+  // floor(2^27 / sqrt(2i + 1) + 0.5) is the largest n with (2n - 1)^2 (2i + 1) <= 2^56
+  uint64_t odd = 2 * (uint64_t)index + 1;
+  uint64_t limit = 1ull << 56;
+  uint64_t n;
+
+  claim(index >= DN_RSQRT_SEED_FIRST && index <= DN_RSQRT_SEED_LAST, "rsqrt seed index");
+  n = (uint64_t)(134217728.0 / sqrt((double)odd) + 0.5);
+  while ((2 * n + 1) * (2 * n + 1) * odd <= limit) {
+    n++;
+  }
+  while ((2 * n - 1) * (2 * n - 1) * odd > limit) {
+    n--;
+  }
+  return (uint32_t)n;
+}
+
+uint32_t dn_rsqrt(int64_t p, int *exponent) {
+  uint64_t three = 3ull << 24;
+  uint64_t pm;
+  uint64_t y;
+  int b;
+  int e;
+
+  claim(p >= (1ll << 21), "rsqrt operand below 2^21");
+  b = dn_bitlen(p) - 1;
+  e = (b - 22) >> 1;
+  claim(e >= -1 && e <= 11, "rsqrt exponent outside -1 to 11");
+  pm = (uint64_t)dn_trunc(p, 2 * e);
+  claim(pm >= (1ull << 22) && pm < (1ull << 24), "rsqrt mantissa outside [2^22, 2^24)");
+
+  y = dn_rsqrt_seed((int)(pm >> 17));
+  for (int iteration = 0; iteration < 2; iteration++) {
+    uint64_t t = (y * y) >> 24;
+    uint64_t v = (pm * t) >> 22;
+    claim(v < three, "rsqrt correction not positive");
+    y = (y * (three - v)) >> 25;
+  }
+  claim(y <= (1u << 24), "rsqrt result above 2^24");
+  *exponent = e;
+  return (uint32_t)y;
+}
+
+// Covariance inverse
+
+static int masked_out(uint32_t ant_mask, int k) { return !((ant_mask >> k) & 1); }
+
+// Load Rl into X with the shift c
+static void cov_load(int nant, uint32_t ant_mask, uint32_t noise_var, dn_cov_t *cov) {
+  int um = 0;
+  int any = 0;
+  int u;
+
+  // Shift from the largest unmasked diagonal and the noise
+  for (int i = 0; i < nant; i++) {
+    int32_t diagonal = cov->m[i][i][0];
+    int bits;
+    if (masked_out(ant_mask, i)) {
+      continue;
+    }
+    bits = 2 * cov->dexp[i] + dn_bitlen(diagonal > 0 ? diagonal : 0);
+    um = any && um > bits ? um : bits;
+    any = 1;
+  }
+  u = dn_bitlen(noise_var);
+  if (any && um > u) {
+    u = um;
+  }
+  cov->csh = u + 1 - 22;
+  claim(fits_signed(cov->csh, DN_CSH_W), "c outside its 8 bits");
+
+  // Working matrix, upper triangle then its conjugate
+  for (int i = 0; i < nant; i++) {
+    for (int j = i; j < nant; j++) {
+      dn_wide_t re = 0;
+      dn_wide_t im = 0;
+      int both = !masked_out(ant_mask, i) && !masked_out(ant_mask, j);
+
+      if (i == j && both) {
+        re = dn_rhaz(cov->m[i][i][0], cov->csh - 2 * cov->dexp[i]) + dn_rhaz(noise_var, cov->csh);
+        re = dn_sat(re, DN_MANT_W);
+        claim(re <= (1 << 22), "loaded diagonal above 2^22");
+      } else if (i == j) {
+        re = 1 << 22;
+      } else if (both) {
+        int shift = cov->csh - cov->dexp[i] - cov->dexp[j];
+        re = dn_sat(dn_rhaz(cov->m[i][j][0], shift), DN_MANT_W);
+        im = dn_sat(dn_rhaz(cov->m[i][j][1], shift), DN_MANT_W);
+      }
+      cov->x[i][j][0] = (int32_t)re;
+      cov->x[i][j][1] = (int32_t)im;
+      cov->x[j][i][0] = (int32_t)re;
+      cov->x[j][i][1] = (int32_t)-im;
+    }
+  }
+}
+
+static void cov_factor(int nant, uint32_t det_floor, dn_cov_t *cov) {
+  dn_wide_t pivot_floor = (dn_wide_t)det_floor << 21;
+
+  for (int j = 0; j < nant; j++) {
+    dn_wide_t a_re[DN_NANT_LIMIT];
+    dn_wide_t a_im[DN_NANT_LIMIT];
+    dn_wide_t pivot;
+    dn_wide_t pm;
+    dn_wide_t diagonal;
+    uint32_t y;
+    int e;
+
+    // Column j of X 2^22 less the earlier columns
+    for (int i = j; i < nant; i++) {
+      dn_wide_t re = (dn_wide_t)cov->x[i][j][0] << 22;
+      dn_wide_t im = (dn_wide_t)cov->x[i][j][1] << 22;
+      for (int k = 0; k < j; k++) {
+        dn_wide_t lr = cov->l[i][k][0];
+        dn_wide_t li = cov->l[i][k][1];
+        dn_wide_t mr = cov->l[j][k][0];
+        dn_wide_t mi = cov->l[j][k][1];
+        re -= lr * mr + li * mi;
+        im -= li * mr - lr * mi;
+      }
+      claim(fits_signed(re, 64) && fits_signed(im, 64), "Cholesky column outside 64 bits");
+      a_re[i] = re;
+      a_im[i] = im;
+    }
+
+    // Pivot with its floor
+    pivot = a_re[j];
+    if (pivot < pivot_floor) {
+      pivot = pivot_floor;
+      cov->floored = 1;
+    }
+    cov->pivot[j] = (int64_t)pivot;
+    y = dn_rsqrt((int64_t)pivot, &e);
+    cov->rsqrt[j] = y;
+    cov->rsqrt_exp[j] = e;
+
+    // Diagonal and the entries below it
+    pm = dn_trunc(pivot, 2 * e);
+    diagonal = dn_rhaz(pm * y, 35 - e);
+    claim(fits_signed(diagonal, DN_MANT_W), "L diagonal outside 24 bits");
+    cov->l[j][j][0] = (int32_t)diagonal;
+    cov->l[j][j][1] = 0;
+    for (int i = j + 1; i < nant; i++) {
+      dn_wide_t am_re = dn_sat(dn_rhaz(a_re[i], e + 10), 26);
+      dn_wide_t am_im = dn_sat(dn_rhaz(a_im[i], e + 10), 26);
+      cov->l[i][j][0] = (int32_t)dn_sat(dn_rhaz(am_re * y, 25), DN_MANT_W);
+      cov->l[i][j][1] = (int32_t)dn_sat(dn_rhaz(am_im * y, 25), DN_MANT_W);
+    }
+  }
+}
+
+// Saturate and note whether the value was clamped
+static dn_wide_t sat_noted(dn_wide_t value, int width, int *clamped) {
+  dn_wide_t result = dn_sat(value, width);
+
+  if (result != value) {
+    *clamped = 1;
+  }
+  return result;
+}
+
+static void cov_triangular_inverse(int nant, dn_cov_t *cov) {
+  int top = 0;
+  int32_t largest = 0;
+
+  // Group exponent from the largest reciprocal
+  for (int i = 0; i < nant; i++) {
+    int bits = dn_bitlen(cov->rsqrt[i]) - 35 - cov->rsqrt_exp[i];
+    top = i == 0 || bits > top ? bits : top;
+  }
+  cov->gv = top - 19;
+  claim(fits_signed(cov->gv, DN_VGEXP_W), "gv outside its 8 bits");
+
+  // Diagonal
+  for (int i = 0; i < nant; i++) {
+    int shift = 35 + cov->rsqrt_exp[i] + cov->gv;
+    claim(shift >= 5 && shift <= 18, "Vm diagonal shift outside 5 to 18");
+    cov->v[i][i][0] = (int32_t)dn_rhaz(cov->rsqrt[i], shift);
+    cov->v[i][i][1] = 0;
+    largest = cov->v[i][i][0] > largest ? cov->v[i][i][0] : largest;
+  }
+  claim(largest >= (1 << 18) && largest <= (1 << 19), "largest Vm diagonal outside [2^18, 2^19]");
+
+  // Rows below, each from every earlier row
+  for (int i = 1; i < nant; i++) {
+    dn_wide_t y = cov->rsqrt[i];
+    int e = cov->rsqrt_exp[i];
+    for (int j = 0; j < i; j++) {
+      dn_wide_t re = 0;
+      dn_wide_t im = 0;
+      dn_wide_t sr_re, sr_im;
+      for (int k = j; k < i; k++) {
+        dn_wide_t lr = cov->l[i][k][0];
+        dn_wide_t li = cov->l[i][k][1];
+        dn_wide_t vr = cov->v[k][j][0];
+        dn_wide_t vi = cov->v[k][j][1];
+        re += lr * vr - li * vi;
+        im += lr * vi + li * vr;
+      }
+      sr_re = sat_noted(dn_rhaz(re, e + 9), 28, &cov->clamped);
+      sr_im = sat_noted(dn_rhaz(im, e + 9), 28, &cov->clamped);
+      cov->v[i][j][0] = (int32_t)sat_noted(dn_rhaz(-sr_re * y, 26), DN_MANT_W, &cov->clamped);
+      cov->v[i][j][1] = (int32_t)sat_noted(dn_rhaz(-sr_im * y, 26), DN_MANT_W, &cov->clamped);
+    }
+  }
+}
+
+static void cov_product(int nant, dn_cov_t *cov) {
+  static dn_wide_t upper[DN_NANT_LIMIT * (DN_NANT_LIMIT + 1)];
+  dn_wide_t diagonal = 0;
+  dn_wide_t others = 0;
+  int count = 0;
+
+  // Upper triangle of Vm^H Vm, exact
+  for (int i = 0; i < nant; i++) {
+    for (int j = i; j < nant; j++) {
+      dn_wide_t re = 0;
+      dn_wide_t im = 0;
+      for (int k = j; k < nant; k++) {
+        dn_wide_t ar = cov->v[k][i][0];
+        dn_wide_t ai = cov->v[k][i][1];
+        dn_wide_t br = cov->v[k][j][0];
+        dn_wide_t bi = cov->v[k][j][1];
+        re += ar * br + ai * bi;
+        im += ar * bi - ai * br;
+      }
+      if (i == j) {
+        claim(im == 0, "Qw diagonal not real");
+        diagonal = re > diagonal ? re : diagonal;
+      } else {
+        others = wide_abs(re) > others ? wide_abs(re) : others;
+        others = wide_abs(im) > others ? wide_abs(im) : others;
+      }
+      upper[count++] = re;
+      upper[count++] = im;
+    }
+  }
+  claim(others <= diagonal, "Qw largest component off the diagonal");
+
+  // One block exponent for the triangle
+  cov->sq = dn_blocknorm(upper, count, DN_MANT_W);
+  count = 0;
+  for (int i = 0; i < nant; i++) {
+    for (int j = i; j < nant; j++) {
+      cov->q[i][j][0] = (int32_t)upper[count++];
+      cov->q[i][j][1] = (int32_t)upper[count++];
+    }
+  }
+  cov->qexp = 2 * cov->gv + cov->sq + 22 - cov->csh;
+  claim(fits_signed(cov->qexp, DN_QEXP_W), "qexp outside its 10 bits");
+}
+
+uint32_t dn_cov_invert(int nant, uint32_t ant_mask, uint32_t noise_var, uint32_t det_floor,
+                       const uint32_t *raw, dn_cov_t *out) {
+  memset(out, 0, sizeof(*out));
+  if (nant < 1 || nant > DN_NANT_LIMIT || det_floor < 1 || det_floor >= (1u << 23)) {
+    return DN_GFLAG_BAD_ARGS;
+  }
+  out->nant = nant;
+  out->ant_mask = ant_mask;
+
+  dn_cov_unpack(nant, raw, out->dexp, out->m);
+  cov_load(nant, ant_mask, noise_var, out);
+  cov_factor(nant, det_floor, out);
+  cov_triangular_inverse(nant, out);
+  cov_product(nant, out);
+
+  out->singular = out->floored || out->clamped;
+  return out->singular ? DN_GFLAG_NEAR_SINGULAR : 0;
+}
+
+// Whitening
+
+int dn_whiten(int nant, int nlayer, const int32_t q[DN_NANT_LIMIT][DN_NANT_LIMIT][2], int qexp,
+              const int32_t hn[DN_NANT_LIMIT][DN_NLAYER_LIMIT][2], int hexp,
+              int32_t bm[DN_NANT_LIMIT][DN_NLAYER_LIMIT][2], int *sb) {
+  dn_wide_t wide[2 * DN_NANT_LIMIT * DN_NLAYER_LIMIT];
+  int count = 0;
+  int uexp;
+
+  // Qf Hn with the lower triangle of Qf from the upper one of Qm
+  for (int k = 0; k < nant; k++) {
+    for (int l = 0; l < nlayer; l++) {
+      dn_wide_t re = 0;
+      dn_wide_t im = 0;
+      for (int m = 0; m < nant; m++) {
+        dn_wide_t qr = k <= m ? q[k][m][0] : q[m][k][0];
+        dn_wide_t qi = k <= m ? q[k][m][1] : -(dn_wide_t)q[m][k][1];
+        dn_wide_t hr = hn[m][l][0];
+        dn_wide_t hi = hn[m][l][1];
+        re += qr * hr - qi * hi;
+        im += qr * hi + qi * hr;
+      }
+      wide[count++] = re;
+      wide[count++] = im;
+    }
+  }
+
+  *sb = dn_blocknorm(wide, count, DN_WHT_W);
+  memset(bm, 0, DN_NANT_LIMIT * sizeof(bm[0]));
+  count = 0;
+  for (int k = 0; k < nant; k++) {
+    for (int l = 0; l < nlayer; l++) {
+      bm[k][l][0] = (int32_t)wide[count++];
+      bm[k][l][1] = (int32_t)wide[count++];
+    }
+  }
+  uexp = 2 * hexp - *sb - qexp;
+  claim(fits_signed(uexp, DN_UEXP_W), "uexp outside its 10 bits");
+  return uexp;
+}
+
+// IRC granule
+
+uint32_t dn_granule_irc(int nant, int nlayer, int layers, uint32_t ant_mask, uint32_t det_floor,
+                        const int32_t *h, const int32_t q[DN_NANT_LIMIT][DN_NANT_LIMIT][2],
+                        int qexp, int cov_singular, int cov_missing, dn_granule_t *out) {
+  dn_wide_t gram[DN_NLAYER_LIMIT][DN_NLAYER_LIMIT][2];
+  dn_wide_t one_n;
+  dn_wide_t largest = 0;
+  int power;
+
+  memset(out, 0, sizeof(*out));
+  if (!granule_args_ok(nant, nlayer, layers)) {
+    out->flags = DN_GFLAG_BAD_ARGS;
+    return out->flags;
+  }
+  out->irc = 1;
+  out->psize = psize_of(layers);
+  ingress(nant, nlayer, layers, ant_mask, h, out);
+
+  // Whiten, or leave bm at zero for a missing group
+  if (!cov_missing) {
+    out->uexp = dn_whiten(nant, nlayer, q, qexp, out->hn, out->hexp, out->bm, &out->sb);
+  }
+
+  // Hn^H Bm with a real diagonal, plus the identity
+  power = out->uexp < 0 ? 0 : (out->uexp > 61 ? 61 : out->uexp);
+  one_n = (dn_wide_t)1 << power;
+  for (int i = 0; i < layers; i++) {
+    for (int j = i; j < layers; j++) {
+      dn_wide_t re = 0;
+      dn_wide_t im = 0;
+      for (int k = 0; k < nant; k++) {
+        dn_wide_t ar = out->hn[k][i][0];
+        dn_wide_t ai = out->hn[k][i][1];
+        dn_wide_t br = out->bm[k][j][0];
+        dn_wide_t bi = out->bm[k][j][1];
+        re += ar * br + ai * bi;
+        im += ar * bi - ai * br;
+      }
+      if (i == j) {
+        re += one_n;
+        im = 0;
+        largest = wide_abs(re) > largest ? wide_abs(re) : largest;
+      }
+      claim(fits_signed(re, 64) && fits_signed(im, 64), "IRC Gram entry outside 64 bits");
+      gram[i][j][0] = re;
+      gram[i][j][1] = im;
+    }
+  }
+  gram_finish(layers, gram, largest, one_n, out);
+
+  // Invert and filter
+  out->flags = dn_invert(out, det_floor);
+  out->flags |= dn_filter_irc(nant, layers, out);
+
+  // Flags from the group
+  if (cov_missing) {
+    out->flags = DN_GFLAG_COV_MISSING;
+    memset(out->sinr, 0, sizeof(out->sinr));
+  } else if (cov_singular) {
+    out->flags |= DN_GFLAG_NEAR_SINGULAR;
+  }
+  return out->flags;
+}
+
+// Covariance residual
+
+// Eigenvalues of a real symmetric n x n matrix held row-major, by cyclic Jacobi rotations
+static void jacobi_eigenvalues(int n, double *m, double *values) {
+  for (int sweep = 0; sweep < 100; sweep++) {
+    double off = 0;
+    double total = 0;
+
+    for (int i = 0; i < n; i++) {
+      for (int j = 0; j < n; j++) {
+        total += m[i * n + j] * m[i * n + j];
+        off += i != j ? m[i * n + j] * m[i * n + j] : 0;
+      }
+    }
+    if (off <= 1e-30 * total) {
+      break;
+    }
+
+    for (int p = 0; p < n - 1; p++) {
+      for (int q = p + 1; q < n; q++) {
+        double theta, t, c, sn;
+        if (m[p * n + q] == 0) {
+          continue;
+        }
+        theta = (m[q * n + q] - m[p * n + p]) / (2 * m[p * n + q]);
+        t = (theta >= 0 ? 1 : -1) / (fabs(theta) + sqrt(theta * theta + 1));
+        c = 1 / sqrt(t * t + 1);
+        sn = t * c;
+        for (int k = 0; k < n; k++) {
+          double mp = m[k * n + p];
+          double mq = m[k * n + q];
+          m[k * n + p] = c * mp - sn * mq;
+          m[k * n + q] = sn * mp + c * mq;
+        }
+        for (int k = 0; k < n; k++) {
+          double mp = m[p * n + k];
+          double mq = m[q * n + k];
+          m[p * n + k] = c * mp - sn * mq;
+          m[q * n + k] = sn * mp + c * mq;
+        }
+      }
+    }
+  }
+  for (int i = 0; i < n; i++) {
+    values[i] = m[i * n + i];
+  }
+}
+
+double dn_cov_residual(const dn_cov_t *cov, double *kappa) {
+  static double real[4 * DN_NANT_LIMIT * DN_NANT_LIMIT];
+  double values[2 * DN_NANT_LIMIT];
+  double scale = ldexp(1.0, 2 * cov->gv + cov->sq + 22);
+  double low = INFINITY;
+  double high = -INFINITY;
+  double worst = 0;
+  int n = cov->nant;
+  int w = 2 * n;
+
+  // Condition number of Xd through its real embedding
+  for (int i = 0; i < n; i++) {
+    for (int j = 0; j < n; j++) {
+      double re = cov->x[i][j][0];
+      double im = cov->x[i][j][1];
+      real[i * w + j] = re;
+      real[(n + i) * w + n + j] = re;
+      real[i * w + n + j] = -im;
+      real[(n + i) * w + j] = im;
+    }
+  }
+  jacobi_eigenvalues(w, real, values);
+  for (int i = 0; i < w; i++) {
+    low = values[i] < low ? values[i] : low;
+    high = values[i] > high ? values[i] : high;
+  }
+  *kappa = low > 0 ? high / low : INFINITY;
+
+  // Xd Qd - I with Qd Hermitian from its upper triangle
+  for (int i = 0; i < n; i++) {
+    for (int j = 0; j < n; j++) {
+      double re = i == j ? -1.0 : 0.0;
+      double im = 0;
+      for (int m = 0; m < n; m++) {
+        double xr = cov->x[i][m][0];
+        double xi = cov->x[i][m][1];
+        double qr = (m <= j ? cov->q[m][j][0] : cov->q[j][m][0]) * scale;
+        double qi = (m <= j ? cov->q[m][j][1] : -cov->q[j][m][1]) * scale;
+        re += xr * qr - xi * qi;
+        im += xr * qi + xi * qr;
+      }
+      worst = hypot(re, im) > worst ? hypot(re, im) : worst;
+    }
+  }
+  return worst;
+}
+
+// Double-precision MMSE-IRC
+
+static int invert_general(int n, const cplx_t *a, cplx_t *inv) {
+  static cplx_t work[DN_NANT_LIMIT][2 * DN_NANT_LIMIT];
+  double scale = 0;
+
+  for (int i = 0; i < n; i++) {
+    scale = cplx_abs(a[i * n + i]) > scale ? cplx_abs(a[i * n + i]) : scale;
+    for (int j = 0; j < n; j++) {
+      work[i][j] = a[i * n + j];
+      work[i][n + j] = cplx(i == j ? 1 : 0, 0);
+    }
+  }
+  if (scale == 0) {
+    return 0;
+  }
+
+  // Gauss-Jordan with partial pivoting
+  for (int c = 0; c < n; c++) {
+    int pivot = c;
+    cplx_t p;
+
+    for (int r = c + 1; r < n; r++) {
+      if (cplx_abs(work[r][c]) > cplx_abs(work[pivot][c])) {
+        pivot = r;
+      }
+    }
+    if (cplx_abs(work[pivot][c]) <= 1e-12 * scale) {
+      return 0;
+    }
+    for (int j = 0; j < 2 * n; j++) {
+      cplx_t t = work[c][j];
+      work[c][j] = work[pivot][j];
+      work[pivot][j] = t;
+    }
+
+    p = work[c][c];
+    for (int j = 0; j < 2 * n; j++) {
+      work[c][j] = cplx_div(work[c][j], p);
+    }
+    for (int r = 0; r < n; r++) {
+      cplx_t f = work[r][c];
+      if (r == c) {
+        continue;
+      }
+      for (int j = 0; j < 2 * n; j++) {
+        work[r][j] = cplx_sub(work[r][j], cplx_mul(f, work[c][j]));
+      }
+    }
+  }
+
+  for (int i = 0; i < n; i++) {
+    for (int j = 0; j < n; j++) {
+      inv[i * n + j] = work[i][n + j];
+    }
+  }
+  return 1;
+}
+
+void dn_dcov_loaded(int nant, uint32_t ant_mask, uint32_t noise_var, const uint32_t *raw,
+                    double rl[DN_NANT_LIMIT][DN_NANT_LIMIT][2]) {
+  int dexp[DN_NANT_LIMIT];
+  static int32_t m[DN_NANT_LIMIT][DN_NANT_LIMIT][2];
+
+  memset(rl, 0, DN_NANT_LIMIT * sizeof(rl[0]));
+  if (nant < 1 || nant > DN_NANT_LIMIT) {
+    return;
+  }
+  dn_cov_unpack(nant, raw, dexp, m);
+  for (int i = 0; i < nant; i++) {
+    for (int j = i; j < nant; j++) {
+      double scale = ldexp(1.0, dexp[i] + dexp[j]);
+      int both = !masked_out(ant_mask, i) && !masked_out(ant_mask, j);
+      double re = 0;
+      double im = 0;
+
+      if (i == j) {
+        re = both ? m[i][i][0] * scale + (double)noise_var : 1.0;
+      } else if (both) {
+        re = m[i][j][0] * scale;
+        im = m[i][j][1] * scale;
+      }
+      rl[i][j][0] = re;
+      rl[i][j][1] = im;
+      rl[j][i][0] = re;
+      rl[j][i][1] = -im;
+    }
+  }
+}
+
+uint32_t dn_dgranule_irc(int nant, int nlayer, int layers, uint32_t ant_mask,
+                         const double rl[DN_NANT_LIMIT][DN_NANT_LIMIT][2], const int32_t *h,
+                         dn_dgranule_t *out) {
+  static const cplx_t zero = {0, 0};
+  static cplx_t r[DN_NANT_LIMIT * DN_NANT_LIMIT];
+  static cplx_t rinv[DN_NANT_LIMIT * DN_NANT_LIMIT];
+  cplx_t hd[DN_NANT_LIMIT][DN_NLAYER_LIMIT];
+  cplx_t b[DN_NANT_LIMIT][DN_NLAYER_LIMIT];
+  cplx_t a[DN_NLAYER_LIMIT][DN_NLAYER_LIMIT];
+  cplx_t inv[DN_NLAYER_LIMIT][DN_NLAYER_LIMIT];
+
+  memset(out, 0, sizeof(*out));
+  if (!granule_args_ok(nant, nlayer, layers)) {
+    out->flags = DN_DFLAG_SINGULAR;
+    return out->flags;
+  }
+
+  // Masked estimates in sample units
+  for (int k = 0; k < nant; k++) {
+    int enabled = (ant_mask >> k) & 1;
+    for (int l = 0; l < layers; l++) {
+      int e = k * nlayer + l;
+      hd[k][l] = enabled ? cplx(dn_sext(h[2 * e], 16), dn_sext(h[2 * e + 1], 16)) : zero;
+    }
+  }
+
+  // B = Rl^-1 H
+  for (int i = 0; i < nant; i++) {
+    for (int j = 0; j < nant; j++) {
+      r[i * nant + j] = cplx(rl[i][j][0], rl[i][j][1]);
+    }
+  }
+  if (!invert_general(nant, r, rinv)) {
+    out->flags = DN_DFLAG_SINGULAR;
+    return out->flags;
+  }
+  for (int k = 0; k < nant; k++) {
+    for (int l = 0; l < layers; l++) {
+      cplx_t sum = zero;
+      for (int m = 0; m < nant; m++) {
+        sum = cplx_add(sum, cplx_mul(rinv[k * nant + m], hd[m][l]));
+      }
+      b[k][l] = sum;
+    }
+  }
+
+  // A = H^H B + I, made exactly Hermitian
+  for (int i = 0; i < layers; i++) {
+    for (int j = i; j < layers; j++) {
+      cplx_t sum = zero;
+      for (int k = 0; k < nant; k++) {
+        sum = cplx_add(sum, cplx_mul(cplx_conj(hd[k][i]), b[k][j]));
+      }
+      if (i == j) {
+        sum = cplx(sum.re + 1.0, 0);
+      }
+      a[i][j] = sum;
+      a[j][i] = cplx_conj(sum);
+    }
+  }
+  if (!invert_matrix(layers, a, inv)) {
+    out->flags = DN_DFLAG_SINGULAR;
+    return out->flags;
+  }
+
+  // G = A^-1 B^H, 1 - beta = [A^-1]_ll, W = G / beta
+  for (int l = 0; l < layers; l++) {
+    double complement = inv[l][l].re;
+    double beta = 1.0 - complement;
+
+    out->beta[l] = beta;
+    if (beta <= 1e-12) {
+      out->flags |= DN_DFLAG_ZERO_GAIN;
+      continue;
+    }
+    for (int k = 0; k < nant; k++) {
+      cplx_t sum = zero;
+      for (int j = 0; j < layers; j++) {
+        sum = cplx_add(sum, cplx_mul(inv[l][j], cplx_conj(b[k][j])));
+      }
+      out->w[l][k][0] = sum.re / beta;
+      out->w[l][k][1] = sum.im / beta;
+    }
+    out->sinr[l] = complement > 0 ? beta / complement : INFINITY;
+  }
+  return out->flags;
+}
+
+uint32_t dn_d_granule_irc(int nant, int nlayer, int layers, uint32_t ant_mask, uint32_t noise_var,
+                          const uint32_t *raw, const int32_t *h, double *w, double *beta,
+                          double *sinr) {
+  static double rl[DN_NANT_LIMIT][DN_NANT_LIMIT][2];
+  dn_dgranule_t granule;
+  uint32_t flags;
+
+  dn_dcov_loaded(nant, ant_mask, noise_var, raw, rl);
+  flags = dn_dgranule_irc(nant, nlayer, layers, ant_mask, rl, h, &granule);
+  memcpy(w, granule.w, sizeof(granule.w));
+  memcpy(beta, granule.beta, sizeof(granule.beta));
+  memcpy(sinr, granule.sinr, sizeof(granule.sinr));
+  return flags;
 }

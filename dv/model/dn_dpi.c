@@ -208,6 +208,198 @@ void dn_c_equalize(int nant, int layers, const int *w, const int *wexp, int out_
   dn_equalize(nant, layers, w, wexp, out_shift, y, out);
 }
 
+// Interference-rejection combining
+
+static void cov_run(int nant, unsigned int mask, unsigned int noise_var, unsigned int det_floor,
+                    const int *raw, dn_cov_t *cov) {
+  uint32_t words[DN_COV_WORDS];
+
+  for (int i = 0; i < DN_COV_WORDS; i++) {
+    words[i] = (uint32_t)raw[i];
+  }
+  dn_cov_invert(nant, mask, noise_var, det_floor & 0xFFFFFFu, words, cov);
+}
+
+// Matrix [i][j] to the flat layout, entry (i, j) at 2 * (32 * i + j)
+static void matrix_out(const int32_t m[DN_NANT_LIMIT][DN_NANT_LIMIT][2], int *flat) {
+  for (int i = 0; i < DN_NANT_LIMIT; i++) {
+    for (int j = 0; j < DN_NANT_LIMIT; j++) {
+      flat[2 * (DN_NANT_LIMIT * i + j)] = m[i][j][0];
+      flat[2 * (DN_NANT_LIMIT * i + j) + 1] = m[i][j][1];
+    }
+  }
+}
+
+// Upper triangle of Qm from the flat layout, 24-bit fields sign-extended
+static void q_in(const int *flat, int32_t q[DN_NANT_LIMIT][DN_NANT_LIMIT][2]) {
+  memset(q, 0, DN_NANT_LIMIT * sizeof(q[0]));
+  for (int i = 0; i < DN_NANT_LIMIT; i++) {
+    for (int j = i; j < DN_NANT_LIMIT; j++) {
+      q[i][j][0] = dn_sext(flat[2 * (DN_NANT_LIMIT * i + j)], DN_MANT_W);
+      q[i][j][1] = dn_sext(flat[2 * (DN_NANT_LIMIT * i + j) + 1], DN_MANT_W);
+    }
+  }
+}
+
+void dn_c_cov_invert(int nant, unsigned int mask, unsigned int noise_var, unsigned int det_floor,
+                     const int *raw, int *csh, int *q, int *qexp, int *singular) {
+  static dn_cov_t cov;
+
+  cov_run(nant, mask, noise_var, det_floor, raw, &cov);
+  *csh = cov.csh;
+  *qexp = cov.qexp;
+  *singular = cov.singular;
+  matrix_out(cov.q, q);
+}
+
+void dn_c_cov_detail(int nant, unsigned int mask, unsigned int noise_var, unsigned int det_floor,
+                     const int *raw, int *x, int *l, int *y, int *e, long long *pivot, int *gv,
+                     int *v, int *sq) {
+  static dn_cov_t cov;
+
+  cov_run(nant, mask, noise_var, det_floor, raw, &cov);
+  matrix_out(cov.x, x);
+  matrix_out(cov.l, l);
+  matrix_out(cov.v, v);
+  for (int i = 0; i < DN_NANT_LIMIT; i++) {
+    y[i] = (int)cov.rsqrt[i];
+    e[i] = cov.rsqrt_exp[i];
+    pivot[i] = cov.pivot[i];
+  }
+  *gv = cov.gv;
+  *sq = cov.sq;
+}
+
+// Estimate-shaped values, entry e = antenna * stride + layer at [2 * e]
+static void estimate_in(const int *flat, int nant, int layers, int stride,
+                        int32_t m[DN_NANT_LIMIT][DN_NLAYER_LIMIT][2]) {
+  memset(m, 0, DN_NANT_LIMIT * sizeof(m[0]));
+  for (int k = 0; k < nant; k++) {
+    for (int j = 0; j < layers; j++) {
+      m[k][j][0] = dn_sext(flat[2 * (k * stride + j)], 16);
+      m[k][j][1] = dn_sext(flat[2 * (k * stride + j) + 1], 16);
+    }
+  }
+}
+
+static void estimate_out(const int32_t m[DN_NANT_LIMIT][DN_NLAYER_LIMIT][2], int nant, int layers,
+                         int stride, int *flat) {
+  memset(flat, 0, 2 * DN_NANT_LIMIT * DN_NLAYER_LIMIT * sizeof(flat[0]));
+  for (int k = 0; k < nant; k++) {
+    for (int j = 0; j < layers; j++) {
+      flat[2 * (k * stride + j)] = m[k][j][0];
+      flat[2 * (k * stride + j) + 1] = m[k][j][1];
+    }
+  }
+}
+
+void dn_c_whiten(int nant, int nlayer, const int *q, int qexp, const int *hn, int hexp, int *bm,
+                 int *sb, int *uexp) {
+  static int32_t qm[DN_NANT_LIMIT][DN_NANT_LIMIT][2];
+  int32_t hm[DN_NANT_LIMIT][DN_NLAYER_LIMIT][2];
+  int32_t whitened[DN_NANT_LIMIT][DN_NLAYER_LIMIT][2];
+
+  *sb = 0;
+  *uexp = 0;
+  memset(bm, 0, 2 * DN_NANT_LIMIT * DN_NLAYER_LIMIT * sizeof(bm[0]));
+  if (nant < 1 || nant > DN_NANT_LIMIT || nlayer < 1 || nlayer > DN_NLAYER_LIMIT) {
+    return;
+  }
+  q_in(q, qm);
+  estimate_in(hn, nant, nlayer, nlayer, hm);
+  *uexp = dn_whiten(nant, nlayer, qm, dn_sext(qexp, DN_QEXP_W), hm, hexp, whitened, sb);
+  estimate_out(whitened, nant, nlayer, nlayer, bm);
+}
+
+static void granule_out(const dn_granule_t *g, int *a24, int *inv_blk, int *inv_bexp, int *w,
+                        int *wexp, int *sinr) {
+  for (int i = 0; i < DN_NLAYER_LIMIT; i++) {
+    for (int j = 0; j < DN_NLAYER_LIMIT; j++) {
+      a24[2 * (i * 8 + j)] = g->a24[i][j][0];
+      a24[2 * (i * 8 + j) + 1] = g->a24[i][j][1];
+    }
+  }
+  for (int r = 0; r < DN_NLAYER_LIMIT / 2; r++) {
+    for (int c = 0; c < DN_NLAYER_LIMIT / 2; c++) {
+      inv_bexp[r * 4 + c] = g->inv_bexp[r][c];
+      for (int e = 0; e < 8; e++) {
+        inv_blk[8 * (r * 4 + c) + e] = g->inv_blk[r][c][e];
+      }
+    }
+  }
+  for (int l = 0; l < DN_NLAYER_LIMIT; l++) {
+    wexp[l] = g->wexp[l];
+    sinr[l] = (int)g->sinr[l];
+    for (int k = 0; k < DN_NANT_LIMIT; k++) {
+      w[2 * (l * 32 + k)] = g->w[l][k][0];
+      w[2 * (l * 32 + k) + 1] = g->w[l][k][1];
+    }
+  }
+}
+
+void dn_c_granule_irc(int nant, int nlayer, int layers, unsigned int mask, unsigned int det_floor,
+                      const int *h, const int *q, int qexp, int cov_singular, int cov_missing,
+                      int *hexp, int *bm, int *sb, int *uexp, int *a24, int *aexp, int *one_m,
+                      int *inv_blk, int *inv_bexp, int *w, int *wexp, int *sinr, int *flags) {
+  static int32_t qm[DN_NANT_LIMIT][DN_NANT_LIMIT][2];
+  static dn_granule_t g;
+
+  q_in(q, qm);
+  dn_granule_irc(nant, nlayer, layers, mask, det_floor & 0xFFFFFFu, h, qm,
+                 dn_sext(qexp, DN_QEXP_W), cov_singular != 0, cov_missing != 0, &g);
+
+  *hexp = g.hexp;
+  *sb = g.sb;
+  *uexp = g.uexp;
+  *aexp = g.aexp;
+  *one_m = (int)g.sigma_m;
+  *flags = (int)g.flags;
+  if (g.flags & DN_GFLAG_BAD_ARGS) {
+    memset(bm, 0, 2 * DN_NANT_LIMIT * DN_NLAYER_LIMIT * sizeof(bm[0]));
+  } else {
+    estimate_out(g.bm, nant, nlayer, nlayer, bm);
+  }
+  granule_out(&g, a24, inv_blk, inv_bexp, w, wexp, sinr);
+}
+
+void dn_c_filter_irc(int nant, int layers, const int *bm, int hexp, const int *inv_blk,
+                     const int *inv_bexp, int aexp, unsigned int one_m, int *w, int *wexp,
+                     int *sinr, int *flags) {
+  static dn_granule_t g;
+
+  memset(&g, 0, sizeof(g));
+  memset(w, 0, 2 * DN_NLAYER_LIMIT * DN_NANT_LIMIT * sizeof(w[0]));
+  memset(wexp, 0, DN_NLAYER_LIMIT * sizeof(wexp[0]));
+  memset(sinr, 0, DN_NLAYER_LIMIT * sizeof(sinr[0]));
+  if (nant < 1 || nant > DN_NANT_LIMIT || layers < 1 || layers > DN_NLAYER_LIMIT) {
+    *flags = (int)DN_GFLAG_BAD_ARGS;
+    return;
+  }
+
+  // Unpack the filter inputs
+  g.irc = 1;
+  g.hexp = hexp;
+  g.aexp = aexp;
+  g.sigma_m = one_m;
+  estimate_in(bm, nant, layers, DN_NLAYER_LIMIT, g.bm);
+  for (int b = 0; b < 16; b++) {
+    g.inv_bexp[b / 4][b % 4] = dn_sext(inv_bexp[b], 10);
+    for (int e = 0; e < 8; e++) {
+      g.inv_blk[b / 4][b % 4][e] = dn_sext(inv_blk[8 * b + e], DN_MANT_W);
+    }
+  }
+
+  *flags = (int)dn_filter_irc(nant, layers, &g);
+  for (int l = 0; l < DN_NLAYER_LIMIT; l++) {
+    wexp[l] = g.wexp[l];
+    sinr[l] = (int)g.sinr[l];
+    for (int k = 0; k < DN_NANT_LIMIT; k++) {
+      w[2 * (l * 32 + k)] = g.w[l][k][0];
+      w[2 * (l * 32 + k) + 1] = g.w[l][k][1];
+    }
+  }
+}
+
 #ifdef __cplusplus
 }
 #endif
