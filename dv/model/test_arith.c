@@ -4,7 +4,11 @@
 // compiled when DN_TEST_MAIN is defined.
 #ifdef DN_TEST_MAIN
 
+#include <complex.h>
+#include <math.h>
+#include <stdint.h>
 #include <stdio.h>
+#include <stdlib.h>
 #include <string.h>
 
 #include "dn_arith.h"
@@ -491,6 +495,572 @@ static void test_pivots(void) {
          (long long)g.inv2[3].block_det, (long long)g.inv2[3].det);
 }
 
+// Interference-rejection combining
+
+static void test_rsqrt(void) {
+  double worst = 0;
+  double excess = 0;
+  long above = 0;
+  uint32_t largest = 0;
+  uint64_t state = 0x9E3779B97F4A7C15ull;
+  char label[96];
+
+  printf("rsqrt\n");
+
+  // Seed table against the double formula
+  for (int i = DN_RSQRT_SEED_FIRST; i <= DN_RSQRT_SEED_LAST; i++) {
+    double exact = floor(pow(2.0, 35) / sqrt((i + 0.5) * pow(2.0, 17)) + 0.5);
+    snprintf(label, sizeof(label), "rsqrt seed %d", i);
+    check(label, dn_rsqrt_seed(i), (long long)exact);
+  }
+
+  // Every mantissa at e = 0, which covers every seed index and every iteration input
+  for (int64_t p = 1 << 22; p < (1 << 24); p++) {
+    int e;
+    uint32_t y = dn_rsqrt(p, &e);
+    double exact = pow(2.0, 35) / sqrt((double)p);
+    double error = fabs(y / exact - 1.0);
+    worst = error > worst ? error : worst;
+    above += y > exact;
+    excess = fmax(excess, y - exact);
+    largest = y > largest ? y : largest;
+    if (e != 0) {
+      check("rsqrt mantissa exponent", e, 0);
+    }
+  }
+  check("rsqrt at most 2^24", largest <= (1u << 24), 1);
+
+  // Random P over the whole range, through the exponent
+  for (int n = 0; n < 200000; n++) {
+    int64_t p;
+    int e;
+    uint32_t y;
+    double value;
+    state ^= state << 13;
+    state ^= state >> 7;
+    state ^= state << 17;
+    p = (int64_t)(state >> (64 - 21 - (int)(state % 26)));
+    if (p < (1 << 21)) {
+      p += 1 << 21;
+    }
+    y = dn_rsqrt(p, &e);
+    value = ldexp((double)y, -35 - e) * sqrt((double)p);
+    worst = fabs(value - 1.0) > worst ? fabs(value - 1.0) : worst;
+  }
+  printf("rsqrt worst relative error %.3g (2^%.2f), %ld of 2^23 mantissas above 2^35 / sqrt(pm) "
+         "by at most %.2f, largest y %u\n",
+         worst, log2(worst), above, excess, largest);
+  check("rsqrt within 2^-21 of 1 / sqrt(P)", worst <= 0x1p-21, 1);
+
+  // Both ends of the exponent range
+  {
+    int e;
+    uint32_t y = dn_rsqrt(1 << 21, &e);
+    check("rsqrt 2^21 exponent", e, -1);
+    check("rsqrt 2^21 close", fabs(ldexp(y, -35 - e) * sqrt(0x1p21) - 1) <= 0x1p-21, 1);
+    y = dn_rsqrt((1ll << 46) - 1, &e);
+    check("rsqrt 2^46 - 1 exponent", e, 11);
+  }
+}
+
+// Gaussian draws for the channel tests
+typedef struct {
+  uint64_t state;
+} rng_t;
+
+static double uniform(rng_t *rng) {
+  rng->state ^= rng->state << 13;
+  rng->state ^= rng->state >> 7;
+  rng->state ^= rng->state << 17;
+  return ((rng->state >> 11) + 0.5) * 0x1p-53;
+}
+
+static double complex normal(rng_t *rng, double power) {
+  double radius = sqrt(-power * log(uniform(rng)));
+  double angle = 6.283185307179586 * uniform(rng);
+  return radius * cos(angle) + I * radius * sin(angle);
+}
+
+// Channel power of one layer per antenna, and the noise at 30 dB SNR
+#define LAYER_POWER 524288.0
+#define SNR_DB 30.0
+#define RESIDUALS 96
+#define OUT_SHIFT 12
+
+typedef struct {
+  int nant;
+  uint32_t mask;
+  int correlated;
+  int interferers;
+  double inr_db;
+  int residuals;
+  double noise;
+  double complex root[DN_NANT_LIMIT][DN_NANT_LIMIT];
+  double complex g[4][DN_NANT_LIMIT];
+  uint32_t raw[DN_COV_WORDS];
+} scene_t;
+
+// Lower Cholesky root of the exponential correlation 0.7^|i - j|
+static void correlation_root(scene_t *scene) {
+  int n = scene->nant;
+  double r[DN_NANT_LIMIT][DN_NANT_LIMIT];
+  double l[DN_NANT_LIMIT][DN_NANT_LIMIT] = {{0}};
+
+  for (int i = 0; i < n; i++) {
+    for (int j = 0; j < n; j++) {
+      r[i][j] = scene->correlated ? pow(0.7, abs(i - j)) : (i == j);
+    }
+  }
+  for (int j = 0; j < n; j++) {
+    double sum = r[j][j];
+    for (int k = 0; k < j; k++) {
+      sum -= l[j][k] * l[j][k];
+    }
+    l[j][j] = sqrt(sum);
+    for (int i = j + 1; i < n; i++) {
+      double t = r[i][j];
+      for (int k = 0; k < j; k++) {
+        t -= l[i][k] * l[j][k];
+      }
+      l[i][j] = t / l[j][j];
+    }
+  }
+  for (int i = 0; i < n; i++) {
+    for (int j = 0; j < n; j++) {
+      scene->root[i][j] = l[i][j];
+    }
+  }
+}
+
+// Spatial vector with the scene's correlation
+static void draw_vector(rng_t *rng, const scene_t *scene, double power, double complex *out) {
+  double complex white[DN_NANT_LIMIT];
+
+  for (int k = 0; k < scene->nant; k++) {
+    white[k] = normal(rng, power);
+  }
+  for (int i = 0; i < scene->nant; i++) {
+    out[i] = 0;
+    for (int k = 0; k <= i; k++) {
+      out[i] += scene->root[i][k] * white[k];
+    }
+  }
+}
+
+// Interference plus noise at one RE
+static void draw_disturbance(rng_t *rng, const scene_t *scene, double complex *out) {
+  for (int k = 0; k < scene->nant; k++) {
+    out[k] = normal(rng, scene->noise);
+  }
+  for (int i = 0; i < scene->interferers; i++) {
+    double complex x = normal(rng, 1.0);
+    for (int k = 0; k < scene->nant; k++) {
+      out[k] += scene->g[i][k] * x;
+    }
+  }
+}
+
+static int32_t round16(double value) {
+  double r = round(value);
+  return (int32_t)(r > 32767 ? 32767 : (r < -32767 ? -32767 : r));
+}
+
+// Estimate R from the scene's residuals and pack it as a covariance entry D M D
+static void make_entry(rng_t *rng, scene_t *scene) {
+  static double complex r[DN_NANT_LIMIT][DN_NANT_LIMIT];
+  int n = scene->nant;
+  int d[DN_NANT_LIMIT];
+  int entry = 0;
+
+  memset(r, 0, sizeof(r));
+  for (int t = 0; t < scene->residuals; t++) {
+    double complex v[DN_NANT_LIMIT];
+    draw_disturbance(rng, scene, v);
+    for (int i = 0; i < n; i++) {
+      for (int j = 0; j < n; j++) {
+        r[i][j] += v[i] * conj(v[j]) / scene->residuals;
+      }
+    }
+  }
+
+  // Per-antenna exponent that puts the diagonal just inside 16 bits
+  memset(scene->raw, 0, sizeof(scene->raw));
+  for (int k = 0; k < n; k++) {
+    d[k] = -16;
+    while (d[k] < 15 && creal(r[k][k]) * pow(2.0, -2 * d[k]) > 32767) {
+      d[k]++;
+    }
+    scene->raw[k / 2] |= (uint32_t)(d[k] & 0x1F) << (16 * (k % 2));
+  }
+  for (int i = 0; i < n; i++) {
+    for (int j = i; j < n; j++) {
+      double complex m = r[i][j] * pow(2.0, -(d[i] + d[j]));
+      uint32_t re = (uint32_t)round16(creal(m)) & 0xFFFF;
+      uint32_t im = (uint32_t)round16(i == j ? 0 : cimag(m)) & 0xFFFF;
+      scene->raw[DN_COV_LANES + entry++] = re | (im << 16);
+    }
+  }
+}
+
+static void make_scene(rng_t *rng, scene_t *scene, int nant, uint32_t mask, int correlated,
+                       int interferers, double inr_db, int residuals) {
+  memset(scene, 0, sizeof(*scene));
+  scene->nant = nant;
+  scene->mask = mask;
+  scene->correlated = correlated;
+  scene->interferers = interferers;
+  scene->inr_db = inr_db;
+  scene->residuals = residuals;
+  scene->noise = LAYER_POWER * pow(10.0, -SNR_DB / 10);
+  correlation_root(scene);
+  for (int i = 0; i < interferers; i++) {
+    draw_vector(rng, scene, scene->noise * pow(10.0, inr_db / 10), scene->g[i]);
+  }
+  make_entry(rng, scene);
+}
+
+static uint32_t full_mask(int nant) { return nant == 32 ? 0xFFFFFFFFu : (1u << nant) - 1; }
+
+// Largest |Vm| below the diagonal over the largest Vm diagonal
+static double vm_spread(const dn_cov_t *cov) {
+  double diagonal = 0;
+  double below = 0;
+
+  for (int i = 0; i < cov->nant; i++) {
+    diagonal = fmax(diagonal, cov->v[i][i][0]);
+    for (int j = 0; j < i; j++) {
+      below = fmax(below, fmax(abs(cov->v[i][j][0]), abs(cov->v[i][j][1])));
+    }
+  }
+  return below / diagonal;
+}
+
+static double worst_spread;
+
+static void test_cov_exact(void) {
+  static dn_cov_t cov;
+  static uint32_t raw[DN_COV_WORDS];
+  int entry = 0;
+
+  printf("covariance entry and load\n");
+
+  // Diagonal M = 2^14 I with exponents 0, 1, -2 and 0 over four antennas, noise 2^20
+  memset(raw, 0, sizeof(raw));
+  raw[0] = 0u | (1u << 16);
+  raw[1] = 0x1Eu;
+  for (int i = 0; i < 4; i++) {
+    for (int j = i; j < 4; j++) {
+      raw[DN_COV_LANES + entry++] = i == j ? 16384u | (0x1234u << 16) : (i == 0 && j == 1 ? 0xFFFF0003u : 0);
+    }
+  }
+  check("cov beats 8", dn_cov_beats(8), 4);
+  check("cov beats 32", dn_cov_beats(32), 34);
+  dn_cov_invert(4, 0xF, 1u << 20, 16, raw, &cov);
+  check("cov d1", cov.dexp[1], 1);
+  check("cov d2", cov.dexp[2], -2);
+  check("cov m01 re", cov.m[0][1][0], 3);
+  check("cov m01 im", cov.m[0][1][1], -1);
+
+  // um = 2 + 15 = 17 and bitlen(2^20) = 21, so u = 22 and c = 0
+  check("cov c", cov.csh, 0);
+  check("cov x00", cov.x[0][0][0], 16384 + (1 << 20));
+  check("cov x11", cov.x[1][1][0], 65536 + (1 << 20));
+  check("cov x22", cov.x[2][2][0], 1024 + (1 << 20));
+  check("cov x11 im", cov.x[1][1][1], 0);
+  check("cov x01 re", cov.x[0][1][0], 6);
+  check("cov x01 im", cov.x[0][1][1], -2);
+  check("cov x10 im", cov.x[1][0][1], 2);
+  check("cov flags", cov.singular, 0);
+
+  // Masked antenna 1 becomes the identity at full scale and leaves c alone
+  dn_cov_invert(4, 0xD, 1u << 20, 16, raw, &cov);
+  check("cov masked c", cov.csh, 0);
+  check("cov masked x11", cov.x[1][1][0], 1 << 22);
+  check("cov masked x01", cov.x[0][1][0], 0);
+  check("cov masked q01", cov.q[0][1][0], 0);
+  check("cov masked q12", cov.q[1][2][0], 0);
+
+  // Noise alone sets u when every antenna is masked
+  dn_cov_invert(4, 0, 5, 16, raw, &cov);
+  check("cov all masked c", cov.csh, 3 + 1 - 22);
+
+  // Identity at full scale: pivot 2^44, y = 2^24 - small, Q close to 2^-22 I
+  memset(raw, 0, sizeof(raw));
+  dn_cov_invert(4, 0, 0, 16, raw, &cov);
+  check("cov identity pivot", cov.pivot[0], 1ll << 44);
+  check("cov identity e", cov.rsqrt_exp[0], 11);
+  check("cov identity l00 near 2^22", llabs((long long)cov.l[0][0][0] - (1 << 22)) <= 2, 1);
+  check("cov identity q01", cov.q[0][1][0], 0);
+  check("cov identity q00 = q33", cov.q[0][0][0], cov.q[3][3][0]);
+  check("cov identity value", fabs(ldexp(cov.q[0][0][0], cov.qexp) * 0x1p22 * ldexp(1, cov.csh) - 1) < 1e-6, 1);
+
+  // Bad arguments
+  check("cov floor 0", (long long)dn_cov_invert(4, 0xF, 0, 0, raw, &cov), DN_GFLAG_BAD_ARGS);
+  check("cov nant 33", (long long)dn_cov_invert(33, 0xF, 0, 16, raw, &cov), DN_GFLAG_BAD_ARGS);
+}
+
+static void test_cov_residual(void) {
+  static const int sizes[4] = {8, 16, 24, 32};
+  static scene_t scene;
+  static dn_cov_t cov;
+  rng_t rng = {0x5DEECE66Dull};
+  char label[128];
+  double worst_ratio = 0;
+  int bounded = 0;
+  int flagged = 0;
+  int beyond = 0;
+
+  printf("covariance residual\n");
+
+  for (int s = 0; s < 4; s++) {
+    int nant = sizes[s];
+    for (int correlated = 0; correlated < 2; correlated++) {
+      for (int interferers = 1; interferers <= 4; interferers++) {
+        for (int level = 0; level < 3; level++) {
+          double inr = level == 2 ? 20.0 : 10.0 * level + 5.0 * uniform(&rng);
+          uint32_t mask = full_mask(nant);
+          double kappa;
+          double residual;
+          if (level == 1 && interferers == 2) {
+            mask &= ~0x0Au;
+          }
+          make_scene(&rng, &scene, nant, mask, correlated, interferers, inr, RESIDUALS);
+          dn_cov_invert(nant, mask, (uint32_t)lround(scene.noise), 16, scene.raw, &cov);
+          residual = dn_cov_residual(&cov, &kappa);
+          if (cov.singular) {
+            flagged++;
+            continue;
+          }
+          if (kappa > 1e4) {
+            beyond++;
+            continue;
+          }
+          bounded++;
+          worst_spread = fmax(worst_spread, vm_spread(&cov));
+          worst_ratio = fmax(worst_ratio, residual / (kappa * 0x1p-14));
+          snprintf(label, sizeof(label),
+                   "cov residual n%d %s i%d inr %.1f: %.3g within kappa %.3g times 2^-14", nant,
+                   correlated ? "corr" : "rayl", interferers, inr, residual, kappa);
+          check(label, residual <= kappa * 0x1p-14, 1);
+        }
+      }
+    }
+  }
+  printf("covariance residual: %d groups bounded, %d flagged, %d above kappa 1e4, worst residual "
+         "over kappa 2^-14 %.4f\n",
+         bounded, flagged, beyond, worst_ratio);
+  check("cov residual groups flagged", flagged, 0);
+  check("cov residual groups beyond kappa", beyond, 0);
+}
+
+static void test_cov_rank(void) {
+  static scene_t scene;
+  static dn_cov_t cov;
+  rng_t rng = {0x2545F4914F6CDD1Dull};
+  char label[96];
+
+  printf("rank-deficient covariance\n");
+
+  for (int nant = 8; nant <= 32; nant += 8) {
+    int finite = 1;
+    make_scene(&rng, &scene, nant, full_mask(nant), 0, 2, 20.0, nant / 2);
+    dn_cov_invert(nant, full_mask(nant), 0, 16, scene.raw, &cov);
+    for (int i = 0; i < nant; i++) {
+      for (int j = i; j < nant; j++) {
+        finite &= abs(cov.q[i][j][0]) < (1 << 23) && abs(cov.q[i][j][1]) < (1 << 23);
+      }
+    }
+    printf("rank n%d: largest |Vm| below the diagonal over the largest diagonal %.1f\n", nant,
+           vm_spread(&cov));
+    snprintf(label, sizeof(label), "rank n%d with %d residuals flagged", nant, nant / 2);
+    check(label, cov.singular, 1);
+    snprintf(label, sizeof(label), "rank n%d finite (floored %d, clamped %d, qexp %d)", nant,
+             cov.floored, cov.clamped, cov.qexp);
+    check(label, finite && cov.qexp >= -512 && cov.qexp < 512, 1);
+  }
+}
+
+static double sinr_value(uint32_t code) {
+  int e = (int)(code >> 11);
+  return e ? ldexp(2048 + (code & 0x7FF), e - 27) : 0.0;
+}
+
+static void test_irc_granule(void) {
+  static scene_t scene;
+  static dn_cov_t cov;
+  static double rl[DN_NANT_LIMIT][DN_NANT_LIMIT][2];
+  static dn_granule_t g;
+  static dn_dgranule_t d;
+  static int32_t h[2 * DN_NANT_LIMIT * DN_NLAYER_LIMIT];
+  static const int sizes[2] = {8, 32};
+  rng_t rng = {0xC0FFEE123456789ull};
+  double worst_error_db = -INFINITY;
+  double worst_sinr_db = 0;
+  char label[128];
+  int sinr_layers = 0;
+
+  printf("IRC granule against double MMSE-IRC\n");
+
+  for (int s = 0; s < 2; s++) {
+    int nant = sizes[s];
+    for (int layers = 1; layers <= 8; layers++) {
+      double error = 0;
+      double error_all = 0;
+      long count = 0;
+      long count_all = 0;
+      int flagged = 0;
+      int wide = 0;
+      if (layers > nant) {
+        continue;
+      }
+      for (int group = 0; group < 8; group++) {
+        int interferers = 1 + group % 4;
+        uint32_t mask = full_mask(nant);
+        uint32_t noise_var;
+        make_scene(&rng, &scene, nant, mask, group / 4, interferers, 20.0 * uniform(&rng),
+                   RESIDUALS);
+        noise_var = (uint32_t)lround(scene.noise);
+        dn_cov_invert(nant, mask, noise_var, 16, scene.raw, &cov);
+        dn_dcov_loaded(nant, mask, noise_var, scene.raw, rl);
+        if (!cov.singular) {
+          worst_spread = fmax(worst_spread, vm_spread(&cov));
+        }
+
+        for (int granule = 0; granule < 2; granule++) {
+          double complex hd[DN_NANT_LIMIT][DN_NLAYER_LIMIT];
+          uint32_t flags;
+          double kappa;
+          int inside;
+
+          // Estimate equal to the channel, rounded to 16 bits
+          for (int l = 0; l < layers; l++) {
+            double complex column[DN_NANT_LIMIT];
+            draw_vector(&rng, &scene, LAYER_POWER, column);
+            for (int k = 0; k < nant; k++) {
+              hd[k][l] = column[k];
+              h[2 * (k * layers + l)] = round16(creal(column[k]));
+              h[2 * (k * layers + l) + 1] = round16(cimag(column[k]));
+            }
+          }
+          flags = dn_granule_irc(nant, layers, layers, mask, 16, h, cov.q, cov.qexp,
+                                 cov.singular, 0, &g);
+          dn_dgranule_irc(nant, layers, layers, mask, rl, h, &d);
+          dn_inverse_residual(layers, &g, &kappa);
+          inside = kappa <= 1000.0;
+          wide += !inside;
+          if (flags) {
+            flagged++;
+          }
+
+          // SINR of every layer within the range
+          for (int l = 0; l < layers; l++) {
+            double got = sinr_value(g.sinr[l]);
+            double diff;
+            if (!(d.sinr[l] > 0 && d.sinr[l] <= 1000.0)) {
+              continue;
+            }
+            diff = got > 0 ? fabs(10 * log10(got / d.sinr[l])) : INFINITY;
+            worst_sinr_db = fmax(worst_sinr_db, diff);
+            sinr_layers++;
+          }
+
+          // Equalize QPSK REs with both weight sets
+          for (int re = 0; re < 12; re++) {
+            double complex symbol[DN_NLAYER_LIMIT];
+            double complex sample[DN_NANT_LIMIT];
+            int32_t y[2 * DN_NANT_LIMIT];
+            int32_t out[2 * DN_NLAYER_LIMIT];
+            double reference[DN_NLAYER_LIMIT][2];
+            draw_disturbance(&rng, &scene, sample);
+            for (int l = 0; l < layers; l++) {
+              symbol[l] = ((uniform(&rng) < 0.5 ? 1 : -1) + I * (uniform(&rng) < 0.5 ? 1 : -1)) /
+                          sqrt(2.0);
+              for (int k = 0; k < nant; k++) {
+                sample[k] += hd[k][l] * symbol[l];
+              }
+            }
+            for (int k = 0; k < nant; k++) {
+              y[2 * k] = round16(creal(sample[k]));
+              y[2 * k + 1] = round16(cimag(sample[k]));
+            }
+            dn_equalize(nant, layers, &g.w[0][0][0], g.wexp, OUT_SHIFT, y, out);
+            dn_dequalize(nant, layers, &d, y, reference);
+            for (int l = 0; l < layers; l++) {
+              double er = ldexp(out[2 * l], -OUT_SHIFT) - reference[l][0];
+              double ei = ldexp(out[2 * l + 1], -OUT_SHIFT) - reference[l][1];
+              error_all += er * er + ei * ei;
+              count_all++;
+              error += inside ? er * er + ei * ei : 0;
+              count += inside;
+            }
+          }
+        }
+      }
+      error = count ? 10 * log10(error / count) : -INFINITY;
+      error_all = 10 * log10(error_all / count_all);
+      worst_error_db = fmax(worst_error_db, error);
+      printf("irc n%d l%d: equalized error %.1f dB over %d granules with Gram kappa up to 1000, "
+             "%.1f dB over all 16, %d flagged\n",
+             nant, layers, error, 16 - wide, error_all, flagged);
+      snprintf(label, sizeof(label), "irc n%d l%d equalized error %.1f dB at most -40 dB", nant,
+               layers, error);
+      check(label, error <= -40.0, 1);
+      snprintf(label, sizeof(label), "irc n%d l%d flagged granules", nant, layers);
+      check(label, flagged, 0);
+    }
+  }
+  printf("IRC granule: worst equalized error %.1f dB, worst SINR error %.3f dB over %d layers\n",
+         worst_error_db, worst_sinr_db, sinr_layers);
+  check("irc SINR within 0.3 dB", worst_sinr_db <= 0.3, 1);
+}
+
+static void test_irc_missing(void) {
+  static scene_t scene;
+  static dn_cov_t cov;
+  static dn_granule_t g;
+  static int32_t h[2 * DN_NANT_LIMIT * DN_NLAYER_LIMIT];
+  rng_t rng = {0x1234567ull};
+  int zero = 1;
+
+  printf("IRC granule of a missing and of a flagged group\n");
+
+  for (int e = 0; e < 2 * 8 * 4; e++) {
+    h[e] = (int32_t)(uniform(&rng) * 8000) - 4000;
+  }
+  make_scene(&rng, &scene, 8, 0xFF, 0, 1, 10.0, RESIDUALS);
+  dn_cov_invert(8, 0xFF, (uint32_t)lround(scene.noise), 16, scene.raw, &cov);
+
+  check("missing flags", (long long)dn_granule_irc(8, 4, 4, 0xFF, 16, h, cov.q, cov.qexp, 0, 1, &g),
+        DN_GFLAG_COV_MISSING);
+  check("missing uexp", g.uexp, 0);
+  check("missing sb", g.sb, 0);
+  for (int l = 0; l < 8; l++) {
+    zero &= g.sinr[l] == 0 && g.wexp[l] == 0;
+    for (int k = 0; k < 8; k++) {
+      zero &= g.bm[k][l][0] == 0 && g.bm[k][l][1] == 0 && g.w[l][k][0] == 0 && g.w[l][k][1] == 0;
+    }
+  }
+  check("missing zero", zero, 1);
+  check("missing one_m", g.sigma_m, 1 << 22);
+
+  // A flagged group marks the granule near-singular, missing wins over it
+  check("singular group flags",
+        (long long)dn_granule_irc(8, 4, 4, 0xFF, 16, h, cov.q, cov.qexp, 1, 0, &g),
+        DN_GFLAG_NEAR_SINGULAR);
+  check("singular and missing flags",
+        (long long)dn_granule_irc(8, 4, 4, 0xFF, 16, h, cov.q, cov.qexp, 1, 1, &g),
+        DN_GFLAG_COV_MISSING);
+
+  // Whitened rows of a masked antenna are zero
+  dn_cov_invert(8, 0xF7, (uint32_t)lround(scene.noise), 16, scene.raw, &cov);
+  dn_granule_irc(8, 4, 4, 0xF7, 16, h, cov.q, cov.qexp, 0, 0, &g);
+  zero = 1;
+  for (int l = 0; l < 4; l++) {
+    zero &= g.bm[3][l][0] == 0 && g.bm[3][l][1] == 0 && g.w[l][3][0] == 0 && g.w[l][3][1] == 0;
+  }
+  check("masked antenna bm and w zero", zero, 1);
+}
+
 int main(void) {
   test_helpers();
   test_recip();
@@ -500,6 +1070,16 @@ int main(void) {
   test_granule();
   test_programs();
   test_pivots();
+  test_rsqrt();
+  test_cov_exact();
+  test_cov_residual();
+  test_cov_rank();
+  test_irc_granule();
+  test_irc_missing();
+  printf("unflagged groups: largest |Vm| below the diagonal over the largest Vm diagonal %.3f "
+         "(headroom 16)\n",
+         worst_spread);
+  check("Vm within four bits of headroom", worst_spread < 16.0, 1);
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }
