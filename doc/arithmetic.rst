@@ -497,9 +497,11 @@ signed ``e`` with ``P * (y * 2^(-35 - e))^2`` close to 1. With
 
    RSEED[i] = floor(2^35 / sqrt((i + 0.5) * 2^17) + 0.5),   i = 32 .. 127
 
-``y`` is at most ``2^24``, because the iteration approaches ``2^35 / sqrt(pm)``
-from below. The seed table is a generated constant table like that of the
-reciprocal.
+``y`` is at most ``2^24 - 1`` over all ``2^23`` values of ``pm``. The iteration
+does not stay below ``2^35 / sqrt(pm)``, because the truncation of ``t`` can
+leave ``y`` up to 2 LSBs above it, so this bound rests on the values of
+``pm`` and not on the direction of approach. The seed table is a generated
+constant table like that of the reciprocal.
 
 Cholesky factorization
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -554,7 +556,8 @@ Inverse
 
 Because ``Qw`` is the exact Gram matrix of the columns of ``Vm``, its largest
 component is on the diagonal, so the shift ``sq`` follows from the diagonal
-alone and ``blocknorm`` never saturates. ``Qm[i][i]`` has a zero imaginary
+alone. ``blocknorm`` saturates only a largest diagonal whose rounding reaches
+``2^23``, which becomes ``2^23 - 1``. ``Qm[i][i]`` has a zero imaginary
 part. The inverse of the loaded covariance is ``Rl^-1 = Qm * 2^qexp`` in units
 of one over sample LSB squared, with ``Qm[j][i] = conj(Qm[i][j])``.
 
@@ -603,8 +606,9 @@ For an IRC granule the Gram matrix of section Gram matrix becomes
 The imaginary part of a diagonal entry is dropped, so A is exactly Hermitian
 even though ``Bm`` is rounded. Everything after it, from the 24-bit scaling to
 ``sigma_m``, is unchanged with ``one_n`` in place of ``sigma_n``. The shift
-``t`` is taken from the largest diagonal entry, as in MMSE mode, and ``sat``
-clamps an off-diagonal entry that the rounding of ``Bm`` has pushed above it. ``one_n`` is the identity of
+``t`` is taken from the largest ``|re(Aw[i][i])|``, as in MMSE mode, and
+``sat`` clamps an off-diagonal entry that the rounding of ``Bm`` has pushed
+above it. ``one_n`` is the identity of
 ``A = H^H B + I`` in the scale of ``Aw``. The clamp at 0 adds at most one LSB
 where the identity is smaller, and the clamp at 61 keeps it inside the range of
 ``sigma_n``.
