@@ -799,36 +799,44 @@ static void test_cov_exact(void) {
   check("cov nant 33", (long long)dn_cov_invert(33, 0xF, 0, 16, raw, &cov), DN_GFLAG_BAD_ARGS);
 }
 
-static void test_cov_residual(void) {
+// Residual bound on every unflagged group of kappa up to 1e4. stress draws INR from 20 to
+// 50 dB, to reach the kappa limit, and there flagged and wider groups are only counted.
+static void cov_residual_set(const char *name, int stress, rng_t *rng) {
   static const int sizes[4] = {8, 16, 24, 32};
   static scene_t scene;
   static dn_cov_t cov;
-  rng_t rng = {0x5DEECE66Dull};
-  char label[128];
+  char label[160];
   double worst_ratio = 0;
+  double widest = 0;
   int bounded = 0;
   int flagged = 0;
+  int indefinite = 0;
   int beyond = 0;
-
-  printf("covariance residual\n");
 
   for (int s = 0; s < 4; s++) {
     int nant = sizes[s];
     for (int correlated = 0; correlated < 2; correlated++) {
       for (int interferers = 1; interferers <= 4; interferers++) {
         for (int level = 0; level < 3; level++) {
-          double inr = level == 2 ? 20.0 : 10.0 * level + 5.0 * uniform(&rng);
+          double inr = stress ? 20.0 + 10.0 * level + 10.0 * uniform(rng)
+                              : (level == 2 ? 20.0 : 10.0 * level + 5.0 * uniform(rng));
           uint32_t mask = full_mask(nant);
           double kappa;
           double residual;
           if (level == 1 && interferers == 2) {
             mask &= ~0x0Au;
           }
-          make_scene(&rng, &scene, nant, mask, correlated, interferers, inr, RESIDUALS);
+          make_scene(rng, &scene, nant, mask, correlated, interferers, inr, RESIDUALS);
           dn_cov_invert(nant, mask, (uint32_t)lround(scene.noise), 16, scene.raw, &cov);
           residual = dn_cov_residual(&cov, &kappa);
           if (cov.singular) {
             flagged++;
+            indefinite += isinf(kappa);
+            if (!isinf(kappa)) {
+              printf("  flagged with X positive definite: n%d i%d inr %.1f kappa %.3g floored %d "
+                     "clamped %d\n",
+                     nant, interferers, inr, kappa, cov.floored, cov.clamped);
+            }
             continue;
           }
           if (kappa > 1e4) {
@@ -836,21 +844,36 @@ static void test_cov_residual(void) {
             continue;
           }
           bounded++;
+          widest = fmax(widest, kappa);
           worst_spread = fmax(worst_spread, vm_spread(&cov));
           worst_ratio = fmax(worst_ratio, residual / (kappa * 0x1p-14));
           snprintf(label, sizeof(label),
-                   "cov residual n%d %s i%d inr %.1f: %.3g within kappa %.3g times 2^-14", nant,
-                   correlated ? "corr" : "rayl", interferers, inr, residual, kappa);
+                   "%s residual n%d %s i%d inr %.1f: %.3g within kappa %.3g times 2^-14", name,
+                   nant, correlated ? "corr" : "rayl", interferers, inr, residual, kappa);
           check(label, residual <= kappa * 0x1p-14, 1);
         }
       }
     }
   }
-  printf("covariance residual: %d groups bounded, %d flagged, %d above kappa 1e4, worst residual "
-         "over kappa 2^-14 %.4f\n",
-         bounded, flagged, beyond, worst_ratio);
-  check("cov residual groups flagged", flagged, 0);
-  check("cov residual groups beyond kappa", beyond, 0);
+  printf("%s: %d groups bounded (kappa up to %.0f), %d flagged (%d with X not positive "
+         "definite), %d above kappa 1e4, worst residual over kappa 2^-14 %.4f\n",
+         name, bounded, widest, flagged, indefinite, beyond, worst_ratio);
+  snprintf(label, sizeof(label), "%s flagged groups with X positive definite", name);
+  check(label, flagged - indefinite, 0);
+  if (!stress) {
+    snprintf(label, sizeof(label), "%s groups flagged", name);
+    check(label, flagged, 0);
+    snprintf(label, sizeof(label), "%s groups beyond kappa 1e4", name);
+    check(label, beyond, 0);
+  }
+}
+
+static void test_cov_residual(void) {
+  rng_t rng = {0x5DEECE66Dull};
+
+  printf("covariance residual\n");
+  cov_residual_set("INR to 20 dB", 0, &rng);
+  cov_residual_set("INR 20 to 50 dB", 1, &rng);
 }
 
 static void test_cov_rank(void) {
@@ -870,8 +893,9 @@ static void test_cov_rank(void) {
         finite &= abs(cov.q[i][j][0]) < (1 << 23) && abs(cov.q[i][j][1]) < (1 << 23);
       }
     }
-    printf("rank n%d: largest |Vm| below the diagonal over the largest diagonal %.1f\n", nant,
-           vm_spread(&cov));
+    printf("rank n%d: floored %d, clamped %d, largest |Vm| below the diagonal over the largest "
+           "diagonal %.1f\n",
+           nant, cov.floored, cov.clamped, vm_spread(&cov));
     snprintf(label, sizeof(label), "rank n%d with %d residuals flagged", nant, nant / 2);
     check(label, cov.singular, 1);
     snprintf(label, sizeof(label), "rank n%d finite (floored %d, clamped %d, qexp %d)", nant,
@@ -892,7 +916,7 @@ static void test_irc_granule(void) {
   static dn_granule_t g;
   static dn_dgranule_t d;
   static int32_t h[2 * DN_NANT_LIMIT * DN_NLAYER_LIMIT];
-  static const int sizes[2] = {8, 32};
+  static const int sizes[4] = {8, 16, 24, 32};
   rng_t rng = {0xC0FFEE123456789ull};
   double worst_error_db = -INFINITY;
   double worst_sinr_db = 0;
@@ -901,7 +925,7 @@ static void test_irc_granule(void) {
 
   printf("IRC granule against double MMSE-IRC\n");
 
-  for (int s = 0; s < 2; s++) {
+  for (int s = 0; s < 4; s++) {
     int nant = sizes[s];
     for (int layers = 1; layers <= 8; layers++) {
       double error = 0;
@@ -915,7 +939,7 @@ static void test_irc_granule(void) {
       }
       for (int group = 0; group < 8; group++) {
         int interferers = 1 + group % 4;
-        uint32_t mask = full_mask(nant);
+        uint32_t mask = group == 3 ? full_mask(nant) & ~0x24u : full_mask(nant);
         uint32_t noise_var;
         make_scene(&rng, &scene, nant, mask, group / 4, interferers, 20.0 * uniform(&rng),
                    RESIDUALS);
