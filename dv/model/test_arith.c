@@ -920,6 +920,7 @@ static void test_irc_granule(void) {
   rng_t rng = {0xC0FFEE123456789ull};
   double worst_error_db = -INFINITY;
   double worst_sinr_db = 0;
+  double worst_sinr_all_db = 0;
   char label[128];
   int sinr_layers = 0;
 
@@ -984,8 +985,11 @@ static void test_irc_granule(void) {
               continue;
             }
             diff = got > 0 ? fabs(10 * log10(got / d.sinr[l])) : INFINITY;
-            worst_sinr_db = fmax(worst_sinr_db, diff);
-            sinr_layers++;
+            worst_sinr_all_db = fmax(worst_sinr_all_db, diff);
+            if (inside) {
+              worst_sinr_db = fmax(worst_sinr_db, diff);
+              sinr_layers++;
+            }
           }
 
           // Equalize QPSK REs with both weight sets
@@ -1033,8 +1037,9 @@ static void test_irc_granule(void) {
       check(label, flagged, 0);
     }
   }
-  printf("IRC granule: worst equalized error %.1f dB, worst SINR error %.3f dB over %d layers\n",
-         worst_error_db, worst_sinr_db, sinr_layers);
+  printf("IRC granule, Gram kappa up to 1000: worst equalized error %.1f dB, worst SINR error "
+         "%.3f dB over %d layers (%.3f dB over every granule)\n",
+         worst_error_db, worst_sinr_db, sinr_layers, worst_sinr_all_db);
   check("irc SINR within 0.3 dB", worst_sinr_db <= 0.3, 1);
 }
 

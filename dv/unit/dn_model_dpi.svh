@@ -95,7 +95,8 @@ import "DPI-C" function void dn_c_equalize(
 // Covariance inverse of one group. raw[16 * b + j] is lane j of entry beat b as
 // on the wire, I in bits 15:0 and Q in 31:16, beat 0 the exponent header. q holds
 // Qm[i][j] for i <= j, I at q[2 * (32 * i + j)] and Q at q[2 * (32 * i + j) + 1],
-// and 0 elsewhere. csh is the shift c.
+// and 0 elsewhere. csh is the shift c. A det_floor that a commit rejects (0 or at
+// least 2^23) or nant outside 1 to 32 gives every output 0.
 import "DPI-C" function void dn_c_cov_invert(
   input int nant,
   input int unsigned mask,
