@@ -18,7 +18,8 @@ from check_arith import Z, blocknorm, psize_of, rhaz, sat, trunc
 REPO = pathlib.Path(__file__).resolve().parents[2]
 
 SEED = 11
-GROUPS = 60
+GROUPS = 100
+STRESS_GROUPS = 40
 NANT_LIMIT = 32
 NLAYER_LIMIT = 8
 LANES = 16
@@ -385,7 +386,59 @@ def c_granule_irc(lib, nant, nlayer, layers, mask, floor, h_flat, cov, missing):
     return dict(hexp=hexp.value, sb=sb.value, uexp=uexp.value, aexp=aexp.value,
                 one_m=one_m.value, flags=flags.value & 0xFFFFFFFF, bm=list(bm),
                 sinr=list(sinr[:layers]), wexp=list(wexp[:layers]),
-                w=[list(w[64 * l: 64 * l + 2 * nant]) for l in range(layers)])
+                w=[list(w[64 * l: 64 * l + 2 * nant]) for l in range(layers)]), dict(
+                    inv_blk=list(inv_blk), inv_bexp=list(inv_bexp), aexp=aexp.value,
+                    one_m=one_m.value, hexp=hexp.value)
+
+
+def compare_units(lib, nant, nlayer, layers, mask, cov, hz, got):
+    """dn_c_whiten and dn_c_filter_irc on their own, against the Python arithmetic."""
+    ints = ctypes.c_int
+    s = got["hexp"]
+    hn = [[Z(z.real << s, z.imag << s) if (mask >> k) & 1 and l < layers else Z(0)
+           for l, z in enumerate(row)] for k, row in enumerate(hz)]
+    hn_flat = [0] * 512
+    for k in range(nant):
+        for l in range(nlayer):
+            hn_flat[2 * (k * nlayer + l)] = hn[k][l].real
+            hn_flat[2 * (k * nlayer + l) + 1] = hn[k][l].imag
+    bm, sb, uexp = (ints * 512)(), ints(), ints()
+    q = check_double.int_array(flat_matrix(cov["q"], nant, upper=True), 2048)
+    lib.dn_c_whiten(nant, nlayer, q, cov["qexp"], check_double.int_array(hn_flat, 512), s, bm,
+                    ctypes.byref(sb), ctypes.byref(uexp))
+    expected_bm, expected_sb, expected_uexp = whiten(nant, nlayer, cov["q"], cov["qexp"], hn, s)
+    mismatch = []
+    for k in range(nant):
+        for l in range(nlayer):
+            if (bm[2 * (k * nlayer + l)], bm[2 * (k * nlayer + l) + 1]) != (
+                    expected_bm[k][l].real, expected_bm[k][l].imag):
+                mismatch.append("whiten bm")
+    if (sb.value, uexp.value) != (expected_sb, expected_uexp):
+        mismatch.append("whiten sb or uexp")
+
+    # Filter from the granule's own inverse, bm at antenna * 8 + layer
+    bm8 = [0] * 512
+    for k in range(nant):
+        for l in range(layers):
+            bm8[2 * (8 * k + l)] = expected_bm[k][l].real
+            bm8[2 * (8 * k + l) + 1] = expected_bm[k][l].imag
+    w, wexp, sinr, flags = (ints * 512)(), (ints * 8)(), (ints * 8)(), ints()
+    lib.dn_c_filter_irc(nant, layers, check_double.int_array(bm8, 512), s,
+                        check_double.int_array(got["inv_blk"], 128),
+                        check_double.int_array(got["inv_bexp"], 16), got["aexp"], got["one_m"],
+                        w, wexp, sinr, ctypes.byref(flags))
+    blocks = {}
+    for r in range(4):
+        for c in range(r, 4):
+            b = 4 * r + c
+            if got["inv_bexp"][b] != -512 or any(got["inv_blk"][8 * b: 8 * b + 8]):
+                blocks[r, c] = (got["inv_blk"][8 * b: 8 * b + 8], got["inv_bexp"][b])
+    expected, _ = irc_filter(expected_bm, nant, layers, got["aexp"], got["one_m"], s, blocks)
+    if list(sinr[:layers]) != expected["sinr"] or list(wexp[:layers]) != expected["wexp"]:
+        mismatch.append("filter sinr or wexp")
+    if [list(w[64 * l: 64 * l + 2 * nant]) for l in range(layers)] != expected["w"]:
+        mismatch.append("filter w")
+    return mismatch
 
 
 def numpy_irc(h, rl, mask, layers):
@@ -430,7 +483,8 @@ def c_double_irc(lib, nant, nlayer, layers, mask, noise_var, raw, h_flat):
 
 def load(path):
     lib = check_double.load_library(path)
-    for name in ("dn_c_cov_invert", "dn_c_cov_detail", "dn_c_granule_irc"):
+    for name in ("dn_c_cov_invert", "dn_c_cov_detail", "dn_c_granule_irc", "dn_c_whiten",
+                 "dn_c_filter_irc"):
         getattr(lib, name).restype = None
     lib.dn_d_granule_irc.restype = ctypes.c_uint32
     lib.dn_d_granule_irc.argtypes = [ctypes.c_int] * 3 + [ctypes.c_uint32] * 2 + [
@@ -478,7 +532,10 @@ def main():
         full = (1 << nant) - 1
         mask = full if n % 3 else full & ~rng.getrandbits(nant) | 1
         floor = rng.choice([1, 16, 4096, (1 << 23) - 1]) if n % 5 == 4 else 16
-        if n % 6 == 5:
+        if n >= GROUPS - STRESS_GROUPS:
+            raw, noise, vectors = scene(nrng, nant, n % 2, 1 + n % 4, rng.uniform(30, 50), 96)
+            noise_var = int(round(noise)) >> rng.choice([0, 4, 8])
+        elif n % 6 == 5:
             raw, noise_var = random_entry(rng, nant), rng.getrandbits(rng.choice([0, 8, 32]))
             noise = 0.0
             vectors = None
@@ -489,7 +546,8 @@ def main():
         mismatch, cov = compare_cov(lib, nant, mask, noise_var, floor, raw)
         record(not mismatch, f"group {n} n{nant}: {', '.join(mismatch)}")
         groups.append((nant, mask, noise_var, floor, raw, cov, vectors))
-    print(f"  {len(groups)} groups compared, {sum(g[5]['singular'] for g in groups)} flagged")
+    print(f"  {len(groups)} groups compared ({STRESS_GROUPS} at 30 to 50 dB INR), "
+          f"{sum(g[5]['singular'] for g in groups)} flagged")
 
     print("IRC granules against the Python arithmetic and the double path against numpy")
     for n, (nant, mask, noise_var, floor, raw, cov, vectors) in enumerate(groups):
@@ -505,14 +563,18 @@ def main():
         hz = [[Z(int(h[k, l].real), int(h[k, l].imag)) for l in range(nlayer)] for k in range(nant)]
         for missing in (False, True) if n % 10 == 0 else (False,):
             expected = granule_irc(hz, nant, nlayer, layers, mask, floor, cov, missing)
-            got = c_granule_irc(lib, nant, nlayer, layers, mask, floor, h_flat, cov, missing)
+            got, inverse = c_granule_irc(lib, nant, nlayer, layers, mask, floor, h_flat, cov,
+                                         missing)
             mismatch = [key for key in got if expected[key] != got[key]]
+            if not missing:
+                mismatch += compare_units(lib, nant, nlayer, layers, mask, cov, hz, inverse)
             record(not mismatch, f"granule {n} n{nant} l{layers}/{nlayer} missing {missing}: "
                    f"{', '.join(mismatch)}")
             granules += 1
 
-        # Double path on the same loaded covariance of the groups drawn with noise loading
-        if vectors is None or noise_var == 0:
+        # Double path on the same loaded covariance of the groups drawn with noise loading at
+        # INR up to 20 dB, where Rl stays positive definite
+        if vectors is None or noise_var == 0 or n >= GROUPS - STRESS_GROUPS:
             continue
         rl = loaded(nant, mask, noise_var, raw)
         flags, w, beta, sinr = c_double_irc(lib, nant, nlayer, layers, mask, noise_var, raw, h_flat)
@@ -524,7 +586,8 @@ def main():
         compared += 1
         record(flags == 0 and error <= DOUBLE_TOLERANCE,
                f"double granule {n} n{nant} l{layers}: flags {flags}, error {error:.3g}")
-    print(f"  {granules} granules compared")
+    print(f"  {granules} granules compared, with dn_c_whiten and dn_c_filter_irc on each "
+          "granule of a present group")
     print(f"  double MMSE-IRC worst relative error against numpy {worst_double:.3g} "
           f"over {compared} granules")
 
