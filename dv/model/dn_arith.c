@@ -692,7 +692,9 @@ static uint32_t filter_core(int nant, int layers, dn_granule_t *g, int irc) {
   return flags;
 }
 
-uint32_t dn_filter(int nant, int layers, dn_granule_t *g) { return filter_core(nant, layers, g, 0); }
+uint32_t dn_filter(int nant, int layers, dn_granule_t *g) {
+  return filter_core(nant, layers, g, 0);
+}
 
 uint32_t dn_filter_irc(int nant, int layers, dn_granule_t *g) {
   return filter_core(nant, layers, g, 1);

@@ -51,6 +51,32 @@ void dn_c_add2(const int *x, int xe, int sx, const int *y, int ye, int sy, const
   memcpy(z, zb, sizeof(zb));
 }
 
+static void granule_out(const dn_granule_t *g, int *a24, int *inv_blk, int *inv_bexp, int *w,
+                        int *wexp, int *sinr) {
+  for (int i = 0; i < DN_NLAYER_LIMIT; i++) {
+    for (int j = 0; j < DN_NLAYER_LIMIT; j++) {
+      a24[2 * (i * 8 + j)] = g->a24[i][j][0];
+      a24[2 * (i * 8 + j) + 1] = g->a24[i][j][1];
+    }
+  }
+  for (int r = 0; r < DN_NLAYER_LIMIT / 2; r++) {
+    for (int c = 0; c < DN_NLAYER_LIMIT / 2; c++) {
+      inv_bexp[r * 4 + c] = g->inv_bexp[r][c];
+      for (int e = 0; e < 8; e++) {
+        inv_blk[8 * (r * 4 + c) + e] = g->inv_blk[r][c][e];
+      }
+    }
+  }
+  for (int l = 0; l < DN_NLAYER_LIMIT; l++) {
+    wexp[l] = g->wexp[l];
+    sinr[l] = (int)g->sinr[l];
+    for (int k = 0; k < DN_NANT_LIMIT; k++) {
+      w[2 * (l * 32 + k)] = g->w[l][k][0];
+      w[2 * (l * 32 + k) + 1] = g->w[l][k][1];
+    }
+  }
+}
+
 void dn_c_granule(int nant, int nlayer, int layers, unsigned int mask, unsigned int noise_var,
                   unsigned int det_floor, const int *h, int *hexp, int *a24, int *aexp,
                   int *sigma_m, int *inv_blk, int *inv_bexp, int *w, int *wexp, int *sinr,
@@ -63,28 +89,7 @@ void dn_c_granule(int nant, int nlayer, int layers, unsigned int mask, unsigned 
   *aexp = g.aexp;
   *sigma_m = (int)g.sigma_m;
   *flags = (int)g.flags;
-  for (int i = 0; i < DN_NLAYER_LIMIT; i++) {
-    for (int j = 0; j < DN_NLAYER_LIMIT; j++) {
-      a24[2 * (i * 8 + j)] = g.a24[i][j][0];
-      a24[2 * (i * 8 + j) + 1] = g.a24[i][j][1];
-    }
-  }
-  for (int r = 0; r < DN_NLAYER_LIMIT / 2; r++) {
-    for (int c = 0; c < DN_NLAYER_LIMIT / 2; c++) {
-      inv_bexp[r * 4 + c] = g.inv_bexp[r][c];
-      for (int e = 0; e < 8; e++) {
-        inv_blk[8 * (r * 4 + c) + e] = g.inv_blk[r][c][e];
-      }
-    }
-  }
-  for (int l = 0; l < DN_NLAYER_LIMIT; l++) {
-    wexp[l] = g.wexp[l];
-    sinr[l] = (int)g.sinr[l];
-    for (int k = 0; k < DN_NANT_LIMIT; k++) {
-      w[2 * (l * 32 + k)] = g.w[l][k][0];
-      w[2 * (l * 32 + k) + 1] = g.w[l][k][1];
-    }
-  }
+  granule_out(&g, a24, inv_blk, inv_bexp, w, wexp, sinr);
 }
 
 int dn_c_pivots(int nant, int nlayer, int layers, unsigned int mask, unsigned int noise_var,
@@ -309,32 +314,6 @@ void dn_c_whiten(int nant, int nlayer, const int *q, int qexp, const int *hn, in
   estimate_in(hn, nant, nlayer, nlayer, hm);
   *uexp = dn_whiten(nant, nlayer, qm, dn_sext(qexp, DN_QEXP_W), hm, hexp, whitened, sb);
   estimate_out(whitened, nant, nlayer, nlayer, bm);
-}
-
-static void granule_out(const dn_granule_t *g, int *a24, int *inv_blk, int *inv_bexp, int *w,
-                        int *wexp, int *sinr) {
-  for (int i = 0; i < DN_NLAYER_LIMIT; i++) {
-    for (int j = 0; j < DN_NLAYER_LIMIT; j++) {
-      a24[2 * (i * 8 + j)] = g->a24[i][j][0];
-      a24[2 * (i * 8 + j) + 1] = g->a24[i][j][1];
-    }
-  }
-  for (int r = 0; r < DN_NLAYER_LIMIT / 2; r++) {
-    for (int c = 0; c < DN_NLAYER_LIMIT / 2; c++) {
-      inv_bexp[r * 4 + c] = g->inv_bexp[r][c];
-      for (int e = 0; e < 8; e++) {
-        inv_blk[8 * (r * 4 + c) + e] = g->inv_blk[r][c][e];
-      }
-    }
-  }
-  for (int l = 0; l < DN_NLAYER_LIMIT; l++) {
-    wexp[l] = g->wexp[l];
-    sinr[l] = (int)g->sinr[l];
-    for (int k = 0; k < DN_NANT_LIMIT; k++) {
-      w[2 * (l * 32 + k)] = g->w[l][k][0];
-      w[2 * (l * 32 + k) + 1] = g->w[l][k][1];
-    }
-  }
 }
 
 void dn_c_granule_irc(int nant, int nlayer, int layers, unsigned int mask, unsigned int det_floor,

@@ -750,7 +750,8 @@ static void test_cov_exact(void) {
   raw[1] = 0x1Eu;
   for (int i = 0; i < 4; i++) {
     for (int j = i; j < 4; j++) {
-      raw[DN_COV_LANES + entry++] = i == j ? 16384u | (0x1234u << 16) : (i == 0 && j == 1 ? 0xFFFF0003u : 0);
+      uint32_t off = i == 0 && j == 1 ? 0xFFFF0003u : 0;
+      raw[DN_COV_LANES + entry++] = i == j ? 16384u | (0x1234u << 16) : off;
     }
   }
   check("cov beats 8", dn_cov_beats(8), 4);
@@ -792,7 +793,8 @@ static void test_cov_exact(void) {
   check("cov identity l00 near 2^22", llabs((long long)cov.l[0][0][0] - (1 << 22)) <= 2, 1);
   check("cov identity q01", cov.q[0][1][0], 0);
   check("cov identity q00 = q33", cov.q[0][0][0], cov.q[3][3][0]);
-  check("cov identity value", fabs(ldexp(cov.q[0][0][0], cov.qexp) * 0x1p22 * ldexp(1, cov.csh) - 1) < 1e-6, 1);
+  check("cov identity value",
+        fabs(ldexp(cov.q[0][0][0], cov.qexp + cov.csh) * 0x1p22 - 1) < 1e-6, 1);
 
   // Bad arguments
   check("cov floor 0", (long long)dn_cov_invert(4, 0xF, 0, 0, raw, &cov), DN_GFLAG_BAD_ARGS);
@@ -879,6 +881,8 @@ static void test_cov_residual(void) {
 static void test_cov_rank(void) {
   static scene_t scene;
   static dn_cov_t cov;
+  static dn_granule_t g;
+  static int32_t h[2 * DN_NANT_LIMIT * DN_NLAYER_LIMIT];
   rng_t rng = {0x2545F4914F6CDD1Dull};
   char label[96];
 
@@ -901,6 +905,21 @@ static void test_cov_rank(void) {
     snprintf(label, sizeof(label), "rank n%d finite (floored %d, clamped %d, qexp %d)", nant,
              cov.floored, cov.clamped, cov.qexp);
     check(label, finite && cov.qexp >= -512 && cov.qexp < 512, 1);
+
+    // A granule of the group carries the flag and keeps its weights inside their format
+    for (int e = 0; e < 2 * nant * 4; e++) {
+      h[e] = (int32_t)(uniform(&rng) * 16000) - 8000;
+    }
+    dn_granule_irc(nant, 4, 4, full_mask(nant), 16, h, cov.q, cov.qexp, cov.singular, 0, &g);
+    finite = 1;
+    for (int l = 0; l < 4; l++) {
+      finite &= g.wexp[l] >= DN_WEXP_MIN && g.wexp[l] <= DN_WEXP_MAX;
+      for (int k = 0; k < nant; k++) {
+        finite &= abs(g.w[l][k][0]) < (1 << 17) && abs(g.w[l][k][1]) < (1 << 17);
+      }
+    }
+    snprintf(label, sizeof(label), "rank n%d granule flagged and finite (uexp %d)", nant, g.uexp);
+    check(label, (g.flags & DN_GFLAG_NEAR_SINGULAR) && finite, 1);
   }
 }
 

@@ -286,8 +286,10 @@ def scene(rng, nant, correlated, interferers, inr_db, residuals, snr_db=30.0):
         return root @ white * math.sqrt(power / 2)
 
     g = vectors(noise * 10.0 ** (inr_db / 10), interferers)
-    r = g @ (rng.normal(size=(interferers, residuals)) + 1j * rng.normal(size=(interferers, residuals))) / math.sqrt(2)
-    r = r + (rng.normal(size=(nant, residuals)) + 1j * rng.normal(size=(nant, residuals))) * math.sqrt(noise / 2)
+    def gaussian(rows):
+        return rng.normal(size=(rows, residuals)) + 1j * rng.normal(size=(rows, residuals))
+
+    r = g @ gaussian(interferers) / math.sqrt(2) + gaussian(nant) * math.sqrt(noise / 2)
     cov = r @ r.conj().T / residuals
     return pack(cov), noise, vectors
 
@@ -555,7 +557,8 @@ def main():
         layers = rng.randint(1, nlayer)
         if vectors is not None:
             h = vectors(LAYER_POWER, nlayer)
-            h = np.clip(np.round(h.real), -32767, 32767) + 1j * np.clip(np.round(h.imag), -32767, 32767)
+            h = np.clip(np.round(h.real), -32767, 32767) + 1j * np.clip(
+                np.round(h.imag), -32767, 32767)
         else:
             h = np.array([[complex(rng.randint(-32768, 32767), rng.randint(-32768, 32767))
                            for _ in range(nlayer)] for _ in range(nant)])
