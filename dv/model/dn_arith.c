@@ -1378,7 +1378,7 @@ static void cov_triangular_inverse(int nant, dn_cov_t *cov) {
 }
 
 static void cov_product(int nant, dn_cov_t *cov) {
-  static dn_wide_t upper[DN_NANT_LIMIT * (DN_NANT_LIMIT + 1)];
+  dn_wide_t upper[DN_NANT_LIMIT * (DN_NANT_LIMIT + 1)];
   dn_wide_t diagonal = 0;
   dn_wide_t others = 0;
   int count = 0;
@@ -1596,7 +1596,7 @@ static void jacobi_eigenvalues(int n, double *m, double *values) {
 }
 
 double dn_cov_residual(const dn_cov_t *cov, double *kappa) {
-  static double real[4 * DN_NANT_LIMIT * DN_NANT_LIMIT];
+  double real[4 * DN_NANT_LIMIT * DN_NANT_LIMIT];
   double values[2 * DN_NANT_LIMIT];
   double scale = ldexp(1.0, 2 * cov->gv + cov->sq + 22);
   double low = INFINITY;
@@ -1645,7 +1645,7 @@ double dn_cov_residual(const dn_cov_t *cov, double *kappa) {
 // Double-precision MMSE-IRC
 
 static int invert_general(int n, const cplx_t *a, cplx_t *inv) {
-  static cplx_t work[DN_NANT_LIMIT][2 * DN_NANT_LIMIT];
+  cplx_t work[DN_NANT_LIMIT][2 * DN_NANT_LIMIT];
   double scale = 0;
 
   for (int i = 0; i < n; i++) {
@@ -1704,7 +1704,7 @@ static int invert_general(int n, const cplx_t *a, cplx_t *inv) {
 void dn_dcov_loaded(int nant, uint32_t ant_mask, uint32_t noise_var, const uint32_t *raw,
                     double rl[DN_NANT_LIMIT][DN_NANT_LIMIT][2]) {
   int dexp[DN_NANT_LIMIT];
-  static int32_t m[DN_NANT_LIMIT][DN_NANT_LIMIT][2];
+  int32_t m[DN_NANT_LIMIT][DN_NANT_LIMIT][2];
 
   memset(rl, 0, DN_NANT_LIMIT * sizeof(rl[0]));
   if (nant < 1 || nant > DN_NANT_LIMIT) {
@@ -1736,8 +1736,8 @@ uint32_t dn_dgranule_irc(int nant, int nlayer, int layers, uint32_t ant_mask,
                          const double rl[DN_NANT_LIMIT][DN_NANT_LIMIT][2], const int32_t *h,
                          dn_dgranule_t *out) {
   static const cplx_t zero = {0, 0};
-  static cplx_t r[DN_NANT_LIMIT * DN_NANT_LIMIT];
-  static cplx_t rinv[DN_NANT_LIMIT * DN_NANT_LIMIT];
+  cplx_t r[DN_NANT_LIMIT * DN_NANT_LIMIT];
+  cplx_t rinv[DN_NANT_LIMIT * DN_NANT_LIMIT];
   cplx_t hd[DN_NANT_LIMIT][DN_NLAYER_LIMIT];
   cplx_t b[DN_NANT_LIMIT][DN_NLAYER_LIMIT];
   cplx_t a[DN_NLAYER_LIMIT][DN_NLAYER_LIMIT];
@@ -1823,7 +1823,7 @@ uint32_t dn_dgranule_irc(int nant, int nlayer, int layers, uint32_t ant_mask,
 uint32_t dn_d_granule_irc(int nant, int nlayer, int layers, uint32_t ant_mask, uint32_t noise_var,
                           const uint32_t *raw, const int32_t *h, double *w, double *beta,
                           double *sinr) {
-  static double rl[DN_NANT_LIMIT][DN_NANT_LIMIT][2];
+  double rl[DN_NANT_LIMIT][DN_NANT_LIMIT][2];
   dn_dgranule_t granule;
   uint32_t flags;
 

@@ -248,7 +248,7 @@ static void q_in(const int *flat, int32_t q[DN_NANT_LIMIT][DN_NANT_LIMIT][2]) {
 
 void dn_c_cov_invert(int nant, unsigned int mask, unsigned int noise_var, unsigned int det_floor,
                      const int *raw, int *csh, int *q, int *qexp, int *singular) {
-  static dn_cov_t cov;
+  dn_cov_t cov;
 
   cov_run(nant, mask, noise_var, det_floor, raw, &cov);
   *csh = cov.csh;
@@ -260,7 +260,7 @@ void dn_c_cov_invert(int nant, unsigned int mask, unsigned int noise_var, unsign
 void dn_c_cov_detail(int nant, unsigned int mask, unsigned int noise_var, unsigned int det_floor,
                      const int *raw, int *x, int *l, int *y, int *e, long long *pivot, int *gv,
                      int *v, int *sq) {
-  static dn_cov_t cov;
+  dn_cov_t cov;
 
   cov_run(nant, mask, noise_var, det_floor, raw, &cov);
   matrix_out(cov.x, x);
@@ -300,7 +300,7 @@ static void estimate_out(const int32_t m[DN_NANT_LIMIT][DN_NLAYER_LIMIT][2], int
 
 void dn_c_whiten(int nant, int nlayer, const int *q, int qexp, const int *hn, int hexp, int *bm,
                  int *sb, int *uexp) {
-  static int32_t qm[DN_NANT_LIMIT][DN_NANT_LIMIT][2];
+  int32_t qm[DN_NANT_LIMIT][DN_NANT_LIMIT][2];
   int32_t hm[DN_NANT_LIMIT][DN_NLAYER_LIMIT][2];
   int32_t whitened[DN_NANT_LIMIT][DN_NLAYER_LIMIT][2];
 
@@ -320,8 +320,8 @@ void dn_c_granule_irc(int nant, int nlayer, int layers, unsigned int mask, unsig
                       const int *h, const int *q, int qexp, int cov_singular, int cov_missing,
                       int *hexp, int *bm, int *sb, int *uexp, int *a24, int *aexp, int *one_m,
                       int *inv_blk, int *inv_bexp, int *w, int *wexp, int *sinr, int *flags) {
-  static int32_t qm[DN_NANT_LIMIT][DN_NANT_LIMIT][2];
-  static dn_granule_t g;
+  int32_t qm[DN_NANT_LIMIT][DN_NANT_LIMIT][2];
+  dn_granule_t g;
 
   q_in(q, qm);
   dn_granule_irc(nant, nlayer, layers, mask, det_floor & 0xFFFFFFu, h, qm,
@@ -344,7 +344,7 @@ void dn_c_granule_irc(int nant, int nlayer, int layers, unsigned int mask, unsig
 void dn_c_filter_irc(int nant, int layers, const int *bm, int hexp, const int *inv_blk,
                      const int *inv_bexp, int aexp, unsigned int one_m, int *w, int *wexp,
                      int *sinr, int *flags) {
-  static dn_granule_t g;
+  dn_granule_t g;
 
   memset(&g, 0, sizeof(g));
   memset(w, 0, 2 * DN_NLAYER_LIMIT * DN_NANT_LIMIT * sizeof(w[0]));

@@ -316,10 +316,10 @@ def pack(cov):
 
 
 def random_entry(rng, nant):
-    """Entry words with random exponents and mantissas, not a covariance."""
+    """Entry words with random exponents, header bits and mantissas, not a covariance."""
     raw = [0] * WORDS
-    for k in range(nant):
-        raw[k // 2] |= rng.randrange(32) << (16 * (k % 2))
+    for lane in range(LANES):
+        raw[lane] = rng.getrandbits(32)
     for n in range(nant * (nant + 1) // 2):
         raw[LANES + n] = rng.getrandbits(32)
     return raw
