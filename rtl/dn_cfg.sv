@@ -130,6 +130,8 @@ module dn_cfg
         value[0] = alloc.enable;
         value[7:4] = alloc.layers;
         value[9:8] = alloc.gran;
+        value[10] = alloc.irc;
+        value[13:12] = alloc.cov_group;
         value[24:16] = alloc.prb_start;
       end
       2'(DESC_WORD_COUNT): value[PRB_W-1:0] = alloc.prb_count;
@@ -156,6 +158,8 @@ module dn_cfg
         next_alloc.enable = value[0];
         next_alloc.layers = value[7:4];
         next_alloc.gran = value[9:8];
+        next_alloc.irc = value[10];
+        next_alloc.cov_group = value[13:12];
         next_alloc.prb_start = value[24:16];
       end
       2'(DESC_WORD_COUNT): next_alloc.prb_count = value[PRB_W-1:0];

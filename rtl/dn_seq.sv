@@ -47,6 +47,9 @@ module dn_seq
   logic [MASK_W-1:0] select_mask;
   logic [POP_W-1:0] select_popcount;
   logic [GIDX_W-1:0] select_gran_count;
+  logic select_irc;
+  logic [COVG_W-1:0] select_cov_group;
+  logic [GIDX_W-1:0] select_cov_count;
 
   logic check_valid_q;
   logic [ALLOC_W-1:0] check_index_q;
@@ -58,6 +61,7 @@ module dn_seq
   logic [POP_W-1:0] check_popcount_q;
   logic [GIDX_W-1:0] check_gran_count_q;
   logic [1:0] check_psize_q;
+  logic [GIDX_W-1:0] check_cov_count_q;
 
   // Check stage
   logic [NALLOC-1:0] seen_q;
@@ -93,6 +97,9 @@ module dn_seq
   logic [NRB_LIMIT-1:0] block_last_q;
   logic [NRB_LIMIT-1:0] block_last_next;
 
+  // Covariance list
+  logic [GIDX_W-1:0] cov_base_q;
+
   // The output scale takes no part in validation
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_out_shift;
@@ -126,6 +133,8 @@ module dn_seq
   assign select_start  = commit_bus.shadow.alloc[select_index].prb_start;
   assign select_count  = commit_bus.shadow.alloc[select_index].prb_count;
   assign select_mask   = commit_bus.shadow.alloc[select_index].ant_mask;
+  assign select_irc    = commit_bus.shadow.alloc[select_index].irc;
+  assign select_cov_group = commit_bus.shadow.alloc[select_index].cov_group;
 
   // Count enabled antennas
   always_comb begin
@@ -144,6 +153,19 @@ module dn_seq
     endcase
   end
 
+  // Round the covariance group count up, none for an MMSE allocation
+  always_comb begin
+    case (select_cov_group)
+      COV_8PRB:  select_cov_count = GIDX_W'(({1'b0, select_count} + (PRB_W + 1)'(7)) >> 3);
+      COV_16PRB: select_cov_count = GIDX_W'(({1'b0, select_count} + (PRB_W + 1)'(15)) >> 4);
+      COV_32PRB: select_cov_count = GIDX_W'(({1'b0, select_count} + (PRB_W + 1)'(31)) >> 5);
+      default:   select_cov_count = GIDX_W'(({1'b0, select_count} + (PRB_W + 1)'(3)) >> 2);
+    endcase
+    if (!select_irc) begin
+      select_cov_count = '0;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       check_valid_q <= 1'b0;
@@ -156,6 +178,7 @@ module dn_seq
       check_popcount_q <= '0;
       check_gran_count_q <= '0;
       check_psize_q <= PSIZE_NONE;
+      check_cov_count_q <= '0;
     end else begin
       check_valid_q <= select_valid;
       check_index_q <= select_index;
@@ -170,6 +193,7 @@ module dn_seq
       check_popcount_q <= select_popcount;
       check_gran_count_q <= select_gran_count;
       check_psize_q <= psize_of(select_layers);
+      check_cov_count_q <= select_cov_count;
     end
   end
 
@@ -256,7 +280,7 @@ module dn_seq
     end
   end
 
-  // Lay out the granule list
+  // Lay out the granule and covariance lists
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       seen_q <= '0;
@@ -266,6 +290,7 @@ module dn_seq
       last_psize_q <= PSIZE_NONE;
       alloc_drv_q <= '0;
       block_last_q <= '0;
+      cov_base_q <= '0;
     end else if (commit_bus.start && !busy_q) begin
       seen_q <= '0;
       end_q <= '0;
@@ -274,6 +299,7 @@ module dn_seq
       last_psize_q <= PSIZE_NONE;
       alloc_drv_q <= '0;
       block_last_q <= '0;
+      cov_base_q <= '0;
     end else if (busy_q) begin
       block_last_q <= block_last_next;
       if (check_valid_q && check_enable_q) begin
@@ -282,6 +308,9 @@ module dn_seq
         alloc_drv_q[check_index_q].gran_count <= check_gran_count_q;
         alloc_drv_q[check_index_q].gran_base <= GIDX_W'(base_q);
         alloc_drv_q[check_index_q].psize <= check_psize_q;
+        alloc_drv_q[check_index_q].cov_count <= check_cov_count_q;
+        alloc_drv_q[check_index_q].cov_base <= cov_base_q;
+        cov_base_q <= cov_base_q + check_cov_count_q;
         base_q <= base_end;
         run_q <= run_start + RUN_W'(check_gran_count_q);
         last_psize_q <= check_psize_q;
@@ -324,6 +353,7 @@ module dn_seq
   assign commit_bus.code = code_q;
   assign commit_bus.alloc_idx = fault_index_q;
   assign commit_bus.derived.gran_total = base_q;
+  assign commit_bus.derived.cov_total = cov_base_q;
   assign commit_bus.derived.alloc = alloc_drv_q;
   assign commit_bus.derived.block_last = block_last_q;
   assign commit_bus.estimate = estimate_value;
