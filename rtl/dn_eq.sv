@@ -58,7 +58,7 @@ module dn_eq
   // Flags that zero an RE
   localparam logic [FLAG_W-1:0] ZERO_FLAGS = FLAG_W'((1 << FLAG_EST_MISSING)
       | (1 << FLAG_EPOCH_MISMATCH) | (1 << FLAG_LATE) | (1 << FLAG_UNKNOWN_SLOT)
-      | (1 << FLAG_ABORTED) | (1 << FLAG_TRUNCATED));
+      | (1 << FLAG_ABORTED) | (1 << FLAG_TRUNCATED) | (1 << FLAG_COV_MISSING));
 
   // Tags that travel with every group through the pipeline
   typedef struct packed {

@@ -26,7 +26,7 @@ module dn_out
   // Flags that zero an RE
   localparam logic [FLAG_W-1:0] ZERO_FLAGS = FLAG_W'((1 << FLAG_EST_MISSING)
       | (1 << FLAG_EPOCH_MISMATCH) | (1 << FLAG_LATE) | (1 << FLAG_UNKNOWN_SLOT)
-      | (1 << FLAG_ABORTED) | (1 << FLAG_TRUNCATED));
+      | (1 << FLAG_ABORTED) | (1 << FLAG_TRUNCATED) | (1 << FLAG_COV_MISSING));
 
   // Hold beats in the output and skid registers
   logic out_valid_q;
@@ -151,6 +151,10 @@ module dn_out
     inc[CTR_GRAN_ABORTED] = CTR_INC_W'(stat_bus.ev_gran_aborted);
     inc[CTR_ABORT_DONE] = CTR_INC_W'(abort_done);
     inc[CTR_RE_TRUNCATED] = CTR_INC_W'(out_fire && out_user.flags[FLAG_TRUNCATED]);
+    inc[CTR_COV_ACCEPTED] = CTR_INC_W'(stat_bus.ev_cov_accepted);
+    inc[CTR_COV_DROPPED] = CTR_INC_W'(stat_bus.ev_cov_dropped);
+    inc[CTR_COV_MISSING] = stat_bus.ev_cov_missing;
+    inc[CTR_RE_COV_MISSING] = CTR_INC_W'(out_fire && out_user.flags[FLAG_COV_MISSING]);
   end
 
   // Register the increments first, so an event in the cycle of a clear is counted after it
@@ -190,7 +194,8 @@ module dn_out
     irq_set[IRQ_LATE] = out_fire && out_user.flags[FLAG_LATE];
     irq_set[IRQ_NEAR_SINGULAR] = stat_bus.ev_gran_singular;
     irq_set[IRQ_EST_ERROR] = stat_bus.ev_gran_old || stat_bus.ev_gran_order
-        || (stat_bus.ev_gran_missing != '0) || stat_bus.ev_gran_epoch;
+        || (stat_bus.ev_gran_missing != '0) || stat_bus.ev_gran_epoch
+        || stat_bus.ev_cov_dropped || (stat_bus.ev_cov_missing != '0);
     irq_set[IRQ_EPOCH_MISMATCH] = out_fire && out_user.flags[FLAG_EPOCH_MISMATCH];
     irq_set[IRQ_SHADOW_LOCKED] = stat_bus.ev_shadow_locked;
     irq_set[IRQ_UNKNOWN_SLOT] = out_fire && out_user.flags[FLAG_UNKNOWN_SLOT];
