@@ -9,7 +9,9 @@ module dn_top
     parameter int EQ_ANT_PER_CYCLE = 16,
     parameter int GRAM_MACS = 32,
     parameter int FILT_MACS = 64,
-    parameter int INV_II = 1
+    parameter int INV_II = 1,
+    parameter int WHT_MACS = 256,
+    parameter int CINV_MACS = 128
 ) (
     input logic clk,
     input logic rst_n,
@@ -62,6 +64,17 @@ module dn_top
 
     output logic irq
 );
+
+  // Check the covariance unit widths
+  if (WHT_MACS < 1 || WHT_MACS > NANT * NLAYER || (NANT * NLAYER) % WHT_MACS != 0)
+  begin : g_wht_macs_check
+    $error("WHT_MACS must be 1 to NANT * NLAYER and divide NANT * NLAYER");
+  end
+
+  if (CINV_MACS < 1 || CINV_MACS > NANT * NANT || (NANT * NANT) % CINV_MACS != 0)
+  begin : g_cinv_macs_check
+    $error("CINV_MACS must be 1 to NANT * NANT and divide NANT * NANT");
+  end
 
   // Unit links
   dn_cfg_if cfg_bus ();

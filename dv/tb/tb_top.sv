@@ -10,7 +10,9 @@ module tb_top
     parameter int EQ_ANT_PER_CYCLE = 16,
     parameter int GRAM_MACS = 32,
     parameter int FILT_MACS = 64,
-    parameter int INV_II = 1
+    parameter int INV_II = 1,
+    parameter int WHT_MACS = 256,
+    parameter int CINV_MACS = 128
 );
 
   // Toggle every 1,500 time units, which is 333 MHz at the default 1 ps unit
@@ -38,7 +40,9 @@ module tb_top
       .EQ_ANT_PER_CYCLE(EQ_ANT_PER_CYCLE),
       .GRAM_MACS(GRAM_MACS),
       .FILT_MACS(FILT_MACS),
-      .INV_II(INV_II)
+      .INV_II(INV_II),
+      .WHT_MACS(WHT_MACS),
+      .CINV_MACS(CINV_MACS)
   ) u_dut (
       .clk(clk),
       .rst_n(ctl.rst_n),
