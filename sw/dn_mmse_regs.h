@@ -28,7 +28,7 @@
 #define DN_MMSE_SH_DESC_BASE      0x100u
 #define DN_MMSE_ACT_DESC_BASE     0x200u
 
-#define DN_MMSE_NCTR              21u
+#define DN_MMSE_NCTR              25u
 #define DN_MMSE_NALLOC            16u
 
 /* Counter i, descriptor a word w */
@@ -133,6 +133,10 @@
 #define DN_MMSE_CTR_GRAN_ABORTED       18u
 #define DN_MMSE_CTR_ABORT_DONE         19u
 #define DN_MMSE_CTR_RE_TRUNCATED       20u
+#define DN_MMSE_CTR_COV_ACCEPTED       21u
+#define DN_MMSE_CTR_COV_DROPPED        22u
+#define DN_MMSE_CTR_COV_MISSING        23u
+#define DN_MMSE_CTR_RE_COV_MISSING     24u
 
 /* Flag bits of the output tuser flags field */
 #define DN_MMSE_FLAG_NEAR_SINGULAR     0u
@@ -142,6 +146,7 @@
 #define DN_MMSE_FLAG_UNKNOWN_SLOT      4u
 #define DN_MMSE_FLAG_ABORTED           5u
 #define DN_MMSE_FLAG_TRUNCATED         6u
+#define DN_MMSE_FLAG_COV_MISSING       7u
 
 /* Global shadow and active fields */
 #define DN_MMSE_NRB_MASK               0x000001FFu
@@ -156,6 +161,9 @@
 #define DN_MMSE_DESC_LAYERS_MASK       0x000000F0u
 #define DN_MMSE_DESC_GRAN_SHIFT        8u
 #define DN_MMSE_DESC_GRAN_MASK         0x00000300u
+#define DN_MMSE_DESC_IRC               0x00000400u
+#define DN_MMSE_DESC_COV_GROUP_SHIFT   12u
+#define DN_MMSE_DESC_COV_GROUP_MASK    0x00003000u
 #define DN_MMSE_DESC_PRB_START_SHIFT   16u
 #define DN_MMSE_DESC_PRB_START_MASK    0x01FF0000u
 
@@ -166,5 +174,11 @@
 #define DN_MMSE_GRAN_1PRB              0u
 #define DN_MMSE_GRAN_2PRB              1u
 #define DN_MMSE_GRAN_4PRB              2u
+
+/* Covariance group codes */
+#define DN_MMSE_COV4                   0u
+#define DN_MMSE_COV8                   1u
+#define DN_MMSE_COV16                  2u
+#define DN_MMSE_COV32                  3u
 
 #endif
