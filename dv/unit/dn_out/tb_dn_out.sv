@@ -10,7 +10,7 @@ module tb_dn_out;
   localparam longint CTR_MAX = 64'hFFFF_FFFF;
   localparam logic [FLAG_W-1:0] ZERO_FLAGS = FLAG_W'((1 << FLAG_EST_MISSING)
       | (1 << FLAG_EPOCH_MISMATCH) | (1 << FLAG_LATE) | (1 << FLAG_UNKNOWN_SLOT)
-      | (1 << FLAG_ABORTED) | (1 << FLAG_TRUNCATED));
+      | (1 << FLAG_ABORTED) | (1 << FLAG_TRUNCATED) | (1 << FLAG_COV_MISSING));
 
   `include "../dn_bench_clock.svh"
 
@@ -82,6 +82,7 @@ module tb_dn_out;
     if ($urandom_range(4) == 0) user.flags[FLAG_NEAR_SINGULAR] = 1'b1;
     if ($urandom_range(9) == 0) user.flags[FLAG_ABORTED] = 1'b1;
     if ($urandom_range(6) == 0) user.flags[FLAG_TRUNCATED] = 1'b1;
+    if ($urandom_range(5) == 0) user.flags[FLAG_COV_MISSING] = 1'b1;
     beat.user = OUT_TUSER_W'(user);
     beat.last = 1'($urandom_range(1));
     return beat;
@@ -143,6 +144,8 @@ module tb_dn_out;
   bit irq_hist_ok;
   bit model_ok;
   int truncated_out;
+  int cov_missing_out;
+  int cov_only_out;
 
   // Drive random events, clears and enables
   initial begin
@@ -152,6 +155,9 @@ module tb_dn_out;
     stat_bus.ev_gran_epoch = 1'b0;
     stat_bus.ev_gran_aborted = 1'b0;
     stat_bus.ev_gran_missing = '0;
+    stat_bus.ev_cov_accepted = 1'b0;
+    stat_bus.ev_cov_dropped = 1'b0;
+    stat_bus.ev_cov_missing = '0;
     stat_bus.ev_re_uncovered = 1'b0;
     stat_bus.ev_gran_singular = 1'b0;
     stat_bus.ev_bank_expired = 1'b0;
@@ -173,6 +179,12 @@ module tb_dn_out;
       else if ($urandom_range(99) < event_pct / 4)
         stat_bus.ev_gran_missing = CTR_INC_W'($urandom_range(1023));
       else stat_bus.ev_gran_missing = '0;
+      stat_bus.ev_cov_accepted = ($urandom_range(99) < event_pct / 2);
+      stat_bus.ev_cov_dropped = ($urandom_range(99) < event_pct / 4);
+      if (missing_flood) stat_bus.ev_cov_missing = '1;
+      else if ($urandom_range(99) < event_pct / 4)
+        stat_bus.ev_cov_missing = CTR_INC_W'($urandom_range(80));
+      else stat_bus.ev_cov_missing = '0;
       stat_bus.ev_re_uncovered = ($urandom_range(99) < event_pct);
       stat_bus.ev_gran_singular = ($urandom_range(99) < event_pct / 4);
       stat_bus.ev_bank_expired = ($urandom_range(99) < event_pct / 8);
@@ -295,6 +307,12 @@ module tb_dn_out;
         inc[CTR_GRAN_ABORTED] = longint'(stat_bus.ev_gran_aborted);
         inc[CTR_RE_TRUNCATED] = longint'(fire && user.flags[FLAG_TRUNCATED]);
         if (fire && user.flags[FLAG_TRUNCATED]) truncated_out++;
+        inc[CTR_COV_ACCEPTED] = longint'(stat_bus.ev_cov_accepted);
+        inc[CTR_COV_DROPPED] = longint'(stat_bus.ev_cov_dropped);
+        inc[CTR_COV_MISSING] = longint'(stat_bus.ev_cov_missing);
+        inc[CTR_RE_COV_MISSING] = longint'(fire && user.flags[FLAG_COV_MISSING]);
+        if (fire && user.flags[FLAG_COV_MISSING]) cov_missing_out++;
+        if (fire && (user.flags & ZERO_FLAGS) == FLAG_W'(1 << FLAG_COV_MISSING)) cov_only_out++;
 
         // The abort is done once the beats held here and those reported by the equalizer
         // when the symbol buffer ran out of old REs have all left
@@ -321,7 +339,8 @@ module tb_dn_out;
         set[IRQ_LATE] = fire && user.flags[FLAG_LATE];
         set[IRQ_NEAR_SINGULAR] = stat_bus.ev_gran_singular;
         set[IRQ_EST_ERROR] = stat_bus.ev_gran_old || stat_bus.ev_gran_order
-            || (stat_bus.ev_gran_missing != 0) || stat_bus.ev_gran_epoch;
+            || (stat_bus.ev_gran_missing != 0) || stat_bus.ev_gran_epoch
+            || stat_bus.ev_cov_dropped || (stat_bus.ev_cov_missing != 0);
         set[IRQ_EPOCH_MISMATCH] = fire && user.flags[FLAG_EPOCH_MISMATCH];
         set[IRQ_SHADOW_LOCKED] = stat_bus.ev_shadow_locked;
         set[IRQ_UNKNOWN_SLOT] = fire && user.flags[FLAG_UNKNOWN_SLOT];
@@ -362,6 +381,50 @@ module tb_dn_out;
     check(sent_q.size() == 0 && !m_tvalid, "every beat delivered");
   endtask
 
+  // Pulse one covariance event alone and check its interrupt in cycle e + 1 and its counters in
+  // cycle e + 2
+  task automatic covariance_event(input string name, input bit dropped,
+                                  input logic [CTR_INC_W-1:0] missing);
+    logic [NCTR-1:0][CTR_W-1:0] previous;
+    @(negedge clk);
+    stat_bus.irq_clear = '1;
+    @(negedge clk);
+    check(stat_bus.irq_status == '0, {name, ": interrupt status clear before the event"});
+    previous = stat_bus.ctr;
+    stat_bus.ev_cov_dropped = dropped;
+    stat_bus.ev_cov_missing = missing;
+    @(negedge clk);
+    check(stat_bus.irq_status == IRQ_W'(1 << IRQ_EST_ERROR), $sformatf(
+          "%s: interrupt status %h in cycle e + 1", name, stat_bus.irq_status));
+    check(stat_bus.ctr == previous, {name, ": counters changed before cycle e + 2"});
+    @(negedge clk);
+    for (int i = 0; i < NCTR; i++) begin
+      longint want = longint'(previous[i]);
+      if (i == CTR_COV_DROPPED) want += longint'(dropped);
+      if (i == CTR_COV_MISSING) want += longint'(missing);
+      check(longint'(stat_bus.ctr[i]) == want, $sformatf(
+            "%s: counter %0d is %0d in cycle e + 2, expected %0d", name, i, stat_bus.ctr[i], want));
+    end
+  endtask
+
+  task automatic covariance_events();
+    $display("[%0d] covariance events", cycle);
+    valid_pct = 0;
+    repeat (4) @(negedge clk);
+    covariance_event("covariance entry dropped", 1'b1, '0);
+    covariance_event("covariance groups missing", 1'b0, CTR_INC_W'(5));
+    covariance_event("drop and miss together", 1'b1, CTR_INC_W'(80));
+    @(negedge clk);
+    stat_bus.irq_clear = '1;
+    @(negedge clk);
+    stat_bus.ev_cov_accepted = 1'b1;
+    @(negedge clk);
+    check(stat_bus.irq_status == '0, "an accepted covariance entry sets no interrupt");
+    @(negedge clk);
+    stat_bus.irq_clear = '1;
+    @(negedge clk);
+  endtask
+
   // ---------------------------------------------------------------------------
   // Test sequence
 
@@ -376,11 +439,15 @@ module tb_dn_out;
     event_pct = 0;
     clear_pct = 0;
     truncated_out = 0;
+    cov_missing_out = 0;
+    cov_only_out = 0;
     $urandom(32'd777);
 
-    // Check the flag bit and counter index of truncated REs
-    check(FLAG_TRUNCATED == 6 && CTR_RE_TRUNCATED == 20 && NCTR == 21,
-          "TRUNCATED is flag 6 and counter 20 of 21");
+    // Check the flag bits and counter indices of truncated REs and covariance entries
+    check(FLAG_TRUNCATED == 6 && CTR_RE_TRUNCATED == 20, "TRUNCATED is flag 6 and counter 20");
+    check(FLAG_COV_MISSING == 7 && CTR_COV_ACCEPTED == 21 && CTR_COV_DROPPED == 22
+          && CTR_COV_MISSING == 23 && CTR_RE_COV_MISSING == 24 && NCTR == 25,
+          "COV_MISSING is flag 7, covariance counters are 21 to 24 of 25");
     repeat (4) @(posedge clk);
     check(!m_tvalid && !irq && !eqo_bus.ready, "quiet in reset");
     rst_n = 1'b1;
@@ -430,6 +497,7 @@ module tb_dn_out;
     stat_bus.irq_clear = '0;
     repeat (2) @(negedge clk);
     check(!irq && !stat_bus.irq_status[IRQ_COMMIT_REJECTED], "write-one-to-clear drops irq");
+    covariance_events();
     enable_random = 1;
 
     // Preload the missing-granule counter near its top, then flood it with the largest increment
@@ -487,6 +555,9 @@ module tb_dn_out;
     $display("%0d beats in, %0d beats out", beats_in, beats_out);
     $display("%0d truncated REs out", truncated_out);
     check(truncated_out > 100, "truncated REs reach the output");
+    $display("%0d REs out with COV_MISSING, %0d with no other zeroing flag", cov_missing_out,
+             cov_only_out);
+    check(cov_missing_out > 100 && cov_only_out > 50, "COV_MISSING REs reach the output");
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_dn_out failed");
     $finish;
