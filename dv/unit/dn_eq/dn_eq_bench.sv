@@ -21,7 +21,7 @@ module dn_eq_bench
   localparam longint WATCHDOG = 200000;
   localparam logic [FLAG_W-1:0] ZERO_FLAGS = FLAG_W'((1 << FLAG_EST_MISSING)
       | (1 << FLAG_EPOCH_MISMATCH) | (1 << FLAG_LATE) | (1 << FLAG_UNKNOWN_SLOT)
-      | (1 << FLAG_ABORTED) | (1 << FLAG_TRUNCATED));
+      | (1 << FLAG_ABORTED) | (1 << FLAG_TRUNCATED) | (1 << FLAG_COV_MISSING));
 
   `include "../dn_bench_clock.svh"
 
@@ -150,6 +150,7 @@ module dn_eq_bench
   int ready_pct;
   int sent;
   int received;
+  int cov_missing_out;
 
   // Compute the expected beat from the bank model as it stands at enqueue time
   function automatic beat_t expected(input re_t re);
@@ -345,6 +346,11 @@ module dn_eq_bench
           check(eqo_bus.user == want.user, $sformatf(
                 "RE %0d tuser %h, expected %h", received - 1, eqo_bus.user, want.user));
           check(eqo_bus.last == want.last, $sformatf("RE %0d last", received - 1));
+          if (eqo_bus.user.flags[FLAG_COV_MISSING]) begin
+            cov_missing_out++;
+            check(eqo_bus.data == '0 && eqo_bus.user.sinr == '0, $sformatf(
+                  "RE %0d with COV_MISSING not zeroed", received - 1));
+          end
         end
       end
       #1;
@@ -415,6 +421,7 @@ module dn_eq_bench
     failed = 0;
     sent = 0;
     received = 0;
+    cov_missing_out = 0;
     valid_pct = 100;
     ready_pct = 100;
     b_state = '0;
@@ -465,6 +472,7 @@ module dn_eq_bench
     g_present[0][4] = 1'b0;
     g_flags[0][5] = FLAG_W'(1 << FLAG_NEAR_SINGULAR);
     g_flags[0][6] = FLAG_W'(1 << FLAG_EST_MISSING);
+    g_flags[0][7] = FLAG_W'(1 << FLAG_COV_MISSING);
     reads_before = reads;
     for (int i = 0; i < 200; i++) begin
       re = random_re(8'd5, 4'd3, 1'b0, 0);
@@ -472,7 +480,9 @@ module dn_eq_bench
       if (i % 5 == 0) re.epoch = 4'd4;
       send(re);
     end
-    drain("epoch mismatch and missing granules");
+    drain("epoch mismatch, missing granules and missing covariance");
+    check(cov_missing_out == 20, $sformatf("%0d REs left with COV_MISSING, expected 20",
+                                           cov_missing_out));
     check(reads - reads_before == 160 * WORDS * STEPS, $sformatf(
           "weights read only for REs of the bank epoch (%0d reads)", reads - reads_before));
 
