@@ -290,7 +290,20 @@ module dn_cfg_test
       "DN_MMSE_CTR_RE_MISSING",
       "DN_MMSE_CTR_RE_TRUNCATED",
       "DN_MMSE_FLAG_EST_MISSING",
-      "DN_MMSE_FLAG_TRUNCATED"
+      "DN_MMSE_FLAG_TRUNCATED",
+      "DN_MMSE_CTR(24)",
+      "DN_MMSE_CTR_COV_ACCEPTED",
+      "DN_MMSE_CTR_COV_DROPPED",
+      "DN_MMSE_CTR_COV_MISSING",
+      "DN_MMSE_CTR_RE_COV_MISSING",
+      "DN_MMSE_FLAG_COV_MISSING",
+      "DN_MMSE_DESC_IRC",
+      "DN_MMSE_DESC_COV_GROUP_SHIFT",
+      "DN_MMSE_DESC_COV_GROUP_MASK",
+      "DN_MMSE_COV4",
+      "DN_MMSE_COV8",
+      "DN_MMSE_COV16",
+      "DN_MMSE_COV32"
   };
   localparam int REJECTION_CASES = 18;
   int commit_probe_offset[$] = '{1, 20, VAL_CYCLES - 1, VAL_CYCLES, VAL_CYCLES + 5};
@@ -301,7 +314,7 @@ module dn_cfg_test
       32'h0000_FFFF,
       32'h00FF_FFFF,
       32'h0000_001F,
-      32'h01FF_03F1,
+      32'h01FF_37F1,
       32'h0000_01FF,
       32'hFFFF_FFFF,
       32'hFFFF_FFFF
@@ -366,7 +379,20 @@ module dn_cfg_test
       CTR_RE_MISSING,
       CTR_RE_TRUNCATED,
       FLAG_EST_MISSING,
-      FLAG_TRUNCATED
+      FLAG_TRUNCATED,
+      int'(REG_CTR_BASE) + 4 * 24,
+      CTR_COV_ACCEPTED,
+      CTR_COV_DROPPED,
+      CTR_COV_MISSING,
+      CTR_RE_COV_MISSING,
+      FLAG_COV_MISSING,
+      32'h0000_0400,
+      12,
+      32'h0000_3000,
+      int'(COV_4PRB),
+      int'(COV_8PRB),
+      int'(COV_16PRB),
+      int'(COV_32PRB)
   };
 
   // Slot strobes, scheduled by cycle
@@ -686,6 +712,30 @@ module dn_cfg_test
     return t;
   endfunction
 
+  // Descriptors in the order of the CTRL, COUNT, NOISE and MASK fields
+  function automatic dn_alloc_t mmse_alloc(logic enable, logic [LAYER_W-1:0] layers,
+                                           logic [1:0] gran, logic [PRB_W-1:0] prb_start,
+                                           logic [PRB_W-1:0] prb_count,
+                                           logic [NOISE_W-1:0] noise_var,
+                                           logic [MASK_W-1:0] ant_mask);
+    dn_alloc_t alloc;
+    alloc = '0;
+    alloc.enable = enable;
+    alloc.layers = layers;
+    alloc.gran = gran;
+    alloc.prb_start = prb_start;
+    alloc.prb_count = prb_count;
+    alloc.noise_var = noise_var;
+    alloc.ant_mask = ant_mask;
+    return alloc;
+  endfunction
+
+  function automatic dn_alloc_t irc_alloc(dn_alloc_t alloc, logic [COVG_W-1:0] cov_group);
+    alloc.irc = 1'b1;
+    alloc.cov_group = cov_group;
+    return alloc;
+  endfunction
+
   function automatic logic [31:0] table_word(dn_slot_cfg_t t, int offset);
     int a;
     int w;
@@ -704,7 +754,10 @@ module dn_cfg_test
       return {
         7'd0,
         t.alloc[a].prb_start,
-        6'd0,
+        2'd0,
+        t.alloc[a].cov_group,
+        1'b0,
+        t.alloc[a].irc,
         t.alloc[a].gran,
         t.alloc[a].layers,
         3'd0,
@@ -730,6 +783,7 @@ module dn_cfg_test
     expect_t e;
     int list_psize[$];
     int run;
+    int cov_total;
     e.code  = 0;
     e.index = 0;
     e.drv   = '0;
@@ -783,6 +837,19 @@ module dn_cfg_test
       end
     end
     e.drv.gran_total = (GIDX_W + 1)'(list_psize.size());
+
+    // Covariance groups, listed ahead of the granules
+    cov_total = 0;
+    for (int a = 0; a < NALLOC; a++) begin
+      if (t.alloc[a].enable) begin
+        int group_prbs = 4 << t.alloc[a].cov_group;
+        int count = t.alloc[a].irc ? (int'(t.alloc[a].prb_count) + group_prbs - 1) / group_prbs : 0;
+        e.drv.alloc[a].cov_count = GIDX_W'(count);
+        e.drv.alloc[a].cov_base = GIDX_W'(cov_total);
+        cov_total += count;
+      end
+    end
+    e.drv.cov_total = GIDX_W'(cov_total);
 
     // Blocks
     run = 0;
@@ -895,6 +962,8 @@ module dn_cfg_test
       t.alloc[a].layers = LAYER_W'($urandom_range(1, NLAYER));
       t.alloc[a].gran = 2'($urandom % 3);
       t.alloc[a].ant_mask = $urandom | 32'h0000_00FF;
+      t.alloc[a].irc = ($urandom % 3 == 0);
+      t.alloc[a].cov_group = COVG_W'($urandom);
       if (room <= 0 || $urandom % 5 == 0) begin
         t.alloc[a].enable = 1'b0;
         t.alloc[a].prb_start = PRB_W'($urandom);
@@ -1085,10 +1154,12 @@ module dn_cfg_test
     end
     check(unmapped == 1024 - 12 - 8 - NCTR - 128, $sformatf("unmapped word count %0d", unmapped));
 
-    // Read the truncated-RE counter, the last one, at its fixed address
+    // Read the truncated-RE counter and the last counter at their fixed addresses
     read_expect(AXIL_ADDR_W'(12'h0D0), ctr_value[20], "CTR[20] at 0x0D0");
-    axi_read(AXIL_ADDR_W'(12'h0D4), data, resp);
-    check(resp == AXI_SLVERR && data == 0, "no counter at 0x0D4");
+    read_expect(AXIL_ADDR_W'(12'h0D4), ctr_value[21], "CTR[21] at 0x0D4");
+    read_expect(AXIL_ADDR_W'(12'h0E0), ctr_value[24], "CTR[24] at 0x0E0");
+    axi_read(AXIL_ADDR_W'(12'h0E4), data, resp);
+    check(resp == AXI_SLVERR && data == 0, "no counter at 0x0E4");
     check(bad_read == 0, $sformatf("%0d reads with the wrong response", bad_read));
     check(bad_write == 0, $sformatf("%0d unmapped writes accepted", bad_write));
     check(cfg_bus.active == table_reset() && commit_bus.shadow == table_reset(),
@@ -1308,10 +1379,11 @@ module dn_cfg_test
     t.budget = 16'd9000;
     t.det_floor = 24'h12345;
     t.out_shift = 5'd9;
-    t.alloc[0] = '{1'b1, 4'd2, 2'd1, 9'd0, prb(40), 32'h1000, 32'hFFFF_FFFF};
-    t.alloc[3] = '{1'b1, LAYER_W'(NLAYER), 2'd0, prb(40), prb(50), 32'h2000, 32'h0000_FFFF};
-    t.alloc[5] = '{1'b0, 4'd15, 2'd3, 9'd0, 9'd0, 32'h3000, 32'h0};
-    t.alloc[9] = '{1'b1, 4'd2, 2'd2, prb(90), t.nrb - prb(90), 32'h4000, 32'h0000_000F};
+    t.alloc[0] = mmse_alloc(1'b1, 4'd2, 2'd1, 9'd0, prb(40), 32'h1000, 32'hFFFF_FFFF);
+    t.alloc[3] = mmse_alloc(1'b1, LAYER_W'(NLAYER), 2'd0, prb(40), prb(50), 32'h2000,
+                            32'h0000_FFFF);
+    t.alloc[5] = mmse_alloc(1'b0, 4'd15, 2'd3, 9'd0, 9'd0, 32'h3000, 32'h0);
+    t.alloc[9] = mmse_alloc(1'b1, 4'd2, 2'd2, prb(90), t.nrb - prb(90), 32'h4000, 32'h0000_000F);
     check(table_expect(t).code == 0, "first commit table has a fault");
     commit_and_apply(t, 0, "first commit");
     check_active_regs(t, "first commit");
@@ -1335,12 +1407,12 @@ module dn_cfg_test
     end
     $display("[%0d] blocks across allocations", cyc);
     t = table_reset();
-    t.alloc[0] = '{1'b1, 4'd2, 2'd0, 9'd0, 9'd20, 32'h1, 32'h3};
-    t.alloc[1] = '{1'b0, 4'd8, 2'd0, 9'd200, 9'd10, 32'h0, 32'h0};
-    t.alloc[2] = '{1'b1, 4'd1, 2'd0, 9'd20, 9'd20, 32'h2, 32'h1};
-    t.alloc[3] = '{1'b1, 4'd8, 2'd1, 9'd40, 9'd75, 32'h3, 32'hFF};
-    t.alloc[4] = '{1'b1, 4'd3, 2'd2, 9'd115, 9'd9, 32'h4, 32'h7};
-    t.alloc[5] = '{1'b1, 4'd4, 2'd0, 9'd124, 9'd1, 32'h5, 32'hF0};
+    t.alloc[0] = mmse_alloc(1'b1, 4'd2, 2'd0, 9'd0, 9'd20, 32'h1, 32'h3);
+    t.alloc[1] = mmse_alloc(1'b0, 4'd8, 2'd0, 9'd200, 9'd10, 32'h0, 32'h0);
+    t.alloc[2] = mmse_alloc(1'b1, 4'd1, 2'd0, 9'd20, 9'd20, 32'h2, 32'h1);
+    t.alloc[3] = mmse_alloc(1'b1, 4'd8, 2'd1, 9'd40, 9'd75, 32'h3, 32'hFF);
+    t.alloc[4] = mmse_alloc(1'b1, 4'd3, 2'd2, 9'd115, 9'd9, 32'h4, 32'h7);
+    t.alloc[5] = mmse_alloc(1'b1, 4'd4, 2'd0, 9'd124, 9'd1, 32'h5, 32'hF0);
     block_last = '0;
     block_last[31] = 1'b1;
     block_last[39] = 1'b1;
@@ -1440,9 +1512,10 @@ module dn_cfg_test
     $display("[%0d] rejection codes", cyc);
     good = table_reset();
     good.nrb = PRB_W'(NRB_MAX - 1);
-    good.alloc[1] = '{1'b1, 4'd2, 2'd0, 9'd2, 9'd4, 32'h1, 32'h0000_00C0};
-    good.alloc[4] = '{1'b1, 4'd1, 2'd1, 9'd6, 9'd4, 32'h2, 32'(1) << (NANT - 1)};
-    good.alloc[7] = '{1'b1, LAYER_W'(NLAYER), 2'd2, 9'd12, good.nrb - 9'd12, 32'h3, 32'hFFFF_FFFF};
+    good.alloc[1] = mmse_alloc(1'b1, 4'd2, 2'd0, 9'd2, 9'd4, 32'h1, 32'h0000_00C0);
+    good.alloc[4] = mmse_alloc(1'b1, 4'd1, 2'd1, 9'd6, 9'd4, 32'h2, 32'(1) << (NANT - 1));
+    good.alloc[7] = mmse_alloc(1'b1, LAYER_W'(NLAYER), 2'd2, 9'd12, good.nrb - 9'd12, 32'h3,
+                               32'hFFFF_FFFF);
     check(table_expect(good).code == 0, "rejection base table has a fault");
     for (int r = 0; r < REJECTION_CASES; r++) begin
       int expected_code;
@@ -1516,7 +1589,7 @@ module dn_cfg_test
           expected_code = 4;
         end
         14: begin
-          t.alloc[2] = '{1'b1, 4'd2, 2'd0, 9'd5, 9'd1, 32'h0, 32'h3};
+          t.alloc[2] = mmse_alloc(1'b1, 4'd2, 2'd0, 9'd5, 9'd1, 32'h0, 32'h3);
           expected_code = 4;
           expected_index = 2;
         end
@@ -1527,13 +1600,13 @@ module dn_cfg_test
           expected_index = 4;
         end
         16: begin
-          t.alloc[0] = '{1'b0, 4'd0, 2'd3, 9'd500, 9'd0, 32'h0, 32'h0};
-          t.alloc[15] = '{1'b1, 4'd1, 2'd0, 9'd0, 9'd1, 32'h0, 32'h1};
+          t.alloc[0] = mmse_alloc(1'b0, 4'd0, 2'd3, 9'd500, 9'd0, 32'h0, 32'h0);
+          t.alloc[15] = mmse_alloc(1'b1, 4'd1, 2'd0, 9'd0, 9'd1, 32'h0, 32'h1);
           expected_code = 0;
           expected_index = 0;
         end
         default: begin
-          t.alloc[15] = '{1'b1, 4'd2, 2'd0, good.nrb - 9'd1, 9'd2, 32'h0, 32'h3};
+          t.alloc[15] = mmse_alloc(1'b1, 4'd2, 2'd0, good.nrb - 9'd1, 9'd2, 32'h0, 32'h3);
           expected_code = 2;
           expected_index = 15;
         end
@@ -1635,8 +1708,8 @@ module dn_cfg_test
     $display("[%0d] shadow lock over the validation and pending windows", cyc);
     t = table_reset();
     t.nrb = PRB_W'(NRB_MAX < 60 ? NRB_MAX : 60);
-    t.alloc[0] = '{1'b1, 4'd2, 2'd1, 9'd0, t.nrb / 3, 32'h10, 32'h3};
-    t.alloc[1] = '{
+    t.alloc[0] = mmse_alloc(1'b1, 4'd2, 2'd1, 9'd0, t.nrb / 3, 32'h10, 32'h3);
+    t.alloc[1] = mmse_alloc(
         1'b1,
         LAYER_W'(NLAYER < 6 ? NLAYER : 6),
         2'd0,
@@ -1644,7 +1717,7 @@ module dn_cfg_test
         t.nrb - t.nrb / 3,
         32'h20,
         32'h3F
-    };
+    );
     check(table_expect(t).code == 0, "lock test table has a fault");
     pend_cycles = 6;
 
@@ -1704,6 +1777,113 @@ module dn_cfg_test
       check(active_epoch == old_value + 1'b1, $sformatf(
             "epoch %0d after %0d", active_epoch, old_value));
     end
+  endtask
+
+  // Check one allocation's covariance count and base in the active derived values
+  function automatic bit cov_drv_is(int a, int count, int base);
+    return int'(cfg_bus.active_drv.alloc[a].cov_count) == count &&
+        int'(cfg_bus.active_drv.alloc[a].cov_base) == base;
+  endfunction
+
+  // IRC fields and the covariance list, worked out by hand
+  task automatic test_irc();
+    dn_slot_cfg_t t;
+    dn_slot_cfg_t bad;
+    expect_t e;
+    logic [AXIL_ADDR_W-1:0] ctrl_addr;
+    $display("[%0d] IRC fields and covariance groups", cyc);
+
+    // Write every CTRL bit and read back only the defined fields
+    ctrl_addr = REG_SH_DESC_BASE + AXIL_ADDR_W'(16 * 5);
+    write_expect(ctrl_addr, 32'hFFFF_FFFF, AXI_OKAY, "CTRL of allocation 5");
+    read_expect(ctrl_addr, 32'h01FF_37F1, "CTRL reserved bits");
+    for (int code = 0; code < 4; code++) begin
+      write_expect(ctrl_addr, 32'h0000_0400 | (32'(code) << 12), AXI_OKAY, "CTRL with IRC");
+      read_expect(ctrl_addr, 32'h0000_0400 | (32'(code) << 12), $sformatf("COV_GROUP %0d", code));
+      check(commit_bus.shadow.alloc[5].irc && commit_bus.shadow.alloc[5].cov_group == COVG_W'(code)
+            && commit_bus.shadow.alloc[5].gran == '0, $sformatf(
+            "shadow IRC and COV_GROUP %0d", code));
+    end
+    write_expect(ctrl_addr, 32'h0000_3000, AXI_OKAY, "CTRL with IRC clear");
+    check(!commit_bus.shadow.alloc[5].irc && commit_bus.shadow.alloc[5].cov_group == COV_32PRB,
+          "COV_GROUP kept with IRC clear");
+
+    // Groups of 8 and 4 and 32 PRBs, an MMSE allocation and a disabled IRC allocation
+    t = table_reset();
+    t.nrb = 9'd25;
+    t.budget = 16'hFFFF;
+    t.alloc[1] = irc_alloc(mmse_alloc(1'b1, 4'd2, 2'd1, 9'd0, 9'd10, 32'h100, 32'h3), COV_8PRB);
+    t.alloc[2] = mmse_alloc(1'b1, 4'd1, 2'd0, 9'd10, 9'd3, 32'h200, 32'h1);
+    t.alloc[2].cov_group = COV_32PRB;
+    t.alloc[4] = irc_alloc(mmse_alloc(1'b0, 4'd2, 2'd0, 9'd0, 9'd25, 32'h300, 32'h3), COV_4PRB);
+    t.alloc[6] = irc_alloc(mmse_alloc(1'b1, 4'd2, 2'd2, 9'd13, 9'd9, 32'h400, 32'h3), COV_4PRB);
+    t.alloc[9] = irc_alloc(mmse_alloc(1'b1, 4'd1, 2'd0, 9'd22, 9'd3, 32'h500, 32'h1), COV_32PRB);
+    e = table_expect(t);
+    check(e.code == 0 && e.drv.cov_total == 6 && e.drv.alloc[1].cov_count == 2 &&
+              e.drv.alloc[1].cov_base == 0 && e.drv.alloc[2].cov_count == 0 &&
+              e.drv.alloc[2].cov_base == 2 && e.drv.alloc[4] == '0 &&
+              e.drv.alloc[6].cov_count == 3 && e.drv.alloc[6].cov_base == 2 &&
+              e.drv.alloc[9].cov_count == 1 && e.drv.alloc[9].cov_base == 5,
+          "reference covariance list differs from the hand count");
+    commit_and_apply(t, 0, "IRC allocations");
+    check(int'(cfg_bus.active_drv.cov_total) == 6 && cov_drv_is(1, 2, 0) && cov_drv_is(2, 0, 2) &&
+              cov_drv_is(4, 0, 0) && cov_drv_is(6, 3, 2) && cov_drv_is(9, 1, 5) &&
+              cov_drv_is(0, 0, 0) && cov_drv_is(15, 0, 0),
+          "active covariance counts and bases differ from the hand count");
+    check(cfg_bus.active.alloc[6].irc && cfg_bus.active.alloc[6].cov_group == COV_4PRB &&
+              cfg_bus.active.alloc[9].cov_group == COV_32PRB && !cfg_bus.active.alloc[2].irc,
+          "active IRC fields");
+    check_active_regs(t, "IRC allocations");
+
+    // The granule list is that of the same table without IRC
+    bad = t;
+    for (int a = 0; a < NALLOC; a++) bad.alloc[a].irc = 1'b0;
+    check(int'(cfg_bus.active_drv.gran_total) == 5 + 3 + 3 + 3 &&
+              cfg_bus.active_drv.block_last == table_expect(bad).drv.block_last,
+          "granule list of an IRC table");
+    commit_and_apply(bad, 0, "IRC cleared");
+    check(cfg_bus.active_drv.cov_total == '0 && cov_drv_is(1, 0, 0) && cov_drv_is(6, 0, 0),
+          "no covariance groups with IRC cleared");
+
+    // An IRC allocation is rejected as an MMSE one is
+    bad = t;
+    bad.alloc[9].prb_start = 9'd21;
+    e = table_expect(bad);
+    check(e.code == 4 && e.index == 9, "reference overlap of IRC allocations");
+    commit_and_apply(bad, 0, "IRC allocations overlap");
+    bad = t;
+    bad.alloc[6].prb_count = 9'd13;
+    e = table_expect(bad);
+    check(e.code == 2 && e.index == 6, "reference PRB range of an IRC allocation");
+    commit_and_apply(bad, 0, "IRC allocation past the carrier");
+    bad = t;
+    bad.alloc[1].layers = 4'd0;
+    e = table_expect(bad);
+    check(e.code == 1 && e.index == 1, "reference illegal layers of an IRC allocation");
+    commit_and_apply(bad, 0, "IRC allocation with no layer");
+    bad = t;
+    bad.alloc[6].ant_mask = 32'h0000_0001;
+    e = table_expect(bad);
+    check(e.code == 3 && e.index == 6, "reference antennas of an IRC allocation");
+    commit_and_apply(bad, 0, "IRC allocation with too few antennas");
+    check(int'(cfg_bus.active_drv.cov_total) == 0, "rejections keep the active derived values");
+
+    // Fifteen 1-PRB allocations and the rest of the carrier in 4-PRB groups reach the most
+    // covariance groups a slot can hold
+    t = table_reset();
+    t.budget = 16'hFFFF;
+    for (int a = 0; a < NALLOC; a++) begin
+      logic [PRB_W-1:0] count = PRB_W'((a == NALLOC - 1) ? NRB_MAX - (NALLOC - 1) : 1);
+      t.alloc[a] = irc_alloc(
+          mmse_alloc(1'b1, 4'd1, 2'd0, PRB_W'(a), count, 32'(a), 32'h1), COV_4PRB);
+    end
+    e = table_expect(t);
+    check(e.code == 0 && int'(e.drv.cov_total) == cov_groups_max(NRB_MAX), $sformatf(
+          "reference gives %0d groups, the most is %0d", e.drv.cov_total, cov_groups_max(NRB_MAX)));
+    commit_and_apply(t, 0, "longest covariance list");
+    check(int'(cfg_bus.active_drv.cov_total) == cov_groups_max(NRB_MAX) &&
+              cov_drv_is(NALLOC - 1, (NRB_MAX - NALLOC + 4) / 4, NALLOC - 1),
+          $sformatf("longest covariance list gives %0d groups", cfg_bus.active_drv.cov_total));
   endtask
 
   // Derived values of random tables
@@ -1781,7 +1961,8 @@ module dn_cfg_test
     // One allocation over the whole carrier
     t = table_reset();
     t.budget = 16'hFFFF;
-    t.alloc[2] = '{1'b1, LAYER_W'(NLAYER), 2'd1, 9'd0, PRB_W'(NRB_MAX), 32'h100, 32'hFFFF_FFFF};
+    t.alloc[2] = mmse_alloc(1'b1, LAYER_W'(NLAYER), 2'd1, 9'd0, PRB_W'(NRB_MAX), 32'h100,
+                            32'hFFFF_FFFF);
     whole = int'(spec_estimate(t, over_index));
     $display("[%0d] %0d layers over %0d PRBs at 2 PRBs per granule: estimate %0d", cyc, NLAYER,
              NRB_MAX, whole);
@@ -1812,13 +1993,13 @@ module dn_cfg_test
     // The running estimate first exceeds the budget at a middle allocation
     t = table_reset();
     t.budget = 16'hFFFF;
-    t.alloc[0] = '{1'b1, 4'd1, 2'd0, 9'd0, PRB_W'(NRB_MAX / 3), 32'h10, 32'hFFFF_FFFF};
-    t.alloc[5] = '{
+    t.alloc[0] = mmse_alloc(1'b1, 4'd1, 2'd0, 9'd0, PRB_W'(NRB_MAX / 3), 32'h10, 32'hFFFF_FFFF);
+    t.alloc[5] = mmse_alloc(
         1'b1, LAYER_W'(NLAYER), 2'd0, PRB_W'(NRB_MAX / 3), PRB_W'(NRB_MAX / 3), 32'h20, 32'hFFFF_FFFF
-    };
-    t.alloc[9] = '{
+    );
+    t.alloc[9] = mmse_alloc(
         1'b1, 4'd2, 2'd0, PRB_W'(2 * (NRB_MAX / 3)), PRB_W'(NRB_MAX / 3), 32'h30, 32'hFFFF_FFFF
-    };
+    );
     whole = int'(spec_estimate(t, over_index));
     bad = t;
     bad.alloc[9].enable = 1'b0;
@@ -1851,7 +2032,7 @@ module dn_cfg_test
       t.budget = 16'hFFFF;
       for (int a = 0; a < NALLOC; a++) begin
         int count = (a == NALLOC - 1) ? NRB_MAX - (NALLOC - 1) * (k + 1) : k + 1;
-        t.alloc[a] = '{
+        t.alloc[a] = mmse_alloc(
             1'b1,
             (a % 2 == 0) ? LAYER_W'(NLAYER) : 4'd1,
             2'd0,
@@ -1859,7 +2040,7 @@ module dn_cfg_test
             PRB_W'(count),
             32'(a),
             32'hFFFF_FFFF
-        };
+        );
       end
       if (NRB_MAX <= (NALLOC - 1) * (k + 1)) begin
         continue;
@@ -1881,7 +2062,7 @@ module dn_cfg_test
     above = (NANT >= 32) ? 32'h0 : (32'hFFFF_FFFF << NANT);
     t = table_reset();
     t.budget = 16'hFFFF;
-    t.alloc[3] = '{1'b1, 4'd2, 2'd1, 9'd0, 9'd4, 32'h40, 32'h0000_0003};
+    t.alloc[3] = mmse_alloc(1'b1, 4'd2, 2'd1, 9'd0, 9'd4, 32'h40, 32'h0000_0003);
     commit_and_apply(t, 0, "two antennas for two layers");
 
     // A new mask stays in the shadow copy until the boundary that applies it
@@ -1905,7 +2086,7 @@ module dn_cfg_test
     commit_and_apply(t, 0, "no antenna for one layer");
     t.alloc[3].ant_mask = 32'h0000_0001;
     t.alloc[3].layers = LAYER_W'(NLAYER);
-    t.alloc[6] = '{1'b1, 4'd1, 2'd0, 9'd8, 9'd2, 32'h50, 32'h0};
+    t.alloc[6] = mmse_alloc(1'b1, 4'd1, 2'd0, 9'd8, 9'd2, 32'h50, 32'h0);
     commit_and_apply(t, 0, "first allocation with too few antennas is reported");
     check_active_regs(model_active, "mask rejections keep the active table");
   endtask
@@ -2100,6 +2281,7 @@ module dn_cfg_test
     test_epoch_wrap();
     test_estimate();
     test_masks();
+    test_irc();
     test_derived();
     test_same_cycle();
     test_reset_traffic();
