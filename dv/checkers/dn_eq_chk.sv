@@ -61,6 +61,17 @@ module dn_eq_chk
   )) || (abort_start && (eqo_data == '0) && eqo_user.flags[FLAG_ABORTED])))
   else $fatal(1, "dn_eq: output beat changed while stalled");
 
+  // Zero every RE that leaves with a zeroing flag, COV_MISSING among them
+  localparam logic [FLAG_W-1:0] ZERO_FLAGS = FLAG_W'((1 << FLAG_EST_MISSING)
+      | (1 << FLAG_EPOCH_MISMATCH) | (1 << FLAG_LATE) | (1 << FLAG_UNKNOWN_SLOT)
+      | (1 << FLAG_ABORTED) | (1 << FLAG_TRUNCATED) | (1 << FLAG_COV_MISSING));
+
+  a_flag_zeroed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      eqo_valid && ((eqo_user.flags & ZERO_FLAGS) != '0) |-> (eqo_data == '0)
+      && (eqo_user.sinr == '0))
+  else $fatal(1, "dn_eq: RE with a zeroing flag left with data or SINR");
+
   // Keep the output FIFO within its depth
   a_fifo_overrun :
   assert property (@(posedge clk) disable iff (!rst_n)
