@@ -38,7 +38,7 @@ This is release 1.0, and the `VERSION` register reads version 1.0.
 - Two weight banks with an exclusive acquire and release handshake
 - A one-symbol sample buffer for REs that arrive before their weights, with
   late REs zeroed, flagged and counted
-- 21 event counters, 9 interrupt sources and a datapath abort that drains in
+- 25 event counters, 9 interrupt sources and a datapath abort that drains in
   a bounded number of cycles and leaves every AXI handshake whole
 - Throughput parameters (`EQ_ANT_PER_CYCLE`, `GRAM_MACS`, `FILT_MACS`,
   `INV_II`) that trade area for rate
@@ -69,13 +69,13 @@ the rules that tie the parameters together.
 Five more builds cover the parameter range of the requirements, and
 `make lint` and `make elab` check all seven.
 
-| Build | `NANT` | `NLAYER` | `NRB_MAX` | `EQ_ANT_PER_CYCLE` | `GRAM_MACS` | `FILT_MACS` | `INV_II` |
-|---|---|---|---|---|---|---|---|
-| `m8x2x25` | 8 | 2 | 25 | 4 | 4 | 4 | 8 |
-| `m16x3x52` | 16 | 3 | 52 | 8 | 8 | 9 | 4 |
-| `m16x4x106` | 16 | 4 | 106 | 8 | 8 | 16 | 4 |
-| `m24x6x273` | 24 | 6 | 273 | 8 | 8 | 36 | 2 |
-| `m32x8x106` | 32 | 8 | 106 | 16 | 32 | 64 | 1 |
+| Build | `NANT` | `NLAYER` | `NRB_MAX` | `EQ_ANT_PER_CYCLE` | `GRAM_MACS` | `FILT_MACS` | `INV_II` | `WHT_MACS` | `CINV_MACS` |
+|---|---|---|---|---|---|---|---|---|---|
+| `m8x2x25` | 8 | 2 | 25 | 4 | 4 | 4 | 8 | 4 | 4 |
+| `m16x3x52` | 16 | 3 | 52 | 8 | 8 | 9 | 4 | 16 | 8 |
+| `m16x4x106` | 16 | 4 | 106 | 8 | 8 | 16 | 4 | 32 | 16 |
+| `m24x6x273` | 24 | 6 | 273 | 8 | 8 | 36 | 2 | 72 | 24 |
+| `m32x8x106` | 32 | 8 | 106 | 16 | 32 | 64 | 1 | 256 | 128 |
 
 The top-level tests that pass in each build are listed below.
 
