@@ -11,5 +11,7 @@ bind dn_out dn_out_chk u_out_chk (
     .tdata(m_axis_eq_tdata),
     .tlast(m_axis_eq_tlast),
     .tuser(m_axis_eq_tuser),
-    .irq(irq)
+    .irq(irq),
+    .cov_error(stat_bus.ev_cov_dropped || (stat_bus.ev_cov_missing != '0)),
+    .irq_status(stat_bus.irq_status)
 );

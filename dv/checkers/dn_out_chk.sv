@@ -15,7 +15,10 @@ module dn_out_chk
     input logic [AXIS_OUT_W-1:0] tdata,
     input logic tlast,
     input logic [OUT_TUSER_W-1:0] tuser,
-    input logic irq
+    input logic irq,
+
+    input logic cov_error,
+    input logic [IRQ_W-1:0] irq_status
 );
 
   // Keep the output quiet in reset, registered outputs from the first reset edge on
@@ -50,5 +53,10 @@ module dn_out_chk
   a_skid_needs_stall :
   assert property (@(posedge clk) disable iff (!rst_n) skid_valid |-> tvalid)
   else $fatal(1, "dn_out: skid buffer holds a beat behind an empty output");
+
+  // Raise EST_ERROR for a dropped covariance entry or a missing covariance group
+  a_cov_est_error :
+  assert property (@(posedge clk) disable iff (!rst_n) cov_error |=> irq_status[IRQ_EST_ERROR])
+  else $fatal(1, "dn_out: covariance event without EST_ERROR");
 
 endmodule
