@@ -628,6 +628,25 @@ A granule whose covariance group is missing is whitened with ``Bm = 0`` and
 ``w = 0``. Its bank entry carries ``COV_MISSING`` alone and SINR 0 on every
 layer, and its REs are zeroed.
 
+IRC accuracy targets
+~~~~~~~~~~~~~~~~~~~~
+
+Against a double-precision MMSE-IRC detector on the same estimates, samples
+and loaded covariance ``Rl``, the equalized error is at least 40 dB below layer
+power at 30 dB input SNR with 1 to 4 interferers of up to 20 dB INR and Gram
+condition numbers up to 30 dB. The reported SINR is within 0.3 dB of
+``beta / (1 - beta)`` up to 30 dB. Both hold with ``NOISE_VAR`` at 1, 2 and 4
+times the noise variance.
+
+With 32 antennas, 4 layers, 30 dB SNR and one interferer at 20 dB INR, and
+``R`` formed as the mean of ``r r^H`` over 12 DMRS residuals ``r`` per PRB of
+8-PRB covariance groups, the output SINR measured against the transmitted
+symbols is at least 10 dB above that of MMSE mode on the same channel.
+
+When one receive chain has a noise floor 30 dB above the others, the measured
+output SINR is within 0.5 dB of that of the double-precision MMSE-IRC detector
+on the unquantized ``R``, both with the chain enabled and with it masked.
+
 Cycle estimate
 --------------
 
