@@ -177,6 +177,7 @@ package tb_pkg;
   `include "tb_channel_set.svh"
   `include "tb_test_carrier.svh"
   `include "tb_test_accuracy.svh"
+  `include "tb_test_irc_accuracy.svh"
   `include "tb_test_rate.svh"
   `include "tb_test_late.svh"
   `include "tb_test_singular.svh"

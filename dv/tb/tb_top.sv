@@ -195,6 +195,10 @@ module tb_top
         automatic tb_test_accuracy t = new(env, name);
         test = t;
       end
+      "irc_accuracy": begin
+        automatic tb_test_irc_accuracy t = new(env, name);
+        test = t;
+      end
       "rate": begin
         automatic tb_test_rate t = new(env, name);
         test = t;
