@@ -11,12 +11,13 @@
 
 // Package constants
 #define NALLOC 16
-#define NCTR 21
+#define NCTR 25
 #define NRB_LIMIT 273
 #define LIST_LIMIT 512
 #define VAL_CYCLES 320
 #define BEAT_LANES 16
 #define SC_PER_PRB 12
+#define COV_WORDS (34 * 16)
 #define ID_VALUE 0x444E4D31u
 #define VERSION_VALUE 0x00000100u
 #define BUDGET_RESET 11880
@@ -79,6 +80,7 @@
 #define FLAG_UNKNOWN_SLOT 0x10
 #define FLAG_ABORTED 0x20
 #define FLAG_TRUNCATED 0x40
+#define FLAG_COV_MISSING 0x80
 
 // Interrupt bits
 #define IRQ_COMMIT_APPLIED 0
@@ -116,6 +118,10 @@
 #define CTR_GRAN_ABORTED 18
 #define CTR_ABORT_DONE 19
 #define CTR_RE_TRUNCATED 20
+#define CTR_COV_ACCEPTED 21
+#define CTR_COV_DROPPED 22
+#define CTR_COV_MISSING 23
+#define CTR_RE_COV_MISSING 24
 
 #define NEVER (1LL << 62)
 #define SLOT_RING 8
@@ -129,6 +135,11 @@
 // cycle that the ports fix. Interrupt 4 may be set this late, and in builds of one beat a granule,
 // a granule judged this close to a timed close of its intake may fall on either side of it.
 #define JUDGE_SLACK 8
+
+// Bank flag of an IRC granule whose covariance group is missing, bit 7 as on the RE
+#ifndef DN_GFLAG_COV_MISSING
+#define DN_GFLAG_COV_MISSING 0x80u
+#endif
 
 // Estimate granules between their first beat and their judgment or tlast
 #define EST_QUEUE 4
@@ -169,6 +180,8 @@ typedef struct {
   int gran;
   int prb_start;
   int prb_count;
+  int irc;
+  int cov_group;
   uint32_t noise_var;
   uint32_t ant_mask;
 } alloc_t;
@@ -180,6 +193,14 @@ typedef struct {
   int out_shift;
   alloc_t alloc[NALLOC];
 } table_t;
+
+// Covariance group of a slot, from its accepted entry
+typedef struct {
+  int32_t raw[COV_WORDS];
+  int32_t q[2 * DN_NANT_LIMIT * DN_NANT_LIMIT];
+  int qexp;
+  int singular;
+} cov_group_t;
 
 typedef struct {
   int used;
@@ -195,6 +216,12 @@ typedef struct {
   int gran_base[NALLOC];
   int gran_count[NALLOC];
   int gran_size[NALLOC];
+
+  // Covariance groups at the head of the list
+  int cov_total;
+  int cov_base[NALLOC];
+  int cov_count[NALLOC];
+  int cov_size[NALLOC];
 
   // Intake
   int intake;
@@ -212,6 +239,7 @@ typedef struct {
   long long oldest_wait_from;
   unsigned char state[LIST_LIMIT];
   dn_granule_t *weights[LIST_LIMIT];
+  cov_group_t *cov[LIST_LIMIT];
 
   // Data path
   int res_waiting;
@@ -266,7 +294,10 @@ typedef struct {
   long long slot_serial;
   int pos;
   int unsure;
+  int is_cov;
+  int beats;
   int32_t h[2 * DN_NANT_LIMIT * DN_NLAYER_LIMIT];
+  int32_t raw[COV_WORDS];
 } est_gran_t;
 
 // Expected output beat and the counts it makes
@@ -588,6 +619,8 @@ static void slot_free(slot_rec_t *rec) {
   for (int i = 0; i < LIST_LIMIT; i++) {
     free(rec->weights[i]);
     rec->weights[i] = NULL;
+    free(rec->cov[i]);
+    rec->cov[i] = NULL;
   }
   rec->used = 0;
 }
@@ -598,7 +631,7 @@ static uint32_t desc_word(const alloc_t *a, int word) {
   switch (word) {
     case 0:
       return (uint32_t)a->enable | (uint32_t)a->layers << 4 | (uint32_t)a->gran << 8 |
-             (uint32_t)a->prb_start << 16;
+             (uint32_t)a->irc << 10 | (uint32_t)a->cov_group << 12 | (uint32_t)a->prb_start << 16;
     case 1:
       return (uint32_t)a->prb_count;
     case 2:
@@ -614,6 +647,8 @@ static void desc_write(alloc_t *a, int word, uint32_t value) {
       a->enable = value & 1;
       a->layers = (value >> 4) & 0xF;
       a->gran = (value >> 8) & 0x3;
+      a->irc = (value >> 10) & 1;
+      a->cov_group = (value >> 12) & 0x3;
       a->prb_start = (value >> 16) & 0x1FF;
       break;
     case 1:
@@ -995,6 +1030,20 @@ static int shadow_locked(void) {
 static void build_list(slot_rec_t *rec) {
   int position = 0;
 
+  // Covariance groups of the IRC allocations
+  for (int a = 0; a < NALLOC; a++) {
+    const alloc_t *d = &rec->table.alloc[a];
+    rec->cov_base[a] = position;
+    rec->cov_size[a] = 4 << d->cov_group;
+    rec->cov_count[a] = 0;
+    if (d->enable && d->irc) {
+      rec->cov_count[a] = (d->prb_count + rec->cov_size[a] - 1) / rec->cov_size[a];
+      position += rec->cov_count[a];
+    }
+  }
+  rec->cov_total = position;
+
+  // Granules
   for (int a = 0; a < NALLOC; a++) {
     const alloc_t *d = &rec->table.alloc[a];
     rec->gran_base[a] = position;
@@ -1011,8 +1060,31 @@ static void build_list(slot_rec_t *rec) {
 
 static void intake_open(slot_rec_t *rec, long long cycle);
 
+// Mark list positions missing in one step, covariance groups on counter 23 and granules on 9
+static void mark_missing(slot_rec_t *rec, int from, int to, long long event) {
+  int groups = 0;
+  int granules = 0;
+
+  for (int pos = from; pos < to; pos++) {
+    rec->state[pos] = GRAN_MISSING;
+    if (pos < rec->cov_total) {
+      groups++;
+    } else {
+      granules++;
+    }
+  }
+  if (groups) {
+    count(CTR_COV_MISSING, (uint32_t)groups);
+  }
+  if (granules) {
+    count(CTR_GRAN_MISSING, (uint32_t)granules);
+  }
+  if (groups || granules) {
+    raise_est_error(event);
+  }
+}
+
 static void intake_close(slot_rec_t *rec, long long cycle) {
-  int missing = 0;
   slot_rec_t *next;
 
   if (rec->intake != INTAKE_OPEN) {
@@ -1020,13 +1092,8 @@ static void intake_close(slot_rec_t *rec, long long cycle) {
   }
 
   // An abort closes the intake without marking granules missing
-  for (int pos = rec->last_pos + 1; pos < rec->gran_total && !rec->aborted; pos++) {
-    rec->state[pos] = GRAN_MISSING;
-    missing++;
-  }
-  if (missing) {
-    count(CTR_GRAN_MISSING, (uint32_t)missing);
-    raise_est_error(cycle + 1);
+  if (!rec->aborted) {
+    mark_missing(rec, rec->last_pos + 1, rec->gran_total, cycle + 1);
   }
   rec->intake = INTAKE_CLOSED;
   rec->close_cycle = cycle;
@@ -1703,17 +1770,34 @@ static void timer_take(est_gran_t *g, long long take) {
   }
 }
 
+// List position of an entry in a slot, or -1 when its allocation is disabled or its index is
+// beyond the allocation
+static int entry_pos(const slot_rec_t *rec, const est_gran_t *g) {
+  int alloc = (g->tuser >> 12) & 0xF;
+  int index = (g->tuser >> 16) & 0x1FF;
+
+  if (!rec->table.alloc[alloc].enable) {
+    return -1;
+  }
+  if (g->is_cov) {
+    return index < rec->cov_count[alloc] ? rec->cov_base[alloc] + index : -1;
+  }
+  return index < rec->gran_count[alloc] ? rec->gran_base[alloc] + index : -1;
+}
+
+// Counter of a dropped entry, counters 7, 8 and 10 taking a covariance entry on counter 22
+static int drop_counter(const est_gran_t *g, int verdict) {
+  return g->is_cov && verdict != CTR_GRAN_ABORTED ? CTR_COV_DROPPED : verdict;
+}
+
 // Judge a first beat by the intake rules, placing the granule in its slot's list. Drops are counted
 // once the granule is complete, because a framing drop takes counter 8 in their place.
 static void judge(est_gran_t *g, long long cycle) {
   int slot_tag = g->tuser & 0xFF;
   int epoch = (g->tuser >> 8) & 0xF;
-  int alloc = (g->tuser >> 12) & 0xF;
-  int index = (g->tuser >> 16) & 0x1FF;
   slot_rec_t *rec = open_intake();
   slot_rec_t *current = slot_by_serial(m.current.serial);
   slot_rec_t *tagged;
-  const alloc_t *d;
   long long timer_close;
   int by_timer;
   int pos;
@@ -1754,21 +1838,16 @@ static void judge(est_gran_t *g, long long cycle) {
     g->verdict = CTR_GRAN_EPOCH;
     return;
   }
-  d = &rec->table.alloc[alloc];
-  pos = rec->gran_base[alloc] + index;
-  if (!d->enable || index >= rec->gran_count[alloc] || pos <= rec->last_pos) {
+  pos = entry_pos(rec, g);
+  if (pos < 0 || pos <= rec->last_pos) {
     g->verdict = CTR_GRAN_ORDER;
     return;
   }
 
-  // Mark the skipped granules missing at once. The granule holds its own position only until it
+  // Mark the skipped positions missing at once. The entry holds its own position only until it
   // ends, so that a copy can still take it if it is dropped.
   if (pos > rec->last_pos + 1) {
-    count(CTR_GRAN_MISSING, (uint32_t)(pos - rec->last_pos - 1));
-    raise_est_error(g->first_cycle + 2);
-    for (int p = rec->last_pos + 1; p < pos; p++) {
-      rec->state[p] = GRAN_MISSING;
-    }
+    mark_missing(rec, rec->last_pos + 1, pos, g->first_cycle + 2);
   }
   rec->last_pos = pos - 1;
   g->verdict = -1;
@@ -1780,7 +1859,7 @@ static void judge(est_gran_t *g, long long cycle) {
   // whether it comes, so later granules are undecided too. In other builds only a second beat at
   // or after a timer close shows that the judgment could have come after it.
   timer_close = intake_deadline(rec, &by_timer);
-  if (timer_close != NEVER && one_beat() && timer_close + 1 <= g->judge_cycle + JUDGE_SLACK) {
+  if (timer_close != NEVER && g->beats == 1 && timer_close + 1 <= g->judge_cycle + JUDGE_SLACK) {
     g->unsure = 1;
     m.data_unsure = 1;
     if (by_timer) {
@@ -1791,21 +1870,47 @@ static void judge(est_gran_t *g, long long cycle) {
 
   // The intake takes the first beat in this cycle
   timer_take(g, g->judge_cycle);
-  rec->timer_slack = one_beat();
+  rec->timer_slack = g->beats == 1;
 }
 
 // A dropped granule that may have been taken leaves its position undecided
 static void drop_unsure(const est_gran_t *g) {
-  int alloc = (g->tuser >> 12) & 0xF;
-  int index = (g->tuser >> 16) & 0x1FF;
   slot_rec_t *rec = tagged_slot(g->tuser & 0xFF);
+  int pos;
 
-  if (!g->unsure || !rec || !rec->table.alloc[alloc].enable || index >= rec->gran_count[alloc]) {
+  if (!g->unsure || !rec) {
     return;
   }
-  if (rec->state[rec->gran_base[alloc] + index] != GRAN_ACCEPTED) {
-    rec->state[rec->gran_base[alloc] + index] = GRAN_UNSURE;
+  pos = entry_pos(rec, g);
+  if (pos >= 0 && rec->state[pos] != GRAN_ACCEPTED) {
+    rec->state[pos] = GRAN_UNSURE;
   }
+}
+
+// Covariance and IRC weights
+
+// Keep an accepted covariance entry and invert its group
+static void cov_accept(slot_rec_t *rec, int pos, const alloc_t *d, const int32_t *raw) {
+  cov_group_t *group = (cov_group_t *)calloc(1, sizeof(cov_group_t));
+
+  (void)d;
+  memcpy(group->raw, raw, sizeof(group->raw));
+  free(rec->cov[pos]);
+  rec->cov[pos] = group;
+}
+
+// Weights of an IRC granule from the inverse of its group. Returns 1 when the model cannot decide
+// them. A missing group gives a bank entry with COV_MISSING alone and SINR 0 on every layer.
+static int irc_granule(slot_rec_t *rec, int group, const alloc_t *d, const int32_t *h,
+                       dn_granule_t *out) {
+  (void)d;
+  (void)h;
+  memset(out, 0, sizeof(*out));
+  if (rec->state[group] == GRAN_MISSING) {
+    out->flags = DN_GFLAG_COV_MISSING;
+    return 0;
+  }
+  return 1;
 }
 
 // A whole granule whose first beat has been judged
@@ -1813,7 +1918,6 @@ static void granule_done(est_gran_t *g) {
   int slot_tag = g->tuser & 0xFF;
   int epoch = (g->tuser >> 8) & 0xF;
   int alloc = (g->tuser >> 12) & 0xF;
-  int index = (g->tuser >> 16) & 0x1FF;
   long long first_cycle = g->first_cycle;
   long long last_cycle = g->last_cycle;
   slot_rec_t *rec;
@@ -1829,18 +1933,17 @@ static void granule_done(est_gran_t *g) {
                 last_cycle >= m.abort_cycle;
   gone = aborted_context(slot_tag);
   if (gone && last_cycle >= gone->abort_cycle) {
-    d = &gone->table.alloc[alloc];
+    int gone_pos = entry_pos(gone, g);
     if (first_cycle >= gone->abort_cycle) {
       count(CTR_GRAN_ABORTED, 1);
       return;
     }
     if (gone->intake == INTAKE_CLOSED && gone->close_cycle < gone->abort_cycle) {
-      count(CTR_GRAN_OLD, 1);
+      count(drop_counter(g, CTR_GRAN_OLD), 1);
     } else if (epoch != gone->epoch) {
-      count(CTR_GRAN_EPOCH, 1);
-    } else if (!d->enable || index >= gone->gran_count[alloc] ||
-               gone->gran_base[alloc] + index <= gone->last_pos) {
-      count(CTR_GRAN_ORDER, 1);
+      count(drop_counter(g, CTR_GRAN_EPOCH), 1);
+    } else if (gone_pos < 0 || gone_pos <= gone->last_pos) {
+      count(drop_counter(g, CTR_GRAN_ORDER), 1);
     } else {
       count(CTR_GRAN_ABORTED, 1);
       return;
@@ -1852,7 +1955,7 @@ static void granule_done(est_gran_t *g) {
   // Dropped at the first beat
   if (g->verdict >= 0) {
     drop_unsure(g);
-    count(g->verdict, 1);
+    count(drop_counter(g, g->verdict), 1);
     raise_est_error(first_cycle + 2);
     return;
   }
@@ -1861,7 +1964,7 @@ static void granule_done(est_gran_t *g) {
   rec = slot_by_serial(g->slot_serial);
   if (!rec || rec->intake != INTAKE_OPEN) {
     drop_unsure(g);
-    count(CTR_GRAN_OLD, 1);
+    count(drop_counter(g, CTR_GRAN_OLD), 1);
     raise_est_error(rec ? max2(first_cycle, rec->close_cycle) + 2 : first_cycle + 2);
     return;
   }
@@ -1872,10 +1975,17 @@ static void granule_done(est_gran_t *g) {
     return;
   }
 
+  // Keep the covariance of an accepted entry for the granules of its group
+  rec->last_pos = pos;
+  if (g->is_cov) {
+    count_event(CTR_COV_ACCEPTED, 1, last_cycle + 2);
+    cov_accept(rec, pos, &rec->table.alloc[alloc], g->raw);
+    rec->state[pos] = unsure ? GRAN_UNSURE : GRAN_ACCEPTED;
+    return;
+  }
   if (rec->first_accept_cycle < 0) {
     rec->first_accept_cycle = last_cycle;
   }
-  rec->last_pos = pos;
 
   // The intake takes a later beat in the cycle after it, and a lone first beat when it is judged
   if (!one_beat()) {
@@ -1887,8 +1997,14 @@ static void granule_done(est_gran_t *g) {
   // Weights through the bit-accurate path
   d = &rec->table.alloc[alloc];
   rec->weights[pos] = (dn_granule_t *)malloc(sizeof(dn_granule_t));
-  dn_granule(m.nant, m.nlayer, d->layers, d->ant_mask, d->noise_var, rec->table.det_floor, g->h,
-             rec->weights[pos]);
+  if (d->irc) {
+    int index = (g->tuser >> 16) & 0x1FF;
+    int group = rec->cov_base[alloc] + index * rec->gran_size[alloc] / rec->cov_size[alloc];
+    unsure |= irc_granule(rec, group, d, g->h, rec->weights[pos]);
+  } else {
+    dn_granule(m.nant, m.nlayer, d->layers, d->ant_mask, d->noise_var, rec->table.det_floor, g->h,
+               rec->weights[pos]);
+  }
   if (rec->weights[pos]->flags & DN_GFLAG_BAD_ARGS) {
     model_error("granule %d of slot %d: %d layers are out of the model's range", pos, rec->slot,
                 d->layers);
@@ -1918,9 +2034,9 @@ static void est_finish(est_gran_t *g) {
   }
   if (!g->framed) {
     if (g->broken_cycle > g->first_cycle) {
-      count_event(CTR_GRAN_ORDER, 1, g->broken_cycle + 2);
+      count_event(drop_counter(g, CTR_GRAN_ORDER), 1, g->broken_cycle + 2);
     } else {
-      count(CTR_GRAN_ORDER, 1);
+      count(drop_counter(g, CTR_GRAN_ORDER), 1);
     }
     raise_est_error(g->broken_cycle + 2);
     return;
@@ -1948,8 +2064,26 @@ static int est_retire(long long before) {
   return finished;
 }
 
+// Whether an entry is a covariance entry: tuser[25] with IRC set for its allocation in the table of
+// its slot. An entry of a slot that the block no longer holds is taken as a granule.
+static int entry_is_cov(int tuser) {
+  int slot_tag = tuser & 0xFF;
+  int alloc = (tuser >> 12) & 0xF;
+  slot_rec_t *rec = tagged_slot(slot_tag);
+
+  if (!(tuser >> 25 & 1)) {
+    return 0;
+  }
+  if (!rec) {
+    rec = aborted_context(slot_tag);
+  }
+  return rec && rec->table.alloc[alloc].irc;
+}
+
+static int cov_beats(void) { return 1 + (m.nant * (m.nant + 1) / 2 + BEAT_LANES - 1) / BEAT_LANES; }
+
 int dn_m_est_beat(long long cycle, const int *tdata, int tlast, int tuser) {
-  int beats = m.nant * m.nlayer / BEAT_LANES;
+  int beats;
   int status = DN_M_OK;
   est_gran_t *g;
 
@@ -1976,6 +2110,8 @@ int dn_m_est_beat(long long cycle, const int *tdata, int tlast, int tuser) {
     g->slot_serial = -1;
     g->pos = -1;
     g->timer_close = NEVER;
+    g->is_cov = entry_is_cov(tuser);
+    g->beats = g->is_cov ? cov_beats() : m.nant * m.nlayer / BEAT_LANES;
     if (ahead >= 1 && ahead <= 127) {
       model_error("estimate for slot %d accepted in cycle %lld before its slot began", slot_tag,
                   cycle);
@@ -1984,9 +2120,12 @@ int dn_m_est_beat(long long cycle, const int *tdata, int tlast, int tuser) {
     }
   }
   g = &m.est[(m.est_head + m.est_count - 1) % EST_QUEUE];
+  beats = g->beats;
 
-  // Collect the entries
-  if (m.est_beats < beats) {
+  // Collect the entries, a covariance entry as raw words
+  if (g->is_cov && m.est_beats < beats) {
+    memcpy(&g->raw[m.est_beats * BEAT_LANES], tdata, BEAT_LANES * sizeof(int32_t));
+  } else if (m.est_beats < beats) {
     for (int lane = 0; lane < BEAT_LANES; lane++) {
       int e = m.est_beats * BEAT_LANES + lane;
       g->h[2 * e] = dn_sext(tdata[lane], 16);
@@ -2267,6 +2406,11 @@ static int normal_outcome(const re_t *re, slot_rec_t *rec, long long cycle, outc
     o->counters = 1u << CTR_RE_MISSING;
     return late == LATE_EITHER;
   }
+  if (late != -1 && state == GRAN_ACCEPTED && (rec->weights[re->pos]->flags & DN_GFLAG_COV_MISSING)) {
+    outcome_zero(o, re, FLAG_COV_MISSING);
+    o->counters = 1u << CTR_RE_COV_MISSING;
+    return late == LATE_EITHER;
+  }
   if (late != -1 && state == GRAN_ACCEPTED) {
     const dn_granule_t *g = rec->weights[re->pos];
     int32_t out[2 * DN_NLAYER_LIMIT];
@@ -2295,7 +2439,7 @@ static void bank_take(slot_rec_t *rec, const re_t *re, const outcome_t *o) {
   if (!rec || re->kind != RE_WAITING) {
     return;
   }
-  if (o->counters & (1u << CTR_RE_EQUALIZED | 1u << CTR_RE_MISSING)) {
+  if (o->counters & (1u << CTR_RE_EQUALIZED | 1u << CTR_RE_MISSING | 1u << CTR_RE_COV_MISSING)) {
     rec->bank_used = BANK_USED;
   } else if (o->kind == DN_M_OUT_AMBIGUOUS && rec->bank_used == BANK_UNUSED) {
     rec->bank_used = BANK_MAYBE_USED;

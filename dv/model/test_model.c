@@ -83,7 +83,7 @@ static void test_registers(void) {
   check("strobe write", dn_m_axil_write(now, 0x044, 0x12345678, 0x1), 0);
   check("strobe result", reg_read(0x044, NULL), 0x2E78);
   reg_write(0x100, -1);
-  check("desc word 0 fields", reg_read(0x100, NULL), 0x01FF03F1);
+  check("desc word 0 fields", reg_read(0x100, NULL), 0x01FF37F1);
   reg_write(0x104, -1);
   check("desc word 1 fields", reg_read(0x104, NULL), 0x1FF);
   reg_write(0x024, 0x1FF);
@@ -2100,7 +2100,7 @@ static void test_truncate(void) {
   now++;
   check("counter 20 read", reg_read(0x0D0, &value), 3);
   check("counter 20 decided", value, -1);
-  check("past counter 20", dn_m_axil_read(now, 0x0D4, &value, tuser), 2);
+  check("past counter 24", dn_m_axil_read(now, 0x0E4, &value, tuser), 2);
 
   // An aborted truncated RE carries ABORTED alone
   check("truncate abort", reg_write(0x02C, 1), 0);
