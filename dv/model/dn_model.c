@@ -17,7 +17,6 @@
 #define VAL_CYCLES 320
 #define BEAT_LANES 16
 #define SC_PER_PRB 12
-#define COV_WORDS (34 * 16)
 #define ID_VALUE 0x444E4D31u
 #define VERSION_VALUE 0x00000100u
 #define BUDGET_RESET 11880
@@ -136,10 +135,6 @@
 // a granule judged this close to a timed close of its intake may fall on either side of it.
 #define JUDGE_SLACK 8
 
-// Bank flag of an IRC granule whose covariance group is missing, bit 7 as on the RE
-#ifndef DN_GFLAG_COV_MISSING
-#define DN_GFLAG_COV_MISSING 0x80u
-#endif
 
 // Estimate granules between their first beat and their judgment or tlast
 #define EST_QUEUE 4
@@ -196,7 +191,7 @@ typedef struct {
 
 // Covariance group of a slot, from its accepted entry
 typedef struct {
-  int32_t raw[COV_WORDS];
+  int32_t raw[DN_COV_WORDS];
   int32_t q[2 * DN_NANT_LIMIT * DN_NANT_LIMIT];
   int qexp;
   int singular;
@@ -297,7 +292,7 @@ typedef struct {
   int is_cov;
   int beats;
   int32_t h[2 * DN_NANT_LIMIT * DN_NLAYER_LIMIT];
-  int32_t raw[COV_WORDS];
+  int32_t raw[DN_COV_WORDS];
 } est_gran_t;
 
 // Expected output beat and the counts it makes

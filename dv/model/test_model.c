@@ -2115,6 +2115,308 @@ static void test_truncate(void) {
   check("truncated model errors", dn_m_errors(), 0);
 }
 
+// Interference-rejection combining
+
+#define IRC_BEATS 4
+#define IRC_USER_BITS (0x7Fu << 25)
+
+// Allocation 0 is IRC with one layer on PRBs 0 to 7 at 1-PRB granules and 4-PRB groups, so the list
+// is group 0, group 1, granules 0 to 7 and granule 0 of the MMSE allocation 1 on PRBs 12 and 13
+static void configure_irc_table(int mmse_extra) {
+  reg_write(0x044, BUDGET);
+  shadow_config(0, 1, 0, 0, 8, 4000, 0xFF);
+  reg_write(0x100, 1 | 1 << 4 | 1 << 10 | 0 << 12);
+  shadow_config(1, 2, 1, 12, 2, 3000, 0xFF);
+  reg_write(0x110, 1 | 2 << 4 | 1 << 8 | mmse_extra << 10 | 12 << 16);
+  reg_write(0x010, 1);
+}
+
+// Covariance entry of a diagonal R with small off-diagonal terms, tlast on beat last_beat
+static void send_cov(int slot, int epoch, int alloc, int group, int last_beat) {
+  int tdata[16];
+
+  for (int beat = 0; beat <= last_beat; beat++) {
+    memset(tdata, 0, sizeof(tdata));
+    for (int lane = 0; lane < 16 && beat > 0; lane++) {
+      int e = (beat - 1) * 16 + lane;
+      tdata[lane] = (e % 9 == 0) ? 3000 + 10 * group : (int)((uint32_t)(e * 7 % 50) << 16 | 20);
+    }
+    check("covariance beat accepted",
+          dn_m_est_beat(now, tdata, beat == last_beat,
+                        slot | epoch << 8 | alloc << 12 | group << 16 | 1 << 25),
+          0);
+    now++;
+  }
+}
+
+static void send_granule_user(int slot, int epoch, int alloc, int index, int seed,
+                              uint32_t extra) {
+  int32_t h[2 * NANT * NLAYER];
+  int tdata[16];
+
+  make_estimate(h, seed);
+  pack_beat(tdata, h, 16);
+  check("estimate accepted",
+        dn_m_est_beat(now, tdata, 1,
+                      (int)((uint32_t)(slot | epoch << 8 | alloc << 12 | index << 16) | extra)),
+        0);
+  now++;
+}
+
+// Send granules first to last of allocation 0
+static void send_irc_granules(int slot, int epoch, int first, int last) {
+  for (int index = first; index <= last; index++) {
+    send_granule(slot, epoch, 0, index, 20 + index);
+  }
+}
+
+// Check the flags of allocation 0 per 4-PRB group and the MMSE REs of allocation 1, which take
+// their exact outputs from the arithmetic
+static void check_irc_symbol(const char *name, int slot, int sym, int epoch,
+                             const int *group_flags, int irc_status, int mmse_seed) {
+  int tdata[8], tuser[5], known[5], tlast;
+  int32_t h[512];
+  char label[96];
+
+  for (int re = 0; re < NRB * 12; re++) {
+    int prb = re / 12;
+    int status;
+
+    if (!(prb < 8 || (prb >= 12 && prb < 14))) {
+      continue;
+    }
+    status = dn_m_out_next(now, tdata, &tlast, tuser, known);
+    if (prb < 8) {
+      int flags = group_flags[prb / 4];
+      snprintf(label, sizeof(label), "%s RE %d status", name, re);
+      check(label, status, flags ? DN_M_OUT_EXACT : irc_status);
+      snprintf(label, sizeof(label), "%s RE %d identity", name, re);
+      check(label, (uint32_t)tuser[4] & 0xFFFFF00Fu,
+            (uint32_t)epoch | (uint32_t)sym << 16 | (uint32_t)slot << 20 | 1u << 28);
+      if (status == DN_M_OUT_EXACT) {
+        snprintf(label, sizeof(label), "%s RE %d flags", name, re);
+        check(label, (tuser[4] >> 4) & 0xFF, flags);
+      }
+      if (flags) {
+        snprintf(label, sizeof(label), "%s RE %d zeroed", name, re);
+        check(label, tdata[0] | tuser[0], 0);
+      }
+    } else {
+      int32_t y[64] = {0};
+      int32_t out[16];
+      dn_granule_t w;
+      memset(h, 0, sizeof(h));
+      make_estimate(h, mmse_seed);
+      make_sample(y, re);
+      dn_granule(NANT, NLAYER, 2, 0xFF, 3000, 16, h, &w);
+      dn_equalize(NANT, 2, &w.w[0][0][0], w.wexp, 12, y, out);
+      snprintf(label, sizeof(label), "%s MMSE RE %d status", name, re);
+      check(label, status, DN_M_OUT_EXACT);
+      snprintf(label, sizeof(label), "%s MMSE RE %d data", name, re);
+      check(label, tdata[0], (int)(((uint32_t)out[0] & 0xFFFF) | ((uint32_t)out[1] << 16)));
+      snprintf(label, sizeof(label), "%s MMSE RE %d user", name, re);
+      check(label, tuser[4],
+            (int)((uint32_t)epoch | (w.flags & 1) << 4 | 1u << 12 | (uint32_t)sym << 16 |
+                  (uint32_t)slot << 20 | 2u << 28));
+    }
+    now++;
+  }
+}
+
+// Counters 21 to 24 and 6 to 9 since a reading taken before
+static void expect_irc_counters(const char *name, const int *before, int accepted, int dropped,
+                                int missing, int re_missing, int granules) {
+  const int index[5] = {21, 22, 23, 24, 6};
+  const int want[5] = {accepted, dropped, missing, re_missing, granules};
+  char label[96];
+  int known;
+
+  dn_m_settle(now);
+  for (int i = 0; i < 5; i++) {
+    snprintf(label, sizeof(label), "%s counter %d", name, index[i]);
+    check(label, dn_m_counter(index[i], &known) - before[index[i]], want[i]);
+    snprintf(label, sizeof(label), "%s counter %d decided", name, index[i]);
+    check(label, known, -1);
+  }
+}
+
+static void irc_counters_now(int *before) {
+  int known;
+  for (int i = 0; i < 25; i++) {
+    before[i] = dn_m_counter(i, &known);
+  }
+}
+
+// Start a slot of the IRC table, entries from 100 cycles after its boundary
+static void irc_slot(int slot, long long start) {
+  now = start;
+  boundary(slot);
+  now = start + 100;
+}
+
+static void test_irc(void) {
+  const int present[2] = {0, 0};
+  const int second_missing[2] = {0, 0x80};
+  const int first_missing[2] = {0x80, 0};
+  const int both_missing[2] = {0x80, 0x80};
+  int before[25];
+  int value;
+
+  printf("interference-rejection combining\n");
+  dn_m_init(NANT, NLAYER, NRB);
+  dn_m_set_latency(1000);
+  now = 100;
+  configure_irc_table(0);
+  check("IRC table descriptor", reg_read(0x100, NULL), 1 | 1 << 4 | 1 << 10);
+
+  // Groups and granules in list order, and MMSE granule with tuser[31:25] set
+  irc_counters_now(before);
+  irc_slot(5, 200 + VAL);
+  send_cov(5, 1, 0, 0, IRC_BEATS - 1);
+  send_cov(5, 1, 0, 1, IRC_BEATS - 1);
+  send_irc_granules(5, 1, 0, 7);
+  send_granule_user(5, 1, 1, 0, 3, IRC_USER_BITS);
+  send_symbol(5, 3, 1);
+  check_irc_symbol("in order", 5, 3, 1, present, DN_M_OUT_AMBIGUOUS, 3);
+  expect_irc_counters("in order", before, 2, 0, 0, 0, 9);
+  check("in order est error", dn_m_irq_status(&value) & 0x10, 0);
+
+  // Group 1 skipped: granules 0 to 3 skip nothing, granule 4 is taken with no covariance
+  irc_counters_now(before);
+  irc_slot(6, 20000);
+  send_cov(6, 1, 0, 0, IRC_BEATS - 1);
+  send_irc_granules(6, 1, 0, 7);
+  send_granule(6, 1, 1, 0, 4);
+  send_symbol(6, 3, 1);
+  check_irc_symbol("group skipped", 6, 3, 1, second_missing, DN_M_OUT_AMBIGUOUS, 4);
+  expect_irc_counters("group skipped", before, 1, 0, 1, 4 * 12, 9);
+  check("group skipped est error", dn_m_irq_status(&value) & 0x10, 0x10);
+
+  // Group 0 repeated: the copy is dropped and group 1 still follows
+  irc_counters_now(before);
+  irc_slot(7, 40000);
+  send_cov(7, 1, 0, 0, IRC_BEATS - 1);
+  send_cov(7, 1, 0, 0, IRC_BEATS - 1);
+  send_cov(7, 1, 0, 1, IRC_BEATS - 1);
+  send_irc_granules(7, 1, 0, 7);
+  send_granule(7, 1, 1, 0, 5);
+  send_symbol(7, 3, 1);
+  check_irc_symbol("group repeated", 7, 3, 1, present, DN_M_OUT_AMBIGUOUS, 5);
+  expect_irc_counters("group repeated", before, 2, 1, 0, 0, 9);
+
+  // Groups out of order: group 1 skips group 0, whose late entry is dropped
+  irc_counters_now(before);
+  irc_slot(8, 60000);
+  send_cov(8, 1, 0, 1, IRC_BEATS - 1);
+  send_cov(8, 1, 0, 0, IRC_BEATS - 1);
+  send_irc_granules(8, 1, 0, 7);
+  send_granule(8, 1, 1, 0, 6);
+  send_symbol(8, 3, 1);
+  check_irc_symbol("groups reordered", 8, 3, 1, first_missing, DN_M_OUT_AMBIGUOUS, 6);
+  expect_irc_counters("groups reordered", before, 1, 1, 1, 4 * 12, 9);
+
+  // A granule of group 1 before its entry marks the group missing, and the entry is dropped
+  irc_counters_now(before);
+  irc_slot(9, 80000);
+  send_cov(9, 1, 0, 0, IRC_BEATS - 1);
+  send_irc_granules(9, 1, 0, 4);
+  send_cov(9, 1, 0, 1, IRC_BEATS - 1);
+  send_irc_granules(9, 1, 5, 7);
+  send_granule(9, 1, 1, 0, 7);
+  send_symbol(9, 3, 1);
+  check_irc_symbol("granule first", 9, 3, 1, second_missing, DN_M_OUT_AMBIGUOUS, 7);
+  expect_irc_counters("granule first", before, 1, 1, 1, 4 * 12, 9);
+
+  // An entry with an early tlast is dropped with its position left open, so a copy is taken
+  irc_counters_now(before);
+  irc_slot(10, 100000);
+  send_cov(10, 1, 0, 0, IRC_BEATS - 2);
+  send_cov(10, 1, 0, 0, IRC_BEATS - 1);
+  send_cov(10, 1, 0, 1, IRC_BEATS);
+  send_irc_granules(10, 1, 0, 7);
+  send_granule(10, 1, 1, 0, 8);
+  send_symbol(10, 3, 1);
+  check_irc_symbol("framing", 10, 3, 1, second_missing, DN_M_OUT_AMBIGUOUS, 8);
+  expect_irc_counters("framing", before, 1, 2, 1, 4 * 12, 9);
+
+  // Entries of another epoch, beyond the groups and of a later slot's tag are dropped
+  irc_counters_now(before);
+  irc_slot(11, 120000);
+  send_cov(11, 2, 0, 0, IRC_BEATS - 1);
+  send_cov(11, 1, 0, 2, IRC_BEATS - 1);
+  send_irc_granules(11, 1, 0, 7);
+  send_granule(11, 1, 1, 0, 9);
+  send_symbol(11, 3, 1);
+  check_irc_symbol("epoch and range", 11, 3, 1, both_missing, DN_M_OUT_AMBIGUOUS, 9);
+  expect_irc_counters("epoch and range", before, 0, 2, 2, 8 * 12, 9);
+
+  // No entry at all: the lead close marks both groups and every granule missing
+  irc_counters_now(before);
+  irc_slot(12, 140000);
+  send_symbol(12, 1, 1);
+  now = 140100 + BUDGET;
+  dn_m_settle(now);
+  check("lead close groups missing", dn_m_counter(23, &value) - before[23], 2);
+  check("lead close granules missing", dn_m_counter(9, &value) - before[9], 9);
+  while (dn_m_out_pending() > 0) {
+    int tdata[8], tuser[5], known[5], tlast;
+    dn_m_out_next(now++, tdata, &tlast, tuser, known);
+    check("lead close RE missing", (tuser[4] >> 4) & 0xFF, 0x02);
+  }
+
+  // An abort in the middle of an entry counts it with counter 18
+  irc_counters_now(before);
+  irc_slot(13, 160000);
+  {
+    int tdata[16] = {0};
+    long long t;
+    for (int beat = 0; beat < IRC_BEATS; beat++) {
+      if (beat == 2) {
+        t = now;
+        check("abort in an entry", reg_write(0x02C, 1), 0);
+      }
+      dn_m_est_beat(now, tdata, beat == IRC_BEATS - 1, 13 | 1 << 8 | 1 << 25);
+      now++;
+    }
+    now = t + 2000;
+    dn_m_abort_done(now);
+  }
+  dn_m_settle(now);
+  check("aborted entry", dn_m_counter(18, &value) - before[18], 1);
+  check("aborted entry not dropped", dn_m_counter(22, &value) - before[22], 0);
+  check("aborted entry no group missing", dn_m_counter(23, &value) - before[23], 0);
+  if (dn_m_errors()) {
+    printf("model error: %s\n", dn_m_message());
+  }
+  check("IRC model errors", dn_m_errors(), 0);
+}
+
+// An MMSE table with tuser[31:25] set on every granule gives the outputs of the same table with
+// them clear, and an entry of an MMSE allocation with tuser[25] set is a granule
+static void test_irc_mmse_bits(void) {
+  const expect_t normal[3] = {
+      {0, 1, 5000, 0xFF, 1, 0}, {0, 1, 5000, 0xFF, 2, 0}, {1, 2, 3000, 0x0F, 3, 0}};
+  int value;
+
+  printf("MMSE granules with tuser[31:25] set\n");
+  dn_m_init(NANT, NLAYER, NRB);
+  dn_m_set_latency(1000);
+  now = 100;
+  configure_slot_table();
+  now = 200 + VAL;
+  boundary(5);
+  now = 300 + VAL;
+  send_granule_user(5, 1, 0, 0, 1, IRC_USER_BITS);
+  send_granule_user(5, 1, 0, 1, 2, IRC_USER_BITS);
+  send_granule_user(5, 1, 1, 0, 3, 1u << 25);
+  send_symbol(5, 3, 1);
+  check_symbol("MMSE with tuser[31:25]", 5, 3, 1, normal, 0);
+  dn_m_settle(now);
+  check("MMSE bits granules", dn_m_counter(6, &value), 3);
+  check("MMSE bits no covariance", dn_m_counter(21, &value) + dn_m_counter(22, &value), 0);
+  check("MMSE bits model errors", dn_m_errors(), 0);
+}
+
 int main(void) {
   test_registers();
   test_commit();
@@ -2137,6 +2439,8 @@ int main(void) {
   test_boundary_granule();
   test_frame_skip();
   test_truncate();
+  test_irc();
+  test_irc_mmse_bits();
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }
