@@ -633,10 +633,12 @@ IRC accuracy targets
 
 Against a double-precision MMSE-IRC detector on the same estimates, samples
 and loaded covariance ``Rl``, the equalized error is at least 40 dB below layer
-power at 30 dB input SNR with 1 to 4 interferers of up to 20 dB INR and Gram
-condition numbers up to 30 dB. The reported SINR is within 0.3 dB of
-``beta / (1 - beta)`` up to 30 dB. Both hold with ``NOISE_VAR`` at 1, 2 and 4
-times the noise variance.
+power at 30 dB input SNR with 1 to 4 interferers of up to 20 dB INR. The
+reported SINR is within 0.3 dB of ``beta / (1 - beta)`` up to 30 dB. Both hold
+with ``NOISE_VAR`` at 1, 2 and 4 times the noise variance, for every granule
+whose IRC Gram matrix ``A = H^H Rl^-1 H + I`` has a 2-norm condition number up
+to 30 dB. Whitening raises the condition number above that of ``H^H H`` when
+the interferers and layers together nearly fill the antenna space.
 
 With 32 antennas, 4 layers, 30 dB SNR and one interferer at 20 dB INR, and
 ``R`` formed as the mean of ``r r^H`` over 12 DMRS residuals ``r`` per PRB of
