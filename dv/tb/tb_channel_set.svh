@@ -114,6 +114,25 @@ class tb_channel_set;
         residuals_per_prb,
         hot_antenna
     );
+
+    // A channel set of gen_channels.py has the first eleven fields only
+    if (fields != 16) begin
+      fields = $sscanf(
+          line,
+          "%d %d %d %d %d %d %d %d %d %d %d",
+          nant,
+          layers,
+          ant_mask,
+          noise_var,
+          granules,
+          res_per_granule,
+          qam,
+          h_rms,
+          snr_db,
+          cond_db,
+          kind
+      );
+    end
     if (fields != 11 && fields != 16) begin
       $fclose(fd);
       return 1'b0;
