@@ -71,9 +71,9 @@ class tb_channel_set;
     end
     h.push_back(hg);
     for (int r = 0; r < res_per_granule; r++) begin
-      int row[];
-      int yr[] = new[64];
-      real sr[] = new[2 * layers];
+      int  row[];
+      int  yr [] = new[64];
+      real sr [] = new[2 * layers];
       if (!read_row(fd, 2 * nant + 2 * layers, 2 * nant + 2 * layers, row)) return 1'b0;
       foreach (yr[i]) yr[i] = (i < 2 * nant) ? row[i] : 0;
       foreach (sr[i]) sr[i] = $itor(row[2*nant+i]) / scale;
@@ -169,7 +169,7 @@ class tb_channel_set;
           real bi = $itor(resid[n][2*i+1]);
           real aj = $itor(resid[n][2*j]);
           real bj = $itor(resid[n][2*j+1]);
-          r[2*(32*i+j)]   += ai * aj + bi * bj;
+          r[2*(32*i+j)] += ai * aj + bi * bj;
           r[2*(32*i+j)+1] += bi * aj - ai * bj;
         end
       end
@@ -196,13 +196,13 @@ class tb_channel_set;
     for (int i = 0; i < nant; i++) begin
       for (int j = i; j < nant; j++) begin
         real scale = 2.0 ** (-(dexp[i] + dexp[j]));
-        int e = i * nant - i * (i - 1) / 2 + (j - i);
-        int re = clip(r[2*(32*i+j)] * scale);
-        int im = (i == j) ? 0 : clip(r[2*(32*i+j)+1] * scale);
+        int  e = i * nant - i * (i - 1) / 2 + (j - i);
+        int  re = clip(r[2*(32*i+j)] * scale);
+        int  im = (i == j) ? 0 : clip(r[2*(32*i+j)+1] * scale);
         raw[16+e] = (re & 32'hffff) | ((im & 32'hffff) << 16);
-        carried[2*(32*i+j)]   = $itor(re) / scale;
+        carried[2*(32*i+j)] = $itor(re) / scale;
         carried[2*(32*i+j)+1] = $itor(im) / scale;
-        carried[2*(32*j+i)]   = $itor(re) / scale;
+        carried[2*(32*j+i)] = $itor(re) / scale;
         carried[2*(32*j+i)+1] = -$itor(im) / scale;
       end
     end

@@ -66,8 +66,8 @@ class tb_test_irc_accuracy extends tb_test;
           for (int i = 1; i < 4; i++) begin
             if (counts[i] > env.nlayer) continue;
             foreach (conds[c]) begin
-              names.push_back({"irc_acc_correlated_", a, $sformatf(
-                               "_l%0d_c%0d_i2_s30", counts[i], conds[c])});
+              names.push_back(
+                  {"irc_acc_correlated_", a, $sformatf("_l%0d_c%0d_i2_s30", counts[i], conds[c])});
             end
           end
         end
@@ -110,8 +110,8 @@ class tb_test_irc_accuracy extends tb_test;
     env.state.wait_until(env.commit_ready + 1);
     env.axil.read_check(REG_COMMIT_STATUS, status);
     env.state.check(status[1:0] == COMMIT_PENDING && status[7:4] == VAL_OK, $sformatf(
-                    "commit status 0x%08h after validation, expected pending with result OK",
-                    status));
+                    "commit status 0x%08h after validation, expected pending with result OK", status
+                    ));
   endtask
 
   // Drive one covariance entry on the estimate stream while its driver is idle
@@ -171,8 +171,8 @@ class tb_test_irc_accuracy extends tb_test;
     if (!env.strobe.running) env.strobe.start(first_slot, 20);
     env.wait_boundary();
     tag = env.sb.current().slot_num;
-    $display("[%0d] slot %0d: sets %0d to %0d, %s mode", env.state.cycle(), tag, first,
-             next - 1, mode_name(irc_on));
+    $display("[%0d] slot %0d: sets %0d to %0d, %s mode", env.state.cycle(), tag, first, next - 1,
+             mode_name(irc_on));
     out_data.delete();
     out_user.delete();
     capturing = 1'b1;
@@ -207,7 +207,8 @@ class tb_test_irc_accuracy extends tb_test;
     env.drain();
     capturing = 1'b0;
     env.state.check(out_data.size() == prb * SC_PER_PRB, $sformatf(
-                    "slot %0d: %0d REs left, expected %0d", tag, out_data.size(), prb * SC_PER_PRB));
+                    "slot %0d: %0d REs left, expected %0d", tag, out_data.size(), prb * SC_PER_PRB
+                    ));
     for (int s = first; s < next; s++) judge_set(s, cfg.prb_start[s-first] * SC_PER_PRB, masks[s]);
   endtask
 
@@ -246,8 +247,18 @@ class tb_test_irc_accuracy extends tb_test;
       int entry[544];
       int h[512];
       foreach (h[i]) h[i] = set.h[g][i];
-      void'(dn_d_granule_irc(env.nant, env.nlayer, set.layers, mask, set.noise_var * load_factor,
-                             raw[grp], h, w, beta, dsinr));
+      void'(dn_d_granule_irc(
+          env.nant,
+          env.nlayer,
+          set.layers,
+          mask,
+          set.noise_var * load_factor,
+          raw[grp],
+          h,
+          w,
+          beta,
+          dsinr
+      ));
 
       // Double MMSE-IRC on the unquantized R of the estimator, and the IRC Gram condition
       // number on the R that the entry carries
@@ -295,7 +306,7 @@ class tb_test_irc_accuracy extends tb_test;
     sinr_err_db[s] = sinr_worst;
     sinr_count[s] = sinr_seen;
     for (int l = 0; l < 8; l++) begin
-      measured_db[s][l] = (l < set.layers) ? 10.0 * $log10(signal[l] / error[l]) : 0.0;
+      measured_db[s][l]  = (l < set.layers) ? 10.0 * $log10(signal[l] / error[l]) : 0.0;
       reference_db[s][l] = (l < set.layers) ? 10.0 * $log10(signal[l] / ref_error[l]) : 0.0;
     end
   endfunction
@@ -316,17 +327,17 @@ class tb_test_irc_accuracy extends tb_test;
     for (int i = 0; i < n; i++) begin
       for (int j = 0; j < n + layers; j++) begin
         int at = 2 * (i * (n + layers) + j);
-        m[at] = 0.0;
+        m[at]   = 0.0;
         m[at+1] = 0.0;
         if (j < n) begin
           if (mask[i] && mask[j]) begin
-            m[at] = r[2*(32*i+j)] + ((i == j) ? load : 0.0);
+            m[at]   = r[2*(32*i+j)] + ((i == j) ? load : 0.0);
             m[at+1] = r[2*(32*i+j)+1];
           end else if (i == j) begin
             m[at] = 1.0;
           end
         end else if (mask[i]) begin
-          m[at] = $itor(h[2*(i*env.nlayer+j-n)]);
+          m[at]   = $itor(h[2*(i*env.nlayer+j-n)]);
           m[at+1] = $itor(h[2*(i*env.nlayer+j-n)+1]);
         end
       end
@@ -334,7 +345,7 @@ class tb_test_irc_accuracy extends tb_test;
     gauss_jordan(n, n + layers, m);
     for (int i = 0; i < n; i++) begin
       for (int l = 0; l < layers; l++) begin
-        b[2*(i*layers+l)] = m[2*(i*(n+layers)+n+l)];
+        b[2*(i*layers+l)]   = m[2*(i*(n+layers)+n+l)];
         b[2*(i*layers+l)+1] = m[2*(i*(n+layers)+n+l)+1];
       end
     end
@@ -343,7 +354,7 @@ class tb_test_irc_accuracy extends tb_test;
     for (int i = 0; i < layers; i++) begin
       for (int j = 0; j < 2 * layers; j++) begin
         int at = 2 * (i * 2 * layers + j);
-        a[at] = (j == i || j == i + layers) ? 1.0 : 0.0;
+        a[at]   = (j == i || j == i + layers) ? 1.0 : 0.0;
         a[at+1] = 0.0;
         if (j >= layers) continue;
         for (int k = 0; k < n; k++) begin
@@ -356,8 +367,8 @@ class tb_test_irc_accuracy extends tb_test;
     end
     gram = a;
     gauss_jordan(layers, 2 * layers, a);
-    cond_db = 10.0 * $log10(largest_eigen(layers, 2 * layers, 0, gram) *
-                            largest_eigen(layers, 2 * layers, layers, a));
+    cond_db = 10.0 * $log10(
+        largest_eigen(layers, 2 * layers, 0, gram) * largest_eigen(layers, 2 * layers, layers, a));
 
     // G = A^-1 B^H, each row divided by its gain 1 - [A^-1]_ll
     for (int l = 0; l < layers; l++) begin
@@ -373,7 +384,7 @@ class tb_test_irc_accuracy extends tb_test;
           gr += ar * br - ai * bi;
           gi += ar * bi + ai * br;
         end
-        w[2*(32*l+k)] = gr / gain;
+        w[2*(32*l+k)]   = gr / gain;
         w[2*(32*l+k)+1] = gi / gain;
       end
     end
@@ -408,7 +419,7 @@ class tb_test_irc_accuracy extends tb_test;
   // Reduce the left rows x rows block of m (rows x cols, complex) to the identity
   static function void gauss_jordan(int rows, int cols, ref real m[]);
     for (int c = 0; c < rows; c++) begin
-      int pivot = c;
+      int  pivot = c;
       real best = 0.0;
       real pr, pi, mag;
 
@@ -416,7 +427,7 @@ class tb_test_irc_accuracy extends tb_test;
       for (int i = c; i < rows; i++) begin
         real v = m[2*(i*cols+c)] ** 2 + m[2*(i*cols+c)+1] ** 2;
         if (v > best) begin
-          best = v;
+          best  = v;
           pivot = i;
         end
       end
@@ -432,12 +443,12 @@ class tb_test_irc_accuracy extends tb_test;
 
       // Scale the pivot row to 1
       mag = m[2*(c*cols+c)] ** 2 + m[2*(c*cols+c)+1] ** 2;
-      pr = m[2*(c*cols+c)] / mag;
-      pi = -m[2*(c*cols+c)+1] / mag;
+      pr  = m[2*(c*cols+c)] / mag;
+      pi  = -m[2*(c*cols+c)+1] / mag;
       for (int j = 0; j < cols; j++) begin
         real vr = m[2*(c*cols+j)];
         real vi = m[2*(c*cols+j)+1];
-        m[2*(c*cols+j)] = vr * pr - vi * pi;
+        m[2*(c*cols+j)]   = vr * pr - vi * pi;
         m[2*(c*cols+j)+1] = vr * pi + vi * pr;
       end
 
@@ -506,7 +517,7 @@ class tb_test_irc_accuracy extends tb_test;
     case (mode)
       // IRC against MMSE on the same channel
       "reject": begin
-        real gains[$];
+        real   gains[$];
         string where[$];
         run_all(1'b1, masks);
         foreach (sets[i]) irc_db.push_back(measured_db[i]);
@@ -521,15 +532,16 @@ class tb_test_irc_accuracy extends tb_test;
         end
         env.state.check(env.nant == 32, "the rejection target is given for 32 antennas");
         foreach (gains[i]) begin
-          env.state.check(gains[i] >= REJECTION_TARGET_DB, $sformatf(
-                          "%s: IRC %.2f dB above MMSE, target %.1f dB", where[i], gains[i],
-                          REJECTION_TARGET_DB));
+          env.state.check(
+              gains[i] >= REJECTION_TARGET_DB, $sformatf(
+              "%s: IRC %.2f dB above MMSE, target %.1f dB", where[i], gains[i], REJECTION_TARGET_DB
+              ));
         end
       end
 
       // The hot chain enabled, then masked
       "hot": begin
-        real diffs[$];
+        real   diffs[$];
         string where[$];
         for (int pass = 0; pass < 2; pass++) begin
           string state = (pass != 0) ? "masked" : "enabled";
@@ -539,17 +551,18 @@ class tb_test_irc_accuracy extends tb_test;
             for (int l = 0; l < sets[i].layers; l++) begin
               real diff = measured_db[i][l] - reference_db[i][l];
               diffs.push_back((diff < 0.0) ? -diff : diff);
-              where.push_back($sformatf("%s chain %0d %s layer %0d", names[i],
-                                        sets[i].hot_antenna, state, l));
+              where.push_back(
+                  $sformatf("%s chain %0d %s layer %0d", names[i], sets[i].hot_antenna, state, l));
               $display("%s: measured %.2f dB, double %.2f dB", where[$], measured_db[i][l],
                        reference_db[i][l]);
             end
           end
         end
         foreach (diffs[i]) begin
-          env.state.check(diffs[i] <= HOT_TARGET_DB, $sformatf(
-                          "%s: %.3f dB from double MMSE-IRC, target %.1f dB", where[i], diffs[i],
-                          HOT_TARGET_DB));
+          env.state.check(
+              diffs[i] <= HOT_TARGET_DB, $sformatf(
+              "%s: %.3f dB from double MMSE-IRC, target %.1f dB", where[i], diffs[i], HOT_TARGET_DB
+              ));
         end
       end
 
@@ -559,8 +572,8 @@ class tb_test_irc_accuracy extends tb_test;
         $display("%-40s %6s %8s %9s %14s %5s %8s", "set", "layers", "cond dB", "error dB",
                  "SINR error dB", "SINRs", "outside");
         foreach (sets[i]) begin
-          $display("%-40s %6d %8d %9.1f %14.3f %5d %8d", names[i], sets[i].layers,
-                   sets[i].cond_db, err_db[i], sinr_err_db[i], sinr_count[i], outside_count[i]);
+          $display("%-40s %6d %8d %9.1f %14.3f %5d %8d", names[i], sets[i].layers, sets[i].cond_db,
+                   err_db[i], sinr_err_db[i], sinr_count[i], outside_count[i]);
         end
 
         // Granules whose IRC Gram matrix is above the condition range are not judged
@@ -569,12 +582,13 @@ class tb_test_irc_accuracy extends tb_test;
             $display("%s: every granule above %.0f dB, not judged", names[i], CONDITION_RANGE_DB);
             continue;
           end
-          env.state.check(err_db[i] <= EQ_ERROR_TARGET_DB, $sformatf(
-                          "%s: equalized error %.1f dB, target %.1f dB", names[i], err_db[i],
-                          EQ_ERROR_TARGET_DB));
-          env.state.check(sinr_err_db[i] <= SINR_TARGET_DB, $sformatf(
-                          "%s: SINR error %.3f dB, target %.1f dB", names[i], sinr_err_db[i],
-                          SINR_TARGET_DB));
+          env.state.check(
+              err_db[i] <= EQ_ERROR_TARGET_DB, $sformatf(
+              "%s: equalized error %.1f dB, target %.1f dB", names[i], err_db[i], EQ_ERROR_TARGET_DB
+              ));
+          env.state.check(
+              sinr_err_db[i] <= SINR_TARGET_DB, $sformatf(
+              "%s: SINR error %.3f dB, target %.1f dB", names[i], sinr_err_db[i], SINR_TARGET_DB));
         end
         env.state.check(sinr_count.sum() > 0, "no SINR at or below 30 dB compared in any set");
       end
