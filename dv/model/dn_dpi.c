@@ -51,6 +51,32 @@ void dn_c_add2(const int *x, int xe, int sx, const int *y, int ye, int sy, const
   memcpy(z, zb, sizeof(zb));
 }
 
+static void granule_out(const dn_granule_t *g, int *a24, int *inv_blk, int *inv_bexp, int *w,
+                        int *wexp, int *sinr) {
+  for (int i = 0; i < DN_NLAYER_LIMIT; i++) {
+    for (int j = 0; j < DN_NLAYER_LIMIT; j++) {
+      a24[2 * (i * 8 + j)] = g->a24[i][j][0];
+      a24[2 * (i * 8 + j) + 1] = g->a24[i][j][1];
+    }
+  }
+  for (int r = 0; r < DN_NLAYER_LIMIT / 2; r++) {
+    for (int c = 0; c < DN_NLAYER_LIMIT / 2; c++) {
+      inv_bexp[r * 4 + c] = g->inv_bexp[r][c];
+      for (int e = 0; e < 8; e++) {
+        inv_blk[8 * (r * 4 + c) + e] = g->inv_blk[r][c][e];
+      }
+    }
+  }
+  for (int l = 0; l < DN_NLAYER_LIMIT; l++) {
+    wexp[l] = g->wexp[l];
+    sinr[l] = (int)g->sinr[l];
+    for (int k = 0; k < DN_NANT_LIMIT; k++) {
+      w[2 * (l * 32 + k)] = g->w[l][k][0];
+      w[2 * (l * 32 + k) + 1] = g->w[l][k][1];
+    }
+  }
+}
+
 void dn_c_granule(int nant, int nlayer, int layers, unsigned int mask, unsigned int noise_var,
                   unsigned int det_floor, const int *h, int *hexp, int *a24, int *aexp,
                   int *sigma_m, int *inv_blk, int *inv_bexp, int *w, int *wexp, int *sinr,
@@ -63,28 +89,7 @@ void dn_c_granule(int nant, int nlayer, int layers, unsigned int mask, unsigned 
   *aexp = g.aexp;
   *sigma_m = (int)g.sigma_m;
   *flags = (int)g.flags;
-  for (int i = 0; i < DN_NLAYER_LIMIT; i++) {
-    for (int j = 0; j < DN_NLAYER_LIMIT; j++) {
-      a24[2 * (i * 8 + j)] = g.a24[i][j][0];
-      a24[2 * (i * 8 + j) + 1] = g.a24[i][j][1];
-    }
-  }
-  for (int r = 0; r < DN_NLAYER_LIMIT / 2; r++) {
-    for (int c = 0; c < DN_NLAYER_LIMIT / 2; c++) {
-      inv_bexp[r * 4 + c] = g.inv_bexp[r][c];
-      for (int e = 0; e < 8; e++) {
-        inv_blk[8 * (r * 4 + c) + e] = g.inv_blk[r][c][e];
-      }
-    }
-  }
-  for (int l = 0; l < DN_NLAYER_LIMIT; l++) {
-    wexp[l] = g.wexp[l];
-    sinr[l] = (int)g.sinr[l];
-    for (int k = 0; k < DN_NANT_LIMIT; k++) {
-      w[2 * (l * 32 + k)] = g.w[l][k][0];
-      w[2 * (l * 32 + k) + 1] = g.w[l][k][1];
-    }
-  }
+  granule_out(&g, a24, inv_blk, inv_bexp, w, wexp, sinr);
 }
 
 int dn_c_pivots(int nant, int nlayer, int layers, unsigned int mask, unsigned int noise_var,
@@ -243,7 +248,7 @@ static void q_in(const int *flat, int32_t q[DN_NANT_LIMIT][DN_NANT_LIMIT][2]) {
 
 void dn_c_cov_invert(int nant, unsigned int mask, unsigned int noise_var, unsigned int det_floor,
                      const int *raw, int *csh, int *q, int *qexp, int *singular) {
-  static dn_cov_t cov;
+  dn_cov_t cov;
 
   cov_run(nant, mask, noise_var, det_floor, raw, &cov);
   *csh = cov.csh;
@@ -255,7 +260,7 @@ void dn_c_cov_invert(int nant, unsigned int mask, unsigned int noise_var, unsign
 void dn_c_cov_detail(int nant, unsigned int mask, unsigned int noise_var, unsigned int det_floor,
                      const int *raw, int *x, int *l, int *y, int *e, long long *pivot, int *gv,
                      int *v, int *sq) {
-  static dn_cov_t cov;
+  dn_cov_t cov;
 
   cov_run(nant, mask, noise_var, det_floor, raw, &cov);
   matrix_out(cov.x, x);
@@ -295,7 +300,7 @@ static void estimate_out(const int32_t m[DN_NANT_LIMIT][DN_NLAYER_LIMIT][2], int
 
 void dn_c_whiten(int nant, int nlayer, const int *q, int qexp, const int *hn, int hexp, int *bm,
                  int *sb, int *uexp) {
-  static int32_t qm[DN_NANT_LIMIT][DN_NANT_LIMIT][2];
+  int32_t qm[DN_NANT_LIMIT][DN_NANT_LIMIT][2];
   int32_t hm[DN_NANT_LIMIT][DN_NLAYER_LIMIT][2];
   int32_t whitened[DN_NANT_LIMIT][DN_NLAYER_LIMIT][2];
 
@@ -311,38 +316,12 @@ void dn_c_whiten(int nant, int nlayer, const int *q, int qexp, const int *hn, in
   estimate_out(whitened, nant, nlayer, nlayer, bm);
 }
 
-static void granule_out(const dn_granule_t *g, int *a24, int *inv_blk, int *inv_bexp, int *w,
-                        int *wexp, int *sinr) {
-  for (int i = 0; i < DN_NLAYER_LIMIT; i++) {
-    for (int j = 0; j < DN_NLAYER_LIMIT; j++) {
-      a24[2 * (i * 8 + j)] = g->a24[i][j][0];
-      a24[2 * (i * 8 + j) + 1] = g->a24[i][j][1];
-    }
-  }
-  for (int r = 0; r < DN_NLAYER_LIMIT / 2; r++) {
-    for (int c = 0; c < DN_NLAYER_LIMIT / 2; c++) {
-      inv_bexp[r * 4 + c] = g->inv_bexp[r][c];
-      for (int e = 0; e < 8; e++) {
-        inv_blk[8 * (r * 4 + c) + e] = g->inv_blk[r][c][e];
-      }
-    }
-  }
-  for (int l = 0; l < DN_NLAYER_LIMIT; l++) {
-    wexp[l] = g->wexp[l];
-    sinr[l] = (int)g->sinr[l];
-    for (int k = 0; k < DN_NANT_LIMIT; k++) {
-      w[2 * (l * 32 + k)] = g->w[l][k][0];
-      w[2 * (l * 32 + k) + 1] = g->w[l][k][1];
-    }
-  }
-}
-
 void dn_c_granule_irc(int nant, int nlayer, int layers, unsigned int mask, unsigned int det_floor,
                       const int *h, const int *q, int qexp, int cov_singular, int cov_missing,
                       int *hexp, int *bm, int *sb, int *uexp, int *a24, int *aexp, int *one_m,
                       int *inv_blk, int *inv_bexp, int *w, int *wexp, int *sinr, int *flags) {
-  static int32_t qm[DN_NANT_LIMIT][DN_NANT_LIMIT][2];
-  static dn_granule_t g;
+  int32_t qm[DN_NANT_LIMIT][DN_NANT_LIMIT][2];
+  dn_granule_t g;
 
   q_in(q, qm);
   dn_granule_irc(nant, nlayer, layers, mask, det_floor & 0xFFFFFFu, h, qm,
@@ -365,7 +344,7 @@ void dn_c_granule_irc(int nant, int nlayer, int layers, unsigned int mask, unsig
 void dn_c_filter_irc(int nant, int layers, const int *bm, int hexp, const int *inv_blk,
                      const int *inv_bexp, int aexp, unsigned int one_m, int *w, int *wexp,
                      int *sinr, int *flags) {
-  static dn_granule_t g;
+  dn_granule_t g;
 
   memset(&g, 0, sizeof(g));
   memset(w, 0, 2 * DN_NLAYER_LIMIT * DN_NANT_LIMIT * sizeof(w[0]));
