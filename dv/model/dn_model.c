@@ -189,11 +189,9 @@ typedef struct {
   alloc_t alloc[NALLOC];
 } table_t;
 
-// Covariance group of a slot, from its accepted entry
+// Inverse of a covariance group of a slot, from its accepted entry
 typedef struct {
-  int32_t raw[DN_COV_WORDS];
-  int32_t q[2 * DN_NANT_LIMIT * DN_NANT_LIMIT];
-  int qexp;
+  dn_cov_t inverse;
   int singular;
 } cov_group_t;
 
@@ -1887,9 +1885,10 @@ static void drop_unsure(const est_gran_t *g) {
 // Keep an accepted covariance entry and invert its group
 static void cov_accept(slot_rec_t *rec, int pos, const alloc_t *d, const int32_t *raw) {
   cov_group_t *group = (cov_group_t *)calloc(1, sizeof(cov_group_t));
+  uint32_t flags = dn_cov_invert(m.nant, d->ant_mask, d->noise_var, rec->table.det_floor,
+                                 (const uint32_t *)raw, &group->inverse);
 
-  (void)d;
-  memcpy(group->raw, raw, sizeof(group->raw));
+  group->singular = (flags & DN_GFLAG_NEAR_SINGULAR) != 0;
   free(rec->cov[pos]);
   rec->cov[pos] = group;
 }
@@ -1898,14 +1897,22 @@ static void cov_accept(slot_rec_t *rec, int pos, const alloc_t *d, const int32_t
 // them. A missing group gives a bank entry with COV_MISSING alone and SINR 0 on every layer.
 static int irc_granule(slot_rec_t *rec, int group, const alloc_t *d, const int32_t *h,
                        dn_granule_t *out) {
-  (void)d;
-  (void)h;
-  memset(out, 0, sizeof(*out));
+  static const int32_t no_inverse[DN_NANT_LIMIT][DN_NANT_LIMIT][2] = {{{0}}};
+  const cov_group_t *cov = rec->cov[group];
+
   if (rec->state[group] == GRAN_MISSING) {
-    out->flags = DN_GFLAG_COV_MISSING;
+    dn_granule_irc(m.nant, m.nlayer, d->layers, d->ant_mask, rec->table.det_floor, h, no_inverse,
+                   0, 0, 1, out);
     return 0;
   }
-  return 1;
+  if (rec->state[group] != GRAN_ACCEPTED || !cov) {
+    dn_granule_irc(m.nant, m.nlayer, d->layers, d->ant_mask, rec->table.det_floor, h, no_inverse,
+                   0, 0, 1, out);
+    return 1;
+  }
+  dn_granule_irc(m.nant, m.nlayer, d->layers, d->ant_mask, rec->table.det_floor, h,
+                 cov->inverse.q, cov->inverse.qexp, cov->singular, 0, out);
+  return 0;
 }
 
 // A whole granule whose first beat has been judged

@@ -2131,18 +2131,32 @@ static void configure_irc_table(int mmse_extra) {
   reg_write(0x010, 1);
 }
 
-// Covariance entry of a diagonal R with small off-diagonal terms, tlast on beat last_beat
-static void send_cov(int slot, int epoch, int alloc, int group, int last_beat) {
-  int tdata[16];
-
-  for (int beat = 0; beat <= last_beat; beat++) {
-    memset(tdata, 0, sizeof(tdata));
-    for (int lane = 0; lane < 16 && beat > 0; lane++) {
-      int e = (beat - 1) * 16 + lane;
-      tdata[lane] = (e % 9 == 0) ? 3000 + 10 * group : (int)((uint32_t)(e * 7 % 50) << 16 | 20);
+// Raw covariance entry of a group: exponents 1 and 0 in turn, a strong diagonal and small
+// off-diagonal terms
+static void make_cov_raw(int group, uint32_t *raw) {
+  memset(raw, 0, DN_COV_WORDS * sizeof(uint32_t));
+  for (int k = 0; k < NANT; k++) {
+    raw[k / 2] |= (uint32_t)(k % 2 == 0) << (16 * (k % 2));
+  }
+  for (int i = 0; i < NANT; i++) {
+    for (int j = i; j < NANT; j++) {
+      int e = i * NANT - i * (i - 1) / 2 + (j - i);
+      uint32_t re = i == j ? 3000u + 10u * (uint32_t)group + 97u * (uint32_t)i
+                           : (uint32_t)((e * 37 + group * 11) % 400) - 200u;
+      uint32_t im = i == j ? 0 : (uint32_t)((e * 53 + group * 7) % 300) - 150u;
+      raw[16 + e] = (re & 0xFFFF) | im << 16;
     }
+  }
+}
+
+// Covariance entry of a group, tlast on beat last_beat
+static void send_cov(int slot, int epoch, int alloc, int group, int last_beat) {
+  uint32_t raw[DN_COV_WORDS];
+
+  make_cov_raw(group, raw);
+  for (int beat = 0; beat <= last_beat; beat++) {
     check("covariance beat accepted",
-          dn_m_est_beat(now, tdata, beat == last_beat,
+          dn_m_est_beat(now, (const int *)&raw[16 * beat], beat == last_beat,
                         slot | epoch << 8 | alloc << 12 | group << 16 | 1 << 25),
           0);
     now++;
@@ -2190,6 +2204,27 @@ static void check_irc_symbol(const char *name, int slot, int sym, int epoch,
       int flags = group_flags[prb / 4];
       snprintf(label, sizeof(label), "%s RE %d status", name, re);
       check(label, status, flags ? DN_M_OUT_EXACT : irc_status);
+      if (!flags) {
+        uint32_t raw[DN_COV_WORDS];
+        int32_t y[64] = {0};
+        int32_t out[16];
+        dn_cov_t cov;
+        dn_granule_t w;
+        uint32_t singular;
+        make_cov_raw(prb / 4, raw);
+        singular = dn_cov_invert(NANT, 0xFF, 4000, 16, raw, &cov);
+        memset(h, 0, sizeof(h));
+        make_estimate(h, 20 + prb);
+        make_sample(y, re);
+        dn_granule_irc(NANT, NLAYER, 1, 0xFF, 16, h, cov.q, cov.qexp,
+                       (singular & DN_GFLAG_NEAR_SINGULAR) != 0, 0, &w);
+        dn_equalize(NANT, 1, &w.w[0][0][0], w.wexp, 12, y, out);
+        snprintf(label, sizeof(label), "%s IRC RE %d data", name, re);
+        check(label, tdata[0], (int)(((uint32_t)out[0] & 0xFFFF) | ((uint32_t)out[1] << 16)));
+        snprintf(label, sizeof(label), "%s IRC RE %d sinr", name, re);
+        check(label, tuser[0] & 0xFFFF, (int)(w.sinr[0] & 0xFFFF));
+        flags = (int)(w.flags & DN_GFLAG_NEAR_SINGULAR);
+      }
       snprintf(label, sizeof(label), "%s RE %d identity", name, re);
       check(label, (uint32_t)tuser[4] & 0xFFFFF00Fu,
             (uint32_t)epoch | (uint32_t)sym << 16 | (uint32_t)slot << 20 | 1u << 28);
@@ -2277,7 +2312,7 @@ static void test_irc(void) {
   send_irc_granules(5, 1, 0, 7);
   send_granule_user(5, 1, 1, 0, 3, IRC_USER_BITS);
   send_symbol(5, 3, 1);
-  check_irc_symbol("in order", 5, 3, 1, present, DN_M_OUT_AMBIGUOUS, 3);
+  check_irc_symbol("in order", 5, 3, 1, present, DN_M_OUT_EXACT, 3);
   expect_irc_counters("in order", before, 2, 0, 0, 0, 9);
   check("in order est error", dn_m_irq_status(&value) & 0x10, 0);
 
@@ -2288,7 +2323,7 @@ static void test_irc(void) {
   send_irc_granules(6, 1, 0, 7);
   send_granule(6, 1, 1, 0, 4);
   send_symbol(6, 3, 1);
-  check_irc_symbol("group skipped", 6, 3, 1, second_missing, DN_M_OUT_AMBIGUOUS, 4);
+  check_irc_symbol("group skipped", 6, 3, 1, second_missing, DN_M_OUT_EXACT, 4);
   expect_irc_counters("group skipped", before, 1, 0, 1, 4 * 12, 9);
   check("group skipped est error", dn_m_irq_status(&value) & 0x10, 0x10);
 
@@ -2301,7 +2336,7 @@ static void test_irc(void) {
   send_irc_granules(7, 1, 0, 7);
   send_granule(7, 1, 1, 0, 5);
   send_symbol(7, 3, 1);
-  check_irc_symbol("group repeated", 7, 3, 1, present, DN_M_OUT_AMBIGUOUS, 5);
+  check_irc_symbol("group repeated", 7, 3, 1, present, DN_M_OUT_EXACT, 5);
   expect_irc_counters("group repeated", before, 2, 1, 0, 0, 9);
 
   // Groups out of order: group 1 skips group 0, whose late entry is dropped
@@ -2312,7 +2347,7 @@ static void test_irc(void) {
   send_irc_granules(8, 1, 0, 7);
   send_granule(8, 1, 1, 0, 6);
   send_symbol(8, 3, 1);
-  check_irc_symbol("groups reordered", 8, 3, 1, first_missing, DN_M_OUT_AMBIGUOUS, 6);
+  check_irc_symbol("groups reordered", 8, 3, 1, first_missing, DN_M_OUT_EXACT, 6);
   expect_irc_counters("groups reordered", before, 1, 1, 1, 4 * 12, 9);
 
   // A granule of group 1 before its entry marks the group missing, and the entry is dropped
@@ -2324,7 +2359,7 @@ static void test_irc(void) {
   send_irc_granules(9, 1, 5, 7);
   send_granule(9, 1, 1, 0, 7);
   send_symbol(9, 3, 1);
-  check_irc_symbol("granule first", 9, 3, 1, second_missing, DN_M_OUT_AMBIGUOUS, 7);
+  check_irc_symbol("granule first", 9, 3, 1, second_missing, DN_M_OUT_EXACT, 7);
   expect_irc_counters("granule first", before, 1, 1, 1, 4 * 12, 9);
 
   // An entry with an early tlast is dropped with its position left open, so a copy is taken
@@ -2336,7 +2371,7 @@ static void test_irc(void) {
   send_irc_granules(10, 1, 0, 7);
   send_granule(10, 1, 1, 0, 8);
   send_symbol(10, 3, 1);
-  check_irc_symbol("framing", 10, 3, 1, second_missing, DN_M_OUT_AMBIGUOUS, 8);
+  check_irc_symbol("framing", 10, 3, 1, second_missing, DN_M_OUT_EXACT, 8);
   expect_irc_counters("framing", before, 1, 2, 1, 4 * 12, 9);
 
   // Entries of another epoch, beyond the groups and of a later slot's tag are dropped
@@ -2347,7 +2382,7 @@ static void test_irc(void) {
   send_irc_granules(11, 1, 0, 7);
   send_granule(11, 1, 1, 0, 9);
   send_symbol(11, 3, 1);
-  check_irc_symbol("epoch and range", 11, 3, 1, both_missing, DN_M_OUT_AMBIGUOUS, 9);
+  check_irc_symbol("epoch and range", 11, 3, 1, both_missing, DN_M_OUT_EXACT, 9);
   expect_irc_counters("epoch and range", before, 0, 2, 2, 8 * 12, 9);
 
   // No entry at all: the lead close marks both groups and every granule missing

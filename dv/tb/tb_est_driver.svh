@@ -39,6 +39,10 @@ class tb_est_driver;
 
   function logic [511:0] beat_data(tb_granule granule, int beat);
     logic [511:0] data = '0;
+    if (granule.cov) begin
+      for (int lane = 0; lane < BEAT_LANES; lane++) data[32*lane+:32] = granule.raw[16*beat+lane];
+      return data;
+    end
     for (int lane = 0; lane < BEAT_LANES; lane++) begin
       int entry = beat * BEAT_LANES + lane;
       if (entry < nant * nlayer) begin
@@ -54,7 +58,8 @@ class tb_est_driver;
     int beats;
     forever begin
       pending.get(granule);
-      beats = (granule.beats > 0) ? granule.beats : est_beats(nant, nlayer);
+      beats = (granule.beats > 0) ? granule.beats :
+          granule.cov ? cov_beats(nant) : est_beats(nant, nlayer);
       for (int b = 0; b < beats; b++) begin
         // End a gap at a reset, because a reset of one cycle can pass inside it
         while (gap_pct > 0 && !state.in_reset && $urandom_range(99) < gap_pct) @(posedge vif.clk);

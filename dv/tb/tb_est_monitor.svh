@@ -33,12 +33,22 @@ class tb_est_monitor;
           int'(vif.tuser[24:16])
       );
       granule.first_beat = cycle;
+      granule.user_high = int'(vif.tuser[31:25]);
+      granule.cov = sb.is_cov(granule);
     end
-    for (int lane = 0; lane < BEAT_LANES; lane++) begin
-      int entry = beat * BEAT_LANES + lane;
-      if (entry < nant * nlayer) begin
-        granule.h[2*entry]   = int'($signed(vif.tdata[32*lane+:16]));
-        granule.h[2*entry+1] = int'($signed(vif.tdata[32*lane+16+:16]));
+    if (granule.cov) begin
+      if (beat < cov_beats(nant)) begin
+        for (int lane = 0; lane < BEAT_LANES; lane++) begin
+          granule.raw[16*beat+lane] = int'(vif.tdata[32*lane+:32]);
+        end
+      end
+    end else begin
+      for (int lane = 0; lane < BEAT_LANES; lane++) begin
+        int entry = beat * BEAT_LANES + lane;
+        if (entry < nant * nlayer) begin
+          granule.h[2*entry]   = int'($signed(vif.tdata[32*lane+:16]));
+          granule.h[2*entry+1] = int'($signed(vif.tdata[32*lane+16+:16]));
+        end
       end
     end
     beat++;

@@ -31,6 +31,42 @@ package tb_pkg;
     output int sinr[8],
     output int flags
   );
+  import "DPI-C" function void dn_c_cov_invert(
+    input int nant,
+    input int unsigned mask,
+    input int unsigned noise_var,
+    input int unsigned det_floor,
+    input int raw[544],
+    output int csh,
+    output int q[2048],
+    output int qexp,
+    output int singular
+  );
+  import "DPI-C" function void dn_c_granule_irc(
+    input int nant,
+    input int nlayer,
+    input int layers,
+    input int unsigned mask,
+    input int unsigned det_floor,
+    input int h[512],
+    input int q[2048],
+    input int qexp,
+    input int cov_singular,
+    input int cov_missing,
+    output int hexp,
+    output int bm[512],
+    output int sb,
+    output int uexp,
+    output int a24[128],
+    output int aexp,
+    output int one_m,
+    output int inv_blk[128],
+    output int inv_bexp[16],
+    output int w[512],
+    output int wexp[8],
+    output int sinr[8],
+    output int flags
+  );
   import "DPI-C" function void dn_c_equalize(
     input int nant,
     input int layers,
@@ -65,7 +101,14 @@ package tb_pkg;
   // tb_top imports as well, so that a dn_pkg that defines its own names still elaborates.
   localparam int TB_FLAG_TRUNCATED = 6;
   localparam int TB_CTR_RE_TRUNCATED = 20;
-  localparam int TB_NCTR = 21;
+  localparam int TB_NCTR = 25;
+
+  // Covariance entries and COV_MISSING, named apart from dn_pkg in the same way
+  localparam int TB_FLAG_COV_MISSING = 7;
+  localparam int TB_CTR_COV_ACCEPTED = 21;
+  localparam int TB_CTR_COV_DROPPED = 22;
+  localparam int TB_CTR_COV_MISSING = 23;
+  localparam int TB_CTR_RE_COV_MISSING = 24;
 
   // Transaction model
   localparam int DN_M_EARLY = 1;
@@ -204,6 +247,7 @@ package tb_pkg;
   `include "tb_test_inflight.svh"
   `include "tb_test_est_order.svh"
   `include "tb_test_est_close.svh"
+  `include "tb_test_irc.svh"
 endpackage
 
 // verilator lint_on VARHIDDEN

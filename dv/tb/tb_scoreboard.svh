@@ -9,6 +9,11 @@ class tb_scoreboard;
 
   // Expected counter values, and the part of counter 9 still open
   longint ctr[TB_NCTR];
+  longint cov_missing_out;
+
+  // Output data and SINR of every RE while capture is set, under the capture value
+  int capture;
+  logic [383:0] captured[int][$];
 
   // Intake lead register as last written
   int intake_lead;
@@ -67,6 +72,9 @@ class tb_scoreboard;
     intake_lead = int'(LEAD_RESET);
     either_open = 0;
     either_total = 0;
+    cov_missing_out = 0;
+    capture = 0;
+    captured.delete();
     abort_cycle = -1;
     grace_open = 1'b0;
   endfunction
@@ -138,7 +146,7 @@ class tb_scoreboard;
     // Close and expire every slot whose number the new one passes by 2 or more, modulo 256
     foreach (recs[i]) begin
       if (recs[i].expired < 0 && (slot_num - recs[i].slot_num + 256) % 256 >= 2) begin
-        ctr[CTR_GRAN_MISSING] += recs[i].close_intake();
+        close_rec(recs[i]);
         recs[i].timed_close = -1;
         recs[i].expired = cycle;
       end
@@ -186,7 +194,7 @@ class tb_scoreboard;
       bit by_timer;
       longint at = close_at(rec, by_timer);
       if (!rec.intake_closed && at >= 0 && cycle >= at) begin
-        ctr[CTR_GRAN_MISSING] += rec.close_intake();
+        close_rec(rec);
         rec.timed_close = at;
         rec.timer_close = by_timer;
       end
@@ -226,6 +234,30 @@ class tb_scoreboard;
     endcase
   endfunction
 
+  // Close an intake, counting its outstanding granules and covariance groups
+  function void close_rec(tb_slot_rec rec);
+    int groups;
+    ctr[CTR_GRAN_MISSING] += rec.close_intake(groups);
+    ctr[TB_CTR_COV_MISSING] += groups;
+  endfunction
+
+  function void mark_missing(tb_slot_rec rec, int p);
+    rec.missing[p] = 1'b1;
+    if (rec.list_cov[p]) ctr[TB_CTR_COV_MISSING]++;
+    else ctr[CTR_GRAN_MISSING]++;
+  endfunction
+
+  // A covariance entry takes counter 22 where a granule takes 7, 8 or 10
+  function int drop_ctr(tb_granule g, int index);
+    return g.cov ? TB_CTR_COV_DROPPED : index;
+  endfunction
+
+  // tuser[25] makes a covariance entry only for an IRC allocation of the entry's slot
+  function bit is_cov(tb_granule g);
+    tb_slot_rec rec = lookup(g.slot_tag);
+    return g.user_high[0] && rec != null && g.alloc < NALLOC && rec.cfg.irc[g.alloc];
+  endfunction
+
   // A badly framed granule is judged at its first beat. One of the current slot closes the
   // previous intake, and the granules it skips are missing while its own position stays open.
   function void frame_skip(tb_granule g, tb_slot_rec rec, longint cycle);
@@ -234,20 +266,19 @@ class tb_scoreboard;
     if (rec != null && rec == current() && !rec.aborted) begin
       foreach (recs[i]) begin
         if (recs[i] != rec) begin
-          ctr[CTR_GRAN_MISSING] += recs[i].close_intake();
+          close_rec(recs[i]);
           recs[i].timed_close = -1;
         end
       end
     end
     if (rec == null || rec.aborted || rec.intake_closed || g.epoch != rec.epoch ||
-        g.alloc >= NALLOC || !rec.cfg.enable[g.alloc] || g.gidx >= rec.cfg.gran_count(g.alloc))
+        !rec.valid_entry(g))
       return;
-    pos = rec.pos_of(g.alloc, g.gidx);
+    pos = rec.entry_pos(g);
     skipped = pos - rec.last_pos - 1;
     if (skipped <= 0) return;
     for (int p = rec.last_pos + 1; p < pos; p++) begin
-      rec.missing[p] = 1'b1;
-      ctr[CTR_GRAN_MISSING]++;
+      mark_missing(rec, p);
     end
     rec.last_pos = pos - 1;
     $display("[%0d] badly framed granule %0d of slot %0d marks %0d granules missing", cycle, pos,
@@ -263,9 +294,9 @@ class tb_scoreboard;
     bit in_progress = abort_cycle >= 0 && g.first_beat < abort_cycle && cycle >= abort_cycle;
 
     abort_close(cycle);
-    if (beats != est_beats(nant, nlayer)) begin
+    if (beats != (g.cov ? cov_beats(nant) : est_beats(nant, nlayer))) begin
       frame_skip(g, rec, cycle);
-      ctr[CTR_GRAN_ORDER]++;
+      ctr[drop_ctr(g, CTR_GRAN_ORDER)]++;
       return;
     end
 
@@ -273,11 +304,10 @@ class tb_scoreboard;
     // One in progress in the abort cycle was judged at its first beat.
     if (rec != null && rec.aborted && cycle >= rec.abort_cycle) begin
       if (g.first_beat >= rec.abort_cycle) ctr[CTR_GRAN_ABORTED]++;
-      else if (rec.closed_at_abort) ctr[CTR_GRAN_OLD]++;
-      else if (g.epoch != rec.epoch) ctr[CTR_GRAN_EPOCH]++;
-      else if (g.alloc >= NALLOC || !rec.cfg.enable[g.alloc] ||
-               g.gidx >= rec.cfg.gran_count(g.alloc) || rec.pos_of(g.alloc, g.gidx) <= rec.last_pos)
-        ctr[CTR_GRAN_ORDER]++;
+      else if (rec.closed_at_abort) ctr[drop_ctr(g, CTR_GRAN_OLD)]++;
+      else if (g.epoch != rec.epoch) ctr[drop_ctr(g, CTR_GRAN_EPOCH)]++;
+      else if (!rec.valid_entry(g) || rec.entry_pos(g) <= rec.last_pos)
+        ctr[drop_ctr(g, CTR_GRAN_ORDER)]++;
       else ctr[CTR_GRAN_ABORTED]++;
       return;
     end
@@ -285,7 +315,7 @@ class tb_scoreboard;
       int ahead = (cur == null) ? 0 : (g.slot_tag - cur.slot_num + 256) % 256;
       state.check(!(ahead >= 1 && ahead <= 127), $sformatf(
                   "estimate for slot %0d accepted before its slot began", g.slot_tag));
-      ctr[CTR_GRAN_OLD]++;
+      ctr[drop_ctr(g, CTR_GRAN_OLD)]++;
       return;
     end
     // The intake judges a granule at its first beat, which can come before the close when the
@@ -295,7 +325,7 @@ class tb_scoreboard;
         $display("[%0d] granule of slot %0d allocation %0d index %0d ended %0d cycles after the timed close of cycle %0d, dropped",
                  cycle, rec.slot_num, g.alloc, g.gidx, cycle - rec.timed_close, rec.timed_close);
       end
-      ctr[CTR_GRAN_OLD]++;
+      ctr[drop_ctr(g, CTR_GRAN_OLD)]++;
       return;
     end
     undecided = rec.intake_closed;
@@ -304,21 +334,20 @@ class tb_scoreboard;
     if (rec == cur) begin
       foreach (recs[i]) begin
         if (recs[i] != cur) begin
-          ctr[CTR_GRAN_MISSING] += recs[i].close_intake();
+          close_rec(recs[i]);
           recs[i].timed_close = -1;
         end
       end
     end
 
     // A granule that would be dropped anyway counts on one counter or the other
-    if (g.epoch != rec.epoch || g.alloc >= NALLOC || !rec.cfg.enable[g.alloc] ||
-        g.gidx >= rec.cfg.gran_count(g.alloc) || rec.pos_of(g.alloc, g.gidx) <= rec.last_pos) begin
+    if (g.epoch != rec.epoch || !rec.valid_entry(g) || rec.entry_pos(g) <= rec.last_pos) begin
       if (undecided) either_open++;
-      else if (g.epoch != rec.epoch) ctr[CTR_GRAN_EPOCH]++;
-      else ctr[CTR_GRAN_ORDER]++;
+      else if (g.epoch != rec.epoch) ctr[drop_ctr(g, CTR_GRAN_EPOCH)]++;
+      else ctr[drop_ctr(g, CTR_GRAN_ORDER)]++;
       return;
     end
-    pos = rec.pos_of(g.alloc, g.gidx);
+    pos = rec.entry_pos(g);
     if (in_progress) begin
       ctr[CTR_GRAN_ABORTED]++;
       return;
@@ -337,15 +366,29 @@ class tb_scoreboard;
     end
 
     for (int p = rec.last_pos + 1; p < pos; p++) begin
-      rec.missing[p] = 1'b1;
-      ctr[CTR_GRAN_MISSING]++;
+      mark_missing(rec, p);
     end
-    rec.result[pos] = compute(rec, g);
     rec.last_pos = pos;
     rec.last_beat = cycle;
+    if (g.cov) begin
+      rec.result[pos] = invert(rec, g);
+      ctr[TB_CTR_COV_ACCEPTED]++;
+      return;
+    end
+    rec.result[pos] = compute(rec, g);
     ctr[CTR_GRAN_ACCEPTED]++;
     if (rec.result[pos].flags[0]) ctr[CTR_GRAN_SINGULAR]++;
     if (pos == rec.nlist - 1) rec.intake_closed = 1'b1;
+  endfunction
+
+  // Invert the covariance of an accepted entry for the granules of its group
+  function tb_weights invert(tb_slot_rec rec, tb_granule g);
+    tb_weights res = new();
+    int csh;
+    res.cov_entry = 1'b1;
+    dn_c_cov_invert(nant, rec.cfg.ant_mask[g.alloc], rec.cfg.noise_var[g.alloc], rec.cfg.det_floor,
+                    g.raw, csh, res.q, res.qexp, res.singular);
+    return res;
   endfunction
 
   function tb_weights compute(tb_slot_rec rec, tb_granule g);
@@ -355,6 +398,27 @@ class tb_scoreboard;
     int inv_bexp[16];
     int sigma_m;
     int a = g.alloc;
+    // IRC granule with the inverse of its group, or with none when the group is missing
+    if (rec.cfg.irc[a]) begin
+      tb_weights cov = rec.result[rec.cov_pos_of(a, rec.cfg.cov_of_gran(a, g.gidx))];
+      int q[2048];
+      int bm[512];
+      int sb;
+      int uexp;
+      int qexp = 0;
+      int singular = 0;
+      foreach (q[i]) q[i] = 0;
+      res.cov_missing = cov == null;
+      if (cov != null) begin
+        q = cov.q;
+        qexp = cov.qexp;
+        singular = cov.singular;
+      end
+      dn_c_granule_irc(nant, nlayer, rec.cfg.layers[a], rec.cfg.ant_mask[a], rec.cfg.det_floor,
+                       g.h, q, qexp, singular, int'(res.cov_missing), res.hexp, bm, sb, uexp, a24,
+                       res.aexp, sigma_m, inv_blk, inv_bexp, res.w, res.wexp, res.sinr, res.flags);
+      return res;
+    end
     dn_c_granule(nant, nlayer, rec.cfg.layers[a], rec.cfg.ant_mask[a], rec.cfg.noise_var[a],
                  rec.cfg.det_floor, g.h, res.hexp, a24, res.aexp, sigma_m, inv_blk, inv_bexp, res.w,
                  res.wexp, res.sinr, res.flags);
@@ -537,16 +601,22 @@ class tb_scoreboard;
       default: begin
         tb_weights res = item.rec.result[item.pos];
         int layers = item.rec.cfg.layers[item.alloc];
-        dn_c_equalize(nant, layers, res.w, res.wexp, item.rec.cfg.out_shift, item.re.y, out);
-        for (int l = 0; l < 8; l++) begin
-          want_data[32*l+:16] = 16'(out[2*l]);
-          want_data[32*l+16+:16] = 16'(out[2*l+1]);
-          if (l < layers) want.sinr[l] = 16'(res.sinr[l]);
+        if (res.cov_missing) begin
+          want.flags[TB_FLAG_COV_MISSING] = 1'b1;
+          ctr[TB_CTR_RE_COV_MISSING]++;
+          cov_missing_out++;
+        end else begin
+          dn_c_equalize(nant, layers, res.w, res.wexp, item.rec.cfg.out_shift, item.re.y, out);
+          for (int l = 0; l < 8; l++) begin
+            want_data[32*l+:16] = 16'(out[2*l]);
+            want_data[32*l+16+:16] = 16'(out[2*l+1]);
+            if (l < layers) want.sinr[l] = 16'(res.sinr[l]);
+          end
+          want.flags[FLAG_NEAR_SINGULAR] = res.flags[0];
+          ctr[CTR_RE_EQUALIZED]++;
+          item.rec.equalized++;
+          if (accuracy_on && !item.rec.cfg.irc[item.alloc]) accumulate(item, res, layers, data, got);
         end
-        want.flags[FLAG_NEAR_SINGULAR] = res.flags[0];
-        ctr[CTR_RE_EQUALIZED]++;
-        item.rec.equalized++;
-        if (accuracy_on) accumulate(item, res, layers, data, got);
       end
     endcase
 
@@ -569,6 +639,7 @@ class tb_scoreboard;
                 ));
     state.check(last == want_last, $sformatf("%s: tlast %0d, expected %0d", where, last, want_last
                 ));
+    if (capture > 0) captured[capture].push_back({user[127:0], data});
   endfunction
 
   function void check_truncated_flags(dn_out_user_t got, string where);

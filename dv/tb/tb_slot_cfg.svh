@@ -8,6 +8,8 @@ class tb_slot_cfg;
   bit enable[NALLOC];
   int layers[NALLOC];
   int gran[NALLOC];
+  bit irc[NALLOC];
+  int cov_prbs[NALLOC];
   int prb_start[NALLOC];
   int prb_count[NALLOC];
   int unsigned noise_var[NALLOC];
@@ -23,6 +25,8 @@ class tb_slot_cfg;
       enable[a] = 1'b0;
       layers[a] = 0;
       gran[a] = 1;
+      irc[a] = 1'b0;
+      cov_prbs[a] = 4;
       prb_start[a] = 0;
       prb_count[a] = 0;
       noise_var[a] = 0;
@@ -38,6 +42,8 @@ class tb_slot_cfg;
     other.enable = enable;
     other.layers = layers;
     other.gran = gran;
+    other.irc = irc;
+    other.cov_prbs = cov_prbs;
     other.prb_start = prb_start;
     other.prb_count = prb_count;
     other.noise_var = noise_var;
@@ -56,12 +62,24 @@ class tb_slot_cfg;
     ant_mask[a] = mask;
   endfunction
 
+  // Make an allocation IRC with covariance groups of group_prbs PRBs
+  function void set_irc(int a, int group_prbs);
+    irc[a] = 1'b1;
+    cov_prbs[a] = group_prbs;
+  endfunction
+
   // Descriptor words as the register map packs them
   function logic [31:0] desc_word(int a, int w);
     logic [1:0] code;
+    logic [1:0] group_code;
     code = (gran[a] == 4) ? 2'd2 : (gran[a] == 2) ? 2'd1 : 2'd0;
+    group_code = (cov_prbs[a] == 32) ? 2'd3 : (cov_prbs[a] == 16) ? 2'd2 :
+        (cov_prbs[a] == 8) ? 2'd1 : 2'd0;
     case (w)
-      0: return {7'd0, 9'(prb_start[a]), 6'd0, code, 4'(layers[a]), 3'd0, enable[a]};
+      0:
+      return {
+        7'd0, 9'(prb_start[a]), 2'd0, group_code, 1'b0, irc[a], code, 4'(layers[a]), 3'd0, enable[a]
+      };
       1: return {23'd0, 9'(prb_count[a])};
       2: return noise_var[a];
       default: return ant_mask[a];
@@ -73,8 +91,29 @@ class tb_slot_cfg;
     return (prb_count[a] + gran[a] - 1) / gran[a];
   endfunction
 
-  function int list_base(int a);
+  // Covariance groups of an IRC allocation, which head the slot list
+  function int cov_count(int a);
+    if (!enable[a] || !irc[a]) return 0;
+    return (prb_count[a] + cov_prbs[a] - 1) / cov_prbs[a];
+  endfunction
+
+  function int cov_base(int a);
     int base = 0;
+    for (int i = 0; i < a; i++) base += cov_count(i);
+    return base;
+  endfunction
+
+  function int cov_total();
+    return cov_base(NALLOC);
+  endfunction
+
+  // Covariance group of granule gidx of an IRC allocation
+  function int cov_of_gran(int a, int gidx);
+    return gidx * gran[a] / cov_prbs[a];
+  endfunction
+
+  function int list_base(int a);
+    int base = cov_total();
     for (int i = 0; i < a; i++) base += gran_count(i);
     return base;
   endfunction

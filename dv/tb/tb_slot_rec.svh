@@ -9,6 +9,8 @@ class tb_slot_rec;
   int nlist;
   int list_alloc[];
   int list_gidx[];
+  bit list_cov[];
+  int ncov;
   tb_weights result[];
   bit missing[];
   bit unplanned[];
@@ -45,12 +47,22 @@ class tb_slot_rec;
     nlist = cfg.list_total();
     list_alloc = new[nlist];
     list_gidx = new[nlist];
+    list_cov = new[nlist];
+    ncov = cfg.cov_total();
     result = new[nlist];
     missing = new[nlist];
     unplanned = new[nlist];
     either = new[nlist];
     taken = new[nlist];
     foreach (taken[p]) taken[p] = -1;
+    for (int a = 0; a < NALLOC; a++) begin
+      for (int g = 0; g < cfg.cov_count(a); g++) begin
+        list_alloc[pos] = a;
+        list_gidx[pos]  = g;
+        list_cov[pos]   = 1'b1;
+        pos++;
+      end
+    end
     for (int a = 0; a < NALLOC; a++) begin
       for (int g = 0; g < cfg.gran_count(a); g++) begin
         list_alloc[pos] = a;
@@ -71,14 +83,30 @@ class tb_slot_rec;
     return cfg.list_base(a) + gidx;
   endfunction
 
-  // Mark every outstanding granule missing and return how many
-  function int close_intake();
+  function int cov_pos_of(int a, int group);
+    return cfg.cov_base(a) + group;
+  endfunction
+
+  // Whether an entry names a list position: a granule or a group of an enabled allocation
+  function bit valid_entry(tb_granule g);
+    if (g.alloc >= NALLOC || !cfg.enable[g.alloc]) return 1'b0;
+    return g.cov ? g.gidx < cfg.cov_count(g.alloc) : g.gidx < cfg.gran_count(g.alloc);
+  endfunction
+
+  function int entry_pos(tb_granule g);
+    return g.cov ? cov_pos_of(g.alloc, g.gidx) : pos_of(g.alloc, g.gidx);
+  endfunction
+
+  // Mark every outstanding position missing. Returns the granules, with the groups in groups.
+  function int close_intake(output int groups);
     int marked = 0;
+    groups = 0;
     if (intake_closed) return 0;
     for (int p = 0; p < nlist; p++) begin
       if (result[p] == null && !missing[p]) begin
         missing[p] = 1'b1;
-        marked++;
+        if (list_cov[p]) groups++;
+        else marked++;
       end
     end
     intake_closed = 1'b1;

@@ -17,6 +17,7 @@ class tb_test;
   real snr_db;
   int intake_lead;
   bit stretched;
+  int irc_group;
 
   function new(tb_env env, string name);
     this.env = env;
@@ -43,6 +44,7 @@ class tb_test;
     if (!$value$plusargs("layers=%d", layers)) layers = 1;
     if (!$value$plusargs("snr=%f", snr_db)) snr_db = 30.0;
     if (!$value$plusargs("bp=%d", env.out_mon.ready_pct)) env.out_mon.ready_pct = 100;
+    if (!$value$plusargs("irc_group=%d", irc_group)) irc_group = 0;
     else env.out_mon.ready_pct = 100 - env.out_mon.ready_pct;
     if (!$value$plusargs("smp_gap=%d", env.smp.gap_pct)) env.smp.gap_pct = 0;
     if (!$value$plusargs("est_gap=%d", env.est.gap_pct)) env.est.gap_pct = 0;

@@ -17,6 +17,10 @@ class tb_test_mask extends tb_test_traffic;
     cfg.set_alloc(0, layers, 2, 0, split, stim.noise_for(snr_db), half ? low_half : all_antennas());
     cfg.set_alloc(1, other, 1, split, env.nrb_max - split, stim.noise_for(snr_db),
                   half ? alternate : all_antennas());
+    if (irc_group > 0) begin
+      cfg.set_irc(0, irc_group);
+      cfg.set_irc(1, irc_group);
+    end
     return cfg;
   endfunction
 

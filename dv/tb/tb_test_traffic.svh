@@ -6,6 +6,7 @@ class tb_test_traffic extends tb_test;
   bit traffic_on;
   int senders;
   int symbol_delay;
+  int irc_pct;
 
   function new(tb_env env, string name);
     super.new(env, name);
@@ -13,6 +14,7 @@ class tb_test_traffic extends tb_test;
     if (max_layers > env.nlayer) max_layers = env.nlayer;
     if (layers > env.nlayer) layers = env.nlayer;
     if (!$value$plusargs("symbol_delay=%d", symbol_delay)) symbol_delay = 24;
+    if (!$value$plusargs("irc_pct=%d", irc_pct)) irc_pct = 0;
   endfunction
 
   // Send one slot its estimates, then its data symbols from a few cycles after the boundary
@@ -120,6 +122,7 @@ class tb_test_traffic extends tb_test;
       cfg.set_alloc(a, layers, gran_prbs, start,
                     width - skip - ((width - skip > 1) ? $urandom_range(1) : 0), stim.noise_for(
                     10.0 + $urandom_range(20)), random_mask(layers));
+      if (irc_pct > 0 && $urandom_range(99) < irc_pct) cfg.set_irc(a, 4 << $urandom_range(3));
     end
 
     // A disabled descriptor may hold anything
@@ -154,8 +157,9 @@ class tb_test_traffic extends tb_test;
     $display("table: %0d PRBs, budget %0d", cfg.nrb, cfg.budget);
     for (int a = 0; a < NALLOC; a++) begin
       if (cfg.enable[a]) begin
-        $display("  allocation %0d: %0d layers, PRB %0d + %0d, granularity %0d, mask 0x%08h", a,
-                 cfg.layers[a], cfg.prb_start[a], cfg.prb_count[a], cfg.gran[a], cfg.ant_mask[a]);
+        $display("  allocation %0d: %0d layers, PRB %0d + %0d, granularity %0d, mask 0x%08h%s", a,
+                 cfg.layers[a], cfg.prb_start[a], cfg.prb_count[a], cfg.gran[a], cfg.ant_mask[a],
+                 cfg.irc[a] ? $sformatf(", IRC with %0d-PRB groups", cfg.cov_prbs[a]) : "");
       end
     end
   endfunction

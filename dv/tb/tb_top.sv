@@ -299,6 +299,10 @@ module tb_top
         automatic tb_test_est_close t = new(env, name);
         test = t;
       end
+      "irc": begin
+        automatic tb_test_irc t = new(env, name);
+        test = t;
+      end
       default: $fatal(1, "unknown test %s", name);
     endcase
 

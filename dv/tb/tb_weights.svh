@@ -11,4 +11,13 @@ class tb_weights;
   real dbeta[8];
   real dsinr[8];
   int dflags;
+
+  // IRC granule whose group was missing
+  bit cov_missing;
+
+  // Inverse of a covariance group held at its list position
+  bit cov_entry;
+  int q[2048];
+  int qexp;
+  int singular;
 endclass
