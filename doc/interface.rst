@@ -761,7 +761,9 @@ Covariance entries
 ~~~~~~~~~~~~~~~~~~
 
 A covariance entry is an estimate entry with ``tuser[25]`` set whose
-allocation has ``IRC`` set in the table of its slot, enabled or not. It is
+allocation has ``IRC`` set in the table of its slot, enabled or not. An entry
+tagged with a slot that is neither the current nor the previous slot is taken
+as a channel granule, because the block no longer holds that slot's table. It is
 judged, placed and closed out by every rule above, with the list of section
 Configuration and commit, so the covariance entries of a slot come before its
 granules. These rules differ:
