@@ -2067,19 +2067,22 @@ static int est_retire(long long before) {
 }
 
 // Whether an entry is a covariance entry: tuser[25] with IRC set for its allocation in the table of
-// its slot. An entry of a slot that the block no longer holds is taken as a granule.
+// its slot. An entry of a slot that is neither the current nor the previous one is a granule.
 static int entry_is_cov(int tuser) {
+  context_t *contexts[2] = {&m.current, &m.previous};
   int slot_tag = tuser & 0xFF;
   int alloc = (tuser >> 12) & 0xF;
-  slot_rec_t *rec = tagged_slot(slot_tag);
 
   if (!(tuser >> 25 & 1)) {
     return 0;
   }
-  if (!rec) {
-    rec = aborted_context(slot_tag);
+  for (int i = 0; i < 2; i++) {
+    slot_rec_t *rec = contexts[i]->valid ? slot_by_serial(contexts[i]->serial) : NULL;
+    if (rec && rec->slot == slot_tag) {
+      return rec->table.alloc[alloc].irc;
+    }
   }
-  return rec && rec->table.alloc[alloc].irc;
+  return 0;
 }
 
 static int cov_beats(void) { return 1 + (m.nant * (m.nant + 1) / 2 + BEAT_LANES - 1) / BEAT_LANES; }

@@ -2120,11 +2120,15 @@ static void test_truncate(void) {
 #define IRC_BEATS 4
 #define IRC_USER_BITS (0x7Fu << 25)
 
+// Noise variance of the IRC allocation, and a group whose covariance entry is all zero
+static int irc_noise = 4000;
+static int irc_zero_group = -1;
+
 // Allocation 0 is IRC with one layer on PRBs 0 to 7 at 1-PRB granules and 4-PRB groups, so the list
 // is group 0, group 1, granules 0 to 7 and granule 0 of the MMSE allocation 1 on PRBs 12 and 13
 static void configure_irc_table(int mmse_extra) {
   reg_write(0x044, BUDGET);
-  shadow_config(0, 1, 0, 0, 8, 4000, 0xFF);
+  shadow_config(0, 1, 0, 0, 8, irc_noise, 0xFF);
   reg_write(0x100, 1 | 1 << 4 | 1 << 10 | 0 << 12);
   shadow_config(1, 2, 1, 12, 2, 3000, 0xFF);
   reg_write(0x110, 1 | 2 << 4 | 1 << 8 | mmse_extra << 10 | 12 << 16);
@@ -2135,6 +2139,9 @@ static void configure_irc_table(int mmse_extra) {
 // off-diagonal terms
 static void make_cov_raw(int group, uint32_t *raw) {
   memset(raw, 0, DN_COV_WORDS * sizeof(uint32_t));
+  if (group == irc_zero_group) {
+    return;
+  }
   for (int k = 0; k < NANT; k++) {
     raw[k / 2] |= (uint32_t)(k % 2 == 0) << (16 * (k % 2));
   }
@@ -2212,7 +2219,7 @@ static void check_irc_symbol(const char *name, int slot, int sym, int epoch,
         dn_granule_t w;
         uint32_t singular;
         make_cov_raw(prb / 4, raw);
-        singular = dn_cov_invert(NANT, 0xFF, 4000, 16, raw, &cov);
+        singular = dn_cov_invert(NANT, 0xFF, (uint32_t)irc_noise, 16, raw, &cov);
         memset(h, 0, sizeof(h));
         make_estimate(h, 20 + prb);
         make_sample(y, re);
@@ -2232,7 +2239,7 @@ static void check_irc_symbol(const char *name, int slot, int sym, int epoch,
         snprintf(label, sizeof(label), "%s RE %d flags", name, re);
         check(label, (tuser[4] >> 4) & 0xFF, flags);
       }
-      if (flags) {
+      if (group_flags[prb / 4]) {
         snprintf(label, sizeof(label), "%s RE %d zeroed", name, re);
         check(label, tdata[0] | tuser[0], 0);
       }
@@ -2426,6 +2433,71 @@ static void test_irc(void) {
   check("IRC model errors", dn_m_errors(), 0);
 }
 
+// A close of the BUDGET timer in the middle of a group, a rank-deficient group with NOISE_VAR = 0,
+// and entries that are granules or are dropped by their allocation
+static void test_irc_close(void) {
+  const int present[2] = {0, 0};
+  uint32_t raw[DN_COV_WORDS];
+  dn_cov_t cov;
+  int before[25];
+  int value;
+
+  printf("IRC intake close and near-singular groups\n");
+  dn_m_init(NANT, NLAYER, NRB);
+  dn_m_set_latency(1000);
+  irc_noise = 0;
+  irc_zero_group = 0;
+  now = 100;
+  configure_irc_table(0);
+
+  // Group 0 of rank zero with no load is floored, so its granules are near-singular
+  irc_counters_now(before);
+  irc_slot(5, 200 + VAL);
+  send_cov(5, 1, 0, 0, IRC_BEATS - 1);
+  send_cov(5, 1, 0, 1, IRC_BEATS - 1);
+  send_irc_granules(5, 1, 0, 7);
+  send_granule(5, 1, 1, 0, 3);
+  send_symbol(5, 3, 1);
+  make_cov_raw(0, raw);
+  check("rank zero group flagged", dn_cov_invert(NANT, 0xFF, 0, 16, raw, &cov) & 1, 1);
+  check_irc_symbol("rank zero", 5, 3, 1, present, DN_M_OUT_EXACT, 3);
+  dn_m_settle(now);
+  check("rank zero near-singular granules", dn_m_counter(11, &value) - before[11], 4);
+  check("rank zero near-singular interrupt", dn_m_irq_status(&value) & 0x08, 0x08);
+  irc_noise = 4000;
+  irc_zero_group = -1;
+
+  // The BUDGET timer closes the intake after group 0 and two of its granules
+  irc_counters_now(before);
+  now = 20000;
+  reg_write(0x044, 500);
+  reg_write(0x010, 1);
+  now = 20000 + VAL + 10;
+  boundary(6);
+  now += 100;
+  send_cov(6, 2, 0, 0, IRC_BEATS - 1);
+  send_irc_granules(6, 2, 0, 0);
+  now += 600;
+  dn_m_settle(now);
+  check("timer close groups missing", dn_m_counter(23, &value) - before[23], 1);
+  check("timer close granules missing", dn_m_counter(9, &value) - before[9], 8);
+  check("timer close entries accepted", dn_m_counter(21, &value) - before[21], 1);
+  check("timer close granule accepted", dn_m_counter(6, &value) - before[6], 1);
+
+  // tuser[25] on an MMSE allocation of an IRC slot is a granule, and an entry of a slot the block
+  // no longer holds is a granule of the wrong length
+  irc_counters_now(before);
+  now = 40000;
+  boundary(7);
+  now += 100;
+  send_cov(7, 2, 1, 0, IRC_BEATS - 1);
+  send_cov(4, 2, 0, 0, IRC_BEATS - 1);
+  dn_m_settle(now);
+  check("MMSE entry with tuser[25] framed as a granule", dn_m_counter(8, &value) - before[8], 2);
+  check("no covariance drop", dn_m_counter(22, &value) - before[22], 0);
+  check("IRC close model errors", dn_m_errors(), 0);
+}
+
 // An MMSE table with tuser[31:25] set on every granule gives the outputs of the same table with
 // them clear, and an entry of an MMSE allocation with tuser[25] set is a granule
 static void test_irc_mmse_bits(void) {
@@ -2475,6 +2547,7 @@ int main(void) {
   test_frame_skip();
   test_truncate();
   test_irc();
+  test_irc_close();
   test_irc_mmse_bits();
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
