@@ -64,6 +64,12 @@ extern "C" {
 // builds one whose second beat comes at or after the close of the BUDGET
 // timer it restarts. Every later granule of that slot is then undecided too.
 //
+// A beat with tuser[25] set starts a covariance entry when its allocation has
+// IRC set in the table of the current or previous slot that it names. The
+// model places it at its group's list position, inverts the group when the
+// entry is accepted, and computes each IRC granule with the inverse of its
+// group, or with COV_MISSING when the group is missing.
+//
 // dn_m_axil_write takes the cycle both address and data were accepted and
 // returns BRESP. dn_m_axil_read takes the cycle the address was accepted,
 // returns RRESP and gives the data and a mask of the bits whose value the
