@@ -2120,29 +2120,50 @@ static void test_truncate(void) {
 #define IRC_BEATS 4
 #define IRC_USER_BITS (0x7Fu << 25)
 
+// Noise variance of the IRC allocation, and a group whose covariance entry is all zero
+static int irc_noise = 4000;
+static int irc_zero_group = -1;
+
 // Allocation 0 is IRC with one layer on PRBs 0 to 7 at 1-PRB granules and 4-PRB groups, so the list
 // is group 0, group 1, granules 0 to 7 and granule 0 of the MMSE allocation 1 on PRBs 12 and 13
 static void configure_irc_table(int mmse_extra) {
   reg_write(0x044, BUDGET);
-  shadow_config(0, 1, 0, 0, 8, 4000, 0xFF);
+  shadow_config(0, 1, 0, 0, 8, irc_noise, 0xFF);
   reg_write(0x100, 1 | 1 << 4 | 1 << 10 | 0 << 12);
   shadow_config(1, 2, 1, 12, 2, 3000, 0xFF);
   reg_write(0x110, 1 | 2 << 4 | 1 << 8 | mmse_extra << 10 | 12 << 16);
   reg_write(0x010, 1);
 }
 
-// Covariance entry of a diagonal R with small off-diagonal terms, tlast on beat last_beat
-static void send_cov(int slot, int epoch, int alloc, int group, int last_beat) {
-  int tdata[16];
-
-  for (int beat = 0; beat <= last_beat; beat++) {
-    memset(tdata, 0, sizeof(tdata));
-    for (int lane = 0; lane < 16 && beat > 0; lane++) {
-      int e = (beat - 1) * 16 + lane;
-      tdata[lane] = (e % 9 == 0) ? 3000 + 10 * group : (int)((uint32_t)(e * 7 % 50) << 16 | 20);
+// Raw covariance entry of a group: exponents 1 and 0 in turn, a strong diagonal and small
+// off-diagonal terms
+static void make_cov_raw(int group, uint32_t *raw) {
+  memset(raw, 0, DN_COV_WORDS * sizeof(uint32_t));
+  if (group == irc_zero_group) {
+    return;
+  }
+  for (int k = 0; k < NANT; k++) {
+    raw[k / 2] |= (uint32_t)(k % 2 == 0) << (16 * (k % 2));
+  }
+  for (int i = 0; i < NANT; i++) {
+    for (int j = i; j < NANT; j++) {
+      int e = i * NANT - i * (i - 1) / 2 + (j - i);
+      uint32_t re = i == j ? 3000u + 10u * (uint32_t)group + 97u * (uint32_t)i
+                           : (uint32_t)((e * 37 + group * 11) % 400) - 200u;
+      uint32_t im = i == j ? 0 : (uint32_t)((e * 53 + group * 7) % 300) - 150u;
+      raw[16 + e] = (re & 0xFFFF) | im << 16;
     }
+  }
+}
+
+// Covariance entry of a group, tlast on beat last_beat
+static void send_cov(int slot, int epoch, int alloc, int group, int last_beat) {
+  uint32_t raw[DN_COV_WORDS];
+
+  make_cov_raw(group, raw);
+  for (int beat = 0; beat <= last_beat; beat++) {
     check("covariance beat accepted",
-          dn_m_est_beat(now, tdata, beat == last_beat,
+          dn_m_est_beat(now, (const int *)&raw[16 * beat], beat == last_beat,
                         slot | epoch << 8 | alloc << 12 | group << 16 | 1 << 25),
           0);
     now++;
@@ -2190,6 +2211,27 @@ static void check_irc_symbol(const char *name, int slot, int sym, int epoch,
       int flags = group_flags[prb / 4];
       snprintf(label, sizeof(label), "%s RE %d status", name, re);
       check(label, status, flags ? DN_M_OUT_EXACT : irc_status);
+      if (!flags) {
+        uint32_t raw[DN_COV_WORDS];
+        int32_t y[64] = {0};
+        int32_t out[16];
+        dn_cov_t cov;
+        dn_granule_t w;
+        uint32_t singular;
+        make_cov_raw(prb / 4, raw);
+        singular = dn_cov_invert(NANT, 0xFF, (uint32_t)irc_noise, 16, raw, &cov);
+        memset(h, 0, sizeof(h));
+        make_estimate(h, 20 + prb);
+        make_sample(y, re);
+        dn_granule_irc(NANT, NLAYER, 1, 0xFF, 16, h, cov.q, cov.qexp,
+                       (singular & DN_GFLAG_NEAR_SINGULAR) != 0, 0, &w);
+        dn_equalize(NANT, 1, &w.w[0][0][0], w.wexp, 12, y, out);
+        snprintf(label, sizeof(label), "%s IRC RE %d data", name, re);
+        check(label, tdata[0], (int)(((uint32_t)out[0] & 0xFFFF) | ((uint32_t)out[1] << 16)));
+        snprintf(label, sizeof(label), "%s IRC RE %d sinr", name, re);
+        check(label, tuser[0] & 0xFFFF, (int)(w.sinr[0] & 0xFFFF));
+        flags = (int)(w.flags & DN_GFLAG_NEAR_SINGULAR);
+      }
       snprintf(label, sizeof(label), "%s RE %d identity", name, re);
       check(label, (uint32_t)tuser[4] & 0xFFFFF00Fu,
             (uint32_t)epoch | (uint32_t)sym << 16 | (uint32_t)slot << 20 | 1u << 28);
@@ -2197,7 +2239,7 @@ static void check_irc_symbol(const char *name, int slot, int sym, int epoch,
         snprintf(label, sizeof(label), "%s RE %d flags", name, re);
         check(label, (tuser[4] >> 4) & 0xFF, flags);
       }
-      if (flags) {
+      if (group_flags[prb / 4]) {
         snprintf(label, sizeof(label), "%s RE %d zeroed", name, re);
         check(label, tdata[0] | tuser[0], 0);
       }
@@ -2277,7 +2319,7 @@ static void test_irc(void) {
   send_irc_granules(5, 1, 0, 7);
   send_granule_user(5, 1, 1, 0, 3, IRC_USER_BITS);
   send_symbol(5, 3, 1);
-  check_irc_symbol("in order", 5, 3, 1, present, DN_M_OUT_AMBIGUOUS, 3);
+  check_irc_symbol("in order", 5, 3, 1, present, DN_M_OUT_EXACT, 3);
   expect_irc_counters("in order", before, 2, 0, 0, 0, 9);
   check("in order est error", dn_m_irq_status(&value) & 0x10, 0);
 
@@ -2288,7 +2330,7 @@ static void test_irc(void) {
   send_irc_granules(6, 1, 0, 7);
   send_granule(6, 1, 1, 0, 4);
   send_symbol(6, 3, 1);
-  check_irc_symbol("group skipped", 6, 3, 1, second_missing, DN_M_OUT_AMBIGUOUS, 4);
+  check_irc_symbol("group skipped", 6, 3, 1, second_missing, DN_M_OUT_EXACT, 4);
   expect_irc_counters("group skipped", before, 1, 0, 1, 4 * 12, 9);
   check("group skipped est error", dn_m_irq_status(&value) & 0x10, 0x10);
 
@@ -2301,7 +2343,7 @@ static void test_irc(void) {
   send_irc_granules(7, 1, 0, 7);
   send_granule(7, 1, 1, 0, 5);
   send_symbol(7, 3, 1);
-  check_irc_symbol("group repeated", 7, 3, 1, present, DN_M_OUT_AMBIGUOUS, 5);
+  check_irc_symbol("group repeated", 7, 3, 1, present, DN_M_OUT_EXACT, 5);
   expect_irc_counters("group repeated", before, 2, 1, 0, 0, 9);
 
   // Groups out of order: group 1 skips group 0, whose late entry is dropped
@@ -2312,7 +2354,7 @@ static void test_irc(void) {
   send_irc_granules(8, 1, 0, 7);
   send_granule(8, 1, 1, 0, 6);
   send_symbol(8, 3, 1);
-  check_irc_symbol("groups reordered", 8, 3, 1, first_missing, DN_M_OUT_AMBIGUOUS, 6);
+  check_irc_symbol("groups reordered", 8, 3, 1, first_missing, DN_M_OUT_EXACT, 6);
   expect_irc_counters("groups reordered", before, 1, 1, 1, 4 * 12, 9);
 
   // A granule of group 1 before its entry marks the group missing, and the entry is dropped
@@ -2324,7 +2366,7 @@ static void test_irc(void) {
   send_irc_granules(9, 1, 5, 7);
   send_granule(9, 1, 1, 0, 7);
   send_symbol(9, 3, 1);
-  check_irc_symbol("granule first", 9, 3, 1, second_missing, DN_M_OUT_AMBIGUOUS, 7);
+  check_irc_symbol("granule first", 9, 3, 1, second_missing, DN_M_OUT_EXACT, 7);
   expect_irc_counters("granule first", before, 1, 1, 1, 4 * 12, 9);
 
   // An entry with an early tlast is dropped with its position left open, so a copy is taken
@@ -2336,7 +2378,7 @@ static void test_irc(void) {
   send_irc_granules(10, 1, 0, 7);
   send_granule(10, 1, 1, 0, 8);
   send_symbol(10, 3, 1);
-  check_irc_symbol("framing", 10, 3, 1, second_missing, DN_M_OUT_AMBIGUOUS, 8);
+  check_irc_symbol("framing", 10, 3, 1, second_missing, DN_M_OUT_EXACT, 8);
   expect_irc_counters("framing", before, 1, 2, 1, 4 * 12, 9);
 
   // Entries of another epoch, beyond the groups and of a later slot's tag are dropped
@@ -2347,7 +2389,7 @@ static void test_irc(void) {
   send_irc_granules(11, 1, 0, 7);
   send_granule(11, 1, 1, 0, 9);
   send_symbol(11, 3, 1);
-  check_irc_symbol("epoch and range", 11, 3, 1, both_missing, DN_M_OUT_AMBIGUOUS, 9);
+  check_irc_symbol("epoch and range", 11, 3, 1, both_missing, DN_M_OUT_EXACT, 9);
   expect_irc_counters("epoch and range", before, 0, 2, 2, 8 * 12, 9);
 
   // No entry at all: the lead close marks both groups and every granule missing
@@ -2389,6 +2431,71 @@ static void test_irc(void) {
     printf("model error: %s\n", dn_m_message());
   }
   check("IRC model errors", dn_m_errors(), 0);
+}
+
+// A close of the BUDGET timer in the middle of a group, a rank-deficient group with NOISE_VAR = 0,
+// and entries that are granules or are dropped by their allocation
+static void test_irc_close(void) {
+  const int present[2] = {0, 0};
+  uint32_t raw[DN_COV_WORDS];
+  dn_cov_t cov;
+  int before[25];
+  int value;
+
+  printf("IRC intake close and near-singular groups\n");
+  dn_m_init(NANT, NLAYER, NRB);
+  dn_m_set_latency(1000);
+  irc_noise = 0;
+  irc_zero_group = 0;
+  now = 100;
+  configure_irc_table(0);
+
+  // Group 0 of rank zero with no load is floored, so its granules are near-singular
+  irc_counters_now(before);
+  irc_slot(5, 200 + VAL);
+  send_cov(5, 1, 0, 0, IRC_BEATS - 1);
+  send_cov(5, 1, 0, 1, IRC_BEATS - 1);
+  send_irc_granules(5, 1, 0, 7);
+  send_granule(5, 1, 1, 0, 3);
+  send_symbol(5, 3, 1);
+  make_cov_raw(0, raw);
+  check("rank zero group flagged", dn_cov_invert(NANT, 0xFF, 0, 16, raw, &cov) & 1, 1);
+  check_irc_symbol("rank zero", 5, 3, 1, present, DN_M_OUT_EXACT, 3);
+  dn_m_settle(now);
+  check("rank zero near-singular granules", dn_m_counter(11, &value) - before[11], 4);
+  check("rank zero near-singular interrupt", dn_m_irq_status(&value) & 0x08, 0x08);
+  irc_noise = 4000;
+  irc_zero_group = -1;
+
+  // The BUDGET timer closes the intake after group 0 and two of its granules
+  irc_counters_now(before);
+  now = 20000;
+  reg_write(0x044, 500);
+  reg_write(0x010, 1);
+  now = 20000 + VAL + 10;
+  boundary(6);
+  now += 100;
+  send_cov(6, 2, 0, 0, IRC_BEATS - 1);
+  send_irc_granules(6, 2, 0, 0);
+  now += 600;
+  dn_m_settle(now);
+  check("timer close groups missing", dn_m_counter(23, &value) - before[23], 1);
+  check("timer close granules missing", dn_m_counter(9, &value) - before[9], 8);
+  check("timer close entries accepted", dn_m_counter(21, &value) - before[21], 1);
+  check("timer close granule accepted", dn_m_counter(6, &value) - before[6], 1);
+
+  // tuser[25] on an MMSE allocation of an IRC slot is a granule, and an entry of a slot the block
+  // no longer holds is a granule of the wrong length
+  irc_counters_now(before);
+  now = 40000;
+  boundary(7);
+  now += 100;
+  send_cov(7, 2, 1, 0, IRC_BEATS - 1);
+  send_cov(4, 2, 0, 0, IRC_BEATS - 1);
+  dn_m_settle(now);
+  check("MMSE entry with tuser[25] framed as a granule", dn_m_counter(8, &value) - before[8], 2);
+  check("no covariance drop", dn_m_counter(22, &value) - before[22], 0);
+  check("IRC close model errors", dn_m_errors(), 0);
 }
 
 // An MMSE table with tuser[31:25] set on every granule gives the outputs of the same table with
@@ -2440,6 +2547,7 @@ int main(void) {
   test_frame_skip();
   test_truncate();
   test_irc();
+  test_irc_close();
   test_irc_mmse_bits();
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
