@@ -19,8 +19,6 @@ class tb_test_irc_accuracy extends tb_test;
   localparam real REJECTION_TARGET_DB = 10.0;
   localparam real HOT_TARGET_DB = 0.5;
   localparam real CONDITION_RANGE_DB = 30.0;
-  localparam int IRC_BIT = 10;
-  localparam int COV_GROUP_LSB = 12;
 
   string case_dir;
   string mode;
@@ -91,46 +89,6 @@ class tb_test_irc_accuracy extends tb_test;
     return text;
   endfunction
 
-  function int cov_code(int prbs);
-    return (prbs >= 32) ? 3 : (prbs >= 16) ? 2 : (prbs >= 8) ? 1 : 0;
-  endfunction
-
-  // Write the table with IRC and COV_GROUP set on the allocations of irc_allocs, and commit it
-  task configure_irc(tb_slot_cfg cfg, int unsigned irc_allocs, int codes[NALLOC]);
-    logic [31:0] status;
-    env.write_cfg(cfg);
-    for (int a = 0; a < NALLOC; a++) begin
-      logic [31:0] word = cfg.desc_word(a, 0);
-      if (!irc_allocs[a]) continue;
-      word[IRC_BIT] = 1'b1;
-      word[COV_GROUP_LSB+:2] = 2'(codes[a]);
-      env.axil.write_check(REG_SH_DESC_BASE + 12'(16 * a), word);
-    end
-    env.commit(cfg);
-    env.state.wait_until(env.commit_ready + 1);
-    env.axil.read_check(REG_COMMIT_STATUS, status);
-    env.state.check(status[1:0] == COMMIT_PENDING && status[7:4] == VAL_OK, $sformatf(
-                    "commit status 0x%08h after validation, expected pending with result OK", status
-                    ));
-  endtask
-
-  // Drive one covariance entry on the estimate stream while its driver is idle
-  task send_cov(int tag, int alloc, int grp, int raw[544]);
-    int beats = cov_beats(env.nant);
-    while (env.est.busy > 0) @(posedge env.ctl.clk);
-    for (int b = 0; b < beats; b++) begin
-      logic [511:0] data;
-      for (int lane = 0; lane < BEAT_LANES; lane++) data[32*lane+:32] = raw[16*b+lane];
-      env.est_vif.tvalid <= 1'b1;
-      env.est_vif.tdata  <= data;
-      env.est_vif.tlast  <= (b == beats - 1);
-      env.est_vif.tuser  <= 160'({6'd0, 1'b1, 9'(grp), 4'(alloc), 4'(env.epoch), 8'(tag)});
-      do @(posedge env.ctl.clk); while (!env.est_vif.tready && !env.state.in_reset);
-    end
-    env.est_vif.tvalid <= 1'b0;
-    env.est_vif.tlast  <= 1'b0;
-  endtask
-
   // Raw entry of each group of a set, from the set's residuals
   function void entries_of(tb_channel_set set, output int raw[$][544]);
     raw.delete();
@@ -149,8 +107,6 @@ class tb_test_irc_accuracy extends tb_test;
     tb_slot_cfg cfg = base_cfg();
     tb_granule list[$];
     tb_symbol symbol;
-    int codes[NALLOC];
-    int unsigned irc_allocs = 0;
     int prb = 0;
     int tag;
     int a = 0;
@@ -160,14 +116,13 @@ class tb_test_irc_accuracy extends tb_test;
     while (next < sets.size() && a < NALLOC && prb + sets[next].granules <= env.nrb_max) begin
       cfg.set_alloc(a, sets[next].layers, 1, prb, sets[next].granules,
                     sets[next].noise_var * load_factor, masks[next]);
-      codes[a] = cov_code(sets[next].group_prbs);
-      if (irc_on) irc_allocs[a] = 1'b1;
+      if (irc_on) cfg.set_irc(a, sets[next].group_prbs);
       prb += sets[next].granules;
       next++;
       a++;
     end
     env.state.check(next > first, "a channel set does not fit the carrier");
-    configure_irc(cfg, irc_allocs, codes);
+    env.configure(cfg);
     if (!env.strobe.running) env.strobe.start(first_slot, 20);
     env.wait_boundary();
     tag = env.sb.current().slot_num;
@@ -181,7 +136,13 @@ class tb_test_irc_accuracy extends tb_test;
     for (int s = first; s < next && irc_on; s++) begin
       int raw[$][544];
       entries_of(sets[s], raw);
-      foreach (raw[grp]) send_cov(tag, s - first, grp, raw[grp]);
+      foreach (raw[grp]) begin
+        tb_granule entry = new(tag, env.epoch, s - first, grp);
+        entry.cov = 1'b1;
+        entry.raw = raw[grp];
+        list.push_back(entry);
+        env.est.send(entry);
+      end
     end
     for (int s = first; s < next; s++) begin
       for (int g = 0; g < sets[s].granules; g++) begin
