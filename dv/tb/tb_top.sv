@@ -199,6 +199,10 @@ module tb_top
         automatic tb_test_accuracy t = new(env, name);
         test = t;
       end
+      "irc_accuracy": begin
+        automatic tb_test_irc_accuracy t = new(env, name);
+        test = t;
+      end
       "rate": begin
         automatic tb_test_rate t = new(env, name);
         test = t;
@@ -301,6 +305,10 @@ module tb_top
       end
       "est_close": begin
         automatic tb_test_est_close t = new(env, name);
+        test = t;
+      end
+      "irc": begin
+        automatic tb_test_irc t = new(env, name);
         test = t;
       end
       default: $fatal(1, "unknown test %s", name);
