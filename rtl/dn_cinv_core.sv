@@ -10,7 +10,10 @@ module dn_cinv_core
     input  logic                                                     clk,
     input  logic                                                     rst_n,
     input  logic                                                     start,
+    // Only the shift, mask, load and floor of the header are read
+    /* verilator lint_off UNUSEDSIGNAL */
     input  dn_cov_hdr_t                                              start_hdr,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic                                                     start_ready,
     output logic                                                     rd_en,
     output logic                        [$clog2(cov_beats(NANT))-1:0] rd_beat,
@@ -51,7 +54,10 @@ module dn_cinv_core
   } dn_cinv_state_e;
 
   dn_cinv_state_e state_q;
-  dn_cov_hdr_t hdr_q;
+  logic signed [CSH_W-1:0] csh_q;
+  logic [NANT-1:0] mask_q;
+  logic [NOISE_W-1:0] noise_q;
+  logic signed [ACC_W-1:0] floor_wide;
   logic [COL_W-1:0] step_q;
   logic [PIVOT_W-1:0] floor_q;
 
@@ -218,7 +224,9 @@ module dn_cinv_core
   // Group header, held for the whole group
   always_ff @(posedge clk) begin
     if (start && start_ready) begin
-      hdr_q   <= start_hdr;
+      csh_q   <= start_hdr.csh;
+      mask_q  <= start_hdr.ant_mask[NANT-1:0];
+      noise_q <= start_hdr.noise_var;
       floor_q <= PIVOT_W'(start_hdr.det_floor) << 21;
     end
   end
@@ -236,9 +244,9 @@ module dn_cinv_core
       .fetch    (x_fetch),
       .fetch_hdr(x_fetch_hdr),
       .fetch_col(x_fetch_col),
-      .csh      (hdr_q.csh),
-      .noise_var(hdr_q.noise_var),
-      .ant_mask (hdr_q.ant_mask[NANT-1:0]),
+      .csh      (csh_q),
+      .noise_var(noise_q),
+      .ant_mask (mask_q),
       .rd_en    (rd_en),
       .rd_beat  (rd_beat),
       .rd_data  (rd_data),
@@ -362,9 +370,11 @@ module dn_cinv_core
     end
   end
 
+  assign floor_wide = ACC_W'(floor_q);
+
   always_ff @(posedge clk) begin
     pivot_raw_q <= acc_re[step_q];
-    pivot_q <= (pivot_raw_q < $signed({1'b0, floor_q})) ? floor_q : PIVOT_W'(pivot_raw_q);
+    pivot_q <= (pivot_raw_q < floor_wide) ? floor_q : PIVOT_W'(pivot_raw_q);
   end
 
   dn_rsqrt #(
@@ -387,7 +397,7 @@ module dn_cinv_core
       clamped_q <= 1'b0;
       vexp_max_q <= -8'sd128;
     end else begin
-      if (pivot_raw_valid_q && pivot_raw_q < $signed({1'b0, floor_q})) begin
+      if (pivot_raw_valid_q && pivot_raw_q < floor_wide) begin
         floored_q <= 1'b1;
       end
       if (post_out_valid && post_out_mode == POST_TRI && post_out_clamp) begin
@@ -516,7 +526,7 @@ module dn_cinv_core
     end
   end
 
-  assign q_qexp = QEXP_W'(2 * int'(gv) + int'(sq_q) + 22 - int'(hdr_q.csh));
+  assign q_qexp = QEXP_W'(2 * int'(gv) + int'(sq_q) + 22 - int'(csh_q));
   assign q_singular = floored_q || clamped_q;
 
 endmodule

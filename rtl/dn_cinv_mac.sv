@@ -49,7 +49,10 @@ module dn_cinv_mac
   dn_mac_ctl_t ctl_read_q;
   dn_mac_ctl_t ctl_op_q;
   dn_mac_ctl_t ctl_prod_q;
+  // The accumulator reads only the valid, first, last and start flags
+  /* verilator lint_off UNUSEDSIGNAL */
   dn_mac_ctl_t ctl_term_q;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   logic signed [NANT-1:0][HALF_W-1:0] word_re_q;
   logic signed [NANT-1:0][HALF_W-1:0] word_im_q;
@@ -110,12 +113,12 @@ module dn_cinv_mac
     for (int i = 0; i < NANT; i++) begin
       logic signed [HALF_W-1:0] other_re;
       logic signed [HALF_W-1:0] other_im;
-      other_re = ctl_op_q.own ? word_re_q[i] : scalar_re_q;
-      other_im = ctl_op_q.own ? -word_im_q[i] : scalar_im_q;
-      rr_q[i] <= word_re_q[i] * other_re;
-      ii_q[i] <= word_im_q[i] * other_im;
-      ri_q[i] <= word_re_q[i] * other_im;
-      ir_q[i] <= word_im_q[i] * other_re;
+      other_re = ctl_op_q.own ? $signed(word_re_q[i]) : scalar_re_q;
+      other_im = ctl_op_q.own ? -$signed(word_im_q[i]) : scalar_im_q;
+      rr_q[i] <= $signed(word_re_q[i]) * other_re;
+      ii_q[i] <= $signed(word_im_q[i]) * other_im;
+      ri_q[i] <= $signed(word_re_q[i]) * other_im;
+      ir_q[i] <= $signed(word_im_q[i]) * other_re;
     end
   end
 
@@ -124,8 +127,8 @@ module dn_cinv_mac
     for (int i = 0; i < NANT; i++) begin
       logic signed [PROD_W:0] re;
       logic signed [PROD_W:0] im;
-      re = (PROD_W + 1)'(rr_q[i]) - (PROD_W + 1)'(ii_q[i]);
-      im = (PROD_W + 1)'(ri_q[i]) + (PROD_W + 1)'(ir_q[i]);
+      re = (PROD_W + 1)'($signed(rr_q[i])) - (PROD_W + 1)'($signed(ii_q[i]));
+      im = (PROD_W + 1)'($signed(ri_q[i])) + (PROD_W + 1)'($signed(ir_q[i]));
       if (ctl_prod_q.kill) begin
         term_re_q[i] <= '0;
         term_im_q[i] <= '0;
@@ -146,11 +149,11 @@ module dn_cinv_mac
           base_re = ctl_term_q.init_x ? ACC_W'(re_of(x_col[i])) <<< 22 : '0;
           base_im = ctl_term_q.init_x ? ACC_W'(im_of(x_col[i])) <<< 22 : '0;
         end else begin
-          base_re = acc_re[i];
-          base_im = acc_im[i];
+          base_re = $signed(acc_re[i]);
+          base_im = $signed(acc_im[i]);
         end
-        acc_re[i] <= base_re + ACC_W'(term_re_q[i]);
-        acc_im[i] <= base_im + ACC_W'(term_im_q[i]);
+        acc_re[i] <= base_re + ACC_W'($signed(term_re_q[i]));
+        acc_im[i] <= base_im + ACC_W'($signed(term_im_q[i]));
       end
     end
   end

@@ -52,7 +52,8 @@ package dn_cinv_pkg;
     return x > top || x < -top;
   endfunction
 
-  // Halves of a packed complex entry, I low
+  // Halves of a packed complex entry, I low. Each helper reads part of its operand.
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic signed [HALF_W-1:0] re_of(input logic [CPX_W-1:0] v);
     return v[HALF_W-1:0];
   endfunction
@@ -64,5 +65,6 @@ package dn_cinv_pkg;
   function automatic logic [CPX_W-1:0] pack(input logic signed [63:0] re, input logic signed [63:0] im);
     return {im[HALF_W-1:0], re[HALF_W-1:0]};
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage

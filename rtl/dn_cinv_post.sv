@@ -53,7 +53,10 @@ module dn_cinv_post
 
   dn_post_ctl_t ctl_pre_q;
   dn_post_ctl_t ctl_part_q;
+  // The last stage reads only its shifts, lanes and sign
+  /* verilator lint_off UNUSEDSIGNAL */
   dn_post_ctl_t ctl_prod_q;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   logic signed [NANT-1:0][PRE_W-1:0] pre_re_q;
   logic signed [NANT-1:0][PRE_W-1:0] pre_im_q;
@@ -101,8 +104,8 @@ module dn_cinv_post
     for (int i = 0; i < NANT; i++) begin
       logic signed [63:0] re;
       logic signed [63:0] im;
-      re = rhaz(64'(acc_re[i]), int'(pre_shift));
-      im = rhaz(64'(acc_im[i]), int'(pre_shift));
+      re = rhaz(64'($signed(acc_re[i])), int'(pre_shift));
+      im = rhaz(64'($signed(acc_im[i])), int'(pre_shift));
       if (diag_en && COL_W'(i) == diag_lane) begin
         pre_re_q[i] <= diag_value;
         pre_im_q[i] <= '0;
@@ -128,18 +131,18 @@ module dn_cinv_post
   // Multiply by the scale in two parts
   always_ff @(posedge clk) begin
     for (int i = 0; i < NANT; i++) begin
-      low_re_q[i] <= pre_re_q[i] * $signed({1'b0, ctl_pre_q.scale[LOW_W-1:0]});
-      low_im_q[i] <= pre_im_q[i] * $signed({1'b0, ctl_pre_q.scale[LOW_W-1:0]});
-      high_re_q[i] <= pre_re_q[i] * $signed({1'b0, ctl_pre_q.scale[RSQRT_W-1:LOW_W]});
-      high_im_q[i] <= pre_im_q[i] * $signed({1'b0, ctl_pre_q.scale[RSQRT_W-1:LOW_W]});
+      low_re_q[i] <= $signed(pre_re_q[i]) * $signed({1'b0, ctl_pre_q.scale[LOW_W-1:0]});
+      low_im_q[i] <= $signed(pre_im_q[i]) * $signed({1'b0, ctl_pre_q.scale[LOW_W-1:0]});
+      high_re_q[i] <= $signed(pre_re_q[i]) * $signed({1'b0, ctl_pre_q.scale[RSQRT_W-1:LOW_W]});
+      high_im_q[i] <= $signed(pre_im_q[i]) * $signed({1'b0, ctl_pre_q.scale[RSQRT_W-1:LOW_W]});
     end
     part_clamp_q <= pre_clamp_q;
   end
 
   always_ff @(posedge clk) begin
     for (int i = 0; i < NANT; i++) begin
-      prod_re_q[i] <= (PROD_W'(high_re_q[i]) <<< LOW_W) + PROD_W'(low_re_q[i]);
-      prod_im_q[i] <= (PROD_W'(high_im_q[i]) <<< LOW_W) + PROD_W'(low_im_q[i]);
+      prod_re_q[i] <= (PROD_W'($signed(high_re_q[i])) <<< LOW_W) + PROD_W'($signed(low_re_q[i]));
+      prod_im_q[i] <= (PROD_W'($signed(high_im_q[i])) <<< LOW_W) + PROD_W'($signed(low_im_q[i]));
     end
     prod_clamp_q <= part_clamp_q;
   end
@@ -152,9 +155,11 @@ module dn_cinv_post
       logic signed [63:0] re;
       logic signed [63:0] im;
       logic diag;
+      logic [6:0] shift;
       diag = ctl_prod_q.diag_en && COL_W'(i) == ctl_prod_q.diag_lane;
-      re = rhaz(64'(prod_re_q[i]), int'(diag ? ctl_prod_q.diag_shift : ctl_prod_q.post_shift));
-      im = rhaz(64'(prod_im_q[i]), int'(diag ? ctl_prod_q.diag_shift : ctl_prod_q.post_shift));
+      shift = diag ? ctl_prod_q.diag_shift : ctl_prod_q.post_shift;
+      re = rhaz(64'($signed(prod_re_q[i])), int'(shift));
+      im = rhaz(64'($signed(prod_im_q[i])), int'(shift));
       if (diag) begin
         out_data[i] <= pack(sat(re, HALF_W), 64'sd0);
       end else if (ctl_prod_q.keep[i]) begin

@@ -36,6 +36,9 @@ module dn_rsqrt
   logic [RSQRT_W-1:0] y1_d5_q;
   logic [RSQRT_W-1:0] y1_d6_q;
 
+  // Only the bits that each trunc keeps are read
+  /* verilator lint_off UNUSEDSIGNAL */
+
   // Exponent e = floor((bitlen(P) - 23) / 2), and pm = trunc(P, 2 e)
   function automatic logic signed [RSQRT_EXP_W-1:0] pivot_exp(input logic [PIVOT_W-1:0] p);
     int top;
@@ -77,6 +80,7 @@ module dn_rsqrt
     prod = y * term;
     return prod[RSQRT_W+24:25];
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   dn_rsqrt_seed u_seed (
       .index(pm_q[0][23:17]),

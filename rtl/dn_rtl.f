@@ -21,6 +21,13 @@ rtl/dn_ram_1r1w.sv
 rtl/dn_recip_seed.sv
 rtl/dn_recip.sv
 rtl/dn_recip_serial.sv
+rtl/dn_cinv_pkg.sv
+rtl/dn_rsqrt_seed.sv
+rtl/dn_rsqrt.sv
+rtl/dn_cinv_xcol.sv
+rtl/dn_cinv_mac.sv
+rtl/dn_cinv_post.sv
+rtl/dn_cinv_core.sv
 rtl/dn_cfg_axil.sv
 rtl/dn_cfg.sv
 rtl/dn_slot.sv
