@@ -574,4 +574,20 @@ package dn_pkg;
   // write, one to the release and one to the ready state
   localparam int WBANK_READY_CYCLES = 2;
 
+  // dn_cinv_core: cycles from a taken start to q_done of a group that finds the core idle. The
+  // header and first row reads, 20 cycles a Cholesky column and 10 a triangular inverse row after
+  // the products of their sweep, the Q diagonal and the Q columns back to back.
+  // The core takes one group at a time, so CINV_MACS does not change its timing.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic int cinv_latency(int nant, int cinv_macs);
+    return 20 + (nant + BEAT_LANES - 1) / BEAT_LANES + (3 * nant * nant + 61 * nant) / 2;
+  endfunction
+
+  // dn_cinv_core: cycles between starts of back-to-back groups, a new start being taken in the
+  // cycle after q_done
+  function automatic int cinv_interval(int nant, int cinv_macs);
+    return cinv_latency(nant, cinv_macs) + 1;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
 endpackage
