@@ -169,7 +169,7 @@ module dn_cinv_core
         CS_CHOL_POST: begin
           if (post_out_valid) begin
             state_q <= step_last ? CS_TRI_GO : CS_CHOL_X;
-            step_q  <= step_q + 1'b1;
+            step_q  <= step_last ? '0 : step_q + 1'b1;
           end
         end
         CS_TRI_GO: begin
@@ -183,7 +183,7 @@ module dn_cinv_core
         CS_TRI_POST: begin
           if (post_out_valid) begin
             state_q <= step_last ? CS_QD_GO : CS_TRI_GO;
-            step_q  <= step_q + 1'b1;
+            step_q  <= step_last ? '0 : step_q + 1'b1;
           end
         end
         CS_QD_GO: begin
@@ -205,7 +205,7 @@ module dn_cinv_core
             state_q <= CS_QC_DRAIN;
           end
           if (sweep_start) begin
-            step_q <= step_q + 1'b1;
+            step_q <= step_last ? '0 : step_q + 1'b1;
           end
         end
         CS_QC_DRAIN: begin
