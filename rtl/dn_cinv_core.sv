@@ -7,24 +7,24 @@ module dn_cinv_core
     parameter int NANT = 32,
     parameter int CINV_MACS = 128
 ) (
-    input  logic                                                     clk,
-    input  logic                                                     rst_n,
-    input  logic                                                     start,
+    input  logic                                                    clk,
+    input  logic                                                    rst_n,
+    input  logic                                                    start,
     // Only the shift, mask, load and floor of the header are read
     /* verilator lint_off UNUSEDSIGNAL */
-    input  dn_cov_hdr_t                                              start_hdr,
+    input  dn_cov_hdr_t                                             start_hdr,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                                                     start_ready,
-    output logic                                                     rd_en,
-    output logic                        [$clog2(cov_beats(NANT))-1:0] rd_beat,
-    input  logic                        [            AXIS_IN_W-1:0]  rd_data,
-    output logic                                                     raw_done,
-    output logic                                                     q_wr_en,
-    output logic                        [         $clog2(NANT)-1:0]  q_wr_col,
-    output logic                        [NANT-1:0][  2*MANT_W-1:0]   q_wr_data,
-    output logic                                                     q_done,
-    output logic signed                 [               QEXP_W-1:0]  q_qexp,
-    output logic                                                     q_singular
+    output logic                                                    start_ready,
+    output logic                                                    rd_en,
+    output logic        [$clog2(cov_beats(NANT))-1:0]               rd_beat,
+    input  logic        [              AXIS_IN_W-1:0]               rd_data,
+    output logic                                                    raw_done,
+    output logic                                                    q_wr_en,
+    output logic        [           $clog2(NANT)-1:0]               q_wr_col,
+    output logic        [                   NANT-1:0][2*MANT_W-1:0] q_wr_data,
+    output logic                                                    q_done,
+    output logic signed [                 QEXP_W-1:0]               q_qexp,
+    output logic                                                    q_singular
 );
 
   localparam int COL_W = $clog2(NANT);
@@ -257,9 +257,9 @@ module dn_cinv_core
 
   // Start a sweep: Cholesky column, row of the triangular inverse, diagonal of Q, column of Q
   always_comb begin
-    sweep_start = 1'b0;
+    sweep_start   = 1'b0;
     sweep_first_k = '0;
-    sweep_count = COUNT_W'(step_q);
+    sweep_count   = COUNT_W'(step_q);
     unique case (state_q)
       CS_CHOL_X: sweep_start = x_valid;
       CS_TRI_GO: sweep_start = 1'b1;
@@ -268,11 +268,11 @@ module dn_cinv_core
         sweep_count = COUNT_W'(NANT);
       end
       CS_QC_SUM: begin
-        sweep_start = !issue_q || issue_left_q == 1;
+        sweep_start   = !issue_q || issue_left_q == 1;
         sweep_first_k = step_q;
-        sweep_count = COUNT_W'(NANT - int'(step_q));
+        sweep_count   = COUNT_W'(NANT - int'(step_q));
       end
-      default: ;
+      default:   ;
     endcase
   end
 
@@ -393,8 +393,8 @@ module dn_cinv_core
   // Group flags and exponents
   always_ff @(posedge clk) begin
     if (state_q == CS_IDLE) begin
-      floored_q <= 1'b0;
-      clamped_q <= 1'b0;
+      floored_q  <= 1'b0;
+      clamped_q  <= 1'b0;
       vexp_max_q <= -8'sd128;
     end else begin
       if (pivot_raw_valid_q && pivot_raw_q < floor_wide) begin
@@ -514,8 +514,8 @@ module dn_cinv_core
   );
 
   // Inverse columns and the group result
-  assign q_wr_en = post_q_valid;
-  assign q_wr_col = post_q_col;
+  assign q_wr_en   = post_q_valid;
+  assign q_wr_col  = post_q_col;
   assign q_wr_data = post_q_data;
 
   always_ff @(posedge clk) begin

@@ -3,29 +3,29 @@
 module dn_cinv_mac
   import dn_cinv_pkg::*;
 #(
-    parameter int NANT = 32,
+    parameter  int NANT  = 32,
     localparam int COL_W = $clog2(NANT)
 ) (
-    input  logic                                        clk,
-    input  logic                                        rst_n,
-    input  logic                                        in_valid,
-    input  logic                                        in_first,
-    input  logic                                        in_last,
-    input  logic                                        in_kill,
-    input  logic                                        in_word_v,
-    input  logic                                        in_scalar_v,
-    input  logic                  [        COL_W-1:0]   in_lane,
-    input  logic                                        in_conj_word,
-    input  logic                                        in_conj_scalar,
-    input  logic                                        in_own,
-    input  logic                                        in_neg,
-    input  logic                                        in_init_x,
-    input  logic                  [NANT-1:0][CPX_W-1:0] l_data,
-    input  logic                  [NANT-1:0][CPX_W-1:0] v_data,
-    input  logic                  [NANT-1:0][CPX_W-1:0] x_col,
-    output logic signed           [NANT-1:0][ACC_W-1:0] acc_re,
-    output logic signed           [NANT-1:0][ACC_W-1:0] acc_im,
-    output logic                                        acc_final
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  logic                               in_valid,
+    input  logic                               in_first,
+    input  logic                               in_last,
+    input  logic                               in_kill,
+    input  logic                               in_word_v,
+    input  logic                               in_scalar_v,
+    input  logic        [COL_W-1:0]            in_lane,
+    input  logic                               in_conj_word,
+    input  logic                               in_conj_scalar,
+    input  logic                               in_own,
+    input  logic                               in_neg,
+    input  logic                               in_init_x,
+    input  logic        [ NANT-1:0][CPX_W-1:0] l_data,
+    input  logic        [ NANT-1:0][CPX_W-1:0] v_data,
+    input  logic        [ NANT-1:0][CPX_W-1:0] x_col,
+    output logic signed [ NANT-1:0][ACC_W-1:0] acc_re,
+    output logic signed [ NANT-1:0][ACC_W-1:0] acc_im,
+    output logic                               acc_final
 );
 
   localparam int PROD_W = 2 * HALF_W;
@@ -96,7 +96,7 @@ module dn_cinv_mac
   end
 
   // Select the word and the scalar
-  assign word = ctl_read_q.word_v ? v_data : l_data;
+  assign word   = ctl_read_q.word_v ? v_data : l_data;
   assign scalar = ctl_read_q.scalar_v ? v_data[ctl_read_q.lane] : l_data[ctl_read_q.lane];
 
   always_ff @(posedge clk) begin

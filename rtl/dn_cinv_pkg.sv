@@ -62,7 +62,8 @@ package dn_cinv_pkg;
     return v[CPX_W-1:HALF_W];
   endfunction
 
-  function automatic logic [CPX_W-1:0] pack(input logic signed [63:0] re, input logic signed [63:0] im);
+  function automatic logic [CPX_W-1:0] pack(input logic signed [63:0] re,
+                                            input logic signed [63:0] im);
     return {im[HALF_W-1:0], re[HALF_W-1:0]};
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */

@@ -4,34 +4,34 @@ module dn_cinv_post
   import dn_pkg::*;
   import dn_cinv_pkg::*;
 #(
-    parameter int NANT = 32,
+    parameter  int NANT  = 32,
     localparam int COL_W = $clog2(NANT)
 ) (
-    input  logic                                        clk,
-    input  logic                                        rst_n,
-    input  logic                                        go,
-    input  dn_post_mode_e                               mode,
-    input  logic                  [        COL_W-1:0]   tag,
-    input  logic                  [              6:0]   pre_shift,
-    input  logic                  [              4:0]   pre_width,
-    input  logic                  [      RSQRT_W-1:0]   scale,
-    input  logic                  [              6:0]   post_shift,
-    input  logic                  [              6:0]   diag_shift,
-    input  logic                  [        PRE_W-1:0]   diag_value,
-    input  logic                                        negate,
-    input  logic                  [         NANT-1:0]   keep,
-    input  logic                                        diag_en,
-    input  logic                  [        COL_W-1:0]   diag_lane,
-    input  logic signed           [NANT-1:0][ACC_W-1:0] acc_re,
-    input  logic signed           [NANT-1:0][ACC_W-1:0] acc_im,
-    output logic                                        q_valid,
-    output logic                  [        COL_W-1:0]   q_col,
-    output logic                  [NANT-1:0][CPX_W-1:0] q_data,
-    output logic                                        out_valid,
-    output dn_post_mode_e                               out_mode,
-    output logic                  [        COL_W-1:0]   out_tag,
-    output logic                  [NANT-1:0][CPX_W-1:0] out_data,
-    output logic                                        out_clamp
+    input  logic                                   clk,
+    input  logic                                   rst_n,
+    input  logic                                   go,
+    input  dn_post_mode_e                          mode,
+    input  logic          [  COL_W-1:0]            tag,
+    input  logic          [        6:0]            pre_shift,
+    input  logic          [        4:0]            pre_width,
+    input  logic          [RSQRT_W-1:0]            scale,
+    input  logic          [        6:0]            post_shift,
+    input  logic          [        6:0]            diag_shift,
+    input  logic          [  PRE_W-1:0]            diag_value,
+    input  logic                                   negate,
+    input  logic          [   NANT-1:0]            keep,
+    input  logic                                   diag_en,
+    input  logic          [  COL_W-1:0]            diag_lane,
+    input  logic signed   [   NANT-1:0][ACC_W-1:0] acc_re,
+    input  logic signed   [   NANT-1:0][ACC_W-1:0] acc_im,
+    output logic                                   q_valid,
+    output logic          [  COL_W-1:0]            q_col,
+    output logic          [   NANT-1:0][CPX_W-1:0] q_data,
+    output logic                                   out_valid,
+    output dn_post_mode_e                          out_mode,
+    output logic          [  COL_W-1:0]            out_tag,
+    output logic          [   NANT-1:0][CPX_W-1:0] out_data,
+    output logic                                   out_clamp
 );
 
   localparam int LOW_W = 13;
@@ -73,10 +73,10 @@ module dn_cinv_post
   // Control pipeline
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      ctl_pre_q <= '0;
+      ctl_pre_q  <= '0;
       ctl_part_q <= '0;
       ctl_prod_q <= '0;
-      out_valid <= 1'b0;
+      out_valid  <= 1'b0;
     end else begin
       ctl_pre_q.valid <= go;
       ctl_pre_q.mode <= mode;
@@ -126,13 +126,13 @@ module dn_cinv_post
   end
 
   assign q_valid = ctl_pre_q.valid && ctl_pre_q.mode == POST_QCOL;
-  assign q_col = ctl_pre_q.tag;
+  assign q_col   = ctl_pre_q.tag;
 
   // Multiply by the scale in two parts
   always_ff @(posedge clk) begin
     for (int i = 0; i < NANT; i++) begin
-      low_re_q[i] <= $signed(pre_re_q[i]) * $signed({1'b0, ctl_pre_q.scale[LOW_W-1:0]});
-      low_im_q[i] <= $signed(pre_im_q[i]) * $signed({1'b0, ctl_pre_q.scale[LOW_W-1:0]});
+      low_re_q[i]  <= $signed(pre_re_q[i]) * $signed({1'b0, ctl_pre_q.scale[LOW_W-1:0]});
+      low_im_q[i]  <= $signed(pre_im_q[i]) * $signed({1'b0, ctl_pre_q.scale[LOW_W-1:0]});
       high_re_q[i] <= $signed(pre_re_q[i]) * $signed({1'b0, ctl_pre_q.scale[RSQRT_W-1:LOW_W]});
       high_im_q[i] <= $signed(pre_im_q[i]) * $signed({1'b0, ctl_pre_q.scale[RSQRT_W-1:LOW_W]});
     end
@@ -163,8 +163,11 @@ module dn_cinv_post
       if (diag) begin
         out_data[i] <= pack(sat(re, HALF_W), 64'sd0);
       end else if (ctl_prod_q.keep[i]) begin
-        out_data[i] <= ctl_prod_q.negate ? pack(-sat(re, HALF_W), -sat(im, HALF_W)) :
-            pack(sat(re, HALF_W), sat(im, HALF_W));
+        out_data[i] <= ctl_prod_q.negate ? pack(
+            -sat(re, HALF_W), -sat(im, HALF_W)
+        ) : pack(
+            sat(re, HALF_W), sat(im, HALF_W)
+        );
         clamp = clamp || prod_clamp_q[i] || clamps(re, HALF_W) || clamps(im, HALF_W);
       end else begin
         out_data[i] <= '0;

@@ -4,24 +4,24 @@ module dn_cinv_xcol
   import dn_pkg::*;
   import dn_cinv_pkg::*;
 #(
-    parameter int NANT = 32,
-    localparam int COL_W = $clog2(NANT),
+    parameter  int NANT   = 32,
+    localparam int COL_W  = $clog2(NANT),
     localparam int BEAT_W = $clog2(cov_beats(NANT))
 ) (
-    input  logic                                      clk,
-    input  logic                                      rst_n,
-    input  logic                                      fetch,
-    input  logic                                      fetch_hdr,
-    input  logic                   [       COL_W-1:0] fetch_col,
-    input  logic signed            [       CSH_W-1:0] csh,
-    input  logic                   [     NOISE_W-1:0] noise_var,
-    input  logic                   [       NANT-1:0]  ant_mask,
-    output logic                                      rd_en,
-    output logic                   [      BEAT_W-1:0] rd_beat,
-    input  logic                   [   AXIS_IN_W-1:0] rd_data,
-    output logic                                      last_read,
-    output logic                                      x_valid,
-    output logic                   [NANT-1:0][CPX_W-1:0] x_col
+    input  logic                                   clk,
+    input  logic                                   rst_n,
+    input  logic                                   fetch,
+    input  logic                                   fetch_hdr,
+    input  logic        [    COL_W-1:0]            fetch_col,
+    input  logic signed [    CSH_W-1:0]            csh,
+    input  logic        [  NOISE_W-1:0]            noise_var,
+    input  logic        [     NANT-1:0]            ant_mask,
+    output logic                                   rd_en,
+    output logic        [   BEAT_W-1:0]            rd_beat,
+    input  logic        [AXIS_IN_W-1:0]            rd_data,
+    output logic                                   last_read,
+    output logic                                   x_valid,
+    output logic        [     NANT-1:0][CPX_W-1:0] x_col
 );
 
   localparam int ENT_W = $clog2(cov_entries(NANT) + 1);
@@ -100,8 +100,8 @@ module dn_cinv_xcol
       beat_q <= BEAT_W'(1 + int'(row_start) / BEAT_LANES);
       last_beat_q <= BEAT_W'(1 + (int'(row_start) + NANT - int'(fetch_col) - 1) / BEAT_LANES);
       for (int i = 0; i < NANT; i++) begin
-        lane_beat_q[i] <= BEAT_W'(1 + (int'(row_start) + i - int'(fetch_col)) / BEAT_LANES);
-        lane_pick_q[i] <= 4'((int'(row_start) + i - int'(fetch_col)) % BEAT_LANES);
+        lane_beat_q[i]  <= BEAT_W'(1 + (int'(row_start) + i - int'(fetch_col)) / BEAT_LANES);
+        lane_pick_q[i]  <= 4'((int'(row_start) + i - int'(fetch_col)) % BEAT_LANES);
         lane_upper_q[i] <= i >= int'(fetch_col);
       end
     end else if (state_q == XS_BEATS) begin
@@ -175,8 +175,18 @@ module dn_cinv_xcol
         end
       end
       if (ant_mask[col_q]) begin
-        x_col[col_q] <= pack(sat(rhaz(64'($signed(raw_q[col_q][SMP_W-1:0])),
-                                      (int'(diag_shift_q) < -30) ? -30 : int'(diag_shift_q)) + 64'(noise_term_q), HALF_W), 64'sd0);
+        x_col[col_q] <= pack(
+            sat(
+                rhaz(
+                    64'($signed(
+                        raw_q[col_q][SMP_W-1:0]
+                    )),
+                    (int'(diag_shift_q) < -30) ? -30 : int'(diag_shift_q)
+                ) + 64'(noise_term_q),
+                HALF_W
+            ),
+            64'sd0
+        );
       end else begin
         x_col[col_q] <= pack(64'sd1 <<< 22, 64'sd0);
       end

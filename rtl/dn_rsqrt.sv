@@ -10,7 +10,7 @@ module dn_rsqrt
     input  logic                          in_valid,
     input  logic        [    PIVOT_W-1:0] in_p,
     output logic                          out_valid,
-    output logic        [   RSQRT_W-1:0]  out_y,
+    output logic        [    RSQRT_W-1:0] out_y,
     output logic signed [RSQRT_EXP_W-1:0] out_e,
     output logic        [     MANT_W-1:0] out_pm
 );

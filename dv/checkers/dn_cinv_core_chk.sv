@@ -70,8 +70,9 @@ module dn_cinv_core_chk
 
   // Control outputs are never unknown
   a_known :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !$isunknown({start_ready, rd_en, raw_done, q_wr_en, q_done}))
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {start_ready, rd_en, raw_done, q_wr_en, q_done}
+  ))
   else $error("dn_cinv_core_chk: unknown control output");
 
   // Reads stay inside the entry of a started group
@@ -98,8 +99,9 @@ module dn_cinv_core_chk
   else $error("dn_cinv_core_chk: no q_done after the last column");
 
   a_done_alone :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      q_done |-> $past(q_wr_en && int'(q_wr_col) == NANT - 1))
+  assert property (@(posedge clk) disable iff (!rst_n) q_done |-> $past(
+      q_wr_en && int'(q_wr_col) == NANT - 1
+  ))
   else $error("dn_cinv_core_chk: q_done without a last column before it");
 
   a_result_known :
@@ -108,10 +110,11 @@ module dn_cinv_core_chk
 
   // A group that starts in an idle core ends exactly cinv_latency cycles later
   a_latency :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      timing && q_done |-> timer == LATENCY)
-  else $error("dn_cinv_core_chk: q_done %0d cycles after the start, cinv_latency is %0d", timer,
-              LATENCY);
+  assert property (@(posedge clk) disable iff (!rst_n) timing && q_done |-> timer == LATENCY)
+  else
+    $error(
+        "dn_cinv_core_chk: q_done %0d cycles after the start, cinv_latency is %0d", timer, LATENCY
+    );
 
   a_latency_late :
   assert property (@(posedge clk) disable iff (!rst_n) timing |-> timer <= LATENCY)

@@ -148,7 +148,7 @@ module dn_cinv_bench
       g.raw[w] = int'(rand32());
     end
     choice = rand_range(0, 99);
-    base = rand_range(-10, 8);
+    base   = rand_range(-10, 8);
     for (int k = 0; k < NANT; k++) dexp[k] = base + rand_range(-1, 1);
     g.mask = (rand_range(0, 9) < 7) ? 32'hFFFF_FFFF : rand32() | rand32();
     g.noise_var = (rand_range(0, 3) == 0) ? 32'd0 : rand32() >> rand_range(4, 31);
@@ -181,9 +181,9 @@ module dn_cinv_bench
     // Header beat, exponent in the low five bits of each 16-bit field
     for (int k = 0; k < NANT; k++) begin
       logic [31:0] word;
-      word = g.raw[k / 2];
+      word = g.raw[k/2];
       word[16*(k%2)+:5] = 5'(dexp[k]);
-      g.raw[k / 2] = int'(word);
+      g.raw[k/2] = int'(word);
     end
 
     // Upper triangle row-major, diagonal imaginary parts left random
@@ -191,10 +191,10 @@ module dn_cinv_bench
     for (int i = 0; i < NANT; i++) begin
       for (int j = i; j < NANT; j++) begin
         logic [31:0] word;
-        word = g.raw[BEAT_LANES + entry];
+        word = g.raw[BEAT_LANES+entry];
         word[15:0] = 16'(m_re[i][j]);
         if (i != j) word[31:16] = 16'(m_im[i][j]);
-        g.raw[BEAT_LANES + entry] = int'(word);
+        g.raw[BEAT_LANES+entry] = int'(word);
         entry++;
       end
     end
@@ -208,7 +208,8 @@ module dn_cinv_bench
       longint pivot[32];
       int gv;
       int sq;
-      dn_c_cov_detail(NANT, g.mask, g.noise_var, g.det_floor, g.raw, g.x, l, y, e, pivot, gv, v, sq);
+      dn_c_cov_detail(NANT, g.mask, g.noise_var, g.det_floor, g.raw, g.x, l, y, e, pivot, gv, v,
+                      sq);
     end
   endtask
 
@@ -277,8 +278,8 @@ module dn_cinv_bench
 
   always @(posedge clk) begin
     if (rst_n && q_wr_en) begin
-      check(int'(q_wr_col) == next_col, $sformatf("group %0d column %0d written, %0d expected",
-                                                  out_head, q_wr_col, next_col));
+      check(int'(q_wr_col) == next_col, $sformatf(
+            "group %0d column %0d written, %0d expected", out_head, q_wr_col, next_col));
       for (int i = 0; i <= int'(q_wr_col); i++) begin
         int re;
         int im;
@@ -289,19 +290,31 @@ module dn_cinv_bench
         q_rtl[i][j][0] = re;
         q_rtl[i][j][1] = im;
         check(re == groups[out_head].q[2*(32*i+j)] && im == groups[out_head].q[2*(32*i+j)+1],
-              $sformatf("group %0d (%s) Qm[%0d][%0d] = (%0d, %0d), model (%0d, %0d)", out_head,
-                        groups[out_head].kind, i, j, re, im, groups[out_head].q[2*(32*i+j)],
-                        groups[out_head].q[2*(32*i+j)+1]));
+              $sformatf(
+              "group %0d (%s) Qm[%0d][%0d] = (%0d, %0d), model (%0d, %0d)",
+              out_head,
+              groups[out_head].kind,
+              i,
+              j,
+              re,
+              im,
+              groups[out_head].q[2*(32*i+j)],
+              groups[out_head].q[2*(32*i+j)+1]
+              ));
       end
       next_col = int'(q_wr_col) + 1;
     end
     if (rst_n && q_done) begin
       check(next_col == NANT, $sformatf("group %0d done after %0d columns", out_head, next_col));
-      check(int'(q_qexp) == groups[out_head].qexp,
-            $sformatf("group %0d qexp %0d, model %0d", out_head, q_qexp, groups[out_head].qexp));
-      check(int'(q_singular) == groups[out_head].singular,
-            $sformatf("group %0d (%s) singular %0d, model %0d", out_head, groups[out_head].kind,
-                      q_singular, groups[out_head].singular));
+      check(int'(q_qexp) == groups[out_head].qexp, $sformatf(
+            "group %0d qexp %0d, model %0d", out_head, q_qexp, groups[out_head].qexp));
+      check(int'(q_singular) == groups[out_head].singular, $sformatf(
+            "group %0d (%s) singular %0d, model %0d",
+            out_head,
+            groups[out_head].kind,
+            q_singular,
+            groups[out_head].singular
+            ));
       residual(out_head);
       if (q_singular) flagged++;
       out_head++;
@@ -429,7 +442,7 @@ module dn_cinv_bench
       end
     end
     if (q_singular) return;
-    upper_norm = norm_estimate(1'b0);
+    upper_norm   = norm_estimate(1'b0);
     inverse_norm = norm_estimate(1'b1);
     if (inverse_norm <= 0.0) return;
     kappa = upper_norm * inverse_norm;
@@ -450,9 +463,14 @@ module dn_cinv_bench
       end
     end
     residual_checked++;
-    check(worst <= kappa * 2.0 ** -14,
-          $sformatf("group %0d (%s) residual %g above kappa 2^-14 = %g (kappa %g)", index,
-                    groups[index].kind, worst, kappa * 2.0 ** -14, kappa));
+    check(worst <= kappa * 2.0 ** -14, $sformatf(
+          "group %0d (%s) residual %g above kappa 2^-14 = %g (kappa %g)",
+          index,
+          groups[index].kind,
+          worst,
+          kappa * 2.0 ** -14,
+          kappa
+          ));
   endtask
 
   /* verilator lint_on BLKSEQ */
