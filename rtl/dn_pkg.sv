@@ -574,20 +574,39 @@ package dn_pkg;
   // write, one to the release and one to the ready state
   localparam int WBANK_READY_CYCLES = 2;
 
-  // dn_cinv_core: cycles from a taken start to q_done of a group that finds the core idle. The
-  // header and first row reads, 20 cycles a Cholesky column and 10 a triangular inverse row after
-  // the products of their sweep, the Q diagonal and the Q columns back to back.
-  // The core takes one group at a time, so CINV_MACS does not change its timing.
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic int cinv_latency(int nant, int cinv_macs);
-    return 20 + (nant + BEAT_LANES - 1) / BEAT_LANES + (3 * nant * nant + 61 * nant) / 2;
+  // dn_cinv_core: terms that each lane takes per cycle, CINV_MACS / NANT rounded down to a power
+  // of two that divides NANT, at most NANT / 2 and at least 1
+  function automatic int cinv_terms(int nant, int cinv_macs);
+    int terms;
+    terms = 1;
+    while (2 * terms * nant <= cinv_macs && (nant % (2 * terms)) == 0 && 2 * terms <= nant / 2) begin
+      terms = 2 * terms;
+    end
+    return terms;
   endfunction
 
-  // dn_cinv_core: cycles between starts of back-to-back groups, a new start being taken in the
-  // cycle after q_done
+  // dn_cinv_core: cycles from a taken start to q_done of a group that finds the core idle. The
+  // header and first row reads take 4 + ceil(NANT / 16). A Cholesky column takes 21 cycles and a
+  // triangular inverse row 11 after the issues of its sweep, at least one issue each. The Q
+  // diagonal takes 8 after its issues, and the Q columns issue back to back and end 8 cycles
+  // after their last issue.
+  function automatic int cinv_latency(int nant, int cinv_macs);
+    int terms;
+    int cycles;
+    terms  = cinv_terms(nant, cinv_macs);
+    cycles = 4 + (nant + BEAT_LANES - 1) / BEAT_LANES;
+    for (int j = 0; j < nant; j++) begin
+      cycles += ((j == 0) ? 1 : (j + terms - 1) / terms) + 21;
+      cycles += ((j == 0) ? 1 : (j + terms - 1) / terms) + 11;
+      cycles += nant / terms - j / terms;
+    end
+    return cycles + nant / terms + 8 + 8;
+  endfunction
+
+  // dn_cinv_core: cycles between starts of back-to-back groups. The core takes one group at a
+  // time, and a new start is taken in the cycle after q_done.
   function automatic int cinv_interval(int nant, int cinv_macs);
     return cinv_latency(nant, cinv_macs) + 1;
   endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage
