@@ -29,6 +29,10 @@ module dn_cinv_core
 
   localparam int COL_W = $clog2(NANT);
   localparam int COUNT_W = COL_W + 1;
+  localparam int TERMS = cinv_terms(NANT, CINV_MACS);
+  localparam int TERM_SHIFT = $clog2(TERMS);
+  localparam int BANK_DEPTH = NANT / TERMS;
+  localparam int GROUP_W = $clog2(BANK_DEPTH);
 
   if (NANT < 8 || NANT > NANT_LIMIT || (NANT % 8) != 0) begin : g_nant_check
     $error("NANT must be 8, 16, 24 or 32");
@@ -74,11 +78,14 @@ module dn_cinv_core
   logic sweep_start;
   logic [COL_W-1:0] sweep_first_k;
   logic [COUNT_W-1:0] sweep_count;
+  logic signed [COUNT_W:0] sweep_last_k;
   logic issue_q;
-  logic [COL_W-1:0] issue_k_q;
+  logic [GROUP_W-1:0] issue_group_q;
   logic [COUNT_W-1:0] issue_left_q;
   logic issue_first_q;
-  logic issue_kill_q;
+  logic signed [COUNT_W:0] issue_low_q;
+  logic signed [COUNT_W:0] issue_high_q;
+  logic [TERMS-1:0] issue_kill;
   logic word_v_q;
   logic scalar_v_q;
   logic [COL_W-1:0] lane_q;
@@ -96,8 +103,11 @@ module dn_cinv_core
   logic [NANT-1:0][CPX_W-1:0] x_col;
 
   // Working arrays
-  logic [NANT-1:0][CPX_W-1:0] l_rd_data;
-  logic [NANT-1:0][CPX_W-1:0] v_rd_data;
+  logic [TERMS-1:0][NANT-1:0][CPX_W-1:0] l_rd_data;
+  logic [TERMS-1:0][NANT-1:0][CPX_W-1:0] v_rd_data;
+  logic [TERMS-1:0] l_wr_en;
+  logic [TERMS-1:0] v_wr_en;
+  logic [GROUP_W-1:0] wr_group;
   logic signed [NANT-1:0][ACC_W-1:0] acc_re;
   logic signed [NANT-1:0][ACC_W-1:0] acc_im;
   logic acc_final;
@@ -276,6 +286,21 @@ module dn_cinv_core
     endcase
   end
 
+  assign sweep_last_k = $signed(
+      (COUNT_W + 1)'(sweep_first_k)
+  ) + $signed(
+      (COUNT_W + 1)'(sweep_count)
+  ) - 1;
+
+  // Issue groups of TERMS columns or rows, clearing the terms outside the sweep
+  always_comb begin
+    for (int b = 0; b < TERMS; b++) begin
+      int k;
+      k = int'(issue_group_q) * TERMS + b;
+      issue_kill[b] = k < int'(issue_low_q) || k > int'(issue_high_q);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       issue_q <= 1'b0;
@@ -288,9 +313,11 @@ module dn_cinv_core
 
   always_ff @(posedge clk) begin
     if (sweep_start) begin
-      issue_k_q <= sweep_first_k;
-      issue_left_q <= (sweep_count == 0) ? COUNT_W'(1) : sweep_count;
-      issue_kill_q <= sweep_count == 0;
+      issue_group_q <= GROUP_W'(sweep_first_k >> TERM_SHIFT);
+      issue_left_q <= (sweep_count == 0) ? COUNT_W'(1) :
+          COUNT_W'((int'(sweep_last_k) >> TERM_SHIFT) - (int'(sweep_first_k) >> TERM_SHIFT) + 1);
+      issue_low_q <= $signed((COUNT_W + 1)'(sweep_first_k));
+      issue_high_q <= sweep_last_k;
       issue_first_q <= 1'b1;
       word_v_q <= state_q != CS_CHOL_X;
       scalar_v_q <= state_q == CS_QC_SUM;
@@ -301,48 +328,62 @@ module dn_cinv_core
       neg_q <= state_q == CS_CHOL_X;
       init_x_q <= state_q == CS_CHOL_X;
     end else if (issue_q) begin
-      issue_k_q <= issue_k_q + 1'b1;
-      issue_left_q <= issue_left_q - 1'b1;
+      issue_group_q <= issue_group_q + 1'b1;
+      issue_left_q  <= issue_left_q - 1'b1;
       issue_first_q <= 1'b0;
     end
   end
 
-  // L by columns and Vm by rows, each word one entry per lane
-  dn_ram_1r1w #(
-      .WIDTH(NANT * CPX_W),
-      .DEPTH(NANT)
-  ) u_l_ram (
-      .clk    (clk),
-      .wr_en  (post_out_valid && post_out_mode == POST_CHOL),
-      .wr_addr(post_out_tag),
-      .wr_data(post_out_data),
-      .rd_en  (issue_q),
-      .rd_addr(issue_k_q),
-      .rd_data(l_rd_data)
-  );
+  // L by columns and Vm by rows, each word one entry per lane, column or row k in bank k % TERMS
+  assign wr_group = GROUP_W'(post_out_tag >> TERM_SHIFT);
 
-  dn_ram_1r1w #(
-      .WIDTH(NANT * CPX_W),
-      .DEPTH(NANT)
-  ) u_v_ram (
-      .clk    (clk),
-      .wr_en  (post_out_valid && post_out_mode == POST_TRI),
-      .wr_addr(post_out_tag),
-      .wr_data(post_out_data),
-      .rd_en  (issue_q),
-      .rd_addr(issue_k_q),
-      .rd_data(v_rd_data)
-  );
+  always_comb begin
+    for (int b = 0; b < TERMS; b++) begin
+      logic bank;
+      bank = (int'(post_out_tag) % TERMS) == b;
+      l_wr_en[b] = post_out_valid && post_out_mode == POST_CHOL && bank;
+      v_wr_en[b] = post_out_valid && post_out_mode == POST_TRI && bank;
+    end
+  end
+
+  for (genvar b = 0; b < TERMS; b++) begin : g_bank
+    dn_ram_1r1w #(
+        .WIDTH(NANT * CPX_W),
+        .DEPTH(BANK_DEPTH)
+    ) u_l_ram (
+        .clk    (clk),
+        .wr_en  (l_wr_en[b]),
+        .wr_addr(wr_group),
+        .wr_data(post_out_data),
+        .rd_en  (issue_q),
+        .rd_addr(issue_group_q),
+        .rd_data(l_rd_data[b])
+    );
+
+    dn_ram_1r1w #(
+        .WIDTH(NANT * CPX_W),
+        .DEPTH(BANK_DEPTH)
+    ) u_v_ram (
+        .clk    (clk),
+        .wr_en  (v_wr_en[b]),
+        .wr_addr(wr_group),
+        .wr_data(post_out_data),
+        .rd_en  (issue_q),
+        .rd_addr(issue_group_q),
+        .rd_data(v_rd_data[b])
+    );
+  end
 
   dn_cinv_mac #(
-      .NANT(NANT)
+      .NANT (NANT),
+      .TERMS(TERMS)
   ) u_mac (
       .clk           (clk),
       .rst_n         (rst_n),
       .in_valid      (issue_q),
       .in_first      (issue_first_q),
       .in_last       (issue_left_q == 1),
-      .in_kill       (issue_kill_q),
+      .in_kill       (issue_kill),
       .in_word_v     (word_v_q),
       .in_scalar_v   (scalar_v_q),
       .in_lane       (lane_q),
