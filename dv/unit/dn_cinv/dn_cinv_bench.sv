@@ -37,6 +37,7 @@ module dn_cinv_bench
     int qexp;
     int singular;
     int x[2048];
+    bit floored;
     string kind;
   } group_t;
 
@@ -169,6 +170,25 @@ module dn_cinv_bench
       g.kind = "zero";
       draw_matrix(1, 0, 0, m_re, m_im);
       g.noise_var = (rand_range(0, 1) == 0) ? 0 : rand32() >> 20;
+    end else if (index == 3 || choice < 25) begin
+      // M = B B^H with B lower bidiagonal, so that the entries of L^-1 grow away from the diagonal
+      int coupling_re;
+      int coupling_im;
+      g.kind = "correlated chain";
+      draw_matrix(1, 0, 0, m_re, m_im);
+      coupling_re = rand_range(60, 100);
+      coupling_im = rand_range(-40, 40);
+      for (int i = 0; i < NANT; i++) begin
+        m_re[i][i] = 2500 + ((i > 0) ? coupling_re * coupling_re + coupling_im * coupling_im : 0);
+        if (i + 1 < NANT) begin
+          m_re[i][i+1] = 50 * coupling_re;
+          m_im[i][i+1] = -50 * coupling_im;
+        end
+      end
+      g.noise_var = 0;
+      g.det_floor = 32'(FLOOR_RESET);
+      for (int k = 0; k < NANT; k++) dexp[k] = base;
+      g.mask = '1;
     end else if (choice < 35) begin
       g.kind = "wide exponents";
       draw_matrix(NANT, 30, rand_range(0, 20000), m_re, m_im);
@@ -210,6 +230,10 @@ module dn_cinv_bench
       int sq;
       dn_c_cov_detail(NANT, g.mask, g.noise_var, g.det_floor, g.raw, g.x, l, y, e, pivot, gv, v,
                       sq);
+      g.floored = 1'b0;
+      for (int j = 0; j < NANT; j++) begin
+        if (pivot[j] == longint'(g.det_floor) <<< 21) g.floored = 1'b1;
+      end
     end
   endtask
 
@@ -275,6 +299,7 @@ module dn_cinv_bench
   int q_rtl[32][32][2];
   int residual_checked = 0;
   int flagged = 0;
+  int clamp_only = 0;
 
   always @(posedge clk) begin
     if (rst_n && q_wr_en) begin
@@ -317,14 +342,16 @@ module dn_cinv_bench
             ));
       residual(out_head);
       if (q_singular) flagged++;
+      if (groups[out_head].singular != 0 && !groups[out_head].floored) clamp_only++;
       out_head++;
       next_col = 0;
       if (out_head % 10 == 0 || out_head == GROUPS) begin
         $display("dn_cinv NANT=%0d: %0d of %0d groups done at %0t", NANT, out_head, GROUPS, $time);
       end
       if (out_head == GROUPS) begin
-        $display("dn_cinv NANT=%0d: %0d groups flagged near-singular, residual checked on %0d",
-                 NANT, flagged, residual_checked);
+        $display("dn_cinv NANT=%0d: %0d groups flagged near-singular, %0d by a clamp alone", NANT,
+                 flagged, clamp_only);
+        $display("dn_cinv NANT=%0d: residual checked on %0d groups", NANT, residual_checked);
         done <= 1'b1;
       end
     end
