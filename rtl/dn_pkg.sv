@@ -585,28 +585,54 @@ package dn_pkg;
     return terms;
   endfunction
 
-  // dn_cinv_core: cycles from a taken start to q_done of a group that finds the core idle. The
-  // header and first row reads take 4 + ceil(NANT / 16). A Cholesky column takes 21 cycles and a
-  // triangular inverse row 11 after the issues of its sweep, at least one issue each. The Q
-  // diagonal takes 8 after its issues, and the Q columns issue back to back and end 8 cycles
-  // after their last issue.
+  // dn_cinv_core: issues of the sweeps of one Cholesky column or triangular inverse row, at least
+  // one each
+  function automatic int cinv_issues(int nant, int cinv_macs, int column);
+    int terms;
+    terms = cinv_terms(nant, cinv_macs);
+    return (column == 0) ? 1 : (column + terms - 1) / terms;
+  endfunction
+
+  // dn_cinv_core: cycles from a taken start to the next start that phase one can take, when phase
+  // two is free. The header and first row reads take 4 + ceil(NANT / 16), each Cholesky column
+  // 21 cycles after the issues of its sweep, and the hand-over 1.
+  function automatic int cinv_phase_one(int nant, int cinv_macs);
+    int cycles;
+    cycles = 4 + (nant + BEAT_LANES - 1) / BEAT_LANES + 1;
+    for (int j = 0; j < nant; j++) begin
+      cycles += cinv_issues(nant, cinv_macs, j) + 21;
+    end
+    return cycles;
+  endfunction
+
+  // dn_cinv_core: cycles from a taken start to q_done of a group that finds the core idle and has
+  // no group after it. Phase two takes 11 cycles a triangular inverse row after the issues of its
+  // sweep, 8 after the issues of the Q diagonal, and ends 8 cycles after the last issue of the Q
+  // columns, which issue back to back.
   function automatic int cinv_latency(int nant, int cinv_macs);
     int terms;
     int cycles;
     terms  = cinv_terms(nant, cinv_macs);
-    cycles = 4 + (nant + BEAT_LANES - 1) / BEAT_LANES;
+    cycles = cinv_phase_one(nant, cinv_macs);
     for (int j = 0; j < nant; j++) begin
-      cycles += ((j == 0) ? 1 : (j + terms - 1) / terms) + 21;
-      cycles += ((j == 0) ? 1 : (j + terms - 1) / terms) + 11;
+      cycles += cinv_issues(nant, cinv_macs, j) + 11;
       cycles += nant / terms - j / terms;
     end
     return cycles + nant / terms + 8 + 8;
   endfunction
 
-  // dn_cinv_core: cycles between starts of back-to-back groups. The core takes one group at a
-  // time, and a new start is taken in the cycle after q_done.
+  // dn_cinv_core: upper bound on the cycles between starts of back-to-back groups. Phase two of a
+  // group runs beside phase one of the next, whose issues go first and can hold phase two back by
+  // one cycle each, so the bound is not tight when phase two sets the rate.
   function automatic int cinv_interval(int nant, int cinv_macs);
-    return cinv_latency(nant, cinv_macs) + 1;
+    int phase_one;
+    int phase_two;
+    phase_one = cinv_phase_one(nant, cinv_macs);
+    phase_two = cinv_latency(nant, cinv_macs) - phase_one + 2;
+    for (int j = 0; j < nant; j++) begin
+      phase_two += cinv_issues(nant, cinv_macs, j);
+    end
+    return (phase_one > phase_two) ? phase_one : phase_two;
   endfunction
 
 endpackage
