@@ -33,6 +33,7 @@ module dn_cinv_core
   localparam int TERM_SHIFT = $clog2(TERMS);
   localparam int BANK_DEPTH = NANT / TERMS;
   localparam int GROUP_W = $clog2(BANK_DEPTH);
+  localparam logic [GROUP_W:0] L_COPY = (GROUP_W + 1)'(BANK_DEPTH);
 
   if (NANT < 8 || NANT > NANT_LIMIT || (NANT % 8) != 0) begin : g_nant_check
     $error("NANT must be 8, 16, 24 or 32");
@@ -42,58 +43,71 @@ module dn_cinv_core
     $error("CINV_MACS must divide NANT * NANT");
   end
 
-  typedef enum logic [3:0] {
-    CS_IDLE      = 4'd0,
-    CS_CHOL_X    = 4'd1,
-    CS_CHOL_SUM  = 4'd2,
-    CS_CHOL_POST = 4'd3,
-    CS_TRI_GO    = 4'd4,
-    CS_TRI_SUM   = 4'd5,
-    CS_TRI_POST  = 4'd6,
-    CS_QD_GO     = 4'd7,
-    CS_QD_SUM    = 4'd8,
-    CS_QD_NORM   = 4'd9,
-    CS_QC_SUM    = 4'd10,
-    CS_QC_DRAIN  = 4'd11
-  } dn_cinv_state_e;
+  // Phase one factors a group while phase two inverts the group before it
+  typedef enum logic [2:0] {
+    P1_IDLE = 3'd0,
+    P1_X    = 3'd1,
+    P1_SUM  = 3'd2,
+    P1_POST = 3'd3,
+    P1_HOLD = 3'd4
+  } dn_cinv_p1_e;
 
-  dn_cinv_state_e state_q;
-  logic signed [CSH_W-1:0] csh_q;
+  typedef enum logic [3:0] {
+    P2_IDLE     = 4'd0,
+    P2_TRI_GO   = 4'd1,
+    P2_TRI_SUM  = 4'd2,
+    P2_TRI_POST = 4'd3,
+    P2_QD_GO    = 4'd4,
+    P2_QD_SUM   = 4'd5,
+    P2_QD_NORM  = 4'd6,
+    P2_QC_SUM   = 4'd7,
+    P2_QC_DRAIN = 4'd8
+  } dn_cinv_p2_e;
+
+  dn_cinv_p1_e p1_state_q;
+  dn_cinv_p2_e p2_state_q;
+  logic [COL_W-1:0] p1_step_q;
+  logic [COL_W-1:0] p2_step_q;
+  logic p1_buf_q;
+  logic p2_buf_q;
+  logic p1_last;
+  logic p2_last;
+  logic handoff;
+
+  // Group header of phase one
   logic [NANT-1:0] mask_q;
   logic [NOISE_W-1:0] noise_q;
-  logic signed [ACC_W-1:0] floor_wide;
-  logic [COL_W-1:0] step_q;
   logic [PIVOT_W-1:0] floor_q;
+  logic signed [ACC_W-1:0] floor_wide;
 
-  // Per-column reciprocal square roots and the group exponents
-  logic [NANT-1:0][RSQRT_W-1:0] rsqrt_y_q;
-  logic [NANT-1:0][RSQRT_EXP_W-1:0] rsqrt_e_q;
-  logic signed [7:0] vexp_max_q;
+  // Results of phase one for each buffer
+  logic signed [1:0][CSH_W-1:0] csh_q;
+  logic [1:0][NANT-1:0][RSQRT_W-1:0] rsqrt_y_q;
+  logic [1:0][NANT-1:0][RSQRT_EXP_W-1:0] rsqrt_e_q;
+  logic signed [1:0][7:0] vexp_max_q;
+  logic [1:0] floored_q;
+
+  // State of phase two
   logic signed [VGEXP_W-1:0] gv;
   logic signed [7:0] sq_q;
-  logic floored_q;
   logic clamped_q;
+  logic [COL_W-1:0] qcol_final_q;
+  logic [ACC_W-1:0] diag_or_q;
+  logic diag_or_valid_q;
 
-  // Sweep issue
-  logic sweep_start;
-  logic [COL_W-1:0] sweep_first_k;
-  logic [COUNT_W-1:0] sweep_count;
-  logic signed [COUNT_W:0] sweep_last_k;
-  logic issue_q;
-  logic [GROUP_W-1:0] issue_group_q;
-  logic [COUNT_W-1:0] issue_left_q;
-  logic issue_first_q;
-  logic signed [COUNT_W:0] issue_low_q;
-  logic signed [COUNT_W:0] issue_high_q;
+  // Sweeps
+  logic [1:0] sweep_start;
+  logic [1:0][COL_W-1:0] sweep_first_k;
+  logic [1:0][COUNT_W-1:0] sweep_count;
+  dn_sweep_cfg_t [1:0] sweep_cfg;
+  logic [1:0] sweep_ready;
+  logic issue;
+  logic issue_tag;
+  logic [GROUP_W-1:0] issue_group;
+  logic issue_first;
+  logic issue_last;
   logic [TERMS-1:0] issue_kill;
-  logic word_v_q;
-  logic scalar_v_q;
-  logic [COL_W-1:0] lane_q;
-  logic conj_word_q;
-  logic conj_scalar_q;
-  logic own_q;
-  logic neg_q;
-  logic init_x_q;
+  dn_sweep_cfg_t issue_cfg;
 
   // Column intake
   logic x_fetch;
@@ -102,15 +116,16 @@ module dn_cinv_core
   logic x_valid;
   logic [NANT-1:0][CPX_W-1:0] x_col;
 
-  // Working arrays
+  // Working arrays and accumulators, bank 0 for phase one and bank 1 for phase two
   logic [TERMS-1:0][NANT-1:0][CPX_W-1:0] l_rd_data;
   logic [TERMS-1:0][NANT-1:0][CPX_W-1:0] v_rd_data;
   logic [TERMS-1:0] l_wr_en;
+  logic [GROUP_W:0] l_wr_addr;
+  logic [GROUP_W:0] l_rd_addr;
   logic [TERMS-1:0] v_wr_en;
-  logic [GROUP_W-1:0] wr_group;
-  logic signed [NANT-1:0][ACC_W-1:0] acc_re;
-  logic signed [NANT-1:0][ACC_W-1:0] acc_im;
-  logic acc_final;
+  logic signed [1:0][NANT-1:0][ACC_W-1:0] acc_re;
+  logic signed [1:0][NANT-1:0][ACC_W-1:0] acc_im;
+  logic [1:0] acc_final;
 
   // Pivot and reciprocal square root
   logic pivot_raw_valid_q;
@@ -122,129 +137,156 @@ module dn_cinv_core
   logic signed [RSQRT_EXP_W-1:0] rsqrt_e;
   logic [MANT_W-1:0] rsqrt_pm;
 
-  // Lane scaling
-  logic post_go;
-  dn_post_mode_e post_mode;
-  logic [COL_W-1:0] post_tag;
-  logic [6:0] post_pre_shift;
-  logic [4:0] post_pre_width;
-  logic [RSQRT_W-1:0] post_scale;
-  logic [6:0] post_shift;
-  logic [6:0] post_diag_shift;
-  logic [PRE_W-1:0] post_diag_value;
-  logic post_negate;
-  logic [NANT-1:0] post_keep;
-  logic post_diag_en;
-  logic post_q_valid;
-  logic [COL_W-1:0] post_q_col;
-  logic [NANT-1:0][CPX_W-1:0] post_q_data;
-  logic post_out_valid;
-  dn_post_mode_e post_out_mode;
-  logic [COL_W-1:0] post_out_tag;
-  logic [NANT-1:0][CPX_W-1:0] post_out_data;
-  logic post_out_clamp;
-  logic [COL_W-1:0] qcol_final_q;
-  logic [ACC_W-1:0] diag_or_q;
-  logic diag_or_valid_q;
-  logic step_last;
+  // Lane scaling of each phase
+  logic [NANT-1:0] chol_keep;
+  logic tri_go;
+  dn_post_mode_e tri_mode;
+  logic [COL_W-1:0] tri_tag;
+  logic [6:0] tri_pre_shift;
+  logic [4:0] tri_pre_width;
+  logic [NANT-1:0] tri_keep;
+  logic tri_diag_en;
+  logic chol_out_valid;
+  logic [COL_W-1:0] chol_out_tag;
+  logic [NANT-1:0][CPX_W-1:0] chol_out_data;
+  logic tri_out_valid;
+  dn_post_mode_e tri_out_mode;
+  logic [COL_W-1:0] tri_out_tag;
+  logic [NANT-1:0][CPX_W-1:0] tri_out_data;
+  logic tri_out_clamp;
+  logic q_valid;
+  logic [COL_W-1:0] q_col;
+  logic [NANT-1:0][CPX_W-1:0] q_data;
 
-  assign step_last = int'(step_q) == NANT - 1;
-  assign start_ready = state_q == CS_IDLE;
-  assign gv = VGEXP_W'(int'(vexp_max_q) - 54);
+  assign p1_last = int'(p1_step_q) == NANT - 1;
+  assign p2_last = int'(p2_step_q) == NANT - 1;
+  assign handoff = p1_state_q == P1_HOLD && p2_state_q == P2_IDLE;
+  assign start_ready = p1_state_q == P1_IDLE;
+  assign gv = VGEXP_W'(int'($signed(vexp_max_q[p2_buf_q])) - 54);
 
-  // Group sequence
+  // Phase one: the Cholesky columns of a group
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state_q <= CS_IDLE;
-      step_q <= '0;
+      p1_state_q <= P1_IDLE;
+      p1_step_q  <= '0;
+      p1_buf_q   <= 1'b0;
+    end else begin
+      unique case (p1_state_q)
+        P1_IDLE: begin
+          if (start) begin
+            p1_state_q <= P1_X;
+            p1_step_q  <= '0;
+          end
+        end
+        P1_X: begin
+          if (x_valid && sweep_ready[0]) begin
+            p1_state_q <= P1_SUM;
+          end
+        end
+        P1_SUM: begin
+          if (acc_final[0]) begin
+            p1_state_q <= P1_POST;
+          end
+        end
+        P1_POST: begin
+          if (chol_out_valid) begin
+            p1_state_q <= p1_last ? P1_HOLD : P1_X;
+            p1_step_q  <= p1_last ? '0 : p1_step_q + 1'b1;
+          end
+        end
+        P1_HOLD: begin
+          if (handoff) begin
+            p1_state_q <= P1_IDLE;
+            p1_buf_q   <= !p1_buf_q;
+          end
+        end
+        default: p1_state_q <= P1_IDLE;
+      endcase
+    end
+  end
+
+  // Phase two: the triangular inverse and Q of the group handed over
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      p2_state_q <= P2_IDLE;
+      p2_step_q <= '0;
+      p2_buf_q <= 1'b0;
       qcol_final_q <= '0;
     end else begin
-      unique case (state_q)
-        CS_IDLE: begin
-          if (start) begin
-            state_q <= CS_CHOL_X;
-            step_q  <= '0;
+      unique case (p2_state_q)
+        P2_IDLE: begin
+          if (handoff) begin
+            p2_state_q <= P2_TRI_GO;
+            p2_step_q  <= '0;
+            p2_buf_q   <= p1_buf_q;
           end
         end
-        CS_CHOL_X: begin
-          if (x_valid) begin
-            state_q <= CS_CHOL_SUM;
+        P2_TRI_GO: begin
+          if (sweep_ready[1]) begin
+            p2_state_q <= P2_TRI_SUM;
           end
         end
-        CS_CHOL_SUM: begin
-          if (acc_final) begin
-            state_q <= CS_CHOL_POST;
+        P2_TRI_SUM: begin
+          if (acc_final[1]) begin
+            p2_state_q <= P2_TRI_POST;
           end
         end
-        CS_CHOL_POST: begin
-          if (post_out_valid) begin
-            state_q <= step_last ? CS_TRI_GO : CS_CHOL_X;
-            step_q  <= step_last ? '0 : step_q + 1'b1;
+        P2_TRI_POST: begin
+          if (tri_out_valid) begin
+            p2_state_q <= p2_last ? P2_QD_GO : P2_TRI_GO;
+            p2_step_q  <= p2_last ? '0 : p2_step_q + 1'b1;
           end
         end
-        CS_TRI_GO: begin
-          state_q <= CS_TRI_SUM;
-        end
-        CS_TRI_SUM: begin
-          if (acc_final) begin
-            state_q <= CS_TRI_POST;
+        P2_QD_GO: begin
+          if (sweep_ready[1]) begin
+            p2_state_q <= P2_QD_SUM;
           end
         end
-        CS_TRI_POST: begin
-          if (post_out_valid) begin
-            state_q <= step_last ? CS_QD_GO : CS_TRI_GO;
-            step_q  <= step_last ? '0 : step_q + 1'b1;
+        P2_QD_SUM: begin
+          if (acc_final[1]) begin
+            p2_state_q <= P2_QD_NORM;
           end
         end
-        CS_QD_GO: begin
-          state_q <= CS_QD_SUM;
-        end
-        CS_QD_SUM: begin
-          if (acc_final) begin
-            state_q <= CS_QD_NORM;
-          end
-        end
-        CS_QD_NORM: begin
+        P2_QD_NORM: begin
           if (diag_or_valid_q) begin
-            state_q <= CS_QC_SUM;
+            p2_state_q   <= P2_QC_SUM;
             qcol_final_q <= '0;
           end
         end
-        CS_QC_SUM: begin
-          if (sweep_start && step_last) begin
-            state_q <= CS_QC_DRAIN;
-          end
-          if (sweep_start) begin
-            step_q <= step_last ? '0 : step_q + 1'b1;
+        P2_QC_SUM: begin
+          if (sweep_ready[1]) begin
+            p2_state_q <= p2_last ? P2_QC_DRAIN : P2_QC_SUM;
+            p2_step_q  <= p2_last ? '0 : p2_step_q + 1'b1;
           end
         end
-        CS_QC_DRAIN: begin
+        P2_QC_DRAIN: begin
           if (q_done) begin
-            state_q <= CS_IDLE;
+            p2_state_q <= P2_IDLE;
           end
         end
-        default: state_q <= CS_IDLE;
+        default: p2_state_q <= P2_IDLE;
       endcase
-      if (acc_final && (state_q == CS_QC_SUM || state_q == CS_QC_DRAIN)) begin
+      if (acc_final[1] && (p2_state_q == P2_QC_SUM || p2_state_q == P2_QC_DRAIN)) begin
         qcol_final_q <= qcol_final_q + 1'b1;
       end
     end
   end
 
-  // Group header, held for the whole group
+  // Group header, held for phase one
   always_ff @(posedge clk) begin
     if (start && start_ready) begin
-      csh_q   <= start_hdr.csh;
-      mask_q  <= start_hdr.ant_mask[NANT-1:0];
+      csh_q[p1_buf_q] <= start_hdr.csh;
+      mask_q <= start_hdr.ant_mask[NANT-1:0];
       noise_q <= start_hdr.noise_var;
       floor_q <= PIVOT_W'(start_hdr.det_floor) << 21;
     end
   end
 
   // Fetch the header beat with the first column, and each next column during a pivot
-  assign x_fetch = (state_q == CS_IDLE && start) || (state_q == CS_CHOL_SUM && acc_final && !step_last);
-  assign x_fetch_hdr = state_q == CS_IDLE;
-  assign x_fetch_col = (state_q == CS_IDLE) ? '0 : step_q + 1'b1;
+  assign x_fetch = (p1_state_q == P1_IDLE && start) ||
+      (p1_state_q == P1_SUM && acc_final[0] && !p1_last);
+  assign x_fetch_hdr = p1_state_q == P1_IDLE;
+  assign x_fetch_col = (p1_state_q == P1_IDLE) ? '0 : p1_step_q + 1'b1;
 
   dn_cinv_xcol #(
       .NANT(NANT)
@@ -254,7 +296,7 @@ module dn_cinv_core
       .fetch    (x_fetch),
       .fetch_hdr(x_fetch_hdr),
       .fetch_col(x_fetch_col),
-      .csh      (csh_q),
+      .csh      (csh_q[p1_buf_q]),
       .noise_var(noise_q),
       .ant_mask (mask_q),
       .rd_en    (rd_en),
@@ -265,98 +307,86 @@ module dn_cinv_core
       .x_col    (x_col)
   );
 
-  // Start a sweep: Cholesky column, row of the triangular inverse, diagonal of Q, column of Q
+  // Sweeps: a Cholesky column in phase one, and a triangular inverse row, the diagonal of Q or
+  // a column of Q in phase two
   always_comb begin
-    sweep_start   = 1'b0;
+    sweep_start = '0;
     sweep_first_k = '0;
-    sweep_count   = COUNT_W'(step_q);
-    unique case (state_q)
-      CS_CHOL_X: sweep_start = x_valid;
-      CS_TRI_GO: sweep_start = 1'b1;
-      CS_QD_GO: begin
-        sweep_start = 1'b1;
-        sweep_count = COUNT_W'(NANT);
+    sweep_count[0] = COUNT_W'(p1_step_q);
+    sweep_count[1] = COUNT_W'(p2_step_q);
+    sweep_cfg = '0;
+
+    sweep_start[0] = p1_state_q == P1_X && x_valid;
+    sweep_cfg[0].lane = LANE_W'(p1_step_q);
+    sweep_cfg[0].conj_scalar = 1'b1;
+    sweep_cfg[0].neg = 1'b1;
+    sweep_cfg[0].init_x = 1'b1;
+
+    sweep_cfg[1].word_v = 1'b1;
+    sweep_cfg[1].lane = LANE_W'(p2_step_q);
+    unique case (p2_state_q)
+      P2_TRI_GO: sweep_start[1] = 1'b1;
+      P2_QD_GO: begin
+        sweep_start[1]   = 1'b1;
+        sweep_count[1]   = COUNT_W'(NANT);
+        sweep_cfg[1].own = 1'b1;
       end
-      CS_QC_SUM: begin
-        sweep_start   = !issue_q || issue_left_q == 1;
-        sweep_first_k = step_q;
-        sweep_count   = COUNT_W'(NANT - int'(step_q));
+      P2_QC_SUM: begin
+        sweep_start[1] = 1'b1;
+        sweep_first_k[1] = p2_step_q;
+        sweep_count[1] = COUNT_W'(NANT - int'(p2_step_q));
+        sweep_cfg[1].scalar_v = 1'b1;
+        sweep_cfg[1].conj_word = 1'b1;
       end
       default:   ;
     endcase
   end
 
-  assign sweep_last_k = $signed(
-      (COUNT_W + 1)'(sweep_first_k)
-  ) + $signed(
-      (COUNT_W + 1)'(sweep_count)
-  ) - 1;
+  dn_cinv_issue #(
+      .NANT (NANT),
+      .TERMS(TERMS)
+  ) u_issue (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .start        (sweep_start),
+      .start_first_k(sweep_first_k),
+      .start_count  (sweep_count),
+      .start_cfg    (sweep_cfg),
+      .ready        (sweep_ready),
+      .issue        (issue),
+      .issue_tag    (issue_tag),
+      .issue_group  (issue_group),
+      .issue_first  (issue_first),
+      .issue_last   (issue_last),
+      .issue_kill   (issue_kill),
+      .issue_cfg    (issue_cfg)
+  );
 
-  // Issue groups of TERMS columns or rows, clearing the terms outside the sweep
+  // L by columns, one copy for each phase, and Vm by rows. Each word holds one entry per lane,
+  // and column or row k is in bank k % TERMS.
   always_comb begin
     for (int b = 0; b < TERMS; b++) begin
-      int k;
-      k = int'(issue_group_q) * TERMS + b;
-      issue_kill[b] = k < int'(issue_low_q) || k > int'(issue_high_q);
+      l_wr_en[b] = chol_out_valid && (int'(chol_out_tag) % TERMS) == b;
+      v_wr_en[b] = tri_out_valid && tri_out_mode == POST_TRI && (int'(tri_out_tag) % TERMS) == b;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      issue_q <= 1'b0;
-    end else if (sweep_start) begin
-      issue_q <= 1'b1;
-    end else if (issue_left_q == 1) begin
-      issue_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (sweep_start) begin
-      issue_group_q <= GROUP_W'(sweep_first_k >> TERM_SHIFT);
-      issue_left_q <= (sweep_count == 0) ? COUNT_W'(1) :
-          COUNT_W'((int'(sweep_last_k) >> TERM_SHIFT) - (int'(sweep_first_k) >> TERM_SHIFT) + 1);
-      issue_low_q <= $signed((COUNT_W + 1)'(sweep_first_k));
-      issue_high_q <= sweep_last_k;
-      issue_first_q <= 1'b1;
-      word_v_q <= state_q != CS_CHOL_X;
-      scalar_v_q <= state_q == CS_QC_SUM;
-      lane_q <= step_q;
-      conj_word_q <= state_q == CS_QC_SUM;
-      conj_scalar_q <= state_q == CS_CHOL_X;
-      own_q <= state_q == CS_QD_GO;
-      neg_q <= state_q == CS_CHOL_X;
-      init_x_q <= state_q == CS_CHOL_X;
-    end else if (issue_q) begin
-      issue_group_q <= issue_group_q + 1'b1;
-      issue_left_q  <= issue_left_q - 1'b1;
-      issue_first_q <= 1'b0;
-    end
-  end
-
-  // L by columns and Vm by rows, each word one entry per lane, column or row k in bank k % TERMS
-  assign wr_group = GROUP_W'(post_out_tag >> TERM_SHIFT);
-
-  always_comb begin
-    for (int b = 0; b < TERMS; b++) begin
-      logic bank;
-      bank = (int'(post_out_tag) % TERMS) == b;
-      l_wr_en[b] = post_out_valid && post_out_mode == POST_CHOL && bank;
-      v_wr_en[b] = post_out_valid && post_out_mode == POST_TRI && bank;
-    end
-  end
+  // The copy of phase two follows that of phase one in each bank
+  assign l_wr_addr = (GROUP_W + 1)'(chol_out_tag >> TERM_SHIFT) + (p1_buf_q ? L_COPY : '0);
+  assign l_rd_addr = (GROUP_W + 1)'(issue_group) +
+      ((issue_tag ? p2_buf_q : p1_buf_q) ? L_COPY : '0);
 
   for (genvar b = 0; b < TERMS; b++) begin : g_bank
     dn_ram_1r1w #(
         .WIDTH(NANT * CPX_W),
-        .DEPTH(BANK_DEPTH)
+        .DEPTH(2 * BANK_DEPTH)
     ) u_l_ram (
         .clk    (clk),
         .wr_en  (l_wr_en[b]),
-        .wr_addr(wr_group),
-        .wr_data(post_out_data),
-        .rd_en  (issue_q),
-        .rd_addr(issue_group_q),
+        .wr_addr(l_wr_addr),
+        .wr_data(chol_out_data),
+        .rd_en  (issue),
+        .rd_addr(l_rd_addr),
         .rd_data(l_rd_data[b])
     );
 
@@ -366,10 +396,10 @@ module dn_cinv_core
     ) u_v_ram (
         .clk    (clk),
         .wr_en  (v_wr_en[b]),
-        .wr_addr(wr_group),
-        .wr_data(post_out_data),
-        .rd_en  (issue_q),
-        .rd_addr(issue_group_q),
+        .wr_addr(GROUP_W'(tri_out_tag >> TERM_SHIFT)),
+        .wr_data(tri_out_data),
+        .rd_en  (issue),
+        .rd_addr(issue_group),
         .rd_data(v_rd_data[b])
     );
   end
@@ -378,26 +408,20 @@ module dn_cinv_core
       .NANT (NANT),
       .TERMS(TERMS)
   ) u_mac (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .in_valid      (issue_q),
-      .in_first      (issue_first_q),
-      .in_last       (issue_left_q == 1),
-      .in_kill       (issue_kill),
-      .in_word_v     (word_v_q),
-      .in_scalar_v   (scalar_v_q),
-      .in_lane       (lane_q),
-      .in_conj_word  (conj_word_q),
-      .in_conj_scalar(conj_scalar_q),
-      .in_own        (own_q),
-      .in_neg        (neg_q),
-      .in_init_x     (init_x_q),
-      .l_data        (l_rd_data),
-      .v_data        (v_rd_data),
-      .x_col         (x_col),
-      .acc_re        (acc_re),
-      .acc_im        (acc_im),
-      .acc_final     (acc_final)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (issue),
+      .in_tag   (issue_tag),
+      .in_first (issue_first),
+      .in_last  (issue_last),
+      .in_kill  (issue_kill),
+      .in_cfg   (issue_cfg),
+      .l_data   (l_rd_data),
+      .v_data   (v_rd_data),
+      .x_col    (x_col),
+      .acc_re   (acc_re),
+      .acc_im   (acc_im),
+      .acc_final(acc_final)
   );
 
   // Take the pivot and raise it to the floor
@@ -406,7 +430,7 @@ module dn_cinv_core
       pivot_raw_valid_q <= 1'b0;
       pivot_valid_q <= 1'b0;
     end else begin
-      pivot_raw_valid_q <= state_q == CS_CHOL_SUM && acc_final;
+      pivot_raw_valid_q <= p1_state_q == P1_SUM && acc_final[0];
       pivot_valid_q <= pivot_raw_valid_q;
     end
   end
@@ -414,7 +438,7 @@ module dn_cinv_core
   assign floor_wide = ACC_W'(floor_q);
 
   always_ff @(posedge clk) begin
-    pivot_raw_q <= acc_re[step_q];
+    pivot_raw_q <= acc_re[0][p1_step_q];
     pivot_q <= (pivot_raw_q < floor_wide) ? floor_q : PIVOT_W'(pivot_raw_q);
   end
 
@@ -431,26 +455,34 @@ module dn_cinv_core
       .out_pm   (rsqrt_pm)
   );
 
-  // Group flags and exponents
+  // Flags and exponents of phase one
   always_ff @(posedge clk) begin
-    if (state_q == CS_IDLE) begin
-      floored_q  <= 1'b0;
-      clamped_q  <= 1'b0;
-      vexp_max_q <= -8'sd128;
+    if (start && start_ready) begin
+      floored_q[p1_buf_q]  <= 1'b0;
+      vexp_max_q[p1_buf_q] <= -8'sd128;
     end else begin
       if (pivot_raw_valid_q && pivot_raw_q < floor_wide) begin
-        floored_q <= 1'b1;
-      end
-      if (post_out_valid && post_out_mode == POST_TRI && post_out_clamp) begin
-        clamped_q <= 1'b1;
+        floored_q[p1_buf_q] <= 1'b1;
       end
       if (rsqrt_valid) begin
-        rsqrt_y_q[step_q] <= rsqrt_y;
-        rsqrt_e_q[step_q] <= rsqrt_e;
-        if (int'(bit_length(64'(rsqrt_y))) - int'(rsqrt_e) > int'(vexp_max_q)) begin
-          vexp_max_q <= 8'(int'(bit_length(64'(rsqrt_y))) - int'(rsqrt_e));
+        rsqrt_y_q[p1_buf_q][p1_step_q] <= rsqrt_y;
+        rsqrt_e_q[p1_buf_q][p1_step_q] <= rsqrt_e;
+        if (int'(bit_length(
+                64'(rsqrt_y)
+            )) - int'(rsqrt_e) > int'($signed(
+                vexp_max_q[p1_buf_q]
+            ))) begin
+          vexp_max_q[p1_buf_q] <= 8'(int'(bit_length(64'(rsqrt_y))) - int'(rsqrt_e));
         end
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (handoff) begin
+      clamped_q <= 1'b0;
+    end else if (tri_out_valid && tri_out_mode == POST_TRI && tri_out_clamp) begin
+      clamped_q <= 1'b1;
     end
   end
 
@@ -459,7 +491,7 @@ module dn_cinv_core
     if (!rst_n) begin
       diag_or_valid_q <= 1'b0;
     end else begin
-      diag_or_valid_q <= state_q == CS_QD_SUM && acc_final;
+      diag_or_valid_q <= p2_state_q == P2_QD_SUM && acc_final[1];
     end
   end
 
@@ -467,7 +499,7 @@ module dn_cinv_core
     logic [ACC_W-1:0] merged;
     merged = '0;
     for (int i = 0; i < NANT; i++) begin
-      merged = merged | acc_re[i];
+      merged = merged | acc_re[1][i];
     end
     diag_or_q <= merged;
     if (diag_or_valid_q) begin
@@ -475,99 +507,113 @@ module dn_cinv_core
     end
   end
 
-  // Lane scaling for each kind of sweep
+  // Lane scaling of a Cholesky column
   always_comb begin
-    post_go = 1'b0;
-    post_mode = POST_CHOL;
-    post_tag = step_q;
-    post_pre_shift = 7'(int'(rsqrt_e) + 10);
-    post_pre_width = 5'd26;
-    post_scale = rsqrt_y;
-    post_shift = 7'd25;
-    post_diag_shift = 7'(35 - int'(rsqrt_e));
-    post_diag_value = PRE_W'(rsqrt_pm);
-    post_negate = 1'b0;
-    post_diag_en = 1'b1;
     for (int i = 0; i < NANT; i++) begin
-      post_keep[i] = i > int'(step_q);
+      chol_keep[i] = i > int'(p1_step_q);
     end
-    unique case (state_q)
-      CS_CHOL_POST: begin
-        post_go = rsqrt_valid;
+  end
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  dn_cinv_post #(
+      .NANT(NANT)
+  ) u_chol_post (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .go        (p1_state_q == P1_POST && rsqrt_valid),
+      .mode      (POST_CHOL),
+      .tag       (p1_step_q),
+      .pre_shift (7'(int'(rsqrt_e) + 10)),
+      .pre_width (5'd26),
+      .scale     (rsqrt_y),
+      .post_shift(7'd25),
+      .diag_shift(7'(35 - int'(rsqrt_e))),
+      .diag_value(PRE_W'(rsqrt_pm)),
+      .negate    (1'b0),
+      .keep      (chol_keep),
+      .diag_en   (1'b1),
+      .diag_lane (p1_step_q),
+      .acc_re    (acc_re[0]),
+      .acc_im    (acc_im[0]),
+      .q_valid   (),
+      .q_col     (),
+      .q_data    (),
+      .out_valid (chol_out_valid),
+      .out_mode  (),
+      .out_tag   (chol_out_tag),
+      .out_data  (chol_out_data),
+      .out_clamp ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // Lane scaling of a triangular inverse row or a column of Q
+  always_comb begin
+    tri_go = acc_final[1] && p2_state_q == P2_TRI_SUM;
+    tri_mode = POST_TRI;
+    tri_tag = p2_step_q;
+    tri_pre_shift = 7'(int'($signed(rsqrt_e_q[p2_buf_q][p2_step_q])) + 9);
+    tri_pre_width = 5'd28;
+    tri_diag_en = 1'b1;
+    for (int i = 0; i < NANT; i++) begin
+      tri_keep[i] = i < int'(p2_step_q);
+    end
+    if (p2_state_q == P2_QC_SUM || p2_state_q == P2_QC_DRAIN) begin
+      tri_go = acc_final[1];
+      tri_mode = POST_QCOL;
+      tri_tag = qcol_final_q;
+      tri_pre_shift = 7'(sq_q);
+      tri_pre_width = 5'd24;
+      tri_diag_en = 1'b0;
+      for (int i = 0; i < NANT; i++) begin
+        tri_keep[i] = i <= int'(qcol_final_q);
       end
-      CS_TRI_SUM: begin
-        post_go = acc_final;
-        post_mode = POST_TRI;
-        post_pre_shift = 7'(int'($signed(rsqrt_e_q[step_q])) + 9);
-        post_pre_width = 5'd28;
-        post_scale = rsqrt_y_q[step_q];
-        post_shift = 7'd26;
-        post_diag_shift = 7'(35 + int'($signed(rsqrt_e_q[step_q])) + int'(gv));
-        post_diag_value = PRE_W'(1);
-        post_negate = 1'b1;
-        for (int i = 0; i < NANT; i++) begin
-          post_keep[i] = i < int'(step_q);
-        end
-      end
-      CS_QC_SUM, CS_QC_DRAIN: begin
-        post_go = acc_final;
-        post_mode = POST_QCOL;
-        post_tag = qcol_final_q;
-        post_pre_shift = 7'(sq_q);
-        post_pre_width = 5'd24;
-        post_diag_en = 1'b0;
-        for (int i = 0; i < NANT; i++) begin
-          post_keep[i] = i <= int'(qcol_final_q);
-        end
-      end
-      default: ;
-    endcase
+    end
   end
 
   dn_cinv_post #(
       .NANT(NANT)
-  ) u_post (
+  ) u_tri_post (
       .clk       (clk),
       .rst_n     (rst_n),
-      .go        (post_go),
-      .mode      (post_mode),
-      .tag       (post_tag),
-      .pre_shift (post_pre_shift),
-      .pre_width (post_pre_width),
-      .scale     (post_scale),
-      .post_shift(post_shift),
-      .diag_shift(post_diag_shift),
-      .diag_value(post_diag_value),
-      .negate    (post_negate),
-      .keep      (post_keep),
-      .diag_en   (post_diag_en),
-      .diag_lane (step_q),
-      .acc_re    (acc_re),
-      .acc_im    (acc_im),
-      .q_valid   (post_q_valid),
-      .q_col     (post_q_col),
-      .q_data    (post_q_data),
-      .out_valid (post_out_valid),
-      .out_mode  (post_out_mode),
-      .out_tag   (post_out_tag),
-      .out_data  (post_out_data),
-      .out_clamp (post_out_clamp)
+      .go        (tri_go),
+      .mode      (tri_mode),
+      .tag       (tri_tag),
+      .pre_shift (tri_pre_shift),
+      .pre_width (tri_pre_width),
+      .scale     (rsqrt_y_q[p2_buf_q][p2_step_q]),
+      .post_shift(7'd26),
+      .diag_shift(7'(35 + int'($signed(rsqrt_e_q[p2_buf_q][p2_step_q])) + int'(gv))),
+      .diag_value(PRE_W'(1)),
+      .negate    (1'b1),
+      .keep      (tri_keep),
+      .diag_en   (tri_diag_en),
+      .diag_lane (p2_step_q),
+      .acc_re    (acc_re[1]),
+      .acc_im    (acc_im[1]),
+      .q_valid   (q_valid),
+      .q_col     (q_col),
+      .q_data    (q_data),
+      .out_valid (tri_out_valid),
+      .out_mode  (tri_out_mode),
+      .out_tag   (tri_out_tag),
+      .out_data  (tri_out_data),
+      .out_clamp (tri_out_clamp)
   );
 
   // Inverse columns and the group result
-  assign q_wr_en   = post_q_valid;
-  assign q_wr_col  = post_q_col;
-  assign q_wr_data = post_q_data;
+  assign q_wr_en   = q_valid;
+  assign q_wr_col  = q_col;
+  assign q_wr_data = q_data;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       q_done <= 1'b0;
     end else begin
-      q_done <= post_q_valid && int'(post_q_col) == NANT - 1;
+      q_done <= q_valid && int'(q_col) == NANT - 1;
     end
   end
 
-  assign q_qexp = QEXP_W'(2 * int'(gv) + int'(sq_q) + 22 - int'(csh_q));
-  assign q_singular = floored_q || clamped_q;
+  assign q_qexp = QEXP_W'(2 * int'(gv) + int'(sq_q) + 22 - int'($signed(csh_q[p2_buf_q])));
+  assign q_singular = floored_q[p2_buf_q] || clamped_q;
 
 endmodule

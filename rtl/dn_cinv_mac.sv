@@ -7,26 +7,20 @@ module dn_cinv_mac
     parameter  int TERMS = 1,
     localparam int COL_W = $clog2(NANT)
 ) (
-    input  logic                                          clk,
-    input  logic                                          rst_n,
-    input  logic                                          in_valid,
-    input  logic                                          in_first,
-    input  logic                                          in_last,
-    input  logic        [TERMS-1:0]                       in_kill,
-    input  logic                                          in_word_v,
-    input  logic                                          in_scalar_v,
-    input  logic        [COL_W-1:0]                       in_lane,
-    input  logic                                          in_conj_word,
-    input  logic                                          in_conj_scalar,
-    input  logic                                          in_own,
-    input  logic                                          in_neg,
-    input  logic                                          in_init_x,
-    input  logic        [TERMS-1:0][ NANT-1:0][CPX_W-1:0] l_data,
-    input  logic        [TERMS-1:0][ NANT-1:0][CPX_W-1:0] v_data,
-    input  logic        [ NANT-1:0][CPX_W-1:0]            x_col,
-    output logic signed [ NANT-1:0][ACC_W-1:0]            acc_re,
-    output logic signed [ NANT-1:0][ACC_W-1:0]            acc_im,
-    output logic                                          acc_final
+    input  logic                                            clk,
+    input  logic                                            rst_n,
+    input  logic                                            in_valid,
+    input  logic                                            in_tag,
+    input  logic                                            in_first,
+    input  logic                                            in_last,
+    input  logic          [TERMS-1:0]                       in_kill,
+    input  dn_sweep_cfg_t                                   in_cfg,
+    input  logic          [TERMS-1:0][ NANT-1:0][CPX_W-1:0] l_data,
+    input  logic          [TERMS-1:0][ NANT-1:0][CPX_W-1:0] v_data,
+    input  logic          [ NANT-1:0][CPX_W-1:0]            x_col,
+    output logic signed   [      1:0][ NANT-1:0][ACC_W-1:0] acc_re,
+    output logic signed   [      1:0][ NANT-1:0][ACC_W-1:0] acc_im,
+    output logic          [      1:0]                       acc_final
 );
 
   localparam int PROD_W = 2 * HALF_W;
@@ -35,17 +29,11 @@ module dn_cinv_mac
   // Control beside the read, the operands, the products, the terms and their sum
   typedef struct packed {
     logic valid;
+    logic tag;
     logic first;
     logic last;
     logic [TERMS-1:0] kill;
-    logic word_v;
-    logic scalar_v;
-    logic [COL_W-1:0] lane;
-    logic conj_word;
-    logic conj_scalar;
-    logic own;
-    logic neg;
-    logic init_x;
+    dn_sweep_cfg_t cfg;
   } dn_mac_ctl_t;
 
   dn_mac_ctl_t ctl_read_q;
@@ -78,25 +66,20 @@ module dn_cinv_mac
       ctl_prod_q <= '0;
       ctl_term_q <= '0;
       ctl_sum_q  <= '0;
-      acc_final  <= 1'b0;
+      acc_final  <= '0;
     end else begin
       ctl_read_q.valid <= in_valid;
+      ctl_read_q.tag <= in_tag;
       ctl_read_q.first <= in_first;
       ctl_read_q.last <= in_last;
       ctl_read_q.kill <= in_kill;
-      ctl_read_q.word_v <= in_word_v;
-      ctl_read_q.scalar_v <= in_scalar_v;
-      ctl_read_q.lane <= in_lane;
-      ctl_read_q.conj_word <= in_conj_word;
-      ctl_read_q.conj_scalar <= in_conj_scalar;
-      ctl_read_q.own <= in_own;
-      ctl_read_q.neg <= in_neg;
-      ctl_read_q.init_x <= in_init_x;
+      ctl_read_q.cfg <= in_cfg;
       ctl_op_q <= ctl_read_q;
       ctl_prod_q <= ctl_op_q;
       ctl_term_q <= ctl_prod_q;
       ctl_sum_q <= ctl_term_q;
-      acc_final <= ctl_sum_q.valid && ctl_sum_q.last;
+      acc_final <= '0;
+      acc_final[ctl_sum_q.tag] <= ctl_sum_q.valid && ctl_sum_q.last;
     end
   end
 
@@ -105,14 +88,14 @@ module dn_cinv_mac
     for (int b = 0; b < TERMS; b++) begin
       logic [NANT-1:0][CPX_W-1:0] word;
       logic [CPX_W-1:0] scalar;
-      word   = ctl_read_q.word_v ? v_data[b] : l_data[b];
-      scalar = ctl_read_q.scalar_v ? v_data[b][ctl_read_q.lane] : l_data[b][ctl_read_q.lane];
+      word = ctl_read_q.cfg.word_v ? v_data[b] : l_data[b];
+      scalar = ctl_read_q.cfg.scalar_v ? v_data[b][COL_W'(ctl_read_q.cfg.lane)] : l_data[b][COL_W'(ctl_read_q.cfg.lane)];
       for (int i = 0; i < NANT; i++) begin
         word_re_q[b][i] <= re_of(word[i]);
-        word_im_q[b][i] <= ctl_read_q.conj_word ? -im_of(word[i]) : im_of(word[i]);
+        word_im_q[b][i] <= ctl_read_q.cfg.conj_word ? -im_of(word[i]) : im_of(word[i]);
       end
       scalar_re_q[b] <= re_of(scalar);
-      scalar_im_q[b] <= ctl_read_q.conj_scalar ? -im_of(scalar) : im_of(scalar);
+      scalar_im_q[b] <= ctl_read_q.cfg.conj_scalar ? -im_of(scalar) : im_of(scalar);
     end
   end
 
@@ -126,8 +109,8 @@ module dn_cinv_mac
         logic signed [HALF_W-1:0] other_im;
         word_re  = $signed(word_re_q[b][i]);
         word_im  = $signed(word_im_q[b][i]);
-        other_re = ctl_op_q.own ? word_re : $signed(scalar_re_q[b]);
-        other_im = ctl_op_q.own ? -word_im : $signed(scalar_im_q[b]);
+        other_re = ctl_op_q.cfg.own ? word_re : $signed(scalar_re_q[b]);
+        other_im = ctl_op_q.cfg.own ? -word_im : $signed(scalar_im_q[b]);
         rr_q[b][i] <= word_re * other_re;
         ii_q[b][i] <= word_im * other_im;
         ri_q[b][i] <= word_re * other_im;
@@ -148,8 +131,8 @@ module dn_cinv_mac
           term_re_q[b][i] <= '0;
           term_im_q[b][i] <= '0;
         end else begin
-          term_re_q[b][i] <= ctl_prod_q.neg ? -re : re;
-          term_im_q[b][i] <= ctl_prod_q.neg ? -im : im;
+          term_re_q[b][i] <= ctl_prod_q.cfg.neg ? -re : re;
+          term_im_q[b][i] <= ctl_prod_q.cfg.neg ? -im : im;
         end
       end
     end
@@ -171,21 +154,21 @@ module dn_cinv_mac
     end
   end
 
-  // Accumulate, starting from the working matrix column times 2^22 or from zero
+  // Accumulate into the bank of the phase, from the working matrix column times 2^22 or from zero
   always_ff @(posedge clk) begin
     if (ctl_sum_q.valid) begin
       for (int i = 0; i < NANT; i++) begin
         logic signed [ACC_W-1:0] base_re;
         logic signed [ACC_W-1:0] base_im;
         if (ctl_sum_q.first) begin
-          base_re = ctl_sum_q.init_x ? ACC_W'(re_of(x_col[i])) <<< 22 : '0;
-          base_im = ctl_sum_q.init_x ? ACC_W'(im_of(x_col[i])) <<< 22 : '0;
+          base_re = ctl_sum_q.cfg.init_x ? ACC_W'(re_of(x_col[i])) <<< 22 : '0;
+          base_im = ctl_sum_q.cfg.init_x ? ACC_W'(im_of(x_col[i])) <<< 22 : '0;
         end else begin
-          base_re = $signed(acc_re[i]);
-          base_im = $signed(acc_im[i]);
+          base_re = $signed(acc_re[ctl_sum_q.tag][i]);
+          base_im = $signed(acc_im[ctl_sum_q.tag][i]);
         end
-        acc_re[i] <= base_re + ACC_W'($signed(sum_re_q[i]));
-        acc_im[i] <= base_im + ACC_W'($signed(sum_im_q[i]));
+        acc_re[ctl_sum_q.tag][i] <= base_re + ACC_W'($signed(sum_re_q[i]));
+        acc_im[ctl_sum_q.tag][i] <= base_im + ACC_W'($signed(sum_im_q[i]));
       end
     end
   end

@@ -11,6 +11,21 @@ package dn_cinv_pkg;
   // Shift of an accumulator before its multiply, up to this width
   localparam int PRE_W = 28;
 
+  // Lane index of any build
+  localparam int LANE_W = 5;
+
+  // Operands of one sweep
+  typedef struct packed {
+    logic word_v;
+    logic scalar_v;
+    logic [LANE_W-1:0] lane;
+    logic conj_word;
+    logic conj_scalar;
+    logic own;
+    logic neg;
+    logic init_x;
+  } dn_sweep_cfg_t;
+
   // Post-processing modes
   typedef enum logic [1:0] {
     POST_CHOL = 2'd0,

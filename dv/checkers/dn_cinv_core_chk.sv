@@ -23,6 +23,7 @@ module dn_cinv_core_chk
 );
 
   localparam int LATENCY = cinv_latency(NANT, CINV_MACS);
+  localparam int INTERVAL = cinv_interval(NANT, CINV_MACS);
 
   // Groups started and not done, started with raw reads open, and the next column
   int open;
@@ -31,6 +32,12 @@ module dn_cinv_core_chk
   int timer;
   bit timing;
   int timed;
+  int cycle;
+  int last_start;
+  bit waiting;
+  int interval_max;
+  int interval_min;
+  int intervals;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -49,7 +56,7 @@ module dn_cinv_core_chk
       if (start && start_ready && open == 0) begin
         timing <= 1'b1;
         timer  <= 1;
-      end else if (q_done) begin
+      end else if (q_done || (start && start_ready)) begin
         timing <= 1'b0;
       end
     end
@@ -64,7 +71,33 @@ module dn_cinv_core_chk
     end
   end
 
+  // Intervals between starts that waited for start_ready
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cycle <= 0;
+      last_start <= 0;
+      waiting <= 1'b0;
+      interval_max <= 0;
+      interval_min <= 0;
+      intervals <= 0;
+    end else begin
+      cycle   <= cycle + 1;
+      waiting <= start && !start_ready;
+      if (start && start_ready) begin
+        last_start <= cycle;
+        if (waiting) begin
+          intervals <= intervals + 1;
+          if (cycle - last_start > interval_max) interval_max <= cycle - last_start;
+          if (intervals == 0 || cycle - last_start < interval_min)
+            interval_min <= cycle - last_start;
+        end
+      end
+    end
+  end
+
   final begin
+    $display("dn_cinv_core_chk: %0d waiting starts, interval %0d to %0d cycles, cinv_interval %0d",
+             intervals, interval_min, interval_max, INTERVAL);
     $display("dn_cinv_core_chk: %0d groups timed against cinv_latency %0d", timed, LATENCY);
   end
 
@@ -108,7 +141,8 @@ module dn_cinv_core_chk
   assert property (@(posedge clk) disable iff (!rst_n) q_done |-> !$isunknown({q_qexp, q_singular}))
   else $error("dn_cinv_core_chk: unknown qexp or flag at q_done");
 
-  // A group that starts in an idle core ends exactly cinv_latency cycles later
+  // A group that starts in an idle core, with no group after it before its end, ends exactly
+  // cinv_latency cycles later
   a_latency :
   assert property (@(posedge clk) disable iff (!rst_n) timing && q_done |-> timer == LATENCY)
   else
@@ -119,6 +153,17 @@ module dn_cinv_core_chk
   a_latency_late :
   assert property (@(posedge clk) disable iff (!rst_n) timing |-> timer <= LATENCY)
   else $error("dn_cinv_core_chk: no q_done %0d cycles after the start", LATENCY);
+
+  // A start that waited comes no later than cinv_interval after the start before it
+  a_interval :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start && start_ready && waiting |-> cycle - last_start <= INTERVAL)
+  else
+    $error(
+        "dn_cinv_core_chk: start %0d cycles after the one before, cinv_interval is %0d",
+        cycle - last_start,
+        INTERVAL
+    );
 
   // Start right after a group, and a raw release before the last column
   c_back_to_back :

@@ -239,6 +239,7 @@ module dn_cinv_bench
 
   // Stimulus: groups back to back and with gaps
   int started;
+  int out_head = 0;
   int gap;
 
   initial begin
@@ -257,8 +258,13 @@ module dn_cinv_bench
     rst_n = 1'b1;
     @(negedge clk);
     for (int g = 0; g < GROUPS; g++) begin
+      // Start back to back, after a gap, or alone once every earlier group is done
       gap = (rand_range(0, 2) == 0) ? rand_range(1, GAP_MAX) : 0;
       repeat (gap) @(negedge clk);
+      if (rand_range(0, 3) == 0) begin
+        while (out_head < g) @(negedge clk);
+        repeat (rand_range(0, 3)) @(negedge clk);
+      end
       start = 1'b1;
       start_hdr = '0;
       start_hdr.csh = CSH_W'(groups[g].csh);
@@ -294,7 +300,6 @@ module dn_cinv_bench
   end
 
   // Compare each column, then the exponent, the flag and the residual of the group
-  int out_head = 0;
   int next_col = 0;
   int q_rtl[32][32][2];
   int residual_checked = 0;
