@@ -33,19 +33,18 @@ package dn_cinv_pkg;
     POST_QCOL = 2'd2
   } dn_post_mode_e;
 
-  // Round half away from zero by k bits, exact left shift for k <= 0
+  // Round half away from zero by k bits, exact left shift for k <= 0. A negative x takes one less
+  // in its bias, which rounds its ties away from zero with a single add.
   function automatic logic signed [63:0] rhaz(input logic signed [63:0] x, input int k);
-    logic [63:0] mag;
-    logic [63:0] rounded;
+    logic signed [63:0] bias;
     if (k <= 0) begin
       return x <<< (-k);
     end
-    mag = x[63] ? 64'(-x) : 64'(x);
     if (k > 62) begin
       return '0;
     end
-    rounded = (mag + (64'd1 << (k - 1))) >> k;
-    return x[63] ? -$signed(rounded) : $signed(rounded);
+    bias = (64'sd1 <<< (k - 1)) - (x[63] ? 64'sd1 : 64'sd0);
+    return (x + bias) >>> k;
   endfunction
 
   // Symmetric saturation to width bits
