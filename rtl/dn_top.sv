@@ -79,6 +79,11 @@ module dn_top
       .NLAYER(NLAYER)
   ) gstore_bus ();
 
+  dn_cov_if #(
+      .NANT   (NANT),
+      .NRB_MAX(NRB_MAX)
+  ) cov_bus ();
+
   dn_hstore_if #(
       .NANT  (NANT),
       .NLAYER(NLAYER)
@@ -180,8 +185,12 @@ module dn_top
       .close_bus(close_bus.hin),
       .deadline_bus(deadline_bus.hin),
       .stat_bus(stat_bus.hin),
-      .abort_bus(abort_bus.hin)
+      .abort_bus(abort_bus.hin),
+      .cov_bus(cov_bus.hin)
   );
+
+  // No covariance inverter is placed yet, so no covariance store slot is released
+  assign cov_bus.rel = 1'b0;
 
   dn_gram #(
       .NANT(NANT),
