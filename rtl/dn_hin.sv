@@ -22,7 +22,8 @@ module dn_hin
     dn_close_if.hin    close_bus,
     dn_deadline_if.hin deadline_bus,
     dn_stat_if.hin     stat_bus,
-    dn_abort_if.hin    abort_bus
+    dn_abort_if.hin    abort_bus,
+    dn_cov_if.hin      cov_bus
 );
 
   localparam int BEATS = (NANT * NLAYER) / BEAT_LANES;
@@ -33,6 +34,12 @@ module dn_hin
   localparam int HS_COUNT_W = $clog2(HS_DEPTH + 1);
   localparam int LIST_W = GIDX_W + 1;
   localparam int TIMER_W = BUDGET_W + 1;
+  localparam int CBEATS = cov_beats(NANT);
+  localparam int CBEAT_W = $clog2(CBEATS);
+  localparam int POS_BEATS = (CBEATS > BEATS) ? CBEATS : BEATS;
+  localparam int POS_W = $clog2(POS_BEATS);
+  localparam int COV_DEPTH = cov_groups_max(NRB_MAX);
+  localparam int COV_SLOT_W = $clog2(COV_DEPTH);
 
   if ((NANT * NLAYER) % BEAT_LANES != 0) begin : g_geometry_check
     $error("NANT * NLAYER must fill whole beats");
@@ -66,6 +73,7 @@ module dn_hin
   logic [EPOCH_W-1:0] intake_epoch;
   logic [LIST_W-1:0] list_ptr;
   logic [LIST_W-1:0] list_total;
+  logic [LIST_W-1:0] cov_total;
   logic [LIST_W-1:0] accepted_count;
   logic [BUDGET_W-1:0] budget_q;
   logic [TIMER_W-1:0] idle_timer;
@@ -76,7 +84,8 @@ module dn_hin
   // Granule in progress
   logic in_granule;
   logic gran_accept;
-  logic [BEAT_W-1:0] beat_idx;
+  logic gran_cov;
+  logic [POS_W-1:0] beat_idx;
   logic [LIST_W-1:0] gran_gidx;
   logic [MASK_W-1:0] gran_mask;
   dn_gran_hdr_t gran_hdr;
@@ -88,6 +97,9 @@ module dn_hin
 
   // Beat to the stores
   logic mid_valid;
+  logic mid_cov_valid;
+  logic mid_cov_drop;
+  logic [CBEAT_W-1:0] mid_cov_beat;
   logic mid_first;
   logic mid_push;
   logic mid_release;
@@ -108,8 +120,32 @@ module dn_hin
   /* verilator lint_on UNUSEDSIGNAL */
   dn_alloc_drv_t alloc_drv_sel;
   logic [LIST_W-1:0] pick_gidx;
+  logic [LIST_W-1:0] pick_pos;
+  logic pick_cov;
+  logic [GIDX_W-1:0] cov_group_idx;
+  logic [GIDX_W-1:0] irc_pos;
+  logic [GIDX_W-1:0] mmse_pos;
+  logic tag_irc;
   logic place_ok;
   logic room_ok;
+  logic cov_room_plain;
+  logic cov_room_skip;
+  logic cov_run_room;
+  logic pick_skip;
+  logic [LIST_W-1:0] skip_cov;
+  logic [LIST_W-1:0] skip_gran;
+  logic [LIST_W-1:0] close_cov;
+  logic [LIST_W-1:0] close_gran;
+  logic [LIST_W-1:0] ptr_gran;
+  logic entry_cov;
+  logic cov_done;
+  logic cov_accept;
+  logic cov_run_req;
+  dn_cov_hdr_t cov_run_hdr;
+  dn_cov_hdr_t cov_pick_hdr;
+  dn_cov_hdr_t cov_skip_hdr;
+  logic [COV_SLOT_W:0] cov_held;
+  logic cov_pushes_waiting;
   logic tag_open;
   logic tag_cur;
   logic tag_later;
@@ -129,7 +165,8 @@ module dn_hin
   logic close_now;
   logic [deadline_bus.SLOTS-1:0] lead_hit;
   logic beat_accept;
-  logic [BEAT_W-1:0] pos;
+  logic [POS_W-1:0] pos;
+  logic [BEAT_W-1:0] gran_pos;
   logic pos_final;
   logic gran_done;
   logic gran_bad;
@@ -155,11 +192,50 @@ module dn_hin
                         && (front_user.slot == cfg_bus.cur.slot))
       || (cfg_bus.prev.valid && abort_bus.prev_aborted && (front_user.slot == cfg_bus.prev.slot));
 
-  // Place the granule in the list
+  // Take tuser[25] as a covariance entry only for an allocation with IRC set in its slot's table
+  always_comb begin
+    tag_irc = 1'b0;
+    if (tag_open) begin
+      tag_irc = alloc_sel.irc;
+    end else if (tag_cur) begin
+      tag_irc = cfg_bus.active.alloc[front_user.alloc].irc;
+    end else if (cfg_bus.prev.valid && (front_user.slot == cfg_bus.prev.slot)) begin
+      tag_irc = cfg_bus.previous.alloc[front_user.alloc].irc;
+    end
+  end
+
+  assign pick_cov = front_user.cov && tag_irc;
+
+  // Place the entry in the list, covariance groups first
   assign pick_gidx = LIST_W'(alloc_drv_sel.gran_base) + LIST_W'(front_user.gran);
-  assign place_ok = alloc_sel.enable && (front_user.gran < alloc_drv_sel.gran_count)
-      && (pick_gidx >= list_ptr);
-  assign room_ok = (gs_used != 2'd2) && (hs_used != HS_COUNT_W'(HS_DEPTH));
+  assign pick_pos = pick_cov ? LIST_W'(alloc_drv_sel.cov_base) + LIST_W'(front_user.gran)
+      : cov_total + pick_gidx;
+  assign place_ok = alloc_sel.enable && (pick_pos >= list_ptr) && (pick_cov
+      ? (front_user.gran < alloc_drv_sel.cov_count) : (front_user.gran < alloc_drv_sel.gran_count));
+
+  // Split the skipped positions into groups and granules
+  assign ptr_gran = (list_ptr > cov_total) ? list_ptr : cov_total;
+  assign pick_skip = (pick_pos > list_ptr);
+
+  always_comb begin
+    skip_cov = '0;
+    if (list_ptr < cov_total) begin
+      skip_cov = ((pick_pos < cov_total) ? pick_pos : cov_total) - list_ptr;
+    end
+    skip_gran  = (pick_pos > ptr_gran) ? pick_pos - ptr_gran : '0;
+    close_cov  = (list_ptr < cov_total) ? cov_total - list_ptr : '0;
+    close_gran = list_total - ptr_gran;
+  end
+
+  // A granule that skips groups queues their missing run
+  always_comb begin
+    if (!pick_cov) begin
+      room_ok = (gs_used != 2'd2) && (hs_used != HS_COUNT_W'(HS_DEPTH))
+          && ((skip_cov == '0) || cov_run_room);
+    end else begin
+      room_ok = pick_skip ? cov_room_skip : cov_room_plain;
+    end
+  end
 
   // Match the waiting symbols near their late release
   always_comb begin
@@ -220,14 +296,18 @@ module dn_hin
   assign in_wait = !cfg_bus.cur.valid || ((in_ahead != '0) && !in_ahead[SLOT_W-1]);
   assign s_axis_est_tready = rst_n && (!front_valid || front_take) && !(in_first && in_wait);
 
-  // Check the framing of accepted granules
+  // Check the framing of accepted entries
+  assign entry_cov = in_granule ? gran_cov : pick_cov;
   assign pos = in_granule ? beat_idx : '0;
-  assign pos_final = (pos == BEAT_W'(BEATS - 1));
+  assign gran_pos = (int'(pos) < BEATS) ? BEAT_W'(pos) : '0;
+  assign pos_final = entry_cov ? (pos == POS_W'(CBEATS - 1)) : (pos == POS_W'(BEATS - 1));
   assign beat_accept = front_take && !abort_bus.start
       && (in_granule ? (gran_accept && !close_now) : (pick == PICK_ACCEPT));
-  assign gran_done = beat_accept && pos_final && front_last;
+  assign gran_done = beat_accept && pos_final && front_last && !entry_cov;
+  assign cov_done = beat_accept && pos_final && front_last && entry_cov;
   assign gran_bad = beat_accept && (pos_final != front_last);
   assign gran_abort = in_granule && gran_accept && close_now;
+  assign cov_accept = (pick == PICK_ACCEPT) && pick_cov;
 
   // Build the header of a new granule
   always_comb begin
@@ -242,10 +322,58 @@ module dn_hin
         ? drv_sel.block_last[pick_gidx[GIDX_W-1:0]] : 1'b0;
     pick_hdr.noise_var = alloc_sel.noise_var;
     pick_hdr.det_floor = table_sel.det_floor;
+    pick_hdr.irc = alloc_sel.irc;
+    pick_hdr.cov_pos = alloc_sel.irc ? irc_pos : mmse_pos;
   end
 
+  // Group of an IRC granule
+  always_comb begin
+    logic [GIDX_W+1:0] first_prb;
+    first_prb = (GIDX_W + 2)'(front_user.gran) << alloc_sel.gran;
+    cov_group_idx = GIDX_W'(first_prb >> (alloc_sel.cov_group + 2'd2));
+    irc_pos = alloc_drv_sel.cov_base + cov_group_idx;
+  end
+
+  // An MMSE granule waits for every group ahead of the next IRC allocation
+  always_comb begin
+    mmse_pos = cov_total[GIDX_W-1:0];
+    for (int a = NALLOC - 1; a >= 0; a--) begin
+      if ((ALLOC_W'(a) > front_user.alloc) && table_sel.alloc[a].enable
+          && table_sel.alloc[a].irc) begin
+        mmse_pos = drv_sel.alloc[a].cov_base;
+      end
+    end
+  end
+
+  // Headers of covariance pushes
+  always_comb begin
+    cov_pick_hdr = '0;
+    cov_pick_hdr.slot = intake_slot;
+    cov_pick_hdr.epoch = intake_epoch;
+    cov_pick_hdr.cov_pos = pick_pos[GIDX_W-1:0];
+    cov_pick_hdr.run = GIDX_W'(1);
+    cov_pick_hdr.ant_mask = alloc_sel.ant_mask;
+    cov_pick_hdr.noise_var = alloc_sel.noise_var;
+    cov_pick_hdr.det_floor = table_sel.det_floor;
+
+    cov_skip_hdr = '0;
+    cov_skip_hdr.slot = intake_slot;
+    cov_skip_hdr.epoch = intake_epoch;
+    cov_skip_hdr.cov_pos = list_ptr[GIDX_W-1:0];
+    cov_skip_hdr.missing = 1'b1;
+    cov_skip_hdr.run = skip_cov[GIDX_W-1:0];
+
+    cov_run_hdr = cov_skip_hdr;
+    if (close_now) begin
+      cov_run_hdr.run = close_cov[GIDX_W-1:0];
+    end
+  end
+
+  assign cov_run_req = (close_now && (close_cov != '0))
+      || ((pick == PICK_ACCEPT) && !pick_cov && (skip_cov != '0));
+
   // Keep entries of enabled antennas and used layers
-  assign keep_mask   = in_granule ? gran_mask : alloc_sel.ant_mask;
+  assign keep_mask = in_granule ? gran_mask : alloc_sel.ant_mask;
   assign keep_layers = in_granule ? gran_hdr.layers : alloc_sel.layers;
 
   always_comb begin
@@ -254,7 +382,7 @@ module dn_hin
         keep_all[ant*NLAYER+layer] = keep_mask[ant] && (LAYER_W'(layer) < keep_layers);
       end
     end
-    keep_beat = keep_all[BEAT_LANES*pos+:BEAT_LANES];
+    keep_beat = keep_all[BEAT_LANES*gran_pos+:BEAT_LANES];
   end
 
   // Front register
@@ -289,6 +417,7 @@ module dn_hin
       timer_armed <= 1'b0;
       cur_waiting <= 1'b0;
       prev_waiting <= 1'b0;
+      cov_total <= '0;
     end else begin
       // Age the slot contexts. The slot unit has already moved cur and prev when
       // boundary is high, so an intake of the current slot becomes the previous
@@ -306,7 +435,11 @@ module dn_hin
         intake_slot <= open_prev ? cfg_bus.prev.slot : cfg_bus.cur.slot;
         intake_epoch <= open_prev ? cfg_bus.prev.epoch : cfg_bus.cur.epoch;
         list_ptr <= '0;
-        list_total <= open_prev ? cfg_bus.previous_drv.gran_total : cfg_bus.active_drv.gran_total;
+        list_total <= open_prev
+            ? cfg_bus.previous_drv.gran_total + LIST_W'(cfg_bus.previous_drv.cov_total)
+            : cfg_bus.active_drv.gran_total + LIST_W'(cfg_bus.active_drv.cov_total);
+        cov_total <= LIST_W'(open_prev ? cfg_bus.previous_drv.cov_total
+            : cfg_bus.active_drv.cov_total);
         accepted_count <= '0;
         budget_q <= open_prev ? cfg_bus.previous.budget : cfg_bus.active.budget;
         timer_armed <= 1'b0;
@@ -333,10 +466,12 @@ module dn_hin
 
       // Move the list pointer
       if (pick == PICK_ACCEPT) begin
-        list_ptr <= pick_gidx;
+        list_ptr <= pick_pos;
+      end
+      if (gran_done || cov_done) begin
+        list_ptr <= (in_granule ? gran_gidx : pick_pos) + 1'b1;
       end
       if (gran_done) begin
-        list_ptr <= (in_granule ? gran_gidx : pick_gidx) + 1'b1;
         accepted_count <= accepted_count + 1'b1;
       end
 
@@ -355,12 +490,14 @@ module dn_hin
     if (!rst_n) begin
       in_granule <= 1'b0;
       gran_accept <= 1'b0;
+      gran_cov <= 1'b0;
       beat_idx <= '0;
     end else begin
       if (front_take) begin
         in_granule <= !front_last;
         beat_idx   <= pos + 1'b1;
         if (!in_granule) begin
+          gran_cov <= pick_cov;
           gran_accept <= (pick == PICK_ACCEPT) && !gran_bad;
         end else if (gran_bad) begin
           gran_accept <= 1'b0;
@@ -374,7 +511,7 @@ module dn_hin
 
   always_ff @(posedge clk) begin
     if (pick == PICK_ACCEPT) begin
-      gran_gidx <= pick_gidx;
+      gran_gidx <= pick_pos;
       gran_mask <= alloc_sel.ant_mask;
       gran_hdr  <= pick_hdr;
     end
@@ -389,8 +526,10 @@ module dn_hin
       hs_used <= '0;
       hs_slot <= '0;
     end else begin
-      gs_used <= gs_used + 2'(pick == PICK_ACCEPT) - 2'(mid_release) - 2'(gstore_bus.take);
-      hs_used <= hs_used + HS_COUNT_W'(pick == PICK_ACCEPT) - HS_COUNT_W'(mid_release)
+      gs_used <= gs_used + 2'((pick == PICK_ACCEPT) && !pick_cov) - 2'(mid_release)
+          - 2'(gstore_bus.take);
+      hs_used <= hs_used + HS_COUNT_W'((pick == PICK_ACCEPT) && !pick_cov)
+          - HS_COUNT_W'(mid_release)
           - HS_COUNT_W'(hstore_bus.rel);
       if (gran_done) begin
         hs_slot <= (hs_slot == HS_SLOT_W'(HS_DEPTH - 1)) ? '0 : hs_slot + 1'b1;
@@ -402,23 +541,28 @@ module dn_hin
   always_ff @(posedge clk) begin
     if (!rst_n || abort_bus.start) begin
       mid_valid <= 1'b0;
+      mid_cov_valid <= 1'b0;
+      mid_cov_drop <= 1'b0;
       mid_push <= 1'b0;
       mid_release <= 1'b0;
     end else begin
-      mid_valid <= beat_accept && !gran_bad;
+      mid_valid <= beat_accept && !gran_bad && !entry_cov;
+      mid_cov_valid <= beat_accept && !gran_bad && entry_cov;
+      mid_cov_drop <= (gran_bad || gran_abort) && entry_cov;
       mid_push <= gran_done;
-      mid_release <= gran_bad || gran_abort;
+      mid_release <= (gran_bad || gran_abort) && !entry_cov;
     end
   end
 
   always_ff @(posedge clk) begin
     if (beat_accept) begin
       mid_first <= !in_granule;
-      mid_beat  <= pos;
-      mid_slot  <= hs_slot;
-      mid_data  <= front_data;
-      mid_keep  <= keep_beat;
-      mid_hdr   <= in_granule ? gran_hdr : pick_hdr;
+      mid_beat <= gran_pos;
+      mid_cov_beat <= CBEAT_W'(pos);
+      mid_slot <= hs_slot;
+      mid_data <= front_data;
+      mid_keep <= keep_beat;
+      mid_hdr <= in_granule ? gran_hdr : pick_hdr;
     end
   end
 
@@ -444,12 +588,37 @@ module dn_hin
       .gstore_bus(gstore_bus)
   );
 
-  // Write the H store
+  dn_hin_cov #(
+      .NANT   (NANT),
+      .NRB_MAX(NRB_MAX)
+  ) u_cov (
+      .clk(clk),
+      .rst_n(rst_n && !abort_bus.start),
+      .room_plain(cov_room_plain),
+      .room_skip(cov_room_skip),
+      .run_room(cov_run_room),
+      .accept(cov_accept),
+      .accept_skip(pick_skip),
+      .accept_hdr(cov_pick_hdr),
+      .skip_hdr(cov_skip_hdr),
+      .done(cov_done),
+      .drop(mid_cov_drop),
+      .beat_valid(mid_cov_valid),
+      .beat_idx(mid_cov_beat),
+      .beat_data(mid_data),
+      .run_req(cov_run_req),
+      .run_hdr(cov_run_hdr),
+      .held(cov_held),
+      .pushes_waiting(cov_pushes_waiting),
+      .cov_bus(cov_bus)
+  );
+
+  // Write the H store, leaving IRC granules to the whitening unit
   always_ff @(posedge clk) begin
     if (!rst_n || abort_bus.start) begin
       hstore_bus.wr_en <= 1'b0;
     end else begin
-      hstore_bus.wr_en <= mid_valid;
+      hstore_bus.wr_en <= mid_valid && !mid_hdr.irc;
     end
   end
 
@@ -471,20 +640,30 @@ module dn_hin
       stat_bus.ev_gran_epoch <= 1'b0;
       stat_bus.ev_gran_aborted <= 1'b0;
       stat_bus.ev_gran_missing <= '0;
+      stat_bus.ev_cov_accepted <= 1'b0;
+      stat_bus.ev_cov_dropped <= 1'b0;
+      stat_bus.ev_cov_missing <= '0;
     end else begin
       close_bus.valid <= close_now;
       stat_bus.ev_gran_accepted <= gran_done;
-      stat_bus.ev_gran_old <= (pick == PICK_OLD) || gran_abort;
-      stat_bus.ev_gran_order <= (pick == PICK_ORDER) || gran_bad;
-      stat_bus.ev_gran_epoch <= (pick == PICK_EPOCH);
+      stat_bus.ev_gran_old <= ((pick == PICK_OLD) && !pick_cov) || (gran_abort && !gran_cov);
+      stat_bus.ev_gran_order <= ((pick == PICK_ORDER) && !pick_cov) || (gran_bad && !entry_cov);
+      stat_bus.ev_gran_epoch <= (pick == PICK_EPOCH) && !pick_cov;
       stat_bus.ev_gran_aborted <= (pick == PICK_ABORTED)
           || (abort_bus.start && in_granule && gran_accept);
+      stat_bus.ev_cov_accepted <= cov_done;
+      stat_bus.ev_cov_dropped <= (pick_cov
+          && ((pick == PICK_OLD) || (pick == PICK_ORDER) || (pick == PICK_EPOCH)))
+          || (gran_abort && gran_cov) || (gran_bad && entry_cov);
       if (close_now) begin
-        stat_bus.ev_gran_missing <= CTR_INC_W'(list_total - list_ptr);
-      end else if ((pick == PICK_ACCEPT) && (pick_gidx > list_ptr)) begin
-        stat_bus.ev_gran_missing <= CTR_INC_W'(pick_gidx - list_ptr);
+        stat_bus.ev_gran_missing <= CTR_INC_W'(close_gran);
+        stat_bus.ev_cov_missing  <= CTR_INC_W'(close_cov);
+      end else if (pick == PICK_ACCEPT) begin
+        stat_bus.ev_gran_missing <= CTR_INC_W'(skip_gran);
+        stat_bus.ev_cov_missing  <= CTR_INC_W'(skip_cov);
       end else begin
         stat_bus.ev_gran_missing <= '0;
+        stat_bus.ev_cov_missing  <= '0;
       end
     end
   end

@@ -27,6 +27,7 @@ rtl/dn_slot.sv
 rtl/dn_seq_est.sv
 rtl/dn_seq.sv
 rtl/dn_hin_gstore.sv
+rtl/dn_hin_cov.sv
 rtl/dn_hin.sv
 rtl/dn_gram_norm.sv
 rtl/dn_gram.sv

@@ -1,7 +1,8 @@
 // Estimate ingress checker binding
 
 bind dn_hin dn_hin_chk #(
-    .BEATS(BEATS)
+    .BEATS(BEATS),
+    .COV_DEPTH(COV_DEPTH)
 ) u_hin_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -30,5 +31,15 @@ bind dn_hin dn_hin_chk #(
     .open_clear(!cfg_bus.boundary && !abort_bus.start && cfg_bus.cur.valid && room_ok
         && !close_other && !tag_later && (pick != PICK_CLOSE)),
     .gran_done(gran_done),
-    .push_pending(mid_push)
+    .push_pending(mid_push),
+    .cov_wr_en(cov_bus.wr_en),
+    .cov_wr_slot(cov_bus.wr_slot),
+    .cov_push(cov_bus.push),
+    .cov_push_slot(cov_bus.push_slot),
+    .cov_hdr(cov_bus.hdr),
+    .cov_rel(cov_bus.rel),
+    .cov_held(cov_held),
+    .cov_pushes_waiting(cov_pushes_waiting),
+    .cov_run_req(cov_run_req),
+    .cov_run_room(cov_run_room)
 );

@@ -3,7 +3,9 @@
 module dn_hin_chk
   import dn_pkg::*;
 #(
-    parameter int BEATS = 16
+    parameter int BEATS = 16,
+    parameter int COV_DEPTH = 80,
+    localparam int COV_SLOT_W = $clog2(COV_DEPTH)
 ) (
     input logic clk,
     input logic rst_n,
@@ -37,7 +39,21 @@ module dn_hin_chk
     input logic opening,
     input logic open_clear,
     input logic gran_done,
-    input logic push_pending
+    input logic push_pending,
+
+    input logic cov_wr_en,
+    input logic [COV_SLOT_W-1:0] cov_wr_slot,
+    input logic cov_push,
+    input logic [COV_SLOT_W-1:0] cov_push_slot,
+    // The checker reads the list fields of the push header only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input dn_cov_hdr_t cov_hdr,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic cov_rel,
+    input logic [COV_SLOT_W:0] cov_held,
+    input logic cov_pushes_waiting,
+    input logic cov_run_req,
+    input logic cov_run_room
 );
 
   localparam int HS_DEPTH = 96;
@@ -105,6 +121,88 @@ module dn_hin_chk
 
   a_missing_bound :
   assert property (@(posedge clk) disable iff (!rst_n) ev_missing <= CTR_INC_W'(NRB_LIMIT));
+
+  // Covariance store slots are pushed in ring order and freed only when held
+  logic [COV_SLOT_W-1:0] cov_expect_slot;
+  logic [COV_SLOT_W-1:0] cov_free_slot;
+  logic [  COV_SLOT_W:0] cov_pushed;
+  logic [ COV_DEPTH-1:0] cov_occupied;
+
+  function automatic logic [COV_SLOT_W-1:0] cov_next(input logic [COV_SLOT_W-1:0] slot);
+    return (slot == COV_SLOT_W'(COV_DEPTH - 1)) ? '0 : slot + 1'b1;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || abort_start) begin
+      cov_expect_slot <= '0;
+      cov_free_slot <= '0;
+      cov_pushed <= '0;
+      cov_occupied <= '0;
+    end else begin
+      if (cov_push) begin
+        cov_expect_slot <= cov_next(cov_expect_slot);
+        cov_occupied[cov_push_slot] <= 1'b1;
+      end
+      if (cov_rel) begin
+        cov_free_slot <= cov_next(cov_free_slot);
+        cov_occupied[cov_free_slot] <= 1'b0;
+      end
+      cov_pushed <= cov_pushed + (COV_SLOT_W + 1)'(cov_push) - (COV_SLOT_W + 1)'(cov_rel);
+    end
+  end
+
+  a_cov_push_order :
+  assert property (@(posedge clk) disable iff (!rst_n || abort_start) cov_push |->
+      cov_push_slot == cov_expect_slot);
+
+  a_cov_held_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) cov_held <= (COV_SLOT_W + 1)'(COV_DEPTH));
+
+  a_cov_rel_held :
+  assert property (@(posedge clk) disable iff (!rst_n || abort_start) cov_rel |-> cov_pushed != '0);
+
+  a_cov_pushed_bound :
+  assert property (@(posedge clk) disable iff (!rst_n || abort_start) cov_pushed <= cov_held);
+
+  // Beats never overwrite a pushed entry that the inverter still holds
+  a_cov_write_slot :
+  assert property (@(posedge clk) disable iff (!rst_n || abort_start) cov_wr_en |->
+      !cov_occupied[cov_wr_slot]);
+
+  a_cov_push_free :
+  assert property (@(posedge clk) disable iff (!rst_n || abort_start) cov_push |->
+      !cov_occupied[cov_push_slot]);
+
+  a_cov_push_run :
+  assert property (@(posedge clk) disable iff (!rst_n) cov_push |-> cov_hdr.run != '0
+      && (cov_hdr.missing || cov_hdr.run == GIDX_W'(1)));
+
+  // Pushes of a slot cover its list from group 0 without a gap
+  logic [SLOT_W-1:0] last_slot;
+  logic [EPOCH_W-1:0] last_epoch;
+  logic [GIDX_W:0] last_end;
+
+  always_ff @(posedge clk) begin
+    if (cov_push) begin
+      last_slot  <= cov_hdr.slot;
+      last_epoch <= cov_hdr.epoch;
+      last_end   <= (GIDX_W + 1)'(cov_hdr.cov_pos) + (GIDX_W + 1)'(cov_hdr.run);
+    end
+  end
+
+  a_cov_push_list :
+  assert property (@(posedge clk) disable iff (!rst_n) cov_push |-> cov_hdr.cov_pos == '0
+      || (cov_hdr.slot == last_slot && cov_hdr.epoch == last_epoch
+      && (GIDX_W + 1)'(cov_hdr.cov_pos) == last_end));
+
+  // A missing run is queued only with room in the queue
+  a_cov_run_room :
+  assert property (@(posedge clk) disable iff (!rst_n) cov_run_req |-> cov_run_room)
+  else $error("dn_hin: missing run queue overflow");
+
+  a_abort_cov_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) abort_start |=> cov_held == '0
+      && !cov_pushes_waiting && !cov_wr_en && !cov_push);
 
   // Intake and granule store timing of the cycle estimate
   int cycle;

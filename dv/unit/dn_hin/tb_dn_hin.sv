@@ -31,7 +31,9 @@ module tb_dn_hin;
       .NBENCH(NBENCH),
       .WATCHDOG_CYCLES(300_000),
       .NAME("ingress test")
-  ) u_run (.*);
+  ) u_run (
+      .*
+  );
 
   for (genvar b = 0; b < NBENCH; b++) begin : g_build
     tb_dn_hin_bench #(
@@ -119,6 +121,10 @@ module tb_dn_hin_bench
       .NANT  (NANT),
       .NLAYER(NLAYER)
   ) hstore_bus ();
+  dn_cov_if #(
+      .NANT   (NANT),
+      .NRB_MAX(NRB_MAX)
+  ) cov_bus ();
 
   dn_hin #(
       .NANT(NANT),
@@ -138,7 +144,8 @@ module tb_dn_hin_bench
       .close_bus(close_bus.hin),
       .deadline_bus(deadline_bus.hin),
       .stat_bus(stat_bus.hin),
-      .abort_bus(abort_bus.hin)
+      .abort_bus(abort_bus.hin),
+      .cov_bus(cov_bus.hin)
   );
 
   `include "../dn_bench_random.svh"
@@ -179,9 +186,19 @@ module tb_dn_hin_bench
   function automatic dn_slot_drv_t derive(dn_slot_cfg_t tbl);
     dn_slot_drv_t drv;
     int base;
-    drv  = '0;
+    int cov_base;
+    drv = '0;
     base = 0;
+    cov_base = 0;
     for (int a = 0; a < NALLOC; a++) begin
+      drv.alloc[a].cov_base = GIDX_W'(cov_base);
+      if (tbl.alloc[a].enable && tbl.alloc[a].irc) begin
+        int groups;
+        groups = (int'(tbl.alloc[a].prb_count) + int'(cov_prbs(tbl.alloc[a].cov_group)) - 1) /
+            int'(cov_prbs(tbl.alloc[a].cov_group));
+        drv.alloc[a].cov_count = GIDX_W'(groups);
+        cov_base += groups;
+      end
       if (tbl.alloc[a].enable) begin
         int size;
         int count;
@@ -194,10 +211,29 @@ module tb_dn_hin_bench
       end
     end
     drv.gran_total = (GIDX_W + 1)'(base);
+    drv.cov_total  = GIDX_W'(cov_base);
     for (int b = 0; b < NRB_LIMIT; b++) begin
       drv.block_last[b] = rand32() % 3 == 0;
     end
     return drv;
+  endfunction
+
+  // Group position that a granule's header carries
+  function automatic int expect_cov_pos(int slot, int alloc, int gran);
+    dn_slot_cfg_t tbl;
+    dn_slot_drv_t drv;
+    tbl = table_of[slot];
+    drv = drv_of[slot];
+    if (tbl.alloc[alloc].irc) begin
+      return int'(drv.alloc[alloc].cov_base) + (gran << int'(tbl.alloc[alloc].gran))
+          / int'(cov_prbs(tbl.alloc[alloc].cov_group));
+    end
+    for (int a = alloc + 1; a < NALLOC; a++) begin
+      if (tbl.alloc[a].enable && tbl.alloc[a].irc) begin
+        return int'(drv.alloc[a].cov_base);
+      end
+    end
+    return int'(drv.cov_total);
   endfunction
 
   function automatic dn_alloc_t make_alloc(int layers, int gran, int prb_start, int prb_count,
@@ -210,6 +246,8 @@ module tb_dn_hin_bench
     alloc.prb_count = PRB_W'(prb_count);
     alloc.noise_var = rand32();
     alloc.ant_mask = mask;
+    alloc.irc = 1'b0;
+    alloc.cov_group = COV_4PRB;
     return alloc;
   endfunction
 
@@ -255,6 +293,9 @@ module tb_dn_hin_bench
   int ev_epoch = 0;
   int ev_missing = 0;
   int ev_aborted = 0;
+  int ev_cov_accepted = 0;
+  int ev_cov_dropped = 0;
+  int ev_cov_missing = 0;
   int tready_low_run = 0;
   int tready_low_max = 0;
   int hs_writes = 0;
@@ -272,6 +313,9 @@ module tb_dn_hin_bench
       ev_epoch <= ev_epoch + int'(stat_bus.ev_gran_epoch);
       ev_missing <= ev_missing + int'(stat_bus.ev_gran_missing);
       ev_aborted <= ev_aborted + int'(stat_bus.ev_gran_aborted);
+      ev_cov_accepted <= ev_cov_accepted + int'(stat_bus.ev_cov_accepted);
+      ev_cov_dropped <= ev_cov_dropped + int'(stat_bus.ev_cov_dropped);
+      ev_cov_missing <= ev_cov_missing + int'(stat_bus.ev_cov_missing);
       hs_writes <= hs_writes + int'(hstore_bus.wr_en);
       if (s_axis_est_tvalid && !s_axis_est_tready) begin
         tready_low_run <= tready_low_run + 1;
@@ -295,8 +339,14 @@ module tb_dn_hin_bench
   int mark_order;
   int mark_epoch;
   int mark_missing;
+  int mark_cov_accepted;
+  int mark_cov_dropped;
+  int mark_cov_missing;
 
   task automatic mark();
+    mark_cov_accepted = ev_cov_accepted;
+    mark_cov_dropped = ev_cov_dropped;
+    mark_cov_missing = ev_cov_missing;
     mark_accepted = ev_accepted;
     mark_old = ev_old;
     mark_order = ev_order;
@@ -305,8 +355,27 @@ module tb_dn_hin_bench
   endtask
 
   task automatic expect_events(string what, int accepted, int old, int order, int epoch,
-                               int missing);
+                               int missing, int cov_accepted = 0, int cov_dropped = 0,
+                               int cov_missing = 0);
     repeat (4) @(posedge clk);
+    check(ev_cov_accepted - mark_cov_accepted == cov_accepted, $sformatf(
+          "%s: %0d covariance entries accepted, expected %0d",
+          what,
+          ev_cov_accepted - mark_cov_accepted,
+          cov_accepted
+          ));
+    check(ev_cov_dropped - mark_cov_dropped == cov_dropped, $sformatf(
+          "%s: %0d covariance entries dropped, expected %0d",
+          what,
+          ev_cov_dropped - mark_cov_dropped,
+          cov_dropped
+          ));
+    check(ev_cov_missing - mark_cov_missing == cov_missing, $sformatf(
+          "%s: %0d covariance groups missing, expected %0d",
+          what,
+          ev_cov_missing - mark_cov_missing,
+          cov_missing
+          ));
     check(ev_accepted - mark_accepted == accepted, $sformatf(
           "%s: %0d accepted, expected %0d", what, ev_accepted - mark_accepted, accepted));
     check(ev_old - mark_old == old, $sformatf(
@@ -356,6 +425,7 @@ module tb_dn_hin_bench
   int consumed = 0;
   int hs_seq = 0;
   beat_t hs_mem[HS_DEPTH][BEATS];
+  bit hs_written[HS_DEPTH];
   int hs_release[$];
   bit hs_hold = 1'b0;
   bit reader_stop = 1'b0;
@@ -422,13 +492,20 @@ module tb_dn_hin_bench
         end
         if (layer == NLAYER - 1) begin
           check(rd_ok, $sformatf("%s: normalized columns differ", rd_expect.name));
-          for (int b = 0; b < BEATS; b++) begin
-            if (hs_mem[hs_seq%HS_DEPTH][b] != rd_expect.masked[b]) begin
-              rd_ok = 1'b0;
+          if (rd_expect.hdr.irc) begin
+            check(!hs_written[hs_seq%HS_DEPTH], $sformatf(
+                  "%s: IRC granule written to H store slot %0d", rd_expect.name, hs_seq % HS_DEPTH
+                  ));
+          end else begin
+            for (int b = 0; b < BEATS; b++) begin
+              if (hs_mem[hs_seq%HS_DEPTH][b] != rd_expect.masked[b]) begin
+                rd_ok = 1'b0;
+              end
             end
+            check(rd_ok, $sformatf("%s: H store slot %0d differs", rd_expect.name, hs_seq % HS_DEPTH
+                  ));
           end
-          check(rd_ok, $sformatf("%s: H store slot %0d differs", rd_expect.name, hs_seq % HS_DEPTH
-                ));
+          hs_written[hs_seq%HS_DEPTH] <= 1'b0;
           hs_release.push_back(hs_seq);
           hs_seq++;
           consumed++;
@@ -448,6 +525,7 @@ module tb_dn_hin_bench
     if (rst_n) begin
       if (hstore_bus.wr_en) begin
         hs_mem[hstore_bus.wr_slot][hstore_bus.wr_beat] <= hstore_bus.wr_data;
+        hs_written[hstore_bus.wr_slot] <= 1'b1;
       end
       if (!hs_hold && hs_release.size() != 0) begin
         if (hs_wait > 0) begin
@@ -460,6 +538,112 @@ module tb_dn_hin_bench
       end
     end
   end
+
+  // ---------------------------------------------------------------------
+  // Covariance store, as the covariance inverter frees it
+
+  localparam int CBEATS = cov_beats(NANT);
+  localparam int COV_DEPTH = cov_groups_max(NRB_MAX);
+
+  typedef struct {
+    dn_cov_hdr_t hdr;
+    beat_t beats[CBEATS];
+    string name;
+  } cov_expect_t;
+
+  cov_expect_t cov_expect_q[$];
+  beat_t cov_mem[COV_DEPTH][CBEATS];
+  int cov_next_slot = 0;
+  int cov_release_q[$];
+  bit cov_hold = 1'b0;
+  int cov_wait = 0;
+  int cov_pushes = 0;
+
+  always_ff @(posedge clk) begin
+    cov_bus.rel <= 1'b0;
+    if (rst_n) begin
+      if (cov_bus.wr_en) begin
+        cov_mem[cov_bus.wr_slot][cov_bus.wr_beat] <= cov_bus.wr_data;
+      end
+      if (cov_bus.push) begin
+        cov_expect_t e;
+        bit same;
+        cov_pushes++;
+        check(int'(cov_bus.push_slot) == cov_next_slot, $sformatf(
+              "covariance push into store slot %0d, expected %0d", cov_bus.push_slot, cov_next_slot
+              ));
+        cov_next_slot = (cov_next_slot + 1) % COV_DEPTH;
+        cov_release_q.push_back(int'(cov_bus.push_slot));
+        if (cov_expect_q.size() == 0) begin
+          check(0, $sformatf("covariance push %p with none expected", cov_bus.hdr));
+        end else begin
+          e = cov_expect_q.pop_front();
+          check(cov_bus.hdr == e.hdr, $sformatf(
+                "%s: covariance header %p, expected %p", e.name, cov_bus.hdr, e.hdr));
+          if (!e.hdr.missing) begin
+            same = 1'b1;
+            for (int b = 0; b < CBEATS; b++) begin
+              same &= (cov_mem[cov_bus.push_slot][b] == e.beats[b]);
+            end
+            check(same, $sformatf("%s: covariance store slot %0d differs", e.name, cov_bus.push_slot
+                  ));
+          end
+        end
+      end
+      if (!cov_hold && cov_release_q.size() != 0) begin
+        if (cov_wait > 0) begin
+          cov_wait--;
+        end else begin
+          void'(cov_release_q.pop_front());
+          cov_bus.rel <= 1'b1;
+          cov_wait = (rand32() % 4 == 0) ? rand_range(1, 20) : 0;
+        end
+      end
+    end
+  end
+
+  // Shift c of a covariance entry, from the interface rules
+  function automatic int expect_csh(beat_t beats[CBEATS], logic [31:0] mask, logic [31:0] noise);
+    int um;
+    bit seen;
+    int u;
+    seen = 1'b0;
+    um   = 0;
+    for (int i = 0; i < NANT; i++) begin
+      if (mask[i]) begin
+        int d;
+        int e;
+        int re;
+        int value;
+        d = int'($signed(beats[0][16*i+:5]));
+        e = i * NANT - i * (i - 1) / 2;
+        re = int'($signed(beats[1+e/BEAT_LANES][CPLX_W*(e%BEAT_LANES)+:SMP_W]));
+        value = 2 * d + ((re > 0) ? int'(bit_length(64'(re))) : 0);
+        if (!seen || value > um) begin
+          um = value;
+        end
+        seen = 1'b1;
+      end
+    end
+    u = int'(bit_length(64'(noise)));
+    if (seen && um > u) begin
+      u = um;
+    end
+    return u + 1 - 22;
+  endfunction
+
+  // Missing run expected at the covariance store
+  task automatic expect_run(int slot, int epoch, int cov_pos, int run, string name);
+    cov_expect_t e;
+    e.hdr = '0;
+    e.hdr.slot = SLOT_W'(slot);
+    e.hdr.epoch = EPOCH_W'(epoch);
+    e.hdr.cov_pos = GIDX_W'(cov_pos);
+    e.hdr.missing = 1'b1;
+    e.hdr.run = GIDX_W'(run);
+    e.name = name;
+    cov_expect_q.push_back(e);
+  endtask
 
   // ---------------------------------------------------------------------
   // Estimate source
@@ -489,7 +673,7 @@ module tb_dn_hin_bench
 
   // Framing: 0 normal, 1 early TLAST, 2 TLAST one beat late
   task automatic send(int slot, int epoch, int alloc, int gran, int framing, bit accept,
-                      string name, int kind = 0, int pause = 0);
+                      string name, int kind = 0, int pause = 0, bit cov_bit = 1'b0);
     int h[512];
     beat_t beats[BEATS+1];
     dn_est_user_t user;
@@ -544,6 +728,11 @@ module tb_dn_hin_bench
       e.hdr.hexp = HEXP_W'(hexp);
       e.hdr.noise_var = a.noise_var;
       e.hdr.det_floor = table_of[slot].det_floor;
+      e.hdr.irc = a.irc;
+      e.hdr.cov_missing = 1'b0;
+      e.hdr.cov_singular = 1'b0;
+      e.hdr.uexp = '0;
+      e.hdr.cov_pos = GIDX_W'(expect_cov_pos(slot, alloc, gran));
       for (int b = 0; b < BEATS; b++) begin
         for (int lane = 0; lane < BEAT_LANES; lane++) begin
           int index;
@@ -561,7 +750,71 @@ module tb_dn_hin_bench
     user.epoch = EPOCH_W'(epoch);
     user.alloc = ALLOC_W'(alloc);
     user.gran = GIDX_W'(gran);
+    user.cov = cov_bit;
+    user.reserved = cov_bit ? 6'h3F : 6'h00;
     nbeats = (framing == 1) ? 1 : (framing == 2) ? BEATS + 1 : BEATS;
+    if (clk) begin
+      @(negedge clk);
+    end
+    for (int b = 0; b < nbeats; b++) begin
+      drive_beat(beats[b], b == nbeats - 1, user);
+      if (b == 0 && pause != 0) begin
+        s_axis_est_tvalid = 1'b0;
+        repeat (pause) @(negedge clk);
+      end
+    end
+    s_axis_est_tvalid = 1'b0;
+  endtask
+
+  // Covariance entry. Framing: 0 normal, 1 early TLAST, 2 TLAST one beat late.
+  task automatic send_cov(int slot, int epoch, int alloc, int group, int framing, bit accept,
+                          string name, int pause = 0);
+    beat_t beats[CBEATS+1];
+    dn_est_user_t user;
+    int nbeats;
+    int amplitude;
+
+    for (int b = 0; b <= CBEATS; b++) begin
+      beats[b] = {16{rand32()}};
+    end
+    amplitude = rand_range(0, 15);
+    for (int k = 0; k < NANT; k++) begin
+      beats[0][16*k+:5] = 5'(rand_range(-16, 15));
+    end
+    for (int e = 0; e < cov_entries(NANT); e++) begin
+      beats[1+e/BEAT_LANES][CPLX_W*(e%BEAT_LANES)+:CPLX_W] = {
+        16'(int'($signed(16'(rand32()))) >>> amplitude),
+        16'(int'($signed(16'(rand32()))) >>> amplitude)
+      };
+    end
+
+    if (accept) begin
+      cov_expect_t e;
+      dn_alloc_t   a;
+      a = table_of[slot].alloc[alloc];
+      e.name = name;
+      e.hdr = '0;
+      e.hdr.slot = SLOT_W'(slot);
+      e.hdr.epoch = EPOCH_W'(epoch);
+      e.hdr.cov_pos = GIDX_W'(int'(drv_of[slot].alloc[alloc].cov_base) + group);
+      e.hdr.run = GIDX_W'(1);
+      e.hdr.csh = CSH_W'(expect_csh(beats[0:CBEATS-1], a.ant_mask, a.noise_var));
+      e.hdr.ant_mask = a.ant_mask;
+      e.hdr.noise_var = a.noise_var;
+      e.hdr.det_floor = table_of[slot].det_floor;
+      for (int b = 0; b < CBEATS; b++) begin
+        e.beats[b] = beats[b];
+      end
+      cov_expect_q.push_back(e);
+    end
+
+    user = '0;
+    user.slot = SLOT_W'(slot);
+    user.epoch = EPOCH_W'(epoch);
+    user.alloc = ALLOC_W'(alloc);
+    user.gran = GIDX_W'(group);
+    user.cov = 1'b1;
+    nbeats = (framing == 1) ? CBEATS - 1 : (framing == 2) ? CBEATS + 1 : CBEATS;
     if (clk) begin
       @(negedge clk);
     end
