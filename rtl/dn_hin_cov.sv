@@ -99,6 +99,8 @@ module dn_hin_cov
   // Header of the entry in progress
   dn_cov_hdr_t entry_hdr;
   logic [NANT-1:0] entry_mask;
+  dn_cov_hdr_t pend_hdr;
+  logic [SLOT_IDX_W-1:0] pend_slot;
   logic signed [DEXP_W-1:0] dexp[NANT];
 
   // Diagonal tracking
@@ -200,6 +202,14 @@ module dn_hin_cov
     end
   end
 
+  // Keep a complete entry for its push, because the next entry can be accepted meanwhile
+  always_ff @(posedge clk) begin
+    if (done) begin
+      pend_hdr  <= entry_hdr;
+      pend_slot <= entry_slot;
+    end
+  end
+
   assign entry_mask = entry_hdr.ant_mask[NANT-1:0];
 
   // Take the exponents from the header beat
@@ -259,7 +269,7 @@ module dn_hin_cov
   end
 
   // Shift from the largest loaded diagonal
-  assign noise_bits = bit_length(64'(entry_hdr.noise_var));
+  assign noise_bits = bit_length(64'(pend_hdr.noise_var));
 
   always_comb begin
     u_value = UM_W'(noise_bits);
@@ -305,8 +315,8 @@ module dn_hin_cov
 
   always_ff @(posedge clk) begin
     if (done_pipe[2]) begin
-      cov_bus.push_slot <= entry_slot;
-      cov_bus.hdr <= entry_hdr;
+      cov_bus.push_slot <= pend_slot;
+      cov_bus.hdr <= pend_hdr;
       cov_bus.hdr.csh <= CSH_W'(u_value - 8'sd22);
     end else if (run_direct) begin
       cov_bus.push_slot <= run_direct_slot;

@@ -153,7 +153,14 @@ module dn_hin_chk
 
   a_cov_push_order :
   assert property (@(posedge clk) disable iff (!rst_n || abort_start) cov_push |->
-      cov_push_slot == cov_expect_slot);
+      cov_push_slot == cov_expect_slot)
+  else
+    $error(
+        "dn_hin_chk: push into store slot %0d, expected %0d, %p",
+        cov_push_slot,
+        cov_expect_slot,
+        cov_hdr
+    );
 
   a_cov_held_bound :
   assert property (@(posedge clk) disable iff (!rst_n) cov_held <= (COV_SLOT_W + 1)'(COV_DEPTH));
@@ -193,7 +200,15 @@ module dn_hin_chk
   a_cov_push_list :
   assert property (@(posedge clk) disable iff (!rst_n) cov_push |-> cov_hdr.cov_pos == '0
       || (cov_hdr.slot == last_slot && cov_hdr.epoch == last_epoch
-      && (GIDX_W + 1)'(cov_hdr.cov_pos) == last_end));
+      && (GIDX_W + 1)'(cov_hdr.cov_pos) == last_end))
+  else
+    $error(
+        "dn_hin_chk: push of slot %0d group %0d after slot %0d up to group %0d",
+        cov_hdr.slot,
+        cov_hdr.cov_pos,
+        last_slot,
+        last_end
+    );
 
   // A missing run is queued only with room in the queue
   a_cov_run_room :

@@ -1224,6 +1224,241 @@ module tb_dn_hin_bench
     note("abort: stores emptied, aborted granules consumed and counted, next slot normal");
   endtask
 
+
+  // ---------------------------------------------------------------------
+  // Interference-rejection combining
+
+  dn_slot_cfg_t tbl_irc;
+  dn_slot_cfg_t tbl_big;
+
+  // Groups 0 to 2 of allocation 0 and 3 to 4 of allocation 2, then 20 granules
+  task automatic make_irc_tables();
+    int layers;
+    layers = (NLAYER < 2) ? NLAYER : 2;
+    tbl_irc = empty_table(3000);
+    tbl_irc.alloc[0] = make_alloc(layers, 0, 0, 12, 32'hFFFF_FF7D);
+    tbl_irc.alloc[0].irc = 1'b1;
+    tbl_irc.alloc[0].cov_group = COV_4PRB;
+    tbl_irc.alloc[1] = make_alloc(1, 1, 12, 6, 32'hFFFF_FFFF);
+    tbl_irc.alloc[1].cov_group = COV_32PRB;
+    tbl_irc.alloc[2] = make_alloc(layers, 1, 20, 10, 32'hFFFF_FFF6);
+    tbl_irc.alloc[2].irc = 1'b1;
+    tbl_irc.alloc[2].cov_group = COV_8PRB;
+    tbl_irc.alloc[2].noise_var = 32'h0000_0003;
+    tbl_irc.alloc[3] = make_alloc(1, 0, 40, 4, 32'hFFFF_FFFF);
+    tbl_irc.alloc[3].irc = 1'b1;
+    tbl_irc.alloc[3].enable = 1'b0;
+
+    // 69 groups of 4 PRBs and 69 granules of 4 PRBs
+    tbl_big = empty_table(11880);
+    tbl_big.alloc[0] = make_alloc(1, 2, 0, 273, 32'hFFFF_FFFF);
+    tbl_big.alloc[0].irc = 1'b1;
+    tbl_big.alloc[0].cov_group = COV_4PRB;
+  endtask
+
+  // Every granule of the IRC table, from granule first of allocation 0
+  task automatic send_irc_granules(int slot, int epoch, int first, string prefix);
+    for (int g = first; g < 12; g++) begin
+      send(slot, epoch, 0, g, 0, 1'b1, $sformatf("%s a0 g%0d", prefix, g));
+    end
+    for (int g = 0; g < 3; g++) begin
+      send(slot, epoch, 1, g, 0, 1'b1, $sformatf("%s a1 g%0d tuser[25] set", prefix, g), 0, 0,
+           1'b1);
+    end
+    for (int g = 0; g < 5; g++) begin
+      send(slot, epoch, 2, g, 0, 1'b1, $sformatf("%s a2 g%0d", prefix, g));
+    end
+  endtask
+
+  task automatic wait_cov_pushed();
+    int guard;
+    guard = 0;
+    while (cov_expect_q.size() != 0 && guard < 20000) begin
+      @(posedge clk);
+      guard++;
+    end
+    check(cov_expect_q.size() == 0, $sformatf(
+          "%0d expected covariance pushes never came", cov_expect_q.size()));
+    cov_expect_q.delete();
+  endtask
+
+  task automatic irc_in_order();
+    boundary(50, 8, tbl_irc);
+    mark();
+    gap_percent = 20;
+    for (int g = 0; g < 3; g++) begin
+      send_cov(50, 8, 0, g, 0, 1'b1, $sformatf("irc a0 c%0d", g));
+    end
+    for (int g = 0; g < 2; g++) begin
+      send_cov(50, 8, 2, g, 0, 1'b1, $sformatf("irc a2 c%0d", g));
+    end
+    send_irc_granules(50, 8, 0, "irc");
+    gap_percent = 0;
+    wait_consumed();
+    wait_cov_pushed();
+    expect_events("irc in order", 20, 0, 0, 0, 0, 5, 0, 0);
+    expect_close("irc slot, last listed granule", 50, 8, 20);
+    note("irc: covariance entries pushed, granules placed after them");
+  endtask
+
+  task automatic irc_errors();
+    boundary(51, 8, tbl_irc);
+    mark();
+
+    // Skip group 0, then repeat, go back, pass the end and name a disabled allocation
+    expect_run(51, 8, 0, 1, "irc group 0 skipped");
+    send_cov(51, 8, 0, 1, 0, 1'b1, "irc a0 c1 skipping c0");
+    send_cov(51, 8, 0, 1, 0, 1'b0, "irc a0 c1 repeated");
+    send_cov(51, 8, 0, 0, 0, 1'b0, "irc a0 c0 out of order");
+    send_cov(51, 8, 0, 3, 0, 1'b0, "irc a0 c3 beyond the groups");
+    send_cov(51, 8, 3, 0, 0, 1'b0, "irc a3 c0 disabled allocation");
+    wait_cov_pushed();
+    expect_events("irc placement", 0, 0, 0, 0, 0, 1, 4, 1);
+
+    // Framing and epoch errors leave group 2 open
+    send_cov(51, 8, 0, 2, 1, 1'b0, "irc a0 c2 early tlast");
+    send_cov(51, 8, 0, 2, 2, 1'b0, "irc a0 c2 late tlast");
+    send_cov(51, 7, 0, 2, 0, 1'b0, "irc a0 c2 wrong epoch");
+    send_cov(51, 8, 0, 2, 0, 1'b1, "irc a0 c2");
+    wait_cov_pushed();
+    expect_events("irc framing and epoch", 0, 0, 0, 0, 0, 1, 3, 0);
+
+    // A granule ahead of groups 3 and 4 marks them missing, a late copy is dropped
+    expect_run(51, 8, 3, 2, "irc groups 3 and 4 skipped");
+    send(51, 8, 0, 0, 0, 1'b1, "irc errors a0 g0");
+    send_cov(51, 8, 2, 0, 0, 1'b0, "irc a2 c0 after its granule");
+    send_irc_granules(51, 8, 1, "irc errors");
+    wait_consumed();
+    wait_cov_pushed();
+    expect_events("irc late entry", 20, 0, 0, 0, 0, 0, 1, 2);
+    expect_close("irc errors slot", 51, 8, 20);
+    note("irc: skipped, repeated, late and badly framed covariance entries handled");
+  endtask
+
+  task automatic irc_close();
+    boundary(52, 8, tbl_irc);
+    mark();
+    send_cov(52, 8, 0, 0, 0, 1'b1, "irc close a0 c0");
+    wait_cov_pushed();
+    expect_run(52, 8, 1, 4, "irc groups left at the close");
+    deadline_bus.slot <= {8'd52, 8'd99};
+    fork
+      send_cov(52, 8, 0, 1, 0, 1'b0, "irc a0 c1 in flight at close", 40);
+      begin
+        repeat (20) @(posedge clk);
+        deadline_bus.urgent <= 2'b10;
+      end
+    join
+    deadline_bus.urgent <= '0;
+    wait_cov_pushed();
+    expect_events("irc close in mid-entry", 0, 0, 0, 0, 20, 1, 1, 4);
+    expect_close("irc deadline close", 52, 8, 0);
+    note("irc: entry in flight at the close dropped, open groups pushed missing");
+  endtask
+
+  // Hold every store slot, then check that the next entry waits for a release
+  task automatic irc_full_store();
+    int moved;
+    boundary(53, 8, tbl_big);
+    mark();
+    cov_hold = 1'b1;
+    for (int g = 0; g < 69; g++) begin
+      send_cov(53, 8, 0, g, 0, 1'b1, $sformatf("big s53 c%0d", g));
+    end
+    for (int g = 0; g < 69; g++) begin
+      send(53, 8, 0, g, 0, 1'b1, $sformatf("big s53 g%0d", g));
+    end
+    wait_consumed();
+    wait_cov_pushed();
+    expect_events("big slot 53", 69, 0, 0, 0, 0, 69, 0, 0);
+    expect_close("big slot 53", 53, 8, 69);
+
+    boundary(54, 8, tbl_big);
+    for (int g = 0; g < COV_DEPTH - 69; g++) begin
+      send_cov(54, 8, 0, g, 0, 1'b1, $sformatf("big s54 c%0d", g));
+    end
+    wait_cov_pushed();
+    fork
+      send_cov(54, 8, 0, COV_DEPTH - 69, 0, 1'b1, "big s54 entry at a full store");
+      begin
+        moved = 0;
+        repeat (300) begin
+          @(negedge clk);
+          #2;
+          moved += int'(s_axis_est_tvalid && s_axis_est_tready);
+        end
+        // The header beat waits in the input register for its judgment
+        check(moved == 1 && s_axis_est_tvalid, $sformatf(
+              "full covariance store: source moved %0d beats, expected the header beat only", moved
+              ));
+        note("covariance store full, source stalled");
+        cov_hold = 1'b0;
+      end
+    join
+    for (int g = COV_DEPTH - 68; g < 69; g++) begin
+      send_cov(54, 8, 0, g, 0, 1'b1, $sformatf("big s54 c%0d", g));
+    end
+    for (int g = 0; g < 69; g++) begin
+      send(54, 8, 0, g, 0, 1'b1, $sformatf("big s54 g%0d", g));
+    end
+    wait_consumed();
+    wait_cov_pushed();
+    expect_events("big slot 54", 69, 0, 0, 0, 0, 69, 0, 0);
+    expect_close("big slot 54", 54, 8, 69);
+    note("irc: full covariance store held the next entry until a release");
+  endtask
+
+  task automatic irc_abort();
+    int aborted_before;
+    int pushes_at_abort;
+    boundary(55, 8, tbl_irc);
+    mark();
+    send_cov(55, 8, 0, 0, 0, 1'b1, "irc abort a0 c0");
+    wait_cov_pushed();
+    aborted_before = ev_aborted;
+    fork
+      send_cov(55, 8, 0, 1, 0, 1'b0, "irc abort a0 c1 cut", 30);
+      begin
+        repeat (8) @(negedge clk);
+        check(s_axis_est_tvalid == 1'b0 && u_dut.in_granule, "irc abort: paused after the header");
+        abort_start  = 1'b1;
+        cur_aborted  = 1'b1;
+        prev_aborted = 1'b1;
+        @(negedge clk);
+        abort_start   = 1'b0;
+        cov_next_slot = 0;
+        cov_release_q.delete();
+        pushes_at_abort = cov_pushes;
+        hs_seq = 0;
+        hs_release.delete();
+      end
+    join
+    send_cov(55, 8, 0, 2, 0, 1'b0, "irc abort, later entry of the aborted slot");
+    repeat (10) @(posedge clk);
+    check(ev_aborted - aborted_before == 2, $sformatf(
+          "irc abort: %0d entries counted as aborted, expected 2", ev_aborted - aborted_before));
+    check(cov_pushes == pushes_at_abort, "irc abort: covariance push after the abort");
+    expect_no_close("irc abort closes the intake silently");
+    expect_events("irc abort", 0, 0, 0, 0, 0, 1, 0, 0);
+
+    // The next slot starts again from store slot 0
+    boundary(56, 8, tbl_irc);
+    cur_aborted = 1'b0;
+    for (int g = 0; g < 3; g++) begin
+      send_cov(56, 8, 0, g, 0, 1'b1, $sformatf("after irc abort a0 c%0d", g));
+    end
+    for (int g = 0; g < 2; g++) begin
+      send_cov(56, 8, 2, g, 0, 1'b1, $sformatf("after irc abort a2 c%0d", g));
+    end
+    send_irc_granules(56, 8, 0, "after irc abort");
+    wait_consumed();
+    wait_cov_pushed();
+    expect_events("after irc abort", 20, 0, 0, 0, 0, 5, 0, 0);
+    expect_close("slot after the irc abort", 56, 8, 20);
+    prev_aborted = 1'b0;
+    note("irc: abort in mid-entry emptied the covariance store");
+  endtask
+
   initial begin
     done   = 1'b0;
     passed = 0;
@@ -1244,6 +1479,12 @@ module tb_dn_hin_bench
       errors();
       abort_intake();
     end
+    make_irc_tables();
+    irc_in_order();
+    irc_errors();
+    irc_close();
+    irc_full_store();
+    irc_abort();
     note($sformatf("finished, %0d granules read from the store", consumed));
     done = 1'b1;
   end
