@@ -39,7 +39,6 @@ module dn_hin
   localparam int POS_BEATS = (CBEATS > BEATS) ? CBEATS : BEATS;
   localparam int POS_W = $clog2(POS_BEATS);
   localparam int COV_DEPTH = cov_groups_max(NRB_MAX);
-  localparam int COV_SLOT_W = $clog2(COV_DEPTH);
 
   if ((NANT * NLAYER) % BEAT_LANES != 0) begin : g_geometry_check
     $error("NANT * NLAYER must fill whole beats");
@@ -144,8 +143,6 @@ module dn_hin
   dn_cov_hdr_t cov_run_hdr;
   dn_cov_hdr_t cov_pick_hdr;
   dn_cov_hdr_t cov_skip_hdr;
-  logic [COV_SLOT_W:0] cov_held;
-  logic cov_pushes_waiting;
   logic tag_open;
   logic tag_cur;
   logic tag_later;
@@ -608,8 +605,6 @@ module dn_hin
       .beat_data(mid_data),
       .run_req(cov_run_req),
       .run_hdr(cov_run_hdr),
-      .held(cov_held),
-      .pushes_waiting(cov_pushes_waiting),
       .cov_bus(cov_bus)
   );
 

@@ -37,10 +37,6 @@ module dn_hin_cov
     input logic        run_req,
     input dn_cov_hdr_t run_hdr,
 
-    // Store occupancy, for the checker
-    output logic [SLOT_IDX_W:0] held,
-    output logic                pushes_waiting,
-
     dn_cov_if.hin cov_bus
 );
 
@@ -79,6 +75,7 @@ module dn_hin_cov
   localparam diag_ant_t DIAG_ANT = diag_ant();
 
   // Slot bookkeeping
+  logic [SLOT_IDX_W:0] held;
   logic [SLOT_IDX_W-1:0] alloc_next;
   logic [SLOT_IDX_W-1:0] entry_slot;
   logic entry_open;
@@ -131,7 +128,6 @@ module dn_hin_cov
   assign room_skip = (runq_count == '0) && !entry_pend && !run_direct
       && (held + (SLOT_IDX_W + 1)'(2) <= (SLOT_IDX_W + 1)'(DEPTH));
   assign run_room = (runq_count != (RUNQ_W + 1)'(RUNQ_DEPTH));
-  assign pushes_waiting = (runq_count != '0) || run_direct || entry_pend;
 
   // A dropped entry gives its slot back at once
   assign alloc_base = drop ? entry_slot : alloc_next;

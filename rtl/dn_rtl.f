@@ -26,6 +26,7 @@ rtl/dn_cfg.sv
 rtl/dn_slot.sv
 rtl/dn_seq_est.sv
 rtl/dn_seq.sv
+rtl/dn_cinv.sv
 rtl/dn_hin_gstore.sv
 rtl/dn_hin_cov.sv
 rtl/dn_hin.sv

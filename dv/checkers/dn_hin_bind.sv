@@ -38,8 +38,8 @@ bind dn_hin dn_hin_chk #(
     .cov_push_slot(cov_bus.push_slot),
     .cov_hdr(cov_bus.hdr),
     .cov_rel(cov_bus.rel),
-    .cov_held(cov_held),
-    .cov_pushes_waiting(cov_pushes_waiting),
+    .cov_held(u_cov.held),
+    .cov_pushes_waiting((u_cov.runq_count != '0) || u_cov.run_direct || u_cov.entry_pend),
     .cov_run_req(cov_run_req),
     .cov_run_room(cov_run_room)
 );
