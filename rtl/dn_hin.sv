@@ -131,6 +131,7 @@ module dn_hin
   logic cov_room_skip;
   logic cov_run_room;
   logic pick_skip;
+  logic cov_open;
   logic [LIST_W-1:0] skip_cov;
   logic [LIST_W-1:0] skip_gran;
   logic [LIST_W-1:0] close_cov;
@@ -224,11 +225,14 @@ module dn_hin
     close_gran = list_total - ptr_gran;
   end
 
-  // A granule that skips groups queues their missing run
+  // A granule placed while groups are open queues their missing run. A granule always lies past
+  // the groups, so this needs no subtract on the path to tready.
+  assign cov_open = (list_ptr < cov_total);
+
   always_comb begin
     if (!pick_cov) begin
       room_ok = (gs_used != 2'd2) && (hs_used != HS_COUNT_W'(HS_DEPTH))
-          && ((skip_cov == '0) || cov_run_room);
+          && (!cov_open || cov_run_room);
     end else begin
       room_ok = pick_skip ? cov_room_skip : cov_room_plain;
     end

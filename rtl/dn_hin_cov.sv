@@ -241,16 +241,24 @@ module dn_hin_cov
     stage_um <= lane_um;
   end
 
-  // Largest of the beat, then of the entry
+  // Largest of the beat in a tree of pairs, then of the entry
   always_comb begin
-    beat_ok = 1'b0;
-    beat_um = '0;
-    for (int lane = 0; lane < BEAT_LANES; lane++) begin
-      if (stage_ok[lane] && (!beat_ok || stage_um[lane] > beat_um)) begin
-        beat_ok = 1'b1;
-        beat_um = stage_um[lane];
+    logic [BEAT_LANES-1:0] level_ok;
+    logic signed [UM_W-1:0] level_um[BEAT_LANES];
+    level_ok = stage_ok;
+    level_um = stage_um;
+    for (int width = BEAT_LANES / 2; width >= 1; width = width / 2) begin
+      for (int k = 0; k < width; k++) begin
+        if (level_ok[2*k+1] && (!level_ok[2*k] || level_um[2*k+1] > level_um[2*k])) begin
+          level_um[k] = level_um[2*k+1];
+        end else begin
+          level_um[k] = level_um[2*k];
+        end
+        level_ok[k] = level_ok[2*k] || level_ok[2*k+1];
       end
     end
+    beat_ok = level_ok[0];
+    beat_um = level_um[0];
   end
 
   always_ff @(posedge clk) begin
