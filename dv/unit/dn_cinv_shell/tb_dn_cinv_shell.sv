@@ -3,20 +3,23 @@
 `timescale 1ns / 1ps
 
 `include "../dn_bench_run.svh"
+`include "../dn_model_dpi.svh"
 
 module tb_dn_cinv_shell;
 
   typedef struct packed {
     int nant;
     int nrb_max;
+    int cinv_macs;
     logic [31:0] seed;
   } build_t;
 
+  // The full-size core takes about 1,500 cycles a group, so its store is cut to 18 slots
   localparam int NBENCH = 3;
   localparam build_t BUILDS[NBENCH] = '{
-      '{nant: 8, nrb_max: 25, seed: 32'h5A5A_1234},
-      '{nant: 16, nrb_max: 52, seed: 32'h0BAD_F00D},
-      '{nant: 32, nrb_max: 273, seed: 32'h1357_2468}
+      '{nant: 8, nrb_max: 25, cinv_macs: 16, seed: 32'h5A5A_1234},
+      '{nant: 16, nrb_max: 52, cinv_macs: 64, seed: 32'h0BAD_F00D},
+      '{nant: 32, nrb_max: 25, cinv_macs: 128, seed: 32'h1357_2468}
   };
 
   logic clk;
@@ -36,6 +39,7 @@ module tb_dn_cinv_shell;
     tb_dn_cinv_shell_bench #(
         .NANT(BUILDS[b].nant),
         .NRB_MAX(BUILDS[b].nrb_max),
+        .CINV_MACS(BUILDS[b].cinv_macs),
         .SEED(BUILDS[b].seed)
     ) u_bench (
         .clk(clk),
@@ -54,6 +58,7 @@ module tb_dn_cinv_shell_bench
 #(
     parameter int NANT = 8,
     parameter int NRB_MAX = 25,
+    parameter int CINV_MACS = 16,
     parameter logic [31:0] SEED = 1
 ) (
     input  logic clk,
@@ -73,10 +78,10 @@ module tb_dn_cinv_shell_bench
 
   typedef logic [AXIS_IN_W-1:0] beat_t;
 
-  // A group expected at the inverse ring
+  // A group expected at the inverse ring, with Qm from the model
   typedef struct {
     dn_qring_hdr_t hdr;
-    logic [31:0]   signature;
+    int q[2048];
   } expect_t;
 
   logic rst_n = 1'b0;
@@ -90,7 +95,7 @@ module tb_dn_cinv_shell_bench
   dn_cinv #(
       .NANT(NANT),
       .NRB_MAX(NRB_MAX),
-      .CINV_MACS(16)
+      .CINV_MACS(CINV_MACS)
   ) u_dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -113,14 +118,8 @@ module tb_dn_cinv_shell_bench
     $display("[%0d ant] %s", NANT, what);
   endfunction
 
-  // Signature of the stand-in core
-  function automatic logic [31:0] fold(input beat_t data, input int index);
-    logic [31:0] value;
-    value = 32'(index) * 32'h9E37_79B9;
-    for (int k = 0; k < AXIS_IN_W / 32; k++) begin
-      value = {value[30:0], value[31]} ^ data[32*k+:32];
-    end
-    return value;
+  function automatic int sext24(logic [23:0] value);
+    return int'($signed(value));
   endfunction
 
   // ---------------------------------------------------------------------
@@ -179,12 +178,61 @@ module tb_dn_cinv_shell_bench
     cov_bus.push = 1'b0;
   endtask
 
+  // A diagonally dominant entry, sometimes with wide exponents or masked antennas
+  task automatic draw_entry(output beat_t beats[BEATS], output logic [31:0] mask,
+                            output logic [31:0] noise_var);
+    int base;
+    int entry;
+    bit wide;
+    base = rand_range(-10, 8);
+    wide = (rand_range(0, 3) == 0);
+    mask = (rand_range(0, 3) == 0) ? (rand32() | rand32()) : 32'hFFFF_FFFF;
+    noise_var = (rand_range(0, 3) == 0) ? 32'd0 : rand32() >> rand_range(4, 31);
+    for (int b = 0; b < BEATS; b++) begin
+      beats[b] = {16{rand32()}};
+    end
+    for (int k = 0; k < NANT; k++) begin
+      beats[0][16*k+:5] = 5'(wide ? rand_range(-16, 15) : base + rand_range(-1, 1));
+    end
+    entry = 0;
+    for (int i = 0; i < NANT; i++) begin
+      for (int j = i; j < NANT; j++) begin
+        int lane;
+        lane = CPLX_W * (entry % BEAT_LANES);
+        if (i == j) begin
+          beats[1+entry/BEAT_LANES][lane+:SMP_W] = 16'(rand_range(2000, 30000));
+        end else begin
+          beats[1+entry/BEAT_LANES][lane+:CPLX_W] = {
+            16'(rand_range(-30, 30)), 16'(rand_range(-30, 30))
+          };
+        end
+        entry++;
+      end
+    end
+  endtask
+
   task automatic send_present(int slot_tag, int epoch, int pos, int gap_percent);
     dn_cov_hdr_t hdr;
     expect_t e;
-    beat_t beat;
+    beat_t beats[BEATS];
+    logic [31:0] mask;
+    logic [31:0] noise_var;
+    logic [31:0] det_floor;
+    int raw[544];
+    int csh;
+    int qexp;
+    int singular;
     int slot;
-    logic [31:0] signature;
+
+    draw_entry(beats, mask, noise_var);
+    det_floor = (rand_range(0, 3) == 0) ? 32'(rand_range(1, 2 ** 20)) : 32'(FLOOR_RESET);
+    raw = '{default: 0};
+    for (int b = 0; b < BEATS; b++) begin
+      for (int lane = 0; lane < BEAT_LANES; lane++) begin
+        raw[16*b+lane] = int'(beats[b][CPLX_W*lane+:CPLX_W]);
+      end
+    end
+    dn_c_cov_invert(NANT, mask, noise_var, det_floor, raw, csh, e.q, qexp, singular);
 
     @(negedge clk);
     take_slot(slot);
@@ -195,12 +243,10 @@ module tb_dn_cinv_shell_bench
         cov_bus.wr_en = 1'b0;
         @(negedge clk);
       end
-      beat = {16{rand32()}};
-      signature = (b == 0) ? fold(beat, 0) : signature ^ fold(beat, b);
-      cov_bus.wr_en = 1'b1;
+      cov_bus.wr_en   = 1'b1;
       cov_bus.wr_slot = ($clog2(DEPTH))'(slot);
       cov_bus.wr_beat = ($clog2(BEATS))'(b);
-      cov_bus.wr_data = beat;
+      cov_bus.wr_data = beats[b];
       @(negedge clk);
     end
     cov_bus.wr_en = 1'b0;
@@ -210,18 +256,17 @@ module tb_dn_cinv_shell_bench
     hdr.epoch = EPOCH_W'(epoch);
     hdr.cov_pos = GIDX_W'(pos);
     hdr.run = GIDX_W'(1);
-    hdr.csh = CSH_W'(rand_range(-21, 24));
-    hdr.ant_mask = rand32();
-    hdr.noise_var = rand32();
-    hdr.det_floor = FLOOR_W'(rand32());
+    hdr.csh = CSH_W'(csh);
+    hdr.ant_mask = mask;
+    hdr.noise_var = noise_var;
+    hdr.det_floor = FLOOR_W'(det_floor);
 
     e.hdr = '0;
     e.hdr.slot = hdr.slot;
     e.hdr.epoch = hdr.epoch;
     e.hdr.cov_pos = hdr.cov_pos;
-    e.hdr.qexp = QEXP_W'(int'(hdr.csh) + pos);
-    e.hdr.singular = signature[0];
-    e.signature = signature;
+    e.hdr.qexp = QEXP_W'(qexp);
+    e.hdr.singular = (singular != 0);
     expect_q.push_back(e);
     push(slot, hdr);
   endtask
@@ -244,7 +289,6 @@ module tb_dn_cinv_shell_bench
       e.hdr.epoch = hdr.epoch;
       e.hdr.cov_pos = GIDX_W'(pos + g);
       e.hdr.missing = 1'b1;
-      e.signature = '0;
       expect_q.push_back(e);
     end
     push(slot, hdr);
@@ -321,12 +365,13 @@ module tb_dn_cinv_shell_bench
             bit same;
             same = (ring_cols[qring_bus.wr_slot] == '1);
             for (int j = 0; j < NANT; j++) begin
-              for (int i = 0; i < NANT; i++) begin
-                same &= (ring_mem[qring_bus.wr_slot][j][i] == {8'(j), 8'(i), e.signature});
+              for (int i = 0; i <= j; i++) begin
+                same &= (sext24(ring_mem[qring_bus.wr_slot][j][i][23:0]) == e.q[2*(32*i+j)]) &&
+                    (sext24(ring_mem[qring_bus.wr_slot][j][i][47:24]) == e.q[2*(32*i+j)+1]);
               end
             end
             check(same, $sformatf(
-                  "group %0d of slot %0d: columns differ from its store entry",
+                  "group %0d of slot %0d: columns differ from the model inverse of its entry",
                   e.hdr.cov_pos,
                   e.hdr.slot
                   ));
@@ -391,12 +436,15 @@ module tb_dn_cinv_shell_bench
         end
       end
       begin
-        wait (slot_wait);
+        // The core keeps reading groups until the held ring stops it
+        wait (slot_wait && ring_held == QRING_DEPTH);
         stalled_at = pushes;
         repeat (200) @(posedge clk);
-        check(pushes == stalled_at && slot_wait && store_held == DEPTH,
-              "full store: push while every slot is held");
-        check(ring_held == QRING_DEPTH, $sformatf(
+        check(pushes == stalled_at && slot_wait && store_held == DEPTH, $sformatf(
+              "full store: %0d pushes while the ring and every store slot were held",
+              pushes - stalled_at
+              ));
+        check(ring_held == QRING_DEPTH && int'(u_dut.ring_used) == QRING_DEPTH, $sformatf(
               "full store: %0d ring slots committed, expected all %0d", ring_held, QRING_DEPTH));
         note("store and ring full, intake waiting");
         hold_ring = 1'b0;

@@ -799,7 +799,26 @@ module tb_dn_hin_bench
       e.hdr.cov_pos = GIDX_W'(int'(drv_of[slot].alloc[alloc].cov_base) + group);
       e.hdr.run = GIDX_W'(1);
       e.hdr.csh = CSH_W'(expect_csh(beats[0:CBEATS-1], a.ant_mask, a.noise_var));
-      e.hdr.ant_mask = a.ant_mask;
+
+      // The model takes c from the same rule
+      begin
+        int raw[544];
+        int q[2048];
+        int csh;
+        int qexp;
+        int singular;
+        raw = '{default: 0};
+        for (int b = 0; b < CBEATS; b++) begin
+          for (int lane = 0; lane < BEAT_LANES; lane++) begin
+            raw[16*b+lane] = int'(beats[b][CPLX_W*lane+:CPLX_W]);
+          end
+        end
+        dn_c_cov_invert(NANT, a.ant_mask, a.noise_var, 32'(table_of[slot].det_floor), raw, csh, q,
+                        qexp, singular);
+        check(csh == int'(e.hdr.csh), $sformatf(
+              "%s: model shift %0d, bench rule %0d", name, csh, int'(e.hdr.csh)));
+      end
+      e.hdr.ant_mask  = a.ant_mask;
       e.hdr.noise_var = a.noise_var;
       e.hdr.det_floor = table_of[slot].det_floor;
       for (int b = 0; b < CBEATS; b++) begin
