@@ -790,6 +790,21 @@ can wait with ``s_axis_est_tready`` low, until the groups of the earlier slot
 that the entry's store room holds have been whitened. This needs nothing from
 the estimate input, so the input never waits on itself.
 
+The covariance store has ``floor((NRB_MAX + 48) / 4)`` slots. An accepted
+entry takes one from its judgment, and each run of consecutive missing groups
+takes one when it is passed on. A covariance entry is judged later, as a
+granule is while the granule store is full, in any of these cases:
+
+* No store slot is free for it, or for it and the missing run it leaves ahead
+  of it.
+* A missing run is still waiting for a store slot.
+* It leaves a missing run, and the intake took the last beat of the covariance
+  entry before it fewer than four cycles earlier.
+
+Its first beat then waits in the block, and ``s_axis_est_tready`` is low for
+the next beat. A granule that leaves missing groups is judged later while four
+missing runs wait for store slots.
+
 Weight banks
 ------------
 
