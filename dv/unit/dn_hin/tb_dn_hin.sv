@@ -1249,6 +1249,7 @@ module tb_dn_hin_bench
 
   dn_slot_cfg_t tbl_irc;
   dn_slot_cfg_t tbl_big;
+  dn_slot_cfg_t tbl_full;
 
   // Groups 0 to 2 of allocation 0 and 3 to 4 of allocation 2, then 20 granules
   task automatic make_irc_tables();
@@ -1273,6 +1274,12 @@ module tb_dn_hin_bench
     tbl_big.alloc[0] = make_alloc(1, 2, 0, 273, 32'hFFFF_FFFF);
     tbl_big.alloc[0].irc = 1'b1;
     tbl_big.alloc[0].cov_group = COV_4PRB;
+
+    // Exactly a full store: 69 and 11 groups of 4 PRBs
+    tbl_full = tbl_big;
+    tbl_full.alloc[1] = make_alloc(1, 2, 0, 44, 32'hFFFF_FFFF);
+    tbl_full.alloc[1].irc = 1'b1;
+    tbl_full.alloc[1].cov_group = COV_4PRB;
   endtask
 
   // Every granule of the IRC table, from granule first of allocation 0
@@ -1427,6 +1434,101 @@ module tb_dn_hin_bench
     note("irc: full covariance store held the next entry until a release");
   endtask
 
+  // A missing run waits for a store slot, and a later entry waits behind it
+  task automatic irc_queued_run();
+    int pushes_before;
+    int moved;
+    wait (cov_release_q.size() == 0);
+    boundary(57, 8, tbl_full);
+    mark();
+    cov_hold = 1'b1;
+    for (int a = 0; a < 2; a++) begin
+      for (int g = 0; g < ((a == 0) ? 69 : 11); g++) begin
+        send_cov(57, 8, a, g, 0, 1'b1, $sformatf("full s57 a%0d c%0d", a, g));
+      end
+    end
+    for (int a = 0; a < 2; a++) begin
+      for (int g = 0; g < ((a == 0) ? 69 : 11); g++) begin
+        send(57, 8, a, g, 0, 1'b1, $sformatf("full s57 a%0d g%0d", a, g));
+      end
+    end
+    wait_consumed();
+    wait_cov_pushed();
+    expect_events("full slot 57", 80, 0, 0, 0, 0, 80, 0, 0);
+    expect_close("full slot 57", 57, 8, 80);
+
+    // A granule ahead of every group is accepted while its run waits
+    boundary(58, 8, tbl_irc);
+    pushes_before = cov_pushes;
+    expect_run(58, 8, 0, 5, "s58 groups skipped at a full store");
+    send(58, 8, 0, 0, 0, 1'b1, "s58 a0 g0 at a full store");
+    wait_consumed();
+    repeat (50) @(posedge clk);
+    check(cov_pushes == pushes_before, "queued run pushed into a full store");
+    send_irc_granules(58, 8, 1, "s58");
+    wait_consumed();
+    expect_events("slot 58 behind a full store", 20, 0, 0, 0, 0, 0, 0, 5);
+    expect_close("slot 58", 58, 8, 20);
+
+    // The next entry waits behind the queued run
+    boundary(59, 8, tbl_irc);
+    fork
+      send_cov(59, 8, 0, 0, 0, 1'b1, "s59 a0 c0 behind a queued run");
+      begin
+        moved = 0;
+        repeat (200) begin
+          @(negedge clk);
+          #2;
+          moved += int'(s_axis_est_tvalid && s_axis_est_tready);
+        end
+        check(moved == 1 && cov_pushes == pushes_before, $sformatf(
+              "entry behind a queued run: %0d beats moved, %0d pushes",
+              moved,
+              cov_pushes - pushes_before
+              ));
+        cov_hold = 1'b0;
+      end
+    join
+    for (int g = 1; g < 3; g++) begin
+      send_cov(59, 8, 0, g, 0, 1'b1, $sformatf("s59 a0 c%0d", g));
+    end
+    for (int g = 0; g < 2; g++) begin
+      send_cov(59, 8, 2, g, 0, 1'b1, $sformatf("s59 a2 c%0d", g));
+    end
+    send_irc_granules(59, 8, 0, "s59");
+    wait_consumed();
+    wait_cov_pushed();
+    expect_events("slot 59", 20, 0, 0, 0, 0, 5, 0, 0);
+    expect_close("slot 59", 59, 8, 20);
+    note("irc: missing run queued at a full store, later entry held behind it");
+  endtask
+
+  // Covariance beats restart the BUDGET timer
+  task automatic irc_budget();
+    dn_slot_cfg_t tbl_slow;
+    int delay;
+    tbl_slow = tbl_irc;
+    tbl_slow.budget = 16'd400;
+    boundary(60, 8, tbl_slow);
+    mark();
+    for (int g = 0; g < 3; g++) begin
+      send_cov(60, 8, 0, g, 0, 1'b1, $sformatf("s60 a0 c%0d", g));
+      repeat (300) @(posedge clk);
+    end
+    expect_no_close("covariance beats within the budget");
+    expect_run(60, 8, 3, 2, "s60 groups left at the budget close");
+    repeat (200) @(posedge clk);
+    if (close_cycle.size() != 0) begin
+      delay = close_cycle[0] - last_accept_cycle;
+      check(delay >= 400 && delay <= 406, $sformatf(
+            "budget close %0d cycles after the last covariance beat", delay));
+    end
+    wait_cov_pushed();
+    expect_events("irc budget close", 0, 0, 0, 0, 20, 3, 0, 2);
+    expect_close("irc budget close", 60, 8, 0);
+    note("irc: covariance beats restarted the budget timer");
+  endtask
+
   task automatic irc_abort();
     int aborted_before;
     int pushes_at_abort;
@@ -1503,6 +1605,8 @@ module tb_dn_hin_bench
     irc_errors();
     irc_close();
     irc_full_store();
+    irc_queued_run();
+    irc_budget();
     irc_abort();
     note($sformatf("finished, %0d granules read from the store", consumed));
     done = 1'b1;
