@@ -215,6 +215,16 @@ module dn_hin_chk
   assert property (@(posedge clk) disable iff (!rst_n) cov_run_req |-> cov_run_room)
   else $error("dn_hin: missing run queue overflow");
 
+  c_cov_store_full :
+  cover property (@(posedge clk) disable iff (!rst_n) cov_held == (COV_SLOT_W + 1)'(COV_DEPTH));
+
+  c_cov_run_waits :
+  cover property (@(posedge clk) disable iff (!rst_n) cov_pushes_waiting && !cov_push
+      && cov_held == (COV_SLOT_W + 1)'(COV_DEPTH));
+
+  c_cov_missing_push :
+  cover property (@(posedge clk) disable iff (!rst_n) cov_push && cov_hdr.missing);
+
   a_abort_cov_empty :
   assert property (@(posedge clk) disable iff (!rst_n) abort_start |=> cov_held == '0
       && !cov_pushes_waiting && !cov_wr_en && !cov_push);
