@@ -38,7 +38,6 @@ module dn_hin
   localparam int CBEAT_W = $clog2(CBEATS);
   localparam int POS_BEATS = (CBEATS > BEATS) ? CBEATS : BEATS;
   localparam int POS_W = $clog2(POS_BEATS);
-  localparam int COV_DEPTH = cov_groups_max(NRB_MAX);
 
   if ((NANT * NLAYER) % BEAT_LANES != 0) begin : g_geometry_check
     $error("NANT * NLAYER must fill whole beats");

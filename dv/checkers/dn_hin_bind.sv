@@ -2,7 +2,7 @@
 
 bind dn_hin dn_hin_chk #(
     .BEATS(BEATS),
-    .COV_DEPTH(COV_DEPTH)
+    .COV_DEPTH(cov_groups_max(NRB_MAX))
 ) u_hin_chk (
     .clk(clk),
     .rst_n(rst_n),
