@@ -1529,6 +1529,57 @@ module tb_dn_hin_bench
     note("irc: covariance beats restarted the budget timer");
   endtask
 
+  // An entry that leaves a missing run waits four cycles after the last beat before it
+  int beat_cycles[$];
+  bit record_beats = 1'b0;
+
+  always @(posedge clk) begin
+    if (record_beats && s_axis_est_tvalid && s_axis_est_tready) begin
+      beat_cycles.push_back(cycle);
+    end
+  end
+
+  task automatic irc_skip_wait();
+    int first;
+    boundary(61, 8, tbl_irc);
+    mark();
+    beat_cycles.delete();
+    record_beats = 1'b1;
+    send_cov(61, 8, 0, 0, 0, 1'b1, "s61 a0 c0");
+    send_cov(61, 8, 0, 1, 0, 1'b1, "s61 a0 c1 right behind");
+    expect_run(61, 8, 2, 1, "s61 group 2 skipped");
+    send_cov(61, 8, 2, 0, 0, 1'b1, "s61 a2 c0 skipping right behind");
+    record_beats = 1'b0;
+    check(beat_cycles.size() == 3 * CBEATS, $sformatf(
+          "skip wait: %0d beats recorded", beat_cycles.size()));
+    if (beat_cycles.size() == 3 * CBEATS) begin
+      first = CBEATS;
+      check(
+          beat_cycles[first] == beat_cycles[first-1] + 1
+            && beat_cycles[first+1] == beat_cycles[first] + 1,
+          $sformatf(
+          "entry in order: header and next beat %0d and %0d cycles after the last beat before",
+          beat_cycles[first] - beat_cycles[first-1],
+          beat_cycles[first+1] - beat_cycles[first-1]
+          ));
+      first = 2 * CBEATS;
+      check(
+          beat_cycles[first] == beat_cycles[first-1] + 1
+            && beat_cycles[first+1] == beat_cycles[first] + 4,
+          $sformatf(
+          "entry leaving a run: next beat %0d cycles after its header, expected 4",
+          beat_cycles[first+1] - beat_cycles[first]
+          ));
+    end
+    send_cov(61, 8, 2, 1, 0, 1'b1, "s61 a2 c1");
+    send_irc_granules(61, 8, 0, "s61");
+    wait_consumed();
+    wait_cov_pushed();
+    expect_events("skip wait", 20, 0, 0, 0, 0, 4, 0, 1);
+    expect_close("slot 61", 61, 8, 20);
+    note("irc: entry leaving a missing run judged four cycles after the last beat before it");
+  endtask
+
   task automatic irc_abort();
     int aborted_before;
     int pushes_at_abort;
@@ -1607,6 +1658,7 @@ module tb_dn_hin_bench
     irc_full_store();
     irc_queued_run();
     irc_budget();
+    irc_skip_wait();
     irc_abort();
     note($sformatf("finished, %0d granules read from the store", consumed));
     done = 1'b1;
