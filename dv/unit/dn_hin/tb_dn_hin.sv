@@ -1533,9 +1533,18 @@ module tb_dn_hin_bench
   int beat_cycles[$];
   bit record_beats = 1'b0;
 
+  int accepted_cycles[$];
+  int missing_cycles[$];
+
   always @(posedge clk) begin
     if (record_beats && s_axis_est_tvalid && s_axis_est_tready) begin
       beat_cycles.push_back(cycle);
+    end
+    if (record_beats && stat_bus.ev_cov_accepted) begin
+      accepted_cycles.push_back(cycle);
+    end
+    if (record_beats && stat_bus.ev_cov_missing != '0) begin
+      missing_cycles.push_back(cycle);
     end
   end
 
@@ -1544,11 +1553,14 @@ module tb_dn_hin_bench
     boundary(61, 8, tbl_irc);
     mark();
     beat_cycles.delete();
+    accepted_cycles.delete();
+    missing_cycles.delete();
     record_beats = 1'b1;
     send_cov(61, 8, 0, 0, 0, 1'b1, "s61 a0 c0");
     send_cov(61, 8, 0, 1, 0, 1'b1, "s61 a0 c1 right behind");
     expect_run(61, 8, 2, 1, "s61 group 2 skipped");
     send_cov(61, 8, 2, 0, 0, 1'b1, "s61 a2 c0 skipping right behind");
+    repeat (4) @(posedge clk);
     record_beats = 1'b0;
     check(beat_cycles.size() == 3 * CBEATS, $sformatf(
           "skip wait: %0d beats recorded", beat_cycles.size()));
@@ -1570,6 +1582,26 @@ module tb_dn_hin_bench
           "entry leaving a run: next beat %0d cycles after its header, expected 4",
           beat_cycles[first+1] - beat_cycles[first]
           ));
+
+      // Counter 21 two cycles after the last beat is accepted, counter 23 after the judgment
+      check(accepted_cycles.size() == 3 && missing_cycles.size() == 1, $sformatf(
+            "skip wait: %0d accepted and %0d missing events",
+            accepted_cycles.size(),
+            missing_cycles.size()
+            ));
+      for (int n = 0; n < 3 && n < accepted_cycles.size(); n++) begin
+        check(accepted_cycles[n] == beat_cycles[(n+1)*CBEATS-1] + 2, $sformatf(
+              "counter 21 event of entry %0d %0d cycles after its last beat, expected 2",
+              n,
+              accepted_cycles[n] - beat_cycles[(n+1)*CBEATS-1]
+              ));
+      end
+      if (missing_cycles.size() != 0) begin
+        check(missing_cycles[0] == beat_cycles[first+1] + 1, $sformatf(
+              "counter 23 event %0d cycles after the judgment, expected 1",
+              missing_cycles[0] - beat_cycles[first+1]
+              ));
+      end
     end
     send_cov(61, 8, 2, 1, 0, 1'b1, "s61 a2 c1");
     send_irc_granules(61, 8, 0, "s61");
