@@ -509,6 +509,40 @@ package dn_pkg;
     return (filt_latency(nant, nlayer, filt_macs, eq_ant_per_cycle, layers) + entries) / entries;
   endfunction
 
+  // Whitening shape. Each cycle multiplies wht_terms antennas of a row of Q by as many rows of
+  // Hn, over WHT_MACS / wht_terms layers, and an adder tree sums four terms a stage.
+  function automatic int wht_terms(int nant, int wht_macs);
+    int a;
+    int b;
+    int r;
+    a = nant;
+    b = wht_macs;
+    while (b != 0) begin
+      r = a % b;
+      a = b;
+      b = r;
+    end
+    return a;
+  endfunction
+
+  function automatic int wht_tree_width(int terms, int stage);
+    int width;
+    width = terms;
+    for (int s = 0; s < stage; s++) begin
+      width = (width + 3) / 4;
+    end
+    return width;
+  endfunction
+
+  function automatic int wht_tree_stages(int terms);
+    int stages;
+    stages = 0;
+    while (wht_tree_width(terms, stages) > 1) begin
+      stages++;
+    end
+    return stages;
+  endfunction
+
   // Padded size for a layer count
   function automatic logic [1:0] psize_of(logic [LAYER_W-1:0] layers);
     if (layers <= 4'd2) begin
