@@ -28,6 +28,10 @@ rtl/dn_seq_est.sv
 rtl/dn_seq.sv
 rtl/dn_hin_gstore.sv
 rtl/dn_hin.sv
+rtl/dn_wht_ring.sv
+rtl/dn_wht_mac.sv
+rtl/dn_wht_out.sv
+rtl/dn_wht.sv
 rtl/dn_gram_norm.sv
 rtl/dn_gram.sv
 rtl/dn_inv_bnorm.sv
