@@ -1,0 +1,637 @@
+// Whitening unit bench of one build size
+
+`include "../dn_model_dpi.svh"
+
+module dn_wht_bench
+  import dn_pkg::*;
+#(
+    parameter int NANT = 8,
+    parameter int NLAYER = 4,
+    parameter int WHT_MACS = 8,
+    parameter int SLOTS = 8,
+    parameter logic [31:0] SEED = 1
+) (
+    input  logic clk,
+    output logic done,
+    output int   passed,
+    output int   failed
+);
+
+  // The model returns more than this test reads, and bench processes share queues
+  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off BLKSEQ */
+  /* verilator lint_off MULTIDRIVEN */
+
+  localparam int BEATS = NANT * NLAYER / BEAT_LANES;
+  localparam int HS_DEPTH = 96;
+  localparam int LIDX_W = (NLAYER > 1) ? $clog2(NLAYER) : 1;
+  localparam int COL_W = $clog2(NANT);
+
+  logic rst_n = 1'b0;
+
+  // One covariance group as the inverter commits it
+  typedef struct {
+    int slot;
+    int pos;
+    bit missing;
+    bit singular;
+    int qexp;
+    int q[2048];
+  } entry_t;
+
+  // One granule as the store holds it and as the Gram unit must see it
+  typedef struct {
+    dn_gran_hdr_t hdr;
+    logic [NANT-1:0][NLAYER-1:0][CPLX_W-1:0] hn;
+    logic [NANT-1:0][NLAYER-1:0][CPLX_W-1:0] bm;
+    int hs_slot;
+    bit close_after;
+    int close_count;
+    string name;
+  } granule_t;
+
+  dn_gstore_if #(
+      .NANT  (NANT),
+      .NLAYER(NLAYER)
+  ) hin_bus ();
+  dn_gstore_if #(
+      .NANT  (NANT),
+      .NLAYER(NLAYER)
+  ) gram_bus ();
+  dn_qring_if #(.NANT(NANT)) qring_bus ();
+  dn_hstore_if #(
+      .NANT  (NANT),
+      .NLAYER(NLAYER)
+  ) hstore_bus ();
+  dn_close_if close_bus ();
+
+  dn_wht #(
+      .NANT(NANT),
+      .NLAYER(NLAYER),
+      .WHT_MACS(WHT_MACS)
+  ) u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .hin_bus(hin_bus.gram),
+      .gram_bus(gram_bus.hin),
+      .qring_bus(qring_bus.wht),
+      .hstore_bus(hstore_bus.wht),
+      .close_bus(close_bus.user)
+  );
+
+  `include "../dn_bench_random.svh"
+
+  string build_name;
+
+  function automatic void check(bit ok, string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed < 30) begin
+        $display("[%0dx%0d, %0d MACs] FAIL %s", NANT, NLAYER, WHT_MACS, what);
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Stimulus: covariance groups, granules and closes of every slot
+
+  entry_t entries[$];
+  granule_t granules[$];
+  int slot_groups[int];
+  int entry_index[int];
+  int hs_count = 0;
+
+  function automatic int entry_key(int slot, int pos);
+    return slot * 1024 + pos;
+  endfunction
+
+  // A loaded covariance with a dominant diagonal, in entry beats as on the wire
+  function automatic void make_entry(int slot, int pos, bit missing);
+    entry_t e;
+    int raw[544];
+    int csh;
+    int singular;
+    int qexp;
+    int q[2048];
+    int diag_bits;
+    int off_bits;
+    logic [31:0] noise_var;
+    logic [31:0] mask;
+
+    e.slot = slot;
+    e.pos = pos;
+    e.missing = missing;
+    e.singular = 0;
+    e.qexp = 0;
+    for (int i = 0; i < 2048; i++) begin
+      e.q[i] = 0;
+    end
+    if (!missing) begin
+      for (int i = 0; i < 544; i++) begin
+        raw[i] = 0;
+      end
+      for (int k = 0; k < NANT; k++) begin
+        logic [4:0] d;
+        d = 5'(rand_range(-3, 3));
+        raw[k/2] = raw[k/2] | (int'(d) << (16 * (k % 2)));
+      end
+      diag_bits = rand_range(6, 14);
+      off_bits = rand_range(2, diag_bits - 3);
+      for (int i = 0; i < NANT; i++) begin
+        for (int j = i; j < NANT; j++) begin
+          int index;
+          int re;
+          int im;
+          index = i * NANT - i * (i - 1) / 2 + (j - i);
+          if (i == j) begin
+            re = rand_range(1 << diag_bits, 1 << (diag_bits + 1));
+            im = rand_range(-100, 100);
+          end else begin
+            re = rand_range(-(1 << off_bits), 1 << off_bits);
+            im = rand_range(-(1 << off_bits), 1 << off_bits);
+          end
+          raw[16+index] = (re & 32'hFFFF) | (im << 16);
+        end
+      end
+      noise_var = 32'(rand_range(0, 1 << rand_range(0, 12)));
+      mask = (rand32() % 4 == 0) ? rand32() : 32'hFFFF_FFFF;
+      if (NANT < 32) begin
+        mask = mask & ((32'd1 << NANT) - 1);
+      end
+      dn_c_cov_invert(NANT, mask, noise_var, 32'(rand_range(1, 64)), raw, csh, q, qexp, singular);
+      e.q = q;
+      e.qexp = qexp;
+      e.singular = singular != 0;
+    end
+    entry_index[entry_key(slot, pos)] = entries.size();
+    entries.push_back(e);
+  endfunction
+
+  function automatic void make_granule(int slot, int gidx, int pos, bit irc, string name);
+    granule_t g;
+    int hn[512];
+    int bm[512];
+    int sb;
+    int uexp;
+    int bits;
+    int hexp;
+
+    g.hdr = '0;
+    g.hdr.slot = SLOT_W'(slot);
+    g.hdr.epoch = EPOCH_W'(slot % 3);
+    g.hdr.alloc = ALLOC_W'(rand32());
+    g.hdr.gidx = GIDX_W'(gidx);
+    g.hdr.layers = LAYER_W'(rand_range(1, NLAYER));
+    g.hdr.psize = psize_of(g.hdr.layers);
+    g.hdr.noise_var = rand32();
+    g.hdr.det_floor = FLOOR_W'(rand32());
+    g.hdr.irc = irc;
+    g.hdr.cov_pos = GIDX_W'(pos);
+    hexp = rand_range(0, 15);
+    g.hdr.hexp = HEXP_W'(hexp);
+    bits = rand_range(1, 16);
+    for (int ant = 0; ant < NANT; ant++) begin
+      for (int layer = 0; layer < NLAYER; layer++) begin
+        int e;
+        int re;
+        int im;
+        e  = ant * NLAYER + layer;
+        re = int'($signed(16'(rand32()))) >>> (16 - bits);
+        im = int'($signed(16'(rand32()))) >>> (16 - bits);
+        if (rand32() % 32 == 0) begin
+          re = (rand32() % 2 == 0) ? -32768 : 32767;
+        end
+        hn[2*e] = re;
+        hn[2*e+1] = im;
+        g.hn[ant][layer] = {16'(im), 16'(re)};
+      end
+    end
+    g.bm = '0;
+    if (irc) begin
+      entry_t e;
+      e = entries[entry_index[entry_key(slot, pos)]];
+      g.hdr.cov_missing = e.missing;
+      g.hdr.cov_singular = e.singular && !e.missing;
+      if (!e.missing) begin
+        dn_c_whiten(NANT, NLAYER, e.q, e.qexp, hn, hexp, bm, sb, uexp);
+        g.hdr.uexp = UEXP_W'(uexp);
+        for (int ant = 0; ant < NANT; ant++) begin
+          for (int layer = 0; layer < NLAYER; layer++) begin
+            int x;
+            x = ant * NLAYER + layer;
+            g.bm[ant][layer] = {16'(bm[2*x+1]), 16'(bm[2*x])};
+          end
+        end
+      end
+    end
+    g.hs_slot = hs_count % HS_DEPTH;
+    hs_count++;
+    g.close_after = 1'b0;
+    g.close_count = 0;
+    g.name = name;
+    granules.push_back(g);
+  endfunction
+
+  // Closes of slots that send no granule come from a queue of their own
+  int empty_closes[$];
+  int empty_close_after[$];
+
+  task automatic build_slots();
+    for (int s = 0; s < SLOTS; s++) begin
+      int slot;
+      int groups;
+      int gidx;
+      int sent;
+      int stop_at;
+      int listed;
+      bit drop_last;
+      bit mid_close;
+      int first_index;
+
+      slot = 16 + s;
+      groups = rand_range(1, 5);
+      slot_groups[slot] = groups;
+      for (int p = 0; p < groups; p++) begin
+        make_entry(slot, p, rand32() % 6 == 0);
+      end
+
+      // List the slot: MMSE runs before and between the groups' IRC granules
+      listed = 0;
+      drop_last = (s % 3 == 1);
+      mid_close = (s % 4 == 2);
+      stop_at = 1 << 30;
+      if (mid_close) begin
+        stop_at = rand_range(0, 2 * groups);
+      end
+      gidx = 0;
+      sent = 0;
+      first_index = granules.size();
+      for (int p = 0; p <= groups; p++) begin
+        int mmse;
+        int irc;
+        mmse = (rand32() % 3 == 0) ? rand_range(1, 2) : 0;
+        irc = (p < groups) ? rand_range(1, 3) : 0;
+        for (int m = 0; m < mmse; m++) begin
+          if (gidx < stop_at && rand32() % 8 != 0) begin
+            make_granule(slot, gidx, p, 1'b0, $sformatf("slot %0d granule %0d (MMSE)", slot, gidx));
+            sent++;
+          end
+          gidx++;
+        end
+        for (int n = 0; n < irc; n++) begin
+          bit dropped;
+          dropped = (rand32() % 8 == 0) || (drop_last && n == irc - 1 && irc > 1);
+          if (gidx < stop_at && !dropped) begin
+            make_granule(slot, gidx, p, 1'b1, $sformatf(
+                         "slot %0d granule %0d (group %0d)", slot, gidx, p));
+            sent++;
+          end
+          gidx++;
+        end
+      end
+
+      // Close after the last sent granule, or on its own
+      if (sent > 0) begin
+        granules[granules.size()-1].close_after = 1'b1;
+        granules[granules.size()-1].close_count = sent;
+      end else begin
+        empty_closes.push_back(slot);
+        empty_close_after.push_back(granules.size());
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Granule store model: two granules, column data one cycle after the index
+
+  granule_t store[$];
+  int next_granule = 0;
+  int push_gap = 0;
+  int close_gap = 0;
+  bit close_pending = 1'b0;
+  int close_pending_slot;
+  int close_pending_count;
+  int closes_sent = 0;
+  int taken_of_slot[int];
+  int closed_count[int];
+
+  assign hin_bus.valid = (store.size() != 0);
+  assign hin_bus.hdr   = (store.size() != 0) ? store[0].hdr : '0;
+
+  always @(posedge clk) begin
+    if (store.size() != 0) begin
+      for (int ant = 0; ant < NANT; ant++) begin
+        hin_bus.col_a[ant] <= (int'(hin_bus.col_a_idx) < NLAYER)
+            ? store[0].hn[ant][hin_bus.col_a_idx] : '0;
+        hin_bus.col_b[ant] <= (int'(hin_bus.col_b_idx) < NLAYER)
+            ? store[0].hn[ant][hin_bus.col_b_idx] : '0;
+      end
+    end
+    close_bus.valid <= 1'b0;
+    if (rst_n) begin
+      // Take the head
+      if (hin_bus.take) begin
+        int slot;
+        check(store.size() != 0, "take of an empty store");
+        if (store.size() != 0) begin
+          slot = int'(store[0].hdr.slot);
+          taken_of_slot[slot] = taken_of_slot.exists(slot) ? taken_of_slot[slot] + 1 : 1;
+          void'(store.pop_front());
+        end
+      end
+
+      // Send the closes in list order, each after its slot's last granule
+      if (close_pending) begin
+        if (close_gap > 0) begin
+          close_gap--;
+        end else begin
+          close_bus.valid <= 1'b1;
+          close_bus.slot <= SLOT_W'(close_pending_slot);
+          close_bus.epoch <= '0;
+          close_bus.count <= (GIDX_W + 1)'(close_pending_count);
+          closed_count[close_pending_slot] = close_pending_count;
+          close_pending = 1'b0;
+          closes_sent++;
+        end
+      end else if (empty_closes.size() != 0 && empty_close_after[0] == next_granule) begin
+        close_pending = 1'b1;
+        close_gap = rand_range(0, 3);
+        close_pending_slot = empty_closes.pop_front();
+        close_pending_count = 0;
+        void'(empty_close_after.pop_front());
+      end else if (push_gap > 0) begin
+        push_gap--;
+      end else if (next_granule < granules.size() && store.size() < 2) begin
+        // Accept the next granule, back to back or after a gap
+        granule_t g;
+        g = granules[next_granule];
+        store.push_back(g);
+        next_granule++;
+        push_gap = (rand32() % 3 == 0) ? rand_range(1, 60) : 0;
+        if (g.close_after) begin
+          close_pending = 1'b1;
+          close_gap = rand_range(0, 3);
+          close_pending_slot = int'(g.hdr.slot);
+          close_pending_count = g.close_count;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Inverter model: commit the groups in list order into free ring slots
+
+  int next_entry = 0;
+  int committed = 0;
+  int released = 0;
+  int ring_fifo[$];
+  int commit_gap = 0;
+  int write_col = -1;
+  int write_entry;
+  int write_ring;
+
+  // Check every release against the rules before the bench frees the slot
+  task automatic check_release();
+    entry_t e;
+    bit drained;
+    bit passed_by;
+    if (ring_fifo.size() == 0) begin
+      check(0, "release of an empty ring");
+      return;
+    end
+    e = entries[ring_fifo.pop_front()];
+    drained = closed_count.exists(e.slot) && taken_of_slot.exists(e.slot)
+        && (taken_of_slot[e.slot] == closed_count[e.slot]);
+    drained = drained || (closed_count.exists(e.slot) && closed_count[e.slot] == 0);
+    passed_by = 1'b0;
+    for (int i = 0; i < next_granule; i++) begin
+      granule_t g;
+      g = granules[i];
+      if (int'(g.hdr.slot) == e.slot && int'(g.hdr.cov_pos) > e.pos) begin
+        passed_by = passed_by || (i < next_granule - store.size()) || (i == next_granule
+            - store.size() && g.hdr.irc);
+      end
+    end
+    check(drained || passed_by, $sformatf(
+          "slot %0d group %0d released with no later granule taken and no drained close",
+          e.slot, e.pos));
+    released++;
+  endtask
+
+  always @(posedge clk) begin
+    qring_bus.wr_en  <= 1'b0;
+    qring_bus.commit <= 1'b0;
+    if (rst_n) begin
+      if (qring_bus.rel) begin
+        check_release();
+      end
+      if (write_col >= 0) begin
+        // Write one column, with lanes below the diagonal left as noise
+        entry_t e;
+        e = entries[write_entry];
+        qring_bus.wr_en <= 1'b1;
+        qring_bus.wr_slot <= 2'(write_ring);
+        qring_bus.wr_col <= COL_W'(write_col);
+        for (int i = 0; i < NANT; i++) begin
+          logic [23:0] re;
+          logic [23:0] im;
+          re = 24'(e.q[2*(32*i+write_col)]);
+          im = 24'(e.q[2*(32*i+write_col)+1]);
+          qring_bus.wr_data[i] <= (i <= write_col) ? {im, re} : 48'(rand32());
+        end
+        if (write_col == NANT - 1) begin
+          write_col = -1;
+          if (rand32() % 2 == 0) begin
+            commit_entry(write_entry, write_ring);
+          end else begin
+            commit_gap = -1;
+          end
+        end else begin
+          write_col++;
+        end
+      end else if (commit_gap == -1) begin
+        commit_entry(write_entry, write_ring);
+        commit_gap = 0;
+      end else if (commit_gap > 0) begin
+        commit_gap--;
+      end else if (next_entry < entries.size() && committed - released < QRING_DEPTH) begin
+        write_entry = next_entry;
+        write_ring = committed % QRING_DEPTH;
+        next_entry++;
+        if (entries[write_entry].missing) begin
+          commit_entry(write_entry, write_ring);
+        end else begin
+          write_col = 0;
+        end
+      end
+    end
+  end
+
+  task automatic commit_entry(int index, int ring);
+    entry_t e;
+    e = entries[index];
+    qring_bus.commit <= 1'b1;
+    qring_bus.wr_slot <= 2'(ring);
+    qring_bus.hdr <= '{
+        slot: SLOT_W'(e.slot),
+        epoch: EPOCH_W'(e.slot % 3),
+        cov_pos: GIDX_W'(e.pos),
+        missing: e.missing,
+        singular: e.singular,
+        qexp: QEXP_W'(e.qexp)
+    };
+    ring_fifo.push_back(index);
+    committed++;
+    commit_gap = (rand32() % 4 == 0) ? rand_range(1, 200) : 0;
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Gram unit model: random column reads of the head, then a take
+
+  int delivered = 0;
+  int reading = 0;
+  int read_count;
+  int cooldown = 0;
+  granule_t head;
+  logic [LIDX_W-1:0] pend_a[2];
+  logic [LIDX_W-1:0] pend_b[2];
+  bit pend_valid[2];
+
+  function automatic logic [NANT-1:0][CPLX_W-1:0] column_of(
+      input logic [NANT-1:0][NLAYER-1:0][CPLX_W-1:0] m, input int layer);
+    logic [NANT-1:0][CPLX_W-1:0] col;
+    for (int ant = 0; ant < NANT; ant++) begin
+      col[ant] = (layer < NLAYER) ? m[ant][layer] : '0;
+    end
+    return col;
+  endfunction
+
+  always @(posedge clk) begin
+    gram_bus.take <= 1'b0;
+    if (rst_n) begin
+      // Compare the data of the read two edges back
+      if (pend_valid[1]) begin
+        check(gram_bus.col_a == column_of(head.hn, int'(pend_a[1])), $sformatf(
+              "%s: Hn column %0d", head.name, pend_a[1]));
+        check(gram_bus.col_b == column_of(head.hdr.irc ? head.bm : head.hn, int'(pend_b[1])),
+              $sformatf("%s: %s column %0d", head.name, head.hdr.irc ? "Bm" : "Hn", pend_b[1]));
+      end
+      pend_valid[1] = pend_valid[0];
+      pend_a[1] = pend_a[0];
+      pend_b[1] = pend_b[0];
+      pend_valid[0] = 1'b0;
+
+      if (cooldown > 0) begin
+        cooldown--;
+      end else if (reading == 0 && gram_bus.valid) begin
+        dn_gran_hdr_t want;
+        head = granules[delivered];
+        want = head.hdr;
+        check(gram_bus.hdr == want, $sformatf(
+              "%s: header irc %0d missing %0d singular %0d uexp %0d, expected %0d %0d %0d %0d",
+              head.name, gram_bus.hdr.irc, gram_bus.hdr.cov_missing, gram_bus.hdr.cov_singular,
+              $signed(gram_bus.hdr.uexp), want.irc, want.cov_missing, want.cov_singular,
+              $signed(want.uexp)));
+        reading = 1;
+        read_count = NLAYER + rand_range(0, 12);
+      end
+      if (reading != 0 && cooldown == 0) begin
+        if (rand32() % 5 != 0) begin
+          int a;
+          int b;
+          a = (read_count > NLAYER) ? rand_range(0, NLAYER - 1) : NLAYER - read_count;
+          b = (read_count > NLAYER) ? rand_range(0, NLAYER - 1) : read_count - 1;
+          gram_bus.col_a_idx <= LIDX_W'(a);
+          gram_bus.col_b_idx <= LIDX_W'(b);
+          pend_a[0] = LIDX_W'(a);
+          pend_b[0] = LIDX_W'(b);
+          pend_valid[0] = 1'b1;
+          read_count--;
+          if (read_count == 0) begin
+            gram_bus.take <= 1'b1;
+            reading = 0;
+            delivered++;
+            cooldown = 1 + ((rand32() % 4 == 0) ? rand_range(1, 30) : 0);
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // H store model: whitened beats of IRC granules in order
+
+  int beat_granule = 0;
+  int beat_next = 0;
+  int beats_seen = 0;
+
+  always @(posedge clk) begin
+    hstore_bus.b_wr_ready <= (rand32() % 4 != 0);
+    if (rst_n && hstore_bus.b_wr_en && hstore_bus.b_wr_ready) begin
+      logic [BEAT_LANES-1:0][CPLX_W-1:0] want;
+      granule_t g;
+      while (beat_granule < granules.size() && !granules[beat_granule].hdr.irc) begin
+        beat_granule++;
+      end
+      if (beat_granule >= granules.size()) begin
+        check(0, "H store beat with no IRC granule outstanding");
+      end else begin
+        g = granules[beat_granule];
+        for (int lane = 0; lane < BEAT_LANES; lane++) begin
+          int e;
+          e = beat_next * BEAT_LANES + lane;
+          want[lane] = g.bm[e/NLAYER][e%NLAYER];
+        end
+        check(int'(hstore_bus.b_wr_slot) == g.hs_slot && int'(hstore_bus.b_wr_beat) == beat_next,
+              $sformatf("%s: beat to slot %0d beat %0d, expected %0d %0d", g.name,
+                        hstore_bus.b_wr_slot, hstore_bus.b_wr_beat, g.hs_slot, beat_next));
+        check(hstore_bus.b_wr_data == want, $sformatf("%s: B beat %0d data", g.name, beat_next));
+        beats_seen++;
+        beat_next++;
+        if (beat_next == BEATS) begin
+          beat_next = 0;
+          beat_granule++;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Run
+
+  int irc_count;
+
+  initial begin
+    passed = 0;
+    failed = 0;
+    done = 1'b0;
+    pend_valid[0] = 1'b0;
+    pend_valid[1] = 1'b0;
+    build_slots();
+    irc_count = 0;
+    foreach (granules[i]) begin
+      if (granules[i].hdr.irc) begin
+        irc_count++;
+      end
+    end
+    $display("[%0dx%0d, %0d MACs] %0d slots, %0d groups, %0d granules (%0d IRC)", NANT, NLAYER,
+             WHT_MACS, SLOTS, entries.size(), granules.size(), irc_count);
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+
+    // Wait for every granule, beat, close and release
+    wait (delivered == granules.size() && beats_seen == irc_count * BEATS
+          && closes_sent == SLOTS && next_entry == entries.size() && write_col < 0
+          && commit_gap <= 0 && released == committed);
+    repeat (20) @(posedge clk);
+    check(released == entries.size(), $sformatf("%0d of %0d groups released", released,
+                                                entries.size()));
+    check(!gram_bus.valid && !hstore_bus.b_wr_en, "output after the last granule");
+    $display("[%0dx%0d, %0d MACs] %0d granules and %0d beats compared, %0d releases checked",
+             NANT, NLAYER, WHT_MACS, delivered, beats_seen, released);
+    done = 1'b1;
+  end
+
+endmodule
