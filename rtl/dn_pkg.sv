@@ -608,4 +608,20 @@ package dn_pkg;
   // write, one to the release and one to the ready state
   localparam int WBANK_READY_CYCLES = 2;
 
+  // dn_wht: an IRC granule offered to an empty unit, with its ring entry committed two or more
+  // cycles earlier, is offered to the Gram unit this many cycles later. The column reads, the
+  // MAC pass of NANT rows, the adder tree and the normalization of every row follow in turn.
+  function automatic int wht_latency(int nant, int nlayer, int wht_macs);
+    int terms;
+    terms = wht_terms(nant, wht_macs);
+    return (nlayer + 1) / 2 + nant * nant * nlayer / wht_macs
+        + nant * nlayer / (wht_macs / terms) + wht_tree_stages(terms) + 9;
+  endfunction
+
+  // dn_wht: cycles between the starts of back-to-back IRC granules, the column reads and the MAC
+  // pass of each, when the Gram unit and the H store take the output without delay
+  function automatic int wht_interval(int nant, int nlayer, int wht_macs);
+    return (nlayer + 1) / 2 + nant * nant * nlayer / wht_macs + 4;
+  endfunction
+
 endpackage
