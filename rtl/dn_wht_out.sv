@@ -76,7 +76,7 @@ module dn_wht_out
 
   dn_ram_1r1w #(
       .WIDTH(RAM_W),
-      .DEPTH(2 * ROWS)
+      .DEPTH(2 << BADDR_W)
   ) u_ram (
       .clk(clk),
       .wr_en(bw_wr_en),

@@ -3,6 +3,7 @@
 bind dn_wht dn_wht_chk #(
     .NANT(NANT),
     .NLAYER(NLAYER),
+    .WHT_MACS(WHT_MACS),
     .HS_SLOT_W(HS_SLOT_W),
     .BEAT_IDX_W(BEAT_IDX_W),
     .CLOSE_W(CLOSE_W)
@@ -34,6 +35,7 @@ bind dn_wht dn_wht_chk #(
     .gram_col_b(gram_bus.col_b),
     .through(through),
     .through_q(through_q),
+    .fetch_start(fetch_start),
     .fetch_last(fetch_last),
     .b_wr_en(hstore_bus.b_wr_en),
     .b_wr_ready(hstore_bus.b_wr_ready),

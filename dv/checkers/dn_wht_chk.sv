@@ -5,6 +5,7 @@ module dn_wht_chk
 #(
     parameter int NANT = 32,
     parameter int NLAYER = 8,
+    parameter int WHT_MACS = 256,
     parameter int HS_SLOT_W = 7,
     parameter int BEAT_IDX_W = 4,
     parameter int CLOSE_W = 2,
@@ -42,6 +43,7 @@ module dn_wht_chk
     input logic [NANT-1:0][CPLX_W-1:0] gram_col_b,
     input logic through,
     input logic through_q,
+    input logic fetch_start,
     input logic fetch_last,
 
     // H store writes
@@ -152,5 +154,42 @@ module dn_wht_chk
   assert property (@(posedge clk) disable iff (!rst_n) close_valid |-> close_used
       < (CLOSE_W + 1)'(CLOSE_DEPTH) || close_pop)
   else $fatal(1, "dn_wht: close queue overflow");
+
+  // Time an IRC granule that starts in an empty unit up to its offer to the Gram unit
+  localparam int LATENCY = wht_latency(NANT, NLAYER, WHT_MACS);
+
+  int cycle;
+  int start_cycle;
+  bit timing;
+  int latencies_timed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cycle <= 0;
+    end else begin
+      cycle <= cycle + 1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      timing <= 1'b0;
+      latencies_timed <= 0;
+    end else if (!timing) begin
+      if (fetch_start && through) begin
+        timing <= 1'b1;
+        start_cycle <= cycle;
+      end
+    end else if (gram_valid) begin
+      timing <= 1'b0;
+      latencies_timed <= latencies_timed + 1;
+      a_latency :
+      assert (cycle - start_cycle == LATENCY)
+      else $error("dn_wht: IRC granule offered %0d cycles after its start, wht_latency is %0d",
+                  cycle - start_cycle, LATENCY);
+    end
+  end
+
+  final $display("dn_wht_chk: %0d IRC granules timed against wht_latency", latencies_timed);
 
 endmodule
