@@ -238,8 +238,11 @@ module dn_wht_bench
   int empty_closes[$];
   int empty_close_after[$];
 
-  task automatic build_slots();
-    for (int s = 0; s < SLOTS; s++) begin
+  task automatic build_slots(int first_slot, int count);
+    bit full_next;
+    full_next = 1'b0;
+    for (int s = 0; s < count; s++) begin
+      bit full;
       int slot;
       int groups;
       int gidx;
@@ -250,7 +253,9 @@ module dn_wht_bench
       bit mid_close;
       int first_index;
 
-      slot = 16 + s;
+      // A slot closed in mid-group is followed by one of IRC granules only, none dropped
+      slot = first_slot + s;
+      full = full_next;
       groups = rand_range(1, 5);
       slot_groups[slot] = groups;
       for (int p = 0; p < groups; p++) begin
@@ -259,8 +264,9 @@ module dn_wht_bench
 
       // List the slot: MMSE runs before and between the groups' IRC granules
       listed = 0;
-      drop_last = (s % 3 == 1);
-      mid_close = (s % 4 == 2);
+      drop_last = (s % 3 == 1) && !full;
+      mid_close = (s % 4 == 2) && !full;
+      full_next = mid_close;
       stop_at = 1 << 30;
       if (mid_close) begin
         stop_at = rand_range(0, 2 * groups);
@@ -271,7 +277,7 @@ module dn_wht_bench
       for (int p = 0; p <= groups; p++) begin
         int mmse;
         int irc;
-        mmse = (rand32() % 3 == 0) ? rand_range(1, 2) : 0;
+        mmse = (rand32() % 3 == 0 && !full) ? rand_range(1, 2) : 0;
         irc = (p < groups) ? rand_range(1, 3) : 0;
         for (int m = 0; m < mmse; m++) begin
           if (gidx < stop_at && rand32() % 8 != 0) begin
@@ -282,7 +288,7 @@ module dn_wht_bench
         end
         for (int n = 0; n < irc; n++) begin
           bit dropped;
-          dropped = (rand32() % 8 == 0) || (drop_last && n == irc - 1 && irc > 1);
+          dropped = (rand32() % 8 == 0 && !full) || (drop_last && n == irc - 1 && irc > 1);
           if (gidx < stop_at && !dropped) begin
             make_granule(slot, gidx, p, 1'b1, $sformatf(
                          "slot %0d granule %0d (group %0d)", slot, gidx, p));
@@ -628,9 +634,57 @@ module dn_wht_bench
   end
 
   // ---------------------------------------------------------------------
+  // Forget every granule, group and close, as the weight-path reset does
+
+  task automatic reset_models();
+    entries.delete();
+    granules.delete();
+    entry_index.delete();
+    slot_groups.delete();
+    empty_closes.delete();
+    empty_close_after.delete();
+    store.delete();
+    taken_of_slot.delete();
+    closed_count.delete();
+    ring_fifo.delete();
+    hs_count = 0;
+    next_granule = 0;
+    push_gap = 0;
+    close_gap = 0;
+    close_pending = 1'b0;
+    closes_sent = 0;
+    next_entry = 0;
+    committed = 0;
+    released = 0;
+    commit_gap = 0;
+    write_col = -1;
+    delivered = 0;
+    reading = 0;
+    cooldown = 0;
+    pend_valid[0] = 1'b0;
+    pend_valid[1] = 1'b0;
+    beat_granule = 0;
+    beat_next = 0;
+    beats_seen = 0;
+    last_irc_take = -1;
+  endtask
+
+  function automatic int count_irc();
+    int total;
+    total = 0;
+    foreach (granules[i]) begin
+      if (granules[i].hdr.irc) begin
+        total++;
+      end
+    end
+    return total;
+  endfunction
+
+  // ---------------------------------------------------------------------
   // Run
 
   int irc_count;
+  int stop_after;
 
   initial begin
     passed = 0;
@@ -638,17 +692,29 @@ module dn_wht_bench
     done = 1'b0;
     pend_valid[0] = 1'b0;
     pend_valid[1] = 1'b0;
-    build_slots();
-    irc_count = 0;
-    foreach (granules[i]) begin
-      if (granules[i].hdr.irc) begin
-        irc_count++;
-      end
-    end
-    $display("[%0dx%0d, %0d MACs] %0d slots, %0d groups, %0d granules (%0d IRC)", NANT, NLAYER,
-             WHT_MACS, SLOTS, entries.size(), granules.size(), irc_count);
+
+    // Run a first list and reset the unit in mid-traffic
+    build_slots(16, (SLOTS + 1) / 2);
+    stop_after = granules.size() / 2;
+    $display("[%0dx%0d, %0d MACs] reset run: %0d groups, %0d granules (%0d IRC), reset after %0d",
+             NANT, NLAYER, WHT_MACS, entries.size(), granules.size(), count_irc(), stop_after);
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
+    wait (delivered >= stop_after);
+    repeat (rand_range(0, 40)) @(posedge clk);
+    rst_n <= 1'b0;
+    @(posedge clk);
+    reset_models();
+
+    // Run the main list from the reset
+    build_slots(100, SLOTS);
+    irc_count = count_irc();
+    $display("[%0dx%0d, %0d MACs] %0d slots, %0d groups, %0d granules (%0d IRC)", NANT, NLAYER,
+             WHT_MACS, SLOTS, entries.size(), granules.size(), irc_count);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    check(!gram_bus.valid && !hstore_bus.b_wr_en && !qring_bus.rel && !hin_bus.take,
+          "output in the cycle after the reset");
 
     // Wait for every granule, beat, close and release
     wait (delivered == granules.size() && beats_seen == irc_count * BEATS
