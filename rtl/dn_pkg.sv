@@ -536,8 +536,11 @@ package dn_pkg;
 
   function automatic int wht_tree_stages(int terms);
     int stages;
+    int width;
     stages = 0;
-    while (wht_tree_width(terms, stages) > 1) begin
+    width  = terms;
+    while (width > 1) begin
+      width = (width + 3) / 4;
       stages++;
     end
     return stages;
@@ -613,9 +616,11 @@ package dn_pkg;
   // MAC pass of NANT rows, the adder tree and the normalization of every row follow in turn.
   function automatic int wht_latency(int nant, int nlayer, int wht_macs);
     int terms;
-    terms = wht_terms(nant, wht_macs);
-    return (nlayer + 1) / 2 + nant * nant * nlayer / wht_macs
-        + nant * nlayer / (wht_macs / terms) + wht_tree_stages(terms) + 9;
+    int stages;
+    terms  = wht_terms(nant, wht_macs);
+    stages = wht_tree_stages(terms);
+    return (nlayer + 1) / 2 + nant * nant * nlayer / wht_macs + nant * nlayer / (wht_macs / terms)
+        + stages + 9;
   endfunction
 
   // dn_wht: cycles between the starts of back-to-back IRC granules, the column reads and the MAC
