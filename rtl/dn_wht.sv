@@ -11,10 +11,10 @@ module dn_wht
     input logic rst_n,
 
     dn_gstore_if.gram hin_bus,
-    dn_gstore_if.hin gram_bus,
-    dn_qring_if.wht qring_bus,
-    dn_hstore_if.wht hstore_bus,
-    dn_close_if.user close_bus
+    dn_gstore_if.hin  gram_bus,
+    dn_qring_if.wht   qring_bus,
+    dn_hstore_if.wht  hstore_bus,
+    dn_close_if.user  close_bus
 );
 
   localparam int RSLOT_W = $clog2(QRING_DEPTH);
@@ -46,7 +46,7 @@ module dn_wht
 
   typedef struct packed {
     logic [SLOT_W-1:0] slot;
-    logic [GIDX_W:0] count;
+    logic [GIDX_W:0]   count;
   } close_t;
 
   state_e state;
@@ -180,8 +180,7 @@ module dn_wht
 
   assign drained_ahead = drained_slot - head_slot;
   assign rel_drained = drained_valid && !drained_ahead[SLOT_W-1];
-  assign rel_taken = last_valid && (head_slot == last_slot)
-      && (head_pos < last_pos);
+  assign rel_taken = last_valid && (head_slot == last_slot) && (head_pos < last_pos);
   assign rel_waiting = hin_bus.valid && hin_bus.hdr.irc && (head_slot == hin_bus.hdr.slot)
       && (head_pos < hin_bus.hdr.cov_pos);
   assign release_head = (ring_count != '0) && !(use_valid && (use_idx == head_idx))

@@ -21,10 +21,10 @@ module dn_wht_mac
 
     // Columns of the fetched granule
     input logic                          hn_wr_en,
-    input logic [            LIDX_W-1:0] hn_wr_layer_a,
-    input logic [            LIDX_W-1:0] hn_wr_layer_b,
-    input logic [NANT-1:0][CPLX_W-1:0] hn_wr_a,
-    input logic [NANT-1:0][CPLX_W-1:0] hn_wr_b,
+    input logic [LIDX_W-1:0]             hn_wr_layer_a,
+    input logic [LIDX_W-1:0]             hn_wr_layer_b,
+    input logic [  NANT-1:0][CPLX_W-1:0] hn_wr_a,
+    input logic [  NANT-1:0][CPLX_W-1:0] hn_wr_b,
 
     // Start of a granule whose columns are loaded
     input logic               start,
@@ -80,8 +80,8 @@ module dn_wht_mac
   step_t issue_step;
 
   assign chunk_end = (chunk == CHUNK_W'(CHUNKS - 1));
-  assign part_end = (part == PART_W'(PARTS - 1));
-  assign row_end = chunk_end && part_end;
+  assign part_end  = (part == PART_W'(PARTS - 1));
+  assign row_end   = chunk_end && part_end;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -243,8 +243,8 @@ module dn_wht_mac
       for (int lane = 0; lane < LANES; lane++) begin
         logic signed [MANT_W-1:0] q_re;
         logic signed [MANT_W-1:0] q_im;
-        logic signed [SMP_W-1:0] h_re;
-        logic signed [SMP_W-1:0] h_im;
+        logic signed [ SMP_W-1:0] h_re;
+        logic signed [ SMP_W-1:0] h_im;
         q_re = op_q[term][MANT_W-1:0];
         q_im = op_q[term][2*MANT_W-1:MANT_W];
         h_re = op_h[term][lane][SMP_W-1:0];
@@ -260,8 +260,8 @@ module dn_wht_mac
   // Complex products, then the adder tree four terms a stage
   typedef logic signed [BW_W-1:0] sum_t;
   step_t tree_step[STAGES+1];
-  sum_t tree_re[STAGES+1][LANES][TERMS];
-  sum_t tree_im[STAGES+1][LANES][TERMS];
+  sum_t  tree_re  [STAGES+1] [LANES][TERMS];
+  sum_t  tree_im  [STAGES+1] [LANES][TERMS];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

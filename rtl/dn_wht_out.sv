@@ -19,12 +19,12 @@ module dn_wht_out
     input logic rst_n,
 
     // Whitened entries from the MAC array
-    input logic                            bw_wr_en,
-    input logic                            bw_wr_half,
-    input logic [             BADDR_W-1:0] bw_wr_addr,
-    input logic                            bw_wr_first,
-    input logic                            bw_wr_last,
-    input logic [LANES-1:0][1:0][BW_W-1:0] bw_wr_data,
+    input logic                              bw_wr_en,
+    input logic                              bw_wr_half,
+    input logic [BADDR_W-1:0]                bw_wr_addr,
+    input logic                              bw_wr_first,
+    input logic                              bw_wr_last,
+    input logic [  LANES-1:0][1:0][BW_W-1:0] bw_wr_data,
 
     // Half of the entry RAM claimed by a starting granule
     input  logic       half_claim,
@@ -134,6 +134,8 @@ module dn_wht_out
   logic norm_start;
   logic norm_last_read;
   logic [BADDR_W-1:0] norm_addr;
+  logic [COL_W-1:0] norm_row;
+  logic [PART_W-1:0] norm_part;
   logic norm_slot;
   logic [SH_W-1:0] norm_right;
   logic [SH_W-1:0] norm_left;
@@ -158,6 +160,8 @@ module dn_wht_out
       norm_active <= 1'b0;
       norm_ptr <= 1'b0;
       norm_addr <= '0;
+      norm_row <= '0;
+      norm_part <= '0;
     end else begin
       // Claim, fill and free the halves
       if (half_claim) begin
@@ -174,10 +178,16 @@ module dn_wht_out
       if (norm_start) begin
         norm_active <= 1'b1;
         norm_addr <= '0;
+        norm_row <= '0;
+        norm_part <= '0;
         half_full[norm_ptr] <= 1'b0;
         half_alloc[norm_ptr] <= 1'b0;
       end else if (norm_active) begin
         norm_addr <= norm_addr + 1'b1;
+        norm_part <= (norm_part == PART_W'(PARTS - 1)) ? '0 : norm_part + 1'b1;
+        if (norm_part == PART_W'(PARTS - 1)) begin
+          norm_row <= norm_row + 1'b1;
+        end
         if (norm_last_read) begin
           norm_active <= 1'b0;
           norm_ptr <= !norm_ptr;
@@ -219,12 +229,12 @@ module dn_wht_out
 
   always_ff @(posedge clk) begin
     if (rd_en) begin
-      round_last <= norm_last_read;
-      round_slot <= norm_slot;
+      round_last  <= norm_last_read;
+      round_slot  <= norm_slot;
       round_right <= norm_right;
-      round_left <= norm_left;
-      round_row  <= COL_W'(int'(norm_addr) / PARTS);
-      round_part <= PART_W'(int'(norm_addr) % PARTS);
+      round_left  <= norm_left;
+      round_row   <= norm_row;
+      round_part  <= norm_part;
     end
   end
 
@@ -232,7 +242,7 @@ module dn_wht_out
     for (int lane = 0; lane < LANES; lane++) begin
       for (int part = 0; part < 2; part++) begin
         logic signed [BW_W-1:0] value;
-        logic signed [BW_W:0] bias;
+        logic signed [  BW_W:0] bias;
         value = rd_data[(2*lane+part)*BW_W+:BW_W];
         bias  = '0;
         if (round_right != '0) begin
@@ -269,12 +279,12 @@ module dn_wht_out
 
   always_ff @(posedge clk) begin
     if (round_valid) begin
-      shift_last <= round_last;
-      shift_slot <= round_slot;
-      shift_row  <= round_row;
-      shift_part <= round_part;
+      shift_last  <= round_last;
+      shift_slot  <= round_slot;
+      shift_row   <= round_row;
+      shift_part  <= round_part;
       shift_right <= round_right;
-      shift_left <= round_left;
+      shift_left  <= round_left;
     end
   end
 
@@ -394,7 +404,7 @@ module dn_wht_out
   end
 
   // Beats to the H store
-  assign b_wr_en   = slot_normed[emit_ptr] && !slot_emitted[emit_ptr];
+  assign b_wr_en = slot_normed[emit_ptr] && !slot_emitted[emit_ptr];
   assign b_wr_slot = hs_slot_s[emit_ptr];
   assign b_wr_beat = emit_beat;
   assign b_wr_data = bm_s[emit_ptr][BEAT_LANES*emit_beat+:BEAT_LANES];

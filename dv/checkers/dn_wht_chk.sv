@@ -71,8 +71,7 @@ module dn_wht_chk
       == RSLOT_W'(head_idx + ring_count));
 
   a_count_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) ring_count
-      <= (RSLOT_W + 1)'(QRING_DEPTH));
+  assert property (@(posedge clk) disable iff (!rst_n) ring_count <= (RSLOT_W + 1)'(QRING_DEPTH));
 
   logic order_valid;
   logic [SLOT_W-1:0] order_slot;
@@ -185,8 +184,12 @@ module dn_wht_chk
       latencies_timed <= latencies_timed + 1;
       a_latency :
       assert (cycle - start_cycle == LATENCY)
-      else $error("dn_wht: IRC granule offered %0d cycles after its start, wht_latency is %0d",
-                  cycle - start_cycle, LATENCY);
+      else
+        $error(
+            "dn_wht: IRC granule offered %0d cycles after its start, wht_latency is %0d",
+            cycle - start_cycle,
+            LATENCY
+        );
     end
   end
 

@@ -138,7 +138,7 @@ module dn_wht_bench
         raw[k/2] = raw[k/2] | (int'(d) << (16 * (k % 2)));
       end
       diag_bits = rand_range(6, 14);
-      off_bits = rand_range(2, diag_bits - 3);
+      off_bits  = rand_range(2, diag_bits - 3);
       for (int i = 0; i < NANT; i++) begin
         for (int j = i; j < NANT; j++) begin
           int index;
@@ -278,7 +278,7 @@ module dn_wht_bench
         int mmse;
         int irc;
         mmse = (rand32() % 3 == 0 && !full) ? rand_range(1, 2) : 0;
-        irc = (p < groups) ? rand_range(1, 3) : 0;
+        irc  = (p < groups) ? rand_range(1, 3) : 0;
         for (int m = 0; m < mmse; m++) begin
           if (gidx < stop_at && rand32() % 8 != 0) begin
             make_granule(slot, gidx, p, 1'b0, $sformatf("slot %0d granule %0d (MMSE)", slot, gidx));
@@ -354,7 +354,7 @@ module dn_wht_bench
           close_gap--;
         end else begin
           close_bus.valid <= 1'b1;
-          close_bus.slot <= SLOT_W'(close_pending_slot);
+          close_bus.slot  <= SLOT_W'(close_pending_slot);
           close_bus.epoch <= '0;
           close_bus.count <= (GIDX_W + 1)'(close_pending_count);
           closed_count[close_pending_slot] = close_pending_count;
@@ -408,8 +408,8 @@ module dn_wht_bench
       return;
     end
     e = entries[ring_fifo.pop_front()];
-    drained = closed_count.exists(e.slot) && taken_of_slot.exists(e.slot)
-        && (taken_of_slot[e.slot] == closed_count[e.slot]);
+    drained = closed_count.exists(e.slot) && taken_of_slot.exists(e.slot) &&
+        (taken_of_slot[e.slot] == closed_count[e.slot]);
     drained = drained || (closed_count.exists(e.slot) && closed_count[e.slot] == 0);
     passed_by = 1'b0;
     for (int i = 0; i < next_granule; i++) begin
@@ -422,7 +422,9 @@ module dn_wht_bench
     end
     check(drained || passed_by, $sformatf(
           "slot %0d group %0d released with no later granule taken and no drained close",
-          e.slot, e.pos));
+          e.slot,
+          e.pos
+          ));
     released++;
   endtask
 
@@ -437,9 +439,9 @@ module dn_wht_bench
         // Write one column, with lanes below the diagonal left as noise
         entry_t e;
         e = entries[write_entry];
-        qring_bus.wr_en <= 1'b1;
+        qring_bus.wr_en   <= 1'b1;
         qring_bus.wr_slot <= 2'(write_ring);
-        qring_bus.wr_col <= COL_W'(write_col);
+        qring_bus.wr_col  <= COL_W'(write_col);
         for (int i = 0; i < NANT; i++) begin
           logic [23:0] re;
           logic [23:0] im;
@@ -464,7 +466,7 @@ module dn_wht_bench
         commit_gap--;
       end else if (next_entry < entries.size() && committed - released < QRING_DEPTH) begin
         write_entry = next_entry;
-        write_ring = committed % QRING_DEPTH;
+        write_ring  = committed % QRING_DEPTH;
         next_entry++;
         if (entries[write_entry].missing) begin
           commit_entry(write_entry, write_ring);
@@ -537,9 +539,20 @@ module dn_wht_bench
         want = head.hdr;
         check(gram_bus.hdr == want, $sformatf(
               "%s: header irc %0d missing %0d singular %0d uexp %0d, expected %0d %0d %0d %0d",
-              head.name, gram_bus.hdr.irc, gram_bus.hdr.cov_missing, gram_bus.hdr.cov_singular,
-              $signed(gram_bus.hdr.uexp), want.irc, want.cov_missing, want.cov_singular,
-              $signed(want.uexp)));
+              head.name,
+              gram_bus.hdr.irc,
+              gram_bus.hdr.cov_missing,
+              gram_bus.hdr.cov_singular,
+              $signed(
+                  gram_bus.hdr.uexp
+              ),
+              want.irc,
+              want.cov_missing,
+              want.cov_singular,
+              $signed(
+                  want.uexp
+              )
+              ));
         reading = 1;
         read_count = NLAYER + rand_range(0, 12);
       end
@@ -591,8 +604,14 @@ module dn_wht_bench
           want[lane] = g.bm[e/NLAYER][e%NLAYER];
         end
         check(int'(hstore_bus.b_wr_slot) == g.hs_slot && int'(hstore_bus.b_wr_beat) == beat_next,
-              $sformatf("%s: beat to slot %0d beat %0d, expected %0d %0d", g.name,
-                        hstore_bus.b_wr_slot, hstore_bus.b_wr_beat, g.hs_slot, beat_next));
+              $sformatf(
+              "%s: beat to slot %0d beat %0d, expected %0d %0d",
+              g.name,
+              hstore_bus.b_wr_slot,
+              hstore_bus.b_wr_beat,
+              g.hs_slot,
+              beat_next
+              ));
         check(hstore_bus.b_wr_data == want, $sformatf("%s: B beat %0d data", g.name, beat_next));
         beats_seen++;
         beat_next++;
@@ -626,8 +645,8 @@ module dn_wht_bench
         if (gap == INTERVAL) begin
           interval_hits++;
         end
-        check(gap >= INTERVAL, $sformatf("IRC granules taken %0d cycles apart, wht_interval is %0d",
-                                         gap, INTERVAL));
+        check(gap >= INTERVAL, $sformatf(
+              "IRC granules taken %0d cycles apart, wht_interval is %0d", gap, INTERVAL));
       end
       last_irc_take = cycle;
     end
@@ -721,16 +740,16 @@ module dn_wht_bench
           && closes_sent == SLOTS && next_entry == entries.size() && write_col < 0
           && commit_gap <= 0 && released == committed);
     repeat (20) @(posedge clk);
-    check(released == entries.size(), $sformatf("%0d of %0d groups released", released,
-                                                entries.size()));
+    check(released == entries.size(), $sformatf(
+          "%0d of %0d groups released", released, entries.size()));
     check(!gram_bus.valid && !hstore_bus.b_wr_en, "output after the last granule");
     check(u_dut.u_wht_chk.latencies_timed > 0, "no IRC granule timed against wht_latency");
-    check(interval_hits > 0, $sformatf("shortest IRC interval %0d cycles, wht_interval is %0d",
-                                       interval_min, INTERVAL));
-    $display("[%0dx%0d, %0d MACs] %0d granules and %0d beats compared, %0d releases checked",
-             NANT, NLAYER, WHT_MACS, delivered, beats_seen, released);
-    $display("[%0dx%0d, %0d MACs] shortest IRC interval %0d cycles, %0d at wht_interval %0d",
-             NANT, NLAYER, WHT_MACS, interval_min, interval_hits, INTERVAL);
+    check(interval_hits > 0, $sformatf(
+          "shortest IRC interval %0d cycles, wht_interval is %0d", interval_min, INTERVAL));
+    $display("[%0dx%0d, %0d MACs] %0d granules and %0d beats compared, %0d releases checked", NANT,
+             NLAYER, WHT_MACS, delivered, beats_seen, released);
+    $display("[%0dx%0d, %0d MACs] shortest IRC interval %0d cycles, %0d at wht_interval %0d", NANT,
+             NLAYER, WHT_MACS, interval_min, interval_hits, INTERVAL);
     done = 1'b1;
   end
 

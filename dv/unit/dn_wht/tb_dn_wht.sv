@@ -31,7 +31,9 @@ module tb_dn_wht;
       .NBENCH(NBENCH),
       .WATCHDOG_CYCLES(400_000),
       .NAME("whitening test")
-  ) u_run (.*);
+  ) u_run (
+      .*
+  );
 
   for (genvar b = 0; b < NBENCH; b++) begin : g_build
     dn_wht_bench #(
