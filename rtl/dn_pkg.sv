@@ -620,13 +620,14 @@ package dn_pkg;
     terms  = wht_terms(nant, wht_macs);
     stages = wht_tree_stages(terms);
     return (nlayer + 1) / 2 + nant * nant * nlayer / wht_macs + nant * nlayer / (wht_macs / terms)
-        + stages + 9;
+        + stages + 11;
   endfunction
 
-  // dn_wht: cycles between the starts of back-to-back IRC granules, the column reads and the MAC
-  // pass of each, when the Gram unit and the H store take the output without delay
+  // dn_wht: cycles between the MAC passes of back-to-back IRC granules, when the Gram unit and
+  // the H store take the output without delay. The columns of the next granule are read during
+  // the pass of the one before.
   function automatic int wht_interval(int nant, int nlayer, int wht_macs);
-    return (nlayer + 1) / 2 + nant * nant * nlayer / wht_macs + 4;
+    return nant * nant * nlayer / wht_macs + 2;
   endfunction
 
 endpackage
