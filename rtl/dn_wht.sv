@@ -37,19 +37,10 @@ module dn_wht
     $error("WHT_MACS must divide NANT * NLAYER");
   end
 
-  typedef enum logic [1:0] {
-    ST_IDLE,
-    ST_FETCH,
-    ST_ISSUE,
-    ST_COPY
-  } state_e;
-
   typedef struct packed {
     logic [SLOT_W-1:0] slot;
     logic [GIDX_W:0]   count;
   } close_t;
-
-  state_e state;
 
   // Ring
   logic release_head;
@@ -171,8 +162,10 @@ module dn_wht
   end
 
   // Release the oldest entry once no granule can still need it
-  logic use_valid;
-  logic [RSLOT_W-1:0] use_idx;
+  logic stage_use;
+  logic [RSLOT_W-1:0] stage_idx;
+  logic issue_use;
+  logic [RSLOT_W-1:0] issue_idx;
   logic rel_drained;
   logic rel_taken;
   logic rel_waiting;
@@ -183,12 +176,12 @@ module dn_wht
   assign rel_taken = last_valid && (head_slot == last_slot) && (head_pos < last_pos);
   assign rel_waiting = hin_bus.valid && hin_bus.hdr.irc && (head_slot == hin_bus.hdr.slot)
       && (head_pos < hin_bus.hdr.cov_pos);
-  assign release_head = (ring_count != '0) && !(use_valid && (use_idx == head_idx))
+  assign release_head = (ring_count != '0) && !(stage_use && (stage_idx == head_idx))
+      && !(issue_use && (issue_idx == head_idx))
       && (rel_drained || rel_taken || rel_waiting);
 
   // MAC array and output buffers
   logic mac_start;
-  logic mac_busy;
   logic mac_settled;
   logic [NANT*NLAYER-1:0][CPLX_W-1:0] mac_hn;
   logic hn_wr_en;
@@ -210,10 +203,15 @@ module dn_wht
   logic [NANT-1:0][CPLX_W-1:0] out_col_b;
   logic out_take;
   logic out_empty;
-  logic start_missing;
-  dn_gran_hdr_t fetch_hdr;
-  logic signed [QEXP_W-1:0] fetch_qexp;
-  logic [HS_SLOT_W-1:0] fetch_hs_slot;
+  logic issue_pending;
+  logic issue_half;
+  logic stage_missing;
+  dn_gran_hdr_t stage_hdr;
+  logic signed [QEXP_W-1:0] stage_qexp;
+  logic [HS_SLOT_W-1:0] stage_hs_slot;
+  dn_gran_hdr_t issue_hdr;
+  logic signed [QEXP_W-1:0] issue_qexp;
+  logic [HS_SLOT_W-1:0] issue_hs_slot;
 
   dn_wht_mac #(
       .NANT(NANT),
@@ -228,10 +226,9 @@ module dn_wht
       .hn_wr_a(hin_bus.col_a),
       .hn_wr_b(hin_bus.col_b),
       .start(mac_start),
-      .start_ring(use_idx),
-      .start_missing(start_missing),
+      .start_ring(stage_idx),
+      .start_missing(stage_missing),
       .start_half(half_ptr),
-      .busy(mac_busy),
       .settled(mac_settled),
       .hn_out(mac_hn),
       .rd_en(ring_rd_en),
@@ -265,10 +262,10 @@ module dn_wht
       .half_claim_idx(half_ptr),
       .half_free(half_free),
       .alloc_en(alloc_en),
-      .alloc_half(half_ptr),
-      .alloc_hdr(fetch_hdr),
-      .alloc_qexp(fetch_qexp),
-      .alloc_hs_slot(fetch_hs_slot),
+      .alloc_half(issue_half),
+      .alloc_hdr(issue_hdr),
+      .alloc_qexp(issue_qexp),
+      .alloc_hs_slot(issue_hs_slot),
       .alloc_hn(mac_hn),
       .alloc_ready(alloc_ready),
       .out_valid(out_valid),
@@ -286,82 +283,40 @@ module dn_wht
       .empty(out_empty)
   );
 
-  // Granule control
+  // Column fetch into the staging buffer
+  logic fetch_active;
   logic [READ_W-1:0] fetch_read;
   logic fetch_last;
   logic fetch_start;
+  logic fetch_data;
+  logic fetch_tail;
+  logic [LIDX_W-1:0] fetch_layer;
+  logic stage_full;
   logic through;
   logic through_q;
 
-  assign fetch_last = (state == ST_FETCH) && (fetch_read == READ_W'(READS - 1));
-  assign fetch_start = (state == ST_IDLE) && hin_bus.valid && hin_bus.hdr.irc && match_found
-      && half_free[half_ptr] && !mac_busy;
-  assign mac_start = fetch_last;
-  assign alloc_en = (state == ST_COPY) && alloc_ready;
-  assign through = (state == ST_IDLE) && out_empty && mac_settled;
+  assign fetch_last = fetch_active && (fetch_read == READ_W'(READS - 1));
+  assign fetch_start = !fetch_active && !fetch_tail && (!stage_full || mac_start)
+      && hin_bus.valid && hin_bus.hdr.irc && match_found;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state <= ST_IDLE;
-      fetch_read <= '0;
-      use_valid <= 1'b0;
-      use_idx <= '0;
-      half_ptr <= 1'b0;
+      fetch_active <= 1'b0;
+      fetch_read   <= '0;
+      fetch_data   <= 1'b0;
+      fetch_tail   <= 1'b0;
     end else begin
-      case (state)
-        ST_IDLE: begin
-          if (fetch_start) begin
-            state <= ST_FETCH;
-            fetch_read <= '0;
-            use_valid <= 1'b1;
-            use_idx <= match_idx;
-          end
+      if (fetch_start) begin
+        fetch_active <= 1'b1;
+        fetch_read   <= '0;
+      end else if (fetch_active) begin
+        fetch_read <= fetch_read + 1'b1;
+        if (fetch_last) begin
+          fetch_active <= 1'b0;
         end
-        ST_FETCH: begin
-          fetch_read <= fetch_read + 1'b1;
-          if (fetch_last) begin
-            state <= ST_ISSUE;
-          end
-        end
-        ST_ISSUE: begin
-          if (mac_settled) begin
-            state <= ST_COPY;
-            use_valid <= 1'b0;
-          end
-        end
-        default: begin
-          if (alloc_ready) begin
-            state <= ST_IDLE;
-            half_ptr <= !half_ptr;
-          end
-        end
-      endcase
-    end
-  end
-
-  // Header of the fetched granule, with the flags of its ring entry
-  always_ff @(posedge clk) begin
-    if (fetch_start) begin
-      fetch_hdr <= hin_bus.hdr;
-      fetch_hdr.irc <= 1'b1;
-      fetch_hdr.cov_missing <= ring_hdr[match_idx].missing;
-      fetch_hdr.cov_singular <= ring_hdr[match_idx].singular && !ring_hdr[match_idx].missing;
-      fetch_hdr.uexp <= '0;
-      fetch_qexp <= ring_hdr[match_idx].qexp;
-      fetch_hs_slot <= hs_next;
-      start_missing <= ring_hdr[match_idx].missing;
-    end
-  end
-
-  // Column reads of the fetch, two layers a cycle
-  logic fetch_data;
-  logic [LIDX_W-1:0] fetch_layer;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      fetch_data <= 1'b0;
-    end else begin
-      fetch_data <= (state == ST_FETCH);
+      end
+      fetch_data <= fetch_active;
+      fetch_tail <= fetch_last;
     end
   end
 
@@ -372,6 +327,74 @@ module dn_wht
   assign hn_wr_en = fetch_data;
   assign hn_wr_layer_a = fetch_layer;
   assign hn_wr_layer_b = fetch_layer + 1'b1;
+
+  // Header of the staged granule, with the flags of its ring entry
+  always_ff @(posedge clk) begin
+    if (fetch_start) begin
+      stage_hdr <= hin_bus.hdr;
+      stage_hdr.irc <= 1'b1;
+      stage_hdr.cov_missing <= ring_hdr[match_idx].missing;
+      stage_hdr.cov_singular <= ring_hdr[match_idx].singular && !ring_hdr[match_idx].missing;
+      stage_hdr.uexp <= '0;
+      stage_qexp <= ring_hdr[match_idx].qexp;
+      stage_hs_slot <= hs_next;
+      stage_missing <= ring_hdr[match_idx].missing;
+    end
+    if (mac_start) begin
+      issue_hdr <= stage_hdr;
+      issue_qexp <= stage_qexp;
+      issue_hs_slot <= stage_hs_slot;
+      issue_half <= half_ptr;
+    end
+  end
+
+  // Start the MAC pass once the last column is written, and hand the finished granule's
+  // columns to an output buffer in the same cycle as the next start loads them
+  assign alloc_en = issue_pending && mac_settled && alloc_ready;
+  assign mac_start = stage_full && mac_settled && half_free[half_ptr]
+      && (!issue_pending || alloc_en);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stage_full <= 1'b0;
+      stage_use <= 1'b0;
+      stage_idx <= '0;
+      issue_pending <= 1'b0;
+      issue_use <= 1'b0;
+      issue_idx <= '0;
+      half_ptr <= 1'b0;
+    end else begin
+      if (fetch_tail) begin
+        stage_full <= 1'b1;
+      end else if (mac_start) begin
+        stage_full <= 1'b0;
+      end
+
+      // Keep the ring entries of the staged and the running granule
+      if (fetch_start) begin
+        stage_use <= 1'b1;
+        stage_idx <= match_idx;
+      end else if (mac_start) begin
+        stage_use <= 1'b0;
+      end
+      if (mac_start) begin
+        issue_use <= 1'b1;
+        issue_idx <= stage_idx;
+      end else if (mac_settled) begin
+        issue_use <= 1'b0;
+      end
+
+      if (mac_start) begin
+        issue_pending <= 1'b1;
+        half_ptr <= !half_ptr;
+      end else if (alloc_en) begin
+        issue_pending <= 1'b0;
+      end
+    end
+  end
+
+  assign through = !fetch_active && !fetch_tail && !stage_full && !issue_pending && mac_settled
+      && out_empty;
 
   // Pass MMSE granules straight through while nothing is held here
   always_ff @(posedge clk) begin
@@ -384,10 +407,8 @@ module dn_wht
 
   assign hin_take = hin_bus.take;
   assign hin_bus.take = through ? gram_bus.take : fetch_last;
-  assign hin_bus.col_a_idx = (state == ST_FETCH) ? LIDX_W'(2 * int'(fetch_read))
-      : gram_bus.col_a_idx;
-  assign hin_bus.col_b_idx = (state == ST_FETCH) ? LIDX_W'(2 * int'(fetch_read) + 1)
-      : gram_bus.col_b_idx;
+  assign hin_bus.col_a_idx = fetch_active ? LIDX_W'(2 * int'(fetch_read)) : gram_bus.col_a_idx;
+  assign hin_bus.col_b_idx = fetch_active ? LIDX_W'(2 * int'(fetch_read) + 1) : gram_bus.col_b_idx;
   assign out_take = !through && gram_bus.take;
 
   assign gram_bus.valid = through ? (hin_bus.valid && !hin_bus.hdr.irc) : out_valid;

@@ -32,7 +32,6 @@ module dn_wht_mac
     input logic               start_missing,
     input logic               start_half,
 
-    output logic busy,
     output logic settled,
     output logic [NANT*NLAYER-1:0][CPLX_W-1:0] hn_out,
 
@@ -168,18 +167,27 @@ module dn_wht_mac
     end
   end
 
-  // Load the columns and turn the rows. Bank b meets antenna (b - k) mod NANT at row k, so the
-  // rows move down one bank after the last step of each row and are back in place at the end.
+  // Collect the next granule's columns while the current one runs
+  logic [NANT-1:0][NLAYER-1:0][CPLX_W-1:0] hn_next;
+
   always_ff @(posedge clk) begin
     if (hn_wr_en) begin
       for (int ant = 0; ant < NANT; ant++) begin
         if (int'(hn_wr_layer_a) < NLAYER) begin
-          hn_rot[ant][hn_wr_layer_a] <= hn_wr_a[ant];
+          hn_next[ant][hn_wr_layer_a] <= hn_wr_a[ant];
         end
         if (int'(hn_wr_layer_b) < NLAYER) begin
-          hn_rot[ant][hn_wr_layer_b] <= hn_wr_b[ant];
+          hn_next[ant][hn_wr_layer_b] <= hn_wr_b[ant];
         end
       end
+    end
+  end
+
+  // Load the granule and turn its rows. Bank b meets antenna (b - k) mod NANT at row k, so the
+  // rows move down one bank after the last step of each row and are back in place at the end.
+  always_ff @(posedge clk) begin
+    if (start) begin
+      hn_rot <= hn_next;
     end else if (s1_step.valid && s1_step.chunk_last && (s1_step.part == PART_W'(PARTS - 1))) begin
       for (int ant = 0; ant < NANT; ant++) begin
         hn_rot[ant] <= hn_rot[(ant+NANT-1)%NANT];
@@ -353,8 +361,7 @@ module dn_wht_mac
     end
   end
 
-  // Busy from the start to the last operand select
-  assign busy = issuing || s1_step.valid;
+  // Settled once the last operand select has turned the rows back
   assign settled = !issuing && !s1_step.valid;
 
 endmodule

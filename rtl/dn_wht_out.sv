@@ -174,7 +174,9 @@ module dn_wht_out
         half_alloc[alloc_half] <= 1'b1;
       end
 
-      // Step through the rows of one half
+      // Step through the rows of one half. The half is free again from the start of the pass,
+      // because the pass reads a row every cycle and the next granule's first row write comes
+      // several cycles after its start.
       if (norm_start) begin
         norm_active <= 1'b1;
         norm_addr <= '0;
@@ -182,6 +184,7 @@ module dn_wht_out
         norm_part <= '0;
         half_full[norm_ptr] <= 1'b0;
         half_alloc[norm_ptr] <= 1'b0;
+        half_busy[norm_ptr] <= 1'b0;
       end else if (norm_active) begin
         norm_addr <= norm_addr + 1'b1;
         norm_part <= (norm_part == PART_W'(PARTS - 1)) ? '0 : norm_part + 1'b1;
@@ -191,7 +194,6 @@ module dn_wht_out
         if (norm_last_read) begin
           norm_active <= 1'b0;
           norm_ptr <= !norm_ptr;
-          half_busy[norm_ptr] <= 1'b0;
         end
       end
     end

@@ -23,8 +23,10 @@ module dn_wht_chk
     input logic release_head,
     input logic [RSLOT_W:0] ring_count,
     input logic [RSLOT_W-1:0] head_idx,
-    input logic use_valid,
-    input logic [RSLOT_W-1:0] use_idx,
+    input logic stage_use,
+    input logic [RSLOT_W-1:0] stage_idx,
+    input logic issue_use,
+    input logic [RSLOT_W-1:0] issue_idx,
 
     // Granules in and out
     input logic hin_valid,
@@ -44,6 +46,7 @@ module dn_wht_chk
     input logic through,
     input logic through_q,
     input logic fetch_start,
+    input logic mac_start,
     input logic fetch_last,
 
     // H store writes
@@ -102,8 +105,8 @@ module dn_wht_chk
   assert property (@(posedge clk) disable iff (!rst_n) release_head |-> ring_count != '0);
 
   a_release_unused :
-  assert property (@(posedge clk) disable iff (!rst_n) release_head |-> !(use_valid
-      && use_idx == head_idx));
+  assert property (@(posedge clk) disable iff (!rst_n) release_head |-> !(stage_use
+      && stage_idx == head_idx) && !(issue_use && issue_idx == head_idx));
 
   // Takes
   a_hin_take_valid :
@@ -193,6 +196,41 @@ module dn_wht_chk
     end
   end
 
-  final $display("dn_wht_chk: %0d IRC granules timed against wht_latency", latencies_timed);
+  // Space the MAC passes at least wht_interval apart
+  localparam int INTERVAL = wht_interval(NANT, NLAYER, WHT_MACS);
+
+  bit start_seen;
+  int last_start;
+  int intervals_met;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      start_seen <= 1'b0;
+      intervals_met <= 0;
+    end else if (mac_start) begin
+      start_seen <= 1'b1;
+      last_start <= cycle;
+      if (start_seen) begin
+        a_interval :
+        assert (cycle - last_start >= INTERVAL)
+        else
+          $error(
+              "dn_wht: MAC passes started %0d cycles apart, wht_interval is %0d",
+              cycle - last_start,
+              INTERVAL
+          );
+        if (cycle - last_start == INTERVAL) begin
+          intervals_met <= intervals_met + 1;
+        end
+      end
+    end
+  end
+
+  final
+    $display(
+        "dn_wht_chk: %0d IRC granules timed against wht_latency, %0d MAC passes at wht_interval",
+        latencies_timed,
+        intervals_met
+    );
 
 endmodule

@@ -624,35 +624,6 @@ module dn_wht_bench
   end
 
   // ---------------------------------------------------------------------
-  // Interval between IRC granules taken back to back
-
-  localparam int INTERVAL = wht_interval(NANT, NLAYER, WHT_MACS);
-
-  longint cycle = 0;
-  longint last_irc_take = -1;
-  int interval_hits = 0;
-  int interval_min = 1 << 30;
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (rst_n && hin_bus.take && hin_bus.hdr.irc) begin
-      if (last_irc_take >= 0) begin
-        int gap;
-        gap = int'(cycle - last_irc_take);
-        if (gap < interval_min) begin
-          interval_min = gap;
-        end
-        if (gap == INTERVAL) begin
-          interval_hits++;
-        end
-        check(gap >= INTERVAL, $sformatf(
-              "IRC granules taken %0d cycles apart, wht_interval is %0d", gap, INTERVAL));
-      end
-      last_irc_take = cycle;
-    end
-  end
-
-  // ---------------------------------------------------------------------
   // Forget every granule, group and close, as the weight-path reset does
 
   task automatic reset_models();
@@ -685,7 +656,6 @@ module dn_wht_bench
     beat_granule = 0;
     beat_next = 0;
     beats_seen = 0;
-    last_irc_take = -1;
   endtask
 
   function automatic int count_irc();
@@ -744,12 +714,9 @@ module dn_wht_bench
           "%0d of %0d groups released", released, entries.size()));
     check(!gram_bus.valid && !hstore_bus.b_wr_en, "output after the last granule");
     check(u_dut.u_wht_chk.latencies_timed > 0, "no IRC granule timed against wht_latency");
-    check(interval_hits > 0, $sformatf(
-          "shortest IRC interval %0d cycles, wht_interval is %0d", interval_min, INTERVAL));
+    check(u_dut.u_wht_chk.intervals_met > 0, "no MAC pass at exactly wht_interval");
     $display("[%0dx%0d, %0d MACs] %0d granules and %0d beats compared, %0d releases checked", NANT,
              NLAYER, WHT_MACS, delivered, beats_seen, released);
-    $display("[%0dx%0d, %0d MACs] shortest IRC interval %0d cycles, %0d at wht_interval %0d", NANT,
-             NLAYER, WHT_MACS, interval_min, interval_hits, INTERVAL);
     done = 1'b1;
   end
 
