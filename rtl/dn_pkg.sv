@@ -613,14 +613,15 @@ package dn_pkg;
 
   // dn_wht: an IRC granule offered to an empty unit, with its ring entry committed two or more
   // cycles earlier, is offered to the Gram unit this many cycles later. The column reads, the
-  // MAC pass of NANT rows, the adder tree and the normalization of every row follow in turn.
+  // MAC pass of NANT rows, the adder tree and the normalization, two RAM words a cycle, follow
+  // in turn.
   function automatic int wht_latency(int nant, int nlayer, int wht_macs);
     int terms;
     int stages;
     terms  = wht_terms(nant, wht_macs);
     stages = wht_tree_stages(terms);
-    return (nlayer + 1) / 2 + nant * nant * nlayer / wht_macs + nant * nlayer / (wht_macs / terms)
-        + stages + 11;
+    return (nlayer + 1) / 2 + nant * nant * nlayer / wht_macs
+        + nant * nlayer / (2 * (wht_macs / terms)) + stages + 11;
   endfunction
 
   // dn_wht: cycles between the MAC passes of back-to-back IRC granules, when the Gram unit and
