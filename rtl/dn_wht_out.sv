@@ -62,6 +62,8 @@ module dn_wht_out
   localparam int ENTRIES = NANT * NLAYER;
   localparam int BEATS = ENTRIES / BEAT_LANES;
   localparam int ROWS = NANT * PARTS;
+  localparam int PAIRS = ROWS / 2;
+  localparam int PAIR_W = BADDR_W - 1;
   localparam int RAM_W = LANES * 2 * BW_W;
   localparam int SH_W = 8;
   localparam int PART_W = (PARTS > 1) ? $clog2(PARTS) : 1;
@@ -69,23 +71,26 @@ module dn_wht_out
 
   typedef logic [ENTRIES-1:0][CPLX_W-1:0] granule_t;
 
-  // Entry RAM, one half per granule
+  // Entry RAMs of the even and odd words, one half of each per granule, so that the
+  // normalization reads two words a cycle
   logic rd_en;
-  logic [BADDR_W:0] rd_addr;
-  logic [RAM_W-1:0] rd_data;
+  logic [PAIR_W:0] rd_addr;
+  logic [1:0][RAM_W-1:0] rd_data;
 
-  dn_ram_1r1w #(
-      .WIDTH(RAM_W),
-      .DEPTH(2 << BADDR_W)
-  ) u_ram (
-      .clk(clk),
-      .wr_en(bw_wr_en),
-      .wr_addr({bw_wr_half, bw_wr_addr}),
-      .wr_data(bw_wr_data),
-      .rd_en(rd_en),
-      .rd_addr(rd_addr),
-      .rd_data(rd_data)
-  );
+  for (genvar bank = 0; bank < 2; bank++) begin : g_bank
+    dn_ram_1r1w #(
+        .WIDTH(RAM_W),
+        .DEPTH(2 << PAIR_W)
+    ) u_ram (
+        .clk(clk),
+        .wr_en(bw_wr_en && (bw_wr_addr[0] == 1'(bank))),
+        .wr_addr({bw_wr_half, bw_wr_addr[BADDR_W-1:1]}),
+        .wr_data(bw_wr_data),
+        .rd_en(rd_en),
+        .rd_addr(rd_addr),
+        .rd_data(rd_data[bank])
+    );
+  end
 
   // Magnitude bits of each half
   logic [BW_W-1:0] mag_bits;
@@ -133,9 +138,9 @@ module dn_wht_out
   logic norm_ptr;
   logic norm_start;
   logic norm_last_read;
-  logic [BADDR_W-1:0] norm_addr;
-  logic [COL_W-1:0] norm_row;
-  logic [PART_W-1:0] norm_part;
+  logic [PAIR_W-1:0] norm_addr;
+  logic [1:0][COL_W-1:0] norm_row;
+  logic [1:0][PART_W-1:0] norm_part;
   logic norm_slot;
   logic [SH_W-1:0] norm_right;
   logic [SH_W-1:0] norm_left;
@@ -144,13 +149,29 @@ module dn_wht_out
 
   assign half_free = ~half_busy;
   assign norm_start = !norm_active && half_full[norm_ptr] && half_alloc[norm_ptr];
-  assign norm_last_read = norm_active && (norm_addr == BADDR_W'(ROWS - 1));
+  assign norm_last_read = norm_active && (norm_addr == PAIR_W'(PAIRS - 1));
   assign rd_en = norm_active;
   assign rd_addr = {norm_ptr, norm_addr};
 
+  // Row and part of the word two words on
+  function automatic logic [COL_W+PART_W-1:0] word_after(
+      input logic [COL_W-1:0] row, input logic [PART_W-1:0] part, input int step);
+    int next_row;
+    int next_part;
+    next_row  = int'(row);
+    next_part = int'(part) + step;
+    for (int wrap = 0; wrap < 2; wrap++) begin
+      if (next_part >= PARTS) begin
+        next_part = next_part - PARTS;
+        next_row  = next_row + 1;
+      end
+    end
+    return {COL_W'(next_row), PART_W'(next_part)};
+  endfunction
+
   // Shift that brings the largest component to 16 bits
   assign peak_len = bit_length(64'(max_bits[norm_ptr]));
-  assign sb_calc = (peak_len == '0) ? '0 : SH_W'(peak_len) - SH_W'(SMP_W - 1);
+  assign sb_calc  = (peak_len == '0) ? '0 : SH_W'(peak_len) - SH_W'(SMP_W - 1);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -174,22 +195,22 @@ module dn_wht_out
         half_alloc[alloc_half] <= 1'b1;
       end
 
-      // Step through the rows of one half. The half is free again from the start of the pass,
-      // because the pass reads a row every cycle and the next granule's first row write comes
+      // Step through the words of one half. The half is free again from the start of the pass,
+      // because the pass reads two words a cycle and the next granule's first write comes
       // several cycles after its start.
       if (norm_start) begin
         norm_active <= 1'b1;
         norm_addr <= '0;
-        norm_row <= '0;
-        norm_part <= '0;
+        norm_row[0] <= '0;
+        norm_part[0] <= '0;
+        {norm_row[1], norm_part[1]} <= word_after('0, '0, 1);
         half_full[norm_ptr] <= 1'b0;
         half_alloc[norm_ptr] <= 1'b0;
         half_busy[norm_ptr] <= 1'b0;
       end else if (norm_active) begin
         norm_addr <= norm_addr + 1'b1;
-        norm_part <= (norm_part == PART_W'(PARTS - 1)) ? '0 : norm_part + 1'b1;
-        if (norm_part == PART_W'(PARTS - 1)) begin
-          norm_row <= norm_row + 1'b1;
+        for (int word = 0; word < 2; word++) begin
+          {norm_row[word], norm_part[word]} <= word_after(norm_row[word], norm_part[word], 2);
         end
         if (norm_last_read) begin
           norm_active <= 1'b0;
@@ -214,10 +235,10 @@ module dn_wht_out
   logic round_valid;
   logic round_last;
   logic round_slot;
-  logic [COL_W-1:0] round_row;
-  logic [PART_W-1:0] round_part;
-  logic signed [BW_W:0] rounded[LANES][2];
-  logic signed [BW_W:0] rounded_q[LANES][2];
+  logic [1:0][COL_W-1:0] round_row;
+  logic [1:0][PART_W-1:0] round_part;
+  logic signed [BW_W:0] rounded[2][LANES][2];
+  logic signed [BW_W:0] rounded_q[2][LANES][2];
   logic [SH_W-1:0] round_right;
   logic [SH_W-1:0] round_left;
 
@@ -241,16 +262,18 @@ module dn_wht_out
   end
 
   always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      for (int part = 0; part < 2; part++) begin
-        logic signed [BW_W-1:0] value;
-        logic signed [  BW_W:0] bias;
-        value = rd_data[(2*lane+part)*BW_W+:BW_W];
-        bias  = '0;
-        if (round_right != '0) begin
-          bias = ((BW_W + 1)'(1) << (round_right - 1'b1)) - (BW_W + 1)'(value[BW_W-1]);
+    for (int word = 0; word < 2; word++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        for (int part = 0; part < 2; part++) begin
+          logic signed [BW_W-1:0] value;
+          logic signed [  BW_W:0] bias;
+          value = rd_data[word][(2*lane+part)*BW_W+:BW_W];
+          bias  = '0;
+          if (round_right != '0) begin
+            bias = ((BW_W + 1)'(1) << (round_right - 1'b1)) - (BW_W + 1)'(value[BW_W-1]);
+          end
+          rounded[word][lane][part] = (BW_W + 1)'(value) + bias;
         end
-        rounded[lane][part] = (BW_W + 1)'(value) + bias;
       end
     end
   end
@@ -265,9 +288,9 @@ module dn_wht_out
   logic shift_valid;
   logic shift_last;
   logic shift_slot;
-  logic [COL_W-1:0] shift_row;
-  logic [PART_W-1:0] shift_part;
-  logic [LANES-1:0][CPLX_W-1:0] shifted;
+  logic [1:0][COL_W-1:0] shift_row;
+  logic [1:0][PART_W-1:0] shift_part;
+  logic [1:0][LANES-1:0][CPLX_W-1:0] shifted;
   logic [SH_W-1:0] shift_right;
   logic [SH_W-1:0] shift_left;
 
@@ -301,12 +324,14 @@ module dn_wht_out
   endfunction
 
   always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      for (int part = 0; part < 2; part++) begin
-        logic signed [BW_W+SMP_W:0] wide;
-        wide = (BW_W + SMP_W + 1)'(rounded_q[lane][part]);
-        wide = (shift_right != '0) ? (wide >>> shift_right) : (wide <<< shift_left);
-        shifted[lane][SMP_W*part+:SMP_W] = saturate(wide);
+    for (int word = 0; word < 2; word++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        for (int part = 0; part < 2; part++) begin
+          logic signed [BW_W+SMP_W:0] wide;
+          wide = (BW_W + SMP_W + 1)'(rounded_q[word][lane][part]);
+          wide = (shift_right != '0) ? (wide >>> shift_right) : (wide <<< shift_left);
+          shifted[word][lane][SMP_W*part+:SMP_W] = saturate(wide);
+        end
       end
     end
   end
@@ -391,8 +416,11 @@ module dn_wht_out
           - int'(qexp_s[half_slot[norm_ptr]]));
     end
     if (shift_valid) begin
-      for (int lane = 0; lane < LANES; lane++) begin
-        bm_s[shift_slot][int'(shift_row)*NLAYER+int'(shift_part)*LANES+lane] <= shifted[lane];
+      for (int word = 0; word < 2; word++) begin
+        for (int lane = 0; lane < LANES; lane++) begin
+          bm_s[shift_slot][int'(shift_row[word])*NLAYER+int'(shift_part[word])*LANES+lane] <=
+              shifted[word][lane];
+        end
       end
     end
   end

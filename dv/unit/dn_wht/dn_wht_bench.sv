@@ -9,7 +9,8 @@ module dn_wht_bench
     parameter int NLAYER = 4,
     parameter int WHT_MACS = 8,
     parameter int SLOTS = 8,
-    parameter logic [31:0] SEED = 1
+    parameter logic [31:0] SEED = 1,
+    parameter bit RATE = 1'b0
 ) (
     input  logic clk,
     output logic done,
@@ -255,7 +256,7 @@ module dn_wht_bench
 
       // A slot closed in mid-group is followed by one of IRC granules only, none dropped
       slot = first_slot + s;
-      full = full_next;
+      full = full_next || RATE;
       groups = rand_range(1, 5);
       slot_groups[slot] = groups;
       for (int p = 0; p < groups; p++) begin
@@ -375,7 +376,7 @@ module dn_wht_bench
         g = granules[next_granule];
         store.push_back(g);
         next_granule++;
-        push_gap = (rand32() % 3 == 0) ? rand_range(1, 60) : 0;
+        push_gap = (rand32() % 3 == 0 && !RATE) ? rand_range(1, 60) : 0;
         if (g.close_after) begin
           close_pending = 1'b1;
           close_gap = rand_range(0, 3);
@@ -492,11 +493,25 @@ module dn_wht_bench
     };
     ring_fifo.push_back(index);
     committed++;
-    commit_gap = (rand32() % 4 == 0) ? rand_range(1, 200) : 0;
+    commit_gap = (rand32() % 4 == 0 && !RATE) ? rand_range(1, 200) : 0;
   endtask
 
   // ---------------------------------------------------------------------
   // Gram unit model: random column reads of the head, then a take
+
+  // Gram unit read cycles of a full-rate granule, the upper triangle of NLAYER layers
+  localparam int GRAM_READS = NLAYER * (NLAYER + 1) / 2;
+
+  longint cycle = 0;
+  longint last_irc_take = 0;
+  longint take_gap_max = 0;
+  int last_irc_slot = -1;
+  int same_slot_takes = 0;
+  int take_gaps = 0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+  end
 
   int delivered = 0;
   int reading = 0;
@@ -554,10 +569,10 @@ module dn_wht_bench
               )
               ));
         reading = 1;
-        read_count = NLAYER + rand_range(0, 12);
+        read_count = RATE ? GRAM_READS : NLAYER + rand_range(0, 12);
       end
       if (reading != 0 && cooldown == 0) begin
-        if (rand32() % 5 != 0) begin
+        if (rand32() % 5 != 0 || RATE) begin
           int a;
           int b;
           a = (read_count > NLAYER) ? rand_range(0, NLAYER - 1) : NLAYER - read_count;
@@ -572,7 +587,17 @@ module dn_wht_bench
             gram_bus.take <= 1'b1;
             reading = 0;
             delivered++;
-            cooldown = 1 + ((rand32() % 4 == 0) ? rand_range(1, 30) : 0);
+            cooldown = 1 + ((rand32() % 4 == 0 && !RATE) ? rand_range(1, 30) : 0);
+            if (head.hdr.irc) begin
+              if (last_irc_slot == int'(head.hdr.slot) && same_slot_takes > 1) begin
+                take_gap_max = (cycle - last_irc_take > take_gap_max) ? cycle - last_irc_take
+                    : take_gap_max;
+                take_gaps++;
+              end
+              same_slot_takes = (last_irc_slot == int'(head.hdr.slot)) ? same_slot_takes + 1 : 1;
+              last_irc_slot   = int'(head.hdr.slot);
+              last_irc_take   = cycle;
+            end
           end
         end
       end
@@ -587,7 +612,7 @@ module dn_wht_bench
   int beats_seen = 0;
 
   always @(posedge clk) begin
-    hstore_bus.b_wr_ready <= (rand32() % 4 != 0);
+    hstore_bus.b_wr_ready <= (rand32() % 4 != 0) || RATE;
     if (rst_n && hstore_bus.b_wr_en && hstore_bus.b_wr_ready) begin
       logic [BEAT_LANES-1:0][CPLX_W-1:0] want;
       granule_t g;
@@ -653,6 +678,9 @@ module dn_wht_bench
     cooldown = 0;
     pend_valid[0] = 1'b0;
     pend_valid[1] = 1'b0;
+    last_irc_slot = -1;
+    take_gaps = 0;
+    take_gap_max = 0;
     beat_granule = 0;
     beat_next = 0;
     beats_seen = 0;
@@ -715,6 +743,20 @@ module dn_wht_bench
     check(!gram_bus.valid && !hstore_bus.b_wr_en, "output after the last granule");
     check(u_dut.u_wht_chk.latencies_timed > 0, "no IRC granule timed against wht_latency");
     check(u_dut.u_wht_chk.intervals_met > 0, "no MAC pass at exactly wht_interval");
+
+    // At full rate the Gram unit's reads or the MAC pass set the pace, not the output buffers
+    if (RATE) begin
+      int pace;
+      pace = (GRAM_READS + 1 > wht_interval(NANT, NLAYER, WHT_MACS)) ? GRAM_READS + 1 :
+          wht_interval(NANT, NLAYER, WHT_MACS);
+      $display(
+          "[%0dx%0d, %0d MACs] full rate: %0d IRC takes within slots, at most %0d cycles apart",
+          NANT, NLAYER, WHT_MACS, take_gaps, take_gap_max);
+      check(
+          take_gaps > 0 && take_gap_max <= longint'(pace), $sformatf(
+          "IRC takes up to %0d cycles apart at full rate, expected at most %0d", take_gap_max, pace
+          ));
+    end
     $display("[%0dx%0d, %0d MACs] %0d granules and %0d beats compared, %0d releases checked", NANT,
              NLAYER, WHT_MACS, delivered, beats_seen, released);
     done = 1'b1;
