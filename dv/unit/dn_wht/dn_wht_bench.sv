@@ -82,8 +82,6 @@ module dn_wht_bench
 
   `include "../dn_bench_random.svh"
 
-  string build_name;
-
   function automatic void check(bit ok, string what);
     if (ok) begin
       passed++;
@@ -100,7 +98,6 @@ module dn_wht_bench
 
   entry_t entries[$];
   granule_t granules[$];
-  int slot_groups[int];
   int entry_index[int];
   int hs_count = 0;
 
@@ -249,32 +246,27 @@ module dn_wht_bench
       int gidx;
       int sent;
       int stop_at;
-      int listed;
       bit drop_last;
       bit mid_close;
-      int first_index;
 
       // A slot closed in mid-group is followed by one of IRC granules only, none dropped
-      slot = first_slot + s;
-      full = full_next || RATE;
+      slot   = first_slot + s;
+      full   = full_next || RATE;
       groups = rand_range(1, 5);
-      slot_groups[slot] = groups;
       for (int p = 0; p < groups; p++) begin
         make_entry(slot, p, rand32() % 6 == 0);
       end
 
       // List the slot: MMSE runs before and between the groups' IRC granules
-      listed = 0;
       drop_last = (s % 3 == 1) && !full;
       mid_close = (s % 4 == 2) && !full;
       full_next = mid_close;
-      stop_at = 1 << 30;
+      stop_at   = 1 << 30;
       if (mid_close) begin
         stop_at = rand_range(0, 2 * groups);
       end
       gidx = 0;
       sent = 0;
-      first_index = granules.size();
       for (int p = 0; p <= groups; p++) begin
         int mmse;
         int irc;
@@ -655,7 +647,6 @@ module dn_wht_bench
     entries.delete();
     granules.delete();
     entry_index.delete();
-    slot_groups.delete();
     empty_closes.delete();
     empty_close_after.delete();
     store.delete();
