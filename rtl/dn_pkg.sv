@@ -509,6 +509,43 @@ package dn_pkg;
     return (filt_latency(nant, nlayer, filt_macs, eq_ant_per_cycle, layers) + entries) / entries;
   endfunction
 
+  // Whitening shape. Each cycle multiplies wht_terms antennas of a row of Q by as many rows of
+  // Hn, over WHT_MACS / wht_terms layers, and an adder tree sums four terms a stage.
+  function automatic int wht_terms(int nant, int wht_macs);
+    int a;
+    int b;
+    int r;
+    a = nant;
+    b = wht_macs;
+    while (b != 0) begin
+      r = a % b;
+      a = b;
+      b = r;
+    end
+    return a;
+  endfunction
+
+  function automatic int wht_tree_width(int terms, int stage);
+    int width;
+    width = terms;
+    for (int s = 0; s < stage; s++) begin
+      width = (width + 3) / 4;
+    end
+    return width;
+  endfunction
+
+  function automatic int wht_tree_stages(int terms);
+    int stages;
+    int width;
+    stages = 0;
+    width  = terms;
+    while (width > 1) begin
+      width = (width + 3) / 4;
+      stages++;
+    end
+    return stages;
+  endfunction
+
   // Padded size for a layer count
   function automatic logic [1:0] psize_of(logic [LAYER_W-1:0] layers);
     if (layers <= 4'd2) begin
@@ -633,6 +670,25 @@ package dn_pkg;
       phase_two += cinv_issues(nant, cinv_macs, j);
     end
     return (phase_one > phase_two) ? phase_one : phase_two;
+
+  // dn_wht: an IRC granule offered to an empty unit, with its ring entry committed two or more
+  // cycles earlier, is offered to the Gram unit this many cycles later. The column reads, the
+  // MAC pass of NANT rows, the adder tree and the normalization, two RAM words a cycle, follow
+  // in turn.
+  function automatic int wht_latency(int nant, int nlayer, int wht_macs);
+    int terms;
+    int stages;
+    terms  = wht_terms(nant, wht_macs);
+    stages = wht_tree_stages(terms);
+    return (nlayer + 1) / 2 + nant * nant * nlayer / wht_macs
+        + nant * nlayer / (2 * (wht_macs / terms)) + stages + 11;
+  endfunction
+
+  // dn_wht: cycles between the MAC passes of back-to-back IRC granules, when the Gram unit and
+  // the H store take the output without delay. The columns of the next granule are read during
+  // the pass of the one before.
+  function automatic int wht_interval(int nant, int nlayer, int wht_macs);
+    return nant * nant * nlayer / wht_macs + 2;
   endfunction
 
 endpackage

@@ -38,6 +38,10 @@ rtl/dn_cinv.sv
 rtl/dn_hin_gstore.sv
 rtl/dn_hin_cov.sv
 rtl/dn_hin.sv
+rtl/dn_wht_ring.sv
+rtl/dn_wht_mac.sv
+rtl/dn_wht_out.sv
+rtl/dn_wht.sv
 rtl/dn_gram_norm.sv
 rtl/dn_gram.sv
 rtl/dn_inv_bnorm.sv
