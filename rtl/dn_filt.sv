@@ -39,6 +39,7 @@ module dn_filt
   localparam int GW_W = MANT_W + SMP_W + $clog2(2 * NLAYER);
   localparam int BW_W = MANT_W + SMP_W + $clog2(2 * NANT) + 1;
   localparam int EXP_W = 14;
+  localparam int BI_DROP = 8;
   localparam int ROW_W = GROUP * ROWS * 2 * GW_W;
 
   // Elaboration limits of this datapath
@@ -50,6 +51,9 @@ module dn_filt
   end
   if (FILT_MACS < 1) begin : g_bad_macs
     $error("dn_filt needs FILT_MACS of at least 1");
+  end
+  if (BW_W < 48 - BI_DROP) begin : g_bad_bw
+    $error("dn_filt needs a gain sum of at least 40 bits to hold the IRC gain");
   end
   if ((NANT % EQ_ANT_PER_CYCLE) != 0 || (NANT % GROUP) != 0) begin : g_bad_group
     $error("dn_filt needs EQ_ANT_PER_CYCLE and its antenna group to divide NANT");
@@ -87,6 +91,10 @@ module dn_filt
   logic [NENTRY-1:0][MANT_W-1:0] ctx_sigma_q;
   logic [NENTRY-1:0][AEXP_W-1:0] ctx_aexp_q;
   logic [NENTRY-1:0] ctx_singular_q;
+  logic [NENTRY-1:0] ctx_irc_q;
+  logic [NENTRY-1:0] ctx_cov_missing_q;
+  logic [NENTRY-1:0] ctx_cov_singular_q;
+  logic [NENTRY-1:0] bi_ready_q;
   logic [NENTRY-1:0][NLAYER-1:0][BEXP_W-1:0] ctx_row_exp_q;
   logic [NENTRY-1:0][NLAYER-1:0][MANT_W-1:0] ctx_mi_diag_q;
   logic [NENTRY-1:0][NLAYER-1:0][EXP_W-1:0] ctx_shift_q;
@@ -130,13 +138,26 @@ module dn_filt
   logic [HSLOT_W-1:0] hslot_q;
   logic [HSLOT_W:0] hfilled_q;
   logic hstore_rel;
+  logic hram_wr_en;
+  logic [HSLOT_W-1:0] hram_wr_slot;
+  logic [BEAT_IDX_W-1:0] hram_wr_beat;
+  logic [AXIS_IN_W-1:0] hram_wr_data;
   logic [HRAM_ADDR_W-1:0] hram_wr_addr;
   logic [HRAM_ADDR_W-1:0] hram_rd_addr;
   logic [AXIS_IN_W-1:0] hram_rd_data;
   logic hram_last_beat;
+  logic white_write;
 
-  assign hram_wr_addr = HRAM_ADDR_W'(hstore_bus.wr_slot) * HRAM_ADDR_W'(BEATS) +
-      HRAM_ADDR_W'(hstore_bus.wr_beat);
+  // Let whitened beats in whenever the ingress does not write. An ingress write never waits.
+  assign hstore_bus.b_wr_ready = !hstore_bus.wr_en;
+  assign white_write = hstore_bus.b_wr_en && hstore_bus.b_wr_ready;
+  assign hram_wr_en = hstore_bus.wr_en || white_write;
+  assign hram_wr_slot = hstore_bus.wr_en ? hstore_bus.wr_slot : hstore_bus.b_wr_slot;
+  assign hram_wr_beat = hstore_bus.wr_en ? hstore_bus.wr_beat : hstore_bus.b_wr_beat;
+  assign hram_wr_data = hstore_bus.wr_en ? hstore_bus.wr_data : hstore_bus.b_wr_data;
+
+  assign hram_wr_addr = HRAM_ADDR_W'(hram_wr_slot) * HRAM_ADDR_W'(BEATS) +
+      HRAM_ADDR_W'(hram_wr_beat);
   assign hram_rd_addr = HRAM_ADDR_W'(hslot_q) * HRAM_ADDR_W'(BEATS) + HRAM_ADDR_W'(p1_hstore_beat);
   assign hram_last_beat = hstore_bus.wr_en && (hstore_bus.wr_beat == BEAT_IDX_W'(BEATS - 1));
 
@@ -145,15 +166,16 @@ module dn_filt
       .DEPTH(HRAM_DEPTH)
   ) u_hstore (
       .clk(clk),
-      .wr_en(hstore_bus.wr_en),
+      .wr_en(hram_wr_en),
       .wr_addr(hram_wr_addr),
-      .wr_data(hstore_bus.wr_data),
+      .wr_data(hram_wr_data),
       .rd_en(p1_hstore_rd_en),
       .rd_addr(hram_rd_addr),
       .rd_data(hram_rd_data)
   );
 
-  // Count complete granules and walk the ring in write order
+  // Count complete granules and walk the ring in write order. Every granule, IRC or not, is
+  // counted by its ingress beats, and the whitened beats of an IRC granule overwrite its slot.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       hslot_q   <= '0;
@@ -270,7 +292,8 @@ module dn_filt
 
   // Ring reads
 
-  // Only the slot, epoch, gidx, layers and hexp fields of the ring header are used here
+  // Only the slot, epoch, gidx, layers, hexp and covariance flag fields of the ring header are
+  // used here
   /* verilator lint_off UNUSEDSIGNAL */
   dn_gran_hdr_t ring_hdr;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -352,6 +375,9 @@ module dn_filt
       ctx_sigma_q[load_entry_q] <= iring_bus.info.sigma_m;
       ctx_aexp_q[load_entry_q] <= iring_bus.info.aexp;
       ctx_singular_q[load_entry_q] <= iring_bus.info.near_singular;
+      ctx_irc_q[load_entry_q] <= ring_hdr.irc;
+      ctx_cov_missing_q[load_entry_q] <= ring_hdr.irc && ring_hdr.cov_missing;
+      ctx_cov_singular_q[load_entry_q] <= ring_hdr.irc && ring_hdr.cov_singular;
     end
     if (p1_taken) begin
       ctx_row_exp_q[next_entry_q] <= load_row_exp;
@@ -387,7 +413,7 @@ module dn_filt
       .start(p1_start),
       .start_entry(next_entry_q),
       .start_layers(ctx_layers_q[next_entry_q]),
-      .start_hexp(ctx_hexp_q[next_entry_q]),
+      .start_hexp(ctx_irc_q[next_entry_q] ? '0 : ctx_hexp_q[next_entry_q]),
       .start_mi(load_mi),
       .idle(p1_idle),
       .mi_taken(p1_taken),
@@ -453,10 +479,64 @@ module dn_filt
       .sum_gmax(p2_sum_gmax)
   );
 
+  // IRC gain numerators, from the complement once the inverse diagonal is in
+
+  logic comp_start_q;
+  logic [ENTRY_W-1:0] comp_entry_q;
+  // Read only by the bound checker, which requires a free queue place at every start
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic comp_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [ENTRY_W-1:0] comp_rd_entry;
+  logic [LAYER_W-1:0] comp_rd_layer;
+  logic comp_valid;
+  logic comp_last;
+  logic [ENTRY_W-1:0] comp_entry;
+  logic [LAYER_W-1:0] comp_layer;
+  logic [BW_W-1:0] comp_bi;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      comp_start_q <= 1'b0;
+    end else begin
+      comp_start_q <= p1_taken && ctx_irc_q[next_entry_q];
+    end
+    comp_entry_q <= next_entry_q;
+  end
+
+  dn_filt_comp #(
+      .EXP_W(EXP_W),
+      .TAG_W(ENTRY_W),
+      .BI_OUT_W(BW_W)
+  ) u_comp (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(comp_start_q),
+      .start_tag(comp_entry_q),
+      .start_layers(ctx_layers_q[comp_entry_q]),
+      .full(comp_full),
+      .rd_tag(comp_rd_entry),
+      .rd_layer(comp_rd_layer),
+      .rd_sigma(ctx_sigma_q[comp_rd_entry]),
+      .rd_mi_diag(ctx_mi_diag_q[comp_rd_entry][comp_rd_layer]),
+      .rd_row_exp(ctx_row_exp_q[comp_rd_entry][comp_rd_layer]),
+      .out_valid(comp_valid),
+      .out_last(comp_last),
+      .out_tag(comp_entry),
+      .out_layer(comp_layer),
+      .out_bi(comp_bi)
+  );
+
+  // An IRC entry keeps Bi in place of the gain sum of pass two
   always_ff @(posedge clk) begin
     if (p2_sum_valid) begin
-      ctx_bw_q[p2_sum_entry]   <= p2_sum_bw;
+      if (!ctx_irc_q[p2_sum_entry]) begin
+        ctx_bw_q[p2_sum_entry] <= p2_sum_bw;
+      end
       ctx_gmax_q[p2_sum_entry] <= p2_sum_gmax;
+    end
+    if (comp_valid) begin
+      ctx_bw_q[comp_entry][comp_layer] <= comp_bi;
     end
   end
 
@@ -492,8 +572,12 @@ module dn_filt
   logic signed [EXP_W-1:0] gain_in_aexp_q;
   logic [MANT_W-1:0] gain_in_gmax_q;
   logic [HEXP_W-1:0] gain_in_hexp_q;
+  logic gain_in_irc_q;
+  logic signed [EXP_W-1:0] gain_exp;
 
-  assign gain_take = rst_n && !active_gain_q && (gain_wait_q == '0) && sum_ready_q[entry_gain_q];
+  // An IRC entry also waits for its gain numerators, which come well ahead of pass two
+  assign gain_take = rst_n && !active_gain_q && (gain_wait_q == '0) && sum_ready_q[entry_gain_q] &&
+      (!ctx_irc_q[entry_gain_q] || bi_ready_q[entry_gain_q]);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -542,7 +626,11 @@ module dn_filt
     gain_in_aexp_q <= EXP_W'($signed(ctx_aexp_q[entry_gain_q]));
     gain_in_gmax_q <= ctx_gmax_q[entry_gain_q][gain_in_layer];
     gain_in_hexp_q <= ctx_hexp_q[entry_gain_q];
+    gain_in_irc_q <= ctx_irc_q[entry_gain_q];
   end
+
+  // Scale Bw by 2^(sg + Er - aexp), or Bi / 2^8 by 2^-39
+  assign gain_exp = gain_in_shift_q + gain_in_row_exp_q - gain_in_aexp_q;
 
   dn_filt_gain #(
       .BW_W  (BW_W),
@@ -558,7 +646,8 @@ module dn_filt
       .in_bw(gain_in_bw_q),
       .in_mi_diag(gain_in_mi_diag_q),
       .in_sigma(gain_in_sigma_q),
-      .in_gain_exp(gain_in_shift_q + gain_in_row_exp_q - gain_in_aexp_q),
+      .in_gain_exp(gain_exp),
+      .in_bw_exp(gain_in_irc_q ? -EXP_W'(47 - BI_DROP) : gain_exp),
       .in_inv_exp(gain_in_row_exp_q),
       .in_mx_gm(gain_in_gmax_q),
       .in_hexp(gain_in_hexp_q),
@@ -630,9 +719,14 @@ module dn_filt
       shift_ready_q <= '0;
       sum_ready_q <= '0;
       gain_ready_q <= '0;
+      bi_ready_q <= '0;
     end else begin
       if (gran_start) begin
         busy_q[load_entry_q] <= 1'b1;
+        bi_ready_q[load_entry_q] <= 1'b0;
+      end
+      if (comp_valid && comp_last) begin
+        bi_ready_q[comp_entry] <= 1'b1;
       end
       if (meta_valid) begin
         busy_q[meta_entry] <= 1'b0;
@@ -664,9 +758,16 @@ module dn_filt
 
   assign meta_write = rst_n && meta_valid && write_ok_q;
 
+  // A granule with no covariance carries COV_MISSING alone, and a singular covariance flags
+  // every granule of its group
   always_comb begin
     meta_flags = '0;
-    meta_flags[FLAG_NEAR_SINGULAR] = ctx_singular_q[meta_entry] || ctx_gain_flag_q[meta_entry];
+    if (ctx_cov_missing_q[meta_entry]) begin
+      meta_flags[FLAG_COV_MISSING] = 1'b1;
+    end else begin
+      meta_flags[FLAG_NEAR_SINGULAR] = ctx_singular_q[meta_entry] ||
+          ctx_gain_flag_q[meta_entry] || ctx_cov_singular_q[meta_entry];
+    end
   end
 
   assign wbank_wr_bus.wr_en = rst_n && word_valid && write_ok_q;
@@ -676,7 +777,7 @@ module dn_filt
   assign wbank_wr_bus.meta_en = meta_write;
   assign wbank_wr_bus.meta_gidx = ctx_gidx_q[meta_entry];
   assign wbank_wr_bus.meta_wexp = ctx_wexp_q[meta_entry];
-  assign wbank_wr_bus.meta_sinr = ctx_sinr_q[meta_entry];
+  assign wbank_wr_bus.meta_sinr = ctx_cov_missing_q[meta_entry] ? '0 : ctx_sinr_q[meta_entry];
   assign wbank_wr_bus.meta_flags = meta_flags;
 
   assign stat_bus.ev_gran_singular = meta_write && meta_flags[FLAG_NEAR_SINGULAR];

@@ -18,6 +18,7 @@ module dn_filt_gain
     input logic [ MANT_W-1:0] in_mi_diag,
     input logic [ MANT_W-1:0] in_sigma,
     input logic [  EXP_W-1:0] in_gain_exp,
+    input logic [  EXP_W-1:0] in_bw_exp,
     input logic [  EXP_W-1:0] in_inv_exp,
     input logic [ MANT_W-1:0] in_mx_gm,
     input logic [ HEXP_W-1:0] in_hexp,
@@ -46,6 +47,7 @@ module dn_filt_gain
     logic signed [EXP_W-1:0] xb;
     logic signed [EXP_W-1:0] xo;
     logic signed [EXP_W-1:0] gain_exp;
+    logic signed [EXP_W-1:0] bw_exp;
     logic [MANT_W-1:0] mx_gm;
     logic [HEXP_W-1:0] hexp;
     logic [TAG_W-1:0] tag;
@@ -99,6 +101,7 @@ module dn_filt_gain
     ctx1_q.xb <= '0;
     ctx1_q.xo <= '0;
     ctx1_q.gain_exp <= in_gain_exp;
+    ctx1_q.bw_exp <= in_bw_exp;
     ctx1_q.mx_gm <= in_mx_gm;
     ctx1_q.hexp <= in_hexp;
     ctx1_q.tag <= in_tag;
@@ -123,7 +126,7 @@ module dn_filt_gain
   always_ff @(posedge clk) begin
     ctx3_q <= ctx2_q;
     ctx3_q.vb <= mantissa(64'(bw2_q), len_bw2_q);
-    ctx3_q.xb <= ctx2_q.gain_exp + EXP_W'(len_bw2_q) - EXP_W'(1);
+    ctx3_q.xb <= ctx2_q.bw_exp + EXP_W'(len_bw2_q) - EXP_W'(1);
     ctx3_q.xo <= inv_exp2_q + EXP_W'(len_ow2_q) - EXP_W'(1);
     vo3_q <= mantissa(64'(ow2_q), len_ow2_q);
     bw_pos3_q <= bw_pos2_q;

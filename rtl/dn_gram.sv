@@ -32,7 +32,8 @@ module dn_gram
   localparam int ENT_DEPTH = (ENT_NEED * 2 * ACC_W > ENT_FLOP_BITS) ? ENT_NEED : 64;
   localparam int ENT_W = $clog2(ENT_DEPTH);
   localparam int WIDE_W = 64;
-  localparam int TSH_W = 6;
+  localparam int TSH_W = 7;
+  localparam int ONE_EXP_MAX = 61;
   localparam int RING_DEPTH = 64;
   localparam int RING_W = $clog2(RING_DEPTH);
   localparam logic [2*MANT_W-1:0] PAD_DIAG = 2 ** (MANT_W - 2);
@@ -64,7 +65,7 @@ module dn_gram
   // Granule records, in order from fill start to commit
   dn_gran_hdr_t rec_hdr[REC_DEPTH];
   logic [WIDE_W-1:0] rec_sigma[REC_DEPTH];
-  logic [TSH_W-1:0] rec_shift[REC_DEPTH];
+  logic signed [TSH_W-1:0] rec_shift[REC_DEPTH];
   logic [REC_W-1:0] fill_ptr;
   logic [REC_W-1:0] drain_ptr;
   logic [REC_W:0] used_count;
@@ -82,6 +83,22 @@ module dn_gram
 
   function automatic logic [ENT_W-1:0] next_entry(input logic [ENT_W-1:0] index);
     return (index == ENT_W'(ENT_DEPTH - 1)) ? '0 : index + 1'b1;
+  endfunction
+
+  // Noise term of an MMSE granule, or the identity 2^min(max(w, 0), 61) of an IRC granule
+  function automatic logic [WIDE_W-1:0] noise_term(
+      input logic irc, input logic [NOISE_W-1:0] noise_var, input logic [HEXP_W-1:0] hexp,
+      input logic signed [UEXP_W-1:0] uexp);
+    if (!irc) begin
+      return WIDE_W'(noise_var) << (2 * hexp);
+    end
+    if (uexp < 0) begin
+      return WIDE_W'(1);
+    end
+    if (uexp > UEXP_W'(ONE_EXP_MAX)) begin
+      return WIDE_W'(1) << ONE_EXP_MAX;
+    end
+    return WIDE_W'(1) << uexp;
   endfunction
 
   function automatic logic [3:0] padded_size(input logic [1:0] psize);
@@ -163,8 +180,10 @@ module dn_gram
   // Record the granule and its noise term
   always_ff @(posedge clk) begin
     if (fill_start) begin
-      rec_hdr[fill_ptr]   <= gstore_bus.hdr;
-      rec_sigma[fill_ptr] <= WIDE_W'(gstore_bus.hdr.noise_var) << (2 * gstore_bus.hdr.hexp);
+      rec_hdr[fill_ptr] <= gstore_bus.hdr;
+      rec_sigma[fill_ptr] <= noise_term(
+          gstore_bus.hdr.irc, gstore_bus.hdr.noise_var, gstore_bus.hdr.hexp, gstore_bus.hdr.uexp
+      );
     end
   end
 
@@ -309,8 +328,8 @@ module dn_gram
   logic [ACC_W-1:0] max_diag;
   logic tail_valid;
   logic [REC_W-1:0] tail_rec;
-  logic [WIDE_W-1:0] tail_max;
-  logic [TSH_W-1:0] tail_shift;
+  logic signed [WIDE_W-1:0] tail_max;
+  logic signed [TSH_W-1:0] tail_shift;
 
   assign land = meta_acc.valid && meta_acc.chunk_last;
   assign land_diag = land && (meta_acc.row == meta_acc.col);
@@ -353,25 +372,28 @@ module dn_gram
   always_ff @(posedge clk) begin
     if (tail_valid) begin
       peak_rec <= tail_rec;
-      tail_max <= WIDE_W'(max_diag) + rec_sigma[tail_rec];
+      tail_max <= WIDE_W'($signed(max_diag)) + rec_sigma[tail_rec];
     end
   end
 
-  // Find the shift that puts the largest diagonal in [2^22, 2^23). After the
-  // ingress normalization that diagonal is 0 or at least 2^28, so the shift is
-  // never negative and only right shifts are built.
+  // Find the shift that puts the largest diagonal in [2^22, 2^23). An MMSE diagonal is 0 or at
+  // least 2^28, but an IRC one can be small, down to the identity alone, so the shift goes down
+  // to -22. The rounding of Bm can leave every IRC diagonal at or below zero, and then the
+  // shift is 0.
   always_comb begin
     tail_shift = '0;
-    for (int bit_index = MANT_W; bit_index < WIDE_W; bit_index++) begin
-      if (tail_max[bit_index]) begin
-        tail_shift = TSH_W'(bit_index - (MANT_W - 2));
+    if (!tail_max[WIDE_W-1]) begin
+      for (int bit_index = 0; bit_index < WIDE_W - 1; bit_index++) begin
+        if (tail_max[bit_index]) begin
+          tail_shift = TSH_W'(bit_index - (MANT_W - 2));
+        end
       end
     end
   end
 
   logic done_valid;
   logic [REC_W-1:0] done_rec;
-  logic [TSH_W-1:0] done_shift;
+  logic signed [TSH_W-1:0] done_shift;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -483,14 +505,16 @@ module dn_gram
   logic signed [WIDE_W-1:0] sum_re;
   logic signed [WIDE_W-1:0] sum_im;
   logic [WIDE_W-1:0] sum_sigma;
-  logic [TSH_W-1:0] sum_shift;
+  logic signed [TSH_W-1:0] sum_shift;
 
   assign {ram_im, ram_re} = ram_rdata;
   assign diag_sigma = (meta_rd.row == meta_rd.col) ? rec_sigma[meta_rd.rec_id] : '0;
 
+  // Drop the imaginary part of the diagonal. It is exactly 0 for MMSE, but not for IRC, where
+  // the two columns differ by the rounding of Bm.
   always_ff @(posedge clk) begin
     sum_re <= WIDE_W'(ram_re) + diag_sigma;
-    sum_im <= WIDE_W'(ram_im);
+    sum_im <= (meta_rd.row == meta_rd.col) ? '0 : WIDE_W'(ram_im);
     sum_sigma <= rec_sigma[meta_rd.rec_id];
     sum_shift <= rec_shift[meta_rd.rec_id];
   end

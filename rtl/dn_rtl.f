@@ -49,6 +49,7 @@ rtl/dn_filt_load.sv
 rtl/dn_filt_row.sv
 rtl/dn_filt_mac.sv
 rtl/dn_filt_pass1.sv
+rtl/dn_filt_comp.sv
 rtl/dn_filt_gain.sv
 rtl/dn_filt_round.sv
 rtl/dn_filt_pass2.sv

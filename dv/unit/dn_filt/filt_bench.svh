@@ -502,6 +502,38 @@ module filt_bench #(
     end
   end
 
+  // Whitened beats wait for a cycle in which the ingress does not write
+  hbeat_t white_q[$];
+  int white_stalls = 0;
+  int white_writes = 0;
+
+  always @(posedge clk) begin
+    if (!dut_rst_n) begin
+      hstore_bus.b_wr_en <= 1'b0;
+    end else begin
+      if (hstore_bus.b_wr_en) begin
+        check("whitened beat taken only while the ingress is idle",
+              hstore_bus.b_wr_ready == !hstore_bus.wr_en);
+      end
+      if (hstore_bus.b_wr_en && hstore_bus.b_wr_ready) begin
+        void'(white_q.pop_front());
+        white_writes <= white_writes + 1;
+      end else if (hstore_bus.b_wr_en) begin
+        white_stalls <= white_stalls + 1;
+      end
+      if (white_q.size() > 0) begin
+        hbeat_t item;
+        item = white_q[0];
+        hstore_bus.b_wr_en   <= 1'b1;
+        hstore_bus.b_wr_slot <= 7'(item.slot);
+        hstore_bus.b_wr_beat <= BEAT_IDX_W'(item.beat);
+        hstore_bus.b_wr_data <= item.data;
+      end else begin
+        hstore_bus.b_wr_en <= 1'b0;
+      end
+    end
+  end
+
   task automatic write_hstore(input filt_granule g);
     while (hstore_written - hstore_released >= HSTORE_DEPTH) @(posedge clk);
     for (int b = 0; b < BEATS; b++) begin
@@ -631,6 +663,7 @@ module filt_bench #(
     bench_rst_n <= 1'b0;
     @(posedge clk);
     hbeat_q.delete();
+    white_q.delete();
     repeat (4) @(posedge clk);
     ring_q.delete();
     expect_q.delete();
