@@ -322,13 +322,17 @@ module dn_gram
     end
   end
 
-  // Store the entry and track the largest diagonal
+  // Store the entry and track the largest and smallest diagonal
   logic land;
   logic land_diag;
   logic [ACC_W-1:0] max_diag;
+  logic [ACC_W-1:0] min_diag;
+  logic [ACC_W-1:0] min_diag_neg;
   logic tail_valid;
   logic [REC_W-1:0] tail_rec;
-  logic signed [WIDE_W-1:0] tail_max;
+  logic signed [WIDE_W-1:0] tail_high;
+  logic signed [WIDE_W-1:0] tail_low;
+  logic [WIDE_W-1:0] tail_max;
   logic signed [TSH_W-1:0] tail_shift;
 
   assign land = meta_acc.valid && meta_acc.chunk_last;
@@ -339,10 +343,15 @@ module dn_gram
       if ((meta_acc.row == '0) || ($signed(acc_re) > $signed(max_diag))) begin
         max_diag <= acc_re;
       end
+      if ((meta_acc.row == '0) || ($signed(acc_re) < $signed(min_diag))) begin
+        min_diag <= acc_re;
+        min_diag_neg <= -acc_re;
+      end
     end
   end
 
-  // Add the noise term to the largest diagonal
+  // Add the noise term to both ends. The rounding of Bm can make an IRC diagonal negative, and
+  // the shift follows the largest magnitude.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       tail_valid <= 1'b0;
@@ -371,22 +380,23 @@ module dn_gram
 
   always_ff @(posedge clk) begin
     if (tail_valid) begin
-      peak_rec <= tail_rec;
-      tail_max <= WIDE_W'($signed(max_diag)) + rec_sigma[tail_rec];
+      peak_rec  <= tail_rec;
+      tail_high <= WIDE_W'($signed(max_diag)) + rec_sigma[tail_rec];
+      tail_low  <= WIDE_W'($signed(min_diag_neg)) - rec_sigma[tail_rec];
     end
   end
 
+  // Merge the magnitudes by OR, which has the bit length of the larger one
+  assign tail_max = (tail_high[WIDE_W-1] ? '0 : tail_high) | (tail_low[WIDE_W-1] ? '0 : tail_low);
+
   // Find the shift that puts the largest diagonal in [2^22, 2^23). An MMSE diagonal is 0 or at
-  // least 2^28, but an IRC one can be small, down to the identity alone, so the shift goes down
-  // to -22. The rounding of Bm can leave every IRC diagonal at or below zero, and then the
-  // shift is 0.
+  // least 2^28, but an IRC one can be as small as the identity alone, so the shift goes down
+  // to -22.
   always_comb begin
     tail_shift = '0;
-    if (!tail_max[WIDE_W-1]) begin
-      for (int bit_index = 0; bit_index < WIDE_W - 1; bit_index++) begin
-        if (tail_max[bit_index]) begin
-          tail_shift = TSH_W'(bit_index - (MANT_W - 2));
-        end
+    for (int bit_index = 0; bit_index < WIDE_W - 1; bit_index++) begin
+      if (tail_max[bit_index]) begin
+        tail_shift = TSH_W'(bit_index - (MANT_W - 2));
       end
     end
   end

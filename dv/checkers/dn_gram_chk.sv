@@ -20,6 +20,9 @@ module dn_gram_chk
     input logic [5:0] wr_slot,
     input logic [5:0] wr_entry,
     input logic [2*MANT_W-1:0] wr_data,
+    input logic wr_irc,
+    input logic signed [AEXP_W-1:0] wr_aexp,
+    input logic [MANT_W-1:0] wr_sigma_m,
     input logic commit,
     input logic rel,
     input logic [6:0] ring_used,
@@ -62,6 +65,20 @@ module dn_gram_chk
   a_symmetric_sat :
   assert property (@(posedge clk) disable iff (!rst_n)
       wr_en |-> re != MOST_NEGATIVE && im != MOST_NEGATIVE);
+
+  // The shift is never negative for MMSE, and at least -22 for IRC, where the identity alone
+  // can set it. The IRC identity is a power of two, or saturated.
+  a_aexp_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_en |-> wr_aexp <= AEXP_W'(41) && (wr_irc ? wr_aexp >= -AEXP_W'(22) : wr_aexp >= 0));
+
+  a_one_power :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_en && wr_irc |-> $onehot0(
+      wr_sigma_m
+  ) || wr_sigma_m == MANT_W'(2 ** (MANT_W - 1) - 1));
+
+  c_left_shift :
+  cover property (@(posedge clk) disable iff (!rst_n) wr_en && wr_irc && wr_aexp < 0);
 
   // Commit goes with the last entry of the slot
   a_commit_write :
@@ -177,9 +194,9 @@ module dn_gram_chk
         else $error("dn_gram_chk: drain of a waiting granule not started after the ring release");
       end
       if (drain_start) begin
-        refill_due.push_back('{freed: waiting_q ? cycle - 1 : -1,
-                               expected: (int'(drain_top) + 1) * (int'(drain_top) + 2) / 2 +
-                               GRAM_REFILL_CYCLES});
+        refill_due.push_back(
+            '{freed: waiting_q ? cycle - 1 : -1,
+            expected: (int'(drain_top) + 1) * (int'(drain_top) + 2) / 2 + GRAM_REFILL_CYCLES});
       end
       if (commit && refill_due.size() != 0) begin
         if (refill_due[0].freed >= 0) begin

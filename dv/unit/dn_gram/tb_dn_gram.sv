@@ -20,10 +20,31 @@ module tb_dn_gram;
 
   localparam int NBENCH = 5;
   localparam build_t BUILDS[NBENCH] = '{
-      '{nant: 8, nlayer: 4, gram_macs: 4, granules: 240, seed: 32'h1234_5678, hold_ring: 1'b1},
+      '{
+          nant: 8,
+          nlayer: 4,
+          gram_macs: 4,
+          granules: 240,
+          seed: 32'h1234_5678,
+          hold_ring: 1'b1
+      },
       '{nant: 8, nlayer: 2, gram_macs: 8, granules: 80, seed: 32'h5EED_0002, hold_ring: 1'b0},
-      '{nant: 32, nlayer: 8, gram_macs: 32, granules: 24, seed: 32'h0BAD_F00D, hold_ring: 1'b0},
-      '{nant: 8, nlayer: 4, gram_macs: 1, granules: 240, seed: 32'h1A70_0001, hold_ring: 1'b1},
+      '{
+          nant: 32,
+          nlayer: 8,
+          gram_macs: 32,
+          granules: 24,
+          seed: 32'h0BAD_F00D,
+          hold_ring: 1'b0
+      },
+      '{
+          nant: 8,
+          nlayer: 4,
+          gram_macs: 1,
+          granules: 240,
+          seed: 32'h1A70_0001,
+          hold_ring: 1'b1
+      },
       '{nant: 8, nlayer: 4, gram_macs: 2, granules: 120, seed: 32'h1A70_0002, hold_ring: 1'b0}
   };
 
@@ -36,7 +57,9 @@ module tb_dn_gram;
       .NBENCH(NBENCH),
       .WATCHDOG_CYCLES(200_000),
       .NAME("gram test")
-  ) u_run (.*);
+  ) u_run (
+      .*
+  );
 
   for (genvar b = 0; b < NBENCH; b++) begin : g_build
     tb_dn_gram_bench #(
@@ -90,6 +113,7 @@ module tb_dn_gram_bench
     int layers;
     int p;
     logic [NANT-1:0][NLAYER-1:0][CPLX_W-1:0] hn;
+    logic [NANT-1:0][NLAYER-1:0][CPLX_W-1:0] hb;
     int a24[128];
     int aexp;
     int sigma_m;
@@ -114,6 +138,7 @@ module tb_dn_gram_bench
   );
 
   `include "../dn_bench_random.svh"
+  `include "cov_draw.svh"
 
   function automatic void check(bit ok, string what);
     if (ok) begin
@@ -211,6 +236,123 @@ module tb_dn_gram_bench
         g.hn[ant][layer] = {16'(im), 16'(re)};
       end
     end
+    g.hb = g.hn;
+    sent.push_back(g);
+    expect_q.push_back(g);
+  endtask
+
+  // IRC granule: Hn on the first column read, the whitened Bm of the model on the second
+  int irc_sent = 0;
+  int irc_missing = 0;
+  int irc_singular = 0;
+  int irc_low_clamp = 0;
+  int irc_high_clamp = 0;
+  int irc_left_shift = 0;
+
+  task automatic make_irc_granule(input int layers, input logic [31:0] mask, input string kind,
+                                  input string name);
+    int h[512];
+    int raw[544];
+    int q[2048];
+    int csh;
+    int qexp;
+    int singular;
+    int missing;
+    int hexp;
+    int bm[512];
+    int sb;
+    int uexp;
+    int inv_blk[128];
+    int inv_bexp[16];
+    int w[512];
+    int wexp[8];
+    int sinr[8];
+    int flags;
+    int amplitude;
+    logic [31:0] noise_var;
+    logic [23:0] det_floor;
+    granule_t g;
+
+    // Channel, tiny for the largest identity exponent
+    amplitude = (kind == "huge covariance") ? 14 : rand_range(0, 15);
+    for (int e = 0; e < NANT * NLAYER; e++) begin
+      h[2*e]   = int'($signed(16'(rand32()))) >>> amplitude;
+      h[2*e+1] = int'($signed(16'(rand32()))) >>> amplitude;
+    end
+
+    // Covariance of the group, loaded and inverted by the model
+    noise_var = rand32() % 4096;
+    det_floor = 24'(rand_range(1, 1000));
+    case (kind)
+      "singular": begin
+        noise_var = 0;
+        det_floor = 24'd4096;
+        draw_covariance(NANT, 1, 14, 0, 0, 0, raw);
+      end
+      "tiny covariance": begin
+        noise_var = rand32() % 2;
+        draw_covariance(NANT, rand_range(0, 3), rand_range(0, 4), 1, -16, -14, raw);
+      end
+      "huge covariance": begin
+        noise_var = rand32();
+        draw_covariance(NANT, rand_range(1, 4), 14, 30000, 13, 15, raw);
+      end
+      default: begin
+        draw_covariance(NANT, rand_range(0, 4), rand_range(6, 14), rand_range(1, 20000), -3, 3,
+                        raw);
+      end
+    endcase
+    missing = (kind == "missing") ? 1 : 0;
+    dn_c_cov_invert(NANT, mask, noise_var, 32'(det_floor), raw, csh, q, qexp, singular);
+    dn_c_granule_irc(NANT, NLAYER, layers, mask, 32'(det_floor), h, q, qexp, singular, missing,
+                     hexp, bm, sb, uexp, g.a24, g.aexp, g.sigma_m, inv_blk, inv_bexp, w, wexp, sinr,
+                     flags);
+    check((flags & 32'hC000_0000) == 0, $sformatf("%s: model rejects the granule", name));
+    check(missing == 0 || uexp == 0, $sformatf("%s: missing group with uexp %0d", name, uexp));
+
+    g.hdr = '0;
+    g.hdr.slot = SLOT_W'(rand32());
+    g.hdr.epoch = EPOCH_W'(rand32());
+    g.hdr.alloc = ALLOC_W'(rand32());
+    g.hdr.gidx = GIDX_W'(rand32());
+    g.hdr.layers = LAYER_W'(layers);
+    g.hdr.psize = psize_of(LAYER_W'(layers));
+    g.hdr.block_last = rand32() % 2 == 0;
+    g.hdr.hexp = HEXP_W'(hexp);
+    // The Gram unit must ignore the noise variance of an IRC granule
+    g.hdr.noise_var = rand32();
+    g.hdr.det_floor = det_floor;
+    g.hdr.irc = 1'b1;
+    g.hdr.cov_missing = missing != 0;
+    g.hdr.cov_singular = singular != 0;
+    g.hdr.uexp = UEXP_W'(uexp);
+    g.hdr.cov_pos = GIDX_W'(rand32());
+    g.layers = layers;
+    g.p = (layers <= 2) ? 2 : (layers <= 4) ? 4 : 8;
+    g.name = name;
+
+    for (int ant = 0; ant < NANT; ant++) begin
+      for (int layer = 0; layer < NLAYER; layer++) begin
+        int e;
+        int re;
+        int im;
+        e = ant * NLAYER + layer;
+        re = (mask[ant] && layer < layers) ? h[2*e] <<< hexp : 0;
+        im = (mask[ant] && layer < layers) ? h[2*e+1] <<< hexp : 0;
+        g.hn[ant][layer] = {16'(im), 16'(re)};
+        g.hb[ant][layer] = {16'(bm[2*e+1]), 16'(bm[2*e])};
+        if (bm[2*e] > 32767 || bm[2*e] < -32768 || bm[2*e+1] > 32767 || bm[2*e+1] < -32768) begin
+          check(0, $sformatf("%s: model Bm entry outside 16 bits", name));
+        end
+      end
+    end
+
+    irc_sent++;
+    if (missing != 0) irc_missing++;
+    if (singular != 0) irc_singular++;
+    if (uexp < 0) irc_low_clamp++;
+    if (uexp > 61) irc_high_clamp++;
+    if (g.aexp < 0) irc_left_shift++;
     sent.push_back(g);
     expect_q.push_back(g);
   endtask
@@ -228,7 +370,7 @@ module tb_dn_gram_bench
     if (sent.size() != 0) begin
       for (int ant = 0; ant < NANT; ant++) begin
         gstore_bus.col_a[ant] <= sent[0].hn[ant][gstore_bus.col_a_idx];
-        gstore_bus.col_b[ant] <= sent[0].hn[ant][gstore_bus.col_b_idx];
+        gstore_bus.col_b[ant] <= sent[0].hb[ant][gstore_bus.col_b_idx];
       end
     end
     if (!rst_n) begin
@@ -402,6 +544,17 @@ module tb_dn_gram_bench
     make_granule(NLAYER, 32'hFFFF_FFFF, 32'hFFFF_FFFF, 1, "largest noise variance, zero H");
     make_granule(NLAYER, 32'hFFFF_FFFF, 0, 4, "full-scale extremes");
     make_granule(NLAYER, 32'h0000_0001, 32'd3, 0, "one antenna");
+
+    // IRC corner cases between MMSE granules
+    make_irc_granule(NLAYER, 32'hFFFF_FFFF, "random", "IRC, all layers");
+    make_irc_granule(1, 32'hFFFF_FFFF, "missing", "IRC missing group, 1 layer");
+    make_granule(2, 32'hFFFF_FFFF, 32'd77, 0, "MMSE between IRC granules");
+    make_irc_granule(NLAYER, 32'hFFFF_FFFF, "missing", "IRC missing group");
+    make_irc_granule(NLAYER, 32'hFFFF_FFFF, "singular", "IRC singular group");
+    make_irc_granule(rand_range(1, NLAYER), 32'hFFFF_FFFF, "tiny covariance",
+                     "IRC tiny covariance");
+    make_irc_granule(NLAYER, 32'hFFFF_FFFF, "huge covariance", "IRC huge covariance");
+    make_irc_granule(NLAYER, 32'h0000_0003, "random", "IRC, two antennas");
     $display("[%0dx%0d] corner granules queued", NANT, NLAYER);
 
     // Random granules over every layer count
@@ -418,13 +571,32 @@ module tb_dn_gram_bench
         2: noise_var = rand32() % 65536;
         default: noise_var = rand32();
       endcase
-      make_granule(layers, mask, noise_var, (rand32() % 16 == 0) ? 4 : 0, $sformatf(
-                   "random %0d (L=%0d)", n, layers));
+      if (rand32() % 3 == 0) begin
+        string kind;
+        case (rand32() % 8)
+          0: kind = "missing";
+          1: kind = "singular";
+          2: kind = "tiny covariance";
+          3: kind = "huge covariance";
+          default: kind = "random";
+        endcase
+        make_irc_granule(layers, mask, kind, $sformatf("random IRC %0d (L=%0d, %s)", n, layers, kind
+                         ));
+      end else begin
+        make_granule(layers, mask, noise_var, (rand32() % 16 == 0) ? 4 : 0, $sformatf(
+                     "random %0d (L=%0d)", n, layers));
+      end
     end
     $display("[%0dx%0d] %0d granules queued", NANT, NLAYER, expect_q.size());
 
     wait (expect_q.size() == 0);
     $display("[%0dx%0d] all granules committed", NANT, NLAYER);
+    $display(
+        "[%0dx%0d] IRC granules: %0d, missing %0d, singular %0d, w below 0 %0d, above 61 %0d, left shift %0d",
+        NANT, NLAYER, irc_sent, irc_missing, irc_singular, irc_low_clamp, irc_high_clamp,
+        irc_left_shift);
+    check(irc_missing > 0 && irc_singular > 0 && irc_left_shift > 0,
+          "IRC granules with a missing group, a singular group and a left Gram shift");
     check_rate(NLAYER);
     check_rate(1);
     if (HOLD_RING) begin
