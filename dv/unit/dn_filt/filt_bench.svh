@@ -55,6 +55,12 @@ module filt_bench #(
     string kind;
     int inv2[4];
     int inv2_exp;
+    bit irc;
+    bit cov_missing;
+    bit cov_singular;
+    int uexp;
+    int bm[512];
+    int white_after;
 
     // Draw the estimate and run the model. Class methods keep a single copy in the
     // simulation model, where module tasks are expanded at every call.
@@ -88,8 +94,8 @@ module filt_bench #(
       dn_c_granule(nant, nlayer, layers, mask, noise_var, det_floor, h, hexp, a24, aexp, sigma_m,
                    inv_blk, inv_bexp, w, wexp, sinr, flags);
       if (layers <= 2) begin
-        dn_c_inv2(a24[0], a24[2], a24[3], a24[18], 0, det_floor, inv2[0], inv2[1], inv2[2],
-                  inv2[3], inv2_exp, inv_flag);
+        dn_c_inv2(a24[0], a24[2], a24[3], a24[18], 0, det_floor, inv2[0], inv2[1], inv2[2], inv2[3],
+                  inv2_exp, inv_flag);
       end else begin
         inv_flag = flags & 1;
       end
@@ -103,8 +109,32 @@ module filt_bench #(
     // blocks, hold noise.
     function void random_inverse(input int nant, input int nlayer);
       int hn[512];
-      int base;
       int filter_flags;
+      base_inverse();
+      for (int i = 0; i < 512; i++) hn[i] = 0;
+      for (int k = 0; k < nant; k++) begin
+        for (int l = 0; l < layers; l++) begin
+          if (mask[k]) begin
+            hn[2*(k*8+l)]   = int'($signed(16'(h[2*(k*nlayer+l)] << hexp)));
+            hn[2*(k*8+l)+1] = int'($signed(16'(h[2*(k*nlayer+l)+1] << hexp)));
+          end
+        end
+      end
+      case ($urandom_range(
+          0, 3
+      ))
+        0: sigma_m = 0;
+        1: sigma_m = $urandom_range(0, 8388607);
+        default: ;
+      endcase
+      inv_flag = int'($urandom_range(0, 3) == 0);
+      dn_c_filter(nant, layers, hn, hexp, inv_blk, inv_bexp, aexp, sigma_m, w, wexp, sinr,
+                  filter_flags);
+      flags = (filter_flags & 1) | inv_flag;
+    endfunction
+
+    function void base_inverse();
+      int base;
       base = $urandom_range(0, 80) - 60;
       for (int b = 0; b < 16; b++) begin
         int size;
@@ -113,7 +143,9 @@ module filt_bench #(
           inv_blk[8*b+e] = int'($signed(24'($urandom))) >>> (23 - size);
         end
         inv_bexp[b] = base + $urandom_range(0, 80) - 40;
-        case ($urandom_range(0, 9))
+        case ($urandom_range(
+            0, 9
+        ))
           0: begin
             for (int e = 0; e < 8; e++) inv_blk[8*b+e] = 0;
             inv_bexp[b] = -512;
@@ -126,7 +158,7 @@ module filt_bench #(
           default: ;
         endcase
         if (b / 4 == b % 4 && $urandom_range(0, 3) != 0 && inv_blk[8*b] != 0) begin
-          inv_blk[8*b] = $urandom_range(0, 8388607);
+          inv_blk[8*b]   = $urandom_range(0, 8388607);
           inv_blk[8*b+6] = $urandom_range(0, 8388607);
         end
       end
@@ -141,24 +173,64 @@ module filt_bench #(
         inv_blk[8*(5*d)+1] = 1 + $urandom_range(0, 8388606);
         inv_bexp[5*d] = base + 100;
       end
-      for (int i = 0; i < 512; i++) hn[i] = 0;
+    endfunction
+
+    // Draw the estimate and run the IRC model on the group's inverse. A random inverse replaces
+    // the model's and goes to the IRC filter model alone, to reach the gain clamps.
+    function void compute_irc(input int nant, input int nlayer, input int q[2048], input int qexp);
+      int scale;
+      int sb;
+      irc   = 1'b1;
+      scale = $urandom_range(3, 15);
+      for (int e = 0; e < nant * nlayer; e++) begin
+        h[2*e]   = int'($signed(16'($urandom))) >>> (15 - scale);
+        h[2*e+1] = int'($signed(16'($urandom))) >>> (15 - scale);
+      end
+      dn_c_granule_irc(nant, nlayer, layers, mask, det_floor, h, q, qexp, int'(cov_singular),
+                       int'(cov_missing), hexp, bm, sb, uexp, a24, aexp, sigma_m, inv_blk, inv_bexp,
+                       w, wexp, sinr, flags);
+      inv_flag = flags & 1;
+      if (cov_singular || cov_missing) begin
+        // The group flags are not the inverter's own
+        inv_flag = 0;
+      end
+      if (kind == "IRC random inverse") begin
+        random_inverse_irc(nant, nlayer);
+      end
+    endfunction
+
+    function void random_inverse_irc(input int nant, input int nlayer);
+      int bm8[512];
+      int filter_flags;
+      base_inverse();
+      for (int i = 0; i < 512; i++) bm8[i] = 0;
       for (int k = 0; k < nant; k++) begin
         for (int l = 0; l < layers; l++) begin
-          if (mask[k]) begin
-            hn[2*(k*8+l)]   = int'($signed(16'(h[2*(k*nlayer+l)] << hexp)));
-            hn[2*(k*8+l)+1] = int'($signed(16'(h[2*(k*nlayer+l)+1] << hexp)));
-          end
+          bm8[2*(k*8+l)]   = bm[2*(k*nlayer+l)];
+          bm8[2*(k*8+l)+1] = bm[2*(k*nlayer+l)+1];
         end
       end
-      case ($urandom_range(0, 3))
+      case ($urandom_range(
+          0, 3
+      ))
         0: sigma_m = 0;
         1: sigma_m = $urandom_range(0, 8388607);
-        default: ;
+        default: sigma_m = (1 << $urandom_range(0, 23)) & 32'h7F_FFFF;
       endcase
       inv_flag = int'($urandom_range(0, 3) == 0);
-      dn_c_filter(nant, layers, hn, hexp, inv_blk, inv_bexp, aexp, sigma_m, w, wexp, sinr,
-                  filter_flags);
-      flags = (filter_flags & 1) | inv_flag;
+      dn_c_filter_irc(nant, layers, bm8, hexp, inv_blk, inv_bexp, aexp, sigma_m, w, wexp, sinr,
+                      filter_flags);
+      flags = (filter_flags & 1) | inv_flag | int'(cov_singular);
+    endfunction
+
+    // Whitened H store beat
+    function logic [AXIS_IN_W-1:0] white_beat(input int nlayer, input int b);
+      logic [AXIS_IN_W-1:0] data;
+      data = '0;
+      for (int e = b * BEAT_LANES; e < (b + 1) * BEAT_LANES; e++) begin
+        data[32*(e%BEAT_LANES)+:32] = {16'(bm[2*e+1]), 16'(bm[2*e])};
+      end
+      return data;
     endfunction
 
     // One H store beat, with the rows of disabled antennas zeroed
@@ -280,12 +352,21 @@ module filt_bench #(
       iring_bus.info.aexp = 8'(ring_q[0].aexp);
       iring_bus.info.sigma_m = 24'(ring_q[0].sigma_m);
       iring_bus.info.near_singular = ring_q[0].inv_flag[0];
+      iring_bus.hdr.irc = ring_q[0].irc;
+      iring_bus.hdr.cov_missing = ring_q[0].cov_missing;
+      iring_bus.hdr.cov_singular = ring_q[0].cov_singular;
+      iring_bus.hdr.uexp = UEXP_W'(ring_q[0].uexp);
+      iring_bus.hdr.cov_pos = GIDX_W'(ring_q[0].gidx);
+      // An IRC granule leaves the inverter only after its whitened beats are in the H store
+      if (ring_q[0].irc && ring_q[0].white_after > white_granules_done) begin
+        iring_bus.avail = 1'b0;
+      end
     end
   end
 
   // Upper block as the output ring returns it, with entry (1,0) of a diagonal block mirrored
   function automatic logic [3:0][2*MANT_W-1:0] ring_block(input filt_granule g, input int r,
-                                                         input int c);
+                                                          input int c);
     logic [3:0][2*MANT_W-1:0] block;
     int b;
     b = 4 * r + c;
@@ -322,7 +403,7 @@ module filt_bench #(
           check($sformatf("ring read of block (%0d, %0d) at %0d layers", r, c, ring_q[0].layers),
                 r <= c && 2 * c < ring_q[0].layers);
           iring_bus.rd_data <= ring_block(ring_q[0], r, c);
-          iring_bus.rd_exp <= 10'(ring_q[0].inv_bexp[4*r+c]);
+          iring_bus.rd_exp  <= 10'(ring_q[0].inv_bexp[4*r+c]);
           if (ring_q[0].start_cycle < 0) ring_q[0].start_cycle = cycle;
           ring_q[0].blocks_read[4*r+c] = 1'b1;
         end
@@ -407,7 +488,7 @@ module filt_bench #(
             ok &= wr_bus.meta_wexp[l] == 8'(g.wexp[l]);
             ok &= wr_bus.meta_sinr[l] == 16'(g.sinr[l]);
           end
-          ok &= wr_bus.meta_flags == 8'(g.flags & 1);
+          ok &= wr_bus.meta_flags == 8'(g.flags & 32'h81);
           if (!ok) begin
             $display("%s %s granule gidx %0d: meta differs", name, g.kind, g.gidx);
             for (int l = 0; l < NLAYER; l++) begin
@@ -421,6 +502,9 @@ module filt_bench #(
             check("every word written before the meta", g.words_seen[w]);
           end
           if ((g.flags & 1) != 0) flagged_expected++;
+          if (g.irc) irc_checked++;
+          if (g.cov_missing) irc_missing++;
+          if (g.cov_singular) irc_singular++;
           granules_checked++;
           metas_in_slot <= metas_in_slot + 1;
           if (first_meta_cycle < 0) first_meta_cycle = cycle;
@@ -481,19 +565,90 @@ module filt_bench #(
     return g;
   endfunction
 
+  function automatic logic [31:0] rand32();
+    return $urandom;
+  endfunction
+
+  `include "../dn_gram/cov_draw.svh"
+
+  // Inverse of the covariance group that the next IRC granules belong to
+  int group_q[2048];
+  int group_qexp;
+  bit group_singular;
+  int irc_checked = 0;
+  int irc_missing = 0;
+  int irc_singular = 0;
+
+  task automatic new_group(input string kind, input int unsigned mask,
+                           input int unsigned det_floor);
+    int raw[544];
+    // The working shift of the group is not an input of the filter
+    /* verilator lint_off UNUSEDSIGNAL */
+    int csh;
+    /* verilator lint_on UNUSEDSIGNAL */
+    int singular;
+    int unsigned noise_var;
+    noise_var = $urandom_range(0, 4096);
+    if (kind == "singular") begin
+      noise_var = 0;
+      draw_covariance(NANT, 1, 14, 0, 0, 0, raw);
+    end else begin
+      draw_covariance(NANT, $urandom_range(0, 4), $urandom_range(6, 14), $urandom_range(1, 20000),
+                      -3, 3, raw);
+    end
+    dn_c_cov_invert(NANT, mask, noise_var, det_floor, raw, csh, group_q, group_qexp, singular);
+    group_singular = singular != 0;
+  endtask
+
+  // IRC granule of the current group, or of a missing one
+  function automatic filt_granule make_irc_granule(input int slot, input int gidx, input int layers,
+                                                   input string kind, input int unsigned mask,
+                                                   input int unsigned det_floor, input bit missing);
+    filt_granule g;
+    g = new();
+    g.slot = slot;
+    g.epoch = slot % 16;
+    g.gidx = gidx;
+    g.layers = layers;
+    g.kind = kind;
+    g.noise_var = $urandom;
+    g.mask = mask;
+    g.det_floor = det_floor;
+    g.cov_missing = missing;
+    g.cov_singular = !missing && group_singular;
+    g.compute_irc(NANT, NLAYER, group_q, group_qexp);
+    // The missing flag must override whatever the inverter reports
+    if (missing) g.inv_flag = int'($urandom_range(0, 1));
+    check($sformatf("model accepts the %s granule of %0d layers", kind, layers),
+          (g.flags & 32'hC000_0000) == 0);
+    if (missing) begin
+      check("model gives COV_MISSING alone", g.flags == 32'h80);
+    end
+    for (int w = 0; w < WORDS; w++) g.words_seen[w] = 1'b0;
+    g.start_cycle = -1;
+    return g;
+  endfunction
+
   // Queue the antenna-masked estimate for the H store, one beat a cycle
   typedef struct {
     int slot;
     int beat;
     logic [AXIS_IN_W-1:0] data;
+    int after;
+    bit last;
   } hbeat_t;
   hbeat_t hbeat_q[$];
+  int raw_beats_queued = 0;
+  int raw_beats_done = 0;
+  int white_granules_queued = 0;
+  int white_granules_done = 0;
 
   always @(posedge clk) begin
     if (hbeat_q.size() > 0) begin
       hbeat_t item;
       item = hbeat_q.pop_front();
-      hstore_bus.wr_en   <= 1'b1;
+      raw_beats_done <= raw_beats_done + 1;
+      hstore_bus.wr_en <= 1'b1;
       hstore_bus.wr_slot <= 7'(item.slot);
       hstore_bus.wr_beat <= BEAT_IDX_W'(item.beat);
       hstore_bus.wr_data <= item.data;
@@ -516,12 +671,15 @@ module filt_bench #(
               hstore_bus.b_wr_ready == !hstore_bus.wr_en);
       end
       if (hstore_bus.b_wr_en && hstore_bus.b_wr_ready) begin
-        void'(white_q.pop_front());
+        hbeat_t taken;
+        taken = white_q.pop_front();
         white_writes <= white_writes + 1;
+        if (taken.last) white_granules_done <= white_granules_done + 1;
       end else if (hstore_bus.b_wr_en) begin
         white_stalls <= white_stalls + 1;
       end
-      if (white_q.size() > 0) begin
+      // A whitened beat follows the ingress beats of its own granule
+      if (white_q.size() > 0 && raw_beats_done >= white_q[0].after) begin
         hbeat_t item;
         item = white_q[0];
         hstore_bus.b_wr_en   <= 1'b1;
@@ -542,6 +700,20 @@ module filt_bench #(
       item.beat = b;
       item.data = g.beat(NLAYER, b);
       hbeat_q.push_back(item);
+      raw_beats_queued++;
+    end
+    if (g.irc) begin
+      for (int b = 0; b < BEATS; b++) begin
+        hbeat_t item;
+        item.slot  = hstore_written % HSTORE_DEPTH;
+        item.beat  = b;
+        item.data  = g.white_beat(NLAYER, b);
+        item.after = raw_beats_queued;
+        item.last  = b == BEATS - 1;
+        white_q.push_back(item);
+      end
+      white_granules_queued++;
+      g.white_after = white_granules_queued;
     end
     hstore_written++;
   endtask
@@ -614,18 +786,28 @@ module filt_bench #(
 
   // Measure cycles per granule over one slot of granules that are all queued at once
   task automatic measure_rate(input int slot, input int count, input int layers,
-                              inout int expected_releases);
+                              inout int expected_releases, input bit irc = 1'b0);
     real per_granule;
-    int  estimate;
-    int  latency;
-    $display("%s slot %0d: %0d %0d-layer granules with the ring kept full", name, slot, count,
-             layers);
-    rate_slot  = slot;
+    int estimate;
+    int latency;
+    int unsigned mask;
+    string mode;
+    mode = irc ? "IRC" : "MMSE";
+    $display("%s slot %0d: %0d %0d-layer %s granules with the ring kept full", name, slot, count,
+             layers, mode);
+    rate_slot = slot;
     rate_count = 0;
+    mask = random_mask();
+    if (irc) new_group("random", mask, 16);
     // Offer the first granule once its H store beats are in, so its latency is the filter's own
     for (int i = 0; i < count; i++) begin
-      push_granule(make_granule(slot, i, layers, "random", random_noise(), random_mask(), 16),
-                   (i == 0) ? BEATS + 2 : 0);
+      if (irc) begin
+        push_granule(make_irc_granule(slot, i, layers, "IRC", mask, 16, 1'b0),
+                     (i == 0) ? BEATS + 2 : 0);
+      end else begin
+        push_granule(make_granule(slot, i, layers, "random", random_noise(), random_mask(), 16),
+                     (i == 0) ? BEATS + 2 : 0);
+      end
     end
     send_close(slot, count);
     expected_releases++;
@@ -636,15 +818,21 @@ module filt_bench #(
     latency = filt_latency(NANT, NLAYER, FILT_MACS, EQ_ANT_PER_CYCLE, layers);
     $display("%s %0d-layer granules: %.2f cycles per granule (estimate %0d), latency %0d (%0d)",
              name, layers, per_granule, estimate, rate_latency, latency);
-    check($sformatf("latency %0d of the first %0d-layer granule equal to the estimate's %0d",
-                    rate_latency, layers, latency), rate_latency == latency);
+    check($sformatf(
+          "latency %0d of the first %0d-layer granule equal to the estimate's %0d",
+          rate_latency,
+          layers,
+          latency
+          ), rate_latency == latency);
     if (RATE_CHECK || (NANT == 32 && NLAYER == 8 && FILT_MACS == 64)) begin
       check($sformatf(
             "%.2f cycles per %0d-layer granule within %0d", per_granule, layers, RATE_TARGET),
             per_granule <= real'(RATE_TARGET));
     end
-    check($sformatf("%.2f cycles per %0d-layer granule within the estimate's %0d", per_granule,
-                    layers, estimate), per_granule <= real'(estimate));
+    check(
+        $sformatf(
+        "%.2f cycles per %0d-layer granule within the estimate's %0d", per_granule, layers, estimate
+        ), per_granule <= real'(estimate));
     rate_slot = -1;
   endtask
 
@@ -665,6 +853,8 @@ module filt_bench #(
     hbeat_q.delete();
     white_q.delete();
     repeat (4) @(posedge clk);
+    raw_beats_queued = raw_beats_done;
+    white_granules_queued = white_granules_done;
     ring_q.delete();
     expect_q.delete();
     closes_sent.delete();
@@ -732,6 +922,47 @@ module filt_bench #(
         wait_idle(expected_releases);
       end
 
+      // IRC granules between MMSE ones at every layer count, with a new covariance group every
+      // four granules, one of them singular, and one granule of a missing group
+      for (int layers = 1; layers <= NLAYER; layers++) begin
+        int unsigned mask;
+        slot = 70 + layers;
+        mask = random_mask();
+        $display("%s slot %0d: 16 %0d-layer granules, IRC and MMSE", name, slot, layers);
+        for (int i = 0; i < 16; i++) begin
+          if (i % 4 == 0) new_group((i == 8) ? "singular" : "random", mask, 16);
+          if (i % 3 == 2) begin
+            push_granule(make_granule(slot, i, layers, "random", random_noise(), mask, 16), 0);
+          end else begin
+            push_granule(make_irc_granule(slot, i, layers, "IRC", mask, 16, i == 4), 0);
+          end
+        end
+        send_close(slot, 16);
+        expected_releases++;
+        wait_idle(expected_releases);
+      end
+
+      // IRC granules with random inverse blocks, which reach the gain clamps
+      for (int layers = 1; layers <= NLAYER; layers++) begin
+        int unsigned mask;
+        slot = 80 + layers;
+        mask = random_mask();
+        $display("%s slot %0d: 16 %0d-layer IRC granules with random inverse blocks", name, slot,
+                 layers);
+        new_group("random", mask, 16);
+        for (int i = 0; i < 16; i++) begin
+          push_granule(make_irc_granule(slot, i, layers, "IRC random inverse", mask, 16, 1'b0), 0);
+        end
+        send_close(slot, 16);
+        expected_releases++;
+        wait_idle(expected_releases);
+      end
+      check($sformatf(
+            "IRC granules of missing (%0d) and singular (%0d) groups", irc_missing, irc_singular),
+            irc_missing >= NLAYER && irc_singular > 0);
+      check($sformatf("whitened beats held back by the ingress (%0d stalls)", white_stalls),
+            white_stalls > 0);
+
       // Rank-deficient and degenerate channels
       slot = 12;
       $display("%s slot %0d: zero column, all-zero H, equal columns, full scale", name, slot);
@@ -764,8 +995,8 @@ module filt_bench #(
       dropped_before = granules_dropped;
       for (int i = 0; i < 16; i++) begin
         push_granule(make_granule(
-                     slot, i, $urandom_range(1, NLAYER), "random", random_noise(), random_mask(), 16),
-                     0);
+                     slot, i, $urandom_range(1, NLAYER), "random", random_noise(), random_mask(), 16
+                     ), 0);
       end
       while (metas_in_slot < 5) @(posedge clk);
       repeat ($urandom_range(0, 20)) @(posedge clk);
@@ -796,6 +1027,8 @@ module filt_bench #(
           measure_rate(50 + layers, 24, layers, expected_releases);
         end
       end
+      measure_rate(90, 24, 1, expected_releases, 1'b1);
+      measure_rate(90 + NLAYER, 24, NLAYER, expected_releases, 1'b1);
 
       // Random traffic with gaps in the ring and a close sent ahead of the granules
       for (int s = 15; s < 19; s++) begin
@@ -817,6 +1050,9 @@ module filt_bench #(
     check("H store fully released", hstore_released == hstore_written);
     check("near-singular events counted once per flagged granule",
           flagged_counted == flagged_expected);
+    check("every whitened beat written", white_q.size() == 0);
+    $display("%s %0d IRC granules checked, %0d whitened beats written, %0d stalled cycles", name,
+             irc_checked, white_writes, white_stalls);
     $display(
         "%s %0d granules checked, %0d dropped, %0d flagged, %0d cycles per granule on average",
         name, granules_checked, granules_dropped, flagged_expected,
