@@ -14,6 +14,9 @@ module dn_filt_chk
     input logic [LAYER_W-1:0] ring_layers,
     input logic hstore_rel,
     input logic hstore_empty,
+    input logic hstore_wr_en,
+    input logic white_wr_en,
+    input logic white_wr_ready,
     input logic close_valid,
     input logic close_full,
     input logic close_pop,
@@ -24,6 +27,16 @@ module dn_filt_chk
     input logic bank_rel,
     input logic wr_en,
     input logic meta_en,
+    input logic [FLAG_W-1:0] meta_flags,
+    input logic [NLAYER_LIMIT-1:0][SINR_W-1:0] meta_sinr,
+    input logic meta_missing,
+    input logic singular_event,
+    input logic comp_start,
+    input logic comp_full,
+    input logic comp_done,
+    input logic gain_due,
+    input logic gain_irc,
+    input logic gain_bi_ready,
     input logic [NENTRY-1:0] entry_busy,
     input logic [NENTRY-1:0] entry_ready,
 
@@ -51,6 +64,38 @@ module dn_filt_chk
 
   a_hstore_rel :
   assert property (@(posedge clk) disable iff (!rst_n) hstore_rel |-> !hstore_empty);
+
+  // The whitened port of the H store is ready exactly while the ingress is idle
+  a_white_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) white_wr_ready == !hstore_wr_en);
+
+  c_white_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) white_wr_en && !white_wr_ready);
+
+  c_white_write :
+  cover property (@(posedge clk) disable iff (!rst_n) white_wr_en && white_wr_ready);
+
+  // IRC gain: the queue never overflows, and Bi is ready before pass two ends, so the gain stage
+  // keeps the MMSE timing
+  a_comp_room :
+  assert property (@(posedge clk) disable iff (!rst_n) comp_start |-> !comp_full || comp_done);
+
+  a_comp_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) gain_due && gain_irc |-> gain_bi_ready);
+
+  // A granule of a missing group carries COV_MISSING alone and no SINR, and is not counted as
+  // near-singular
+  a_missing_meta :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      meta_en && meta_missing |-> meta_flags == FLAG_W'(1 << FLAG_COV_MISSING) && meta_sinr == '0);
+
+  a_missing_flag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      meta_en && !meta_missing |-> !meta_flags[FLAG_COV_MISSING]);
+
+  a_singular_event :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      singular_event == (meta_en && meta_flags[FLAG_NEAR_SINGULAR]));
 
   a_close_room :
   assert property (@(posedge clk) disable iff (!rst_n) close_valid |-> !close_full || close_pop);
