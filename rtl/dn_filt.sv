@@ -136,7 +136,8 @@ module dn_filt
   // H store
 
   logic [HSLOT_W-1:0] hslot_q;
-  logic [HSLOT_W:0] hfilled_q;
+  logic [HSTORE_DEPTH-1:0] hslot_full_q;
+  logic head_full;
   logic hstore_rel;
   logic hram_wr_en;
   logic [HSLOT_W-1:0] hram_wr_slot;
@@ -159,7 +160,7 @@ module dn_filt
   assign hram_wr_addr = HRAM_ADDR_W'(hram_wr_slot) * HRAM_ADDR_W'(BEATS) +
       HRAM_ADDR_W'(hram_wr_beat);
   assign hram_rd_addr = HRAM_ADDR_W'(hslot_q) * HRAM_ADDR_W'(BEATS) + HRAM_ADDR_W'(p1_hstore_beat);
-  assign hram_last_beat = hstore_bus.wr_en && (hstore_bus.wr_beat == BEAT_IDX_W'(BEATS - 1));
+  assign hram_last_beat = hram_wr_en && (hram_wr_beat == BEAT_IDX_W'(BEATS - 1));
 
   dn_ram_1r1w #(
       .WIDTH(AXIS_IN_W),
@@ -174,15 +175,21 @@ module dn_filt
       .rd_data(hram_rd_data)
   );
 
-  // Count complete granules and walk the ring in write order. Every granule, IRC or not, is
-  // counted by its ingress beats, and the whitened beats of an IRC granule overwrite its slot.
+  // Mark each slot complete at its last beat and walk the ring in slot order. An IRC granule's
+  // slot is written by the whitening unit alone and can complete after later MMSE slots, so
+  // pass one waits for the head slot itself rather than for a count of complete granules.
+  assign head_full = hslot_full_q[hslot_q];
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      hslot_q   <= '0;
-      hfilled_q <= '0;
+      hslot_q <= '0;
+      hslot_full_q <= '0;
     end else begin
-      hfilled_q <= hfilled_q + (HSLOT_W + 1)'(hram_last_beat) - (HSLOT_W + 1)'(hstore_rel);
+      if (hram_last_beat) begin
+        hslot_full_q[hram_wr_slot] <= 1'b1;
+      end
       if (hstore_rel) begin
+        hslot_full_q[hslot_q] <= 1'b0;
         hslot_q <= (hslot_q == HSLOT_W'(HSTORE_DEPTH - 1)) ? '0 : hslot_q + HSLOT_W'(1);
       end
     end
@@ -307,7 +314,7 @@ module dn_filt
   assign gran_ready = rst_n && !load_busy && (!next_valid_q || p1_taken) && iring_bus.avail &&
       (gap_q == '0);
   assign gran_drop = gran_ready && abandon_q && (iring_bus.hdr.slot == abandon_slot_q) &&
-      p1_idle && (hfilled_q != '0);
+      p1_idle && head_full;
   assign gran_start = gran_ready && held_q && (iring_bus.hdr.slot == held_slot_q) &&
       !wbank_wr_bus.lost && !bank_rel && !busy_q[load_entry_q];
 
@@ -396,7 +403,7 @@ module dn_filt
   logic [ROW_W-1:0] gw_rd_data;
 
   // Start pass one in the cycle the last block is written, since the copy is taken a cycle later
-  assign p1_start = rst_n && p1_idle && (next_valid_q || load_done) && (hfilled_q != '0);
+  assign p1_start = rst_n && p1_idle && (next_valid_q || load_done) && head_full;
 
   dn_filt_pass1 #(
       .NLAYER(NLAYER),

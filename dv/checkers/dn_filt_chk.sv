@@ -14,6 +14,7 @@ module dn_filt_chk
     input logic [LAYER_W-1:0] ring_layers,
     input logic hstore_rel,
     input logic hstore_empty,
+    input logic hstore_overwrite,
     input logic hstore_wr_en,
     input logic white_wr_en,
     input logic white_wr_ready,
@@ -64,6 +65,10 @@ module dn_filt_chk
 
   a_hstore_rel :
   assert property (@(posedge clk) disable iff (!rst_n) hstore_rel |-> !hstore_empty);
+
+  // No write lands in a complete slot that pass one has not released
+  a_hstore_overwrite :
+  assert property (@(posedge clk) disable iff (!rst_n) !hstore_overwrite);
 
   // The whitened port of the H store is ready exactly while the ingress is idle
   a_white_ready :

@@ -60,7 +60,6 @@ module filt_bench #(
     bit cov_singular;
     int uexp;
     int bm[512];
-    int white_after;
 
     // Draw the estimate and run the model. Class methods keep a single copy in the
     // simulation model, where module tasks are expanded at every call.
@@ -357,10 +356,6 @@ module filt_bench #(
       iring_bus.hdr.cov_singular = ring_q[0].cov_singular;
       iring_bus.hdr.uexp = UEXP_W'(ring_q[0].uexp);
       iring_bus.hdr.cov_pos = GIDX_W'(ring_q[0].gidx);
-      // An IRC granule leaves the inverter only after its whitened beats are in the H store
-      if (ring_q[0].irc && ring_q[0].white_after > white_granules_done) begin
-        iring_bus.avail = 1'b0;
-      end
     end
   end
 
@@ -634,21 +629,21 @@ module filt_bench #(
     int slot;
     int beat;
     logic [AXIS_IN_W-1:0] data;
-    int after;
     bit last;
+    int serial;
   } hbeat_t;
   hbeat_t hbeat_q[$];
-  int raw_beats_queued = 0;
-  int raw_beats_done = 0;
-  int white_granules_queued = 0;
   int white_granules_done = 0;
+  int raw_serial_done = -1;
+  int serial_next = 0;
+  int late_slots = 0;
 
   always @(posedge clk) begin
     if (hbeat_q.size() > 0) begin
       hbeat_t item;
       item = hbeat_q.pop_front();
-      raw_beats_done <= raw_beats_done + 1;
-      hstore_bus.wr_en <= 1'b1;
+      if (item.last) raw_serial_done <= item.serial;
+      hstore_bus.wr_en   <= 1'b1;
       hstore_bus.wr_slot <= 7'(item.slot);
       hstore_bus.wr_beat <= BEAT_IDX_W'(item.beat);
       hstore_bus.wr_data <= item.data;
@@ -674,12 +669,14 @@ module filt_bench #(
         hbeat_t taken;
         taken = white_q.pop_front();
         white_writes <= white_writes + 1;
-        if (taken.last) white_granules_done <= white_granules_done + 1;
+        if (taken.last) begin
+          white_granules_done <= white_granules_done + 1;
+          if (raw_serial_done > taken.serial) late_slots <= late_slots + 1;
+        end
       end else if (hstore_bus.b_wr_en) begin
         white_stalls <= white_stalls + 1;
       end
-      // A whitened beat follows the ingress beats of its own granule
-      if (white_q.size() > 0 && raw_beats_done >= white_q[0].after) begin
+      if (white_q.size() > 0) begin
         hbeat_t item;
         item = white_q[0];
         hstore_bus.b_wr_en   <= 1'b1;
@@ -692,30 +689,27 @@ module filt_bench #(
     end
   end
 
+  // The ingress writes an MMSE granule's slot, and the whitening unit alone an IRC granule's.
+  // Whitened beats wait for idle ingress cycles, so an IRC slot can complete after later ones,
+  // and the ring offers it without waiting for its beats.
   task automatic write_hstore(input filt_granule g);
     while (hstore_written - hstore_released >= HSTORE_DEPTH) @(posedge clk);
     for (int b = 0; b < BEATS; b++) begin
       hbeat_t item;
-      item.slot = hstore_written % HSTORE_DEPTH;
-      item.beat = b;
-      item.data = g.beat(NLAYER, b);
-      hbeat_q.push_back(item);
-      raw_beats_queued++;
-    end
-    if (g.irc) begin
-      for (int b = 0; b < BEATS; b++) begin
-        hbeat_t item;
-        item.slot  = hstore_written % HSTORE_DEPTH;
-        item.beat  = b;
-        item.data  = g.white_beat(NLAYER, b);
-        item.after = raw_beats_queued;
-        item.last  = b == BEATS - 1;
+      item.slot   = hstore_written % HSTORE_DEPTH;
+      item.beat   = b;
+      item.last   = b == BEATS - 1;
+      item.serial = serial_next;
+      if (g.irc) begin
+        item.data = g.white_beat(NLAYER, b);
         white_q.push_back(item);
+      end else begin
+        item.data = g.beat(NLAYER, b);
+        hbeat_q.push_back(item);
       end
-      white_granules_queued++;
-      g.white_after = white_granules_queued;
     end
     hstore_written++;
+    serial_next++;
   endtask
 
   task automatic push_granule(input filt_granule g, input int delay);
@@ -853,8 +847,6 @@ module filt_bench #(
     hbeat_q.delete();
     white_q.delete();
     repeat (4) @(posedge clk);
-    raw_beats_queued = raw_beats_done;
-    white_granules_queued = white_granules_done;
     ring_q.delete();
     expect_q.delete();
     closes_sent.delete();
@@ -962,6 +954,8 @@ module filt_bench #(
             irc_missing >= NLAYER && irc_singular > 0);
       check($sformatf("whitened beats held back by the ingress (%0d stalls)", white_stalls),
             white_stalls > 0);
+      check($sformatf("IRC slots completed after later MMSE slots (%0d)", late_slots),
+            late_slots > 0);
 
       // Rank-deficient and degenerate channels
       slot = 12;
