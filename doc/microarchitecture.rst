@@ -177,6 +177,10 @@ builds, the build parameters select it at elaboration.
      - ``dn_filt``
      - Normalized rows and ``beta = diag(G H)``
      - All
+   * - ``dn_filt_comp``
+     - ``dn_filt``
+     - IRC gain numerator from the complement, one layer per cycle
+     - All
    * - ``dn_filt_gain``
      - ``dn_filt``
      - Gain and complement reciprocals and the SINR
@@ -312,6 +316,14 @@ FIFO of three granules and eight more entries. A build whose FIFO would be
 kept in flops (see Memories) gets 64 entries instead, so that the FIFO maps to
 register-file macros. A granule's entries are written row by row into the
 inverter's input ring.
+
+For an IRC granule the two column reads return ``Hn`` and the whitened ``Bm``,
+which ``dn_wht`` serves, and the same multipliers form ``conj(Hn) Bm``. The
+diagonal's imaginary part is cleared on its way to the ring, and the noise
+term is the identity ``one_n``. Because an IRC diagonal can be as small as
+``one_n`` alone, the normalization also shifts left, by up to 22 bits, and
+the shift follows the larger of the largest and the negated smallest
+diagonal. MMSE granules take the same path with the same timing.
 
 Inverter
 ~~~~~~~~
@@ -467,6 +479,15 @@ and normalized rows would then be kept in flops (see Memories), so
 ``filt_buffer_depth`` gives them a few more words and they map to
 register-file macros.
 
+For an IRC granule pass one reads ``Bm`` from the H store with no shift, and
+pass two's gain sum is not used. ``dn_filt_comp`` forms the gain numerator
+``Bi`` of each layer from ``sigma_m`` and the inverse diagonal as soon as pass
+one has taken the inverse, with its own multiplier, and writes it in place of
+the gain sum, so the gain stage runs exactly as for MMSE. It issues one layer
+per cycle and keeps a second granule waiting, which covers the shortest gap
+between two inverse loads. The checker asserts that ``Bi`` is always ready
+before pass two ends.
+
 ``make test-dn_filt`` measures the sustained rate with the ring kept full. It
 checks that the rate is within ``filt_cycles`` of ``dn_pkg`` and that the
 latency of the first granule equals ``filt_latency``. The rates of the full
@@ -520,7 +541,12 @@ over the two granules in flight sets the rate, because the serial gain stage
 adds ``FILT_GAIN_GAP`` cycles per layer to it.
 
 The H store is a ring of 96 granules on a one-read one-write RAM. ``dn_hin``
-writes it, and pass one reads each granule once, in the order written.
+writes the slots of MMSE granules, and ``dn_wht`` writes the whitened slots of
+IRC granules through a second port that is ready in every cycle in which
+``dn_hin`` does not write. Both share the RAM write port. A slot is marked
+complete at its last beat, and pass one reads the slots once each in ring
+order, waiting for the head slot to be complete, because a whitened slot can
+complete after later MMSE slots.
 
 Weight banks
 ~~~~~~~~~~~~
