@@ -45,6 +45,7 @@ rtl/dn_inv_aring.sv
 rtl/dn_inv_fbank.sv
 rtl/dn_inv_oring.sv
 rtl/dn_inv.sv
+rtl/dn_filt_hstore.sv
 rtl/dn_filt_load.sv
 rtl/dn_filt_row.sv
 rtl/dn_filt_mac.sv

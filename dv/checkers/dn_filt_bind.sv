@@ -12,7 +12,7 @@ bind dn_filt dn_filt_chk #(
     .ring_layers(iring_bus.hdr.layers),
     .hstore_rel(hstore_bus.rel),
     .hstore_empty(!head_full),
-    .hstore_overwrite(hram_wr_en && hslot_full_q[hram_wr_slot]),
+    .hstore_overwrite(u_hstore.hram_wr_en && u_hstore.hslot_full_q[u_hstore.hram_wr_slot]),
     .hstore_wr_en(hstore_bus.wr_en),
     .white_wr_en(hstore_bus.b_wr_en),
     .white_wr_ready(hstore_bus.b_wr_ready),
