@@ -58,6 +58,18 @@ the layout size (``PARAMS_layout`` in the Makefile).
      - ``tb_dn_out``
      - One build
 
+The Gram and filter benches mix IRC granules with MMSE ones. Each IRC granule
+belongs to a covariance entry that the bench draws from its fixed seed, with up
+to four interferers and white noise, or one interferer and no load for a
+singular group. The C model inverts the entry, whitens the granule and gives
+``A24``, ``aexp`` and ``one_m`` for the Gram bench, and the weights, ``wexp``,
+SINR and flags for the filter bench, which the benches compare bit for bit.
+Every build runs granules of missing and of singular groups. The filter bench
+writes an IRC slot of the H store through the whitened port only, while MMSE
+beats hold that port back, so IRC slots complete after later ones. It also
+times the first IRC granule of a full ring against ``filt_latency`` and its
+rate against ``filt_cycles``, as for MMSE.
+
 ``make test-model`` runs the model self-tests ``model/test_arith`` and
 ``model/test_model`` and the scripts ``tests/check_arith`` (the bit-accurate
 arithmetic against a second implementation in Python integers) and
