@@ -248,6 +248,7 @@ module tb_dn_gram_bench
   int irc_low_clamp = 0;
   int irc_high_clamp = 0;
   int irc_left_shift = 0;
+  int irc_left_whitened = 0;
 
   task automatic make_irc_granule(input int layers, input logic [31:0] mask, input string kind,
                                   input string name);
@@ -274,7 +275,11 @@ module tb_dn_gram_bench
     granule_t g;
 
     // Channel, tiny for the largest identity exponent
-    amplitude = (kind == "huge covariance") ? 14 : rand_range(0, 15);
+    case (kind)
+      "huge covariance": amplitude = 14;
+      "small diagonal": amplitude = 0;
+      default: amplitude = rand_range(0, 15);
+    endcase
     for (int e = 0; e < NANT * NLAYER; e++) begin
       h[2*e]   = int'($signed(16'(rand32()))) >>> amplitude;
       h[2*e+1] = int'($signed(16'(rand32()))) >>> amplitude;
@@ -304,6 +309,21 @@ module tb_dn_gram_bench
     endcase
     missing = (kind == "missing") ? 1 : 0;
     dn_c_cov_invert(NANT, mask, noise_var, 32'(det_floor), raw, csh, q, qexp, singular);
+
+    // An inverse that keeps only antenna 0, where the channel is tiny, leaves every diagonal
+    // of A far below 2^22, so the Gram shift is a left shift
+    if (kind == "small diagonal") begin
+      for (int i = 0; i < 2048; i++) begin
+        q[i] = 0;
+      end
+      q[0] = 8388607;
+      qexp = 40;
+      singular = 0;
+      for (int layer = 0; layer < NLAYER; layer++) begin
+        h[2*layer]   = (rand32() % 2 == 0) ? 1 : -1;
+        h[2*layer+1] = (rand32() % 2 == 0) ? 1 : -1;
+      end
+    end
     dn_c_granule_irc(NANT, NLAYER, layers, mask, 32'(det_floor), h, q, qexp, singular, missing,
                      hexp, bm, sb, uexp, g.a24, g.aexp, g.sigma_m, inv_blk, inv_bexp, w, wexp, sinr,
                      flags);
@@ -353,6 +373,7 @@ module tb_dn_gram_bench
     if (uexp < 0) irc_low_clamp++;
     if (uexp > 61) irc_high_clamp++;
     if (g.aexp < 0) irc_left_shift++;
+    if (g.aexp < 0 && missing == 0) irc_left_whitened++;
     sent.push_back(g);
     expect_q.push_back(g);
   endtask
@@ -555,6 +576,8 @@ module tb_dn_gram_bench
                      "IRC tiny covariance");
     make_irc_granule(NLAYER, 32'hFFFF_FFFF, "huge covariance", "IRC huge covariance");
     make_irc_granule(NLAYER, 32'h0000_0003, "random", "IRC, two antennas");
+    make_irc_granule(NLAYER, 32'hFFFF_FFFF, "small diagonal", "IRC small diagonal");
+    make_irc_granule(1, 32'hFFFF_FFFF, "small diagonal", "IRC small diagonal, 1 layer");
     $display("[%0dx%0d] corner granules queued", NANT, NLAYER);
 
     // Random granules over every layer count
@@ -592,10 +615,10 @@ module tb_dn_gram_bench
     wait (expect_q.size() == 0);
     $display("[%0dx%0d] all granules committed", NANT, NLAYER);
     $display(
-        "[%0dx%0d] IRC granules: %0d, missing %0d, singular %0d, w below 0 %0d, above 61 %0d, left shift %0d",
+        "[%0dx%0d] IRC granules: %0d, missing %0d, singular %0d, w below 0 %0d, above 61 %0d, left shift %0d (%0d whitened)",
         NANT, NLAYER, irc_sent, irc_missing, irc_singular, irc_low_clamp, irc_high_clamp,
-        irc_left_shift);
-    check(irc_missing > 0 && irc_singular > 0 && irc_left_shift > 0,
+        irc_left_shift, irc_left_whitened);
+    check(irc_missing > 0 && irc_singular > 0 && irc_left_shift > 0 && irc_left_whitened > 0,
           "IRC granules with a missing group, a singular group and a left Gram shift");
     check_rate(NLAYER);
     check_rate(1);
