@@ -353,9 +353,13 @@ class tb_scoreboard;
       return;
     end
 
-    // Keep the weights of an undecided granule, and let its REs show the side
+    // Keep the weights of an undecided granule, and let its REs show the side. A covariance entry
+    // has no REs of its own to show it, so the scoreboard stops there.
     if (undecided) begin
-      rec.result[pos] = compute(rec, g);
+      state.check(!g.cov, $sformatf(
+                  "covariance entry %0d of slot %0d ended on either side of the timed close of cycle %0d",
+                  pos, rec.slot_num, rec.timed_close));
+      rec.result[pos] = g.cov ? invert(rec, g) : compute(rec, g);
       rec.either[pos] = 1'b1;
       if (rec.timer_close) rec.timer_unsure = 1'b1;
       either_open++;

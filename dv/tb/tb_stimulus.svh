@@ -70,8 +70,12 @@ class tb_stimulus;
     real res_im[32];
     int dexp[32];
 
+    // With NOISE_VAR = 0 the interferer is set against the noise of a 30 dB SNR, so that R has rank
+    // one
     entry.cov = 1'b1;
-    entry.interferer_power = $itor(cfg.noise_var[a]) * (10.0 ** (inr_db / 10.0));
+    entry.interferer_power = (cfg.noise_var[a] > 0) ? $itor(cfg.noise_var[a]) :
+        amplitude * amplitude / 1000.0;
+    entry.interferer_power *= 10.0 ** (inr_db / 10.0);
     for (int k = 0; k < nant; k++) begin
       entry.interferer[2*k] = $sqrt(entry.interferer_power / 2.0) * gauss();
       entry.interferer[2*k+1] = $sqrt(entry.interferer_power / 2.0) * gauss();

@@ -4,6 +4,7 @@ class tb_test_irc extends tb_test_abort;
   string irc_case;
   int group_prbs;
   longint res_sent;
+  int last_flagged;
 
   // Output data of the MMSE slots of the tuser[31:25] comparison, in RE order
   logic [255:0] plain_out[$];
@@ -112,6 +113,20 @@ class tb_test_irc extends tb_test_abort;
     endcase
   endfunction
 
+  // Count the groups of a list whose inverse is flagged near-singular
+  function int flagged_groups(tb_slot_cfg cfg, tb_granule list[$]);
+    int flagged = 0;
+    for (int i = 0; i < cfg.cov_total(); i++) begin
+      int csh, qexp, singular;
+      int q[2048];
+      int a = list[i].alloc;
+      dn_c_cov_invert(env.nant, cfg.ant_mask[a], cfg.noise_var[a], cfg.det_floor, list[i].raw, csh,
+                      q, qexp, singular);
+      flagged += singular;
+    end
+    return flagged;
+  endfunction
+
   // Send one slot's entries in the order of a case, then its data symbols
   task irc_slot(tb_slot_cfg cfg, string what, int nsyms);
     tb_granule list[$];
@@ -119,11 +134,13 @@ class tb_test_irc extends tb_test_abort;
     int tag = env.sb.current().slot_num;
     int epoch = env.epoch;
     stim.make_granules(cfg, tag, epoch, list);
+    last_flagged = flagged_groups(cfg, list);
     plan(cfg, list, what, sent);
     foreach (sent[i]) env.est.send(sent[i]);
     $display(
-        "[%0d] slot %0d (%s): %0d covariance entries and %0d granules listed, %0d entries queued",
-        env.state.cycle(), tag, what, cfg.cov_total(), list.size() - cfg.cov_total(), sent.size());
+        "[%0d] slot %0d (%s): %0d covariance entries, %0d near-singular, and %0d granules listed, %0d entries queued",
+        env.state.cycle(), tag, what, cfg.cov_total(), last_flagged, list.size() - cfg.cov_total(),
+        sent.size());
     for (int s = 0; s < nsyms; s++) begin
       tb_symbol symbol = stim.make_symbol(cfg, list, tag, s, epoch);
       if (s > 0) wait_symbol(s);
@@ -345,6 +362,9 @@ class tb_test_irc extends tb_test_abort;
     env.strobe.start(first_slot, 20);
     env.wait_boundary();
     irc_slot(cfg, "order", data_syms);
+    env.state.check(
+        last_flagged == cfg.cov_total(), $sformatf(
+        "%0d of %0d rank-one groups flagged near-singular", last_flagged, cfg.cov_total()));
     env.drain();
     env.check_counters();
     expect_tally("noiseless", cfg.cov_total(), 0, 0);
@@ -414,6 +434,41 @@ class tb_test_irc extends tb_test_abort;
     report();
   endtask
 
+  // MMSE granules of twice their length ahead of the list, each dropped for its late tlast, then
+  // the list in order
+  task run_long_head();
+    tb_slot_cfg cfg = irc_cfg();
+    tb_granule list[$];
+    tb_slot_rec rec;
+    int heads;
+    int tag;
+    cfg.irc[0] = 1'b0;
+    if (!$value$plusargs("heads=%d", heads)) heads = 3;
+    setup();
+    env.configure(cfg);
+    env.strobe.start(first_slot, 20);
+    env.wait_boundary();
+    rec = env.sb.current();
+    tag = rec.slot_num;
+    stim.make_granules(cfg, tag, env.epoch, list);
+    for (int i = 0; i < heads; i++) begin
+      tb_granule long_one = list[i].copy();
+      long_one.beats = 2 * est_beats(env.nant, env.nlayer);
+      env.est.send(long_one);
+    end
+    foreach (list[i]) env.est.send(list[i]);
+    $display("[%0d] slot %0d: %0d granules of %0d beats ahead of the %0d listed",
+             env.state.cycle(), tag, heads, 2 * est_beats(env.nant, env.nlayer), list.size());
+    for (int s = 0; s < data_syms; s++) begin
+      tb_symbol symbol = stim.make_symbol(cfg, list, tag, s, env.epoch);
+      if (s > 0) wait_symbol(s);
+      env.smp.send(symbol);
+    end
+    env.drain();
+    env.check_counters();
+    report();
+  endtask
+
   virtual task run();
     $display("IRC case %s, %0d-PRB groups, INR %0.1f dB", irc_case, group_prbs, stim.inr_db);
     case (irc_case)
@@ -424,6 +479,7 @@ class tb_test_irc extends tb_test_abort;
       "abort": run_break(1'b0);
       "reset": run_break(1'b1);
       "full_store": run_full_store();
+      "long_head": run_long_head();
       default: run_order_case();
     endcase
   endtask
