@@ -3,12 +3,7 @@
 class tb_test_irc extends tb_test_abort;
   string irc_case;
   int group_prbs;
-  longint res_sent;
   int last_flagged;
-
-  // Output data of the MMSE slots of the tuser[31:25] comparison, in RE order
-  logic [255:0] plain_out[$];
-  logic [255:0] marked_out[$];
 
   function new(tb_env env, string name);
     super.new(env, name);
@@ -145,7 +140,6 @@ class tb_test_irc extends tb_test_abort;
       tb_symbol symbol = stim.make_symbol(cfg, list, tag, s, epoch);
       if (s > 0) wait_symbol(s);
       env.smp.send(symbol);
-      res_sent += symbol.re.size();
     end
   endtask
 
@@ -194,7 +188,7 @@ class tb_test_irc extends tb_test_abort;
     irc_slot(cfg, irc_case, data_syms);
     env.drain();
 
-    // Tallies the interface rules give for the disturbed slot
+    // Work out the tallies of the disturbed slot by the interface rules
     accepted = groups;
     dropped  = 0;
     missing  = 0;
@@ -226,7 +220,7 @@ class tb_test_irc extends tb_test_abort;
                       ));
     end
 
-    // The next slot in list order equalizes every RE
+    // Send the next slot in list order, which equalizes every RE
     env.wait_boundary();
     clean = env.sb.current();
     irc_slot(cfg, "order", data_syms);
