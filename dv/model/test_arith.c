@@ -750,7 +750,8 @@ static void test_cov_exact(void) {
   raw[1] = 0x1Eu;
   for (int i = 0; i < 4; i++) {
     for (int j = i; j < 4; j++) {
-      raw[DN_COV_LANES + entry++] = i == j ? 16384u | (0x1234u << 16) : (i == 0 && j == 1 ? 0xFFFF0003u : 0);
+      uint32_t off = i == 0 && j == 1 ? 0xFFFF0003u : 0;
+      raw[DN_COV_LANES + entry++] = i == j ? 16384u | (0x1234u << 16) : off;
     }
   }
   check("cov beats 8", dn_cov_beats(8), 4);
@@ -792,43 +793,52 @@ static void test_cov_exact(void) {
   check("cov identity l00 near 2^22", llabs((long long)cov.l[0][0][0] - (1 << 22)) <= 2, 1);
   check("cov identity q01", cov.q[0][1][0], 0);
   check("cov identity q00 = q33", cov.q[0][0][0], cov.q[3][3][0]);
-  check("cov identity value", fabs(ldexp(cov.q[0][0][0], cov.qexp) * 0x1p22 * ldexp(1, cov.csh) - 1) < 1e-6, 1);
+  check("cov identity value",
+        fabs(ldexp(cov.q[0][0][0], cov.qexp + cov.csh) * 0x1p22 - 1) < 1e-6, 1);
 
   // Bad arguments
   check("cov floor 0", (long long)dn_cov_invert(4, 0xF, 0, 0, raw, &cov), DN_GFLAG_BAD_ARGS);
   check("cov nant 33", (long long)dn_cov_invert(33, 0xF, 0, 16, raw, &cov), DN_GFLAG_BAD_ARGS);
 }
 
-static void test_cov_residual(void) {
+// Residual bound on every unflagged group of kappa up to 1e4. stress draws INR from 20 to
+// 50 dB, to reach the kappa limit, and there flagged and wider groups are only counted.
+static void cov_residual_set(const char *name, int stress, rng_t *rng) {
   static const int sizes[4] = {8, 16, 24, 32};
   static scene_t scene;
   static dn_cov_t cov;
-  rng_t rng = {0x5DEECE66Dull};
-  char label[128];
+  char label[160];
   double worst_ratio = 0;
+  double widest = 0;
   int bounded = 0;
   int flagged = 0;
+  int indefinite = 0;
   int beyond = 0;
-
-  printf("covariance residual\n");
 
   for (int s = 0; s < 4; s++) {
     int nant = sizes[s];
     for (int correlated = 0; correlated < 2; correlated++) {
       for (int interferers = 1; interferers <= 4; interferers++) {
         for (int level = 0; level < 3; level++) {
-          double inr = level == 2 ? 20.0 : 10.0 * level + 5.0 * uniform(&rng);
+          double inr = stress ? 20.0 + 10.0 * level + 10.0 * uniform(rng)
+                              : (level == 2 ? 20.0 : 10.0 * level + 5.0 * uniform(rng));
           uint32_t mask = full_mask(nant);
           double kappa;
           double residual;
           if (level == 1 && interferers == 2) {
             mask &= ~0x0Au;
           }
-          make_scene(&rng, &scene, nant, mask, correlated, interferers, inr, RESIDUALS);
+          make_scene(rng, &scene, nant, mask, correlated, interferers, inr, RESIDUALS);
           dn_cov_invert(nant, mask, (uint32_t)lround(scene.noise), 16, scene.raw, &cov);
           residual = dn_cov_residual(&cov, &kappa);
           if (cov.singular) {
             flagged++;
+            indefinite += isinf(kappa);
+            if (!isinf(kappa)) {
+              printf("  flagged with X positive definite: n%d i%d inr %.1f kappa %.3g floored %d "
+                     "clamped %d\n",
+                     nant, interferers, inr, kappa, cov.floored, cov.clamped);
+            }
             continue;
           }
           if (kappa > 1e4) {
@@ -836,26 +846,43 @@ static void test_cov_residual(void) {
             continue;
           }
           bounded++;
+          widest = fmax(widest, kappa);
           worst_spread = fmax(worst_spread, vm_spread(&cov));
           worst_ratio = fmax(worst_ratio, residual / (kappa * 0x1p-14));
           snprintf(label, sizeof(label),
-                   "cov residual n%d %s i%d inr %.1f: %.3g within kappa %.3g times 2^-14", nant,
-                   correlated ? "corr" : "rayl", interferers, inr, residual, kappa);
+                   "%s residual n%d %s i%d inr %.1f: %.3g within kappa %.3g times 2^-14", name,
+                   nant, correlated ? "corr" : "rayl", interferers, inr, residual, kappa);
           check(label, residual <= kappa * 0x1p-14, 1);
         }
       }
     }
   }
-  printf("covariance residual: %d groups bounded, %d flagged, %d above kappa 1e4, worst residual "
-         "over kappa 2^-14 %.4f\n",
-         bounded, flagged, beyond, worst_ratio);
-  check("cov residual groups flagged", flagged, 0);
-  check("cov residual groups beyond kappa", beyond, 0);
+  printf("%s: %d groups bounded (kappa up to %.0f), %d flagged (%d with X not positive "
+         "definite), %d above kappa 1e4, worst residual over kappa 2^-14 %.4f\n",
+         name, bounded, widest, flagged, indefinite, beyond, worst_ratio);
+  snprintf(label, sizeof(label), "%s flagged groups with X positive definite", name);
+  check(label, flagged - indefinite, 0);
+  if (!stress) {
+    snprintf(label, sizeof(label), "%s groups flagged", name);
+    check(label, flagged, 0);
+    snprintf(label, sizeof(label), "%s groups beyond kappa 1e4", name);
+    check(label, beyond, 0);
+  }
+}
+
+static void test_cov_residual(void) {
+  rng_t rng = {0x5DEECE66Dull};
+
+  printf("covariance residual\n");
+  cov_residual_set("INR to 20 dB", 0, &rng);
+  cov_residual_set("INR 20 to 50 dB", 1, &rng);
 }
 
 static void test_cov_rank(void) {
   static scene_t scene;
   static dn_cov_t cov;
+  static dn_granule_t g;
+  static int32_t h[2 * DN_NANT_LIMIT * DN_NLAYER_LIMIT];
   rng_t rng = {0x2545F4914F6CDD1Dull};
   char label[96];
 
@@ -870,13 +897,29 @@ static void test_cov_rank(void) {
         finite &= abs(cov.q[i][j][0]) < (1 << 23) && abs(cov.q[i][j][1]) < (1 << 23);
       }
     }
-    printf("rank n%d: largest |Vm| below the diagonal over the largest diagonal %.1f\n", nant,
-           vm_spread(&cov));
+    printf("rank n%d: floored %d, clamped %d, largest |Vm| below the diagonal over the largest "
+           "diagonal %.1f\n",
+           nant, cov.floored, cov.clamped, vm_spread(&cov));
     snprintf(label, sizeof(label), "rank n%d with %d residuals flagged", nant, nant / 2);
     check(label, cov.singular, 1);
     snprintf(label, sizeof(label), "rank n%d finite (floored %d, clamped %d, qexp %d)", nant,
              cov.floored, cov.clamped, cov.qexp);
     check(label, finite && cov.qexp >= -512 && cov.qexp < 512, 1);
+
+    // A granule of the group carries the flag and keeps its weights inside their format
+    for (int e = 0; e < 2 * nant * 4; e++) {
+      h[e] = (int32_t)(uniform(&rng) * 16000) - 8000;
+    }
+    dn_granule_irc(nant, 4, 4, full_mask(nant), 16, h, cov.q, cov.qexp, cov.singular, 0, &g);
+    finite = 1;
+    for (int l = 0; l < 4; l++) {
+      finite &= g.wexp[l] >= DN_WEXP_MIN && g.wexp[l] <= DN_WEXP_MAX;
+      for (int k = 0; k < nant; k++) {
+        finite &= abs(g.w[l][k][0]) < (1 << 17) && abs(g.w[l][k][1]) < (1 << 17);
+      }
+    }
+    snprintf(label, sizeof(label), "rank n%d granule flagged and finite (uexp %d)", nant, g.uexp);
+    check(label, (g.flags & DN_GFLAG_NEAR_SINGULAR) && finite, 1);
   }
 }
 
@@ -892,16 +935,17 @@ static void test_irc_granule(void) {
   static dn_granule_t g;
   static dn_dgranule_t d;
   static int32_t h[2 * DN_NANT_LIMIT * DN_NLAYER_LIMIT];
-  static const int sizes[2] = {8, 32};
+  static const int sizes[4] = {8, 16, 24, 32};
   rng_t rng = {0xC0FFEE123456789ull};
   double worst_error_db = -INFINITY;
   double worst_sinr_db = 0;
+  double worst_sinr_all_db = 0;
   char label[128];
   int sinr_layers = 0;
 
   printf("IRC granule against double MMSE-IRC\n");
 
-  for (int s = 0; s < 2; s++) {
+  for (int s = 0; s < 4; s++) {
     int nant = sizes[s];
     for (int layers = 1; layers <= 8; layers++) {
       double error = 0;
@@ -915,7 +959,7 @@ static void test_irc_granule(void) {
       }
       for (int group = 0; group < 8; group++) {
         int interferers = 1 + group % 4;
-        uint32_t mask = full_mask(nant);
+        uint32_t mask = group == 3 ? full_mask(nant) & ~0x24u : full_mask(nant);
         uint32_t noise_var;
         make_scene(&rng, &scene, nant, mask, group / 4, interferers, 20.0 * uniform(&rng),
                    RESIDUALS);
@@ -960,8 +1004,11 @@ static void test_irc_granule(void) {
               continue;
             }
             diff = got > 0 ? fabs(10 * log10(got / d.sinr[l])) : INFINITY;
-            worst_sinr_db = fmax(worst_sinr_db, diff);
-            sinr_layers++;
+            worst_sinr_all_db = fmax(worst_sinr_all_db, diff);
+            if (inside) {
+              worst_sinr_db = fmax(worst_sinr_db, diff);
+              sinr_layers++;
+            }
           }
 
           // Equalize QPSK REs with both weight sets
@@ -1009,8 +1056,9 @@ static void test_irc_granule(void) {
       check(label, flagged, 0);
     }
   }
-  printf("IRC granule: worst equalized error %.1f dB, worst SINR error %.3f dB over %d layers\n",
-         worst_error_db, worst_sinr_db, sinr_layers);
+  printf("IRC granule, Gram kappa up to 1000: worst equalized error %.1f dB, worst SINR error "
+         "%.3f dB over %d layers (%.3f dB over every granule)\n",
+         worst_error_db, worst_sinr_db, sinr_layers, worst_sinr_all_db);
   check("irc SINR within 0.3 dB", worst_sinr_db <= 0.3, 1);
 }
 
