@@ -2123,12 +2123,13 @@ static void test_truncate(void) {
 // Noise variance of the IRC allocation, and a group whose covariance entry is all zero
 static int irc_noise = 4000;
 static int irc_zero_group = -1;
+static int irc_mask = 0xFF;
 
 // Allocation 0 is IRC with one layer on PRBs 0 to 7 at 1-PRB granules and 4-PRB groups, so the list
 // is group 0, group 1, granules 0 to 7 and granule 0 of the MMSE allocation 1 on PRBs 12 and 13
 static void configure_irc_table(int mmse_extra) {
   reg_write(0x044, BUDGET);
-  shadow_config(0, 1, 0, 0, 8, irc_noise, 0xFF);
+  shadow_config(0, 1, 0, 0, 8, irc_noise, irc_mask);
   reg_write(0x100, 1 | 1 << 4 | 1 << 10 | 0 << 12);
   shadow_config(1, 2, 1, 12, 2, 3000, 0xFF);
   reg_write(0x110, 1 | 2 << 4 | 1 << 8 | mmse_extra << 10 | 12 << 16);
@@ -2219,11 +2220,11 @@ static void check_irc_symbol(const char *name, int slot, int sym, int epoch,
         dn_granule_t w;
         uint32_t singular;
         make_cov_raw(prb / 4, raw);
-        singular = dn_cov_invert(NANT, 0xFF, (uint32_t)irc_noise, 16, raw, &cov);
+        singular = dn_cov_invert(NANT, (uint32_t)irc_mask, (uint32_t)irc_noise, 16, raw, &cov);
         memset(h, 0, sizeof(h));
         make_estimate(h, 20 + prb);
         make_sample(y, re);
-        dn_granule_irc(NANT, NLAYER, 1, 0xFF, 16, h, cov.q, cov.qexp,
+        dn_granule_irc(NANT, NLAYER, 1, (uint32_t)irc_mask, 16, h, cov.q, cov.qexp,
                        (singular & DN_GFLAG_NEAR_SINGULAR) != 0, 0, &w);
         dn_equalize(NANT, 1, &w.w[0][0][0], w.wexp, 12, y, out);
         snprintf(label, sizeof(label), "%s IRC RE %d data", name, re);
@@ -2498,6 +2499,59 @@ static void test_irc_close(void) {
   check("IRC close model errors", dn_m_errors(), 0);
 }
 
+// Half the antennas masked in IRC mode, then a commit that makes allocation 0 MMSE at the boundary
+// of the next slot while the IRC slot before it still takes its covariance entries
+static void test_irc_switch(void) {
+  const int present[2] = {0, 0};
+  int before[25];
+  int value;
+
+  printf("IRC with masked antennas and a switch to MMSE\n");
+  dn_m_init(NANT, NLAYER, NRB);
+  dn_m_set_latency(1000);
+  irc_mask = 0x0F;
+  now = 100;
+  configure_irc_table(0);
+  irc_counters_now(before);
+  irc_slot(5, 200 + VAL);
+  send_cov(5, 1, 0, 0, IRC_BEATS - 1);
+  send_cov(5, 1, 0, 1, IRC_BEATS - 1);
+  send_irc_granules(5, 1, 0, 7);
+  send_granule(5, 1, 1, 0, 3);
+  send_symbol(5, 3, 1);
+  check_irc_symbol("masked", 5, 3, 1, present, DN_M_OUT_EXACT, 3);
+  expect_irc_counters("masked", before, 2, 0, 0, 0, 9);
+  irc_mask = 0xFF;
+
+  // Commit the table with allocation 0 in MMSE mode in slot 6, applied at the boundary of slot 7
+  now = 12000;
+  boundary(6);
+  now = 12050;
+  shadow_config(0, 1, 0, 0, 8, 4000, 0xFF);
+  reg_write(0x010, 1);
+  now = 12500;
+  send_cov(6, 1, 0, 0, IRC_BEATS - 1);
+  now = 14000;
+  boundary(7);
+  check("epoch after the switch", dn_m_active_epoch(14001), 2);
+
+  // Slot 6 is previous and keeps IRC, so its entry is still a covariance entry
+  irc_counters_now(before);
+  now = 14100;
+  send_cov(6, 1, 0, 1, IRC_BEATS - 1);
+  dn_m_settle(now);
+  check("previous slot entry accepted", dn_m_counter(21, &value) - before[21], 1);
+
+  // In slot 7 the same tuser names an MMSE allocation, so the entry is a granule of 4 beats and is
+  // dropped for its framing on counter 8
+  irc_counters_now(before);
+  send_cov(7, 2, 0, 0, IRC_BEATS - 1);
+  dn_m_settle(now);
+  check("MMSE slot entry is a granule", dn_m_counter(8, &value) - before[8], 1);
+  check("MMSE slot entry not a covariance entry", dn_m_counter(22, &value) - before[22], 0);
+  check("IRC switch model errors", dn_m_errors(), 0);
+}
+
 // An MMSE table with tuser[31:25] set on every granule gives the outputs of the same table with
 // them clear, and an entry of an MMSE allocation with tuser[25] set is a granule
 static void test_irc_mmse_bits(void) {
@@ -2548,6 +2602,7 @@ int main(void) {
   test_truncate();
   test_irc();
   test_irc_close();
+  test_irc_switch();
   test_irc_mmse_bits();
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
