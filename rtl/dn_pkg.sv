@@ -670,6 +670,7 @@ package dn_pkg;
       phase_two += cinv_issues(nant, cinv_macs, j);
     end
     return (phase_one > phase_two) ? phase_one : phase_two;
+  endfunction
 
   // dn_wht: an IRC granule offered to an empty unit, with its ring entry committed two or more
   // cycles earlier, is offered to the Gram unit this many cycles later. The column reads, the

@@ -92,6 +92,13 @@ module dn_top
       .NLAYER(NLAYER)
   ) gstore_bus ();
 
+  dn_gstore_if #(
+      .NANT  (NANT),
+      .NLAYER(NLAYER)
+  ) wstore_bus ();
+
+  dn_qring_if #(.NANT(NANT)) qring_bus ();
+
   dn_cov_if #(
       .NANT   (NANT),
       .NRB_MAX(NRB_MAX)
@@ -202,8 +209,30 @@ module dn_top
       .cov_bus(cov_bus.hin)
   );
 
-  // No covariance inverter is placed yet, so no covariance store slot is released
-  assign cov_bus.rel = 1'b0;
+  dn_cinv #(
+      .NANT(NANT),
+      .NRB_MAX(NRB_MAX),
+      .CINV_MACS(CINV_MACS)
+  ) u_cinv (
+      .clk(clk),
+      .rst_n(weight_rst_n),
+      .cov_bus(cov_bus.cinv),
+      .qring_bus(qring_bus.cinv)
+  );
+
+  dn_wht #(
+      .NANT(NANT),
+      .NLAYER(NLAYER),
+      .WHT_MACS(WHT_MACS)
+  ) u_wht (
+      .clk(clk),
+      .rst_n(weight_rst_n),
+      .hin_bus(gstore_bus.gram),
+      .gram_bus(wstore_bus.hin),
+      .qring_bus(qring_bus.wht),
+      .hstore_bus(hstore_bus.wht),
+      .close_bus(close_bus.user)
+  );
 
   dn_gram #(
       .NANT(NANT),
@@ -212,7 +241,7 @@ module dn_top
   ) u_gram (
       .clk(clk),
       .rst_n(weight_rst_n),
-      .gstore_bus(gstore_bus.gram),
+      .gstore_bus(wstore_bus.gram),
       .aring_bus(aring_bus.gram)
   );
 
