@@ -330,7 +330,7 @@ module dn_hin
   always_comb begin
     logic [GIDX_W+1:0] first_prb;
     first_prb = (GIDX_W + 2)'(front_user.gran) << alloc_sel.gran;
-    cov_group_idx = GIDX_W'(first_prb >> (alloc_sel.cov_group + 2'd2));
+    cov_group_idx = GIDX_W'(first_prb >> (3'(alloc_sel.cov_group) + 3'd2));
     irc_pos = alloc_drv_sel.cov_base + cov_group_idx;
   end
 

@@ -86,6 +86,7 @@ module tb_dn_hin_bench
     dn_gran_hdr_t hdr;
     beat_t masked[BEATS];
     string name;
+    int first_cycle;
   } expect_t;
 
   typedef struct {
@@ -425,7 +426,7 @@ module tb_dn_hin_bench
   int consumed = 0;
   int hs_seq = 0;
   beat_t hs_mem[HS_DEPTH][BEATS];
-  bit hs_written[HS_DEPTH];
+  int hs_write_cycle[HS_DEPTH];
   int hs_release[$];
   bit hs_hold = 1'b0;
   bit reader_stop = 1'b0;
@@ -493,7 +494,8 @@ module tb_dn_hin_bench
         if (layer == NLAYER - 1) begin
           check(rd_ok, $sformatf("%s: normalized columns differ", rd_expect.name));
           if (rd_expect.hdr.irc) begin
-            check(!hs_written[hs_seq%HS_DEPTH], $sformatf(
+            // Beats of a granule dropped just before may reach the slot, never its own beats
+            check(hs_write_cycle[hs_seq%HS_DEPTH] < rd_expect.first_cycle + 3, $sformatf(
                   "%s: IRC granule written to H store slot %0d", rd_expect.name, hs_seq % HS_DEPTH
                   ));
           end else begin
@@ -505,7 +507,6 @@ module tb_dn_hin_bench
             check(rd_ok, $sformatf("%s: H store slot %0d differs", rd_expect.name, hs_seq % HS_DEPTH
                   ));
           end
-          hs_written[hs_seq%HS_DEPTH] <= 1'b0;
           hs_release.push_back(hs_seq);
           hs_seq++;
           consumed++;
@@ -525,7 +526,7 @@ module tb_dn_hin_bench
     if (rst_n) begin
       if (hstore_bus.wr_en) begin
         hs_mem[hstore_bus.wr_slot][hstore_bus.wr_beat] <= hstore_bus.wr_data;
-        hs_written[hstore_bus.wr_slot] <= 1'b1;
+        hs_write_cycle[hstore_bus.wr_slot] <= cycle;
       end
       if (!hs_hold && hs_release.size() != 0) begin
         if (hs_wait > 0) begin
@@ -758,6 +759,9 @@ module tb_dn_hin_bench
     end
     for (int b = 0; b < nbeats; b++) begin
       drive_beat(beats[b], b == nbeats - 1, user);
+      if (b == 0 && accept) begin
+        expect_q[expect_q.size()-1].first_cycle = cycle - 1;
+      end
       if (b == 0 && pause != 0) begin
         s_axis_est_tvalid = 1'b0;
         repeat (pause) @(negedge clk);
@@ -1612,6 +1616,196 @@ module tb_dn_hin_bench
     note("irc: entry leaving a missing run judged four cycles after the last beat before it");
   endtask
 
+  // Random IRC tables and lists, with skipped, repeated, badly framed and wrong-epoch entries.
+  // The bench follows the list pointer of the interface rules to expect each outcome.
+  task automatic irc_random(int slot, int epoch);
+    dn_slot_cfg_t tbl;
+    dn_slot_drv_t drv;
+    int prb;
+    int ptr;
+    int cov_total;
+    int total;
+    int accepted;
+    int cov_accepted;
+    int expected_cov_dropped;
+    int expected_gran_dropped;
+    int expected_epoch;
+    int expected_old;
+    int expected_cov_missing;
+    int expected_gran_missing;
+    int last_accepted;
+
+    tbl = empty_table(1500);
+    prb = 0;
+    for (int a = 0; a < 4; a++) begin
+      int count;
+      count = rand_range(1, 12);
+      tbl.alloc[a] = make_alloc(
+          rand_range(
+              1, (NLAYER < 2) ? NLAYER : 2
+          ),
+          rand_range(
+              0, 2
+          ),
+          prb,
+          count,
+          (rand_range(
+              0, 2) == 0) ? rand32() | 32'h3 : '1
+      );
+      tbl.alloc[a].irc = (rand_range(0, 2) != 0);
+      tbl.alloc[a].cov_group = dn_covg_e'(rand_range(0, 3));
+      prb += count;
+    end
+    boundary(slot, epoch, tbl);
+    drv = drv_of[slot];
+    cov_total = int'(drv.cov_total);
+    total = cov_total + int'(drv.gran_total);
+    mark();
+    ptr = 0;
+    accepted = 0;
+    cov_accepted = 0;
+    expected_cov_dropped = 0;
+    expected_gran_dropped = 0;
+    expected_epoch = 0;
+    expected_old = 0;
+    expected_cov_missing = 0;
+    expected_gran_missing = 0;
+    last_accepted = -1;
+    gap_percent = 10;
+
+    for (int pos = 0; pos < total; pos++) begin
+      int alloc;
+      int index;
+      bit is_cov;
+      int choice;
+      int framing;
+      // Find the allocation and index of the list position
+      is_cov = (pos < cov_total);
+      alloc  = 0;
+      index  = 0;
+      for (int a = 0; a < NALLOC; a++) begin
+        if (tbl.alloc[a].enable) begin
+          if (is_cov && tbl.alloc[a].irc && pos >= int'(drv.alloc[a].cov_base)
+              && pos < int'(drv.alloc[a].cov_base) + int'(drv.alloc[a].cov_count)) begin
+            alloc = a;
+            index = pos - int'(drv.alloc[a].cov_base);
+          end
+          if (!is_cov && pos - cov_total >= int'(drv.alloc[a].gran_base)
+              && pos - cov_total < int'(drv.alloc[a].gran_base) + int'(drv.alloc[a].gran_count)) begin
+            alloc = a;
+            index = pos - cov_total - int'(drv.alloc[a].gran_base);
+          end
+        end
+      end
+
+      choice = rand_range(0, 99);
+      if (choice < 15) begin
+        continue;
+      end
+
+      // A wrong epoch leaves the position open, a bad frame takes it and is dropped
+      if (choice < 22) begin
+        if (is_cov) begin
+          send_cov(slot, epoch ^ 1, alloc, index, 0, 1'b0, $sformatf(
+                   "random s%0d p%0d epoch", slot, pos));
+          expected_cov_dropped++;
+        end else begin
+          send(slot, epoch ^ 1, alloc, index, 0, 1'b0, $sformatf("random s%0d p%0d epoch", slot, pos
+               ));
+          expected_epoch++;
+        end
+      end
+
+      framing = 0;
+      if (choice >= 22 && choice < 30 && (is_cov || BEATS > 1 || choice >= 26)) begin
+        framing = (is_cov || BEATS > 1) ? rand_range(1, 2) : 2;
+      end
+
+      // Judge the first beat as the interface does
+      if (pos > ptr) begin
+        int run_end;
+        run_end = (pos < cov_total) ? pos : cov_total;
+        if (ptr < cov_total) begin
+          expect_run(slot, epoch, ptr, run_end - ptr, $sformatf(
+                     "random s%0d run from %0d", slot, ptr));
+          expected_cov_missing += run_end - ptr;
+        end
+        if (pos > ((ptr > cov_total) ? ptr : cov_total)) begin
+          expected_gran_missing += pos - ((ptr > cov_total) ? ptr : cov_total);
+        end
+      end
+      ptr = pos;
+      if (is_cov) begin
+        send_cov(slot, epoch, alloc, index, framing, framing == 0, $sformatf(
+                 "random s%0d p%0d a%0d c%0d", slot, pos, alloc, index));
+      end else begin
+        send(slot, epoch, alloc, index, framing, framing == 0, $sformatf(
+             "random s%0d p%0d a%0d g%0d", slot, pos, alloc, index), 0, 0, rand_range(0, 3
+             ) == 0 && !tbl.alloc[alloc].irc);
+      end
+      if (framing != 0) begin
+        if (is_cov) begin
+          expected_cov_dropped++;
+        end else begin
+          expected_gran_dropped++;
+        end
+        continue;
+      end
+      ptr = pos + 1;
+      last_accepted = pos;
+      if (is_cov) begin
+        cov_accepted++;
+      end else begin
+        accepted++;
+      end
+
+      // Now and then repeat an accepted entry, which is dropped
+      if (rand_range(0, 9) == 0) begin
+        if (is_cov) begin
+          send_cov(slot, epoch, alloc, index, 0, 1'b0, $sformatf(
+                   "random s%0d p%0d repeated", slot, pos));
+          expected_cov_dropped++;
+        end else begin
+          send(slot, epoch, alloc, index, 0, 1'b0, $sformatf("random s%0d p%0d repeated", slot, pos
+               ));
+          // The last listed granule closes the intake, so its copy meets a closed slot
+          if (pos == total - 1) begin
+            expected_old++;
+          end else begin
+            expected_gran_dropped++;
+          end
+        end
+      end
+    end
+    gap_percent = 0;
+
+    // Positions left open are marked missing at the close
+    if (ptr < total) begin
+      if (ptr < cov_total) begin
+        expect_run(slot, epoch, ptr, cov_total - ptr, $sformatf("random s%0d close run", slot));
+        expected_cov_missing += cov_total - ptr;
+      end
+      expected_gran_missing += total - ((ptr > cov_total) ? ptr : cov_total);
+      for (int n = 0; n < 3000 && closes.size() == 0; n++) begin
+        @(posedge clk);
+      end
+    end
+    wait_consumed();
+    wait_cov_pushed();
+    expect_events($sformatf("random slot %0d", slot), accepted, expected_old, expected_gran_dropped,
+                  expected_epoch, expected_gran_missing, cov_accepted, expected_cov_dropped,
+                  expected_cov_missing);
+    expect_close($sformatf("random slot %0d", slot), slot, epoch, accepted);
+    note($sformatf(
+         "irc random slot %0d: %0d groups, %0d granules, %0d and %0d accepted",
+         slot,
+         cov_total,
+         total - cov_total,
+         cov_accepted,
+         accepted
+         ));
+  endtask
+
   task automatic irc_abort();
     int aborted_before;
     int pushes_at_abort;
@@ -1691,6 +1885,9 @@ module tb_dn_hin_bench
     irc_queued_run();
     irc_budget();
     irc_skip_wait();
+    for (int n = 0; n < 24; n++) begin
+      irc_random(70 + n, 9);
+    end
     irc_abort();
     note($sformatf("finished, %0d granules read from the store", consumed));
     done = 1'b1;
