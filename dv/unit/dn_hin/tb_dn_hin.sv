@@ -13,13 +13,16 @@ module tb_dn_hin;
     int nlayer;
     logic [31:0] seed;
     bit full_plan;
+    bit shell;
   } build_t;
 
-  localparam int NBENCH = 3;
+  // The last build frees the covariance store through dn_cinv and its core
+  localparam int NBENCH = 4;
   localparam build_t BUILDS[NBENCH] = '{
-      '{nant: 8, nlayer: 4, seed: 32'h2468_ACE1, full_plan: 1'b1},
-      '{nant: 8, nlayer: 2, seed: 32'h1357_9BDF, full_plan: 1'b0},
-      '{nant: 32, nlayer: 8, seed: 32'h0F0F_1234, full_plan: 1'b0}
+      '{nant: 8, nlayer: 4, seed: 32'h2468_ACE1, full_plan: 1'b1, shell: 1'b0},
+      '{nant: 8, nlayer: 2, seed: 32'h1357_9BDF, full_plan: 1'b0, shell: 1'b0},
+      '{nant: 32, nlayer: 8, seed: 32'h0F0F_1234, full_plan: 1'b0, shell: 1'b0},
+      '{nant: 8, nlayer: 4, seed: 32'h7531_8642, full_plan: 1'b0, shell: 1'b1}
   };
 
   logic clk;
@@ -40,7 +43,8 @@ module tb_dn_hin;
         .NANT(BUILDS[b].nant),
         .NLAYER(BUILDS[b].nlayer),
         .SEED(BUILDS[b].seed),
-        .FULL_PLAN(BUILDS[b].full_plan)
+        .FULL_PLAN(BUILDS[b].full_plan),
+        .SHELL(BUILDS[b].shell)
     ) u_bench (
         .clk(clk),
         .done(done[b]),
@@ -59,7 +63,8 @@ module tb_dn_hin_bench
     parameter int NANT = 8,
     parameter int NLAYER = 4,
     parameter logic [31:0] SEED = 1,
-    parameter bit FULL_PLAN = 1
+    parameter bit FULL_PLAN = 1,
+    parameter bit SHELL = 0
 ) (
     input  logic clk,
     output logic done,
@@ -561,7 +566,6 @@ module tb_dn_hin_bench
   int cov_pushes = 0;
 
   always_ff @(posedge clk) begin
-    cov_bus.rel <= 1'b0;
     if (rst_n) begin
       if (cov_bus.wr_en) begin
         cov_mem[cov_bus.wr_slot][cov_bus.wr_beat] <= cov_bus.wr_data;
@@ -591,13 +595,65 @@ module tb_dn_hin_bench
           end
         end
       end
-      if (!cov_hold && cov_release_q.size() != 0) begin
+    end
+  end
+
+  // Free store slots as the covariance inverter would, or through it
+  int ring_held = 0;
+  int ring_commits = 0;
+  int shell_listed = 0;
+
+  if (!SHELL) begin : g_release
+    always_ff @(posedge clk) begin
+      cov_bus.rel <= 1'b0;
+      if (rst_n && !cov_hold && cov_release_q.size() != 0) begin
         if (cov_wait > 0) begin
           cov_wait--;
         end else begin
           void'(cov_release_q.pop_front());
           cov_bus.rel <= 1'b1;
           cov_wait = (rand32() % 4 == 0) ? rand_range(1, 20) : 0;
+        end
+      end
+    end
+  end else begin : g_shell
+    dn_qring_if #(.NANT(NANT)) qring_bus ();
+
+    dn_cinv #(
+        .NANT(NANT),
+        .NRB_MAX(NRB_MAX),
+        .CINV_MACS(16)
+    ) u_shell (
+        .clk(clk),
+        .rst_n(rst_n && !abort_start),
+        .cov_bus(cov_bus.cinv),
+        .qring_bus(qring_bus.cinv)
+    );
+
+    // Release committed ring slots in order after a short whitening time
+    int ring_wait = 0;
+
+    always @(posedge clk) begin
+      shell_listed = u_shell.u_cinv_chk.groups.size();
+    end
+
+    always_ff @(posedge clk) begin
+      qring_bus.rel <= 1'b0;
+      if (!rst_n || abort_start) begin
+        ring_held = 0;
+      end else begin
+        if (qring_bus.commit) begin
+          ring_held++;
+          ring_commits++;
+        end
+        if (ring_held != 0) begin
+          if (ring_wait > 0) begin
+            ring_wait--;
+          end else begin
+            qring_bus.rel <= 1'b1;
+            ring_held--;
+            ring_wait = rand_range(0, 30);
+          end
         end
       end
     end
@@ -1881,14 +1937,28 @@ module tb_dn_hin_bench
     irc_in_order();
     irc_errors();
     irc_close();
-    irc_full_store();
-    irc_queued_run();
+
+    // Both hold the store slots in the bench's own model
+    if (!SHELL) begin
+      irc_full_store();
+      irc_queued_run();
+    end
     irc_budget();
     irc_skip_wait();
     for (int n = 0; n < 24; n++) begin
       irc_random(70 + n, 9);
     end
     irc_abort();
+    if (SHELL) begin
+      int guard;
+      guard = 0;
+      while (shell_listed != 0 && guard < 100000) begin
+        @(posedge clk);
+        guard++;
+      end
+      check(shell_listed == 0, $sformatf("shell: %0d pushed groups never committed", shell_listed));
+      note($sformatf("shell: %0d groups committed to the inverse ring", ring_commits));
+    end
     note($sformatf("finished, %0d granules read from the store", consumed));
     done = 1'b1;
   end
