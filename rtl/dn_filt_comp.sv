@@ -55,10 +55,13 @@ module dn_filt_comp
 
   function automatic logic [MANT_W-1:0] mantissa(input logic [63:0] value,
                                                  input logic [LEN_W-1:0] length);
+    logic [MANT_W-1:0] result;
     if (length > LEN_W'(MANT_W)) begin
-      return MANT_W'(value >> (length - LEN_W'(MANT_W)));
+      result = MANT_W'(value >> (length - LEN_W'(MANT_W)));
+    end else begin
+      result = MANT_W'(value << (LEN_W'(MANT_W) - length));
     end
-    return MANT_W'(value << (LEN_W'(MANT_W) - length));
+    return result;
   endfunction
 
   // Entry queue, one issuing and one waiting

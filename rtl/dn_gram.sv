@@ -89,16 +89,17 @@ module dn_gram
   function automatic logic [WIDE_W-1:0] noise_term(
       input logic irc, input logic [NOISE_W-1:0] noise_var, input logic [HEXP_W-1:0] hexp,
       input logic signed [UEXP_W-1:0] uexp);
+    logic [WIDE_W-1:0] term;
     if (!irc) begin
-      return WIDE_W'(noise_var) << (2 * hexp);
+      term = WIDE_W'(noise_var) << (2 * hexp);
+    end else if (uexp < 0) begin
+      term = WIDE_W'(1);
+    end else if (uexp > UEXP_W'(ONE_EXP_MAX)) begin
+      term = WIDE_W'(1) << ONE_EXP_MAX;
+    end else begin
+      term = WIDE_W'(1) << uexp;
     end
-    if (uexp < 0) begin
-      return WIDE_W'(1);
-    end
-    if (uexp > UEXP_W'(ONE_EXP_MAX)) begin
-      return WIDE_W'(1) << ONE_EXP_MAX;
-    end
-    return WIDE_W'(1) << uexp;
+    return term;
   endfunction
 
   function automatic logic [3:0] padded_size(input logic [1:0] psize);
