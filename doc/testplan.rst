@@ -297,7 +297,7 @@ Exclusions
 
 ``dv/coverage_exclusions.txt`` holds one exclusion a line, written as
 ``rtl/FILE.sv:LINE`` or ``rtl/FILE.sv:FIRST-LAST`` and followed by the reason.
-A list of arms after a further colon (``rtl/dn_gram.sv:89-91:case``) limits the
+A list of arms after a further colon (``rtl/dn_gram.sv:107-109:case``) limits the
 exclusion to those kinds of point, named as in the data file (``if``,
 ``elsif``, ``else``, ``case``, ``cond_then``, ``cond_else`` and ``block``). Otherwise
 every point on those lines is left out of both figures. Only points that no
