@@ -443,9 +443,9 @@ module dn_filt
 
   logic comp_start_q;
   logic [ENTRY_W-1:0] comp_entry_q;
-  // Read only by the bound checker, which requires a free queue place at every start
+  // Read only by the bound checker, which requires the unit to be free at every start
   /* verilator lint_off UNUSEDSIGNAL */
-  logic comp_full;
+  logic comp_busy;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [ENTRY_W-1:0] comp_rd_entry;
   logic [LAYER_W-1:0] comp_rd_layer;
@@ -474,7 +474,7 @@ module dn_filt
       .start(comp_start_q),
       .start_tag(comp_entry_q),
       .start_layers(ctx_layers_q[comp_entry_q]),
-      .full(comp_full),
+      .busy(comp_busy),
       .rd_tag(comp_rd_entry),
       .rd_layer(comp_rd_layer),
       .rd_sigma(ctx_sigma_q[comp_rd_entry]),

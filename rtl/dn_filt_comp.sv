@@ -14,7 +14,7 @@ module dn_filt_comp
     input  logic               start,
     input  logic [  TAG_W-1:0] start_tag,
     input  logic [LAYER_W-1:0] start_layers,
-    output logic               full,
+    output logic               busy,
 
     // Context read of the layer being issued
     output logic [  TAG_W-1:0] rd_tag,
@@ -64,54 +64,40 @@ module dn_filt_comp
     return result;
   endfunction
 
-  // Entry queue, one issuing and one waiting
-  logic [1:0] queued_q;
-  logic [1:0][TAG_W-1:0] queue_tag_q;
-  logic [1:0][LAYER_W-1:0] queue_layers_q;
+  // One entry at a time. Two inverse loads are at least six cycles apart, and at least nine in
+  // the 7- and 8-layer builds, so a start never meets an entry that still issues.
+  logic active_q;
+  logic [TAG_W-1:0] entry_tag_q;
+  logic [LAYER_W-1:0] layers_q;
   logic [LAYER_W-1:0] layer_q;
   logic issue_last;
   tag_t issue;
   tag_t [DEPTH-1:0] tag_q;
 
-  assign full = queued_q[1];
-  assign issue_last = (layer_q + LAYER_W'(1) >= queue_layers_q[0]);
-  assign issue = '{valid: queued_q[0], last: issue_last, tag: queue_tag_q[0], layer: layer_q};
-  assign rd_tag = queue_tag_q[0];
+  assign busy = active_q && !issue_last;
+  assign issue_last = (layer_q + LAYER_W'(1) >= layers_q);
+  assign issue = '{valid: active_q, last: issue_last, tag: entry_tag_q, layer: layer_q};
+  assign rd_tag = entry_tag_q;
   assign rd_layer = layer_q;
 
-  // Issue the layers of the head entry, one per cycle
+  // Issue the layers of the entry, one per cycle
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      queued_q <= '0;
+      active_q <= 1'b0;
       layer_q  <= '0;
-    end else begin
-      if (issue.valid) begin
-        layer_q <= issue_last ? '0 : layer_q + LAYER_W'(1);
-      end
-      if (issue.valid && issue_last) begin
-        queued_q[0] <= queued_q[1] || start;
-        queued_q[1] <= queued_q[1] && start;
-      end else if (start) begin
-        queued_q[0] <= 1'b1;
-        queued_q[1] <= queued_q[0];
-      end
+    end else if (start) begin
+      active_q <= 1'b1;
+      layer_q  <= '0;
+    end else if (active_q) begin
+      active_q <= !issue_last;
+      layer_q  <= layer_q + LAYER_W'(1);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (issue.valid && issue_last) begin
-      queue_tag_q[0] <= queued_q[1] ? queue_tag_q[1] : start_tag;
-      queue_layers_q[0] <= queued_q[1] ? queue_layers_q[1] : start_layers;
-      queue_tag_q[1] <= start_tag;
-      queue_layers_q[1] <= start_layers;
-    end else if (start) begin
-      if (queued_q[0]) begin
-        queue_tag_q[1] <= start_tag;
-        queue_layers_q[1] <= start_layers;
-      end else begin
-        queue_tag_q[0] <= start_tag;
-        queue_layers_q[0] <= start_layers;
-      end
+    if (start) begin
+      entry_tag_q <= start_tag;
+      layers_q <= start_layers;
     end
   end
 

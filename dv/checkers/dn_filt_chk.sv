@@ -33,8 +33,7 @@ module dn_filt_chk
     input logic meta_missing,
     input logic singular_event,
     input logic comp_start,
-    input logic comp_full,
-    input logic comp_done,
+    input logic comp_busy,
     input logic gain_due,
     input logic gain_irc,
     input logic gain_bi_ready,
@@ -80,10 +79,10 @@ module dn_filt_chk
   c_white_write :
   cover property (@(posedge clk) disable iff (!rst_n) white_wr_en && white_wr_ready);
 
-  // IRC gain: the queue never overflows, and Bi is ready before pass two ends, so the gain stage
-  // keeps the MMSE timing
-  a_comp_room :
-  assert property (@(posedge clk) disable iff (!rst_n) comp_start |-> !comp_full || comp_done);
+  // IRC gain: a start finds the numerator unit free, and Bi is ready before pass two ends, so
+  // the gain stage keeps the MMSE timing
+  a_comp_free :
+  assert property (@(posedge clk) disable iff (!rst_n) comp_start |-> !comp_busy);
 
   a_comp_ahead :
   assert property (@(posedge clk) disable iff (!rst_n) gain_due && gain_irc |-> gain_bi_ready);

@@ -949,6 +949,22 @@ module filt_bench #(
         expected_releases++;
         wait_idle(expected_releases);
       end
+      // IRC granules that alternate between all layers and one, so that a short inverse load
+      // follows a long run of gain numerators
+      slot = 89;
+      begin
+        int unsigned mask;
+        mask = random_mask();
+        $display("%s slot %0d: 16 IRC granules alternating %0d layers and 1", name, slot, NLAYER);
+        new_group("random", mask, 16);
+        for (int i = 0; i < 16; i++) begin
+          push_granule(make_irc_granule(slot, i, (i % 2 == 0) ? NLAYER : 1, "IRC", mask, 16, 1'b0),
+                       0);
+        end
+        send_close(slot, 16);
+        expected_releases++;
+        wait_idle(expected_releases);
+      end
       check($sformatf(
             "IRC granules of missing (%0d) and singular (%0d) groups", irc_missing, irc_singular),
             irc_missing >= NLAYER && irc_singular > 0);
