@@ -488,9 +488,10 @@ pass two's gain sum is not used. ``dn_filt_comp`` forms the gain numerator
 ``Bi`` of each layer from ``sigma_m`` and the inverse diagonal as soon as pass
 one has taken the inverse, with its own multiplier, and writes it in place of
 the gain sum, so the gain stage runs exactly as for MMSE. It issues one layer
-per cycle and keeps a second granule waiting, which covers the shortest gap
-between two inverse loads. The checker asserts that ``Bi`` is always ready
-before pass two ends.
+per cycle and holds one granule, because two inverse loads are at least six
+cycles apart, and at least nine in the 7- and 8-layer builds. The checker
+asserts that every start finds the unit free and that ``Bi`` is ready before
+the gain stage takes the granule.
 
 ``make test-dn_filt`` measures the sustained rate with the ring kept full. It
 checks that the rate is within ``filt_cycles`` of ``dn_pkg`` and that the
