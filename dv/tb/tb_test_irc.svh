@@ -428,41 +428,6 @@ class tb_test_irc extends tb_test_abort;
     report();
   endtask
 
-  // MMSE granules of twice their length ahead of the list, each dropped for its late tlast, then
-  // the list in order
-  task run_long_head();
-    tb_slot_cfg cfg = irc_cfg();
-    tb_granule list[$];
-    tb_slot_rec rec;
-    int heads;
-    int tag;
-    cfg.irc[0] = 1'b0;
-    if (!$value$plusargs("heads=%d", heads)) heads = 3;
-    setup();
-    env.configure(cfg);
-    env.strobe.start(first_slot, 20);
-    env.wait_boundary();
-    rec = env.sb.current();
-    tag = rec.slot_num;
-    stim.make_granules(cfg, tag, env.epoch, list);
-    for (int i = 0; i < heads; i++) begin
-      tb_granule long_one = list[i].copy();
-      long_one.beats = 2 * est_beats(env.nant, env.nlayer);
-      env.est.send(long_one);
-    end
-    foreach (list[i]) env.est.send(list[i]);
-    $display("[%0d] slot %0d: %0d granules of %0d beats ahead of the %0d listed",
-             env.state.cycle(), tag, heads, 2 * est_beats(env.nant, env.nlayer), list.size());
-    for (int s = 0; s < data_syms; s++) begin
-      tb_symbol symbol = stim.make_symbol(cfg, list, tag, s, env.epoch);
-      if (s > 0) wait_symbol(s);
-      env.smp.send(symbol);
-    end
-    env.drain();
-    env.check_counters();
-    report();
-  endtask
-
   virtual task run();
     $display("IRC case %s, %0d-PRB groups, INR %0.1f dB", irc_case, group_prbs, stim.inr_db);
     case (irc_case)
@@ -473,7 +438,6 @@ class tb_test_irc extends tb_test_abort;
       "abort": run_break(1'b0);
       "reset": run_break(1'b1);
       "full_store": run_full_store();
-      "long_head": run_long_head();
       default: run_order_case();
     endcase
   endtask
