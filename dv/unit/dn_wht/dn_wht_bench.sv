@@ -48,6 +48,7 @@ module dn_wht_bench
     int hs_slot;
     bit close_after;
     int close_count;
+    int sb;
     string name;
   } granule_t;
 
@@ -207,6 +208,7 @@ module dn_wht_bench
       end
     end
     g.bm = '0;
+    g.sb = 0;
     if (irc) begin
       entry_t e;
       e = entries[entry_index[entry_key(slot, pos)]];
@@ -214,6 +216,7 @@ module dn_wht_bench
       g.hdr.cov_singular = e.singular && !e.missing;
       if (!e.missing) begin
         dn_c_whiten(NANT, NLAYER, e.q, e.qexp, hn, hexp, bm, sb, uexp);
+        g.sb = sb;
         g.hdr.uexp = UEXP_W'(uexp);
         for (int ant = 0; ant < NANT; ant++) begin
           for (int layer = 0; layer < NLAYER; layer++) begin
@@ -597,6 +600,30 @@ module dn_wht_bench
   end
 
   // ---------------------------------------------------------------------
+  // Block shift of each IRC granule, taken where its normalization starts
+
+  int norm_granule = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_out.norm_start) begin
+      while (norm_granule < granules.size() && !granules[norm_granule].hdr.irc) begin
+        norm_granule++;
+      end
+      if (norm_granule >= granules.size()) begin
+        check(0, "normalization with no IRC granule outstanding");
+      end else begin
+        check(int'(u_dut.u_out.sb_calc) == granules[norm_granule].sb, $sformatf(
+              "%s: sb %0d, model %0d",
+              granules[norm_granule].name,
+              u_dut.u_out.sb_calc,
+              granules[norm_granule].sb
+              ));
+        norm_granule++;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
   // H store model: whitened beats of IRC granules in order
 
   int beat_granule = 0;
@@ -673,6 +700,7 @@ module dn_wht_bench
     take_gaps = 0;
     take_gap_max = 0;
     beat_granule = 0;
+    norm_granule = 0;
     beat_next = 0;
     beats_seen = 0;
   endtask
