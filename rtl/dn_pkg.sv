@@ -628,7 +628,7 @@ package dn_pkg;
   // the H store take the output without delay. The columns of the next granule are read during
   // the pass of the one before.
   function automatic int wht_interval(int nant, int nlayer, int wht_macs);
-    return nant * nant * nlayer / wht_macs + 2;
+    return nant * nant * nlayer / wht_macs + 1;
   endfunction
 
 endpackage
