@@ -184,11 +184,13 @@ module dn_wht_mac
   end
 
   // Load the granule and turn its rows. Bank b meets antenna (b - k) mod NANT at row k, so the
-  // rows move down one bank after the last step of each row and are back in place at the end.
+  // rows move down one bank after each row but the last. They end one bank short of their place,
+  // which the output wiring makes up, so the next granule can load while the last row is read.
   always_ff @(posedge clk) begin
     if (start) begin
       hn_rot <= hn_next;
-    end else if (s1_step.valid && s1_step.chunk_last && (s1_step.part == PART_W'(PARTS - 1))) begin
+    end else if (s1_step.valid && s1_step.chunk_last && (s1_step.part == PART_W'(PARTS - 1))
+        && !s1_step.last) begin
       for (int ant = 0; ant < NANT; ant++) begin
         hn_rot[ant] <= hn_rot[(ant+NANT-1)%NANT];
       end
@@ -198,7 +200,7 @@ module dn_wht_mac
   always_comb begin
     for (int ant = 0; ant < NANT; ant++) begin
       for (int layer = 0; layer < NLAYER; layer++) begin
-        hn_out[ant*NLAYER+layer] = hn_rot[ant][layer];
+        hn_out[ant*NLAYER+layer] = hn_rot[(ant+NANT-1)%NANT][layer];
       end
     end
   end
@@ -361,7 +363,7 @@ module dn_wht_mac
     end
   end
 
-  // Settled once the last operand select has turned the rows back
-  assign settled = !issuing && !s1_step.valid;
+  // Settled from the cycle of the last operand select
+  assign settled = !issuing && (!s1_step.valid || s1_step.last);
 
 endmodule
