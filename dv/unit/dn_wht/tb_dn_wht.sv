@@ -20,7 +20,7 @@ module tb_dn_wht;
   // The third build runs IRC slots back to back with a Gram unit reading at full rate
   localparam int NBENCH = 3;
   localparam build_t BUILDS[NBENCH] = '{
-      '{nant: 32, nlayer: 8, wht_macs: 256, slots: 10, seed: 32'h3C0F_F1CE, rate: 1'b0},
+      '{nant: 32, nlayer: 8, wht_macs: 256, slots: 24, seed: 32'h3C0F_F1CE, rate: 1'b0},
       '{nant: 8, nlayer: 4, wht_macs: 8, slots: 24, seed: 32'h1A70_0008, rate: 1'b0},
       '{nant: 32, nlayer: 8, wht_macs: 256, slots: 12, seed: 32'h5A7E_0032, rate: 1'b1}
   };
