@@ -594,11 +594,11 @@ package dn_pkg;
   endfunction
 
   // dn_cinv_core: cycles from a taken start to the next start that phase one can take, when phase
-  // two is free. The header and first row reads take 4 + ceil(NANT / 16), each Cholesky column
+  // two is free. The header and first row reads take 5 + ceil(NANT / 16), each Cholesky column
   // 21 cycles after the issues of its sweep, and the hand-over 1.
   function automatic int cinv_phase_one(int nant, int cinv_macs);
     int cycles;
-    cycles = 4 + (nant + BEAT_LANES - 1) / BEAT_LANES + 1;
+    cycles = 5 + (nant + BEAT_LANES - 1) / BEAT_LANES + 1;
     for (int j = 0; j < nant; j++) begin
       cycles += cinv_issues(nant, cinv_macs, j) + 21;
     end
@@ -606,8 +606,8 @@ package dn_pkg;
   endfunction
 
   // dn_cinv_core: cycles from a taken start to q_done of a group that finds the core idle and has
-  // no group after it. Phase two takes 11 cycles a triangular inverse row after the issues of its
-  // sweep, 8 after the issues of the Q diagonal, and ends 8 cycles after the last issue of the Q
+  // no group after it. Phase two takes 12 cycles a triangular inverse row after the issues of its
+  // sweep, 8 after the issues of the Q diagonal, and ends 9 cycles after the last issue of the Q
   // columns, which issue back to back.
   function automatic int cinv_latency(int nant, int cinv_macs);
     int terms;
@@ -615,10 +615,10 @@ package dn_pkg;
     terms  = cinv_terms(nant, cinv_macs);
     cycles = cinv_phase_one(nant, cinv_macs);
     for (int j = 0; j < nant; j++) begin
-      cycles += cinv_issues(nant, cinv_macs, j) + 11;
+      cycles += cinv_issues(nant, cinv_macs, j) + 12;
       cycles += nant / terms - j / terms;
     end
-    return cycles + nant / terms + 8 + 8;
+    return cycles + nant / terms + 8 + 9;
   endfunction
 
   // dn_cinv_core: upper bound on the cycles between starts of back-to-back groups. Phase two of a
