@@ -128,8 +128,8 @@ module dn_cinv_core
   logic [1:0] acc_final;
 
   // Pivot and reciprocal square root
-  logic pivot_raw_valid_q;
-  logic signed [ACC_W-1:0] pivot_raw_q;
+  logic pivot_low;
+  logic pivot_floored_q;
   logic pivot_valid_q;
   logic [PIVOT_W-1:0] pivot_q;
   logic rsqrt_valid;
@@ -142,8 +142,7 @@ module dn_cinv_core
   logic tri_go;
   dn_post_mode_e tri_mode;
   logic [COL_W-1:0] tri_tag;
-  logic [6:0] tri_pre_shift;
-  logic [4:0] tri_pre_width;
+  logic [4:0] tri_pre_shift;
   logic [NANT-1:0] tri_keep;
   logic tri_diag_en;
   logic chol_out_valid;
@@ -425,21 +424,20 @@ module dn_cinv_core
   );
 
   // Take the pivot and raise it to the floor
+  assign floor_wide = ACC_W'(floor_q);
+  assign pivot_low  = $signed(acc_re[0][p1_step_q]) < floor_wide;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pivot_raw_valid_q <= 1'b0;
       pivot_valid_q <= 1'b0;
     end else begin
-      pivot_raw_valid_q <= p1_state_q == P1_SUM && acc_final[0];
-      pivot_valid_q <= pivot_raw_valid_q;
+      pivot_valid_q <= p1_state_q == P1_SUM && acc_final[0];
     end
   end
 
-  assign floor_wide = ACC_W'(floor_q);
-
   always_ff @(posedge clk) begin
-    pivot_raw_q <= acc_re[0][p1_step_q];
-    pivot_q <= (pivot_raw_q < floor_wide) ? floor_q : PIVOT_W'(pivot_raw_q);
+    pivot_q <= pivot_low ? floor_q : PIVOT_W'(acc_re[0][p1_step_q]);
+    pivot_floored_q <= pivot_low;
   end
 
   dn_rsqrt #(
@@ -461,7 +459,7 @@ module dn_cinv_core
       floored_q[p1_buf_q]  <= 1'b0;
       vexp_max_q[p1_buf_q] <= -8'sd128;
     end else begin
-      if (pivot_raw_valid_q && pivot_raw_q < floor_wide) begin
+      if (pivot_valid_q && pivot_floored_q) begin
         floored_q[p1_buf_q] <= 1'b1;
       end
       if (rsqrt_valid) begin
@@ -523,13 +521,10 @@ module dn_cinv_core
       .go        (p1_state_q == P1_POST && rsqrt_valid),
       .mode      (POST_CHOL),
       .tag       (p1_step_q),
-      .pre_shift (7'(int'(rsqrt_e) + 10)),
-      .pre_width (5'd26),
+      .pre_shift (5'(int'(rsqrt_e) + 2)),
       .scale     (rsqrt_y),
-      .post_shift(7'd25),
-      .diag_shift(7'(35 - int'(rsqrt_e))),
-      .diag_value(PRE_W'(rsqrt_pm)),
-      .negate    (1'b0),
+      .diag_shift(6'(35 - int'(rsqrt_e))),
+      .diag_value(rsqrt_pm),
       .keep      (chol_keep),
       .diag_en   (1'b1),
       .diag_lane (p1_step_q),
@@ -546,13 +541,13 @@ module dn_cinv_core
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // Lane scaling of a triangular inverse row or a column of Q
+  // Lane scaling of a triangular inverse row or a column of Q. Sr is rounded by e + 9 bits and
+  // Qw by sq, both 8 bits more than the pre_shift of the lane scaling.
   always_comb begin
     tri_go = acc_final[1] && p2_state_q == P2_TRI_SUM;
     tri_mode = POST_TRI;
     tri_tag = p2_step_q;
-    tri_pre_shift = 7'(int'($signed(rsqrt_e_q[p2_buf_q][p2_step_q])) + 9);
-    tri_pre_width = 5'd28;
+    tri_pre_shift = 5'(int'($signed(rsqrt_e_q[p2_buf_q][p2_step_q])) + 1);
     tri_diag_en = 1'b1;
     for (int i = 0; i < NANT; i++) begin
       tri_keep[i] = i < int'(p2_step_q);
@@ -561,8 +556,7 @@ module dn_cinv_core
       tri_go = acc_final[1];
       tri_mode = POST_QCOL;
       tri_tag = qcol_final_q;
-      tri_pre_shift = 7'(sq_q);
-      tri_pre_width = 5'd24;
+      tri_pre_shift = 5'(int'(sq_q) - 8);
       tri_diag_en = 1'b0;
       for (int i = 0; i < NANT; i++) begin
         tri_keep[i] = i <= int'(qcol_final_q);
@@ -579,12 +573,9 @@ module dn_cinv_core
       .mode      (tri_mode),
       .tag       (tri_tag),
       .pre_shift (tri_pre_shift),
-      .pre_width (tri_pre_width),
       .scale     (rsqrt_y_q[p2_buf_q][p2_step_q]),
-      .post_shift(7'd26),
-      .diag_shift(7'(35 + int'($signed(rsqrt_e_q[p2_buf_q][p2_step_q])) + int'(gv))),
-      .diag_value(PRE_W'(1)),
-      .negate    (1'b1),
+      .diag_shift(6'(35 + int'($signed(rsqrt_e_q[p2_buf_q][p2_step_q])) + int'(gv))),
+      .diag_value(MANT_W'(1)),
       .keep      (tri_keep),
       .diag_en   (tri_diag_en),
       .diag_lane (p2_step_q),

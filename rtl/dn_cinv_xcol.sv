@@ -51,6 +51,8 @@ module dn_cinv_xcol
   logic last_back_q;
   logic [BEAT_W-1:0] back_beat_q;
   logic convert_q;
+  logic finish_q;
+  logic signed [2*HALF_W-1:0] diag_term_q;
   logic [ENT_W-1:0] row_start;
 
   // Entry index of (col, col), the first of the upper row
@@ -66,7 +68,7 @@ module dn_cinv_xcol
     end else begin
       if (fetch) begin
         x_valid <= 1'b0;
-      end else if (convert_q) begin
+      end else if (finish_q) begin
         x_valid <= 1'b1;
       end
       unique case (state_q)
@@ -84,7 +86,7 @@ module dn_cinv_xcol
           end
         end
         XS_WAIT: begin
-          if (convert_q) begin
+          if (finish_q) begin
             state_q <= XS_IDLE;
           end
         end
@@ -157,36 +159,59 @@ module dn_cinv_xcol
                                            (int'(csh) < -30) ? -30 : int'(csh)), 2 * HALF_W));
   end
 
-  // Convert the row into column col of the working matrix
+  // One raw entry at a shift: rounded right by at most 17 bits, where every 16-bit value is
+  // already 0, or shifted left by at most 24, where every nonzero value already saturates
+  function automatic logic signed [HALF_W-1:0] convert(input logic signed [SMP_W-1:0] x,
+                                                       input logic signed [SHIFT_W-1:0] shift);
+    logic signed [SMP_W+HALF_W:0] wide;
+    int right;
+    int left;
+    if (shift > 0) begin
+      right = (int'(shift) > 17) ? 17 : int'(shift);
+      wide  = (SMP_W + HALF_W + 1)'(x) + ((SMP_W + HALF_W + 1)'(1) <<< (right - 1));
+      if (x < 0) begin
+        wide = wide - 1;
+      end
+      wide = wide >>> right;
+    end else begin
+      left = (-int'(shift) > HALF_W) ? HALF_W : -int'(shift);
+      wide = (SMP_W + HALF_W + 1)'(x) <<< left;
+    end
+    return HALF_W'(sat(64'(wide), HALF_W));
+  endfunction
+
+  // Convert the row into column col of the working matrix, then add the load to its diagonal
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      finish_q <= 1'b0;
+    end else begin
+      finish_q <= convert_q;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (convert_q) begin
       for (int i = 0; i < NANT; i++) begin
-        logic signed [63:0] re;
-        logic signed [63:0] im;
-        int shift;
-        shift = int'($signed(shift_q[i]));
-        shift = (shift < -30) ? -30 : shift;
-        re = sat(rhaz(64'($signed(raw_q[i][SMP_W-1:0])), shift), HALF_W);
-        im = sat(rhaz(64'($signed(raw_q[i][CPLX_W-1:SMP_W])), shift), HALF_W);
+        logic signed [HALF_W-1:0] re;
+        logic signed [HALF_W-1:0] im;
+        re = convert(raw_q[i][SMP_W-1:0], shift_q[i]);
+        im = convert(raw_q[i][CPLX_W-1:SMP_W], shift_q[i]);
         if (!lane_upper_q[i] || !ant_mask[i] || !ant_mask[col_q]) begin
           x_col[i] <= '0;
         end else begin
-          x_col[i] <= pack(re, -im);
+          x_col[i] <= {-im, re};
         end
       end
+      diag_term_q <= (2 * HALF_W)'(rhaz(
+          64'($signed(
+              raw_q[col_q][SMP_W-1:0]
+          )),
+          (int'(diag_shift_q) < -30) ? -30 : int'(diag_shift_q)
+      ));
+    end
+    if (finish_q) begin
       if (ant_mask[col_q]) begin
-        x_col[col_q] <= pack(
-            sat(
-                rhaz(
-                    64'($signed(
-                        raw_q[col_q][SMP_W-1:0]
-                    )),
-                    (int'(diag_shift_q) < -30) ? -30 : int'(diag_shift_q)
-                ) + 64'(noise_term_q),
-                HALF_W
-            ),
-            64'sd0
-        );
+        x_col[col_q] <= pack(sat(64'(diag_term_q) + 64'(noise_term_q), HALF_W), 64'sd0);
       end else begin
         x_col[col_q] <= pack(64'sd1 <<< 22, 64'sd0);
       end
