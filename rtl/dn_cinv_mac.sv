@@ -83,7 +83,8 @@ module dn_cinv_mac
     end
   end
 
-  // Select each word and its scalar
+  // Select each word and its scalar, negating the scalar of a subtracted sweep. The lane's own
+  // operand of the Q diagonal is never negated.
   always_ff @(posedge clk) begin
     for (int b = 0; b < TERMS; b++) begin
       logic [NANT-1:0][CPX_W-1:0] word;
@@ -94,8 +95,12 @@ module dn_cinv_mac
         word_re_q[b][i] <= re_of(word[i]);
         word_im_q[b][i] <= ctl_read_q.cfg.conj_word ? -im_of(word[i]) : im_of(word[i]);
       end
-      scalar_re_q[b] <= re_of(scalar);
-      scalar_im_q[b] <= ctl_read_q.cfg.conj_scalar ? -im_of(scalar) : im_of(scalar);
+      scalar_re_q[b] <= ctl_read_q.cfg.neg ? -re_of(scalar) : re_of(scalar);
+      scalar_im_q[b] <= (ctl_read_q.cfg.conj_scalar ^ ctl_read_q.cfg.neg) ? -im_of(
+          scalar
+      ) : im_of(
+          scalar
+      );
     end
   end
 
@@ -131,8 +136,8 @@ module dn_cinv_mac
           term_re_q[b][i] <= '0;
           term_im_q[b][i] <= '0;
         end else begin
-          term_re_q[b][i] <= ctl_prod_q.cfg.neg ? -re : re;
-          term_im_q[b][i] <= ctl_prod_q.cfg.neg ? -im : im;
+          term_re_q[b][i] <= re;
+          term_im_q[b][i] <= im;
         end
       end
     end
