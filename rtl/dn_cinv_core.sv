@@ -365,8 +365,8 @@ module dn_cinv_core
   // and column or row k is in bank k % TERMS.
   always_comb begin
     for (int b = 0; b < TERMS; b++) begin
-      l_wr_en[b] = chol_out_valid && (int'(chol_out_tag) % TERMS) == b;
-      v_wr_en[b] = tri_out_valid && tri_out_mode == POST_TRI && (int'(tri_out_tag) % TERMS) == b;
+      l_wr_en[b] = chol_out_valid && (int'(chol_out_tag) & (TERMS - 1)) == b;
+      v_wr_en[b] = tri_out_valid && tri_out_mode == POST_TRI && (int'(tri_out_tag) & (TERMS - 1)) == b;
     end
   end
 

@@ -26,6 +26,7 @@ module dn_cinv_xcol
 
   localparam int ENT_W = $clog2(cov_entries(NANT) + 1);
   localparam int SHIFT_W = 10;
+  localparam int LANE_SHIFT = $clog2(BEAT_LANES);
 
   typedef enum logic [1:0] {
     XS_IDLE  = 2'd0,
@@ -57,7 +58,7 @@ module dn_cinv_xcol
 
   // Entry index of (col, col), the first of the upper row
   always_comb begin
-    row_start = ENT_W'(int'(fetch_col) * NANT - (int'(fetch_col) * (int'(fetch_col) - 1)) / 2);
+    row_start = ENT_W'(int'(fetch_col) * NANT - ((int'(fetch_col) * (int'(fetch_col) - 1)) >> 1));
   end
 
   // Read sequence
@@ -99,11 +100,11 @@ module dn_cinv_xcol
   always_ff @(posedge clk) begin
     if (fetch) begin
       col_q <= fetch_col;
-      beat_q <= BEAT_W'(1 + int'(row_start) / BEAT_LANES);
-      last_beat_q <= BEAT_W'(1 + (int'(row_start) + NANT - int'(fetch_col) - 1) / BEAT_LANES);
+      beat_q <= BEAT_W'(1 + (int'(row_start) >> LANE_SHIFT));
+      last_beat_q <= BEAT_W'(1 + ((int'(row_start) + NANT - int'(fetch_col) - 1) >> LANE_SHIFT));
       for (int i = 0; i < NANT; i++) begin
-        lane_beat_q[i]  <= BEAT_W'(1 + (int'(row_start) + i - int'(fetch_col)) / BEAT_LANES);
-        lane_pick_q[i]  <= 4'((int'(row_start) + i - int'(fetch_col)) % BEAT_LANES);
+        lane_beat_q[i]  <= BEAT_W'(1 + ((int'(row_start) + i - int'(fetch_col)) >> LANE_SHIFT));
+        lane_pick_q[i]  <= 4'(int'(row_start) + i - int'(fetch_col));
         lane_upper_q[i] <= i >= int'(fetch_col);
       end
     end else if (state_q == XS_BEATS) begin
