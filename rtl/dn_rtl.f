@@ -34,8 +34,14 @@ rtl/dn_cfg.sv
 rtl/dn_slot.sv
 rtl/dn_seq_est.sv
 rtl/dn_seq.sv
+rtl/dn_cinv.sv
 rtl/dn_hin_gstore.sv
+rtl/dn_hin_cov.sv
 rtl/dn_hin.sv
+rtl/dn_wht_ring.sv
+rtl/dn_wht_mac.sv
+rtl/dn_wht_out.sv
+rtl/dn_wht.sv
 rtl/dn_gram_norm.sv
 rtl/dn_gram.sv
 rtl/dn_inv_bnorm.sv
@@ -53,10 +59,12 @@ rtl/dn_inv_aring.sv
 rtl/dn_inv_fbank.sv
 rtl/dn_inv_oring.sv
 rtl/dn_inv.sv
+rtl/dn_filt_hstore.sv
 rtl/dn_filt_load.sv
 rtl/dn_filt_row.sv
 rtl/dn_filt_mac.sv
 rtl/dn_filt_pass1.sv
+rtl/dn_filt_comp.sv
 rtl/dn_filt_gain.sv
 rtl/dn_filt_round.sv
 rtl/dn_filt_pass2.sv

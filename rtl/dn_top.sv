@@ -9,7 +9,9 @@ module dn_top
     parameter int EQ_ANT_PER_CYCLE = 16,
     parameter int GRAM_MACS = 32,
     parameter int FILT_MACS = 64,
-    parameter int INV_II = 1
+    parameter int INV_II = 1,
+    parameter int WHT_MACS = 256,
+    parameter int CINV_MACS = 128
 ) (
     input logic clk,
     input logic rst_n,
@@ -63,6 +65,17 @@ module dn_top
     output logic irq
 );
 
+  // Check the covariance unit widths
+  if (WHT_MACS < 1 || WHT_MACS > NANT * NLAYER || (NANT * NLAYER) % WHT_MACS != 0)
+  begin : g_wht_macs_check
+    $error("WHT_MACS must be 1 to NANT * NLAYER and divide NANT * NLAYER");
+  end
+
+  if (CINV_MACS < 1 || CINV_MACS > NANT * NANT || (NANT * NANT) % CINV_MACS != 0)
+  begin : g_cinv_macs_check
+    $error("CINV_MACS must be 1 to NANT * NANT and divide NANT * NANT");
+  end
+
   // Unit links
   dn_cfg_if cfg_bus ();
   dn_commit_if commit_bus ();
@@ -78,6 +91,18 @@ module dn_top
       .NANT  (NANT),
       .NLAYER(NLAYER)
   ) gstore_bus ();
+
+  dn_gstore_if #(
+      .NANT  (NANT),
+      .NLAYER(NLAYER)
+  ) wstore_bus ();
+
+  dn_qring_if #(.NANT(NANT)) qring_bus ();
+
+  dn_cov_if #(
+      .NANT   (NANT),
+      .NRB_MAX(NRB_MAX)
+  ) cov_bus ();
 
   dn_hstore_if #(
       .NANT  (NANT),
@@ -180,7 +205,33 @@ module dn_top
       .close_bus(close_bus.hin),
       .deadline_bus(deadline_bus.hin),
       .stat_bus(stat_bus.hin),
-      .abort_bus(abort_bus.hin)
+      .abort_bus(abort_bus.hin),
+      .cov_bus(cov_bus.hin)
+  );
+
+  dn_cinv #(
+      .NANT(NANT),
+      .NRB_MAX(NRB_MAX),
+      .CINV_MACS(CINV_MACS)
+  ) u_cinv (
+      .clk(clk),
+      .rst_n(weight_rst_n),
+      .cov_bus(cov_bus.cinv),
+      .qring_bus(qring_bus.cinv)
+  );
+
+  dn_wht #(
+      .NANT(NANT),
+      .NLAYER(NLAYER),
+      .WHT_MACS(WHT_MACS)
+  ) u_wht (
+      .clk(clk),
+      .rst_n(weight_rst_n),
+      .hin_bus(gstore_bus.gram),
+      .gram_bus(wstore_bus.hin),
+      .qring_bus(qring_bus.wht),
+      .hstore_bus(hstore_bus.wht),
+      .close_bus(close_bus.user)
   );
 
   dn_gram #(
@@ -190,7 +241,7 @@ module dn_top
   ) u_gram (
       .clk(clk),
       .rst_n(weight_rst_n),
-      .gstore_bus(gstore_bus.gram),
+      .gstore_bus(wstore_bus.gram),
       .aring_bus(aring_bus.gram)
   );
 

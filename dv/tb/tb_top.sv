@@ -10,7 +10,9 @@ module tb_top
     parameter int EQ_ANT_PER_CYCLE = 16,
     parameter int GRAM_MACS = 32,
     parameter int FILT_MACS = 64,
-    parameter int INV_II = 1
+    parameter int INV_II = 1,
+    parameter int WHT_MACS = 256,
+    parameter int CINV_MACS = 128
 );
 
   // Toggle every 1,500 time units, which is 333 MHz at the default 1 ps unit
@@ -38,7 +40,9 @@ module tb_top
       .EQ_ANT_PER_CYCLE(EQ_ANT_PER_CYCLE),
       .GRAM_MACS(GRAM_MACS),
       .FILT_MACS(FILT_MACS),
-      .INV_II(INV_II)
+      .INV_II(INV_II),
+      .WHT_MACS(WHT_MACS),
+      .CINV_MACS(CINV_MACS)
   ) u_dut (
       .clk(clk),
       .rst_n(ctl.rst_n),
@@ -195,6 +199,10 @@ module tb_top
         automatic tb_test_accuracy t = new(env, name);
         test = t;
       end
+      "irc_accuracy": begin
+        automatic tb_test_irc_accuracy t = new(env, name);
+        test = t;
+      end
       "rate": begin
         automatic tb_test_rate t = new(env, name);
         test = t;
@@ -297,6 +305,10 @@ module tb_top
       end
       "est_close": begin
         automatic tb_test_est_close t = new(env, name);
+        test = t;
+      end
+      "irc": begin
+        automatic tb_test_irc t = new(env, name);
         test = t;
       end
       default: $fatal(1, "unknown test %s", name);

@@ -31,7 +31,9 @@ module tb_dn_hin;
       .NBENCH(NBENCH),
       .WATCHDOG_CYCLES(300_000),
       .NAME("ingress test")
-  ) u_run (.*);
+  ) u_run (
+      .*
+  );
 
   for (genvar b = 0; b < NBENCH; b++) begin : g_build
     tb_dn_hin_bench #(
@@ -119,6 +121,10 @@ module tb_dn_hin_bench
       .NANT  (NANT),
       .NLAYER(NLAYER)
   ) hstore_bus ();
+  dn_cov_if #(
+      .NANT   (NANT),
+      .NRB_MAX(NRB_MAX)
+  ) cov_bus ();
 
   dn_hin #(
       .NANT(NANT),
@@ -138,7 +144,8 @@ module tb_dn_hin_bench
       .close_bus(close_bus.hin),
       .deadline_bus(deadline_bus.hin),
       .stat_bus(stat_bus.hin),
-      .abort_bus(abort_bus.hin)
+      .abort_bus(abort_bus.hin),
+      .cov_bus(cov_bus.hin)
   );
 
   `include "../dn_bench_random.svh"
@@ -179,9 +186,19 @@ module tb_dn_hin_bench
   function automatic dn_slot_drv_t derive(dn_slot_cfg_t tbl);
     dn_slot_drv_t drv;
     int base;
-    drv  = '0;
+    int cov_base;
+    drv = '0;
     base = 0;
+    cov_base = 0;
     for (int a = 0; a < NALLOC; a++) begin
+      drv.alloc[a].cov_base = GIDX_W'(cov_base);
+      if (tbl.alloc[a].enable && tbl.alloc[a].irc) begin
+        int groups;
+        groups = (int'(tbl.alloc[a].prb_count) + int'(cov_prbs(tbl.alloc[a].cov_group)) - 1) /
+            int'(cov_prbs(tbl.alloc[a].cov_group));
+        drv.alloc[a].cov_count = GIDX_W'(groups);
+        cov_base += groups;
+      end
       if (tbl.alloc[a].enable) begin
         int size;
         int count;
@@ -194,10 +211,29 @@ module tb_dn_hin_bench
       end
     end
     drv.gran_total = (GIDX_W + 1)'(base);
+    drv.cov_total  = GIDX_W'(cov_base);
     for (int b = 0; b < NRB_LIMIT; b++) begin
       drv.block_last[b] = rand32() % 3 == 0;
     end
     return drv;
+  endfunction
+
+  // Group position that a granule's header carries
+  function automatic int expect_cov_pos(int slot, int alloc, int gran);
+    dn_slot_cfg_t tbl;
+    dn_slot_drv_t drv;
+    tbl = table_of[slot];
+    drv = drv_of[slot];
+    if (tbl.alloc[alloc].irc) begin
+      return int'(drv.alloc[alloc].cov_base) + (gran << int'(tbl.alloc[alloc].gran))
+          / int'(cov_prbs(tbl.alloc[alloc].cov_group));
+    end
+    for (int a = alloc + 1; a < NALLOC; a++) begin
+      if (tbl.alloc[a].enable && tbl.alloc[a].irc) begin
+        return int'(drv.alloc[a].cov_base);
+      end
+    end
+    return int'(drv.cov_total);
   endfunction
 
   function automatic dn_alloc_t make_alloc(int layers, int gran, int prb_start, int prb_count,
@@ -210,6 +246,8 @@ module tb_dn_hin_bench
     alloc.prb_count = PRB_W'(prb_count);
     alloc.noise_var = rand32();
     alloc.ant_mask = mask;
+    alloc.irc = 1'b0;
+    alloc.cov_group = COV_4PRB;
     return alloc;
   endfunction
 
@@ -255,6 +293,9 @@ module tb_dn_hin_bench
   int ev_epoch = 0;
   int ev_missing = 0;
   int ev_aborted = 0;
+  int ev_cov_accepted = 0;
+  int ev_cov_dropped = 0;
+  int ev_cov_missing = 0;
   int tready_low_run = 0;
   int tready_low_max = 0;
   int hs_writes = 0;
@@ -272,6 +313,9 @@ module tb_dn_hin_bench
       ev_epoch <= ev_epoch + int'(stat_bus.ev_gran_epoch);
       ev_missing <= ev_missing + int'(stat_bus.ev_gran_missing);
       ev_aborted <= ev_aborted + int'(stat_bus.ev_gran_aborted);
+      ev_cov_accepted <= ev_cov_accepted + int'(stat_bus.ev_cov_accepted);
+      ev_cov_dropped <= ev_cov_dropped + int'(stat_bus.ev_cov_dropped);
+      ev_cov_missing <= ev_cov_missing + int'(stat_bus.ev_cov_missing);
       hs_writes <= hs_writes + int'(hstore_bus.wr_en);
       if (s_axis_est_tvalid && !s_axis_est_tready) begin
         tready_low_run <= tready_low_run + 1;
@@ -295,8 +339,14 @@ module tb_dn_hin_bench
   int mark_order;
   int mark_epoch;
   int mark_missing;
+  int mark_cov_accepted;
+  int mark_cov_dropped;
+  int mark_cov_missing;
 
   task automatic mark();
+    mark_cov_accepted = ev_cov_accepted;
+    mark_cov_dropped = ev_cov_dropped;
+    mark_cov_missing = ev_cov_missing;
     mark_accepted = ev_accepted;
     mark_old = ev_old;
     mark_order = ev_order;
@@ -305,8 +355,27 @@ module tb_dn_hin_bench
   endtask
 
   task automatic expect_events(string what, int accepted, int old, int order, int epoch,
-                               int missing);
+                               int missing, int cov_accepted = 0, int cov_dropped = 0,
+                               int cov_missing = 0);
     repeat (4) @(posedge clk);
+    check(ev_cov_accepted - mark_cov_accepted == cov_accepted, $sformatf(
+          "%s: %0d covariance entries accepted, expected %0d",
+          what,
+          ev_cov_accepted - mark_cov_accepted,
+          cov_accepted
+          ));
+    check(ev_cov_dropped - mark_cov_dropped == cov_dropped, $sformatf(
+          "%s: %0d covariance entries dropped, expected %0d",
+          what,
+          ev_cov_dropped - mark_cov_dropped,
+          cov_dropped
+          ));
+    check(ev_cov_missing - mark_cov_missing == cov_missing, $sformatf(
+          "%s: %0d covariance groups missing, expected %0d",
+          what,
+          ev_cov_missing - mark_cov_missing,
+          cov_missing
+          ));
     check(ev_accepted - mark_accepted == accepted, $sformatf(
           "%s: %0d accepted, expected %0d", what, ev_accepted - mark_accepted, accepted));
     check(ev_old - mark_old == old, $sformatf(
@@ -356,6 +425,7 @@ module tb_dn_hin_bench
   int consumed = 0;
   int hs_seq = 0;
   beat_t hs_mem[HS_DEPTH][BEATS];
+  bit hs_written[HS_DEPTH];
   int hs_release[$];
   bit hs_hold = 1'b0;
   bit reader_stop = 1'b0;
@@ -422,13 +492,20 @@ module tb_dn_hin_bench
         end
         if (layer == NLAYER - 1) begin
           check(rd_ok, $sformatf("%s: normalized columns differ", rd_expect.name));
-          for (int b = 0; b < BEATS; b++) begin
-            if (hs_mem[hs_seq%HS_DEPTH][b] != rd_expect.masked[b]) begin
-              rd_ok = 1'b0;
+          if (rd_expect.hdr.irc) begin
+            check(!hs_written[hs_seq%HS_DEPTH], $sformatf(
+                  "%s: IRC granule written to H store slot %0d", rd_expect.name, hs_seq % HS_DEPTH
+                  ));
+          end else begin
+            for (int b = 0; b < BEATS; b++) begin
+              if (hs_mem[hs_seq%HS_DEPTH][b] != rd_expect.masked[b]) begin
+                rd_ok = 1'b0;
+              end
             end
+            check(rd_ok, $sformatf("%s: H store slot %0d differs", rd_expect.name, hs_seq % HS_DEPTH
+                  ));
           end
-          check(rd_ok, $sformatf("%s: H store slot %0d differs", rd_expect.name, hs_seq % HS_DEPTH
-                ));
+          hs_written[hs_seq%HS_DEPTH] <= 1'b0;
           hs_release.push_back(hs_seq);
           hs_seq++;
           consumed++;
@@ -448,6 +525,7 @@ module tb_dn_hin_bench
     if (rst_n) begin
       if (hstore_bus.wr_en) begin
         hs_mem[hstore_bus.wr_slot][hstore_bus.wr_beat] <= hstore_bus.wr_data;
+        hs_written[hstore_bus.wr_slot] <= 1'b1;
       end
       if (!hs_hold && hs_release.size() != 0) begin
         if (hs_wait > 0) begin
@@ -460,6 +538,112 @@ module tb_dn_hin_bench
       end
     end
   end
+
+  // ---------------------------------------------------------------------
+  // Covariance store, as the covariance inverter frees it
+
+  localparam int CBEATS = cov_beats(NANT);
+  localparam int COV_DEPTH = cov_groups_max(NRB_MAX);
+
+  typedef struct {
+    dn_cov_hdr_t hdr;
+    beat_t beats[CBEATS];
+    string name;
+  } cov_expect_t;
+
+  cov_expect_t cov_expect_q[$];
+  beat_t cov_mem[COV_DEPTH][CBEATS];
+  int cov_next_slot = 0;
+  int cov_release_q[$];
+  bit cov_hold = 1'b0;
+  int cov_wait = 0;
+  int cov_pushes = 0;
+
+  always_ff @(posedge clk) begin
+    cov_bus.rel <= 1'b0;
+    if (rst_n) begin
+      if (cov_bus.wr_en) begin
+        cov_mem[cov_bus.wr_slot][cov_bus.wr_beat] <= cov_bus.wr_data;
+      end
+      if (cov_bus.push) begin
+        cov_expect_t e;
+        bit same;
+        cov_pushes++;
+        check(int'(cov_bus.push_slot) == cov_next_slot, $sformatf(
+              "covariance push into store slot %0d, expected %0d", cov_bus.push_slot, cov_next_slot
+              ));
+        cov_next_slot = (cov_next_slot + 1) % COV_DEPTH;
+        cov_release_q.push_back(int'(cov_bus.push_slot));
+        if (cov_expect_q.size() == 0) begin
+          check(0, $sformatf("covariance push %p with none expected", cov_bus.hdr));
+        end else begin
+          e = cov_expect_q.pop_front();
+          check(cov_bus.hdr == e.hdr, $sformatf(
+                "%s: covariance header %p, expected %p", e.name, cov_bus.hdr, e.hdr));
+          if (!e.hdr.missing) begin
+            same = 1'b1;
+            for (int b = 0; b < CBEATS; b++) begin
+              same &= (cov_mem[cov_bus.push_slot][b] == e.beats[b]);
+            end
+            check(same, $sformatf("%s: covariance store slot %0d differs", e.name, cov_bus.push_slot
+                  ));
+          end
+        end
+      end
+      if (!cov_hold && cov_release_q.size() != 0) begin
+        if (cov_wait > 0) begin
+          cov_wait--;
+        end else begin
+          void'(cov_release_q.pop_front());
+          cov_bus.rel <= 1'b1;
+          cov_wait = (rand32() % 4 == 0) ? rand_range(1, 20) : 0;
+        end
+      end
+    end
+  end
+
+  // Shift c of a covariance entry, from the interface rules
+  function automatic int expect_csh(beat_t beats[CBEATS], logic [31:0] mask, logic [31:0] noise);
+    int um;
+    bit seen;
+    int u;
+    seen = 1'b0;
+    um   = 0;
+    for (int i = 0; i < NANT; i++) begin
+      if (mask[i]) begin
+        int d;
+        int e;
+        int re;
+        int value;
+        d = int'($signed(beats[0][16*i+:5]));
+        e = i * NANT - i * (i - 1) / 2;
+        re = int'($signed(beats[1+e/BEAT_LANES][CPLX_W*(e%BEAT_LANES)+:SMP_W]));
+        value = 2 * d + ((re > 0) ? int'(bit_length(64'(re))) : 0);
+        if (!seen || value > um) begin
+          um = value;
+        end
+        seen = 1'b1;
+      end
+    end
+    u = int'(bit_length(64'(noise)));
+    if (seen && um > u) begin
+      u = um;
+    end
+    return u + 1 - 22;
+  endfunction
+
+  // Missing run expected at the covariance store
+  task automatic expect_run(int slot, int epoch, int cov_pos, int run, string name);
+    cov_expect_t e;
+    e.hdr = '0;
+    e.hdr.slot = SLOT_W'(slot);
+    e.hdr.epoch = EPOCH_W'(epoch);
+    e.hdr.cov_pos = GIDX_W'(cov_pos);
+    e.hdr.missing = 1'b1;
+    e.hdr.run = GIDX_W'(run);
+    e.name = name;
+    cov_expect_q.push_back(e);
+  endtask
 
   // ---------------------------------------------------------------------
   // Estimate source
@@ -489,7 +673,7 @@ module tb_dn_hin_bench
 
   // Framing: 0 normal, 1 early TLAST, 2 TLAST one beat late
   task automatic send(int slot, int epoch, int alloc, int gran, int framing, bit accept,
-                      string name, int kind = 0, int pause = 0);
+                      string name, int kind = 0, int pause = 0, bit cov_bit = 1'b0);
     int h[512];
     beat_t beats[BEATS+1];
     dn_est_user_t user;
@@ -544,6 +728,11 @@ module tb_dn_hin_bench
       e.hdr.hexp = HEXP_W'(hexp);
       e.hdr.noise_var = a.noise_var;
       e.hdr.det_floor = table_of[slot].det_floor;
+      e.hdr.irc = a.irc;
+      e.hdr.cov_missing = 1'b0;
+      e.hdr.cov_singular = 1'b0;
+      e.hdr.uexp = '0;
+      e.hdr.cov_pos = GIDX_W'(expect_cov_pos(slot, alloc, gran));
       for (int b = 0; b < BEATS; b++) begin
         for (int lane = 0; lane < BEAT_LANES; lane++) begin
           int index;
@@ -561,7 +750,90 @@ module tb_dn_hin_bench
     user.epoch = EPOCH_W'(epoch);
     user.alloc = ALLOC_W'(alloc);
     user.gran = GIDX_W'(gran);
+    user.cov = cov_bit;
+    user.reserved = cov_bit ? 6'h3F : 6'h00;
     nbeats = (framing == 1) ? 1 : (framing == 2) ? BEATS + 1 : BEATS;
+    if (clk) begin
+      @(negedge clk);
+    end
+    for (int b = 0; b < nbeats; b++) begin
+      drive_beat(beats[b], b == nbeats - 1, user);
+      if (b == 0 && pause != 0) begin
+        s_axis_est_tvalid = 1'b0;
+        repeat (pause) @(negedge clk);
+      end
+    end
+    s_axis_est_tvalid = 1'b0;
+  endtask
+
+  // Covariance entry. Framing: 0 normal, 1 early TLAST, 2 TLAST one beat late.
+  task automatic send_cov(int slot, int epoch, int alloc, int group, int framing, bit accept,
+                          string name, int pause = 0);
+    beat_t beats[CBEATS+1];
+    dn_est_user_t user;
+    int nbeats;
+    int amplitude;
+
+    for (int b = 0; b <= CBEATS; b++) begin
+      beats[b] = {16{rand32()}};
+    end
+    amplitude = rand_range(0, 15);
+    for (int k = 0; k < NANT; k++) begin
+      beats[0][16*k+:5] = 5'(rand_range(-16, 15));
+    end
+    for (int e = 0; e < cov_entries(NANT); e++) begin
+      beats[1+e/BEAT_LANES][CPLX_W*(e%BEAT_LANES)+:CPLX_W] = {
+        16'(int'($signed(16'(rand32()))) >>> amplitude),
+        16'(int'($signed(16'(rand32()))) >>> amplitude)
+      };
+    end
+
+    if (accept) begin
+      cov_expect_t e;
+      dn_alloc_t   a;
+      a = table_of[slot].alloc[alloc];
+      e.name = name;
+      e.hdr = '0;
+      e.hdr.slot = SLOT_W'(slot);
+      e.hdr.epoch = EPOCH_W'(epoch);
+      e.hdr.cov_pos = GIDX_W'(int'(drv_of[slot].alloc[alloc].cov_base) + group);
+      e.hdr.run = GIDX_W'(1);
+      e.hdr.csh = CSH_W'(expect_csh(beats[0:CBEATS-1], a.ant_mask, a.noise_var));
+
+      // The model takes c from the same rule
+      begin
+        int raw[544];
+        int q[2048];
+        int csh;
+        int qexp;
+        int singular;
+        raw = '{default: 0};
+        for (int b = 0; b < CBEATS; b++) begin
+          for (int lane = 0; lane < BEAT_LANES; lane++) begin
+            raw[16*b+lane] = int'(beats[b][CPLX_W*lane+:CPLX_W]);
+          end
+        end
+        dn_c_cov_invert(NANT, a.ant_mask, a.noise_var, 32'(table_of[slot].det_floor), raw, csh, q,
+                        qexp, singular);
+        check(csh == int'(e.hdr.csh), $sformatf(
+              "%s: model shift %0d, bench rule %0d", name, csh, int'(e.hdr.csh)));
+      end
+      e.hdr.ant_mask  = a.ant_mask;
+      e.hdr.noise_var = a.noise_var;
+      e.hdr.det_floor = table_of[slot].det_floor;
+      for (int b = 0; b < CBEATS; b++) begin
+        e.beats[b] = beats[b];
+      end
+      cov_expect_q.push_back(e);
+    end
+
+    user = '0;
+    user.slot = SLOT_W'(slot);
+    user.epoch = EPOCH_W'(epoch);
+    user.alloc = ALLOC_W'(alloc);
+    user.gran = GIDX_W'(group);
+    user.cov = 1'b1;
+    nbeats = (framing == 1) ? CBEATS - 1 : (framing == 2) ? CBEATS + 1 : CBEATS;
     if (clk) begin
       @(negedge clk);
     end
@@ -971,6 +1243,426 @@ module tb_dn_hin_bench
     note("abort: stores emptied, aborted granules consumed and counted, next slot normal");
   endtask
 
+
+  // ---------------------------------------------------------------------
+  // Interference-rejection combining
+
+  dn_slot_cfg_t tbl_irc;
+  dn_slot_cfg_t tbl_big;
+  dn_slot_cfg_t tbl_full;
+
+  // Groups 0 to 2 of allocation 0 and 3 to 4 of allocation 2, then 20 granules
+  task automatic make_irc_tables();
+    int layers;
+    layers = (NLAYER < 2) ? NLAYER : 2;
+    tbl_irc = empty_table(3000);
+    tbl_irc.alloc[0] = make_alloc(layers, 0, 0, 12, 32'hFFFF_FF7D);
+    tbl_irc.alloc[0].irc = 1'b1;
+    tbl_irc.alloc[0].cov_group = COV_4PRB;
+    tbl_irc.alloc[1] = make_alloc(1, 1, 12, 6, 32'hFFFF_FFFF);
+    tbl_irc.alloc[1].cov_group = COV_32PRB;
+    tbl_irc.alloc[2] = make_alloc(layers, 1, 20, 10, 32'hFFFF_FFF6);
+    tbl_irc.alloc[2].irc = 1'b1;
+    tbl_irc.alloc[2].cov_group = COV_8PRB;
+    tbl_irc.alloc[2].noise_var = 32'h0000_0003;
+    tbl_irc.alloc[3] = make_alloc(1, 0, 40, 4, 32'hFFFF_FFFF);
+    tbl_irc.alloc[3].irc = 1'b1;
+    tbl_irc.alloc[3].enable = 1'b0;
+
+    // 69 groups of 4 PRBs and 69 granules of 4 PRBs
+    tbl_big = empty_table(11880);
+    tbl_big.alloc[0] = make_alloc(1, 2, 0, 273, 32'hFFFF_FFFF);
+    tbl_big.alloc[0].irc = 1'b1;
+    tbl_big.alloc[0].cov_group = COV_4PRB;
+
+    // Exactly a full store: 69 and 11 groups of 4 PRBs
+    tbl_full = tbl_big;
+    tbl_full.alloc[1] = make_alloc(1, 2, 0, 44, 32'hFFFF_FFFF);
+    tbl_full.alloc[1].irc = 1'b1;
+    tbl_full.alloc[1].cov_group = COV_4PRB;
+  endtask
+
+  // Every granule of the IRC table, from granule first of allocation 0
+  task automatic send_irc_granules(int slot, int epoch, int first, string prefix);
+    for (int g = first; g < 12; g++) begin
+      send(slot, epoch, 0, g, 0, 1'b1, $sformatf("%s a0 g%0d", prefix, g));
+    end
+    for (int g = 0; g < 3; g++) begin
+      send(slot, epoch, 1, g, 0, 1'b1, $sformatf("%s a1 g%0d tuser[25] set", prefix, g), 0, 0,
+           1'b1);
+    end
+    for (int g = 0; g < 5; g++) begin
+      send(slot, epoch, 2, g, 0, 1'b1, $sformatf("%s a2 g%0d", prefix, g));
+    end
+  endtask
+
+  task automatic wait_cov_pushed();
+    int guard;
+    guard = 0;
+    while (cov_expect_q.size() != 0 && guard < 20000) begin
+      @(posedge clk);
+      guard++;
+    end
+    check(cov_expect_q.size() == 0, $sformatf(
+          "%0d expected covariance pushes never came", cov_expect_q.size()));
+    cov_expect_q.delete();
+  endtask
+
+  task automatic irc_in_order();
+    boundary(50, 8, tbl_irc);
+    mark();
+    gap_percent = 20;
+    for (int g = 0; g < 3; g++) begin
+      send_cov(50, 8, 0, g, 0, 1'b1, $sformatf("irc a0 c%0d", g));
+    end
+    for (int g = 0; g < 2; g++) begin
+      send_cov(50, 8, 2, g, 0, 1'b1, $sformatf("irc a2 c%0d", g));
+    end
+    send_irc_granules(50, 8, 0, "irc");
+    gap_percent = 0;
+    wait_consumed();
+    wait_cov_pushed();
+    expect_events("irc in order", 20, 0, 0, 0, 0, 5, 0, 0);
+    expect_close("irc slot, last listed granule", 50, 8, 20);
+    note("irc: covariance entries pushed, granules placed after them");
+  endtask
+
+  task automatic irc_errors();
+    boundary(51, 8, tbl_irc);
+    mark();
+
+    // Skip group 0, then repeat, go back, pass the end and name a disabled allocation
+    expect_run(51, 8, 0, 1, "irc group 0 skipped");
+    send_cov(51, 8, 0, 1, 0, 1'b1, "irc a0 c1 skipping c0");
+    send_cov(51, 8, 0, 1, 0, 1'b0, "irc a0 c1 repeated");
+    send_cov(51, 8, 0, 0, 0, 1'b0, "irc a0 c0 out of order");
+    send_cov(51, 8, 0, 3, 0, 1'b0, "irc a0 c3 beyond the groups");
+    send_cov(51, 8, 3, 0, 0, 1'b0, "irc a3 c0 disabled allocation");
+    wait_cov_pushed();
+    expect_events("irc placement", 0, 0, 0, 0, 0, 1, 4, 1);
+
+    // Framing and epoch errors leave group 2 open
+    send_cov(51, 8, 0, 2, 1, 1'b0, "irc a0 c2 early tlast");
+    send_cov(51, 8, 0, 2, 2, 1'b0, "irc a0 c2 late tlast");
+    send_cov(51, 7, 0, 2, 0, 1'b0, "irc a0 c2 wrong epoch");
+    send_cov(51, 8, 0, 2, 0, 1'b1, "irc a0 c2");
+    wait_cov_pushed();
+    expect_events("irc framing and epoch", 0, 0, 0, 0, 0, 1, 3, 0);
+
+    // A granule ahead of groups 3 and 4 marks them missing, a late copy is dropped
+    expect_run(51, 8, 3, 2, "irc groups 3 and 4 skipped");
+    send(51, 8, 0, 0, 0, 1'b1, "irc errors a0 g0");
+    send_cov(51, 8, 2, 0, 0, 1'b0, "irc a2 c0 after its granule");
+    send_irc_granules(51, 8, 1, "irc errors");
+    wait_consumed();
+    wait_cov_pushed();
+    expect_events("irc late entry", 20, 0, 0, 0, 0, 0, 1, 2);
+    expect_close("irc errors slot", 51, 8, 20);
+    note("irc: skipped, repeated, late and badly framed covariance entries handled");
+  endtask
+
+  task automatic irc_close();
+    boundary(52, 8, tbl_irc);
+    mark();
+    send_cov(52, 8, 0, 0, 0, 1'b1, "irc close a0 c0");
+    wait_cov_pushed();
+    expect_run(52, 8, 1, 4, "irc groups left at the close");
+    deadline_bus.slot <= {8'd52, 8'd99};
+    fork
+      send_cov(52, 8, 0, 1, 0, 1'b0, "irc a0 c1 in flight at close", 40);
+      begin
+        repeat (20) @(posedge clk);
+        deadline_bus.urgent <= 2'b10;
+      end
+    join
+    deadline_bus.urgent <= '0;
+    wait_cov_pushed();
+    expect_events("irc close in mid-entry", 0, 0, 0, 0, 20, 1, 1, 4);
+    expect_close("irc deadline close", 52, 8, 0);
+    note("irc: entry in flight at the close dropped, open groups pushed missing");
+  endtask
+
+  // Hold every store slot, then check that the next entry waits for a release
+  task automatic irc_full_store();
+    int moved;
+    boundary(53, 8, tbl_big);
+    mark();
+    cov_hold = 1'b1;
+    for (int g = 0; g < 69; g++) begin
+      send_cov(53, 8, 0, g, 0, 1'b1, $sformatf("big s53 c%0d", g));
+    end
+    for (int g = 0; g < 69; g++) begin
+      send(53, 8, 0, g, 0, 1'b1, $sformatf("big s53 g%0d", g));
+    end
+    wait_consumed();
+    wait_cov_pushed();
+    expect_events("big slot 53", 69, 0, 0, 0, 0, 69, 0, 0);
+    expect_close("big slot 53", 53, 8, 69);
+
+    boundary(54, 8, tbl_big);
+    for (int g = 0; g < COV_DEPTH - 69; g++) begin
+      send_cov(54, 8, 0, g, 0, 1'b1, $sformatf("big s54 c%0d", g));
+    end
+    wait_cov_pushed();
+    fork
+      send_cov(54, 8, 0, COV_DEPTH - 69, 0, 1'b1, "big s54 entry at a full store");
+      begin
+        moved = 0;
+        repeat (300) begin
+          @(negedge clk);
+          #2;
+          moved += int'(s_axis_est_tvalid && s_axis_est_tready);
+        end
+        // The header beat waits in the input register for its judgment
+        check(moved == 1 && s_axis_est_tvalid, $sformatf(
+              "full covariance store: source moved %0d beats, expected the header beat only", moved
+              ));
+        note("covariance store full, source stalled");
+        cov_hold = 1'b0;
+      end
+    join
+    for (int g = COV_DEPTH - 68; g < 69; g++) begin
+      send_cov(54, 8, 0, g, 0, 1'b1, $sformatf("big s54 c%0d", g));
+    end
+    for (int g = 0; g < 69; g++) begin
+      send(54, 8, 0, g, 0, 1'b1, $sformatf("big s54 g%0d", g));
+    end
+    wait_consumed();
+    wait_cov_pushed();
+    expect_events("big slot 54", 69, 0, 0, 0, 0, 69, 0, 0);
+    expect_close("big slot 54", 54, 8, 69);
+    note("irc: full covariance store held the next entry until a release");
+  endtask
+
+  // A missing run waits for a store slot, and a later entry waits behind it
+  task automatic irc_queued_run();
+    int pushes_before;
+    int moved;
+    wait (cov_release_q.size() == 0);
+    boundary(57, 8, tbl_full);
+    mark();
+    cov_hold = 1'b1;
+    for (int a = 0; a < 2; a++) begin
+      for (int g = 0; g < ((a == 0) ? 69 : 11); g++) begin
+        send_cov(57, 8, a, g, 0, 1'b1, $sformatf("full s57 a%0d c%0d", a, g));
+      end
+    end
+    for (int a = 0; a < 2; a++) begin
+      for (int g = 0; g < ((a == 0) ? 69 : 11); g++) begin
+        send(57, 8, a, g, 0, 1'b1, $sformatf("full s57 a%0d g%0d", a, g));
+      end
+    end
+    wait_consumed();
+    wait_cov_pushed();
+    expect_events("full slot 57", 80, 0, 0, 0, 0, 80, 0, 0);
+    expect_close("full slot 57", 57, 8, 80);
+
+    // A granule ahead of every group is accepted while its run waits
+    boundary(58, 8, tbl_irc);
+    pushes_before = cov_pushes;
+    expect_run(58, 8, 0, 5, "s58 groups skipped at a full store");
+    send(58, 8, 0, 0, 0, 1'b1, "s58 a0 g0 at a full store");
+    wait_consumed();
+    repeat (50) @(posedge clk);
+    check(cov_pushes == pushes_before, "queued run pushed into a full store");
+    send_irc_granules(58, 8, 1, "s58");
+    wait_consumed();
+    expect_events("slot 58 behind a full store", 20, 0, 0, 0, 0, 0, 0, 5);
+    expect_close("slot 58", 58, 8, 20);
+
+    // The next entry waits behind the queued run
+    boundary(59, 8, tbl_irc);
+    fork
+      send_cov(59, 8, 0, 0, 0, 1'b1, "s59 a0 c0 behind a queued run");
+      begin
+        moved = 0;
+        repeat (200) begin
+          @(negedge clk);
+          #2;
+          moved += int'(s_axis_est_tvalid && s_axis_est_tready);
+        end
+        check(moved == 1 && cov_pushes == pushes_before, $sformatf(
+              "entry behind a queued run: %0d beats moved, %0d pushes",
+              moved,
+              cov_pushes - pushes_before
+              ));
+        cov_hold = 1'b0;
+      end
+    join
+    for (int g = 1; g < 3; g++) begin
+      send_cov(59, 8, 0, g, 0, 1'b1, $sformatf("s59 a0 c%0d", g));
+    end
+    for (int g = 0; g < 2; g++) begin
+      send_cov(59, 8, 2, g, 0, 1'b1, $sformatf("s59 a2 c%0d", g));
+    end
+    send_irc_granules(59, 8, 0, "s59");
+    wait_consumed();
+    wait_cov_pushed();
+    expect_events("slot 59", 20, 0, 0, 0, 0, 5, 0, 0);
+    expect_close("slot 59", 59, 8, 20);
+    note("irc: missing run queued at a full store, later entry held behind it");
+  endtask
+
+  // Covariance beats restart the BUDGET timer
+  task automatic irc_budget();
+    dn_slot_cfg_t tbl_slow;
+    int delay;
+    tbl_slow = tbl_irc;
+    tbl_slow.budget = 16'd400;
+    boundary(60, 8, tbl_slow);
+    mark();
+    for (int g = 0; g < 3; g++) begin
+      send_cov(60, 8, 0, g, 0, 1'b1, $sformatf("s60 a0 c%0d", g));
+      repeat (300) @(posedge clk);
+    end
+    expect_no_close("covariance beats within the budget");
+    expect_run(60, 8, 3, 2, "s60 groups left at the budget close");
+    repeat (200) @(posedge clk);
+    if (close_cycle.size() != 0) begin
+      delay = close_cycle[0] - last_accept_cycle;
+      check(delay >= 400 && delay <= 406, $sformatf(
+            "budget close %0d cycles after the last covariance beat", delay));
+    end
+    wait_cov_pushed();
+    expect_events("irc budget close", 0, 0, 0, 0, 20, 3, 0, 2);
+    expect_close("irc budget close", 60, 8, 0);
+    note("irc: covariance beats restarted the budget timer");
+  endtask
+
+  // An entry that leaves a missing run waits four cycles after the last beat before it
+  int beat_cycles[$];
+  bit record_beats = 1'b0;
+
+  int accepted_cycles[$];
+  int missing_cycles[$];
+
+  always @(posedge clk) begin
+    if (record_beats && s_axis_est_tvalid && s_axis_est_tready) begin
+      beat_cycles.push_back(cycle);
+    end
+    if (record_beats && stat_bus.ev_cov_accepted) begin
+      accepted_cycles.push_back(cycle);
+    end
+    if (record_beats && stat_bus.ev_cov_missing != '0) begin
+      missing_cycles.push_back(cycle);
+    end
+  end
+
+  task automatic irc_skip_wait();
+    int first;
+    boundary(61, 8, tbl_irc);
+    mark();
+    beat_cycles.delete();
+    accepted_cycles.delete();
+    missing_cycles.delete();
+    record_beats = 1'b1;
+    send_cov(61, 8, 0, 0, 0, 1'b1, "s61 a0 c0");
+    send_cov(61, 8, 0, 1, 0, 1'b1, "s61 a0 c1 right behind");
+    expect_run(61, 8, 2, 1, "s61 group 2 skipped");
+    send_cov(61, 8, 2, 0, 0, 1'b1, "s61 a2 c0 skipping right behind");
+    repeat (4) @(posedge clk);
+    record_beats = 1'b0;
+    check(beat_cycles.size() == 3 * CBEATS, $sformatf(
+          "skip wait: %0d beats recorded", beat_cycles.size()));
+    if (beat_cycles.size() == 3 * CBEATS) begin
+      first = CBEATS;
+      check(
+          beat_cycles[first] == beat_cycles[first-1] + 1
+            && beat_cycles[first+1] == beat_cycles[first] + 1,
+          $sformatf(
+          "entry in order: header and next beat %0d and %0d cycles after the last beat before",
+          beat_cycles[first] - beat_cycles[first-1],
+          beat_cycles[first+1] - beat_cycles[first-1]
+          ));
+      first = 2 * CBEATS;
+      check(
+          beat_cycles[first] == beat_cycles[first-1] + 1
+            && beat_cycles[first+1] == beat_cycles[first] + 4,
+          $sformatf(
+          "entry leaving a run: next beat %0d cycles after its header, expected 4",
+          beat_cycles[first+1] - beat_cycles[first]
+          ));
+
+      // Counter 21 two cycles after the last beat is accepted, counter 23 after the judgment
+      check(accepted_cycles.size() == 3 && missing_cycles.size() == 1, $sformatf(
+            "skip wait: %0d accepted and %0d missing events",
+            accepted_cycles.size(),
+            missing_cycles.size()
+            ));
+      for (int n = 0; n < 3 && n < accepted_cycles.size(); n++) begin
+        check(accepted_cycles[n] == beat_cycles[(n+1)*CBEATS-1] + 2, $sformatf(
+              "counter 21 event of entry %0d %0d cycles after its last beat, expected 2",
+              n,
+              accepted_cycles[n] - beat_cycles[(n+1)*CBEATS-1]
+              ));
+      end
+      if (missing_cycles.size() != 0) begin
+        check(missing_cycles[0] == beat_cycles[first+1] + 1, $sformatf(
+              "counter 23 event %0d cycles after the judgment, expected 1",
+              missing_cycles[0] - beat_cycles[first+1]
+              ));
+      end
+    end
+    send_cov(61, 8, 2, 1, 0, 1'b1, "s61 a2 c1");
+    send_irc_granules(61, 8, 0, "s61");
+    wait_consumed();
+    wait_cov_pushed();
+    expect_events("skip wait", 20, 0, 0, 0, 0, 4, 0, 1);
+    expect_close("slot 61", 61, 8, 20);
+    note("irc: entry leaving a missing run judged four cycles after the last beat before it");
+  endtask
+
+  task automatic irc_abort();
+    int aborted_before;
+    int pushes_at_abort;
+    boundary(55, 8, tbl_irc);
+    mark();
+    send_cov(55, 8, 0, 0, 0, 1'b1, "irc abort a0 c0");
+    wait_cov_pushed();
+    aborted_before = ev_aborted;
+    fork
+      send_cov(55, 8, 0, 1, 0, 1'b0, "irc abort a0 c1 cut", 30);
+      begin
+        repeat (8) @(negedge clk);
+        check(s_axis_est_tvalid == 1'b0 && u_dut.in_granule, "irc abort: paused after the header");
+        abort_start  = 1'b1;
+        cur_aborted  = 1'b1;
+        prev_aborted = 1'b1;
+        @(negedge clk);
+        abort_start   = 1'b0;
+        cov_next_slot = 0;
+        cov_release_q.delete();
+        pushes_at_abort = cov_pushes;
+        hs_seq = 0;
+        hs_release.delete();
+      end
+    join
+    send_cov(55, 8, 0, 2, 0, 1'b0, "irc abort, later entry of the aborted slot");
+    repeat (10) @(posedge clk);
+    check(ev_aborted - aborted_before == 2, $sformatf(
+          "irc abort: %0d entries counted as aborted, expected 2", ev_aborted - aborted_before));
+    check(cov_pushes == pushes_at_abort, "irc abort: covariance push after the abort");
+    expect_no_close("irc abort closes the intake silently");
+    expect_events("irc abort", 0, 0, 0, 0, 0, 1, 0, 0);
+
+    // The next slot starts again from store slot 0
+    boundary(56, 8, tbl_irc);
+    cur_aborted = 1'b0;
+    for (int g = 0; g < 3; g++) begin
+      send_cov(56, 8, 0, g, 0, 1'b1, $sformatf("after irc abort a0 c%0d", g));
+    end
+    for (int g = 0; g < 2; g++) begin
+      send_cov(56, 8, 2, g, 0, 1'b1, $sformatf("after irc abort a2 c%0d", g));
+    end
+    send_irc_granules(56, 8, 0, "after irc abort");
+    wait_consumed();
+    wait_cov_pushed();
+    expect_events("after irc abort", 20, 0, 0, 0, 0, 5, 0, 0);
+    expect_close("slot after the irc abort", 56, 8, 20);
+    prev_aborted = 1'b0;
+    note("irc: abort in mid-entry emptied the covariance store");
+  endtask
+
   initial begin
     done   = 1'b0;
     passed = 0;
@@ -991,6 +1683,15 @@ module tb_dn_hin_bench
       errors();
       abort_intake();
     end
+    make_irc_tables();
+    irc_in_order();
+    irc_errors();
+    irc_close();
+    irc_full_store();
+    irc_queued_run();
+    irc_budget();
+    irc_skip_wait();
+    irc_abort();
     note($sformatf("finished, %0d granules read from the store", consumed));
     done = 1'b1;
   end
