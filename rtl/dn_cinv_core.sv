@@ -31,9 +31,10 @@ module dn_cinv_core
   localparam int COUNT_W = COL_W + 1;
   localparam int TERMS = cinv_terms(NANT, CINV_MACS);
   localparam int TERM_SHIFT = $clog2(TERMS);
-  localparam int BANK_DEPTH = NANT / TERMS;
-  localparam int GROUP_W = $clog2(BANK_DEPTH);
-  localparam logic [GROUP_W:0] L_COPY = (GROUP_W + 1)'(BANK_DEPTH);
+  localparam int GROUP_W = $clog2(NANT / TERMS);
+  localparam int CTX = cinv_contexts(NANT, CINV_MACS);
+  localparam int CTX_W = $clog2(CTX);
+  localparam int TAG_W = CTX_W + COL_W;
 
   if (NANT < 8 || NANT > NANT_LIMIT || (NANT % 8) != 0) begin : g_nant_check
     $error("NANT must be 8, 16, 24 or 32");
@@ -43,249 +44,284 @@ module dn_cinv_core
     $error("CINV_MACS must divide NANT * NANT");
   end
 
-  // Phase one factors a group while phase two inverts the group before it
-  typedef enum logic [2:0] {
-    P1_IDLE = 3'd0,
-    P1_X    = 3'd1,
-    P1_SUM  = 3'd2,
-    P1_POST = 3'd3,
-    P1_HOLD = 3'd4
-  } dn_cinv_p1_e;
-
+  // Each context carries one group from its first column to its last Q column
   typedef enum logic [3:0] {
-    P2_IDLE     = 4'd0,
-    P2_TRI_GO   = 4'd1,
-    P2_TRI_SUM  = 4'd2,
-    P2_TRI_POST = 4'd3,
-    P2_QD_GO    = 4'd4,
-    P2_QD_SUM   = 4'd5,
-    P2_QD_NORM  = 4'd6,
-    P2_QC_SUM   = 4'd7,
-    P2_QC_DRAIN = 4'd8
-  } dn_cinv_p2_e;
+    CS_IDLE      = 4'd0,
+    CS_CHOL      = 4'd1,
+    CS_CHOL_WAIT = 4'd2,
+    CS_TRI       = 4'd3,
+    CS_TRI_WAIT  = 4'd4,
+    CS_QD        = 4'd5,
+    CS_QD_WAIT   = 4'd6,
+    CS_QC        = 4'd7,
+    CS_QC_DRAIN  = 4'd8
+  } dn_cinv_ctx_e;
 
-  dn_cinv_p1_e p1_state_q;
-  dn_cinv_p2_e p2_state_q;
-  logic [COL_W-1:0] p1_step_q;
-  logic [COL_W-1:0] p2_step_q;
-  logic p1_buf_q;
-  logic p2_buf_q;
-  logic p1_last;
-  logic p2_last;
-  logic handoff;
+  typedef enum logic {
+    XR_IDLE = 1'b0,
+    XR_WAIT = 1'b1
+  } dn_cinv_xread_e;
 
-  // Group header of phase one
-  logic [NANT-1:0] mask_q;
-  logic [NOISE_W-1:0] noise_q;
-  logic [PIVOT_W-1:0] floor_q;
-  logic signed [ACC_W-1:0] floor_wide;
+  dn_cinv_ctx_e [CTX-1:0] state_q;
+  logic [CTX-1:0][COL_W-1:0] step_q;
+  logic [CTX-1:0][COUNT_W-1:0] x_count_q;
+  logic [CTX_W-1:0] newest_q;
+  logic [CTX_W-1:0] oldest_q;
+  logic take_start;
 
-  // Results of phase one for each buffer
-  logic signed [1:0][CSH_W-1:0] csh_q;
-  logic [1:0][NANT-1:0][RSQRT_W-1:0] rsqrt_y_q;
-  logic [1:0][NANT-1:0][RSQRT_EXP_W-1:0] rsqrt_e_q;
-  logic signed [1:0][7:0] vexp_max_q;
-  logic [1:0] floored_q;
+  // Group header of each context
+  logic signed [CTX-1:0][CSH_W-1:0] csh_q;
+  logic [CTX-1:0][NANT-1:0] mask_q;
+  logic [CTX-1:0][NOISE_W-1:0] noise_q;
+  logic [CTX-1:0][PIVOT_W-1:0] floor_q;
 
-  // State of phase two
-  logic signed [VGEXP_W-1:0] gv;
-  logic signed [7:0] sq_q;
-  logic clamped_q;
-  logic [COL_W-1:0] qcol_final_q;
-  logic [ACC_W-1:0] diag_or_q;
-  logic diag_or_valid_q;
+  // Results of the Cholesky columns of each context
+  logic [CTX-1:0][NANT-1:0][RSQRT_W-1:0] rsqrt_y_q;
+  logic [CTX-1:0][NANT-1:0][RSQRT_EXP_W-1:0] rsqrt_e_q;
+  logic [CTX-1:0][RSQRT_W-1:0] row_y_q;
+  logic [CTX-1:0][RSQRT_EXP_W-1:0] row_e_q;
+  logic signed [CTX-1:0][7:0] vexp_max_q;
+  logic [CTX-1:0] floored_q;
+  logic [CTX-1:0] clamped_q;
+  logic signed [CTX-1:0][7:0] sq_q;
+  logic signed [CTX-1:0][VGEXP_W-1:0] gv;
+
+  // Covariance reads, one group at a time in start order
+  dn_cinv_xread_e xread_q;
+  logic [CTX_W-1:0] xread_ctx_q;
+  logic [COL_W-1:0] xread_col_q;
+  logic [CTX_W:0] xread_open_q;
+  logic xread_more;
+  logic x_fetch;
+  logic x_fetch_hdr;
+  logic [COL_W-1:0] x_fetch_col;
+  logic x_valid;
+  logic x_store;
+  logic [NANT-1:0][CPX_W-1:0] x_col;
+  logic x_rd_en;
+  logic [CTX_W-1:0] x_rd_tag;
+  logic [COL_W-1:0] x_rd_col;
+  logic [NANT-1:0][CPX_W-1:0] x_rd_data;
 
   // Sweeps
-  logic [1:0] sweep_start;
-  logic [1:0][COL_W-1:0] sweep_first_k;
-  logic [1:0][COUNT_W-1:0] sweep_count;
-  dn_sweep_cfg_t [1:0] sweep_cfg;
-  logic [1:0] sweep_ready;
+  logic [CTX-1:0] sweep_req;
+  logic [CTX-1:0][COL_W-1:0] sweep_first_k;
+  logic [CTX-1:0][COUNT_W-1:0] sweep_count;
+  dn_sweep_cfg_t [CTX-1:0] sweep_cfg;
+  logic [CTX-1:0] sweep_grant;
   logic issue;
-  logic issue_tag;
+  logic [CTX_W-1:0] issue_tag;
   logic [GROUP_W-1:0] issue_group;
   logic issue_first;
   logic issue_last;
   logic [TERMS-1:0] issue_kill;
   dn_sweep_cfg_t issue_cfg;
 
-  // Column intake
-  logic x_fetch;
-  logic x_fetch_hdr;
-  logic [COL_W-1:0] x_fetch_col;
-  logic x_valid;
-  logic [NANT-1:0][CPX_W-1:0] x_col;
-
-  // Working arrays and accumulators, bank 0 for phase one and bank 1 for phase two
+  // Working arrays and accumulators, one region and one bank for each context
   logic [TERMS-1:0][NANT-1:0][CPX_W-1:0] l_rd_data;
   logic [TERMS-1:0][NANT-1:0][CPX_W-1:0] v_rd_data;
   logic [TERMS-1:0] l_wr_en;
-  logic [GROUP_W:0] l_wr_addr;
-  logic [GROUP_W:0] l_rd_addr;
   logic [TERMS-1:0] v_wr_en;
-  logic signed [1:0][NANT-1:0][ACC_W-1:0] acc_re;
-  logic signed [1:0][NANT-1:0][ACC_W-1:0] acc_im;
-  logic [1:0] acc_final;
+  logic signed [CTX-1:0][NANT-1:0][ACC_W-1:0] acc_re;
+  logic signed [CTX-1:0][NANT-1:0][ACC_W-1:0] acc_im;
+  logic [CTX-1:0] acc_final;
+  logic [CTX_W-1:0] final_ctx;
+  logic chol_final;
+  logic tri_final;
+  logic qd_final;
+  logic qc_final;
 
   // Pivot and reciprocal square root
+  logic signed [ACC_W-1:0] pivot_acc;
   logic pivot_low;
   logic pivot_floored_q;
   logic pivot_valid_q;
+  logic [CTX_W-1:0] pivot_ctx_q;
   logic [PIVOT_W-1:0] pivot_q;
+  logic [CTX-1:0][CTX_W-1:0] root_ctx_q;
+  logic [CTX_W-1:0] root_wr_q;
+  logic [CTX_W-1:0] root_rd_q;
+  logic [CTX_W-1:0] root_ctx;
   logic rsqrt_valid;
   logic [RSQRT_W-1:0] rsqrt_y;
   logic signed [RSQRT_EXP_W-1:0] rsqrt_e;
   logic [MANT_W-1:0] rsqrt_pm;
 
-  // Lane scaling of each phase
+  // Shift of Q
+  logic [ACC_W-1:0] diag_or_q;
+  logic diag_or_valid_q;
+  logic [CTX_W-1:0] diag_ctx_q;
+  logic [COL_W-1:0] qcol_final_q;
+
+  // Lane scaling
   logic [NANT-1:0] chol_keep;
   logic tri_go;
   dn_post_mode_e tri_mode;
-  logic [COL_W-1:0] tri_tag;
+  logic [TAG_W-1:0] tri_tag;
   logic [4:0] tri_pre_shift;
   logic [NANT-1:0] tri_keep;
   logic tri_diag_en;
   logic chol_out_valid;
-  logic [COL_W-1:0] chol_out_tag;
+  logic [TAG_W-1:0] chol_out_tag;
   logic [NANT-1:0][CPX_W-1:0] chol_out_data;
   logic tri_out_valid;
   dn_post_mode_e tri_out_mode;
-  logic [COL_W-1:0] tri_out_tag;
+  logic [TAG_W-1:0] tri_out_tag;
   logic [NANT-1:0][CPX_W-1:0] tri_out_data;
   logic tri_out_clamp;
   logic q_valid;
-  logic [COL_W-1:0] q_col;
+  // Only the oldest context writes Q, so the context field of the tag is not read
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [TAG_W-1:0] q_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [NANT-1:0][CPX_W-1:0] q_data;
 
-  assign p1_last = int'(p1_step_q) == NANT - 1;
-  assign p2_last = int'(p2_step_q) == NANT - 1;
-  assign handoff = p1_state_q == P1_HOLD && p2_state_q == P2_IDLE;
-  assign start_ready = p1_state_q == P1_IDLE;
-  assign gv = VGEXP_W'(int'($signed(vexp_max_q[p2_buf_q])) - 54);
+  assign start_ready = state_q[newest_q] == CS_IDLE;
+  assign take_start  = start && start_ready;
 
-  // Phase one: the Cholesky columns of a group
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      p1_state_q <= P1_IDLE;
-      p1_step_q  <= '0;
-      p1_buf_q   <= 1'b0;
-    end else begin
-      unique case (p1_state_q)
-        P1_IDLE: begin
-          if (start) begin
-            p1_state_q <= P1_X;
-            p1_step_q  <= '0;
-          end
-        end
-        P1_X: begin
-          if (x_valid && sweep_ready[0]) begin
-            p1_state_q <= P1_SUM;
-          end
-        end
-        P1_SUM: begin
-          if (acc_final[0]) begin
-            p1_state_q <= P1_POST;
-          end
-        end
-        P1_POST: begin
-          if (chol_out_valid) begin
-            p1_state_q <= p1_last ? P1_HOLD : P1_X;
-            p1_step_q  <= p1_last ? '0 : p1_step_q + 1'b1;
-          end
-        end
-        P1_HOLD: begin
-          if (handoff) begin
-            p1_state_q <= P1_IDLE;
-            p1_buf_q   <= !p1_buf_q;
-          end
-        end
-        default: p1_state_q <= P1_IDLE;
-      endcase
+  always_comb begin
+    for (int c = 0; c < CTX; c++) begin
+      gv[c] = VGEXP_W'(int'($signed(vexp_max_q[c])) - 54);
     end
   end
 
-  // Phase two: the triangular inverse and Q of the group handed over
+  // Contexts are taken and freed in start order
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      p2_state_q <= P2_IDLE;
-      p2_step_q <= '0;
-      p2_buf_q <= 1'b0;
-      qcol_final_q <= '0;
+      newest_q <= '0;
+      oldest_q <= '0;
     end else begin
-      unique case (p2_state_q)
-        P2_IDLE: begin
-          if (handoff) begin
-            p2_state_q <= P2_TRI_GO;
-            p2_step_q  <= '0;
-            p2_buf_q   <= p1_buf_q;
-          end
-        end
-        P2_TRI_GO: begin
-          if (sweep_ready[1]) begin
-            p2_state_q <= P2_TRI_SUM;
-          end
-        end
-        P2_TRI_SUM: begin
-          if (acc_final[1]) begin
-            p2_state_q <= P2_TRI_POST;
-          end
-        end
-        P2_TRI_POST: begin
-          if (tri_out_valid) begin
-            p2_state_q <= p2_last ? P2_QD_GO : P2_TRI_GO;
-            p2_step_q  <= p2_last ? '0 : p2_step_q + 1'b1;
-          end
-        end
-        P2_QD_GO: begin
-          if (sweep_ready[1]) begin
-            p2_state_q <= P2_QD_SUM;
-          end
-        end
-        P2_QD_SUM: begin
-          if (acc_final[1]) begin
-            p2_state_q <= P2_QD_NORM;
-          end
-        end
-        P2_QD_NORM: begin
-          if (diag_or_valid_q) begin
-            p2_state_q   <= P2_QC_SUM;
-            qcol_final_q <= '0;
-          end
-        end
-        P2_QC_SUM: begin
-          if (sweep_ready[1]) begin
-            p2_state_q <= p2_last ? P2_QC_DRAIN : P2_QC_SUM;
-            p2_step_q  <= p2_last ? '0 : p2_step_q + 1'b1;
-          end
-        end
-        P2_QC_DRAIN: begin
-          if (q_done) begin
-            p2_state_q <= P2_IDLE;
-          end
-        end
-        default: p2_state_q <= P2_IDLE;
-      endcase
-      if (acc_final[1] && (p2_state_q == P2_QC_SUM || p2_state_q == P2_QC_DRAIN)) begin
-        qcol_final_q <= qcol_final_q + 1'b1;
+      if (take_start) begin
+        newest_q <= newest_q + 1'b1;
+      end
+      if (q_done) begin
+        oldest_q <= oldest_q + 1'b1;
       end
     end
   end
 
-  // Group header, held for phase one
+  // Step each context through its columns, rows and Q
   always_ff @(posedge clk) begin
-    if (start && start_ready) begin
-      csh_q[p1_buf_q] <= start_hdr.csh;
-      mask_q <= start_hdr.ant_mask[NANT-1:0];
-      noise_q <= start_hdr.noise_var;
-      floor_q <= PIVOT_W'(start_hdr.det_floor) << 21;
+    if (!rst_n) begin
+      for (int c = 0; c < CTX; c++) begin
+        state_q[c] <= CS_IDLE;
+        step_q[c]  <= '0;
+      end
+    end else begin
+      for (int c = 0; c < CTX; c++) begin
+        logic last;
+        last = int'(step_q[c]) == NANT - 1;
+        unique case (state_q[c])
+          CS_IDLE: begin
+            if (take_start && newest_q == CTX_W'(c)) begin
+              state_q[c] <= CS_CHOL;
+              step_q[c]  <= '0;
+            end
+          end
+          CS_CHOL: begin
+            if (sweep_grant[c]) begin
+              state_q[c] <= CS_CHOL_WAIT;
+            end
+          end
+          CS_CHOL_WAIT: begin
+            if (chol_out_valid && chol_out_tag[TAG_W-1:COL_W] == CTX_W'(c)) begin
+              state_q[c] <= last ? CS_TRI : CS_CHOL;
+              step_q[c]  <= last ? '0 : step_q[c] + 1'b1;
+            end
+          end
+          CS_TRI: begin
+            if (sweep_grant[c]) begin
+              state_q[c] <= CS_TRI_WAIT;
+            end
+          end
+          CS_TRI_WAIT: begin
+            if (tri_out_valid && tri_out_mode == POST_TRI &&
+                tri_out_tag[TAG_W-1:COL_W] == CTX_W'(c)) begin
+              state_q[c] <= last ? CS_QD : CS_TRI;
+              step_q[c]  <= last ? '0 : step_q[c] + 1'b1;
+            end
+          end
+          CS_QD: begin
+            if (sweep_grant[c]) begin
+              state_q[c] <= CS_QD_WAIT;
+            end
+          end
+          CS_QD_WAIT: begin
+            if (diag_or_valid_q && diag_ctx_q == CTX_W'(c)) begin
+              state_q[c] <= CS_QC;
+            end
+          end
+          CS_QC: begin
+            if (sweep_grant[c]) begin
+              state_q[c] <= last ? CS_QC_DRAIN : CS_QC;
+              step_q[c]  <= last ? '0 : step_q[c] + 1'b1;
+            end
+          end
+          CS_QC_DRAIN: begin
+            if (q_done) begin
+              state_q[c] <= CS_IDLE;
+            end
+          end
+          default: state_q[c] <= CS_IDLE;
+        endcase
+      end
     end
   end
 
-  // Fetch the header beat with the first column, and each next column during a pivot
-  assign x_fetch = (p1_state_q == P1_IDLE && start) ||
-      (p1_state_q == P1_SUM && acc_final[0] && !p1_last);
-  assign x_fetch_hdr = p1_state_q == P1_IDLE;
-  assign x_fetch_col = (p1_state_q == P1_IDLE) ? '0 : p1_step_q + 1'b1;
+  // Group header, held by the context
+  always_ff @(posedge clk) begin
+    if (take_start) begin
+      csh_q[newest_q]   <= start_hdr.csh;
+      mask_q[newest_q]  <= start_hdr.ant_mask[NANT-1:0];
+      noise_q[newest_q] <= start_hdr.noise_var;
+      floor_q[newest_q] <= PIVOT_W'(start_hdr.det_floor) << 21;
+    end
+  end
+
+  // Read every column of a group ahead of its sweeps, the first with the header beat. The
+  // covariance store reads only the oldest group that is not read out, so reads never interleave.
+  assign xread_more = xread_open_q != '0 || take_start;
+  assign x_store = xread_q == XR_WAIT && x_valid;
+  assign x_fetch = (xread_q == XR_IDLE && xread_more) || (x_store && int'(xread_col_q) != NANT - 1);
+  assign x_fetch_hdr = xread_q == XR_IDLE;
+  assign x_fetch_col = (xread_q == XR_IDLE) ? '0 : xread_col_q + 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      xread_q <= XR_IDLE;
+      xread_ctx_q <= '0;
+      xread_col_q <= '0;
+      xread_open_q <= '0;
+    end else begin
+      xread_open_q <= xread_open_q + (CTX_W + 1)'(take_start) -
+          (CTX_W + 1)'(xread_q == XR_IDLE && xread_more);
+      if (xread_q == XR_IDLE && xread_more) begin
+        xread_q <= XR_WAIT;
+        xread_col_q <= '0;
+      end else if (x_store) begin
+        if (int'(xread_col_q) == NANT - 1) begin
+          xread_q <= XR_IDLE;
+          xread_ctx_q <= xread_ctx_q + 1'b1;
+        end else begin
+          xread_col_q <= xread_col_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      x_count_q <= '0;
+    end else begin
+      for (int c = 0; c < CTX; c++) begin
+        if (take_start && newest_q == CTX_W'(c)) begin
+          x_count_q[c] <= '0;
+        end else if (x_store && xread_ctx_q == CTX_W'(c)) begin
+          x_count_q[c] <= COUNT_W'(xread_col_q) + 1'b1;
+        end
+      end
+    end
+  end
 
   dn_cinv_xcol #(
       .NANT(NANT)
@@ -295,9 +331,9 @@ module dn_cinv_core
       .fetch    (x_fetch),
       .fetch_hdr(x_fetch_hdr),
       .fetch_col(x_fetch_col),
-      .csh      (csh_q[p1_buf_q]),
-      .noise_var(noise_q),
-      .ant_mask (mask_q),
+      .csh      (csh_q[xread_ctx_q]),
+      .noise_var(noise_q[xread_ctx_q]),
+      .ant_mask (mask_q[xread_ctx_q]),
       .rd_en    (rd_en),
       .rd_beat  (rd_beat),
       .rd_data  (rd_data),
@@ -306,106 +342,122 @@ module dn_cinv_core
       .x_col    (x_col)
   );
 
-  // Sweeps: a Cholesky column in phase one, and a triangular inverse row, the diagonal of Q or
-  // a column of Q in phase two
+  dn_ram_1r1w #(
+      .WIDTH(NANT * CPX_W),
+      .DEPTH(CTX << COL_W)
+  ) u_x_ram (
+      .clk    (clk),
+      .wr_en  (x_store),
+      .wr_addr({xread_ctx_q, xread_col_q}),
+      .wr_data(x_col),
+      .rd_en  (x_rd_en),
+      .rd_addr({x_rd_tag, x_rd_col}),
+      .rd_data(x_rd_data)
+  );
+
+  // Sweeps: a Cholesky column, a triangular inverse row, the diagonal of Q or a column of Q.
+  // Q columns leave in start order, so only the oldest context sweeps them.
   always_comb begin
-    sweep_start = '0;
-    sweep_first_k = '0;
-    sweep_count[0] = COUNT_W'(p1_step_q);
-    sweep_count[1] = COUNT_W'(p2_step_q);
-    sweep_cfg = '0;
-
-    sweep_start[0] = p1_state_q == P1_X && x_valid;
-    sweep_cfg[0].lane = LANE_W'(p1_step_q);
-    sweep_cfg[0].conj_scalar = 1'b1;
-    sweep_cfg[0].neg = 1'b1;
-    sweep_cfg[0].init_x = 1'b1;
-
-    sweep_cfg[1].word_v = 1'b1;
-    sweep_cfg[1].lane = LANE_W'(p2_step_q);
-    unique case (p2_state_q)
-      P2_TRI_GO: sweep_start[1] = 1'b1;
-      P2_QD_GO: begin
-        sweep_start[1]   = 1'b1;
-        sweep_count[1]   = COUNT_W'(NANT);
-        sweep_cfg[1].own = 1'b1;
-      end
-      P2_QC_SUM: begin
-        sweep_start[1] = 1'b1;
-        sweep_first_k[1] = p2_step_q;
-        sweep_count[1] = COUNT_W'(NANT - int'(p2_step_q));
-        sweep_cfg[1].scalar_v = 1'b1;
-        sweep_cfg[1].conj_word = 1'b1;
-      end
-      default:   ;
-    endcase
+    for (int c = 0; c < CTX; c++) begin
+      sweep_req[c] = 1'b0;
+      sweep_first_k[c] = '0;
+      sweep_count[c] = COUNT_W'(step_q[c]);
+      sweep_cfg[c] = '0;
+      sweep_cfg[c].lane = LANE_W'(step_q[c]);
+      unique case (state_q[c])
+        CS_CHOL: begin
+          sweep_req[c] = x_count_q[c] > COUNT_W'(step_q[c]);
+          sweep_cfg[c].conj_scalar = 1'b1;
+          sweep_cfg[c].neg = 1'b1;
+          sweep_cfg[c].init_x = 1'b1;
+        end
+        CS_TRI: begin
+          sweep_req[c] = 1'b1;
+          sweep_cfg[c].word_v = 1'b1;
+        end
+        CS_QD: begin
+          sweep_req[c] = 1'b1;
+          sweep_count[c] = COUNT_W'(NANT);
+          sweep_cfg[c].word_v = 1'b1;
+          sweep_cfg[c].own = 1'b1;
+        end
+        CS_QC: begin
+          sweep_req[c] = oldest_q == CTX_W'(c);
+          sweep_first_k[c] = step_q[c];
+          sweep_count[c] = COUNT_W'(NANT - int'(step_q[c]));
+          sweep_cfg[c].word_v = 1'b1;
+          sweep_cfg[c].scalar_v = 1'b1;
+          sweep_cfg[c].conj_word = 1'b1;
+        end
+        default: ;
+      endcase
+    end
   end
 
   dn_cinv_issue #(
       .NANT (NANT),
-      .TERMS(TERMS)
+      .TERMS(TERMS),
+      .CTX  (CTX)
   ) u_issue (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .start        (sweep_start),
-      .start_first_k(sweep_first_k),
-      .start_count  (sweep_count),
-      .start_cfg    (sweep_cfg),
-      .ready        (sweep_ready),
-      .issue        (issue),
-      .issue_tag    (issue_tag),
-      .issue_group  (issue_group),
-      .issue_first  (issue_first),
-      .issue_last   (issue_last),
-      .issue_kill   (issue_kill),
-      .issue_cfg    (issue_cfg)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (sweep_req),
+      .oldest     (oldest_q),
+      .req_first_k(sweep_first_k),
+      .req_count  (sweep_count),
+      .req_cfg    (sweep_cfg),
+      .grant      (sweep_grant),
+      .issue      (issue),
+      .issue_tag  (issue_tag),
+      .issue_group(issue_group),
+      .issue_first(issue_first),
+      .issue_last (issue_last),
+      .issue_kill (issue_kill),
+      .issue_cfg  (issue_cfg)
   );
 
-  // L by columns, one copy for each phase, and Vm by rows. Each word holds one entry per lane,
-  // and column or row k is in bank k % TERMS.
+  // L by columns and Vm by rows, one region for each context. Each word holds one entry per
+  // lane, and column or row k is in bank k % TERMS.
   always_comb begin
     for (int b = 0; b < TERMS; b++) begin
-      l_wr_en[b] = chol_out_valid && (int'(chol_out_tag) % TERMS) == b;
-      v_wr_en[b] = tri_out_valid && tri_out_mode == POST_TRI && (int'(tri_out_tag) % TERMS) == b;
+      l_wr_en[b] = chol_out_valid && (int'(chol_out_tag[COL_W-1:0]) % TERMS) == b;
+      v_wr_en[b] = tri_out_valid && tri_out_mode == POST_TRI &&
+          (int'(tri_out_tag[COL_W-1:0]) % TERMS) == b;
     end
   end
-
-  // The copy of phase two follows that of phase one in each bank
-  assign l_wr_addr = (GROUP_W + 1)'(chol_out_tag >> TERM_SHIFT) + (p1_buf_q ? L_COPY : '0);
-  assign l_rd_addr = (GROUP_W + 1)'(issue_group) +
-      ((issue_tag ? p2_buf_q : p1_buf_q) ? L_COPY : '0);
 
   for (genvar b = 0; b < TERMS; b++) begin : g_bank
     dn_ram_1r1w #(
         .WIDTH(NANT * CPX_W),
-        .DEPTH(2 * BANK_DEPTH)
+        .DEPTH(CTX << GROUP_W)
     ) u_l_ram (
         .clk    (clk),
         .wr_en  (l_wr_en[b]),
-        .wr_addr(l_wr_addr),
+        .wr_addr({chol_out_tag[TAG_W-1:COL_W], GROUP_W'(chol_out_tag[COL_W-1:0] >> TERM_SHIFT)}),
         .wr_data(chol_out_data),
         .rd_en  (issue),
-        .rd_addr(l_rd_addr),
+        .rd_addr({issue_tag, issue_group}),
         .rd_data(l_rd_data[b])
     );
 
     dn_ram_1r1w #(
         .WIDTH(NANT * CPX_W),
-        .DEPTH(BANK_DEPTH)
+        .DEPTH(CTX << GROUP_W)
     ) u_v_ram (
         .clk    (clk),
         .wr_en  (v_wr_en[b]),
-        .wr_addr(GROUP_W'(tri_out_tag >> TERM_SHIFT)),
+        .wr_addr({tri_out_tag[TAG_W-1:COL_W], GROUP_W'(tri_out_tag[COL_W-1:0] >> TERM_SHIFT)}),
         .wr_data(tri_out_data),
         .rd_en  (issue),
-        .rd_addr(issue_group),
+        .rd_addr({issue_tag, issue_group}),
         .rd_data(v_rd_data[b])
     );
   end
 
   dn_cinv_mac #(
       .NANT (NANT),
-      .TERMS(TERMS)
+      .TERMS(TERMS),
+      .CTX  (CTX)
   ) u_mac (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -417,27 +469,46 @@ module dn_cinv_core
       .in_cfg   (issue_cfg),
       .l_data   (l_rd_data),
       .v_data   (v_rd_data),
-      .x_col    (x_col),
+      .x_rd_en  (x_rd_en),
+      .x_rd_tag (x_rd_tag),
+      .x_rd_col (x_rd_col),
+      .x_col    (x_rd_data),
       .acc_re   (acc_re),
       .acc_im   (acc_im),
       .acc_final(acc_final)
   );
 
+  // Sort the sweep that ended by the state of its context. At most one ends in a cycle.
+  always_comb begin
+    final_ctx = '0;
+    for (int c = 0; c < CTX; c++) begin
+      if (acc_final[c]) begin
+        final_ctx = CTX_W'(c);
+      end
+    end
+    chol_final = acc_final[final_ctx] && state_q[final_ctx] == CS_CHOL_WAIT;
+    tri_final = acc_final[final_ctx] && state_q[final_ctx] == CS_TRI_WAIT;
+    qd_final = acc_final[final_ctx] && state_q[final_ctx] == CS_QD_WAIT;
+    qc_final = acc_final[final_ctx] &&
+        (state_q[final_ctx] == CS_QC || state_q[final_ctx] == CS_QC_DRAIN);
+  end
+
   // Take the pivot and raise it to the floor
-  assign floor_wide = ACC_W'(floor_q);
-  assign pivot_low  = $signed(acc_re[0][p1_step_q]) < floor_wide;
+  assign pivot_acc = acc_re[final_ctx][step_q[final_ctx]];
+  assign pivot_low = $signed(pivot_acc) < $signed(ACC_W'(floor_q[final_ctx]));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pivot_valid_q <= 1'b0;
     end else begin
-      pivot_valid_q <= p1_state_q == P1_SUM && acc_final[0];
+      pivot_valid_q <= chol_final;
     end
   end
 
   always_ff @(posedge clk) begin
-    pivot_q <= pivot_low ? floor_q : PIVOT_W'(acc_re[0][p1_step_q]);
+    pivot_q <= pivot_low ? floor_q[final_ctx] : PIVOT_W'(pivot_acc);
     pivot_floored_q <= pivot_low;
+    pivot_ctx_q <= final_ctx;
   end
 
   dn_rsqrt #(
@@ -453,34 +524,67 @@ module dn_cinv_core
       .out_pm   (rsqrt_pm)
   );
 
-  // Flags and exponents of phase one
+  // Contexts of the roots in flight, in order. Each context has at most one.
   always_ff @(posedge clk) begin
-    if (start && start_ready) begin
-      floored_q[p1_buf_q]  <= 1'b0;
-      vexp_max_q[p1_buf_q] <= -8'sd128;
+    if (!rst_n) begin
+      root_wr_q <= '0;
+      root_rd_q <= '0;
     end else begin
-      if (pivot_valid_q && pivot_floored_q) begin
-        floored_q[p1_buf_q] <= 1'b1;
+      if (pivot_valid_q) begin
+        root_wr_q <= root_wr_q + 1'b1;
       end
       if (rsqrt_valid) begin
-        rsqrt_y_q[p1_buf_q][p1_step_q] <= rsqrt_y;
-        rsqrt_e_q[p1_buf_q][p1_step_q] <= rsqrt_e;
-        if (int'(bit_length(
-                64'(rsqrt_y)
-            )) - int'(rsqrt_e) > int'($signed(
-                vexp_max_q[p1_buf_q]
-            ))) begin
-          vexp_max_q[p1_buf_q] <= 8'(int'(bit_length(64'(rsqrt_y))) - int'(rsqrt_e));
-        end
+        root_rd_q <= root_rd_q + 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (handoff) begin
-      clamped_q <= 1'b0;
-    end else if (tri_out_valid && tri_out_mode == POST_TRI && tri_out_clamp) begin
-      clamped_q <= 1'b1;
+    if (pivot_valid_q) begin
+      root_ctx_q[root_wr_q] <= pivot_ctx_q;
+    end
+  end
+
+  assign root_ctx = root_ctx_q[root_rd_q];
+
+  // Flags and exponents of the Cholesky columns
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < CTX; c++) begin
+      if (take_start && newest_q == CTX_W'(c)) begin
+        floored_q[c]  <= 1'b0;
+        vexp_max_q[c] <= -8'sd128;
+      end else begin
+        if (pivot_valid_q && pivot_floored_q && pivot_ctx_q == CTX_W'(c)) begin
+          floored_q[c] <= 1'b1;
+        end
+        if (rsqrt_valid && root_ctx == CTX_W'(c)) begin
+          rsqrt_y_q[c][step_q[c]] <= rsqrt_y;
+          rsqrt_e_q[c][step_q[c]] <= rsqrt_e;
+          if (int'(bit_length(64'(rsqrt_y))) - int'(rsqrt_e) > int'($signed(vexp_max_q[c]))) begin
+            vexp_max_q[c] <= 8'(int'(bit_length(64'(rsqrt_y))) - int'(rsqrt_e));
+          end
+        end
+      end
+    end
+  end
+
+  // Root of the current row of each context, a cycle after its step moves and well ahead of
+  // the end of its sweep
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < CTX; c++) begin
+      row_y_q[c] <= rsqrt_y_q[c][step_q[c]];
+      row_e_q[c] <= rsqrt_e_q[c][step_q[c]];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < CTX; c++) begin
+      if (take_start && newest_q == CTX_W'(c)) begin
+        clamped_q[c] <= 1'b0;
+      end else if (tri_out_valid && tri_out_mode == POST_TRI && tri_out_clamp &&
+                   tri_out_tag[TAG_W-1:COL_W] == CTX_W'(c)) begin
+        clamped_q[c] <= 1'b1;
+      end
     end
   end
 
@@ -489,7 +593,7 @@ module dn_cinv_core
     if (!rst_n) begin
       diag_or_valid_q <= 1'b0;
     end else begin
-      diag_or_valid_q <= p2_state_q == P2_QD_SUM && acc_final[1];
+      diag_or_valid_q <= qd_final;
     end
   end
 
@@ -497,39 +601,41 @@ module dn_cinv_core
     logic [ACC_W-1:0] merged;
     merged = '0;
     for (int i = 0; i < NANT; i++) begin
-      merged = merged | acc_re[1][i];
+      merged = merged | acc_re[final_ctx][i];
     end
-    diag_or_q <= merged;
+    diag_or_q  <= merged;
+    diag_ctx_q <= final_ctx;
     if (diag_or_valid_q) begin
-      sq_q <= 8'(int'(bit_length(64'(diag_or_q))) - 23);
+      sq_q[diag_ctx_q] <= 8'(int'(bit_length(64'(diag_or_q))) - 23);
     end
   end
 
   // Lane scaling of a Cholesky column
   always_comb begin
     for (int i = 0; i < NANT; i++) begin
-      chol_keep[i] = i > int'(p1_step_q);
+      chol_keep[i] = i > int'(step_q[root_ctx]);
     end
   end
 
   /* verilator lint_off PINCONNECTEMPTY */
   dn_cinv_post #(
-      .NANT(NANT)
+      .NANT (NANT),
+      .TAG_W(TAG_W)
   ) u_chol_post (
       .clk       (clk),
       .rst_n     (rst_n),
-      .go        (p1_state_q == P1_POST && rsqrt_valid),
+      .go        (rsqrt_valid),
       .mode      (POST_CHOL),
-      .tag       (p1_step_q),
+      .tag       ({root_ctx, step_q[root_ctx]}),
       .pre_shift (5'(int'(rsqrt_e) + 2)),
       .scale     (rsqrt_y),
       .diag_shift(6'(35 - int'(rsqrt_e))),
       .diag_value(rsqrt_pm),
       .keep      (chol_keep),
       .diag_en   (1'b1),
-      .diag_lane (p1_step_q),
-      .acc_re    (acc_re[0]),
-      .acc_im    (acc_im[0]),
+      .diag_lane (step_q[root_ctx]),
+      .acc_re    (acc_re[root_ctx]),
+      .acc_im    (acc_im[root_ctx]),
       .q_valid   (),
       .q_col     (),
       .q_data    (),
@@ -544,19 +650,19 @@ module dn_cinv_core
   // Lane scaling of a triangular inverse row or a column of Q. Sr is rounded by e + 9 bits and
   // Qw by sq, both 8 bits more than the pre_shift of the lane scaling.
   always_comb begin
-    tri_go = acc_final[1] && p2_state_q == P2_TRI_SUM;
+    tri_go = tri_final;
     tri_mode = POST_TRI;
-    tri_tag = p2_step_q;
-    tri_pre_shift = 5'(int'($signed(rsqrt_e_q[p2_buf_q][p2_step_q])) + 1);
+    tri_tag = {final_ctx, step_q[final_ctx]};
+    tri_pre_shift = 5'(int'($signed(row_e_q[final_ctx])) + 1);
     tri_diag_en = 1'b1;
     for (int i = 0; i < NANT; i++) begin
-      tri_keep[i] = i < int'(p2_step_q);
+      tri_keep[i] = i < int'(step_q[final_ctx]);
     end
-    if (p2_state_q == P2_QC_SUM || p2_state_q == P2_QC_DRAIN) begin
-      tri_go = acc_final[1];
+    if (qc_final) begin
+      tri_go = 1'b1;
       tri_mode = POST_QCOL;
-      tri_tag = qcol_final_q;
-      tri_pre_shift = 5'(int'(sq_q) - 8);
+      tri_tag = {final_ctx, qcol_final_q};
+      tri_pre_shift = 5'(int'($signed(sq_q[final_ctx])) - 8);
       tri_diag_en = 1'b0;
       for (int i = 0; i < NANT; i++) begin
         tri_keep[i] = i <= int'(qcol_final_q);
@@ -564,8 +670,17 @@ module dn_cinv_core
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (!rst_n || q_done) begin
+      qcol_final_q <= '0;
+    end else if (qc_final) begin
+      qcol_final_q <= qcol_final_q + 1'b1;
+    end
+  end
+
   dn_cinv_post #(
-      .NANT(NANT)
+      .NANT (NANT),
+      .TAG_W(TAG_W)
   ) u_tri_post (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -573,16 +688,16 @@ module dn_cinv_core
       .mode      (tri_mode),
       .tag       (tri_tag),
       .pre_shift (tri_pre_shift),
-      .scale     (rsqrt_y_q[p2_buf_q][p2_step_q]),
-      .diag_shift(6'(35 + int'($signed(rsqrt_e_q[p2_buf_q][p2_step_q])) + int'(gv))),
+      .scale     (row_y_q[final_ctx]),
+      .diag_shift(6'(35 + int'($signed(row_e_q[final_ctx])) + int'($signed(gv[final_ctx])))),
       .diag_value(MANT_W'(1)),
       .keep      (tri_keep),
       .diag_en   (tri_diag_en),
-      .diag_lane (p2_step_q),
-      .acc_re    (acc_re[1]),
-      .acc_im    (acc_im[1]),
+      .diag_lane (step_q[final_ctx]),
+      .acc_re    (acc_re[final_ctx]),
+      .acc_im    (acc_im[final_ctx]),
       .q_valid   (q_valid),
-      .q_col     (q_col),
+      .q_col     (q_tag),
       .q_data    (q_data),
       .out_valid (tri_out_valid),
       .out_mode  (tri_out_mode),
@@ -591,20 +706,26 @@ module dn_cinv_core
       .out_clamp (tri_out_clamp)
   );
 
-  // Inverse columns and the group result
+  // Inverse columns and the group result, all of the oldest context
   assign q_wr_en   = q_valid;
-  assign q_wr_col  = q_col;
+  assign q_wr_col  = q_tag[COL_W-1:0];
   assign q_wr_data = q_data;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       q_done <= 1'b0;
     end else begin
-      q_done <= q_valid && int'(q_col) == NANT - 1;
+      q_done <= q_valid && int'(q_wr_col) == NANT - 1;
     end
   end
 
-  assign q_qexp = QEXP_W'(2 * int'(gv) + int'(sq_q) + 22 - int'($signed(csh_q[p2_buf_q])));
-  assign q_singular = floored_q[p2_buf_q] || clamped_q;
+  assign q_qexp = QEXP_W'(2 * int'($signed(
+      gv[oldest_q]
+  )) + int'($signed(
+      sq_q[oldest_q]
+  )) + 22 - int'($signed(
+      csh_q[oldest_q]
+  )));
+  assign q_singular = floored_q[oldest_q] || clamped_q[oldest_q];
 
 endmodule

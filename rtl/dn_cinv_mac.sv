@@ -5,22 +5,27 @@ module dn_cinv_mac
 #(
     parameter  int NANT  = 32,
     parameter  int TERMS = 1,
-    localparam int COL_W = $clog2(NANT)
+    parameter  int CTX   = 2,
+    localparam int COL_W = $clog2(NANT),
+    localparam int CTX_W = $clog2(CTX)
 ) (
     input  logic                                            clk,
     input  logic                                            rst_n,
     input  logic                                            in_valid,
-    input  logic                                            in_tag,
+    input  logic          [CTX_W-1:0]                       in_tag,
     input  logic                                            in_first,
     input  logic                                            in_last,
     input  logic          [TERMS-1:0]                       in_kill,
     input  dn_sweep_cfg_t                                   in_cfg,
     input  logic          [TERMS-1:0][ NANT-1:0][CPX_W-1:0] l_data,
     input  logic          [TERMS-1:0][ NANT-1:0][CPX_W-1:0] v_data,
+    output logic                                            x_rd_en,
+    output logic          [CTX_W-1:0]                       x_rd_tag,
+    output logic          [COL_W-1:0]                       x_rd_col,
     input  logic          [ NANT-1:0][CPX_W-1:0]            x_col,
-    output logic signed   [      1:0][ NANT-1:0][ACC_W-1:0] acc_re,
-    output logic signed   [      1:0][ NANT-1:0][ACC_W-1:0] acc_im,
-    output logic          [      1:0]                       acc_final
+    output logic signed   [  CTX-1:0][ NANT-1:0][ACC_W-1:0] acc_re,
+    output logic signed   [  CTX-1:0][ NANT-1:0][ACC_W-1:0] acc_im,
+    output logic          [  CTX-1:0]                       acc_final
 );
 
   localparam int PROD_W = 2 * HALF_W;
@@ -29,7 +34,7 @@ module dn_cinv_mac
   // Control beside the read, the operands, the products, the terms and their sum
   typedef struct packed {
     logic valid;
-    logic tag;
+    logic [CTX_W-1:0] tag;
     logic first;
     logic last;
     logic [TERMS-1:0] kill;
@@ -82,6 +87,11 @@ module dn_cinv_mac
       acc_final[ctl_sum_q.tag] <= ctl_sum_q.valid && ctl_sum_q.last;
     end
   end
+
+  // Read the working matrix column a cycle ahead of the first accumulate
+  assign x_rd_en  = ctl_term_q.valid && ctl_term_q.first && ctl_term_q.cfg.init_x;
+  assign x_rd_tag = ctl_term_q.tag;
+  assign x_rd_col = COL_W'(ctl_term_q.cfg.lane);
 
   // Select each word and its scalar, negating the scalar of a subtracted sweep. The lane's own
   // operand of the Q diagonal is never negated.
@@ -159,7 +169,7 @@ module dn_cinv_mac
     end
   end
 
-  // Accumulate into the bank of the phase, from the working matrix column times 2^22 or from zero
+  // Accumulate into the bank of the context, from the working matrix column times 2^22 or from zero
   always_ff @(posedge clk) begin
     if (ctl_sum_q.valid) begin
       for (int i = 0; i < NANT; i++) begin

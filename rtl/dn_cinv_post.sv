@@ -5,13 +5,14 @@ module dn_cinv_post
   import dn_cinv_pkg::*;
 #(
     parameter  int NANT  = 32,
+    parameter  int TAG_W = $clog2(NANT),
     localparam int COL_W = $clog2(NANT)
 ) (
     input  logic                                   clk,
     input  logic                                   rst_n,
     input  logic                                   go,
     input  dn_post_mode_e                          mode,
-    input  logic          [  COL_W-1:0]            tag,
+    input  logic          [  TAG_W-1:0]            tag,
     input  logic          [        4:0]            pre_shift,
     input  logic          [RSQRT_W-1:0]            scale,
     input  logic          [        5:0]            diag_shift,
@@ -22,11 +23,11 @@ module dn_cinv_post
     input  logic signed   [   NANT-1:0][ACC_W-1:0] acc_re,
     input  logic signed   [   NANT-1:0][ACC_W-1:0] acc_im,
     output logic                                   q_valid,
-    output logic          [  COL_W-1:0]            q_col,
+    output logic          [  TAG_W-1:0]            q_col,
     output logic          [   NANT-1:0][CPX_W-1:0] q_data,
     output logic                                   out_valid,
     output dn_post_mode_e                          out_mode,
-    output logic          [  COL_W-1:0]            out_tag,
+    output logic          [  TAG_W-1:0]            out_tag,
     output logic          [   NANT-1:0][CPX_W-1:0] out_data,
     output logic                                   out_clamp
 );
@@ -42,7 +43,7 @@ module dn_cinv_post
   typedef struct packed {
     logic valid;
     dn_post_mode_e mode;
-    logic [COL_W-1:0] tag;
+    logic [TAG_W-1:0] tag;
     logic [4:0] pre_shift;
     logic [RSQRT_W-1:0] scale;
     logic [5:0] diag_shift;

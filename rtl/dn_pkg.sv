@@ -622,6 +622,12 @@ package dn_pkg;
     return terms;
   endfunction
 
+  // dn_cinv_core: groups in flight, each in a context of its own. Four hide the pivot chain
+  // where a lane takes two or more terms a cycle, and two suffice where each sweep is long.
+  function automatic int cinv_contexts(int nant, int cinv_macs);
+    return (cinv_terms(nant, cinv_macs) >= 2) ? 4 : 2;
+  endfunction
+
   // dn_cinv_core: issues of the sweeps of one Cholesky column or triangular inverse row, at least
   // one each
   function automatic int cinv_issues(int nant, int cinv_macs, int column);
@@ -630,46 +636,52 @@ package dn_pkg;
     return (column == 0) ? 1 : (column + terms - 1) / terms;
   endfunction
 
-  // dn_cinv_core: cycles from a taken start to the next start that phase one can take, when phase
-  // two is free. The header and first row reads take 5 + ceil(NANT / 16), each Cholesky column
-  // 21 cycles after the issues of its sweep, and the hand-over 1.
-  function automatic int cinv_phase_one(int nant, int cinv_macs);
-    int cycles;
-    cycles = 5 + (nant + BEAT_LANES - 1) / BEAT_LANES + 1;
-    for (int j = 0; j < nant; j++) begin
-      cycles += cinv_issues(nant, cinv_macs, j) + 21;
-    end
-    return cycles;
-  endfunction
-
   // dn_cinv_core: cycles from a taken start to q_done of a group that finds the core idle and has
-  // no group after it. Phase two takes 12 cycles a triangular inverse row after the issues of its
-  // sweep, 8 after the issues of the Q diagonal, and ends 9 cycles after the last issue of the Q
-  // columns, which issue back to back.
+  // no group after it. The header read, the first row and its store into the column buffer take
+  // 6 + ceil(NANT / 16) cycles. Each Cholesky column ends 21 cycles after the issues of its sweep,
+  // each triangular inverse row 12 cycles after its issues, the Q diagonal 8 cycles after its
+  // issues, and the last Q column 9 cycles after the last issue of the Q columns, which issue
+  // back to back.
   function automatic int cinv_latency(int nant, int cinv_macs);
     int terms;
     int cycles;
     terms  = cinv_terms(nant, cinv_macs);
-    cycles = cinv_phase_one(nant, cinv_macs);
+    cycles = 6 + (nant + BEAT_LANES - 1) / BEAT_LANES;
     for (int j = 0; j < nant; j++) begin
+      cycles += cinv_issues(nant, cinv_macs, j) + 21;
       cycles += cinv_issues(nant, cinv_macs, j) + 12;
       cycles += nant / terms - j / terms;
     end
     return cycles + nant / terms + 8 + 9;
   endfunction
 
-  // dn_cinv_core: upper bound on the cycles between starts of back-to-back groups. Phase two of a
-  // group runs beside phase one of the next, whose issues go first and can hold phase two back by
-  // one cycle each, so the bound is not tight when phase two sets the rate.
-  function automatic int cinv_interval(int nant, int cinv_macs);
-    int phase_one;
-    int phase_two;
-    phase_one = cinv_phase_one(nant, cinv_macs);
-    phase_two = cinv_latency(nant, cinv_macs) - phase_one + 2;
+  // dn_cinv_core: issue cycles of one group, which bound the interval from below
+  function automatic int cinv_work(int nant, int cinv_macs);
+    int terms;
+    int cycles;
+    terms  = cinv_terms(nant, cinv_macs);
+    cycles = nant / terms;
     for (int j = 0; j < nant; j++) begin
-      phase_two += cinv_issues(nant, cinv_macs, j);
+      cycles += 2 * cinv_issues(nant, cinv_macs, j) + nant / terms - j / terms;
     end
-    return (phase_one > phase_two) ? phase_one : phase_two;
+    return cycles;
+  endfunction
+
+  // dn_cinv_core: estimate of the mean cycles between back-to-back groups. A context is held from
+  // the start of its group to q_done, and its group is taken to wait, at each of its 3 NANT + 1
+  // sweeps, for one sweep of another group of at most NANT / terms issues. The contexts share
+  // that latency, and the issue cycles of a group set a floor. It is not a worst-case bound, and
+  // it is loose where a lane takes one term a cycle.
+  function automatic int cinv_interval(int nant, int cinv_macs);
+    int contexts;
+    int loaded;
+    int shared;
+    int work;
+    contexts = cinv_contexts(nant, cinv_macs);
+    loaded = cinv_latency(nant, cinv_macs) + (3 * nant + 1) * (nant / cinv_terms(nant, cinv_macs));
+    shared = (loaded + contexts - 1) / contexts;
+    work = cinv_work(nant, cinv_macs);
+    return (shared > work) ? shared : work;
   endfunction
 
   // dn_wht: an IRC granule offered to an empty unit, with its ring entry committed two or more

@@ -23,7 +23,16 @@ module dn_cinv_core_chk
 );
 
   localparam int LATENCY = cinv_latency(NANT, CINV_MACS);
-  localparam int INTERVAL = cinv_interval(NANT, CINV_MACS);
+  localparam int CONTEXTS = cinv_contexts(NANT, CINV_MACS);
+  localparam int TERMS = cinv_terms(NANT, CINV_MACS);
+
+  // A group in a loaded core waits for the reads and issues of every older group in flight, and
+  // at each of its sweeps for one sweep already issuing. A read takes at most ceil(NANT / 16) + 7
+  // cycles a column.
+  localparam int READS = NANT * ((NANT + BEAT_LANES - 1) / BEAT_LANES + 7);
+  localparam int SPAN = LATENCY + (CONTEXTS - 1) * (cinv_work(
+      NANT, CINV_MACS
+  ) + READS) + (3 * NANT + 1) * (NANT / TERMS);
 
   // Groups started and not done, started with raw reads open, and the next column
   int open;
@@ -33,7 +42,6 @@ module dn_cinv_core_chk
   bit timing;
   int timed;
   int cycle;
-  int last_start;
   bit waiting;
   int interval_max;
   int interval_min;
@@ -71,11 +79,18 @@ module dn_cinv_core_chk
     end
   end
 
-  // Intervals between starts that waited for start_ready
+  // Spans from each start that waited for start_ready back to the start a full set of contexts
+  // earlier, whose context it takes
+  int started;
+  int start_cycle[CONTEXTS];
+  int span;
+
+  assign span = cycle - start_cycle[started%CONTEXTS];
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       cycle <= 0;
-      last_start <= 0;
+      started <= 0;
       waiting <= 1'b0;
       interval_max <= 0;
       interval_min <= 0;
@@ -84,20 +99,21 @@ module dn_cinv_core_chk
       cycle   <= cycle + 1;
       waiting <= start && !start_ready;
       if (start && start_ready) begin
-        last_start <= cycle;
-        if (waiting) begin
+        started <= started + 1;
+        start_cycle[started%CONTEXTS] <= cycle;
+        if (waiting && started >= CONTEXTS) begin
           intervals <= intervals + 1;
-          if (cycle - last_start > interval_max) interval_max <= cycle - last_start;
-          if (intervals == 0 || cycle - last_start < interval_min)
-            interval_min <= cycle - last_start;
+          if (span > interval_max) interval_max <= span;
+          if (intervals == 0 || span < interval_min) interval_min <= span;
         end
       end
     end
   end
 
   final begin
-    $display("dn_cinv_core_chk: %0d waiting starts, interval %0d to %0d cycles, cinv_interval %0d",
-             intervals, interval_min, interval_max, INTERVAL);
+    $display(
+        "dn_cinv_core_chk: %0d waiting starts, %0d to %0d cycles after the start %0d earlier, bound %0d",
+        intervals, interval_min, interval_max, CONTEXTS, SPAN);
     $display("dn_cinv_core_chk: %0d groups timed against cinv_latency %0d", timed, LATENCY);
   end
 
@@ -154,15 +170,16 @@ module dn_cinv_core_chk
   assert property (@(posedge clk) disable iff (!rst_n) timing |-> timer <= LATENCY)
   else $error("dn_cinv_core_chk: no q_done %0d cycles after the start", LATENCY);
 
-  // A start that waited comes no later than cinv_interval after the start before it
+  // A start that waited comes no later than SPAN after the start whose context it takes
   a_interval :
   assert property (@(posedge clk) disable iff (!rst_n)
-      start && start_ready && waiting |-> cycle - last_start <= INTERVAL)
+      start && start_ready && waiting && started >= CONTEXTS |-> span <= SPAN)
   else
     $error(
-        "dn_cinv_core_chk: start %0d cycles after the one before, cinv_interval is %0d",
-        cycle - last_start,
-        INTERVAL
+        "dn_cinv_core_chk: start %0d cycles after the start %0d earlier, bound %0d",
+        span,
+        CONTEXTS,
+        SPAN
     );
 
   // Start right after a group, and a raw release before the last column

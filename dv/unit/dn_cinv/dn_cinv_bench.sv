@@ -9,6 +9,7 @@ module dn_cinv_bench
     parameter int CINV_MACS = 4,
     parameter int GROUPS = 40,
     parameter int GAP_MAX = 40,
+    parameter int BURST = 24,
     parameter logic [31:0] SEED = 32'h0C0F_FEE1
 ) (
     input  logic clk,
@@ -24,6 +25,9 @@ module dn_cinv_bench
   localparam int BEATS = cov_beats(NANT);
   localparam int COL_W = $clog2(NANT);
   localparam real KAPPA_LIMIT = 1.0e4;
+  localparam int TOTAL = GROUPS + BURST;
+  localparam int CONTEXTS = cinv_contexts(NANT, CINV_MACS);
+  localparam int INTERVAL = cinv_interval(NANT, CINV_MACS);
 
   `include "../dn_bench_random.svh"
 
@@ -41,7 +45,7 @@ module dn_cinv_bench
     string kind;
   } group_t;
 
-  group_t groups[GROUPS];
+  group_t groups[TOTAL];
 
   logic rst_n;
   logic start;
@@ -250,18 +254,19 @@ module dn_cinv_bench
     start = 1'b0;
     start_hdr = '0;
     started = 0;
-    for (int g = 0; g < GROUPS; g++) begin
+    for (int g = 0; g < TOTAL; g++) begin
       draw_group(g, groups[g]);
     end
-    $display("dn_cinv NANT=%0d CINV_MACS=%0d: %0d groups drawn", NANT, CINV_MACS, GROUPS);
+    $display("dn_cinv NANT=%0d CINV_MACS=%0d: %0d groups drawn, the last %0d back to back", NANT,
+             CINV_MACS, TOTAL, BURST);
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     @(negedge clk);
-    for (int g = 0; g < GROUPS; g++) begin
+    for (int g = 0; g < TOTAL; g++) begin
       // Start back to back, after a gap, or alone once every earlier group is done
-      gap = (rand_range(0, 2) == 0) ? rand_range(1, GAP_MAX) : 0;
+      gap = (rand_range(0, 2) == 0 && g < GROUPS) ? rand_range(1, GAP_MAX) : 0;
       repeat (gap) @(negedge clk);
-      if (rand_range(0, 3) == 0) begin
+      if (rand_range(0, 3) == 0 && g < GROUPS) begin
         while (out_head < g) @(negedge clk);
         repeat (rand_range(0, 3)) @(negedge clk);
       end
@@ -298,6 +303,32 @@ module dn_cinv_bench
       end
     end
   end
+
+  // Rate of the back-to-back groups, once every context holds one of them
+  int cycle = 0;
+  int done_cycle[TOTAL];
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+  end
+
+  task automatic burst_rate();
+    int  first;
+    int  widest;
+    real mean;
+    first  = GROUPS + CONTEXTS - 1;
+    widest = 0;
+    for (int g = first + 1; g < TOTAL; g++) begin
+      if (done_cycle[g] - done_cycle[g-1] > widest) widest = done_cycle[g] - done_cycle[g-1];
+    end
+    mean = real'(done_cycle[TOTAL-1] - done_cycle[first]) / real'(TOTAL - 1 - first);
+    $display(
+        "dn_cinv NANT=%0d: back to back, a group every %0.1f cycles on average, %0d at most, cinv_interval %0d",
+        NANT, mean, widest, INTERVAL);
+    check(BURST > CONTEXTS, "too few back-to-back groups to time");
+    check(mean <= real'(INTERVAL), $sformatf(
+          "back-to-back groups every %0.1f cycles, cinv_interval %0d", mean, INTERVAL));
+  endtask
 
   // Compare each column, then the exponent, the flag and the residual of the group
   int next_col = 0;
@@ -350,10 +381,12 @@ module dn_cinv_bench
       if (groups[out_head].singular != 0 && !groups[out_head].floored) clamp_only++;
       out_head++;
       next_col = 0;
-      if (out_head % 10 == 0 || out_head == GROUPS) begin
-        $display("dn_cinv NANT=%0d: %0d of %0d groups done at %0t", NANT, out_head, GROUPS, $time);
+      done_cycle[out_head] = cycle;
+      if (out_head % 10 == 0 || out_head == TOTAL) begin
+        $display("dn_cinv NANT=%0d: %0d of %0d groups done at %0t", NANT, out_head, TOTAL, $time);
       end
-      if (out_head == GROUPS) begin
+      if (out_head == TOTAL) begin
+        burst_rate();
         $display("dn_cinv NANT=%0d: %0d groups flagged near-singular, %0d by a clamp alone", NANT,
                  flagged, clamp_only);
         $display("dn_cinv NANT=%0d: residual checked on %0d groups", NANT, residual_checked);
