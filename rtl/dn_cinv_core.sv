@@ -57,14 +57,9 @@ module dn_cinv_core
     CS_QC_DRAIN  = 4'd8
   } dn_cinv_ctx_e;
 
-  typedef enum logic {
-    XR_IDLE = 1'b0,
-    XR_WAIT = 1'b1
-  } dn_cinv_xread_e;
-
   dn_cinv_ctx_e [CTX-1:0] state_q;
   logic [CTX-1:0][COL_W-1:0] step_q;
-  logic [CTX-1:0][COUNT_W-1:0] x_count_q;
+  logic [CTX-1:0][COUNT_W-1:0] x_count;
   logic [CTX_W-1:0] newest_q;
   logic [CTX_W-1:0] oldest_q;
   logic take_start;
@@ -86,18 +81,7 @@ module dn_cinv_core
   logic signed [CTX-1:0][7:0] sq_q;
   logic signed [CTX-1:0][VGEXP_W-1:0] gv;
 
-  // Covariance reads, one group at a time in start order
-  dn_cinv_xread_e xread_q;
-  logic [CTX_W-1:0] xread_ctx_q;
-  logic [COL_W-1:0] xread_col_q;
-  logic [CTX_W:0] xread_open_q;
-  logic xread_more;
-  logic x_fetch;
-  logic x_fetch_hdr;
-  logic [COL_W-1:0] x_fetch_col;
-  logic x_valid;
-  logic x_store;
-  logic [NANT-1:0][CPX_W-1:0] x_col;
+  // Working matrix columns
   logic x_rd_en;
   logic [CTX_W-1:0] x_rd_tag;
   logic [COL_W-1:0] x_rd_col;
@@ -278,81 +262,27 @@ module dn_cinv_core
     end
   end
 
-  // Read every column of a group ahead of its sweeps, the first with the header beat. The
-  // covariance store reads only the oldest group that is not read out, so reads never interleave.
-  assign xread_more = xread_open_q != '0 || take_start;
-  assign x_store = xread_q == XR_WAIT && x_valid;
-  assign x_fetch = (xread_q == XR_IDLE && xread_more) || (x_store && int'(xread_col_q) != NANT - 1);
-  assign x_fetch_hdr = xread_q == XR_IDLE;
-  assign x_fetch_col = (xread_q == XR_IDLE) ? '0 : xread_col_q + 1'b1;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      xread_q <= XR_IDLE;
-      xread_ctx_q <= '0;
-      xread_col_q <= '0;
-      xread_open_q <= '0;
-    end else begin
-      xread_open_q <= xread_open_q + (CTX_W + 1)'(take_start) -
-          (CTX_W + 1)'(xread_q == XR_IDLE && xread_more);
-      if (xread_q == XR_IDLE && xread_more) begin
-        xread_q <= XR_WAIT;
-        xread_col_q <= '0;
-      end else if (x_store) begin
-        if (int'(xread_col_q) == NANT - 1) begin
-          xread_q <= XR_IDLE;
-          xread_ctx_q <= xread_ctx_q + 1'b1;
-        end else begin
-          xread_col_q <= xread_col_q + 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      x_count_q <= '0;
-    end else begin
-      for (int c = 0; c < CTX; c++) begin
-        if (take_start && newest_q == CTX_W'(c)) begin
-          x_count_q[c] <= '0;
-        end else if (x_store && xread_ctx_q == CTX_W'(c)) begin
-          x_count_q[c] <= COUNT_W'(xread_col_q) + 1'b1;
-        end
-      end
-    end
-  end
-
-  dn_cinv_xcol #(
-      .NANT(NANT)
-  ) u_xcol (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .fetch    (x_fetch),
-      .fetch_hdr(x_fetch_hdr),
-      .fetch_col(x_fetch_col),
-      .csh      (csh_q[xread_ctx_q]),
-      .noise_var(noise_q[xread_ctx_q]),
-      .ant_mask (mask_q[xread_ctx_q]),
-      .rd_en    (rd_en),
-      .rd_beat  (rd_beat),
-      .rd_data  (rd_data),
-      .last_read(raw_done),
-      .x_valid  (x_valid),
-      .x_col    (x_col)
-  );
-
-  dn_ram_1r1w #(
-      .WIDTH(NANT * CPX_W),
-      .DEPTH(CTX << COL_W)
-  ) u_x_ram (
-      .clk    (clk),
-      .wr_en  (x_store),
-      .wr_addr({xread_ctx_q, xread_col_q}),
-      .wr_data(x_col),
-      .rd_en  (x_rd_en),
-      .rd_addr({x_rd_tag, x_rd_col}),
-      .rd_data(x_rd_data)
+  // Read every column of a group ahead of its sweeps
+  dn_cinv_xbuf #(
+      .NANT(NANT),
+      .CTX (CTX)
+  ) u_xbuf (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .take_start(take_start),
+      .newest    (newest_q),
+      .csh       (csh_q),
+      .noise_var (noise_q),
+      .ant_mask  (mask_q),
+      .rd_en     (rd_en),
+      .rd_beat   (rd_beat),
+      .rd_data   (rd_data),
+      .last_read (raw_done),
+      .x_count   (x_count),
+      .x_rd_en   (x_rd_en),
+      .x_rd_tag  (x_rd_tag),
+      .x_rd_col  (x_rd_col),
+      .x_rd_data (x_rd_data)
   );
 
   // Sweeps: a Cholesky column, a triangular inverse row, the diagonal of Q or a column of Q.
@@ -366,7 +296,7 @@ module dn_cinv_core
       sweep_cfg[c].lane = LANE_W'(step_q[c]);
       unique case (state_q[c])
         CS_CHOL: begin
-          sweep_req[c] = x_count_q[c] > COUNT_W'(step_q[c]);
+          sweep_req[c] = x_count[c] > COUNT_W'(step_q[c]);
           sweep_cfg[c].conj_scalar = 1'b1;
           sweep_cfg[c].neg = 1'b1;
           sweep_cfg[c].init_x = 1'b1;
