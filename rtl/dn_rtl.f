@@ -25,6 +25,7 @@ rtl/dn_cinv_pkg.sv
 rtl/dn_rsqrt_seed.sv
 rtl/dn_rsqrt.sv
 rtl/dn_cinv_xcol.sv
+rtl/dn_cinv_xbuf.sv
 rtl/dn_cinv_issue.sv
 rtl/dn_cinv_mac.sv
 rtl/dn_cinv_post.sv
