@@ -350,9 +350,9 @@ module dn_cinv_core
   // lane, and column or row k is in bank k % TERMS.
   always_comb begin
     for (int b = 0; b < TERMS; b++) begin
-      l_wr_en[b] = chol_out_valid && (int'(chol_out_tag[COL_W-1:0]) % TERMS) == b;
+      l_wr_en[b] = chol_out_valid && (int'(chol_out_tag[COL_W-1:0]) & (TERMS - 1)) == b;
       v_wr_en[b] = tri_out_valid && tri_out_mode == POST_TRI &&
-          (int'(tri_out_tag[COL_W-1:0]) % TERMS) == b;
+          (int'(tri_out_tag[COL_W-1:0]) & (TERMS - 1)) == b;
     end
   end
 
