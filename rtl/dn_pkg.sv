@@ -56,7 +56,7 @@ package dn_pkg;
   localparam int LMANT_W = 24;
   localparam int VGEXP_W = 8;
   localparam int WHT_W = 16;
-  localparam int QRING_DEPTH = 8;
+  localparam int QRING_DEPTH = 4;
 
   // Block exponent of an all-zero 2x2 block, so it never wins an alignment
   localparam logic signed [BEXP_W-1:0] BEXP_MIN = -(2 ** (BEXP_W - 1));
