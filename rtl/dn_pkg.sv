@@ -622,8 +622,9 @@ package dn_pkg;
     return terms;
   endfunction
 
-  // dn_cinv_core: groups in flight, each in a context of its own. Four hide the pivot chain
-  // where a lane takes two or more terms a cycle, and two suffice where each sweep is long.
+  // dn_cinv_core: groups in flight, each in a context of its own. Four are held where a lane
+  // takes two or more terms a cycle, as at the full size, and two elsewhere to keep the small
+  // builds small.
   function automatic int cinv_contexts(int nant, int cinv_macs);
     return (cinv_terms(nant, cinv_macs) >= 2) ? 4 : 2;
   endfunction
