@@ -470,15 +470,14 @@ module tb_dn_cinv_shell_bench
 
   // A reset in mid-traffic empties the store and the ring
   task automatic reset_traffic();
+    // Reset on a fixed cycle, even when a fast core has let the slot be sent by then
     fork
       send_slot(30, 7, DEPTH, 70, 10);
-      begin
-        repeat (3 * BEATS + 20) @(posedge clk);
-        rst_n <= 1'b0;
-        @(posedge clk);
-        rst_n <= 1'b1;
-      end
-    join_any
+    join_none
+    repeat (3 * BEATS + 20) @(posedge clk);
+    rst_n <= 1'b0;
+    @(posedge clk);
+    rst_n <= 1'b1;
     disable fork;
     cov_bus.wr_en = 1'b0;
     cov_bus.push  = 1'b0;
