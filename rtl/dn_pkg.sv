@@ -672,6 +672,17 @@ package dn_pkg;
     return (phase_one > phase_two) ? phase_one : phase_two;
   endfunction
 
+  // dn_cinv_core: cycles from a taken start to q_done of a group whose next group starts during
+  // its phase two. Each issue of the next group's phase one can hold phase two back by a cycle.
+  function automatic int cinv_follow_latency(int nant, int cinv_macs);
+    int cycles;
+    cycles = cinv_latency(nant, cinv_macs) + 2;
+    for (int j = 0; j < nant; j++) begin
+      cycles += cinv_issues(nant, cinv_macs, j);
+    end
+    return cycles;
+  endfunction
+
   // dn_wht: an IRC granule offered to an empty unit, with its ring entry committed two or more
   // cycles earlier, is offered to the Gram unit this many cycles later. The column reads, the
   // MAC pass of NANT rows, the adder tree and the normalization, two RAM words a cycle, follow
