@@ -938,3 +938,93 @@ At full size one allocation of 8 layers over 273 PRBs at 2-PRB granularity has
 ``KG = 76``, ``Y = 30``, ``f = 33`` and ``KF = 136``. Its estimate is
 ``E = 7506``. The same allocation at 1 layer (``q = 16``, ``KG = 28``,
 ``KF = 117``) has ``E = 5276``.
+
+IRC allocations
+~~~~~~~~~~~~~~~
+
+In a slot with IRC allocations the list begins with ``Nc`` covariance entries
+(Interface chapter, section Configuration and commit). Each entry is inverted
+by ``dn_cinv``, whose inverse waits in a ring of ``QRING_DEPTH`` (4) groups,
+and each IRC granule is whitened by ``dn_wht`` with the inverse of its group
+before it reaches the Gram unit. The estimate adds these terms to the front of
+the recurrence above. MMSE granules keep their costs, and a table with no IRC
+allocation has ``Nc = 0`` and the estimate of the sections above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Term
+     - Value
+     - Meaning
+   * - ``Bc``
+     - ``cov_beats(NANT)``, that is ``1 + ceil(NANT (NANT + 1) / 32)``
+     - Beats of one covariance entry
+   * - ``Lc``
+     - ``cinv_latency(NANT, CINV_MACS)``
+     - Cycles from the start of a group in ``dn_cinv_core`` to its inverse
+   * - ``Lq``
+     - ``cinv_follow_latency(NANT, CINV_MACS)``
+     - The same for a group that another group follows, whose first phase
+       can hold the inverse back
+   * - ``Ic``
+     - ``cinv_interval(NANT, CINV_MACS)``
+     - Cycles between the starts of back-to-back groups
+   * - ``Lw``
+     - ``wht_latency(NANT, NLAYER, WHT_MACS)``
+     - Whitening latency of one granule
+   * - ``Iw``
+     - ``wht_interval(NANT, NLAYER, WHT_MACS)``
+     - Cycles between the whitening passes of back-to-back granules
+   * - ``q'(L)``
+     - ``max(q(L), Iw)``
+     - Front cycles of an IRC granule
+
+The functions are those of the package ``dn_pkg``. Three fixed delays are
+measured at the top level and are not timed by a unit checker: 7 cycles from
+the last beat of an entry to the start of its group in an idle core, 3 cycles
+from the inverse of a group to the first whitening pass that uses it, and 2
+cycles from the release of a ring entry to a core start that waits for it.
+
+The groups ``g = 0, 1, ..., Nc - 1`` are taken in list order, with ``Cs``
+and ``X`` of a group index below 0 left out of the maximum.
+
+.. code-block:: text
+
+   Ce[g] = HIN_OPEN_CYCLES + (g + 1) * Bc - 1
+   Cs[g] = max(Ce[g] + 7, Cs[g-1] + Ic, X[g-4] + Lw + 2)
+   Cq[g] = Cs[g] + Lq           g < Nc - 1
+           Cs[g] + Lc           g = Nc - 1
+
+``Ce`` is the cycle of the last beat of entry ``g``, counted from the slot's
+first beat, ``Cs`` the start of the group in the core and ``Cq`` the cycle of
+its inverse. The 4 in ``X[g-4]`` is ``QRING_DEPTH``. ``X[g]`` is the front
+count of the last granule of group ``g`` (below), after which ``dn_wht``
+releases the group's ring entry within ``Lw`` cycles.
+
+The front starts from the covariance intake, ``A[-1] = Nc * Bc``, and within
+block ``b`` it is counted granule by granule from ``x = A[b-1]`` in list
+order. For each granule
+
+.. code-block:: text
+
+   x = max(x, Cq[g] + 3)      the first granule of group g
+   x = x + Lw                 an MMSE granule behind an IRC granule
+   x = x + q'(L)              an IRC granule, or x + q(L) for an MMSE granule
+   x = x + 1                  the first granule of its allocation in the block,
+                              if its front cycles are Bt
+   X[g] = x                   the last granule of group g
+
+and ``A[b]`` is the larger of ``x`` after the last granule of the block and
+the ring terms of ``A[b]`` in the recurrence. The first line holds a group's
+granules until its inverse is in the ring, and the second lets the Gram unit,
+which takes granules in list order, finish an IRC granule before the MMSE
+granule behind it. Consecutive granules of one allocation and one group add
+the same amount each, so ``x`` can be stepped by such runs. Where the last
+granule of a block is an IRC granule, its ``KG`` and ``H`` gain ``Lw``
+(so ``Y`` does as well), and ``q'`` takes the place of ``q`` in the refill
+step ``max(q, II)`` of the ring terms. Everything after ``A`` is as above.
+
+``X`` leaves out the inverter input ring terms of the block that holds the
+last granule of a group, so where that ring holds the front back, ``X`` and
+with it ``Cs`` of the group four places on can come early. This matters only
+when the inverse ring, not ``Ic``, sets the rate of ``dn_cinv``.

@@ -10,6 +10,8 @@ module dn_seq
     parameter int GRAM_MACS = 32,
     parameter int FILT_MACS = 64,
     parameter int INV_II = 1,
+    parameter int WHT_MACS = 256,
+    parameter int CINV_MACS = 128,
 
     // Validation length. Only the cover search of the commit proof shortens it.
     parameter int VAL_LENGTH = VAL_CYCLES
@@ -23,6 +25,7 @@ module dn_seq
   localparam int STEP_W = $clog2(VAL_LENGTH);
   localparam int POP_W = $clog2(NANT + 1);
   localparam int RUN_W = $clog2(GRAN_BLOCK);
+  localparam int GROUP_W = $clog2(GRAN_BLOCK + 1);
   localparam int LIST_W = GIDX_W + 1;
   localparam logic [STEP_W-1:0] STEP_LAST = STEP_W'(VAL_LENGTH - 1);
   localparam logic [STEP_W-1:0] STEP_CLOSE = STEP_W'(NALLOC + 2);
@@ -84,6 +87,7 @@ module dn_seq
   logic [ALLOC_W-1:0] estimate_index;
   logic [ESTIMATE_W-1:0] estimate_value;
   logic [NALLOC-1:0][LAYER_W-1:0] alloc_layers;
+  logic [NALLOC-1:0][GROUP_W-1:0] alloc_group_granules;
 
   // Granule list
   logic [LIST_W-1:0] base_q;
@@ -322,6 +326,8 @@ module dn_seq
   always_comb begin
     for (int a = 0; a < NALLOC; a++) begin
       alloc_layers[a] = commit_bus.shadow.alloc[a].layers;
+      alloc_group_granules[a] = GROUP_W'(cov_prbs(commit_bus.shadow.alloc[a].cov_group));
+      alloc_group_granules[a] = alloc_group_granules[a] >> commit_bus.shadow.alloc[a].gran;
     end
   end
 
@@ -333,13 +339,17 @@ module dn_seq
       .EQ_ANT_PER_CYCLE(EQ_ANT_PER_CYCLE),
       .GRAM_MACS(GRAM_MACS),
       .FILT_MACS(FILT_MACS),
-      .INV_II(INV_II)
+      .INV_II(INV_II),
+      .WHT_MACS(WHT_MACS),
+      .CINV_MACS(CINV_MACS)
   ) u_est (
       .clk(clk),
       .rst_n(rst_n),
       .start(estimate_start),
       .alloc_drv(alloc_drv_q),
       .alloc_layers(alloc_layers),
+      .alloc_group_granules(alloc_group_granules),
+      .cov_total(cov_base_q),
       .budget(commit_bus.shadow.budget),
       .busy(estimate_busy),
       .over(estimate_over),

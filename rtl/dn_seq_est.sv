@@ -8,7 +8,11 @@ module dn_seq_est
     parameter int EQ_ANT_PER_CYCLE = 16,
     parameter int GRAM_MACS = 32,
     parameter int FILT_MACS = 64,
-    parameter int INV_II = 1
+    parameter int INV_II = 1,
+    parameter int WHT_MACS = 256,
+    parameter int CINV_MACS = 128,
+    // Granules of one covariance group, up to a whole block
+    localparam int GROUP_W = $clog2(GRAN_BLOCK + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -16,6 +20,8 @@ module dn_seq_est
     input logic                                      start,
     input dn_alloc_drv_t [  NALLOC-1:0]              alloc_drv,
     input logic          [  NALLOC-1:0][LAYER_W-1:0] alloc_layers,
+    input logic          [  NALLOC-1:0][GROUP_W-1:0] alloc_group_granules,
+    input logic          [  GIDX_W-1:0]              cov_total,
     input logic          [BUDGET_W-1:0]              budget,
 
     output logic                  busy,
@@ -37,6 +43,18 @@ module dn_seq_est
   localparam int II_SHIFT = $clog2(INV_II);
   // The inverter input and output rings both hold this many granules
   localparam int RING_DEPTH = dn_inv_pkg::IRING_DEPTH;
+
+  // Covariance inversion and whitening
+  localparam int COV_BEATS = cov_beats(NANT);
+  localparam int CINV_LATENCY = cinv_latency(NANT, CINV_MACS);
+  localparam int CINV_FOLLOW = cinv_follow_latency(NANT, CINV_MACS);
+  localparam int CINV_INTERVAL = cinv_interval(NANT, CINV_MACS);
+  localparam int WHT_LATENCY = wht_latency(NANT, NLAYER, WHT_MACS);
+  localparam int WHT_INTERVAL = wht_interval(NANT, NLAYER, WHT_MACS);
+  localparam int COV_OPEN_CYCLES = 7;
+  localparam int QRING_WAIT_CYCLES = 3;
+  localparam int QRING_FREE_CYCLES = 2;
+  localparam int QRING_W = $clog2(QRING_DEPTH);
 
   // A slot has at most NALLOC runs plus one block per further 32 granules
   localparam int MAX_BLOCKS = 32;
@@ -179,8 +197,8 @@ module dn_seq_est
   function automatic layer_table_t refill_table();
     layer_table_t table_value;
     for (int l = 0; l < NLAYER_CODES; l++) begin
-      table_value[l] = 16'(refill_step(l) + read_offset(l) + gram_latency(GRAM_MACS, padded(l))
-          - triangle(padded(l)) - GRAM_REFILL_CYCLES);
+      table_value[l] = 16'(refill_step(l) + read_offset(l) + gram_latency(GRAM_MACS, padded(l)) -
+                           triangle(padded(l)) - GRAM_REFILL_CYCLES);
     end
     return table_value;
   endfunction
@@ -199,8 +217,7 @@ module dn_seq_est
   function automatic psize_table_t room_table();
     psize_table_t table_value;
     for (int p = 0; p < NPSIZE; p++) begin
-      table_value[p] =
-          16'(filt_load_cycles(psize_value(p)) - FILT_FREE_LEAD + INV_ROOM_CYCLES);
+      table_value[p] = 16'(filt_load_cycles(psize_value(p)) - FILT_FREE_LEAD + INV_ROOM_CYCLES);
     end
     return table_value;
   endfunction
@@ -213,7 +230,64 @@ module dn_seq_est
     return table_value;
   endfunction
 
+  // An IRC granule is whitened no faster than WHT_INTERVAL
+  function automatic int irc_front_cycles(int layers);
+    return (WHT_INTERVAL > front_cycles(layers)) ? WHT_INTERVAL : front_cycles(layers);
+  endfunction
+
+  function automatic layer_table_t irc_front_table();
+    layer_table_t table_value;
+    for (int l = 0; l < NLAYER_CODES; l++) begin
+      table_value[l] = 16'(irc_front_cycles(l));
+    end
+    return table_value;
+  endfunction
+
+  function automatic logic [NLAYER_CODES-1:0] irc_ingress_table();
+    logic [NLAYER_CODES-1:0] table_value;
+    for (int l = 0; l < NLAYER_CODES; l++) begin
+      table_value[l] = (irc_front_cycles(l) == BEATS);
+    end
+    return table_value;
+  endfunction
+
+  // A block that ends in an IRC granule reaches the Gram unit WHT_LATENCY later
+  function automatic layer_table_t irc_gram_table();
+    layer_table_t table_value;
+    for (int l = 0; l < NLAYER_CODES; l++) begin
+      table_value[l] =
+          16'(read_offset(l) + WHT_LATENCY + gram_latency(GRAM_MACS, padded(l)) + INV_OPEN_CYCLES);
+    end
+    return table_value;
+  endfunction
+
+  function automatic int irc_refill_step(int layers);
+    return (INV_II > irc_front_cycles(layers)) ? INV_II : irc_front_cycles(layers);
+  endfunction
+
+  function automatic layer_table_t irc_step_table();
+    layer_table_t table_value;
+    for (int l = 0; l < NLAYER_CODES; l++) begin
+      table_value[l] = 16'(irc_refill_step(l));
+    end
+    return table_value;
+  endfunction
+
+  function automatic layer_table_t irc_refill_table();
+    layer_table_t table_value;
+    for (int l = 0; l < NLAYER_CODES; l++) begin
+      table_value[l] = 16'(irc_refill_step(l) + read_offset(l) + WHT_LATENCY + gram_latency(
+                           GRAM_MACS, padded(l)) - triangle(padded(l)) - GRAM_REFILL_CYCLES);
+    end
+    return table_value;
+  endfunction
+
   localparam layer_table_t FRONT = front_table();
+  localparam layer_table_t IRC_FRONT = irc_front_table();
+  localparam logic [NLAYER_CODES-1:0] IRC_INGRESS_BOUND = irc_ingress_table();
+  localparam layer_table_t IRC_GRAM = irc_gram_table();
+  localparam layer_table_t IRC_REFILL = irc_refill_table();
+  localparam layer_table_t IRC_REFILL_STEP = irc_step_table();
   localparam logic [NLAYER_CODES-1:0] INGRESS_BOUND = ingress_table();
   localparam layer_table_t FILTER = filter_table();
   localparam layer_table_t FOLLOW = follow_table();
@@ -260,7 +334,10 @@ module dn_seq_est
   logic [1:0] walk_psize;
   logic [LAYER_W-1:0] walk_layers;
   logic walk_split;
+  logic walk_irc;
+  logic [COUNT_W-1:0] walk_group_left;
   logic [COUNT_W-1:0] room;
+  logic [COUNT_W-1:0] take_room;
   logic [COUNT_W-1:0] take;
   logic [COUNT_W-1:0] block_count_next;
   logic [LAYER_W-1:0] walk_max_q;
@@ -269,13 +346,47 @@ module dn_seq_est
   logic [COUNT_W-1:0] take_q;
   logic [LAYER_W-1:0] take_layers_q;
   logic [15:0] take_filter_q;
+  logic take_irc_q;
+  logic take_first_q;
+  logic take_last_q;
+  logic take_after_q;
+  logic take_ingress_q;
+  logic [QRING_W-1:0] take_ring_q;
+
+  // Covariance groups of the walk
+  logic group_fresh_q;
+  logic [COUNT_W-1:0] group_left_q;
+  logic [GIDX_W-1:0] walk_group_q;
+  logic prev_irc_q;
+
+  // Inversion of each group and the front count of its last granule
+  logic [GIDX_W-1:0] cov_started_q;
+  logic cov_valid_q;
+  logic [TIME_W-1:0] cov_end_q;
+  logic [TIME_W-1:0] cov_start_q;
+  logic [TIME_W-1:0] cov_start_next;
+  logic [TIME_W-1:0] cov_wait_q;
+  logic [QRING_DEPTH-1:0][TIME_W-1:0] cov_front_q;
+  logic [TIME_W-1:0] cov_ring_term;
+
+  // Front count, stepped by runs of granules of one allocation and one group
+  logic piece_valid_q;
+  logic [TIME_W-1:0] piece_cycles_q;
+  logic piece_first_q;
+  logic piece_last_q;
+  logic piece_after_q;
+  logic [QRING_W-1:0] piece_ring_q;
+  logic [TIME_W-1:0] count_q;
+  logic [TIME_W-1:0] count_base;
+  logic [TIME_W-1:0] count_held;
+  logic [TIME_W-1:0] count_next;
 
   // Open block
   logic [COUNT_W-1:0] block_count_q;
   logic [1:0] block_psize_q;
   logic [LAYER_W-1:0] block_layers_q;
+  logic block_irc_q;
   logic [ALLOC_W-1:0] block_alloc_q;
-  logic [TIME_W-1:0] block_front_q;
   logic [TIME_W-1:0] block_filter_q;
 
   // Earlier blocks, for the output ring limit
@@ -305,7 +416,6 @@ module dn_seq_est
   logic [TIME_W-1:0] step_time;
   logic [TIME_W-1:0] handoff;
   logic [TIME_W-1:0] occupancy;
-  logic [TIME_W-1:0] front_q;
   logic [TIME_W-1:0] front_sum_q;
   logic [TIME_W-1:0] front_ring_q;
   logic [TIME_W-1:0] front_next;
@@ -333,8 +443,14 @@ module dn_seq_est
   assign walk_psize = alloc_drv[walk_index].psize;
   assign walk_layers = alloc_layers[walk_index];
   assign walk_split = (block_count_q != '0) && (walk_psize != block_psize_q);
+  assign walk_irc = (alloc_drv[walk_index].cov_count != '0);
+  assign walk_group_left = group_fresh_q ? COUNT_W'(alloc_group_granules[walk_index]) :
+      group_left_q;
   assign room = COUNT_W'(GRAN_BLOCK) - block_count_q;
-  assign take = ({{(GIDX_W - COUNT_W) {1'b0}}, room} < walk_count) ? room : COUNT_W'(walk_count);
+  assign take_room = ({{(GIDX_W - COUNT_W) {1'b0}}, room} < walk_count) ? room :
+      COUNT_W'(walk_count);
+  // An IRC allocation is taken one covariance group at a time
+  assign take = (walk_irc && (walk_group_left < take_room)) ? walk_group_left : take_room;
   assign block_count_next = block_count_q + take;
   assign walk_longest = (walk_layers > walk_max_q) ? walk_layers : walk_max_q;
 
@@ -344,7 +460,12 @@ module dn_seq_est
   assign handoff = TIME_W'(REPEAT[block_psize_q]) * step_time + TIME_W'(ALPHA);
   assign occupancy = handoff - TIME_W'(ALPHA) + issue_time + 1'b1;
   assign front_next = max2(front_sum_q, front_ring_q);
-  assign gram_next = max2(sat_add(front_next, TIME_W'(GRAM[block_layers_q])), chain_q);
+  assign gram_next = max2(
+      sat_add(
+          front_next, TIME_W'(block_irc_q ? IRC_GRAM[block_layers_q] : GRAM[block_layers_q])
+      ),
+      chain_q
+  );
   assign running = sat_add(filter_q, tail_q);
 
   // Granules of this block that reuse input ring slots of the block under the seek
@@ -355,8 +476,8 @@ module dn_seq_est
 
   // Position in that block of the first slot this block reuses, whose release comes first
   assign reuse_offset = (ring_reuse > list_q) ? '0 : list_q - ring_reuse;
-  assign cand_time = cand_release_q +
-      signed'(WIDE_W'(TIME_W'(cand_count_q) * TIME_W'(REFILL_STEP[block_layers_q])));
+  assign cand_time = cand_release_q + signed'(WIDE_W'(TIME_W'(cand_count_q) * TIME_W'(block_irc_q ?
+      IRC_REFILL_STEP[block_layers_q] : REFILL_STEP[block_layers_q])));
 
   // Block start that the output ring allows, after the release of granule j
   assign ring_offset = ring_granule_q - past_start_q[seek_q];
@@ -372,13 +493,17 @@ module dn_seq_est
       block_count_q <= '0;
       block_psize_q <= PSIZE_NONE;
       block_layers_q <= '0;
+      block_irc_q <= 1'b0;
+      group_fresh_q <= 1'b1;
+      group_left_q <= '0;
+      walk_group_q <= '0;
+      prev_irc_q <= 1'b0;
       block_alloc_q <= '0;
       block_q <= '0;
       seek_q <= '0;
       list_q <= '0;
       ring_limited_q <= 1'b0;
       ring_granule_q <= '0;
-      front_q <= '0;
       gram_q <= '0;
       chain_q <= '0;
       front_sum_q <= '0;
@@ -407,11 +532,13 @@ module dn_seq_est
             last_block_q <= 1'b0;
             alloc_q <= '0;
             fresh_q <= 1'b1;
+            group_fresh_q <= 1'b1;
+            walk_group_q <= '0;
+            prev_irc_q <= 1'b0;
             block_count_q <= '0;
             block_q <= '0;
             seek_q <= '0;
             list_q <= '0;
-            front_q <= '0;
             gram_q <= '0;
             invert_free_q <= '0;
             filter_q <= '0;
@@ -429,15 +556,23 @@ module dn_seq_est
           end else if (walk_count == '0) begin
             alloc_q <= alloc_q + 1'b1;
             fresh_q <= 1'b1;
+            group_fresh_q <= 1'b1;
           end else if (walk_split) begin
             state_q <= ST_FRONT;
           end else begin
             block_count_q <= block_count_next;
             block_psize_q <= walk_psize;
             block_layers_q <= walk_layers;
+            block_irc_q <= walk_irc;
             block_alloc_q <= walk_index;
             left_q <= walk_count - GIDX_W'(take);
             fresh_q <= (walk_count == GIDX_W'(take));
+            group_fresh_q <= (walk_count == GIDX_W'(take)) || (take == walk_group_left);
+            group_left_q <= walk_group_left - take;
+            prev_irc_q <= walk_irc;
+            if (walk_irc && ((walk_count == GIDX_W'(take)) || (take == walk_group_left))) begin
+              walk_group_q <= walk_group_q + 1'b1;
+            end
             if (walk_count == GIDX_W'(take)) begin
               alloc_q <= alloc_q + 1'b1;
             end
@@ -468,12 +603,11 @@ module dn_seq_est
           end
         end
         ST_SUM: begin
-          front_sum_q <= sat_add(front_q, block_front_q);
+          front_sum_q <= count_q;
           ring_q <= ring_limited_q ? sat_add(past_room_q[seek_q], ring_wait) : '0;
           state_q <= ST_INVERT;
         end
         ST_INVERT: begin
-          front_q  <= front_next;
           gram_q   <= gram_next;
           invert_q <= max2(max2(invert_free_q, ring_q), gram_next);
           state_q  <= ST_BEGIN;
@@ -512,14 +646,15 @@ module dn_seq_est
   // the block select
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      cand_valid_q <= 1'b0;
-      cand_count_q <= '0;
+      cand_valid_q   <= 1'b0;
+      cand_count_q   <= '0;
       cand_release_q <= '0;
     end else begin
       cand_valid_q <= (state_q == ST_SEEK) && reuse_valid;
       cand_count_q <= reuse_count;
       cand_release_q <= signed'(WIDE_W'(past_release_q[seek_q])) +
-          signed'(WIDE_W'(reuse_offset) << II_SHIFT) - signed'(WIDE_W'(REFILL[block_layers_q]));
+          signed'(WIDE_W'(reuse_offset) << II_SHIFT) - signed'(WIDE_W'(block_irc_q ?
+          IRC_REFILL[block_layers_q] : REFILL[block_layers_q]));
     end
   end
 
@@ -548,14 +683,25 @@ module dn_seq_est
       take_q <= '0;
       take_layers_q <= '0;
       take_filter_q <= '0;
+      take_irc_q <= 1'b0;
+      take_first_q <= 1'b0;
+      take_last_q <= 1'b0;
+      take_after_q <= 1'b0;
+      take_ingress_q <= 1'b0;
+      take_ring_q <= '0;
       walk_max_q <= '0;
-      block_front_q <= '0;
       block_filter_q <= '0;
       layers_max_q <= '0;
     end else begin
       take_valid_q <= (state_q == ST_WALK) && !walk_end && (walk_count != '0) && !walk_split;
       take_q <= take;
       take_layers_q <= walk_layers;
+      take_irc_q <= walk_irc;
+      take_first_q <= walk_irc && group_fresh_q;
+      take_last_q <= walk_irc && ((walk_count == GIDX_W'(take)) || (take == walk_group_left));
+      take_after_q <= !walk_irc && prev_irc_q;
+      take_ingress_q <= fresh_q || (block_count_q == '0);
+      take_ring_q <= QRING_W'(walk_group_q);
       // A granule behind a longer one in the slot waits for the longer latency to free an entry
       take_filter_q <= (FILTER[walk_layers] > FOLLOW[walk_longest]) ? FILTER[walk_layers] :
           FOLLOW[walk_longest];
@@ -565,13 +711,8 @@ module dn_seq_est
         walk_max_q <= walk_longest;
       end
       if ((state_q == ST_IDLE) || (state_q == ST_FINISH)) begin
-        block_front_q  <= '0;
         block_filter_q <= '0;
       end else if (take_valid_q) begin
-        // Add a cycle to an allocation that streams no faster than the Gram unit reads, which
-        // the ingress can lose after a slower granule fills its store
-        block_front_q <= block_front_q + TIME_W'(take_q) * TIME_W'(FRONT[take_layers_q]) +
-            TIME_W'(INGRESS_BOUND[take_layers_q]);
         block_filter_q <= block_filter_q + TIME_W'(take_q) * TIME_W'(take_filter_q);
       end
 
@@ -580,6 +721,91 @@ module dn_seq_est
         layers_max_q <= '0;
       end else if (take_valid_q && (take_layers_q > layers_max_q)) begin
         layers_max_q <= take_layers_q;
+      end
+    end
+  end
+
+  // Start each covariance group no sooner than its entry, the group before it and the release
+  // of the inverse ring entry it reuses
+  assign cov_ring_term = (cov_started_q >= GIDX_W'(QRING_DEPTH)) ? sat_add(
+      cov_front_q[take_ring_q], TIME_W'(WHT_LATENCY + QRING_FREE_CYCLES)
+  ) : '0;
+  assign cov_start_next = max2(
+      max2(
+          cov_end_q, cov_valid_q ? sat_add(cov_start_q, TIME_W'(CINV_INTERVAL)) : '0
+      ),
+      cov_ring_term
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cov_started_q <= '0;
+      cov_valid_q <= 1'b0;
+      cov_end_q <= '0;
+      cov_start_q <= '0;
+      cov_wait_q <= '0;
+    end else if (state_q == ST_IDLE) begin
+      cov_started_q <= '0;
+      cov_valid_q <= 1'b0;
+      cov_end_q <= TIME_W'(HIN_OPEN_CYCLES + COV_BEATS - 1 + COV_OPEN_CYCLES);
+    end else if (take_valid_q && take_first_q) begin
+      cov_started_q <= cov_started_q + 1'b1;
+      cov_valid_q <= 1'b1;
+      cov_end_q <= sat_add(cov_end_q, TIME_W'(COV_BEATS));
+      cov_start_q <= cov_start_next;
+      // A group with another behind it can be held back by that group's first phase
+      cov_wait_q <= sat_add(
+          cov_start_next,
+          ((cov_started_q + 1'b1) < cov_total) ?
+          TIME_W'(CINV_FOLLOW + QRING_WAIT_CYCLES) : TIME_W'(CINV_LATENCY + QRING_WAIT_CYCLES)
+      );
+    end
+  end
+
+  // Front cycles of a run of granules, with a cycle that the ingress can lose at the first
+  // granule of an allocation that streams no faster than the Gram unit reads
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      piece_valid_q  <= 1'b0;
+      piece_cycles_q <= '0;
+      piece_first_q  <= 1'b0;
+      piece_last_q   <= 1'b0;
+      piece_after_q  <= 1'b0;
+      piece_ring_q   <= '0;
+    end else begin
+      piece_valid_q <= take_valid_q;
+      piece_first_q <= take_first_q;
+      piece_last_q  <= take_last_q;
+      piece_after_q <= take_after_q;
+      piece_ring_q  <= take_ring_q;
+      if (take_irc_q) begin
+        piece_cycles_q <= TIME_W'(take_q) * TIME_W'(IRC_FRONT[take_layers_q]) +
+            TIME_W'(take_ingress_q && IRC_INGRESS_BOUND[take_layers_q]);
+      end else begin
+        piece_cycles_q <= TIME_W'(take_q) * TIME_W'(FRONT[take_layers_q]) +
+            TIME_W'(take_ingress_q && INGRESS_BOUND[take_layers_q]);
+      end
+    end
+  end
+
+  // An MMSE granule behind an IRC one waits out the whitening, and the first granule of a group
+  // waits for its inverse
+  assign count_base = piece_after_q ? sat_add(count_q, TIME_W'(WHT_LATENCY)) : count_q;
+  assign count_held = (piece_first_q && (cov_wait_q > count_base)) ? cov_wait_q : count_base;
+  assign count_next = sat_add(count_held, piece_cycles_q);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      count_q <= '0;
+      cov_front_q <= '0;
+    end else if ((state_q == ST_IDLE) && start) begin
+      count_q <= TIME_W'(cov_total) * TIME_W'(COV_BEATS);
+    end else if (state_q == ST_INVERT) begin
+      count_q <= front_next;
+    end else if (piece_valid_q) begin
+      count_q <= count_next;
+      if (piece_last_q) begin
+        cov_front_q[piece_ring_q] <= count_next;
       end
     end
   end

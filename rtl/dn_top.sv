@@ -174,7 +174,9 @@ module dn_top
       .EQ_ANT_PER_CYCLE(EQ_ANT_PER_CYCLE),
       .GRAM_MACS(GRAM_MACS),
       .FILT_MACS(FILT_MACS),
-      .INV_II(INV_II)
+      .INV_II(INV_II),
+      .WHT_MACS(WHT_MACS),
+      .CINV_MACS(CINV_MACS)
   ) u_seq (
       .clk(clk),
       .rst_n(rst_n),

@@ -64,6 +64,10 @@
 #define EST_ROOM 2
 #define EST_HANDOFF 3
 #define EST_READY 2
+#define EST_COV_OPEN 7
+#define EST_QRING_WAIT 3
+#define EST_QRING_FREE 2
+#define EST_QRING_DEPTH 4
 #define ESTIMATE_MAX 0xFFFFF
 
 // Commit states
@@ -824,11 +828,38 @@ static long long ring_front(long long z, int k_start, int start, int end, est_co
   return z + (long long)(first - 64 - k_start) * m.inv_ii + (end - first - 1) * step - y;
 }
 
+// Timings of the covariance inverter and the whitening unit, from the package functions of
+// the build
+static struct {
+  int set;
+  int cinv_latency;
+  int cinv_follow;
+  int cinv_interval;
+  int wht_latency;
+  int wht_interval;
+} est_irc;
+
+void dn_m_set_irc_timing(int cinv_latency, int cinv_follow, int cinv_interval, int wht_latency,
+                         int wht_interval) {
+  est_irc.set = 1;
+  est_irc.cinv_latency = cinv_latency;
+  est_irc.cinv_follow = cinv_follow;
+  est_irc.cinv_interval = cinv_interval;
+  est_irc.wht_latency = wht_latency;
+  est_irc.wht_interval = wht_interval;
+}
+
 // Cycle estimate of the weight path. *over_alloc is the allocation of the last granule of the
 // first block whose running estimate is above the budget, or -1.
 static long long estimate_cycles(const table_t *t, int *over_alloc) {
   int list_layers[LIST_LIMIT];
   int list_alloc[LIST_LIMIT];
+  int list_group[LIST_LIMIT];
+  long long cov_start[LIST_LIMIT];
+  long long cov_ready[LIST_LIMIT];
+  long long cov_front[LIST_LIMIT];
+  int groups = 0;
+  int bc = 1 + (m.nant * (m.nant + 1) / 2 + BEAT_LANES - 1) / BEAT_LANES;
   int count = 0;
   int alpha = inv_alpha(m.inv_ii);
   int lg = 0;
@@ -856,16 +887,29 @@ static long long estimate_cycles(const table_t *t, int *over_alloc) {
     lg++;
   }
 
-  // Granule list
+  // Granule list, with the slot covariance group of each IRC granule or -1
   for (int a = 0; a < NALLOC; a++) {
     const alloc_t *d = &t->alloc[a];
     int granules = d->enable ? (d->prb_count + gran_prbs(d->gran) - 1) / gran_prbs(d->gran) : 0;
+    int size = 4 << d->cov_group;
+    int base = groups;
+    if (d->enable && d->irc) {
+      groups += (d->prb_count + size - 1) / size;
+    }
     for (int g = 0; g < granules && count < LIST_LIMIT; g++) {
       list_layers[count] = d->layers;
       list_alloc[count] = a;
+      list_group[count] = d->irc ? base + g * gran_prbs(d->gran) / size : -1;
       count++;
     }
   }
+  if (groups > 0 && !est_irc.set) {
+    model_error("the cycle estimate of an IRC table needs the timings from dn_m_set_irc_timing");
+    return 0;
+  }
+
+  // The granules follow the covariance entries of the slot
+  a_prev = (long long)groups * bc;
 
   // Blocks of up to 32 granules of one P, through the recurrence
   for (int start = 0; start < count; blocks++) {
@@ -874,32 +918,62 @@ static long long estimate_cycles(const table_t *t, int *over_alloc) {
     int n = 0;
     int end;
     int j;
-    long long q_sum = 0;
     long long s_sum = 0;
     long long w, u, a_now, r, g_now, t_now, v_now, d_now, f_now;
     est_cost_t last;
 
+    // Front of each granule: IRC granules whiten no faster than wht_interval, the first granule
+    // of a covariance group waits for its inverse, and a granule behind an IRC one waits out the
+    // whitening latency
+    a_now = a_prev;
     while (start + n < count && n < EST_BLOCK && psize_of(list_layers[start + n]) == p) {
       est_cost_t c;
-      layers_max = list_layers[start + n] > layers_max ? list_layers[start + n] : layers_max;
-      c = est_cost(list_layers[start + n], layers_max, lg);
-      q_sum += c.q;
-      if (c.q == m.nant * m.nlayer / BEAT_LANES &&
-          (n == 0 || list_alloc[start + n] != list_alloc[start + n - 1])) {
-        q_sum++;
+      int x = start + n;
+      int group = list_group[x];
+      layers_max = list_layers[x] > layers_max ? list_layers[x] : layers_max;
+      c = est_cost(list_layers[x], layers_max, lg);
+      if (group >= 0) {
+        c.q = max2(c.q, est_irc.wht_interval);
+      } else if (x > 0 && list_group[x - 1] >= 0) {
+        a_now += est_irc.wht_latency;
+      }
+      if (group >= 0 && (x == 0 || list_group[x - 1] != group)) {
+        long long ce = EST_OPEN + (long long)(group + 1) * bc - 1;
+        long long cs = ce + EST_COV_OPEN;
+        if (group > 0) {
+          cs = max2(cs, cov_start[group - 1] + est_irc.cinv_interval);
+        }
+        if (group >= EST_QRING_DEPTH) {
+          cs = max2(cs, cov_front[group - EST_QRING_DEPTH] + est_irc.wht_latency + EST_QRING_FREE);
+        }
+        cov_start[group] = sat20(cs);
+        cov_ready[group] =
+            sat20(cs + (group < groups - 1 ? est_irc.cinv_follow : est_irc.cinv_latency));
+        a_now = max2(a_now, cov_ready[group] + EST_QRING_WAIT);
+      }
+      a_now += c.q;
+      if (c.q == m.nant * m.nlayer / BEAT_LANES && (n == 0 || list_alloc[x] != list_alloc[x - 1])) {
+        a_now++;
+      }
+      if (group >= 0) {
+        cov_front[group] = sat20(a_now);
       }
       s_sum += c.f;
       n++;
     }
     end = start + n;
     last = est_cost(list_layers[end - 1], layers_max, lg);
+    if (list_group[end - 1] >= 0) {
+      last.q = max2(last.q, est_irc.wht_interval);
+      last.kg += est_irc.wht_latency;
+      last.h += est_irc.wht_latency;
+    }
     w = ((long long)n * m.inv_ii + alpha) * (steps - 1) + alpha;
     u = (long long)steps * ((long long)n * m.inv_ii + alpha) - alpha + 1;
 
     // Ring terms against every earlier block whose input ring slots this block reuses, up to
     // the block d that holds list position j
     j = end - 65;
-    a_now = a_prev + q_sum;
     r = 0;
     if (j >= 0) {
       int d = 0;
