@@ -650,6 +650,31 @@ test bug below was applied to a copy of the tree, never to the product.
      - ``dn_filt_chk: output ring slot released 1 cycles from its due cycle,
        Ld(L) - FILT_FREE_LEAD``
 
+IRC cycle estimate
+~~~~~~~~~~~~~~~~~~
+
+``top/irc_estimate`` measures IRC, MMSE and mixed tables in the same way as
+``top/estimate``, from the first beat of the slot's first covariance entry,
+and checks each estimate against measured to 1.05 x measured and the
+``ESTIMATE`` register against the C model. It covers every covariance group
+size, 16 IRC allocations, MMSE and IRC allocations in turn, and an MMSE
+allocation over three quarters of the carrier ahead of an IRC one. For the
+last of these it also takes the longest run of cycles in which
+``s_axis_est_tvalid`` is high and ``s_axis_est_tready`` low, and fails if the
+run is longer than ``wht_latency``, the depth of the whitening pipeline.
+``top/irc_estimate_budget`` commits a table of one MMSE allocation, then the
+same table with ``IRC`` set and ``BUDGET`` equal to the MMSE estimate, which
+must be rejected with code 5. ``top/irc_estimate_cov16`` runs one IRC
+allocation of 4 layers at 2-PRB granularity with 16-PRB groups alone.
+
+``top/irc_rate`` runs the design point at full size (273 PRBs, 8 layers,
+2-PRB granules and 8-PRB covariance groups) over two continuous slots of 14
+symbols with samples at full rate. It fails if ``s_axis_smp_tready`` drops,
+if counter 2 counts a late RE, if a slot's bank reads ready more than 11,880
+cycles after its last estimate beat, or more than its estimate beat count plus
+11,880 cycles after its first estimate beat. It prints each of these figures
+for every slot.
+
 Run time
 --------
 

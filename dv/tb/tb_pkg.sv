@@ -129,6 +129,13 @@ package tb_pkg;
     input int filt_macs,
     input int inv_ii
   );
+  import "DPI-C" function void dn_m_set_irc_timing(
+    input int cinv_latency,
+    input int cinv_follow,
+    input int cinv_interval,
+    input int wht_latency,
+    input int wht_interval
+  );
   import "DPI-C" function void dn_m_set_latency(input int weight_latency);
   import "DPI-C" function void dn_m_strobe(
     input longint cycle,
@@ -235,6 +242,8 @@ package tb_pkg;
   `include "tb_test_mask.svh"
   `include "tb_test_late_est.svh"
   `include "tb_test_estimate.svh"
+  `include "tb_test_irc_estimate.svh"
+  `include "tb_test_irc_rate.svh"
   `include "tb_test_budget.svh"
   `include "tb_test_abort.svh"
   `include "tb_test_bank.svh"

@@ -187,6 +187,9 @@ module tb_top
     tb_bank_log::clear();
     env = new(NANT, NLAYER, NRB_MAX, ctl, axil, smp, est, eq);
     dn_m_set_build(EQ_ANT_PER_CYCLE, GRAM_MACS, FILT_MACS, INV_II);
+    dn_m_set_irc_timing(cinv_latency(NANT, CINV_MACS), cinv_follow_latency(NANT, CINV_MACS),
+                        cinv_interval(NANT, CINV_MACS), wht_latency(NANT, NLAYER, WHT_MACS),
+                        wht_interval(NANT, NLAYER, WHT_MACS));
     env.eq_ant_per_cycle = EQ_ANT_PER_CYCLE;
     if (!$value$plusargs("test=%s", name)) name = "carrier";
     $display("test %s: NANT %0d NLAYER %0d NRB_MAX %0d", name, NANT, NLAYER, NRB_MAX);
@@ -253,6 +256,15 @@ module tb_top
       end
       "estimate": begin
         automatic tb_test_estimate t = new(env, name);
+        test = t;
+      end
+      "irc_estimate": begin
+        automatic tb_test_irc_estimate t = new(env, name);
+        t.bubble_bound = wht_latency(NANT, NLAYER, WHT_MACS);
+        test = t;
+      end
+      "irc_rate": begin
+        automatic tb_test_irc_rate t = new(env, name);
         test = t;
       end
       "budget": begin
