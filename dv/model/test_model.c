@@ -2297,6 +2297,10 @@ static void irc_slot(int slot, long long start) {
   now = start + 100;
 }
 
+// Covariance inverter and whitening timings of dn_pkg at NANT = 8 and NLAYER = 2 with
+// CINV_MACS = 4 and WHT_MACS = 4, which the cycle estimate of an IRC table needs
+static void irc_timing(void) { dn_m_set_irc_timing(390, 421, 217, 53, 34); }
+
 static void test_irc(void) {
   const int present[2] = {0, 0};
   const int second_missing[2] = {0, 0x80};
@@ -2307,6 +2311,7 @@ static void test_irc(void) {
 
   printf("interference-rejection combining\n");
   dn_m_init(NANT, NLAYER, NRB);
+  irc_timing();
   dn_m_set_latency(1000);
   now = 100;
   configure_irc_table(0);
@@ -2445,6 +2450,7 @@ static void test_irc_close(void) {
 
   printf("IRC intake close and near-singular groups\n");
   dn_m_init(NANT, NLAYER, NRB);
+  irc_timing();
   dn_m_set_latency(1000);
   irc_noise = 0;
   irc_zero_group = 0;
@@ -2468,17 +2474,18 @@ static void test_irc_close(void) {
   irc_noise = 4000;
   irc_zero_group = -1;
 
-  // The BUDGET timer closes the intake after group 0 and two of its granules
+  // The BUDGET timer closes the intake after group 0 and two of its granules. BUDGET must also
+  // hold the cycle estimate of the table, which counts the covariance inversion.
   irc_counters_now(before);
   now = 20000;
-  reg_write(0x044, 500);
+  reg_write(0x044, 2000);
   reg_write(0x010, 1);
   now = 20000 + VAL + 10;
   boundary(6);
   now += 100;
   send_cov(6, 2, 0, 0, IRC_BEATS - 1);
   send_irc_granules(6, 2, 0, 0);
-  now += 600;
+  now += 2100;
   dn_m_settle(now);
   check("timer close groups missing", dn_m_counter(23, &value) - before[23], 1);
   check("timer close granules missing", dn_m_counter(9, &value) - before[9], 8);
@@ -2508,6 +2515,7 @@ static void test_irc_switch(void) {
 
   printf("IRC with masked antennas and a switch to MMSE\n");
   dn_m_init(NANT, NLAYER, NRB);
+  irc_timing();
   dn_m_set_latency(1000);
   irc_mask = 0x0F;
   now = 100;
@@ -2561,6 +2569,7 @@ static void test_irc_mmse_bits(void) {
 
   printf("MMSE granules with tuser[31:25] set\n");
   dn_m_init(NANT, NLAYER, NRB);
+  irc_timing();
   dn_m_set_latency(1000);
   now = 100;
   configure_slot_table();
