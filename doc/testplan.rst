@@ -658,10 +658,14 @@ IRC cycle estimate
 and checks each estimate against measured to 1.05 x measured and the
 ``ESTIMATE`` register against the C model. It covers every covariance group
 size, 16 IRC allocations, MMSE and IRC allocations in turn, and an MMSE
-allocation over three quarters of the carrier ahead of an IRC one. For the
-last of these it also takes the longest run of cycles in which
-``s_axis_est_tvalid`` is high and ``s_axis_est_tready`` low, and fails if the
-run is longer than ``wht_latency``, the depth of the whitening pipeline.
+allocation over three quarters of the carrier ahead of an IRC one with 8-PRB
+groups. For the last of these it takes the longest run of cycles in which
+``s_axis_est_tready`` holds a beat of an MMSE granule, and the longest in
+which it holds a beat of the first IRC granule. The difference is the bubble
+at the switch, and the test fails if it is longer than ``wht_latency``, the
+depth of the whitening pipeline. Because the granules of a covariance group
+wait for its inverse, only the first IRC granule is timed. Its group is
+inverted while the MMSE granules stream.
 ``top/irc_estimate_budget`` commits a table of one MMSE allocation, then the
 same table with ``IRC`` set and ``BUDGET`` equal to the MMSE estimate, which
 must be rejected with code 5. ``top/irc_estimate_cov16`` runs one IRC

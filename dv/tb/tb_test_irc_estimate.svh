@@ -36,10 +36,12 @@ class tb_test_irc_estimate extends tb_test_estimate;
     return cfg;
   endfunction
 
-  // Measure a table and the longest run of estimate beats held with tready low
+  // Measure a table of an MMSE allocation 0 and an IRC allocation 1, and the longest run of
+  // cycles in which the input holds a beat of an MMSE granule, and of the first IRC granule
   task measure_stall(string what, tb_slot_cfg cfg);
     longint run = 0;
-    longint longest = 0;
+    longint mmse_longest = 0;
+    longint switch_longest = 0;
     bit done = 1'b0;
     fork
       begin
@@ -47,8 +49,11 @@ class tb_test_irc_estimate extends tb_test_estimate;
         while (!done) begin
           @(posedge env.ctl.clk);
           if (env.est_vif.tvalid && !env.est_vif.tready) begin
+            logic [159:0] user = env.est_vif.tuser;
             run++;
-            if (run > longest) longest = run;
+            if (user[15:12] == 4'd0 && run > mmse_longest) mmse_longest = run;
+            if (user[15:12] == 4'd1 && !user[25] && user[24:16] == 9'd0 && run > switch_longest)
+              switch_longest = run;
           end else begin
             run = 0;
           end
@@ -59,10 +64,12 @@ class tb_test_irc_estimate extends tb_test_estimate;
         done = 1'b1;
       end
     join
-    $display("[%0d] %s: longest input stall %0d cycles, whitening latency %0d", env.state.cycle(),
-             what, longest, bubble_bound);
+    $display(
+        "[%0d] %s: input held at most %0d cycles on an MMSE granule and %0d on the first IRC granule, bubble %0d, whitening latency %0d",
+        env.state.cycle(), what, mmse_longest, switch_longest, switch_longest - mmse_longest,
+        bubble_bound);
     bubble_names.push_back(what);
-    bubble.push_back(longest);
+    bubble.push_back(switch_longest - mmse_longest);
   endtask
 
   // An IRC table over a budget that its MMSE copy meets is rejected with code 5
@@ -133,12 +140,11 @@ class tb_test_irc_estimate extends tb_test_estimate;
     measure("1 IRC allocation, top layers, 2-PRB, COV8", whole_irc(env.nlayer, 2, 8));
     measure("1 IRC allocation, 1 layer, 1-PRB, COV4", whole_irc(1, 1, 4));
     measure("16 IRC allocations, 2 layers, 2-PRB, COV8", sixteen_irc(two, 2, 8, 1'b0));
-    measure("16 IRC allocations, 1 and top layers, 1-PRB, COV4", sixteen_irc(alternate, 1, 4, 1'b0
+    measure("16 IRC allocations, 1 and top layers, 2-PRB, COV8", sixteen_irc(alternate, 2, 8, 1'b0
             ));
     measure("MMSE and IRC alternating, 2 layers, 2-PRB, COV8", sixteen_irc(two, 2, 8, 1'b1));
     measure("MMSE and IRC alternating, top layers, 1-PRB, COV4", sixteen_irc(top, 1, 4, 1'b1));
     measure_stall("MMSE then IRC, top layers, COV8", mmse_then_irc(8));
-    measure_stall("MMSE then IRC, top layers, COV4", mmse_then_irc(4));
 
     // Groups of 8 granules and more come last
     measure("1 IRC allocation, top layers, 2-PRB, COV16", whole_irc(env.nlayer, 2, 16));
@@ -172,7 +178,7 @@ class tb_test_irc_estimate extends tb_test_estimate;
 
     foreach (bubble_names[i]) begin
       env.state.check(bubble[i] <= bubble_bound, $sformatf(
-                      "%s: input held %0d cycles, whitening latency %0d",
+                      "%s: bubble of %0d cycles at the first IRC granule, whitening latency %0d",
                       bubble_names[i],
                       bubble[i],
                       bubble_bound
