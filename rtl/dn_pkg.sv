@@ -684,15 +684,11 @@ package dn_pkg;
     return (shared > work) ? shared : work;
   endfunction
 
-  // dn_cinv_core: cycles from a taken start to q_done of a group whose next group starts during
-  // its phase two. Each issue of the next group's phase one can hold phase two back by a cycle.
+  // dn_cinv_core: cycles from a taken start to q_done of a group that shares the core with
+  // others, each of its 3 NANT + 1 sweeps waiting for one sweep of another group, as
+  // cinv_interval takes it
   function automatic int cinv_follow_latency(int nant, int cinv_macs);
-    int cycles;
-    cycles = cinv_latency(nant, cinv_macs) + 2;
-    for (int j = 0; j < nant; j++) begin
-      cycles += cinv_issues(nant, cinv_macs, j);
-    end
-    return cycles;
+    return cinv_latency(nant, cinv_macs) + (3 * nant + 1) * (nant / cinv_terms(nant, cinv_macs));
   endfunction
 
   // dn_wht: an IRC granule offered to an empty unit, with its ring entry committed two or more
