@@ -49,6 +49,7 @@ module dn_seq_est
   localparam int CINV_LATENCY = cinv_latency(NANT, CINV_MACS);
   localparam int CINV_FOLLOW = cinv_follow_latency(NANT, CINV_MACS);
   localparam int CINV_INTERVAL = cinv_interval(NANT, CINV_MACS);
+  localparam int CINV_CONTEXTS = cinv_contexts(NANT, CINV_MACS);
   localparam int WHT_LATENCY = wht_latency(NANT, NLAYER, WHT_MACS);
   localparam int WHT_INTERVAL = wht_interval(NANT, NLAYER, WHT_MACS);
   localparam int COV_OPEN_CYCLES = 7;
@@ -368,6 +369,10 @@ module dn_seq_est
   logic [TIME_W-1:0] cov_wait_q;
   logic [QRING_DEPTH-1:0][TIME_W-1:0] cov_front_q;
   logic [TIME_W-1:0] cov_ring_term;
+  logic [TIME_W-1:0] cov_context_term;
+  logic cov_alone;
+  logic [TIME_W-1:0] cov_latency;
+  logic [QRING_DEPTH-1:0][TIME_W-1:0] cov_done_q;
 
   // Front count, stepped by runs of granules of one allocation and one group
   logic piece_valid_q;
@@ -725,17 +730,25 @@ module dn_seq_est
     end
   end
 
-  // Start each covariance group no sooner than its entry, the group before it and the release
-  // of the inverse ring entry it reuses
+  // Start each covariance group no sooner than its entry, the group before it, a free core
+  // context and the release of the inverse ring entry it reuses
   assign cov_ring_term = (cov_started_q >= GIDX_W'(QRING_DEPTH)) ? sat_add(
       cov_front_q[take_ring_q], TIME_W'(WHT_LATENCY + QRING_FREE_CYCLES)
   ) : '0;
+  assign cov_context_term = (cov_started_q >= GIDX_W'(CINV_CONTEXTS)) ?
+      cov_done_q[take_ring_q-QRING_W'(CINV_CONTEXTS)] : '0;
   assign cov_start_next = max2(
       max2(
           cov_end_q, cov_valid_q ? sat_add(cov_start_q, TIME_W'(CINV_INTERVAL)) : '0
       ),
-      cov_ring_term
+      max2(
+          cov_context_term, cov_ring_term)
   );
+
+  // A last group that finds the core empty takes the idle latency
+  assign cov_alone = ((cov_started_q + 1'b1) == cov_total) &&
+      (!cov_valid_q || (cov_start_next >= cov_done_q[take_ring_q-1'b1]));
+  assign cov_latency = cov_alone ? TIME_W'(CINV_LATENCY) : TIME_W'(CINV_FOLLOW);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -744,6 +757,7 @@ module dn_seq_est
       cov_end_q <= '0;
       cov_start_q <= '0;
       cov_wait_q <= '0;
+      cov_done_q <= '0;
     end else if (state_q == ST_IDLE) begin
       cov_started_q <= '0;
       cov_valid_q <= 1'b0;
@@ -753,12 +767,8 @@ module dn_seq_est
       cov_valid_q <= 1'b1;
       cov_end_q <= sat_add(cov_end_q, TIME_W'(COV_BEATS));
       cov_start_q <= cov_start_next;
-      // A group with another behind it can be held back by that group's first phase
-      cov_wait_q <= sat_add(
-          cov_start_next,
-          ((cov_started_q + 1'b1) < cov_total) ?
-          TIME_W'(CINV_FOLLOW + QRING_WAIT_CYCLES) : TIME_W'(CINV_LATENCY + QRING_WAIT_CYCLES)
-      );
+      cov_done_q[take_ring_q] <= sat_add(cov_start_next, cov_latency);
+      cov_wait_q <= sat_add(sat_add(cov_start_next, cov_latency), TIME_W'(QRING_WAIT_CYCLES));
     end
   end
 

@@ -835,16 +835,18 @@ static struct {
   int cinv_latency;
   int cinv_follow;
   int cinv_interval;
+  int cinv_contexts;
   int wht_latency;
   int wht_interval;
 } est_irc;
 
-void dn_m_set_irc_timing(int cinv_latency, int cinv_follow, int cinv_interval, int wht_latency,
-                         int wht_interval) {
+void dn_m_set_irc_timing(int cinv_latency, int cinv_follow, int cinv_interval, int cinv_contexts,
+                         int wht_latency, int wht_interval) {
   est_irc.set = 1;
   est_irc.cinv_latency = cinv_latency;
   est_irc.cinv_follow = cinv_follow;
   est_irc.cinv_interval = cinv_interval;
+  est_irc.cinv_contexts = cinv_contexts;
   est_irc.wht_latency = wht_latency;
   est_irc.wht_interval = wht_interval;
 }
@@ -943,12 +945,20 @@ static long long estimate_cycles(const table_t *t, int *over_alloc) {
         if (group > 0) {
           cs = max2(cs, cov_start[group - 1] + est_irc.cinv_interval);
         }
+        if (group >= est_irc.cinv_contexts) {
+          cs = max2(cs, cov_ready[group - est_irc.cinv_contexts]);
+        }
         if (group >= EST_QRING_DEPTH) {
           cs = max2(cs, cov_front[group - EST_QRING_DEPTH] + est_irc.wht_latency + EST_QRING_FREE);
         }
-        cov_start[group] = sat20(cs);
-        cov_ready[group] =
-            sat20(cs + (group < groups - 1 ? est_irc.cinv_follow : est_irc.cinv_latency));
+        cs = sat20(cs);
+        cov_start[group] = cs;
+        // A group alone in the core takes the idle latency
+        if (group == groups - 1 && (group == 0 || cs >= cov_ready[group - 1])) {
+          cov_ready[group] = sat20(cs + est_irc.cinv_latency);
+        } else {
+          cov_ready[group] = sat20(cs + est_irc.cinv_follow);
+        }
         a_now = max2(a_now, cov_ready[group] + EST_QRING_WAIT);
       }
       a_now += c.q;

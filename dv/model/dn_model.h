@@ -14,7 +14,7 @@ extern "C" {
 //   import "DPI-C" function int dn_m_init(input int nant, input int nlayer, input int nrb_max);
 //   import "DPI-C" function void dn_m_reset();
 //   import "DPI-C" function void dn_m_set_build(input int eq_ant_per_cycle, input int gram_macs, input int filt_macs, input int inv_ii);
-//   import "DPI-C" function void dn_m_set_irc_timing(input int cinv_latency, input int cinv_follow, input int cinv_interval, input int wht_latency, input int wht_interval);
+//   import "DPI-C" function void dn_m_set_irc_timing(input int cinv_latency, input int cinv_follow, input int cinv_interval, input int cinv_contexts, input int wht_latency, input int wht_interval);
 //   import "DPI-C" function void dn_m_set_latency(input int weight_latency);
 //   import "DPI-C" function void dn_m_strobe(input longint cycle, input int sym_index, input int slot_num);
 //   import "DPI-C" function int dn_m_active_epoch(input longint cycle);
@@ -52,7 +52,8 @@ extern "C" {
 // needs. Call it after dn_m_init and before the first commit.
 //
 // dn_m_set_irc_timing gives the values of cinv_latency, cinv_follow_latency,
-// cinv_interval, wht_latency and wht_interval of dn_pkg for the build. The cycle estimate of
+// cinv_interval, cinv_contexts, wht_latency and wht_interval of dn_pkg for the
+// build. The cycle estimate of
 // a table with an IRC allocation needs them.
 //
 // dn_m_set_latency gives the bound that the interface does not fix.
@@ -142,8 +143,8 @@ extern "C" {
 int dn_m_init(int nant, int nlayer, int nrb_max);
 void dn_m_reset(void);
 void dn_m_set_build(int eq_ant_per_cycle, int gram_macs, int filt_macs, int inv_ii);
-void dn_m_set_irc_timing(int cinv_latency, int cinv_follow, int cinv_interval, int wht_latency,
-                         int wht_interval);
+void dn_m_set_irc_timing(int cinv_latency, int cinv_follow, int cinv_interval, int cinv_contexts,
+                         int wht_latency, int wht_interval);
 void dn_m_set_latency(int weight_latency);
 void dn_m_strobe(long long cycle, int sym_index, int slot_num);
 int dn_m_active_epoch(long long cycle);

@@ -2299,7 +2299,7 @@ static void irc_slot(int slot, long long start) {
 
 // Covariance inverter and whitening timings of dn_pkg at NANT = 8 and NLAYER = 2 with
 // CINV_MACS = 4 and WHT_MACS = 4, which the cycle estimate of an IRC table needs
-static void irc_timing(void) { dn_m_set_irc_timing(390, 421, 217, 53, 34); }
+static void irc_timing(void) { dn_m_set_irc_timing(390, 590, 295, 2, 53, 34); }
 
 static void test_irc(void) {
   const int present[2] = {0, 0};

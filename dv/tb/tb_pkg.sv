@@ -133,6 +133,7 @@ package tb_pkg;
     input int cinv_latency,
     input int cinv_follow,
     input int cinv_interval,
+    input int cinv_contexts,
     input int wht_latency,
     input int wht_interval
   );

@@ -188,7 +188,8 @@ module tb_top
     env = new(NANT, NLAYER, NRB_MAX, ctl, axil, smp, est, eq);
     dn_m_set_build(EQ_ANT_PER_CYCLE, GRAM_MACS, FILT_MACS, INV_II);
     dn_m_set_irc_timing(cinv_latency(NANT, CINV_MACS), cinv_follow_latency(NANT, CINV_MACS),
-                        cinv_interval(NANT, CINV_MACS), wht_latency(NANT, NLAYER, WHT_MACS),
+                        cinv_interval(NANT, CINV_MACS), cinv_contexts(NANT, CINV_MACS),
+                        wht_latency(NANT, NLAYER, WHT_MACS),
                         wht_interval(NANT, NLAYER, WHT_MACS));
     env.eq_ant_per_cycle = EQ_ANT_PER_CYCLE;
     if (!$value$plusargs("test=%s", name)) name = "carrier";
