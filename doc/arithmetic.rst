@@ -964,11 +964,13 @@ allocation has ``Nc = 0`` and the estimate of the sections above.
      - Cycles from the start of a group in ``dn_cinv_core`` to its inverse
    * - ``Lq``
      - ``cinv_follow_latency(NANT, CINV_MACS)``
-     - The same for a group that another group follows, whose first phase
-       can hold the inverse back
+     - The same for a group that shares the core with other groups
    * - ``Ic``
      - ``cinv_interval(NANT, CINV_MACS)``
      - Cycles between the starts of back-to-back groups
+   * - ``K``
+     - ``cinv_contexts(NANT, CINV_MACS)``
+     - Groups that the core holds at once
    * - ``Lw``
      - ``wht_latency(NANT, NLAYER, WHT_MACS)``
      - Whitening latency of one granule
@@ -985,19 +987,21 @@ the last beat of an entry to the start of its group in an idle core, 3 cycles
 from the inverse of a group to the first whitening pass that uses it, and 2
 cycles from the release of a ring entry to a core start that waits for it.
 
-The groups ``g = 0, 1, ..., Nc - 1`` are taken in list order, with ``Cs``
-and ``X`` of a group index below 0 left out of the maximum.
+The groups ``g = 0, 1, ..., Nc - 1`` are taken in list order, and a term of a
+group index below 0 is left out of the maximum.
 
 .. code-block:: text
 
    Ce[g] = HIN_OPEN_CYCLES + (g + 1) * Bc - 1
-   Cs[g] = max(Ce[g] + 7, Cs[g-1] + Ic, X[g-4] + Lw + 2)
-   Cq[g] = Cs[g] + Lq           g < Nc - 1
-           Cs[g] + Lc           g = Nc - 1
+   Cs[g] = max(Ce[g] + 7, Cs[g-1] + Ic, Cq[g-K], X[g-4] + Lw + 2)
+   Cq[g] = Cs[g] + Lc           g = Nc - 1, and g = 0 or Cs[g] >= Cq[g-1]
+           Cs[g] + Lq           otherwise
 
 ``Ce`` is the cycle of the last beat of entry ``g``, counted from the slot's
 first beat, ``Cs`` the start of the group in the core and ``Cq`` the cycle of
-its inverse. The 4 in ``X[g-4]`` is ``QRING_DEPTH``. ``X[g]`` is the front
+its inverse. A group waits for the context of the group ``K`` places before
+it, and only a last group that finds the core empty takes the idle latency.
+The 4 in ``X[g-4]`` is ``QRING_DEPTH``. ``X[g]`` is the front
 count of the last granule of group ``g`` (below), after which ``dn_wht``
 releases the group's ring entry within ``Lw`` cycles.
 
@@ -1027,4 +1031,7 @@ step ``max(q, II)`` of the ring terms. Everything after ``A`` is as above.
 ``X`` leaves out the inverter input ring terms of the block that holds the
 last granule of a group, so where that ring holds the front back, ``X`` and
 with it ``Cs`` of the group four places on can come early. This matters only
-when the inverse ring, not ``Ic``, sets the rate of ``dn_cinv``.
+when the inverse ring, not ``Ic``, sets the rate of ``dn_cinv``. ``Ic`` and
+``Lq`` are the estimates of the package, not worst-case bounds, so that ``E``
+bounds an IRC table rests on the measured tables of the Test plan chapter
+(section Cycle estimate).
