@@ -30,11 +30,16 @@ class tb_test_irc_rate extends tb_test_rate;
     logic [31:0] value;
     cfg.set_alloc(0, layers, 2, 0, env.nrb_max, stim.noise_for(snr_db), all_antennas());
     cfg.set_irc(0, group);
+
+    // Take BUDGET to its largest value so that the table is measured even where its cycle
+    // estimate is above one symbol, which the test reports
+    cfg.budget = 65535;
     $display("IRC rate: %0d PRBs, %0d layers, 2-PRB granules, COV%0d, %0d covariance groups",
              env.nrb_max, layers, group, cfg.cov_total());
     setup();
     tb_bank_log::clear();
     env.configure(cfg);
+    $display("cycle estimate %0d against one symbol of %0d cycles", dn_m_estimate(), symbol);
     env.strobe.start(first_slot, 20);
     fork
       watch_estimates();
