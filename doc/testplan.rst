@@ -668,8 +668,118 @@ wait for its inverse, only the first IRC granule is timed. Its group is
 inverted while the MMSE granules stream.
 ``top/irc_estimate_budget`` commits a table of one MMSE allocation, then the
 same table with ``IRC`` set and ``BUDGET`` equal to the MMSE estimate, which
-must be rejected with code 5. ``top/irc_estimate_cov16`` runs one IRC
-allocation of 4 layers at 2-PRB granularity with 16-PRB groups alone.
+must be rejected with code 5. ``top/irc_estimate_long`` measures tables
+whose covariance groups hold 8 granules or more (16-PRB groups at 1-PRB and
+2-PRB granularity, 32-PRB groups at 4-PRB granularity).
+
+The figures below come from ``make test-top
+ONLY='top/irc_estimate/*'`` with the interleaving covariance inverter. No
+table is above its estimate, but most are more than 5% below it, so the test
+fails (see the known issues).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 50 14 14 12
+
+   * - Build
+     - Table
+     - Measured
+     - Estimate
+     - Ratio
+   * - Full
+     - 1 MMSE allocation, 8 layers, 2-PRB
+     - 7,505
+     - 7,506
+     - 1.000
+   * - Full
+     - 1 IRC allocation, 8 layers, 2-PRB, 4-PRB groups
+     - 40,998
+     - 45,223
+     - 1.103
+   * - Full
+     - 1 IRC allocation, 8 layers, 2-PRB, 8-PRB groups
+     - 22,386
+     - 25,088
+     - 1.121
+   * - Full
+     - 1 IRC allocation, 1 layer, 1-PRB, 4-PRB groups
+     - 41,417
+     - 45,579
+     - 1.100
+   * - Full
+     - 16 IRC allocations, 2 layers, 2-PRB, 8-PRB groups
+     - 28,772
+     - 32,200
+     - 1.119
+   * - Full
+     - 16 IRC allocations, 1 and 8 layers, 2-PRB, 8-PRB groups
+     - 29,553
+     - 33,005
+     - 1.117
+   * - Full
+     - MMSE and IRC in turn, 2 layers, 2-PRB, 8-PRB groups
+     - 15,237
+     - 17,362
+     - 1.139
+   * - Full
+     - MMSE and IRC in turn, 8 layers, 1-PRB, 4-PRB groups
+     - 26,154
+     - 29,316
+     - 1.121
+   * - Full
+     - MMSE then IRC, 8 layers, 8-PRB groups
+     - 13,681
+     - 14,794
+     - 1.081
+   * - Layout
+     - 1 MMSE allocation, 4 layers, 2-PRB
+     - 3,911
+     - 3,912
+     - 1.000
+   * - Layout
+     - 1 IRC allocation, 4 layers, 2-PRB, 4-PRB groups
+     - 4,685
+     - 5,389
+     - 1.150
+   * - Layout
+     - 1 IRC allocation, 4 layers, 2-PRB, 8-PRB groups
+     - 4,374
+     - 4,579
+     - 1.047
+   * - Layout
+     - 1 IRC allocation, 1 layer, 1-PRB, 4-PRB groups
+     - 6,497
+     - 7,239
+     - 1.114
+   * - Layout
+     - 16 IRC allocations, 2 layers, 2-PRB, 8-PRB groups
+     - 7,824
+     - 9,384
+     - 1.199
+   * - Layout
+     - 16 IRC allocations, 1 and 4 layers, 2-PRB, 8-PRB groups
+     - 5,539
+     - 7,060
+     - 1.275
+   * - Layout
+     - MMSE and IRC in turn, 2 layers, 2-PRB, 8-PRB groups
+     - 6,108
+     - 7,024
+     - 1.150
+   * - Layout
+     - MMSE and IRC in turn, 4 layers, 1-PRB, 4-PRB groups
+     - 7,651
+     - 8,360
+     - 1.093
+   * - Layout
+     - MMSE then IRC, 4 layers, 8-PRB groups
+     - 6,131
+     - 6,166
+     - 1.006
+
+At the switch from MMSE to IRC the input held a beat of the first IRC granule
+for at most 20 cycles at full size and 78 at the layout size, against at most
+92 and 79 for a beat of an MMSE granule, so the switch added no bubble.
 
 ``top/irc_rate`` runs the design point at full size (273 PRBs, 8 layers,
 2-PRB granules and 8-PRB covariance groups) over two continuous slots of 14

@@ -121,20 +121,18 @@ class tb_test_irc_estimate extends tb_test_estimate;
     env.strobe.start(first_slot, 20);
     env.wait_boundary();
 
-    // One IRC allocation of the given shape alone
-    if (mode == "single") begin
-      int group;
-      int gran_prbs;
-      if (!$value$plusargs("group=%d", group)) group = 16;
-      if (!$value$plusargs("gran=%d", gran_prbs)) gran_prbs = 2;
-      measure($sformatf("1 IRC allocation, %0d layers, %0d-PRB, COV%0d", layers, gran_prbs, group),
-              whole_irc(layers, gran_prbs, group));
+    // Groups of 8 granules and more
+    if (mode == "long") begin
+      measure("1 IRC allocation, top layers, 2-PRB, COV16", whole_irc(env.nlayer, 2, 16));
+      measure("1 IRC allocation, top layers, 4-PRB, COV32", whole_irc(env.nlayer, 4, 32));
+      measure("16 IRC allocations, 1 and 2 layers, 1-PRB, COV16", sixteen_irc(low, 1, 16, 1'b0));
+      measure("16 IRC allocations, top layers, 4-PRB, COV32", sixteen_irc(top, 4, 32, 1'b0));
       check_bounds();
       report();
       return;
     end
 
-    // Every covariance group size, then many groups and mixed tables
+    // Groups of up to 4 granules, many groups and mixed tables
     measure("1 MMSE allocation, top layers, 2-PRB", whole(env.nlayer, 2));
     measure("1 IRC allocation, top layers, 2-PRB, COV4", whole_irc(env.nlayer, 2, 4));
     measure("1 IRC allocation, top layers, 2-PRB, COV8", whole_irc(env.nlayer, 2, 8));
@@ -145,12 +143,6 @@ class tb_test_irc_estimate extends tb_test_estimate;
     measure("MMSE and IRC alternating, 2 layers, 2-PRB, COV8", sixteen_irc(two, 2, 8, 1'b1));
     measure("MMSE and IRC alternating, top layers, 1-PRB, COV4", sixteen_irc(top, 1, 4, 1'b1));
     measure_stall("MMSE then IRC, top layers, COV8", mmse_then_irc(8));
-
-    // Groups of 8 granules and more come last
-    measure("1 IRC allocation, top layers, 2-PRB, COV16", whole_irc(env.nlayer, 2, 16));
-    measure("1 IRC allocation, top layers, 4-PRB, COV32", whole_irc(env.nlayer, 4, 32));
-    measure("16 IRC allocations, 1 and 2 layers, 1-PRB, COV16", sixteen_irc(low, 1, 16, 1'b0));
-    measure("16 IRC allocations, top layers, 4-PRB, COV32", sixteen_irc(top, 4, 32, 1'b0));
 
     check_bounds();
     report();
