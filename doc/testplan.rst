@@ -163,6 +163,14 @@ names its sizes, and a parameter-range size runs only the lines that name it.
        ``+mode=register``, reads of ``ESTIMATE`` around validation
      - ``estimate``, ``estimate_sweep``, ``estimate_register``,
        ``estimate_miss`` (full), ``estimate_ring`` (full)
+   * - ``irc_estimate``
+     - Cycle estimate of IRC and mixed tables against the measured weight
+       path, the switch from MMSE to IRC, and with ``+mode=budget`` an IRC
+       table rejected with code 5
+     - ``irc_estimate``, ``irc_estimate_long``, ``irc_estimate_budget``
+   * - ``irc_rate``
+     - IRC design point over continuous slots, with its weight deadlines
+     - ``irc_rate`` (full)
    * - ``budget``
      - Over-budget rejections while the old table keeps running
      - ``budget``
