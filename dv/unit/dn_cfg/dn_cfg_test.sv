@@ -9,7 +9,9 @@ module dn_cfg_test
     parameter int EQ_ANT_PER_CYCLE = 16,
     parameter int GRAM_MACS = 32,
     parameter int FILT_MACS = 64,
-    parameter int INV_II = 1
+    parameter int INV_II = 1,
+    parameter int WHT_MACS = 256,
+    parameter int CINV_MACS = 128
 );
 
   localparam int WATCHDOG_CYCLES = 2_000_000;
@@ -119,7 +121,9 @@ module dn_cfg_test
       .EQ_ANT_PER_CYCLE(EQ_ANT_PER_CYCLE),
       .GRAM_MACS(GRAM_MACS),
       .FILT_MACS(FILT_MACS),
-      .INV_II(INV_II)
+      .INV_II(INV_II),
+      .WHT_MACS(WHT_MACS),
+      .CINV_MACS(CINV_MACS)
   ) u_seq (
       .clk(clk),
       .rst_n(rst_n),
@@ -597,6 +601,18 @@ module dn_cfg_test
     longint levels = ceil_log2(longint'(GRAM_MACS));
     longint layer_of[$];
     int alloc_of[$];
+    int group_of[$];
+    longint cov_beats_n = longint'(cov_beats(NANT));
+    longint cinv_idle = longint'(cinv_latency(NANT, CINV_MACS));
+    longint cinv_shared = longint'(cinv_follow_latency(NANT, CINV_MACS));
+    longint cinv_gap = longint'(cinv_interval(NANT, CINV_MACS));
+    int contexts = cinv_contexts(NANT, CINV_MACS);
+    longint wht_lat = longint'(wht_latency(NANT, NLAYER, WHT_MACS));
+    longint wht_gap = longint'(wht_interval(NANT, NLAYER, WHT_MACS));
+    longint cov_start[$];
+    longint cov_ready[$];
+    longint cov_front[$];
+    int groups = 0;
     longint block_first[$];
     longint block_size[$];
     longint start_of[$];
@@ -610,17 +626,26 @@ module dn_cfg_test
 
     over_index = -1;
 
-    // Granule list and its blocks
+    // Granule list and its blocks, with the covariance group of each IRC granule or -1
     for (int a = 0; a < NALLOC; a++) begin
       if (t.alloc[a].enable) begin
         int per_granule = 1 << t.alloc[a].gran;
         int count = (int'(t.alloc[a].prb_count) + per_granule - 1) / per_granule;
-        repeat (count) begin
+        int group_prbs = 4 << t.alloc[a].cov_group;
+        for (int k = 0; k < count; k++) begin
           layer_of.push_back(longint'(t.alloc[a].layers));
           alloc_of.push_back(a);
+          group_of.push_back(t.alloc[a].irc ? groups + k * per_granule / group_prbs : -1);
         end
+        if (t.alloc[a].irc) groups += (int'(t.alloc[a].prb_count) + group_prbs - 1) / group_prbs;
       end
     end
+    for (int g = 0; g < groups; g++) begin
+      cov_start.push_back(0);
+      cov_ready.push_back(0);
+      cov_front.push_back(0);
+    end
+    front = longint'(groups) * cov_beats_n;
     for (int g = 0; g < layer_of.size(); g++) begin
       if (g == 0 || padded_size(layer_of[g]) != padded_size(layer_of[g-1]) ||
           block_size[$] == 32) begin
@@ -637,7 +662,6 @@ module dn_cfg_test
       longint e0 = s0 + n;
       longint size = padded_size(layer_of[s0]);
       longint steps = (size == 8) ? 10 : 1;
-      longint q_sum = 0;
       longint g_sum = 0;
       longint wait_ring = 0;
       longint w_time;
@@ -648,11 +672,25 @@ module dn_cfg_test
       longint d_start;
       longint estimate_b;
       for (longint g = s0; g < e0; g++) begin
-        q_sum += front_cost(layer_of[g], beats, chunks);
-        if (front_cost(layer_of[g], beats, chunks) == beats &&
-            (g == s0 || alloc_of[g] != alloc_of[g-1])) begin
-          q_sum++;
+        longint q = front_cost(layer_of[g], beats, chunks);
+        int c = group_of[g];
+        if (c >= 0 && wht_gap > q) q = wht_gap;
+        if (c < 0 && g > 0 && group_of[g-1] >= 0) front += wht_lat;
+
+        // First granule of a covariance group: the group's start and inverse
+        if (c >= 0 && (g == 0 || group_of[g-1] != c)) begin
+          longint cs = 1 + (longint'(c) + 1) * cov_beats_n - 1 + 7;
+          if (c > 0 && cov_start[c-1] + cinv_gap > cs) cs = cov_start[c-1] + cinv_gap;
+          if (c >= contexts && cov_ready[c-contexts] > cs) cs = cov_ready[c-contexts];
+          if (c >= 4 && cov_front[c-4] + wht_lat + 2 > cs) cs = cov_front[c-4] + wht_lat + 2;
+          cov_start[c] = cs;
+          if (c == groups - 1 && (c == 0 || cs >= cov_ready[c-1])) cov_ready[c] = cs + cinv_idle;
+          else cov_ready[c] = cs + cinv_shared;
+          if (cov_ready[c] + 3 > front) front = cov_ready[c] + 3;
         end
+        front += q;
+        if (q == beats && (g == s0 || alloc_of[g] != alloc_of[g-1])) front++;
+        if (c >= 0) cov_front[c] = front;
         if (layer_of[g] > layers_max) layers_max = layer_of[g];
         g_sum += filter_cost(layer_of[g], layers_max);
       end
@@ -660,7 +698,8 @@ module dn_cfg_test
       u_time = steps * (n * ii + alpha) - alpha + 1;
       reads = chunks * tri_count(layer_of[e0-1]);
       lead = 1 + 3 - 2 + ((beats < reads) ? beats : reads);
-      front += q_sum;
+      // A block that ends in an IRC granule reaches the Gram unit after the whitening
+      if (group_of[e0-1] >= 0) lead += wht_lat;
       if (e0 - 65 >= 0) begin
         longint j = e0 - 65;
         for (int d = 0; d < b; d++) begin
@@ -670,6 +709,7 @@ module dn_cfg_test
           // after the release of that slot, and the rest follow at the larger of q and II
           if (block_first[d] <= j && block_first[d] + block_size[d] + 64 > s0) begin
             longint step = front_cost(layer_of[e0-1], beats, chunks);
+            if (group_of[e0-1] >= 0 && wht_gap > step) step = wht_gap;
             if (ii > step) step = ii;
             front_ring = release_of[d] + (reuse - 64 - block_first[d]) * ii +
                 (e0 - reuse - 1) * step - lead - levels - 7;

@@ -9,7 +9,9 @@ module tb_dn_cfg_layout;
       .EQ_ANT_PER_CYCLE(1),
       .GRAM_MACS(1),
       .FILT_MACS(1),
-      .INV_II(64)
+      .INV_II(64),
+      .WHT_MACS(8),
+      .CINV_MACS(4)
   ) u_test ();
 
 endmodule

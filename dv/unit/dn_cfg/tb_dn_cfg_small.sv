@@ -9,7 +9,9 @@ module tb_dn_cfg_small;
       .EQ_ANT_PER_CYCLE(2),
       .GRAM_MACS(2),
       .FILT_MACS(4),
-      .INV_II(8)
+      .INV_II(8),
+      .WHT_MACS(4),
+      .CINV_MACS(4)
   ) u_test ();
 
 endmodule
