@@ -795,7 +795,13 @@ symbols with samples at full rate. It fails if ``s_axis_smp_tready`` drops,
 if counter 2 counts a late RE, if a slot's bank reads ready more than 11,880
 cycles after its last estimate beat, or more than its estimate beat count plus
 11,880 cycles after its first estimate beat. It prints each of these figures
-for every slot.
+for every slot. It sets ``BUDGET`` to 65,535, because the cycle estimate of
+the design point (25,088) is above one symbol, and prints the estimate. The
+test does not reach its figures yet (see the known issues). Without samples,
+``top/irc_estimate`` measures the same table at 22,386 cycles from its first
+estimate beat to bank ready, against 3,382 beats plus 11,880 = 15,262 cycles,
+and 2,116 cycles after its last estimate beat, so the design point misses the
+deadline from the first beat.
 
 Run time
 --------
