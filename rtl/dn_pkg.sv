@@ -685,6 +685,13 @@ package dn_pkg;
     return (shared > work) ? shared : work;
   endfunction
 
+  // dn_cinv_core: cycles from a taken start to q_done of a group that shares the core with
+  // others, each of its 3 NANT + 1 sweeps waiting for one sweep of another group, as
+  // cinv_interval takes it
+  function automatic int cinv_follow_latency(int nant, int cinv_macs);
+    return cinv_latency(nant, cinv_macs) + (3 * nant + 1) * (nant / cinv_terms(nant, cinv_macs));
+  endfunction
+
   // dn_wht: an IRC granule offered to an empty unit, with its ring entry committed two or more
   // cycles earlier, is offered to the Gram unit this many cycles later. The column reads, the
   // MAC pass of NANT rows, the adder tree and the normalization, two RAM words a cycle, follow
