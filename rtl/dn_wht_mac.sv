@@ -235,10 +235,10 @@ module dn_wht_mac
   // Real products
   typedef logic signed [MANT_W+SMP_W-1:0] product_t;
   step_t s3_step;
-  product_t prod_rr[TERMS][LANES];
-  product_t prod_ii[TERMS][LANES];
-  product_t prod_ri[TERMS][LANES];
-  product_t prod_ir[TERMS][LANES];
+  product_t [TERMS-1:0][LANES-1:0] prod_rr;
+  product_t [TERMS-1:0][LANES-1:0] prod_ii;
+  product_t [TERMS-1:0][LANES-1:0] prod_ri;
+  product_t [TERMS-1:0][LANES-1:0] prod_ir;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -267,16 +267,33 @@ module dn_wht_mac
     end
   end
 
-  // Complex products, then the adder tree four terms a stage
+  // Complex products, then the adder tree four terms a stage. The nodes of every stage sit in
+  // one packed array, level after level, so that no stage leaves entries undriven.
   typedef logic signed [BW_W-1:0] sum_t;
-  step_t tree_step[STAGES+1];
-  sum_t  tree_re  [STAGES+1] [LANES][TERMS];
-  sum_t  tree_im  [STAGES+1] [LANES][TERMS];
+
+  function automatic int tree_base(int stage);
+    int base;
+    base = 0;
+    for (int level = 0; level < stage; level++) begin
+      base = base + wht_tree_width(TERMS, level);
+    end
+    return base;
+  endfunction
+
+  localparam int NODES = tree_base(STAGES + 1);
+  localparam int ROOT = tree_base(STAGES);
+
+  step_t [STAGES:0] tree_step;
+  sum_t [LANES-1:0][NODES-1:0] tree_re;
+  sum_t [LANES-1:0][NODES-1:0] tree_im;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      tree_step[0] <= '0;
+      tree_step <= '0;
     end else begin
+      for (int stage = STAGES; stage > 0; stage--) begin
+        tree_step[stage] <= tree_step[stage-1];
+      end
       tree_step[0] <= s3_step;
     end
   end
@@ -284,39 +301,24 @@ module dn_wht_mac
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
       for (int term = 0; term < TERMS; term++) begin
-        tree_re[0][lane][term] <= BW_W'(prod_rr[term][lane]) - BW_W'(prod_ii[term][lane]);
-        tree_im[0][lane][term] <= BW_W'(prod_ri[term][lane]) + BW_W'(prod_ir[term][lane]);
+        tree_re[lane][term] <= BW_W'(prod_rr[term][lane]) - BW_W'(prod_ii[term][lane]);
+        tree_im[lane][term] <= BW_W'(prod_ri[term][lane]) + BW_W'(prod_ir[term][lane]);
       end
-    end
-  end
 
-  for (genvar stage = 0; stage < STAGES; stage++) begin : g_tree
-    localparam int INPUTS = wht_tree_width(TERMS, stage);
-    localparam int OUTPUTS = wht_tree_width(TERMS, stage + 1);
-
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        tree_step[stage+1] <= '0;
-      end else begin
-        tree_step[stage+1] <= tree_step[stage];
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      for (int lane = 0; lane < LANES; lane++) begin
-        for (int group = 0; group < OUTPUTS; group++) begin
+      for (int stage = 0; stage < STAGES; stage++) begin
+        for (int group = 0; group < wht_tree_width(TERMS, stage + 1); group++) begin
           sum_t sum_re;
           sum_t sum_im;
           sum_re = '0;
           sum_im = '0;
           for (int member = 0; member < 4; member++) begin
-            if (4 * group + member < INPUTS) begin
-              sum_re = sum_re + tree_re[stage][lane][4*group+member];
-              sum_im = sum_im + tree_im[stage][lane][4*group+member];
+            if (4 * group + member < wht_tree_width(TERMS, stage)) begin
+              sum_re = sum_re + tree_re[lane][tree_base(stage)+4*group+member];
+              sum_im = sum_im + tree_im[lane][tree_base(stage)+4*group+member];
             end
           end
-          tree_re[stage+1][lane][group] <= sum_re;
-          tree_im[stage+1][lane][group] <= sum_im;
+          tree_re[lane][tree_base(stage+1)+group] <= sum_re;
+          tree_im[lane][tree_base(stage+1)+group] <= sum_im;
         end
       end
     end
@@ -327,8 +329,8 @@ module dn_wht_mac
   /* verilator lint_off UNUSEDSIGNAL */
   step_t tail_step;
   /* verilator lint_on UNUSEDSIGNAL */
-  sum_t acc_re[LANES];
-  sum_t acc_im[LANES];
+  sum_t [LANES-1:0] acc_re;
+  sum_t [LANES-1:0] acc_im;
 
   assign tail_step = tree_step[STAGES];
 
@@ -338,10 +340,10 @@ module dn_wht_mac
       sum_t base_im;
       base_re = tail_step.chunk_first ? '0 : acc_re[lane];
       base_im = tail_step.chunk_first ? '0 : acc_im[lane];
-      acc_re[lane] <= base_re + tree_re[STAGES][lane][0];
-      acc_im[lane] <= base_im + tree_im[STAGES][lane][0];
-      bw_wr_data[lane][0] <= base_re + tree_re[STAGES][lane][0];
-      bw_wr_data[lane][1] <= base_im + tree_im[STAGES][lane][0];
+      acc_re[lane] <= base_re + tree_re[lane][ROOT];
+      acc_im[lane] <= base_im + tree_im[lane][ROOT];
+      bw_wr_data[lane][0] <= base_re + tree_re[lane][ROOT];
+      bw_wr_data[lane][1] <= base_im + tree_im[lane][ROOT];
     end
   end
 
