@@ -127,8 +127,11 @@ module dn_wht_out
   logic alloc_ptr;
   logic gram_ptr;
   logic emit_ptr;
-  granule_t hn_s[2];
-  granule_t bm_s[2];
+  granule_t [1:0] hn_s;
+  granule_t [1:0] bm_s;
+  granule_t hn_head;
+  granule_t bm_head;
+  granule_t bm_emit;
   dn_gran_hdr_t hdr_s[2];
   logic signed [QEXP_W-1:0] qexp_s[2];
   logic [HS_SLOT_W-1:0] hs_slot_s[2];
@@ -404,8 +407,26 @@ module dn_wht_out
 
   // Buffer contents
   always_ff @(posedge clk) begin
+    for (int slot = 0; slot < 2; slot++) begin
+      if (alloc_en && (alloc_ptr == 1'(slot))) begin
+        hn_s[slot] <= alloc_hn;
+      end
+      if (shift_valid && (shift_slot == 1'(slot))) begin
+        for (int word = 0; word < 2; word++) begin
+          int word_group;
+          word_group = int'(shift_row[word]) * PARTS + int'(shift_part[word]);
+          for (int group = 0; group < ROWS; group++) begin
+            if (word_group == group) begin
+              bm_s[slot][group*LANES+:LANES] <= shifted[word];
+            end
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
     if (alloc_en) begin
-      hn_s[alloc_ptr] <= alloc_hn;
       hdr_s[alloc_ptr] <= alloc_hdr;
       qexp_s[alloc_ptr] <= alloc_qexp;
       hs_slot_s[alloc_ptr] <= alloc_hs_slot;
@@ -415,21 +436,21 @@ module dn_wht_out
           : UEXP_W'(2 * int'(hdr_s[half_slot[norm_ptr]].hexp) - int'(sb_calc)
           - int'(qexp_s[half_slot[norm_ptr]]));
     end
-    if (shift_valid) begin
-      for (int word = 0; word < 2; word++) begin
-        for (int lane = 0; lane < LANES; lane++) begin
-          bm_s[shift_slot][int'(shift_row[word])*NLAYER+int'(shift_part[word])*LANES+lane] <=
-              shifted[word][lane];
-        end
-      end
-    end
   end
 
-  // Column reads, data one cycle after the index
+  // Column reads, data one cycle after the index. Pick the buffer once and then the layer of
+  // each antenna, to avoid a variable select across the whole granule.
+  assign hn_head = gram_ptr ? hn_s[1] : hn_s[0];
+  assign bm_head = gram_ptr ? bm_s[1] : bm_s[0];
+
   always_ff @(posedge clk) begin
     for (int ant = 0; ant < NANT; ant++) begin
-      col_a[ant] <= (int'(col_a_idx) < NLAYER) ? hn_s[gram_ptr][ant*NLAYER+int'(col_a_idx)] : '0;
-      col_b[ant] <= (int'(col_b_idx) < NLAYER) ? bm_s[gram_ptr][ant*NLAYER+int'(col_b_idx)] : '0;
+      logic [NLAYER-1:0][CPLX_W-1:0] hn_layers;
+      logic [NLAYER-1:0][CPLX_W-1:0] bm_layers;
+      hn_layers = hn_head[ant*NLAYER+:NLAYER];
+      bm_layers = bm_head[ant*NLAYER+:NLAYER];
+      col_a[ant] <= (int'(col_a_idx) < NLAYER) ? hn_layers[int'(col_a_idx)] : '0;
+      col_b[ant] <= (int'(col_b_idx) < NLAYER) ? bm_layers[int'(col_b_idx)] : '0;
     end
   end
 
@@ -437,7 +458,8 @@ module dn_wht_out
   assign b_wr_en = slot_normed[emit_ptr] && !slot_emitted[emit_ptr];
   assign b_wr_slot = hs_slot_s[emit_ptr];
   assign b_wr_beat = emit_beat;
-  assign b_wr_data = bm_s[emit_ptr][BEAT_LANES*emit_beat+:BEAT_LANES];
+  assign bm_emit = emit_ptr ? bm_s[1] : bm_s[0];
+  assign b_wr_data = bm_emit[BEAT_LANES*emit_beat+:BEAT_LANES];
 
   assign empty = (slot_used == '0) && (half_busy == '0);
 
