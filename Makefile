@@ -126,7 +126,7 @@ $(addprefix test-,$(UNITS)): test-%:
 
 # Units of the coverage report, each the rtl/dn_UNIT*.sv files. dn_top.sv holds only
 # instances and connections, so it has no line or branch point and is not a unit here.
-COVER_UNITS := cfg slot seq hin gram inv filt rx eq wbank out
+COVER_UNITS := cfg slot seq hin cinv wht gram inv filt rx eq wbank out
 
 # Run every test with coverage and report even when a test failed, then fail on either
 coverage:
