@@ -194,11 +194,20 @@ class tb_test_irc extends tb_test_abort;
     missing  = 0;
     zeroed   = 0;
     case (irc_case)
-      "skip", "gran_first", "late": begin
+      "skip", "late": begin
         accepted = groups - 1;
         dropped  = (irc_case == "skip") ? 0 : 1;
         missing  = 1;
         zeroed   = group_res(cfg, 1, data_syms);
+      end
+      // The early granule skips every covariance entry from group 1 on, because all of
+      // them come before it in the list
+      "gran_first": begin
+        accepted = 1;
+        dropped  = groups - 1;
+        missing  = groups - 1;
+        zeroed   = 0;
+        for (int g = 1; g < groups; g++) zeroed += group_res(cfg, g, data_syms);
       end
       "repeat": dropped = 1;
       "reorder": begin
