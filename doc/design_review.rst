@@ -306,3 +306,60 @@ Third review
        assertions.
      - ``formal/dn_rxbuf`` (``prove_one``, ``prove_two`` and ``cover``), the bound
        checker of ``dn_rx``
+
+Review of interference-rejection combining
+------------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - IRC-1
+     - When the last granule of a covariance group was dropped, or the intake closed in
+       the middle of a group, the group's entry in the inverse ring was never freed.
+       The next IRC slot then stalled, and every one of its REs left ``LATE``.
+     - High
+     - ``dn_wht`` frees the oldest ring entry once the intake has passed the last list
+       position of its group. A later granule of the same slot with a later list
+       position shows this, and so does the intake close, which carries the granule
+       count of the slot.
+     - COVER_IRC1
+   * - IRC-2
+     - With the covariance of each allocation sent ahead of that allocation's own
+       granules, every allocation paid the latency of the pivot chain, and an entry
+       could not be read while it was being written.
+     - High
+     - Every covariance group of a slot is placed at the head of the granule list.
+       The covariance store has a slot for every group of a slot, so a group is read
+       while later groups are written. The inverter latency is part of the cycle
+       estimate.
+     - COVER_IRC2
+   * - IRC-3
+     - Normalizing ``R`` and adding the load in the intake needed the whole matrix
+       before its exponent was known, and the loaded diagonal could overflow a 16-bit
+       field.
+     - High
+     - The intake stores the raw entry as it arrives and computes only the shift
+       ``c``. The shift, the antenna scales, the load and the mask are applied as
+       ``dn_cinv`` reads the entry into the 24-bit working matrix.
+     - COVER_IRC3
+   * - IRC-4
+     - With one exponent per covariance matrix, a failed receive chain with a high
+       noise floor wiped out the noise floor of the healthy antennas.
+     - Medium
+     - ``R = D M D``, with an exponent for each antenna in a header beat of the
+       entry.
+     - COVER_IRC4
+   * - IRC-5
+     - ``tuser[25]`` was reserved and ignored in release 1.0, so a 1.0 source could
+       drive it to any value.
+     - Medium
+     - The entry kind bit is decoded only for an allocation with ``IRC`` set. For an
+       MMSE allocation every estimate beat is a channel granule, whatever
+       ``tuser[31:25]`` holds.
+     - COVER_IRC5

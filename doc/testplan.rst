@@ -28,7 +28,20 @@ the layout size (``PARAMS_layout`` in the Makefile).
      - Full size, layout size, 8 antennas with 2 layers
    * - ``dn_hin``
      - ``tb_dn_hin``
-     - 8 antennas with 4 and 2 layers, full size
+     - 8 antennas with 4 and 2 layers, full size, and 8 antennas with 4
+       layers with ``dn_cinv`` and its core freeing the covariance store
+   * - ``dn_cinv``
+     - ``tb_dn_cinv_n8``, ``tb_dn_cinv_n16``, ``tb_dn_cinv_n24``,
+       ``tb_dn_cinv_n32``
+     - ``dn_cinv_core`` at 8, 16, 24 and 32 antennas with ``CINV_MACS`` 4,
+       8, 24 and 128
+   * - ``dn_cinv_shell``
+     - ``tb_dn_cinv_shell``
+     - 8 antennas with 25 PRBs, 16 with 52 PRBs and 32 with 25 PRBs
+   * - ``dn_wht``
+     - ``tb_dn_wht``, ``tb_dn_wht_range``
+     - Full size, layout size, full size behind a Gram reader at full rate,
+       and the four parameter-range builds
    * - ``dn_gram``
      - ``tb_dn_gram``
      - Five builds from one to 32 multipliers
@@ -70,6 +83,32 @@ beats hold that port back, so IRC slots complete after later ones. It also
 times the first IRC granule of a full ring against ``filt_latency`` and its
 rate against ``filt_cycles``, as for MMSE.
 
+The covariance inverter is tested in two parts. ``dn_cinv/tb_dn_cinv_*``
+drives ``dn_cinv_core`` alone with random groups, back to back, after a gap
+or alone, with wide antenna exponents, masked antennas, loads and floors, and
+with lower bidiagonal entries whose inverse grows away from the diagonal. It
+compares every column of ``Qm``, ``qexp`` and the near-singular flag of each
+group with the C model, and runs the covariance residual monitor of the
+Arithmetic chapter (section Covariance residual) on every unflagged group.
+``dn_cinv_shell/tb_dn_cinv_shell`` runs ``dn_cinv`` with its core between a
+bench intake and a bench whitening unit. Groups are present or missing, and
+missing groups are pushed in runs. The bench checks each commit header and
+column against the model, the release of every store slot, a whitening side
+slow enough to fill the inverse ring and then the store, the order of groups
+queued behind one in the core, and a reset in mid-traffic.
+
+``dn_wht/tb_dn_wht`` plays the granule store, the covariance inverter, the
+Gram unit and the H store around ``dn_wht``. Each slot lists MMSE granules
+before and between the IRC granules of its groups, and closes come after the
+last granule sent or on their own. A slot closed in the middle of a group is
+followed by a slot of IRC granules only. The Gram side reads random columns
+of the head granule, which are compared with the model's ``Bm`` two edges
+later, and the H store side compares every whitened beat. Every release of a
+ring entry is checked against the release rules before the bench frees it,
+and the unit is reset in mid-traffic before the main list. The bound checker
+``dn_wht_chk`` times the first IRC granule of an empty unit against
+``wht_latency`` and back-to-back MAC passes against ``wht_interval``.
+
 ``make test-model`` runs the model self-tests ``model/test_arith`` and
 ``model/test_model`` and the scripts ``tests/check_arith`` (the bit-accurate
 arithmetic against a second implementation in Python integers) and
@@ -97,6 +136,40 @@ names its sizes, and a parameter-range size runs only the lines that name it.
    * - ``accuracy``
      - Channel sets against the double-precision path
      - ``accuracy``, ``accuracy_p48``
+   * - ``irc_accuracy``
+     - Interference channel sets in IRC mode against the double-precision
+       MMSE-IRC detector, judged on granules whose IRC Gram matrix is within
+       the 30 dB condition range. ``+load=`` sets ``NOISE_VAR`` to 2 or 4
+       times the noise variance. With ``+mode=reject``, the output SINR of
+       IRC and MMSE mode on the same 32-antenna channel, and with
+       ``+mode=hot``, a receive chain 30 dB hotter than the others, enabled
+       and masked
+     - ``irc_accuracy``, ``irc_accuracy_load2``, ``irc_accuracy_load4``,
+       ``irc_reject`` (full), ``irc_hot``, ``irc_accuracy_range``
+       (``m16x4x106`` and ``m24x6x273``)
+   * - ``irc``
+     - One slot whose covariance entries are sent out of order (``+irc=``
+       ``skip``, ``repeat``, ``reorder``, ``late``, ``gran_first``,
+       ``drop_last``, ``frame`` and ``close_mid``), with counters 21 to 23 and
+       the REs that leave with ``COV_MISSING`` compared with the interface
+       rules, then a slot in list order whose REs must all be equalized.
+       ``order`` sends the list as it is. ``mmse_bits`` sends an MMSE table
+       with ``tuser[31:25]`` set on every granule and requires the outputs of
+       the same table with them clear. ``mixed`` and ``switch`` put MMSE and
+       IRC allocations of different layer counts in one table and in
+       consecutive slots, and ``switch`` also swaps ``IRC`` between two
+       allocations with a commit that applies in a boundary cycle.
+       ``noiseless`` uses ``NOISE_VAR = 0`` with a rank-one covariance, every
+       group of which the model must flag near-singular. ``abort`` and ``reset`` break in
+       between the granules of a group, and ``full_store`` sends two slots of
+       the largest group count, so that the second waits for store room
+     - ``irc_order`` (and ``m8x2x25``, ``m16x3x52``), ``irc_delay``,
+       ``irc_skip``, ``irc_repeat``, ``irc_reorder``, ``irc_late``,
+       ``irc_gran_first``, ``irc_drop_last``, ``irc_frame``,
+       ``irc_close_mid``, ``irc_mmse_bits``, ``irc_mixed``, ``irc_switch``,
+       ``irc_noiseless``, ``irc_impaired`` (30 dB INR, 5 percent gain error,
+       4-PRB groups), ``irc_abort``, ``irc_reset``, ``irc_full_store``,
+       with the parameter-range sizes that the test list names
    * - ``rate``
      - Sustained sample rate over continuous slots
      - ``rate_l1``, ``rate_l4`` (layout), ``rate_l8`` and ``rate_l8_bp``
@@ -154,10 +227,13 @@ names its sizes, and a parameter-range size runs only the lines that name it.
    * - ``reconfig``
      - Random tables committed at random cycles under traffic
      - ``reconfig``, ``reconfig_all``, ``reconfig_lead``,
-       ``reconfig_lead_all``, ``reconfig_lead_race`` (layout)
+       ``reconfig_lead_all``, ``reconfig_lead_race`` (layout), and
+       ``irc_reconfig``, in which each allocation is in IRC mode with
+       probability one half and a random group size
    * - ``mask``
-     - Antennas masked and unmasked by commits under traffic
-     - ``mask``, ``mask_all``
+     - Antennas masked and unmasked by commits under traffic, with IRC
+       allocations of 8-PRB groups in ``irc_mask``
+     - ``mask``, ``mask_all``, ``irc_mask``
    * - ``estimate``
      - Cycle estimate against the measured weight path. With
        ``+mode=register``, reads of ``ESTIMATE`` around validation
