@@ -9,19 +9,28 @@ holds the registers, the slot timing and the commit of new configurations.
 
 .. code-block:: text
 
-   estimates --> dn_hin --> dn_gram --> dn_inv --> dn_filt --> dn_wbank --> dn_eq --> dn_out --> symbols
-                   |                                  ^          (2 banks)     ^
-                   +----------- H store --------------+                        |
-   samples  ------------------------------------------------------> dn_rx -----+
-   AXI4-Lite --> dn_cfg <--> dn_slot <-- strobe                               irq <-- dn_out
+   estimates --> dn_hin -----------> dn_wht --> dn_gram --> dn_inv --> dn_filt --> dn_wbank --> dn_eq --> dn_out --> symbols
+                  |  |                ^  |                               ^  ^       (2 banks)     ^
+                  |  +--> dn_cinv ----+  +------ whitened H -------------+  |                     |
+                  |   (covariance store)  (inverse ring)                    |                     |
+                  +----------------------- H store -------------------------+                     |
+   samples  -------------------------------------------------------------------------> dn_rx -----+
+   AXI4-Lite --> dn_cfg <--> dn_slot <-- strobe                                            irq <-- dn_out
                    |
                    +-------> dn_seq (validation, granule list, block plan)
 
 Units are connected by SystemVerilog interfaces with modports
 (``rtl/dn_*_if.sv``), and the top level ``dn_top`` has flat ports. You trade
 area against throughput with ``EQ_ANT_PER_CYCLE``, ``GRAM_MACS``,
-``FILT_MACS`` and ``INV_II``, which set the width of ``dn_eq``, ``dn_gram``,
-``dn_filt`` and ``dn_inv``. The Interface chapter (section Parameters) gives
+``FILT_MACS``, ``INV_II``, ``WHT_MACS`` and ``CINV_MACS``, which set the width
+of ``dn_eq``, ``dn_gram``, ``dn_filt``, ``dn_inv``, ``dn_wht`` and the core of
+``dn_cinv``.
+
+An allocation in IRC mode takes two more units. ``dn_cinv`` inverts the loaded
+covariance of each covariance group, and ``dn_wht`` whitens every channel
+granule of the group with that inverse before the Gram unit reads it. MMSE
+granules pass ``dn_wht`` unchanged, and ``dn_cinv`` sees nothing of an MMSE
+slot. The Interface chapter (section Parameters) gives
 their ranges and the values of the two build sizes.
 
 Units
@@ -49,11 +58,19 @@ Units
      - ``dn_seq_est``
    * - ``dn_hin``
      - Estimate intake by slot, granule placement, masking, block exponent,
-       granule store
-     - ``dn_hin_gstore``
+       granule store, covariance entry intake and the shift ``c``
+     - ``dn_hin_gstore``, ``dn_hin_cov``
+   * - ``dn_cinv``
+     - Covariance store and headers, dispatch in list order, inverse ring
+       producer, and the core that forms ``Q = Rl^-1`` of a group
+     - ``dn_cinv_core``
+   * - ``dn_wht``
+     - Inverse ring, column fetch, MAC array, normalization and output
+       buffers, MMSE pass-through, ring release, whitened H store writes
+     - ``dn_wht_ring``, ``dn_wht_mac``, ``dn_wht_out``
    * - ``dn_gram``
-     - Upper triangle of ``A = H^H H + sigma^2 I``, normalization, padding and
-       the entry FIFO
+     - Upper triangle of ``A = H^H H + sigma^2 I``, or ``H^H B + I`` for an
+       IRC granule, normalization, padding and the entry FIFO
      - ``dn_gram_norm``
    * - ``dn_inv``
      - Block former and step sequencer, input and output rings, two INV2,
@@ -62,8 +79,9 @@ Units
        ``dn_inv_xbar``
    * - ``dn_filt``
      - ``G = A^-1 H^H``, gain, SINR, unbiased weights, H store, bank producer
-     - ``dn_filt_load``, ``dn_filt_pass1``, ``dn_filt_pass2``,
-       ``dn_filt_pass3``, ``dn_filt_gain``
+     - ``dn_filt_hstore``, ``dn_filt_load``, ``dn_filt_pass1``,
+       ``dn_filt_pass2``, ``dn_filt_comp``, ``dn_filt_gain``,
+       ``dn_filt_pass3``
    * - ``dn_wbank``
      - Two weight banks with the exclusive acquire and release handshake and
        expiry
@@ -101,7 +119,60 @@ builds, the build parameters select it at elaboration.
      - All
    * - ``dn_hin_gstore``
      - ``dn_hin``
-     - Two-granule store in flops, read by ``dn_gram``
+     - Two-granule store in flops, read by ``dn_wht``
+     - All
+   * - ``dn_hin_cov``
+     - ``dn_hin``
+     - Covariance store slots in list order, missing runs, raw beat writes,
+       the largest loaded diagonal and the shift ``c``, pushes to ``dn_cinv``
+     - All
+   * - ``dn_cinv_core``
+     - ``dn_cinv``
+     - Contexts of the groups in flight, sweep requests, pivot and
+       reciprocal square root, working arrays of ``L`` and ``Vm``, shift of
+       ``Q``
+     - All
+   * - DN_CINV_XBUF_ROW   * - ``dn_cinv_xcol``
+     - ``dn_cinv_core``
+     - A raw row of ``M`` into a working matrix column, with the group shift,
+       antenna scales, mask and load
+     - All
+   * - ``dn_cinv_issue``
+     - ``dn_cinv_core``
+     - One sweep at a time for the oldest context that asks
+     - All
+   * - ``dn_cinv_mac``
+     - ``dn_cinv_core``
+     - ``NANT`` lanes of ``cinv_terms`` complex multipliers each, with the
+       accumulator bank of each context
+     - All
+   * - ``dn_cinv_post``
+     - ``dn_cinv_core``
+     - Lane scaling of a Cholesky column, a triangular inverse row or a
+       column of ``Q``, rounding, clamp and the scale product
+     - All
+   * - ``dn_rsqrt``
+     - ``dn_cinv_core``
+     - Pipelined Newton-Raphson reciprocal square root, two iterations, 8
+       stages
+     - All
+   * - ``dn_rsqrt_seed``
+     - ``dn_rsqrt``
+     - Reciprocal square root seed table, generated by
+       ``rtl/gen_rsqrt_seed.py``
+     - All
+   * - ``dn_wht_ring``
+     - ``dn_wht``
+     - Inverse ring of ``QRING_DEPTH`` groups, skewed over ``NANT`` banks
+     - All
+   * - ``dn_wht_mac``
+     - ``dn_wht``
+     - ``WHT_MACS`` complex multipliers, adder tree and row accumulators
+     - All
+   * - ``dn_wht_out``
+     - ``dn_wht``
+     - Entry RAMs, block normalization to 16 bits, two output buffers read
+       by ``dn_gram`` and written to the H store
      - All
    * - ``dn_gram_norm``
      - ``dn_gram``
@@ -243,6 +314,27 @@ unit fails its own tests.
    * - ``dn_hin``, last estimate beat to the offer to ``dn_gram``
      - ``HIN_READ_DELAY``
      - ``dn_pkg``
+   * - ``dn_hin_cov``, last beat of a covariance entry to its push
+     - 4 cycles
+     - ``done_pipe`` of ``dn_hin_cov``
+   * - ``dn_cinv_core``, start of a group that finds the core idle to its
+       last ``Q`` column
+     - ``cinv_latency``
+     - ``dn_pkg``
+   * - ``dn_cinv_core``, starts of back-to-back groups
+     - ``cinv_interval``, an estimate and not a bound
+     - ``dn_pkg``
+   * - ``dn_rsqrt``
+     - 8 cycles, a normalization and seed stage and three products for each
+       iteration
+     - ``STAGES`` of ``dn_rsqrt``
+   * - ``dn_wht``, IRC granule offered to an idle unit to its offer to
+       ``dn_gram``
+     - ``wht_latency``
+     - ``dn_pkg``
+   * - ``dn_wht``, MAC passes of back-to-back IRC granules
+     - ``wht_interval``
+     - ``dn_pkg``
    * - ``dn_gram``, last column read to the input ring commit
      - ``Kg(P)``
      - ``gram_latency`` of ``dn_pkg``
@@ -306,6 +398,119 @@ epoch and list position on the first beat, writes the masked beats into the H
 store of ``dn_filt`` as they arrive, and keeps two granules in flops
 (``dn_hin_gstore``). The block exponent is found while the granule arrives,
 and ``dn_gram`` reads normalized columns from the store.
+
+In IRC mode the intake also takes covariance entries. ``tuser[25]`` marks an
+entry only for an allocation whose ``IRC`` bit is set in the table of the
+entry's slot, so a source that drives the bit on an MMSE allocation still
+sends channel granules. Every covariance group of a slot is placed at the head
+of the granule list, ahead of the first channel granule, at list position
+``cov_base + group`` of its allocation. The checks of slot, epoch, list
+position and framing are those of a granule, and a granule or close that
+passes a group leaves it missing.
+
+``dn_hin_cov`` gives each accepted entry a covariance store slot in list
+order and writes its raw beats into the store of ``dn_cinv`` one cycle after
+each is taken. Nothing is normalized in the intake. It takes the antenna
+exponents from the header beat, rates each unmasked diagonal entry as it
+passes (``2 d[i]`` plus the bit length of its real part), and keeps the
+largest in a tree of pairs. The shift ``c`` then follows from that maximum and
+the bit length of ``NOISE_VAR``, and the entry header is pushed to ``dn_cinv``
+with ``c`` four cycles after the last beat. A dropped entry gives its store
+slot back at once. A run of missing groups takes one store slot, because
+``dn_cinv`` keeps list order. An entry that skips groups takes the slots of
+its missing run and of itself together. A run left by a close or by a channel
+granule waits in a queue of four runs until it can take a slot. An entry needs
+a free store slot and an empty run queue to be accepted, and a granule that
+leaves a run needs room in the queue, otherwise the beat waits at
+``s_axis_est_tready``. The intake close passes the slot's accepted
+granule count to ``dn_wht`` on the close interface.
+
+Covariance inverter
+~~~~~~~~~~~~~~~~~~~
+
+``dn_cinv`` holds the covariance store, a ring of
+``cov_groups_max(NRB_MAX)`` slots of ``cov_beats(NANT)`` beats each, which is
+enough for every group of one slot. A group is therefore read while later
+groups of the slot are still written. The headers are kept in a RAM of their
+own and read at the head of the list, one cycle after the head moves.
+
+The head is dispatched in list order. A present group starts the core when
+the core can take a start and the inverse ring has room. A missing run takes
+one ring entry per cycle for each of its groups and never reaches the core.
+Ring entries are allocated at dispatch and committed in the same order, each
+once its last column is written or at once for a missing group. A commit uses
+a cycle without a column write, because both use the ring slot index. A store
+slot is freed once the core has read it, or at dispatch for a missing group,
+and slots are given back to ``dn_hin`` in order.
+
+The core (``dn_cinv_core``) carries each group in a context of its own, four
+contexts where a lane takes two or more terms a cycle and two otherwise
+(``cinv_contexts``). It reads every column of a group from the store ahead of
+its sweeps. ``dn_cinv_xcol`` turns each raw row of ``M`` into a column of the
+24-bit working matrix ``X`` with the group shift, the antenna exponents, the
+mask and, on the diagonal, the load ``NOISE_VAR``. A context then runs the
+Cholesky columns, the rows of the triangular inverse, the diagonal of ``Q``
+and the columns of ``Q`` as sweeps. ``dn_cinv_issue`` issues one sweep at a
+time, for the oldest context that asks, onto ``NANT`` lanes of
+``cinv_terms`` complex multipliers each (``dn_cinv_mac``). Each context has
+its own accumulator bank and its own region of the ``L`` and ``Vm`` arrays.
+The pivot of a Cholesky column is raised to the floor and sent through
+``dn_rsqrt``, and ``dn_cinv_post`` scales the lanes of each sweep with the
+result. While one context waits for its pivot chain, the sweeps of another
+fill the multipliers. ``Q`` columns leave in start order, so only the oldest
+context sweeps them, and each column is written into the inverse ring with
+``NANT`` entries of 48 bits. The shift of ``Q`` follows from the OR of the
+diagonal entries, and the near-singular flag from the floored pivots and the
+clamps of ``Sr`` and ``Vm``. Both go into the ring header with ``qexp``.
+
+Whitening
+~~~~~~~~~
+
+``dn_wht`` sits between the granule store of ``dn_hin`` and ``dn_gram``.
+While it holds no IRC granule it passes MMSE granules straight through, so an
+MMSE slot sees no change. An MMSE granule behind an IRC granule waits until
+the IRC granule has left the unit, which keeps the list order.
+
+The inverse ring (``dn_wht_ring``) holds ``QRING_DEPTH`` (4) groups. Entry
+``(i, j)`` of ``Qm`` is written to bank ``(i + j) mod NANT`` at column address
+``j``, so that a row and a column of the full matrix ``Qf`` each read one entry
+from every bank. A commit is registered together with the last column write,
+so it never overtakes the column.
+
+For the IRC granule at the head of the granule store, the unit looks up the
+committed entry of its group by slot and group position, and fetches the
+granule's columns into a staging buffer, two a cycle. The staged header takes
+``COV_MISSING``, the singular flag and ``qexp`` from the ring entry. The MAC
+array (``dn_wht_mac``) has ``WHT_MACS`` complex multipliers, which take
+``wht_terms`` antennas (the greatest common divisor of ``NANT`` and
+``WHT_MACS``) of one row of ``Qf`` against as many layers as the multipliers
+allow, followed by an adder tree of four terms a stage and an accumulator over
+the antenna chunks of a row. Each row of ``Qf`` is read once from the ring,
+and the entries that come from the mirrored half of ``Qm`` are conjugated on
+the way in. A pass takes
+``NANT^2 NLAYER / WHT_MACS`` cycles, 32 at full size. The next granule is
+loaded into the array in the cycle of the last row's operand select, and the
+finished one moves to an output buffer in the same cycle.
+
+``dn_wht_out`` writes the whitened rows into two entry RAMs of even and odd
+words, one half of each per granule, and normalizes two words a cycle. It
+finds the shift ``sb`` that brings the largest component to 16 bits, rounds,
+shifts and saturates, and forms the exponent ``w = 2 s - sb - qexp``, or
+``w = 0`` for a missing group. Each of the two output buffers is read by
+``dn_gram`` as a granule of the store (``Hn`` and ``Bm`` in the two column
+reads) and written beat by beat to the H store through its whitened port, into
+the slot that the granule took in ring order. A buffer is free once both have
+taken it.
+
+The oldest ring entry is released once no granule can still need it. It must
+not be held by the staged or the running granule, and one of three things
+must show that the intake has passed the last list position of its group: a
+granule of the same slot with a later group position has been taken from the
+store, an IRC granule of the same slot with a later group position waits at
+the head, or the intake close of its slot or of a later slot has been drained.
+A close waits in a queue of four until ``dn_wht`` has taken as many granules
+of its slot as the close counts. The last two rules free the entry of a group
+whose last granule was dropped or that a close ended in mid-group.
 
 Gram matrix
 ~~~~~~~~~~~
