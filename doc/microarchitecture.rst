@@ -874,8 +874,10 @@ pending commit in the boundary cycle and keeps the two slot contexts.
 counter. Steps 1 to 16 select one allocation each, and in the next cycle its
 fields, PRB range and enabled antennas are checked and its PRB range is
 compared with every lower-index enabled allocation at once. The same pass
-lays out the granule list (granule counts, list bases and padded sizes) and
-marks the list positions that end an inverter block. The estimate unit
+lays out the granule list (granule counts, list bases and padded sizes),
+counts the covariance groups of each IRC allocation from its PRB count and
+``COV_GROUP`` and gives them their bases at the head of the list, and marks
+the list positions that end an inverter block. The estimate unit
 ``dn_seq_est`` starts at step 18, and its budget result is taken at step
 ``VAL_CYCLES - 2``. The bound checker of ``dn_seq`` asserts that the estimate
 has ended when the result is reported.
@@ -899,7 +901,8 @@ An accepted ``ABORT`` write reaches every unit one cycle later as a single
 start pulse from ``dn_slot``. ``dn_slot`` marks the current and previous slot
 contexts as aborted and toggles a one-bit abort generation. The weight path is
 cleared by holding ``dn_gram``, ``dn_inv`` and ``dn_filt`` in reset for that
-cycle, while ``dn_hin`` empties its granule store and H store pointers and
+cycle, together with ``dn_cinv`` and ``dn_wht``, while ``dn_hin`` empties
+its granule store, H store pointers and covariance store slots and
 ``dn_wbank`` frees the producer bank and every ready bank, so both sides of
 each link restart from empty together. ``dn_hin`` then drops every granule of
 an aborted slot at its first beat.

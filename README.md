@@ -9,13 +9,25 @@ AXI4-Stream. Slot configurations are written through AXI4-Lite and committed
 at slot boundaries while traffic runs. The block runs on one 333 MHz clock in
 ASAP7.
 
-This is release 1.0, and the `VERSION` register reads version 1.0.
+An allocation can also run in interference-rejection combining (IRC) mode.
+The channel estimator then sends one interference-plus-noise covariance
+matrix per covariance group of 4 to 32 PRBs, and the block loads and inverts
+it, whitens each channel granule of the group with the inverse and computes
+MMSE-IRC weights from the whitened granule.
+
+This is release 1.0 with IRC added, and the `VERSION` register still reads
+1.0. IRC is not finished. The top-level IRC tests pass at the layout size and
+in the 8-antenna range build, but most of them fail at the full size and in
+the 16- to 32-antenna range builds (see Status), and the units that IRC adds
+have been neither synthesized in the make flow nor laid out. Release 1.1
+needs these fixed, together with the open IRC points of `dv/known_issues.txt`.
 
 ```
- estimates --> dn_hin --> dn_gram --> dn_inv --> dn_filt --> dn_wbank --> dn_eq --> dn_out --> symbols
-                 |                                   ^       (2 banks)      ^          |
-                 +------------- H store -------------+                      |          +--> irq
- samples   -----------------------------------------------------> dn_rx ----+
+ estimates --> dn_hin ----------> dn_wht --> dn_gram --> dn_inv --> dn_filt --> dn_wbank --> dn_eq --> dn_out --> symbols
+                |  |               ^  |                               ^  ^       (2 banks)     ^          |
+                |  +--> dn_cinv ---+  +------ whitened H -------------+  |                     |          +--> irq
+                +----------------------- H store ------------------------+                     |
+ samples   ----------------------------------------------------------------------> dn_rx ------+
  AXI4-Lite --> dn_cfg <--> dn_slot <-- slot/symbol strobe
                  |            |
                  |            +--> abort start to the datapath units
@@ -41,7 +53,12 @@ This is release 1.0, and the `VERSION` register reads version 1.0.
 - 25 event counters, 9 interrupt sources and a datapath abort that drains in
   a bounded number of cycles and leaves every AXI handshake whole
 - Throughput parameters (`EQ_ANT_PER_CYCLE`, `GRAM_MACS`, `FILT_MACS`,
-  `INV_II`) that trade area for rate
+  `INV_II`, `WHT_MACS`, `CINV_MACS`) that trade area for rate
+- IRC mode per allocation (`IRC` and `COV_GROUP` in the allocation
+  descriptor), with covariance entries on the estimate stream, a per-antenna
+  exponent in each entry, covariance loading with `NOISE_VAR`, Cholesky
+  inversion in `dn_cinv`, whitening in `dn_wht`, flag 7 (`COV_MISSING`) and
+  counters 21 to 24
 
 ## Documents
 
@@ -66,6 +83,12 @@ one unit). The Interface chapter (`doc/interface.rst`, section Parameters)
 gives the parameter values of both sizes, the range that the RTL accepts and
 the rules that tie the parameters together.
 
+`WHT_MACS` and `CINV_MACS` set the complex multipliers of the whitening unit
+and of the covariance inverter core, 256 and 128 at the full size and 8 and 4
+at the layout size. The core rounds `CINV_MACS` to lanes of a power of two
+terms and never has fewer than `NANT` multipliers, so at the layout size it
+has 8 (`cinv/macs-shape`).
+
 Five more builds cover the parameter range of the requirements, and
 `make lint` and `make elab` check all seven.
 
@@ -81,13 +104,17 @@ The top-level tests that pass in each build are listed below.
 
 | Build | Top-level tests that pass |
 |---|---|
-| `full` | Every line of the test list that names the full size or no size, at 1, 2, 3, 4, 6 and 8 layers |
-| `layout` | Every line that names the layout size or no size, at 1 to 4 layers |
-| `m8x2x25` | `range_l2`, `reject_layers`, `est_boundary` |
-| `m16x3x52` | `range_l3` |
-| `m16x4x106` | `range_l4` |
-| `m24x6x273` | `range_l6`, `abort_mid_re`, `truncate` |
-| `m32x8x106` | `range_l8` |
+| `full` | Every line of the test list that names the full size or no size, at 1, 2, 3, 4, 6 and 8 layers, except the IRC lines. Of those, only `irc_reject`, `irc_hot`, `irc_mmse_bits` and `irc_noiseless` pass |
+| `layout` | Every line that names the layout size or no size, at 1 to 4 layers, except `irc_reconfig` |
+| `m8x2x25` | `range_l2`, `reject_layers`, `est_boundary`, `irc_order`, `irc_skip`, `irc_gran_first`, `irc_abort` |
+| `m16x3x52` | `range_l3` (`irc_order` fails) |
+| `m16x4x106` | `range_l4` (`irc_accuracy_range` and `irc_full_store` fail) |
+| `m24x6x273` | `range_l6`, `abort_mid_re`, `truncate` (`irc_accuracy_range` and `irc_full_store` fail) |
+| `m32x8x106` | `range_l8` (`irc_mixed` fails) |
+
+The IRC entries of this table come from `make test-top` runs of every IRC
+line of the test list on the integrated IRC design. The other entries are
+those of release 1.0 and were not run again for the IRC additions.
 
 ## Status
 
@@ -106,6 +133,10 @@ the C reference model.
 | Sample `tlast` early or late at an RE boundary | REs before an early `tlast` are equalized and the RE that carried it leaves with `tlast`. REs past the carrier are counted with counter 1 and not output. Checked by `top/framing` at both sizes |
 | Cycle estimate, over-budget rejection (code 5), `ESTIMATE` register | Works, within the 5% target on every table measured (see Measured results). That the estimate is an upper bound rests on these runs (listed) |
 | Datapath abort, counters 16 to 19, interrupt 8 | Works, checked against the C model at both sizes |
+| Covariance entries in the intake: kind bit decoded for IRC allocations only, groups at the head of the list, covariance store, missing runs, counters 21 to 23 | Works in `make test-dn_hin` (four builds, one with `dn_cinv` and its core). At the top level see the next row |
+| Covariance inverter rate | Below the planned rate at every size (`cinv/rate`) |
+| Synthesis and layout of `dn_cinv` and `dn_wht` | Not run in the make flow. `make synth` and `make synth-top` do not build either unit (`cinv/timing`, `wht/synth-scope`), and no layout has been run |
+| Coverage of `dn_cinv` and `dn_wht` | Not measured, because `make coverage` reports only the release 1.0 units |
 | Synthesis | Every unit and every path between units within 3.0 ns before placement at both sizes, on the release RTL (see Measured results). At full size the paths between units are timed with a timing model of each unit (limits listed). At layout size the whole design is synthesized in one run, and dn_inv and dn_filt are above the DR-5 cell budget (listed) |
 | Layout and netlist simulation | `make pnr PNR_UNIT=...` lays out one unit or part. Every unit, and every part of dn_inv and dn_filt, passes every check and the flow's final report (BC hold of `dn_gram` and `dn_wbank` not confirmed, listed). `make equiv` proves the parts changed after their layout runs equal to the RTL of those runs. `make gate-x` and `make gate-sim` pass on the whole-design layout-size netlist of the release RTL |
 
@@ -125,6 +156,12 @@ given once in the full-size column.
 | Reported SINR error, 1 and 2 layers, up to 30 dB | within 0.3 dB | at most 0.003 dB | at most 0.003 dB | `make test-top` (`top/accuracy/*`) |
 | Equalized error, 4 and 8 layers, as above | at most -40 dB | -78.3 dB (4 layers), -77.6 dB (8 layers) | -75.7 to -80.1 dB (4 layers) | `make test-top` (`top/accuracy_p48/*`) |
 | Reported SINR error, 4 and 8 layers | within 0.3 dB | at most 0.032 dB | at most 0.003 dB (4 layers) | `make test-top` (`top/accuracy_p48/*`) |
+| IRC weight path (`dn_cinv`, `dn_wht`, IRC Gram matrix, filter and gain, flag 7 and counter 24), bit-exact against the C model | Works at the layout size and in `m8x2x25`, where every IRC line passes except `top/irc_reconfig/layout`. There an RE of slot 7 leaves with flag 7 (`COV_MISSING`) and SINR 0 where the model expects it equalized. At the full size and in the 16- to 32-antenna range builds the IRC lines fail, because the last granules of an IRC slot end after its timed intake close and are dropped, so REs that the test requires equalized are not. The cause has not been traced |
+| IRC in the cycle estimate and the budget check | Not included: an IRC table is estimated as the same table in MMSE mode (`seq/estimate-irc`) |
+| IRC equalized error against double-precision MMSE-IRC, 1 to 4 interferers up to 20 dB INR, 30 dB SNR, IRC Gram condition up to 30 dB, `NOISE_VAR` 1, 2 and 4 times the noise variance | at most -40 dB | not measured, the test fails (granules dropped at the intake close) | -46.9 to -81.0 dB (x1), -46.7 to -80.8 dB (x2), -50.5 to -80.8 dB (x4), worst to best set of 11 | `make test-top` (`top/irc_accuracy/layout`, `top/irc_accuracy_load2/layout`, `top/irc_accuracy_load4/layout`) |
+| IRC reported SINR error, as above | within 0.3 dB | not measured | at most 0.014 dB (x1), 0.021 dB (x2), 0.013 dB (x4) | as above |
+| IRC output SINR above MMSE mode, 32 antennas, 4 layers, one interferer at 20 dB INR, 8-PRB groups | at least 10 dB | 18.59 to 19.99 dB (4 layers) | not run (32 antennas only) | `make test-top` (`top/irc_reject/full`) |
+| IRC output SINR with one chain 30 dB hotter, against double-precision MMSE-IRC, chain enabled and masked | within 0.5 dB | at most 0.03 dB (4 layers) | at most 0.01 dB (2 layers) | `make test-top` (`top/irc_hot/*`) |
 | Sample input stall over two continuous slots, output ready | never | 0 cycles at 1 layer (peak buffer 2,646 of 3,276 REs) and 8 layers (3,276 of 3,276) | 0 cycles at 1 layer and at 4 layers, 2-PRB (peak buffer 300 of 300 REs in both) | `make test-top` (`top/rate_l1/*`, `top/rate_l8/full`, `top/rate_l4/layout`) |
 | Sample input stall as above, output ready in 70 percent of cycles | reported, no target | 0 cycles, peak buffer 3,276 of 3,276 REs | not run | `make test-top` (`top/rate_l8_bp/full`) |
 | Filter rate (unit budget) | at most 40 cycles per granule at full size, 240 at `FILT_MACS = 1` | 33.0 at 1, 2, 3, 4, 6 and 8 layers (5 and 7 not measured) | 159.1 at 1 and 2 layers, 161.5 at 3 and 4 | `make test-dn_filt` (`tb_filt_full`, `tb_filt_layout`) |
