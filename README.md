@@ -134,8 +134,10 @@ the C reference model.
 | Cycle estimate, over-budget rejection (code 5), `ESTIMATE` register | Works, within the 5% target on every table measured (see Measured results). That the estimate is an upper bound rests on these runs (listed) |
 | Datapath abort, counters 16 to 19, interrupt 8 | Works, checked against the C model at both sizes |
 | Covariance entries in the intake: kind bit decoded for IRC allocations only, groups at the head of the list, covariance store, missing runs, counters 21 to 23 | Works in `make test-dn_hin` (four builds, one with `dn_cinv` and its core). At the top level see the next row |
-| Covariance inverter rate | Below the planned rate at every size (`cinv/rate`) |
-| Synthesis and layout of `dn_cinv` and `dn_wht` | Not run in the make flow. `make synth` and `make synth-top` do not build either unit (`cinv/timing`, `wht/synth-scope`), and no layout has been run |
+| IRC weight path (`dn_cinv`, `dn_wht`, IRC Gram matrix, filter and gain, flag 7 and counter 24), bit-exact against the C model | Works at the layout size and in `m8x2x25`, where every IRC line passes except `top/irc_reconfig/layout`. There an RE of slot 7 leaves with flag 7 (`COV_MISSING`) and SINR 0 where the model expects it equalized. At the full size and in the 16- to 32-antenna range builds the IRC lines fail, because the last granules of an IRC slot end after its timed intake close and are dropped, so REs that the test requires equalized are not. The cause has not been traced |
+| Covariance inverter rate | Slower than planned at the full size (`cinv/rate`) |
+| IRC in the cycle estimate and the budget check | Not included: an IRC table is estimated as the same table in MMSE mode (`seq/estimate-irc`) |
+| Synthesis and layout of `dn_cinv` and `dn_wht` | Not run. `make synth` and `make synth-top` leave both units out, `make synth-layout`, which would include them, has not been run on the IRC design, and no layout has been run (`cinv/timing`, `wht/synth-scope`) |
 | Coverage of `dn_cinv` and `dn_wht` | Not measured, because `make coverage` reports only the release 1.0 units |
 | Synthesis | Every unit and every path between units within 3.0 ns before placement at both sizes, on the release RTL (see Measured results). At full size the paths between units are timed with a timing model of each unit (limits listed). At layout size the whole design is synthesized in one run, and dn_inv and dn_filt are above the DR-5 cell budget (listed) |
 | Layout and netlist simulation | `make pnr PNR_UNIT=...` lays out one unit or part. Every unit, and every part of dn_inv and dn_filt, passes every check and the flow's final report (BC hold of `dn_gram` and `dn_wbank` not confirmed, listed). `make equiv` proves the parts changed after their layout runs equal to the RTL of those runs. `make gate-x` and `make gate-sim` pass on the whole-design layout-size netlist of the release RTL |
@@ -156,8 +158,6 @@ given once in the full-size column.
 | Reported SINR error, 1 and 2 layers, up to 30 dB | within 0.3 dB | at most 0.003 dB | at most 0.003 dB | `make test-top` (`top/accuracy/*`) |
 | Equalized error, 4 and 8 layers, as above | at most -40 dB | -78.3 dB (4 layers), -77.6 dB (8 layers) | -75.7 to -80.1 dB (4 layers) | `make test-top` (`top/accuracy_p48/*`) |
 | Reported SINR error, 4 and 8 layers | within 0.3 dB | at most 0.032 dB | at most 0.003 dB (4 layers) | `make test-top` (`top/accuracy_p48/*`) |
-| IRC weight path (`dn_cinv`, `dn_wht`, IRC Gram matrix, filter and gain, flag 7 and counter 24), bit-exact against the C model | Works at the layout size and in `m8x2x25`, where every IRC line passes except `top/irc_reconfig/layout`. There an RE of slot 7 leaves with flag 7 (`COV_MISSING`) and SINR 0 where the model expects it equalized. At the full size and in the 16- to 32-antenna range builds the IRC lines fail, because the last granules of an IRC slot end after its timed intake close and are dropped, so REs that the test requires equalized are not. The cause has not been traced |
-| IRC in the cycle estimate and the budget check | Not included: an IRC table is estimated as the same table in MMSE mode (`seq/estimate-irc`) |
 | IRC equalized error against double-precision MMSE-IRC, 1 to 4 interferers up to 20 dB INR, 30 dB SNR, IRC Gram condition up to 30 dB, `NOISE_VAR` 1, 2 and 4 times the noise variance | at most -40 dB | not measured, the test fails (granules dropped at the intake close) | -46.9 to -81.0 dB (x1), -46.7 to -80.8 dB (x2), -50.5 to -80.8 dB (x4), worst to best set of 11 | `make test-top` (`top/irc_accuracy/layout`, `top/irc_accuracy_load2/layout`, `top/irc_accuracy_load4/layout`) |
 | IRC reported SINR error, as above | within 0.3 dB | not measured | at most 0.014 dB (x1), 0.021 dB (x2), 0.013 dB (x4) | as above |
 | IRC output SINR above MMSE mode, 32 antennas, 4 layers, one interferer at 20 dB INR, 8-PRB groups | at least 10 dB | 18.59 to 19.99 dB (4 layers) | not run (32 antennas only) | `make test-top` (`top/irc_reject/full`) |
