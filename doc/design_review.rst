@@ -328,7 +328,15 @@ Review of interference-rejection combining
        position of its group. A later granule of the same slot with a later list
        position shows this, and so does the intake close, which carries the granule
        count of the slot.
-     - COVER_IRC1
+     - ``top/irc_drop_last`` and ``top/irc_close_mid`` (a group's last
+       granule dropped, and an intake closed in mid-group, each followed by a
+       slot in list order whose REs must all be equalized),
+       ``dn_wht/tb_dn_wht`` (every ring release checked against the release
+       rules, and a slot closed in mid-group followed by a slot of IRC
+       granules only). In part: both top-level tests pass at the layout size
+       and fail at the full size (``top/irc_drop_last/*``,
+       ``top/irc_close_mid/*``), and no test fills the queue of four closes
+       (``wht/close-queue``)
    * - IRC-2
      - With the covariance of each allocation sent ahead of that allocation's own
        granules, every allocation paid the latency of the pivot chain, and an entry
@@ -338,7 +346,16 @@ Review of interference-rejection combining
        The covariance store has a slot for every group of a slot, so a group is read
        while later groups are written. The inverter latency is part of the cycle
        estimate.
-     - COVER_IRC2
+     - ``dn_hin/tb_dn_hin`` (groups placed at the head of the list, entries
+       that wait for store room, a store filled exactly, and a build that
+       frees the store through ``dn_cinv`` and its core),
+       ``dn_cinv_shell/tb_dn_cinv_shell`` (a slow whitening side that fills
+       the ring and then the store), ``top/irc_gran_first`` and
+       ``top/irc_full_store`` (a second slot that waits for store room). In
+       part: the top-level tests pass at the layout size only
+       (``top/irc_gran_first/*``, ``top/irc_full_store/*``), the cycle
+       estimate leaves the inverter out (``seq/estimate-irc``), and the
+       inverter is slower than planned (``cinv/rate``)
    * - IRC-3
      - Normalizing ``R`` and adding the load in the intake needed the whole matrix
        before its exponent was known, and the loaded diagonal could overflow a 16-bit
@@ -347,14 +364,29 @@ Review of interference-rejection combining
      - The intake stores the raw entry as it arrives and computes only the shift
        ``c``. The shift, the antenna scales, the load and the mask are applied as
        ``dn_cinv`` reads the entry into the 24-bit working matrix.
-     - COVER_IRC3
+     - ``dn_cinv/tb_dn_cinv_n8`` to ``tb_dn_cinv_n32`` (every column of
+       ``Qm``, ``qexp`` and the flag against the model, with wide exponents,
+       masked antennas, loads and floors), ``dn_cinv_shell/tb_dn_cinv_shell``
+       (the core's columns, exponent and flag behind the store),
+       ``dn_hin/tb_dn_hin`` (raw beats in the store and the shift ``c`` from
+       the interface rules), ``top/irc_accuracy_load2`` and
+       ``top/irc_accuracy_load4`` (``NOISE_VAR`` at 2 and 4 times the noise
+       variance). In part: the load tests pass at the layout size only
+       (``top/irc_accuracy*``), and no shift below -21 is run
+       (``cinv/shift-clamp``)
    * - IRC-4
      - With one exponent per covariance matrix, a failed receive chain with a high
        noise floor wiped out the noise floor of the healthy antennas.
      - Medium
      - ``R = D M D``, with an exponent for each antenna in a header beat of the
        entry.
-     - COVER_IRC4
+     - ``top/irc_hot`` (a chain 30 dB hotter than the others, enabled and
+       masked, within 0.5 dB of the double-precision MMSE-IRC at both
+       sizes), ``dn_cinv/tb_dn_cinv_*`` (wide antenna exponents against the
+       model), ``dn_hin/tb_dn_hin`` (the exponents of the header beat in the
+       shift ``c``). The 16-bit mantissas of ``M`` still lose the small
+       eigenvalues at strong interference
+       (``model/irc-strong-interference``)
    * - IRC-5
      - ``tuser[25]`` was reserved and ignored in release 1.0, so a 1.0 source could
        drive it to any value.
@@ -362,4 +394,7 @@ Review of interference-rejection combining
      - The entry kind bit is decoded only for an allocation with ``IRC`` set. For an
        MMSE allocation every estimate beat is a channel granule, whatever
        ``tuser[31:25]`` holds.
-     - COVER_IRC5
+     - ``top/irc_mmse_bits`` (an MMSE table with ``tuser[31:25]`` set on
+       every granule gives the outputs of the same table with them clear, at
+       both sizes), ``dn_hin/tb_dn_hin`` (granules of an MMSE allocation in
+       an IRC table sent with ``tuser[31:25]`` set and taken as granules)
