@@ -132,7 +132,7 @@ builds, the build parameters select it at elaboration.
        reciprocal square root, working arrays of ``L`` and ``Vm``, shift of
        ``Q``
      - All
-   * - DN_CINV_XBUF_ROW   * - ``dn_cinv_xcol``
+   * - ``dn_cinv_xcol``
      - ``dn_cinv_core``
      - A raw row of ``M`` into a working matrix column, with the group shift,
        antenna scales, mask and load
@@ -1053,12 +1053,53 @@ macros of each instance.
      - 32 x 417
      - 32 x 225
      - 7 and 4 ``fakeregfile_64x64``
+   * - Covariance store
+     - ``dn_cinv``
+     - 1r1w
+     - 2,720 x 512
+     - 72 x 512
+     - Not mapped
+   * - Covariance headers
+     - ``dn_cinv``
+     - 1r1w
+     - 80 x 127
+     - 18 x 127
+     - Not mapped
+   * - ``L`` columns
+     - ``dn_cinv_core``
+     - 1r1w
+     - 4 of 16 x 1,536
+     - 16 x 384
+     - Not mapped
+   * - ``Vm`` rows
+     - ``dn_cinv_core``
+     - 1r1w
+     - 4 of 8 x 1,536
+     - 8 x 384
+     - Not mapped
+   * - Inverse ring banks
+     - ``dn_wht_ring``
+     - 1r1w
+     - 32 of 128 x 48
+     - 8 of 32 x 48
+     - Not mapped
+   * - Whitened entry RAMs
+     - ``dn_wht_out``
+     - 1r1w
+     - 2 of 32 x 736
+     - 2 of 32 x 88
+     - Not mapped
 
-The feedback banks exist only in builds of more than four layers. At
+The memories of ``dn_cinv`` and ``dn_wht`` have not been through the ASAP7
+flow, because ``make synth`` does not build these units, so their macros are
+not known. The feedback banks exist only in builds of more than four layers. At
 ``INV_II = 1`` the flag delay lines are shift registers, so the full size has
 no wrapper for them.
 
 Some storage is kept in flops outside the wrappers, because it is read whole
 or written in parts in one cycle. This is the granule store of ``dn_hin`` (two
-granules, 16,384 bits at full size), the slot tables of ``dn_cfg``, and the
-granule contexts and inverse copies of ``dn_filt``.
+granules, 16,384 bits at full size), the slot tables of ``dn_cfg``, the
+granule contexts and inverse copies of ``dn_filt``, the ring headers of
+``dn_cinv``, and in ``dn_wht`` the staged granule, the operand registers of the
+MAC array and the two output buffers, each with ``Hn`` and ``Bm`` of one
+granule (32,768 bits for both buffers at full size).
