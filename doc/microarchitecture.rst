@@ -698,6 +698,12 @@ cycles apart, and at least nine in the 7- and 8-layer builds. The checker
 asserts that every start finds the unit free and that ``Bi`` is ready before
 the gain stage takes the granule.
 
+The IRC flags reach pass three in the granule header through the inverter
+rings. The meta word of a granule of a missing group carries ``COV_MISSING``
+alone, with SINR 0 on every layer, so ``dn_eq`` zeroes its REs. A granule of a
+group flagged singular by ``dn_cinv`` carries ``NEAR_SINGULAR``, as one flagged
+by its own inversion or gain does.
+
 ``make test-dn_filt`` measures the sustained rate with the ring kept full. It
 checks that the rate is within ``filt_cycles`` of ``dn_pkg`` and that the
 latency of the first granule equals ``filt_latency``. The rates of the full
