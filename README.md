@@ -138,7 +138,7 @@ the C reference model.
 | Covariance inverter rate | Slower than planned at the full size (`cinv/rate`) |
 | IRC in the cycle estimate and the budget check | Not included: an IRC table is estimated as the same table in MMSE mode (`seq/estimate-irc`) |
 | Synthesis and layout of `dn_cinv` and `dn_wht` | Not run. `make synth` and `make synth-top` leave both units out, `make synth-layout`, which would include them, has not been run on the IRC design, and no layout has been run (`cinv/timing`, `wht/synth-scope`) |
-| Coverage of `dn_cinv` and `dn_wht` | Not measured, because `make coverage` reports only the release 1.0 units |
+| Coverage of `dn_cinv` and `dn_wht` | Not measured for the IRC design. `COVER_UNITS` names neither unit, so `make coverage` would count their files with the shared files, and it has not been run since IRC was added |
 | Synthesis | Every unit and every path between units within 3.0 ns before placement at both sizes, on the release RTL (see Measured results). At full size the paths between units are timed with a timing model of each unit (limits listed). At layout size the whole design is synthesized in one run, and dn_inv and dn_filt are above the DR-5 cell budget (listed) |
 | Layout and netlist simulation | `make pnr PNR_UNIT=...` lays out one unit or part. Every unit, and every part of dn_inv and dn_filt, passes every check and the flow's final report (BC hold of `dn_gram` and `dn_wbank` not confirmed, listed). `make equiv` proves the parts changed after their layout runs equal to the RTL of those runs. `make gate-x` and `make gate-sim` pass on the whole-design layout-size netlist of the release RTL |
 
