@@ -422,8 +422,8 @@ its missing run and of itself together. A run left by a close or by a channel
 granule waits in a queue of four runs until it can take a slot. An entry needs
 a free store slot and an empty run queue to be accepted, and a granule that
 leaves a run needs room in the queue, otherwise the beat waits at
-``s_axis_est_tready``. The intake close passes the slot's accepted
-granule count to ``dn_wht`` on the close interface.
+``s_axis_est_tready``. The intake close passes the number of channel
+granules accepted for the slot to ``dn_wht`` on the close interface.
 
 Covariance inverter
 ~~~~~~~~~~~~~~~~~~~
