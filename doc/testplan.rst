@@ -239,6 +239,14 @@ names its sizes, and a parameter-range size runs only the lines that name it.
        ``+mode=register``, reads of ``ESTIMATE`` around validation
      - ``estimate``, ``estimate_sweep``, ``estimate_register``,
        ``estimate_miss`` (full), ``estimate_ring`` (full)
+   * - ``irc_estimate``
+     - Cycle estimate of IRC and mixed tables against the measured weight
+       path, the switch from MMSE to IRC, and with ``+mode=budget`` an IRC
+       table rejected with code 5
+     - ``irc_estimate``, ``irc_estimate_long``, ``irc_estimate_budget``
+   * - ``irc_rate``
+     - IRC design point over continuous slots, with its weight deadlines
+     - ``irc_rate`` (full)
    * - ``budget``
      - Over-budget rejections while the old table keeps running
      - ``budget``
@@ -725,6 +733,145 @@ test bug below was applied to a copy of the tree, never to the product.
      - ``make test-dn_filt ONLY='dn_filt/tb_filt_full'``
      - ``dn_filt_chk: output ring slot released 1 cycles from its due cycle,
        Ld(L) - FILT_FREE_LEAD``
+
+IRC cycle estimate
+~~~~~~~~~~~~~~~~~~
+
+``top/irc_estimate`` measures IRC, MMSE and mixed tables in the same way as
+``top/estimate``, from the first beat of the slot's first covariance entry,
+and checks each estimate against measured to 1.05 x measured and the
+``ESTIMATE`` register against the C model. It covers every covariance group
+size, 16 IRC allocations, MMSE and IRC allocations in turn, and an MMSE
+allocation over three quarters of the carrier ahead of an IRC one with 8-PRB
+groups. For the last of these it takes the longest run of cycles in which
+``s_axis_est_tready`` holds a beat of an MMSE granule, and the longest in
+which it holds a beat of the first IRC granule. The difference is the bubble
+at the switch, and the test fails if it is longer than ``wht_latency``, the
+depth of the whitening pipeline. Because the granules of a covariance group
+wait for its inverse, only the first IRC granule is timed. Its group is
+inverted while the MMSE granules stream.
+``top/irc_estimate_budget`` commits a table of one MMSE allocation, then the
+same table with ``IRC`` set and ``BUDGET`` equal to the MMSE estimate, which
+must be rejected with code 5. ``top/irc_estimate_long`` measures tables
+whose covariance groups hold 8 granules or more (16-PRB groups at 1-PRB and
+2-PRB granularity, 32-PRB groups at 4-PRB granularity).
+
+The figures below come from ``make test-top
+ONLY='top/irc_estimate/*'`` with the interleaving covariance inverter. No
+table is above its estimate, but most are more than 5% below it, so the test
+fails (see the known issues).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 50 14 14 12
+
+   * - Build
+     - Table
+     - Measured
+     - Estimate
+     - Ratio
+   * - Full
+     - 1 MMSE allocation, 8 layers, 2-PRB
+     - 7,505
+     - 7,506
+     - 1.000
+   * - Full
+     - 1 IRC allocation, 8 layers, 2-PRB, 4-PRB groups
+     - 40,998
+     - 45,223
+     - 1.103
+   * - Full
+     - 1 IRC allocation, 8 layers, 2-PRB, 8-PRB groups
+     - 22,386
+     - 25,088
+     - 1.121
+   * - Full
+     - 1 IRC allocation, 1 layer, 1-PRB, 4-PRB groups
+     - 41,417
+     - 45,579
+     - 1.100
+   * - Full
+     - 16 IRC allocations, 2 layers, 2-PRB, 8-PRB groups
+     - 28,772
+     - 32,200
+     - 1.119
+   * - Full
+     - 16 IRC allocations, 1 and 8 layers, 2-PRB, 8-PRB groups
+     - 29,553
+     - 33,005
+     - 1.117
+   * - Full
+     - MMSE and IRC in turn, 2 layers, 2-PRB, 8-PRB groups
+     - 15,237
+     - 17,362
+     - 1.139
+   * - Full
+     - MMSE and IRC in turn, 8 layers, 1-PRB, 4-PRB groups
+     - 26,154
+     - 29,316
+     - 1.121
+   * - Full
+     - MMSE then IRC, 8 layers, 8-PRB groups
+     - 13,681
+     - 14,794
+     - 1.081
+   * - Layout
+     - 1 MMSE allocation, 4 layers, 2-PRB
+     - 3,911
+     - 3,912
+     - 1.000
+   * - Layout
+     - 1 IRC allocation, 4 layers, 2-PRB, 4-PRB groups
+     - 4,685
+     - 5,389
+     - 1.150
+   * - Layout
+     - 1 IRC allocation, 4 layers, 2-PRB, 8-PRB groups
+     - 4,374
+     - 4,579
+     - 1.047
+   * - Layout
+     - 1 IRC allocation, 1 layer, 1-PRB, 4-PRB groups
+     - 6,497
+     - 7,239
+     - 1.114
+   * - Layout
+     - 16 IRC allocations, 2 layers, 2-PRB, 8-PRB groups
+     - 7,824
+     - 9,384
+     - 1.199
+   * - Layout
+     - 16 IRC allocations, 1 and 4 layers, 2-PRB, 8-PRB groups
+     - 5,539
+     - 7,060
+     - 1.275
+   * - Layout
+     - MMSE and IRC in turn, 2 layers, 2-PRB, 8-PRB groups
+     - 6,108
+     - 7,024
+     - 1.150
+   * - Layout
+     - MMSE and IRC in turn, 4 layers, 1-PRB, 4-PRB groups
+     - 7,651
+     - 8,360
+     - 1.093
+   * - Layout
+     - MMSE then IRC, 4 layers, 8-PRB groups
+     - 6,131
+     - 6,166
+     - 1.006
+
+At the switch from MMSE to IRC the input held a beat of the first IRC granule
+for at most 20 cycles at full size and 78 at the layout size, against at most
+92 and 79 for a beat of an MMSE granule, so the switch added no bubble.
+
+``top/irc_rate`` runs the design point at full size (273 PRBs, 8 layers,
+2-PRB granules and 8-PRB covariance groups) over two continuous slots of 14
+symbols with samples at full rate. It fails if ``s_axis_smp_tready`` drops,
+if counter 2 counts a late RE, if a slot's bank reads ready more than 11,880
+cycles after its last estimate beat, or more than its estimate beat count plus
+11,880 cycles after its first estimate beat. It prints each of these figures
+for every slot.
 
 Run time
 --------
