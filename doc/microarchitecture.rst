@@ -132,8 +132,13 @@ builds, the build parameters select it at elaboration.
        reciprocal square root, working arrays of ``L`` and ``Vm``, shift of
        ``Q``
      - All
-   * - ``dn_cinv_xcol``
+   * - ``dn_cinv_xbuf``
      - ``dn_cinv_core``
+     - Column reads of a group from the covariance store and the working
+       matrix columns of each context
+     - All
+   * - ``dn_cinv_xcol``
+     - ``dn_cinv_xbuf``
      - A raw row of ``M`` into a working matrix column, with the group shift,
        antenna scales, mask and load
      - All
@@ -445,12 +450,14 @@ and slots are given back to ``dn_hin`` in order.
 
 The core (``dn_cinv_core``) carries each group in a context of its own, four
 contexts where a lane takes two or more terms a cycle and two otherwise
-(``cinv_contexts``). It reads every column of a group from the store ahead of
-its sweeps. ``dn_cinv_xcol`` turns each raw row of ``M`` into a column of the
-24-bit working matrix ``X`` with the group shift, the antenna exponents, the
-mask and, on the diagonal, the load ``NOISE_VAR``. A context then runs the
-Cholesky columns, the rows of the triangular inverse, the diagonal of ``Q``
-and the columns of ``Q`` as sweeps. ``dn_cinv_issue`` issues one sweep at a
+(``cinv_contexts``). The column buffer (``dn_cinv_xbuf``) reads every column
+of a group from the store ahead of its sweeps, one group at a time, the first
+column together with the header beat. ``dn_cinv_xcol`` turns each raw row of
+``M`` into a column of the 24-bit working matrix ``X`` with the group shift,
+the antenna exponents, the mask and, on the diagonal, the load ``NOISE_VAR``,
+and the column is stored in the region of the group's context. A context then
+runs the Cholesky columns, the rows of the triangular inverse, the diagonal of
+``Q`` and the columns of ``Q`` as sweeps. ``dn_cinv_issue`` issues one sweep at a
 time, for the oldest context that asks, onto ``NANT`` lanes of
 ``cinv_terms`` complex multipliers each (``dn_cinv_mac``). Each context has
 its own accumulator bank and its own region of the ``L`` and ``Vm`` arrays.
@@ -900,6 +907,17 @@ comparators and a few small multiplies. For the ring limits the unit keeps
 the list range, last layer count, room time and release time of up to 32
 earlier blocks in flops, and its seek pointer only moves forward over them.
 
+For a table with IRC allocations the walk takes an IRC allocation one
+covariance group at a time. For each group it forms the cycle at which the
+group starts in ``dn_cinv_core``, no sooner than the last beat of its entry,
+the start of the group before it, a free core context and the release of the
+inverse ring entry that it reuses, and from that the cycle of its inverse. The
+front count is then stepped by runs of granules of one allocation and one
+group, the first granule of a group waiting for the inverse, and an MMSE
+granule behind an IRC one waiting out the whitening. The costs of the
+covariance intake, inversion and whitening are the package functions named
+in the Arithmetic chapter (section Cycle estimate).
+
 Datapath abort
 --------------
 
@@ -1071,17 +1089,17 @@ macros of each instance.
      - 80 x 127
      - 18 x 127
      - Not mapped
-   * - ``L`` columns
-     - ``dn_cinv_core``
+   * - Working matrix columns
+     - ``dn_cinv_xbuf``
      - 1r1w
-     - 4 of 16 x 1,536
+     - 128 x 1,536
      - 16 x 384
      - Not mapped
-   * - ``Vm`` rows
+   * - ``L`` columns and ``Vm`` rows
      - ``dn_cinv_core``
      - 1r1w
-     - 4 of 8 x 1,536
-     - 8 x 384
+     - 8 of 32 x 1,536
+     - 2 of 16 x 384
      - Not mapped
    * - Inverse ring banks
      - ``dn_wht_ring``
