@@ -247,6 +247,16 @@ names its sizes, and a parameter-range size runs only the lines that name it.
    * - ``irc_rate``
      - IRC design point over continuous slots, with its weight deadlines
      - ``irc_rate`` (full)
+   * - ``irc_estimate``
+     - IRC, MMSE and mixed tables against the cycle estimate (section IRC
+       cycle estimate). With ``+mode=long``, covariance groups of 8 granules
+       or more, and with ``+mode=budget``, an IRC table whose ``BUDGET``
+       holds only its MMSE estimate
+     - ``irc_estimate``, ``irc_estimate_long``, ``irc_estimate_budget``
+   * - ``irc_rate``
+     - The IRC design point over two continuous slots at full rate (section
+       IRC cycle estimate)
+     - ``irc_rate`` (full)
    * - ``budget``
      - Over-budget rejections while the old table keeps running
      - ``budget``
