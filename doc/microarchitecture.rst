@@ -1106,17 +1106,18 @@ macros of each instance.
      - 1r1w
      - 32 of 128 x 48
      - 8 of 32 x 48
-     - Not mapped
+     - 1 ``fakeregfile_128x64``, flops
    * - Whitened entry RAMs
      - ``dn_wht_out``
      - 1r1w
      - 2 of 32 x 736
      - 2 of 32 x 88
-     - Not mapped
+     - 12 ``fakeregfile_64x64``, flops
 
-The memories of ``dn_cinv`` and ``dn_wht`` have not been through the ASAP7
-flow, because ``make synth`` does not build these units, so their macros are
-not known. The feedback banks exist only in builds of more than four layers. At
+``make synth`` does not build ``dn_cinv`` and ``dn_wht``. The macros of the
+``dn_wht`` memories come from a synthesis of its parts outside the make
+targets (known issues ``wht/synth-scope`` and ``wht/layout-cells``), and the
+memories of ``dn_cinv`` have not been mapped. The feedback banks exist only in builds of more than four layers. At
 ``INV_II = 1`` the flag delay lines are shift registers, so the full size has
 no wrapper for them.
 
