@@ -457,8 +457,8 @@ column together with the header beat. ``dn_cinv_xcol`` turns each raw row of
 the antenna exponents, the mask and, on the diagonal, the load ``NOISE_VAR``,
 and the column is stored in the region of the group's context. A context then
 runs the Cholesky columns, the rows of the triangular inverse, the diagonal of
-``Q`` and the columns of ``Q`` as sweeps. ``dn_cinv_issue`` issues one sweep at a
-time, for the oldest context that asks, onto ``NANT`` lanes of
+``Q`` and the columns of ``Q`` as sweeps. ``dn_cinv_issue`` issues one sweep
+at a time, for the oldest context that asks, onto ``NANT`` lanes of
 ``cinv_terms`` complex multipliers each (``dn_cinv_mac``). Each context has
 its own accumulator bank and its own region of the ``L`` and ``Vm`` arrays.
 The pivot of a Cholesky column is raised to the floor and sent through
@@ -494,8 +494,7 @@ array (``dn_wht_mac``) has ``WHT_MACS`` complex multipliers, which take
 allow, followed by an adder tree of four terms a stage and an accumulator over
 the antenna chunks of a row. Each row of ``Qf`` is read once from the ring,
 and the entries that come from the mirrored half of ``Qm`` are conjugated on
-the way in. A pass takes
-``NANT^2 NLAYER / WHT_MACS`` cycles, 32 at full size. The next granule is
+the way in. A pass takes ``NANT^2 NLAYER / WHT_MACS`` cycles, 32 at full size. The next granule is
 loaded into the array in the cycle of the last row's operand select, and the
 finished one moves to an output buffer in the same cycle.
 
@@ -516,8 +515,9 @@ granule of the same slot with a later group position has been taken from the
 store, an IRC granule of the same slot with a later group position waits at
 the head, or the intake close of its slot or of a later slot has been drained.
 A close waits in a queue of four until ``dn_wht`` has taken as many granules
-of its slot as the close counts. The last two rules free the entry of a group
-whose last granule was dropped or that a close ended in mid-group.
+of its slot as the close counts. The close frees the entry of a group that
+ended in mid-group, and a later granule frees that of a group whose last
+granule was dropped.
 
 Gram matrix
 ~~~~~~~~~~~
