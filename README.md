@@ -17,10 +17,12 @@ MMSE-IRC weights from the whitened granule.
 
 This is release 1.0 with IRC added, and the `VERSION` register still reads
 1.0. IRC is not finished. The top-level IRC tests pass at the layout size and
-in the 8-antenna range build, but most of them fail at the full size and in
-the 16- to 32-antenna range builds (see Status), and the units that IRC adds
-have been neither synthesized in the make flow nor laid out. Release 1.1
-needs these fixed, together with the open IRC points of `dv/known_issues.txt`.
+in the 8-antenna range build. At the full size the covariance inverter is too
+slow for an IRC allocation over the whole carrier, so most IRC tests are
+rejected at commit by the budget check, and the cycle estimate of IRC tables
+misses its 5% target (see Status). The units that IRC adds have been neither
+synthesized in the make flow nor laid out. Release 1.1 needs these fixed,
+together with the open IRC points of `dv/known_issues.txt`.
 
 ```
  estimates --> dn_hin ----------> dn_wht --> dn_gram --> dn_inv --> dn_filt --> dn_wbank --> dn_eq --> dn_out --> symbols
@@ -104,13 +106,13 @@ The top-level tests that pass in each build are listed below.
 
 | Build | Top-level tests that pass |
 |---|---|
-| `full` | Every line of the test list that names the full size or no size, at 1, 2, 3, 4, 6 and 8 layers, except the IRC lines. Of those, only `irc_reject`, `irc_hot`, `irc_mmse_bits` and `irc_noiseless` pass |
-| `layout` | Every line that names the layout size or no size, at 1 to 4 layers, except `irc_reconfig` |
+| `full` | Every line of the test list that names the full size or no size, at 1, 2, 3, 4, 6 and 8 layers, except the IRC lines. Of those, only `irc_reject`, `irc_hot`, `irc_mmse_bits`, `irc_reconfig` and `irc_estimate_budget` pass |
+| `layout` | Every line that names the layout size or no size, at 1 to 4 layers, except `irc_estimate` and `irc_estimate_long` |
 | `m8x2x25` | `range_l2`, `reject_layers`, `est_boundary`, `irc_order`, `irc_skip`, `irc_gran_first`, `irc_abort` |
 | `m16x3x52` | `range_l3` (`irc_order` fails) |
 | `m16x4x106` | `range_l4` (`irc_accuracy_range` and `irc_full_store` fail) |
 | `m24x6x273` | `range_l6`, `abort_mid_re`, `truncate` (`irc_accuracy_range` and `irc_full_store` fail) |
-| `m32x8x106` | `range_l8` (`irc_mixed` fails) |
+| `m32x8x106` | `range_l8`, `irc_mixed` |
 
 The IRC entries of this table come from `make test-top` runs of every IRC
 line of the test list on the integrated IRC design. The other entries are
@@ -134,9 +136,9 @@ the C reference model.
 | Cycle estimate, over-budget rejection (code 5), `ESTIMATE` register | Works, within the 5% target on every table measured (see Measured results). That the estimate is an upper bound rests on these runs (listed) |
 | Datapath abort, counters 16 to 19, interrupt 8 | Works, checked against the C model at both sizes |
 | Covariance entries in the intake: kind bit decoded for IRC allocations only, groups at the head of the list, covariance store, missing runs, counters 21 to 23 | Works in `make test-dn_hin` (four builds, one with `dn_cinv` and its core). At the top level see the next row |
-| IRC weight path (`dn_cinv`, `dn_wht`, IRC Gram matrix, filter and gain, flag 7 and counter 24), bit-exact against the C model | Works at the layout size and in `m8x2x25`, where every IRC line passes except `top/irc_reconfig/layout`. There an RE of slot 7 leaves with flag 7 (`COV_MISSING`) and SINR 0 where the model expects it equalized. At the full size and in the 16- to 32-antenna range builds the IRC lines fail, because the last granules of an IRC slot end after its timed intake close and are dropped, so REs that the test requires equalized are not. The cause has not been traced |
+| IRC weight path (`dn_cinv`, `dn_wht`, IRC Gram matrix, filter and gain, flag 7 and counter 24), bit-exact against the C model | Works at the layout size and in `m8x2x25`, where every IRC line of the test list passes except the estimate targets below. At the full size an IRC allocation over the whole carrier has a cycle estimate above the 11,880-cycle symbol (25,088 cycles at 8 layers, 2-PRB granules and 8-PRB groups), so the IRC tests that commit such a table with that budget are rejected with code 5 and do not run (`seq/irc-over-budget`). The same happens in `m16x3x52` and for `irc_full_store` in `m16x4x106` and `m24x6x273`. `irc_accuracy_range` fails in those two builds because no SINR at or below 30 dB is compared. `top/irc_rate/full`, which sets the largest budget, holds `s_axis_smp_tready` low in 21,032 cycles over two slots and fails |
 | Covariance inverter rate | Slower than planned at the full size (`cinv/rate`) |
-| IRC in the cycle estimate and the budget check | Not included: an IRC table is estimated as the same table in MMSE mode (`seq/estimate-irc`) |
+| IRC in the cycle estimate and the budget check | Included. Every IRC table measured is at or below its estimate, but most are more than 5% below it, so `top/irc_estimate` and `top/irc_estimate_long` fail their target (figures in Measured results) |
 | Synthesis and layout of `dn_cinv` and `dn_wht` | Not run. `make synth` and `make synth-top` leave both units out, `make synth-layout`, which would include them, has not been run on the IRC design, and no layout has been run (`cinv/timing`, `wht/synth-scope`) |
 | Coverage of `dn_cinv` and `dn_wht` | Not measured for the IRC design. `COVER_UNITS` names neither unit, so `make coverage` would count their files with the shared files, and it has not been run since IRC was added |
 | Synthesis | Every unit and every path between units within 3.0 ns before placement at both sizes, on the release RTL (see Measured results). At full size the paths between units are timed with a timing model of each unit (limits listed). At layout size the whole design is synthesized in one run, and dn_inv and dn_filt are above the DR-5 cell budget (listed) |
