@@ -160,17 +160,19 @@ given once in the full-size column.
 | Reported SINR error, 1 and 2 layers, up to 30 dB | within 0.3 dB | at most 0.003 dB | at most 0.003 dB | `make test-top` (`top/accuracy/*`) |
 | Equalized error, 4 and 8 layers, as above | at most -40 dB | -78.3 dB (4 layers), -77.6 dB (8 layers) | -75.7 to -80.1 dB (4 layers) | `make test-top` (`top/accuracy_p48/*`) |
 | Reported SINR error, 4 and 8 layers | within 0.3 dB | at most 0.032 dB | at most 0.003 dB (4 layers) | `make test-top` (`top/accuracy_p48/*`) |
-| IRC equalized error against double-precision MMSE-IRC, 1 to 4 interferers up to 20 dB INR, 30 dB SNR, IRC Gram condition up to 30 dB, `NOISE_VAR` 1, 2 and 4 times the noise variance | at most -40 dB | not measured, the test fails (granules dropped at the intake close) | -46.9 to -81.0 dB (x1), -46.7 to -80.8 dB (x2), -50.5 to -80.8 dB (x4), worst to best set of 11 | `make test-top` (`top/irc_accuracy/layout`, `top/irc_accuracy_load2/layout`, `top/irc_accuracy_load4/layout`) |
+| IRC equalized error against double-precision MMSE-IRC, 1 to 4 interferers up to 20 dB INR, 30 dB SNR, IRC Gram condition up to 30 dB, `NOISE_VAR` 1, 2 and 4 times the noise variance | at most -40 dB | not measured, the table is rejected at commit (`seq/irc-over-budget`) | -46.9 to -81.0 dB (x1), -46.7 to -80.8 dB (x2), -50.5 to -80.8 dB (x4), worst to best set of 11 | `make test-top` (`top/irc_accuracy/layout`, `top/irc_accuracy_load2/layout`, `top/irc_accuracy_load4/layout`) |
 | IRC reported SINR error, as above | within 0.3 dB | not measured | at most 0.014 dB (x1), 0.021 dB (x2), 0.013 dB (x4) | as above |
 | IRC output SINR above MMSE mode, 32 antennas, 4 layers, one interferer at 20 dB INR, 8-PRB groups | at least 10 dB | 18.59 to 19.99 dB (4 layers) | not run (32 antennas only) | `make test-top` (`top/irc_reject/full`) |
 | IRC output SINR with one chain 30 dB hotter, against double-precision MMSE-IRC, chain enabled and masked | within 0.5 dB | at most 0.03 dB (4 layers) | at most 0.01 dB (2 layers) | `make test-top` (`top/irc_hot/*`) |
 | Sample input stall over two continuous slots, output ready | never | 0 cycles at 1 layer (peak buffer 2,646 of 3,276 REs) and 8 layers (3,276 of 3,276) | 0 cycles at 1 layer and at 4 layers, 2-PRB (peak buffer 300 of 300 REs in both) | `make test-top` (`top/rate_l1/*`, `top/rate_l8/full`, `top/rate_l4/layout`) |
+| Sample input stall over two continuous IRC slots, 8 layers, 2-PRB granules, 8-PRB groups, `BUDGET` 65,535, output ready | never | 21,032 cycles, no late RE | not run | `make test-top` (`top/irc_rate/full`) |
 | Sample input stall as above, output ready in 70 percent of cycles | reported, no target | 0 cycles, peak buffer 3,276 of 3,276 REs | not run | `make test-top` (`top/rate_l8_bp/full`) |
 | Filter rate (unit budget) | at most 40 cycles per granule at full size, 240 at `FILT_MACS = 1` | 33.0 at 1, 2, 3, 4, 6 and 8 layers (5 and 7 not measured) | 159.1 at 1 and 2 layers, 161.5 at 3 and 4 | `make test-dn_filt` (`tb_filt_full`, `tb_filt_layout`) |
 | Gram rate (unit budget) | at most 36 cycles per granule at full size and 8 layers, 80 at `GRAM_MACS = 1` and 4 layers | 36.0 | 80.0 | `make test-dn_gram` (`tb_dn_gram`) |
 | RE latency, weights and output ready | the fixed latency of `doc/interface.rst`, section Data path | 24 cycles | not run | `make test-dn_rx` (`tb_dn_rx_rate`) |
 | Weight deadline at 2-PRB granularity, last estimate beat to bank ready | within one symbol (11,880 cycles) | 2,470 to 3,204 cycles (5 tables, 1 to 8 layers) | at most 3,026 cycles (4 layers, two continuous slots) | `make test-top` (`top/estimate/full`, `top/rate_l4/layout`) |
 | Cycle estimate against the measured weight path | measured <= estimate <= 1.05 x measured | 1.000 to 1.011 x (10 of 10 tables), 1.001 to 1.010 x (10 of 10 random tables), 1.001 to 1.007 x (3 of 3 random tables of `top/estimate_miss/full`), 1.000 to 1.007 x (9 of 9 random tables of `top/estimate_ring/full`) | 1.000 to 1.002 x (4 of 4 tables), 1.000 to 1.031 x (30 of 30 random tables) | `make test-top ONLY='top/estimate*'` (each table in `doc/testplan.rst`, section Cycle estimate) |
+| IRC cycle estimate against the measured weight path | measured <= estimate <= 1.05 x measured | 1.000 to 1.141 x (1 of 9 tables within), 1.132 to 1.191 x (0 of 4 tables with groups of 8 granules or more) | 1.000 to 1.275 x (3 of 9 tables within), 1.002 to 1.208 x (2 of 4) | `make test-top ONLY='top/irc_estimate*'` (`top/irc_estimate/*`, `top/irc_estimate_long/*`, tables in `doc/testplan.rst`, section IRC cycle estimate) |
 | REs equalized with another epoch's weights, random commits, 1 to 8 layers, output backpressure | zero | 0 of 57,576 REs over 12 slots (7 commits applied, 2 in a boundary cycle, 2 one cycle before) | 0 of 29,616 REs over 40 slots (23 commits applied, 3 rejected) | `make test-top` (`top/reconfig_all/*`) |
 | Abort drain with the output ready, from the `ABORT` write to `ABORT` reading 0 | within the bound of `doc/interface.rst`, section Datapath abort (10,340 cycles at full size, 3,212 at layout size), and exactly 4 cycles with no RE in the block | 2,874 cycles with REs in flight (1 abort), 4 cycles with none | 4 to 270 cycles with REs in flight (4 aborts), 4 cycles with none | `make test-top` (`top/abort_random_l1/*`, `top/abort_random_l2/layout`, `top/abort_idle/*`) |
 | Longest run of the estimate input held not ready during an abort | at most 64 cycles | 0 cycles | 17 cycles | `make test-top` (`top/abort_random_l1/*`, `top/abort_random_l2/layout`, `top/abort_idle/*`) |
