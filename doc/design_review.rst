@@ -333,10 +333,12 @@ Review of interference-rejection combining
        slot in list order whose REs must all be equalized),
        ``dn_wht/tb_dn_wht`` (every ring release checked against the release
        rules, and a slot closed in mid-group followed by a slot of IRC
-       granules only). In part: both top-level tests pass at the layout size
-       and fail at the full size (``top/irc_drop_last/*``,
-       ``top/irc_close_mid/*``), and no test fills the queue of four closes
-       (``wht/close-queue``)
+       granules only). In part: both top-level tests pass at the layout size,
+       and at the full size their table is rejected at commit
+       (``top/irc_drop_last/*``, ``top/irc_close_mid/*``,
+       ``seq/irc-over-budget``). No test fills the queue of four closes
+       (``wht/close-queue``), and an early release in groups of 8 granules or
+       more is listed (``top/irc_estimate_long/*``)
    * - IRC-2
      - With the covariance of each allocation sent ahead of that allocation's own
        granules, every allocation paid the latency of the pivot chain, and an entry
@@ -351,10 +353,14 @@ Review of interference-rejection combining
        frees the store through ``dn_cinv`` and its core),
        ``dn_cinv_shell/tb_dn_cinv_shell`` (a slow whitening side that fills
        the ring and then the store), ``top/irc_gran_first`` and
-       ``top/irc_full_store`` (a second slot that waits for store room). In
-       part: the top-level tests pass at the layout size only
-       (``top/irc_gran_first/*``, ``top/irc_full_store/*``), the cycle
-       estimate leaves the inverter out (``seq/estimate-irc``), and the
+       ``top/irc_full_store`` (a second slot that waits for store room),
+       ``top/irc_estimate`` and ``top/irc_estimate_long`` (every IRC table
+       measured at or below its estimate), ``top/irc_estimate_budget`` (an IRC
+       table over the budget that its MMSE estimate meets is rejected). In
+       part: the estimate misses its 5% target (``top/irc_estimate/*``) and
+       rests on fixed delays that no checker times (``seq/estimate-irc``),
+       the first two tests pass at the layout size only
+       (``top/irc_gran_first/*``, ``top/irc_full_store/*``), and the
        inverter is slower than planned (``cinv/rate``)
    * - IRC-3
      - Normalizing ``R`` and adding the load in the intake needed the whole matrix
