@@ -173,6 +173,8 @@ given once in the full-size column.
 | Weight deadline at 2-PRB granularity, last estimate beat to bank ready | within one symbol (11,880 cycles) | 2,470 to 3,204 cycles (5 tables, 1 to 8 layers) | at most 3,026 cycles (4 layers, two continuous slots) | `make test-top` (`top/estimate/full`, `top/rate_l4/layout`) |
 | Cycle estimate against the measured weight path | measured <= estimate <= 1.05 x measured | 1.000 to 1.011 x (10 of 10 tables), 1.001 to 1.010 x (10 of 10 random tables), 1.001 to 1.007 x (3 of 3 random tables of `top/estimate_miss/full`), 1.000 to 1.007 x (9 of 9 random tables of `top/estimate_ring/full`) | 1.000 to 1.002 x (4 of 4 tables), 1.000 to 1.031 x (30 of 30 random tables) | `make test-top ONLY='top/estimate*'` (each table in `doc/testplan.rst`, section Cycle estimate) |
 | IRC cycle estimate against the measured weight path | measured <= estimate <= 1.05 x measured | 1.000 to 1.141 x (1 of 9 tables within), 1.132 to 1.191 x (0 of 4 tables with groups of 8 granules or more) | 1.000 to 1.275 x (3 of 9 tables within), 1.002 to 1.208 x (2 of 4) | `make test-top ONLY='top/irc_estimate*'` (`top/irc_estimate/*`, `top/irc_estimate_long/*`, tables in `doc/testplan.rst`, section IRC cycle estimate) |
+| Whitening of back-to-back IRC granules behind a full-rate Gram reader | reported, no target | at most 37 cycles between takes (41 takes), MAC passes every `wht_interval` = 33 cycles | not run | `make test-dn_wht` (`tb_dn_wht`) |
+| Covariance inverter, mean cycles per group of 24 groups back to back | reported, no target | 533.4 (`CINV_MACS` = 128) | 214.5 (8 antennas, `CINV_MACS` = 4) | `make test-dn_cinv` (`tb_dn_cinv_n32`, `tb_dn_cinv_n8`) |
 | REs equalized with another epoch's weights, random commits, 1 to 8 layers, output backpressure | zero | 0 of 57,576 REs over 12 slots (7 commits applied, 2 in a boundary cycle, 2 one cycle before) | 0 of 29,616 REs over 40 slots (23 commits applied, 3 rejected) | `make test-top` (`top/reconfig_all/*`) |
 | Abort drain with the output ready, from the `ABORT` write to `ABORT` reading 0 | within the bound of `doc/interface.rst`, section Datapath abort (10,340 cycles at full size, 3,212 at layout size), and exactly 4 cycles with no RE in the block | 2,874 cycles with REs in flight (1 abort), 4 cycles with none | 4 to 270 cycles with REs in flight (4 aborts), 4 cycles with none | `make test-top` (`top/abort_random_l1/*`, `top/abort_random_l2/layout`, `top/abort_idle/*`) |
 | Longest run of the estimate input held not ready during an abort | at most 64 cycles | 0 cycles | 17 cycles | `make test-top` (`top/abort_random_l1/*`, `top/abort_random_l2/layout`, `top/abort_idle/*`) |
