@@ -16,11 +16,13 @@ it, whitens each channel granule of the group with the inverse and computes
 MMSE-IRC weights from the whitened granule.
 
 This is release 1.0 with IRC added, and the `VERSION` register still reads
-1.0. IRC is not finished. The top-level IRC tests pass at the layout size and
-in the 8-antenna range build. At the full size the covariance inverter is too
-slow for an IRC allocation over the whole carrier, so most IRC tests are
-rejected at commit by the budget check, and the cycle estimate of IRC tables
-misses its 5% target (see Status). The units that IRC adds have been neither
+1.0. IRC is not finished. The functional and accuracy tests of IRC pass at
+the layout size and in the 8-antenna range build. At the full size the weight
+path is too slow for an IRC allocation over the whole carrier. Its cycle
+estimate is 25,088 cycles against a symbol of 11,880, so most full-size IRC
+tests are rejected at commit by the budget check, and the covariance inverter
+is slower than planned. The cycle estimate of IRC tables also misses its 5%
+target (see Status). The units that IRC adds have been neither
 synthesized in the make flow nor laid out. Release 1.1 needs these fixed,
 together with the open IRC points of `dv/known_issues.txt`.
 
