@@ -359,9 +359,10 @@ Review of interference-rejection combining
        table over the budget that its MMSE estimate meets is rejected). In
        part: the estimate misses its 5% target (``top/irc_estimate/*``) and
        rests on fixed delays that no checker times (``seq/estimate-irc``),
-       the first two tests pass at the layout size only
-       (``top/irc_gran_first/*``, ``top/irc_full_store/*``), and the
-       inverter is slower than planned (``cinv/rate``)
+       ``top/irc_gran_first`` and ``top/irc_full_store`` are rejected at
+       commit at the full size (``top/irc_gran_first/*``,
+       ``top/irc_full_store/*``), and the inverter is slower than planned
+       (``cinv/rate``)
    * - IRC-3
      - Normalizing ``R`` and adding the load in the intake needed the whole matrix
        before its exponent was known, and the loaded diagonal could overflow a 16-bit
@@ -377,8 +378,8 @@ Review of interference-rejection combining
        ``dn_hin/tb_dn_hin`` (raw beats in the store and the shift ``c`` from
        the interface rules), ``top/irc_accuracy_load2`` and
        ``top/irc_accuracy_load4`` (``NOISE_VAR`` at 2 and 4 times the noise
-       variance). In part: the load tests pass at the layout size only
-       (``top/irc_accuracy*``), and no shift below -21 is run
+       variance). In part: the load tests are rejected at commit at the full
+       size (``top/irc_accuracy*``), and no shift below -21 is run
        (``cinv/shift-clamp``)
    * - IRC-4
      - With one exponent per covariance matrix, a failed receive chain with a high
