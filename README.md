@@ -202,6 +202,10 @@ given once in the full-size column.
 - Narrow filter shapes other than `FILT_MACS` 1 at 4 layers and 12 at 6
   layers, which come from the same code (listed).
 - A proof of the cycle estimate's upper bound, which rests on the tables run.
+- The IRC accuracy and the IRC functional tests at the full size, whose
+  tables the budget check rejects, and the whole-carrier IRC accuracy at
+  16 and 24 antennas, where no SINR within range is compared.
+- Synthesis, layout and coverage of `dn_cinv` and `dn_wht` in the make flow.
 
 ## Build and test
 
