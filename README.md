@@ -203,8 +203,9 @@ given once in the full-size column.
   layers, which come from the same code (listed).
 - A proof of the cycle estimate's upper bound, which rests on the tables run.
 - The IRC accuracy and the IRC functional tests at the full size, whose
-  tables the budget check rejects, and the whole-carrier IRC accuracy at
-  16 and 24 antennas, where no SINR within range is compared.
+  tables the budget check rejects, and the IRC accuracy at 16 and 24
+  antennas, because `top/irc_accuracy_range` compares no SINR at or below
+  30 dB and fails.
 - Synthesis, layout and coverage of `dn_cinv` and `dn_wht` in the make flow.
 
 ## Build and test
