@@ -119,7 +119,7 @@ builds, the build parameters select it at elaboration.
      - All
    * - ``dn_hin_gstore``
      - ``dn_hin``
-     - Two-granule store in flops, read by ``dn_wht``
+     - Two-granule store in flops, read by ``dn_gram`` through ``dn_wht``
      - All
    * - ``dn_hin_cov``
      - ``dn_hin``
