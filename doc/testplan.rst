@@ -97,6 +97,16 @@ column against the model, the release of every store slot, a whitening side
 slow enough to fill the inverse ring and then the store, the order of groups
 queued behind one in the core, and a reset in mid-traffic.
 
+Two bound checkers run wherever the covariance inverter is present.
+``dn_cinv_chk`` asserts that store slots are pushed in ring order into free
+slots, that columns go only to a ring slot that is not committed, that commits
+follow the list order of the pushes and that releases free committed slots in
+order. ``dn_cinv_core_chk`` asserts that the reads stay inside the entry of a
+started group, that the ``Q`` columns leave in order with ``q_done`` in the
+cycle after the last, that a group that runs alone ends exactly
+``cinv_latency`` cycles after its start, and that a start that waited for a
+context comes within a bound of the start whose context it takes.
+
 ``dn_wht/tb_dn_wht`` plays the granule store, the covariance inverter, the
 Gram unit and the H store around ``dn_wht``. Each slot lists MMSE granules
 before and between the IRC granules of its groups, and closes come after the
