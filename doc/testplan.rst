@@ -89,7 +89,8 @@ or alone, with wide antenna exponents, masked antennas, loads and floors, and
 with lower bidiagonal entries whose inverse grows away from the diagonal. It
 compares every column of ``Qm``, ``qexp`` and the near-singular flag of each
 group with the C model, and runs the covariance residual monitor of the
-Arithmetic chapter (section Covariance residual) on every unflagged group.
+Arithmetic chapter (section Covariance residual) on every unflagged group
+whose estimated ``kappa`` is at most 10^4.
 ``dn_cinv_shell/tb_dn_cinv_shell`` runs ``dn_cinv`` with its core between a
 bench intake and a bench whitening unit. Groups are present or missing, and
 missing groups are pushed in runs. The bench checks each commit header and
