@@ -325,9 +325,9 @@ Review of interference-rejection combining
        The next IRC slot then stalled, and every one of its REs left ``LATE``.
      - High
      - ``dn_wht`` frees the oldest ring entry once the intake has passed the last list
-       position of its group. A later granule of the same slot with a later list
-       position shows this, and so does the intake close, which carries the granule
-       count of the slot.
+       position of its group. A granule of the same slot with a later group position
+       shows this, and so does the intake close, which carries the granule count of
+       the slot.
      - ``top/irc_drop_last`` and ``top/irc_close_mid`` (a group's last
        granule dropped, and an intake closed in mid-group, each followed by a
        slot in list order whose REs must all be equalized),
