@@ -9,19 +9,28 @@ holds the registers, the slot timing and the commit of new configurations.
 
 .. code-block:: text
 
-   estimates --> dn_hin --> dn_gram --> dn_inv --> dn_filt --> dn_wbank --> dn_eq --> dn_out --> symbols
-                   |                                  ^          (2 banks)     ^
-                   +----------- H store --------------+                        |
-   samples  ------------------------------------------------------> dn_rx -----+
-   AXI4-Lite --> dn_cfg <--> dn_slot <-- strobe                               irq <-- dn_out
+   estimates --> dn_hin -----------> dn_wht --> dn_gram --> dn_inv --> dn_filt --> dn_wbank --> dn_eq --> dn_out --> symbols
+                  |  |                ^  |                               ^  ^       (2 banks)     ^
+                  |  +--> dn_cinv ----+  +------ whitened H -------------+  |                     |
+                  |   (covariance store)  (inverse ring)                    |                     |
+                  +----------------------- H store -------------------------+                     |
+   samples  -------------------------------------------------------------------------> dn_rx -----+
+   AXI4-Lite --> dn_cfg <--> dn_slot <-- strobe                                            irq <-- dn_out
                    |
                    +-------> dn_seq (validation, granule list, block plan)
 
 Units are connected by SystemVerilog interfaces with modports
 (``rtl/dn_*_if.sv``), and the top level ``dn_top`` has flat ports. You trade
 area against throughput with ``EQ_ANT_PER_CYCLE``, ``GRAM_MACS``,
-``FILT_MACS`` and ``INV_II``, which set the width of ``dn_eq``, ``dn_gram``,
-``dn_filt`` and ``dn_inv``. The Interface chapter (section Parameters) gives
+``FILT_MACS``, ``INV_II``, ``WHT_MACS`` and ``CINV_MACS``, which set the width
+of ``dn_eq``, ``dn_gram``, ``dn_filt``, ``dn_inv``, ``dn_wht`` and the core of
+``dn_cinv``.
+
+An allocation in IRC mode takes two more units. ``dn_cinv`` inverts the loaded
+covariance of each covariance group, and ``dn_wht`` whitens every channel
+granule of the group with that inverse before the Gram unit reads it. MMSE
+granules pass ``dn_wht`` unchanged, and ``dn_cinv`` sees nothing of an MMSE
+slot. The Interface chapter (section Parameters) gives
 their ranges and the values of the two build sizes.
 
 Units
@@ -49,11 +58,19 @@ Units
      - ``dn_seq_est``
    * - ``dn_hin``
      - Estimate intake by slot, granule placement, masking, block exponent,
-       granule store
-     - ``dn_hin_gstore``
+       granule store, covariance entry intake and the shift ``c``
+     - ``dn_hin_gstore``, ``dn_hin_cov``
+   * - ``dn_cinv``
+     - Covariance store and headers, dispatch in list order, inverse ring
+       producer, and the core that forms ``Q = Rl^-1`` of a group
+     - ``dn_cinv_core``
+   * - ``dn_wht``
+     - Inverse ring, column fetch, MAC array, normalization and output
+       buffers, MMSE pass-through, ring release, whitened H store writes
+     - ``dn_wht_ring``, ``dn_wht_mac``, ``dn_wht_out``
    * - ``dn_gram``
-     - Upper triangle of ``A = H^H H + sigma^2 I``, normalization, padding and
-       the entry FIFO
+     - Upper triangle of ``A = H^H H + sigma^2 I``, or ``H^H B + I`` for an
+       IRC granule, normalization, padding and the entry FIFO
      - ``dn_gram_norm``
    * - ``dn_inv``
      - Block former and step sequencer, input and output rings, two INV2,
@@ -62,8 +79,9 @@ Units
        ``dn_inv_xbar``
    * - ``dn_filt``
      - ``G = A^-1 H^H``, gain, SINR, unbiased weights, H store, bank producer
-     - ``dn_filt_load``, ``dn_filt_pass1``, ``dn_filt_pass2``,
-       ``dn_filt_pass3``, ``dn_filt_gain``
+     - ``dn_filt_hstore``, ``dn_filt_load``, ``dn_filt_pass1``,
+       ``dn_filt_pass2``, ``dn_filt_comp``, ``dn_filt_gain``,
+       ``dn_filt_pass3``
    * - ``dn_wbank``
      - Two weight banks with the exclusive acquire and release handshake and
        expiry
@@ -101,7 +119,65 @@ builds, the build parameters select it at elaboration.
      - All
    * - ``dn_hin_gstore``
      - ``dn_hin``
-     - Two-granule store in flops, read by ``dn_gram``
+     - Two-granule store in flops, read by ``dn_gram`` through ``dn_wht``
+     - All
+   * - ``dn_hin_cov``
+     - ``dn_hin``
+     - Covariance store slots in list order, missing runs, raw beat writes,
+       the largest loaded diagonal and the shift ``c``, pushes to ``dn_cinv``
+     - All
+   * - ``dn_cinv_core``
+     - ``dn_cinv``
+     - Contexts of the groups in flight, sweep requests, pivot and
+       reciprocal square root, working arrays of ``L`` and ``Vm``, shift of
+       ``Q``
+     - All
+   * - ``dn_cinv_xbuf``
+     - ``dn_cinv_core``
+     - Column reads of a group from the covariance store and the working
+       matrix columns of each context
+     - All
+   * - ``dn_cinv_xcol``
+     - ``dn_cinv_xbuf``
+     - A raw row of ``M`` into a working matrix column, with the group shift,
+       antenna scales, mask and load
+     - All
+   * - ``dn_cinv_issue``
+     - ``dn_cinv_core``
+     - One sweep at a time for the oldest context that asks
+     - All
+   * - ``dn_cinv_mac``
+     - ``dn_cinv_core``
+     - ``NANT`` lanes of ``cinv_terms`` complex multipliers each, with the
+       accumulator bank of each context
+     - All
+   * - ``dn_cinv_post``
+     - ``dn_cinv_core``
+     - Lane scaling of a Cholesky column, a triangular inverse row or a
+       column of ``Q``, rounding, clamp and the scale product
+     - All
+   * - ``dn_rsqrt``
+     - ``dn_cinv_core``
+     - Pipelined Newton-Raphson reciprocal square root, two iterations, 8
+       stages
+     - All
+   * - ``dn_rsqrt_seed``
+     - ``dn_rsqrt``
+     - Reciprocal square root seed table, generated by
+       ``rtl/gen_rsqrt_seed.py``
+     - All
+   * - ``dn_wht_ring``
+     - ``dn_wht``
+     - Inverse ring of ``QRING_DEPTH`` groups, skewed over ``NANT`` banks
+     - All
+   * - ``dn_wht_mac``
+     - ``dn_wht``
+     - ``WHT_MACS`` complex multipliers, adder tree and row accumulators
+     - All
+   * - ``dn_wht_out``
+     - ``dn_wht``
+     - Entry RAMs, block normalization to 16 bits, two output buffers read
+       by ``dn_gram`` and written to the H store
      - All
    * - ``dn_gram_norm``
      - ``dn_gram``
@@ -243,6 +319,27 @@ unit fails its own tests.
    * - ``dn_hin``, last estimate beat to the offer to ``dn_gram``
      - ``HIN_READ_DELAY``
      - ``dn_pkg``
+   * - ``dn_hin_cov``, last beat of a covariance entry to its push
+     - 4 cycles
+     - ``done_pipe`` of ``dn_hin_cov``
+   * - ``dn_cinv_core``, start of a group that finds the core idle to its
+       last ``Q`` column
+     - ``cinv_latency``
+     - ``dn_pkg``
+   * - ``dn_cinv_core``, starts of back-to-back groups
+     - ``cinv_interval``, an estimate and not a bound
+     - ``dn_pkg``
+   * - ``dn_rsqrt``
+     - 8 cycles, a normalization and seed stage and three products for each
+       iteration
+     - ``STAGES`` of ``dn_rsqrt``
+   * - ``dn_wht``, IRC granule offered to an idle unit to its offer to
+       ``dn_gram``
+     - ``wht_latency``
+     - ``dn_pkg``
+   * - ``dn_wht``, MAC passes of back-to-back IRC granules
+     - ``wht_interval``
+     - ``dn_pkg``
    * - ``dn_gram``, last column read to the input ring commit
      - ``Kg(P)``
      - ``gram_latency`` of ``dn_pkg``
@@ -306,6 +403,121 @@ epoch and list position on the first beat, writes the masked beats into the H
 store of ``dn_filt`` as they arrive, and keeps two granules in flops
 (``dn_hin_gstore``). The block exponent is found while the granule arrives,
 and ``dn_gram`` reads normalized columns from the store.
+
+In IRC mode the intake also takes covariance entries. ``tuser[25]`` marks an
+entry only for an allocation whose ``IRC`` bit is set in the table of the
+entry's slot, so a source that drives the bit on an MMSE allocation still
+sends channel granules. Every covariance group of a slot is placed at the head
+of the granule list, ahead of the first channel granule, at list position
+``cov_base + group`` of its allocation. The checks of slot, epoch, list
+position and framing are those of a granule, and a granule or close that
+passes a group leaves it missing.
+
+``dn_hin_cov`` gives each accepted entry a covariance store slot in list
+order and writes its raw beats into the store of ``dn_cinv`` one cycle after
+each is taken. Nothing is normalized in the intake. It takes the antenna
+exponents from the header beat, rates each unmasked diagonal entry as it
+passes (``2 d[i]`` plus the bit length of its real part), and keeps the
+largest in a tree of pairs. The shift ``c`` then follows from that maximum and
+the bit length of ``NOISE_VAR``, and the entry header is pushed to ``dn_cinv``
+with ``c`` four cycles after the last beat. A dropped entry gives its store
+slot back at once. A run of missing groups takes one store slot, because
+``dn_cinv`` keeps list order. An entry that skips groups takes the slots of
+its missing run and of itself together. A run left by a close or by a channel
+granule waits in a queue of four runs until it can take a slot. An entry needs
+a free store slot and an empty run queue to be accepted, and a granule that
+leaves a run needs room in the queue, otherwise the beat waits at
+``s_axis_est_tready``. The intake close passes the number of channel
+granules accepted for the slot to ``dn_wht`` on the close interface.
+
+Covariance inverter
+~~~~~~~~~~~~~~~~~~~
+
+``dn_cinv`` holds the covariance store, a ring of
+``cov_groups_max(NRB_MAX)`` slots of ``cov_beats(NANT)`` beats each, which is
+enough for every group of one slot. A group is therefore read while later
+groups of the slot are still written. The headers are kept in a RAM of their
+own and read at the head of the list, one cycle after the head moves.
+
+The head is dispatched in list order. A present group starts the core when
+the core can take a start and the inverse ring has room. A missing run takes
+one ring entry per cycle for each of its groups and never reaches the core.
+Ring entries are allocated at dispatch and committed in the same order, each
+once its last column is written or at once for a missing group. A commit uses
+a cycle without a column write, because both use the ring slot index. A store
+slot is freed once the core has read it, or at dispatch for a missing group,
+and slots are given back to ``dn_hin`` in order.
+
+The core (``dn_cinv_core``) carries each group in a context of its own, four
+contexts where a lane takes two or more terms a cycle and two otherwise
+(``cinv_contexts``). The column buffer (``dn_cinv_xbuf``) reads every column
+of a group from the store ahead of its sweeps, one group at a time, the first
+column together with the header beat. ``dn_cinv_xcol`` turns each raw row of
+``M`` into a column of the 24-bit working matrix ``X`` with the group shift,
+the antenna exponents, the mask and, on the diagonal, the load ``NOISE_VAR``,
+and the column is stored in the region of the group's context. A context then
+runs the Cholesky columns, the rows of the triangular inverse, the diagonal of
+``Q`` and the columns of ``Q`` as sweeps. ``dn_cinv_issue`` issues one sweep
+at a time, for the oldest context that asks, onto ``NANT`` lanes of
+``cinv_terms`` complex multipliers each (``dn_cinv_mac``). Each context has
+its own accumulator bank and its own region of the ``L`` and ``Vm`` arrays.
+The pivot of a Cholesky column is raised to the floor and sent through
+``dn_rsqrt``, and ``dn_cinv_post`` scales the lanes of each sweep with the
+result. While one context waits for its pivot chain, the sweeps of another
+fill the multipliers. ``Q`` columns leave in start order, so only the oldest
+context sweeps them, and each column is written into the inverse ring with
+``NANT`` entries of 48 bits. The shift of ``Q`` follows from the OR of the
+diagonal entries, and the near-singular flag from the floored pivots and the
+clamps of ``Sr`` and ``Vm``. Both go into the ring header with ``qexp``.
+
+Whitening
+~~~~~~~~~
+
+``dn_wht`` sits between the granule store of ``dn_hin`` and ``dn_gram``.
+While it holds no IRC granule it passes MMSE granules straight through, so an
+MMSE slot sees no change. An MMSE granule behind an IRC granule waits until
+the IRC granule has left the unit, which keeps the list order.
+
+The inverse ring (``dn_wht_ring``) holds ``QRING_DEPTH`` (4) groups. Entry
+``(i, j)`` of ``Qm`` is written to bank ``(i + j) mod NANT`` at column address
+``j``, so that a row and a column of the full matrix ``Qf`` each read one entry
+from every bank. A commit is registered together with the last column write,
+so it never overtakes the column.
+
+For the IRC granule at the head of the granule store, the unit looks up the
+committed entry of its group by slot and group position, and fetches the
+granule's columns into a staging buffer, two a cycle. The staged header takes
+``COV_MISSING``, the singular flag and ``qexp`` from the ring entry. The MAC
+array (``dn_wht_mac``) has ``WHT_MACS`` complex multipliers, which take
+``wht_terms`` antennas (the greatest common divisor of ``NANT`` and
+``WHT_MACS``) of one row of ``Qf`` against as many layers as the multipliers
+allow, followed by an adder tree of four terms a stage and an accumulator over
+the antenna chunks of a row. Each row of ``Qf`` is read once from the ring,
+and the entries that come from the mirrored half of ``Qm`` are conjugated on
+the way in. A pass takes ``NANT^2 NLAYER / WHT_MACS`` cycles, 32 at full size. The next granule is
+loaded into the array in the cycle of the last row's operand select, and the
+finished one moves to an output buffer in the same cycle.
+
+``dn_wht_out`` writes the whitened rows into two entry RAMs of even and odd
+words, one half of each per granule, and normalizes two words a cycle. It
+finds the shift ``sb`` that brings the largest component to 16 bits, rounds,
+shifts and saturates, and forms the exponent ``w = 2 s - sb - qexp``, or
+``w = 0`` for a missing group. Each of the two output buffers is read by
+``dn_gram`` as a granule of the store (``Hn`` and ``Bm`` in the two column
+reads) and written beat by beat to the H store through its whitened port, into
+the slot that the granule took in ring order. A buffer is free once both have
+taken it.
+
+The oldest ring entry is released once no granule can still need it. It must
+not be held by the staged or the running granule, and one of three things
+must show that the intake has passed the last list position of its group: a
+granule of the same slot with a later group position has been taken from the
+store, an IRC granule of the same slot with a later group position waits at
+the head, or the intake close of its slot or of a later slot has been drained.
+A close waits in a queue of four until ``dn_wht`` has taken as many granules
+of its slot as the close counts. The close frees the entry of a group that
+ended in mid-group, and a later granule frees that of a group whose last
+granule was dropped.
 
 Gram matrix
 ~~~~~~~~~~~
@@ -493,6 +705,12 @@ cycles apart, and at least nine in the 7- and 8-layer builds. The checker
 asserts that every start finds the unit free and that ``Bi`` is ready before
 the gain stage takes the granule.
 
+The IRC flags reach pass three in the granule header through the inverter
+rings. The meta word of a granule of a missing group carries ``COV_MISSING``
+alone, with SINR 0 on every layer, so ``dn_eq`` zeroes its REs. A granule of a
+group flagged singular by ``dn_cinv`` carries ``NEAR_SINGULAR``, as one flagged
+by its own inversion or gain does.
+
 ``make test-dn_filt`` measures the sustained rate with the ring kept full. It
 checks that the rate is within ``filt_cycles`` of ``dn_pkg`` and that the
 latency of the first granule equals ``filt_latency``. The rates of the full
@@ -669,8 +887,10 @@ pending commit in the boundary cycle and keeps the two slot contexts.
 counter. Steps 1 to 16 select one allocation each, and in the next cycle its
 fields, PRB range and enabled antennas are checked and its PRB range is
 compared with every lower-index enabled allocation at once. The same pass
-lays out the granule list (granule counts, list bases and padded sizes) and
-marks the list positions that end an inverter block. The estimate unit
+lays out the granule list (granule counts, list bases and padded sizes),
+counts the covariance groups of each IRC allocation from its PRB count and
+``COV_GROUP`` and gives them their bases at the head of the list, and marks
+the list positions that end an inverter block. The estimate unit
 ``dn_seq_est`` starts at step 18, and its budget result is taken at step
 ``VAL_CYCLES - 2``. The bound checker of ``dn_seq`` asserts that the estimate
 has ended when the result is reported.
@@ -687,6 +907,17 @@ comparators and a few small multiplies. For the ring limits the unit keeps
 the list range, last layer count, room time and release time of up to 32
 earlier blocks in flops, and its seek pointer only moves forward over them.
 
+For a table with IRC allocations the walk takes an IRC allocation one
+covariance group at a time. For each group it forms the cycle at which the
+group starts in ``dn_cinv_core``, no sooner than the last beat of its entry,
+the start of the group before it, a free core context and the release of the
+inverse ring entry that it reuses, and from that the cycle of its inverse. The
+front count is then stepped by runs of granules of one allocation and one
+group, the first granule of a group waiting for the inverse, and an MMSE
+granule behind an IRC one waiting out the whitening. The costs of the
+covariance intake, inversion and whitening are the package functions named
+in the Arithmetic chapter (section Cycle estimate).
+
 Datapath abort
 --------------
 
@@ -694,7 +925,8 @@ An accepted ``ABORT`` write reaches every unit one cycle later as a single
 start pulse from ``dn_slot``. ``dn_slot`` marks the current and previous slot
 contexts as aborted and toggles a one-bit abort generation. The weight path is
 cleared by holding ``dn_gram``, ``dn_inv`` and ``dn_filt`` in reset for that
-cycle, while ``dn_hin`` empties its granule store and H store pointers and
+cycle, together with ``dn_cinv`` and ``dn_wht``, while ``dn_hin`` empties
+its granule store, H store pointers and covariance store slots and
 ``dn_wbank`` frees the producer bank and every ready bank, so both sides of
 each link restart from empty together. ``dn_hin`` then drops every granule of
 an aborted slot at its first beat.
@@ -845,12 +1077,54 @@ macros of each instance.
      - 32 x 417
      - 32 x 225
      - 7 and 4 ``fakeregfile_64x64``
+   * - Covariance store
+     - ``dn_cinv``
+     - 1r1w
+     - 2,720 x 512
+     - 72 x 512
+     - Not mapped
+   * - Covariance headers
+     - ``dn_cinv``
+     - 1r1w
+     - 80 x 127
+     - 18 x 127
+     - Not mapped
+   * - Working matrix columns
+     - ``dn_cinv_xbuf``
+     - 1r1w
+     - 128 x 1,536
+     - 16 x 384
+     - Not mapped
+   * - ``L`` columns and ``Vm`` rows
+     - ``dn_cinv_core``
+     - 1r1w
+     - 8 of 32 x 1,536
+     - 2 of 16 x 384
+     - Not mapped
+   * - Inverse ring banks
+     - ``dn_wht_ring``
+     - 1r1w
+     - 32 of 128 x 48
+     - 8 of 32 x 48
+     - 1 ``fakeregfile_128x64``, flops
+   * - Whitened entry RAMs
+     - ``dn_wht_out``
+     - 1r1w
+     - 2 of 32 x 736
+     - 2 of 32 x 88
+     - 12 ``fakeregfile_64x64``, flops
 
-The feedback banks exist only in builds of more than four layers. At
+``make synth`` does not build ``dn_cinv`` and ``dn_wht``. The macros of the
+``dn_wht`` memories come from a synthesis of its parts outside the make
+targets (known issues ``wht/synth-scope`` and ``wht/layout-cells``), and the
+memories of ``dn_cinv`` have not been mapped. The feedback banks exist only in builds of more than four layers. At
 ``INV_II = 1`` the flag delay lines are shift registers, so the full size has
 no wrapper for them.
 
 Some storage is kept in flops outside the wrappers, because it is read whole
 or written in parts in one cycle. This is the granule store of ``dn_hin`` (two
-granules, 16,384 bits at full size), the slot tables of ``dn_cfg``, and the
-granule contexts and inverse copies of ``dn_filt``.
+granules, 16,384 bits at full size), the slot tables of ``dn_cfg``, the
+granule contexts and inverse copies of ``dn_filt``, the ring headers of
+``dn_cinv``, and in ``dn_wht`` the staged granule, the operand registers of the
+MAC array and the two output buffers, each with ``Hn`` and ``Bm`` of one
+granule (32,768 bits for both buffers at full size).

@@ -9,13 +9,29 @@ AXI4-Stream. Slot configurations are written through AXI4-Lite and committed
 at slot boundaries while traffic runs. The block runs on one 333 MHz clock in
 ASAP7.
 
-This is release 1.0, and the `VERSION` register reads version 1.0.
+An allocation can also run in interference-rejection combining (IRC) mode.
+The channel estimator then sends one interference-plus-noise covariance
+matrix per covariance group of 4 to 32 PRBs, and the block loads and inverts
+it, whitens each channel granule of the group with the inverse and computes
+MMSE-IRC weights from the whitened granule.
+
+This is release 1.0 with IRC added, and the `VERSION` register still reads
+1.0. IRC is not finished. The functional and accuracy tests of IRC pass at
+the layout size and in the 8-antenna range build. At the full size the weight
+path is too slow for an IRC allocation over the whole carrier. Its cycle
+estimate is 25,088 cycles against a symbol of 11,880, so most full-size IRC
+tests are rejected at commit by the budget check, and the covariance inverter
+is slower than planned. The cycle estimate of IRC tables also misses its 5%
+target (see Status). The units that IRC adds have been neither
+synthesized in the make flow nor laid out. Release 1.1 needs these fixed,
+together with the open IRC points of `dv/known_issues.txt`.
 
 ```
- estimates --> dn_hin --> dn_gram --> dn_inv --> dn_filt --> dn_wbank --> dn_eq --> dn_out --> symbols
-                 |                                   ^       (2 banks)      ^          |
-                 +------------- H store -------------+                      |          +--> irq
- samples   -----------------------------------------------------> dn_rx ----+
+ estimates --> dn_hin ----------> dn_wht --> dn_gram --> dn_inv --> dn_filt --> dn_wbank --> dn_eq --> dn_out --> symbols
+                |  |               ^  |                               ^  ^       (2 banks)     ^          |
+                |  +--> dn_cinv ---+  +------ whitened H -------------+  |                     |          +--> irq
+                +----------------------- H store ------------------------+                     |
+ samples   ----------------------------------------------------------------------> dn_rx ------+
  AXI4-Lite --> dn_cfg <--> dn_slot <-- slot/symbol strobe
                  |            |
                  |            +--> abort start to the datapath units
@@ -41,7 +57,12 @@ This is release 1.0, and the `VERSION` register reads version 1.0.
 - 25 event counters, 9 interrupt sources and a datapath abort that drains in
   a bounded number of cycles and leaves every AXI handshake whole
 - Throughput parameters (`EQ_ANT_PER_CYCLE`, `GRAM_MACS`, `FILT_MACS`,
-  `INV_II`) that trade area for rate
+  `INV_II`, `WHT_MACS`, `CINV_MACS`) that trade area for rate
+- IRC mode per allocation (`IRC` and `COV_GROUP` in the allocation
+  descriptor), with covariance entries on the estimate stream, a per-antenna
+  exponent in each entry, covariance loading with `NOISE_VAR`, Cholesky
+  inversion in `dn_cinv`, whitening in `dn_wht`, flag 7 (`COV_MISSING`) and
+  counters 21 to 24
 
 ## Documents
 
@@ -66,6 +87,12 @@ one unit). The Interface chapter (`doc/interface.rst`, section Parameters)
 gives the parameter values of both sizes, the range that the RTL accepts and
 the rules that tie the parameters together.
 
+`WHT_MACS` and `CINV_MACS` set the complex multipliers of the whitening unit
+and of the covariance inverter core, 256 and 128 at the full size and 8 and 4
+at the layout size. The core rounds `CINV_MACS` to lanes of a power of two
+terms and never has fewer than `NANT` multipliers, so at the layout size it
+has 8 (`cinv/macs-shape`).
+
 Five more builds cover the parameter range of the requirements, and
 `make lint` and `make elab` check all seven.
 
@@ -81,13 +108,17 @@ The top-level tests that pass in each build are listed below.
 
 | Build | Top-level tests that pass |
 |---|---|
-| `full` | Every line of the test list that names the full size or no size, at 1, 2, 3, 4, 6 and 8 layers |
-| `layout` | Every line that names the layout size or no size, at 1 to 4 layers |
-| `m8x2x25` | `range_l2`, `reject_layers`, `est_boundary` |
-| `m16x3x52` | `range_l3` |
-| `m16x4x106` | `range_l4` |
-| `m24x6x273` | `range_l6`, `abort_mid_re`, `truncate` |
-| `m32x8x106` | `range_l8` |
+| `full` | Every line of the test list that names the full size or no size, at 1, 2, 3, 4, 6 and 8 layers, except the IRC lines. Of those, only `irc_reject`, `irc_hot`, `irc_mmse_bits`, `irc_reconfig` and `irc_estimate_budget` pass |
+| `layout` | Every line that names the layout size or no size, at 1 to 4 layers, except `irc_estimate` and `irc_estimate_long` |
+| `m8x2x25` | `range_l2`, `reject_layers`, `est_boundary`, `irc_order`, `irc_skip`, `irc_gran_first`, `irc_abort` |
+| `m16x3x52` | `range_l3` (`irc_order` fails) |
+| `m16x4x106` | `range_l4` (`irc_accuracy_range` and `irc_full_store` fail) |
+| `m24x6x273` | `range_l6`, `abort_mid_re`, `truncate` (`irc_accuracy_range` and `irc_full_store` fail) |
+| `m32x8x106` | `range_l8`, `irc_mixed` |
+
+The IRC entries of this table come from `make test-top` runs of every IRC
+line of the test list on the integrated IRC design. The other entries are
+those of release 1.0 and were not run again for the IRC additions.
 
 ## Status
 
@@ -106,6 +137,12 @@ the C reference model.
 | Sample `tlast` early or late at an RE boundary | REs before an early `tlast` are equalized and the RE that carried it leaves with `tlast`. REs past the carrier are counted with counter 1 and not output. Checked by `top/framing` at both sizes |
 | Cycle estimate, over-budget rejection (code 5), `ESTIMATE` register | Works, within the 5% target on every table measured (see Measured results). That the estimate is an upper bound rests on these runs (listed) |
 | Datapath abort, counters 16 to 19, interrupt 8 | Works, checked against the C model at both sizes |
+| Covariance entries in the intake: kind bit decoded for IRC allocations only, groups at the head of the list, covariance store, missing runs, counters 21 to 23 | Works in `make test-dn_hin` (four builds, one with `dn_cinv` and its core). At the top level see the next row |
+| IRC weight path (`dn_cinv`, `dn_wht`, IRC Gram matrix, filter and gain, flag 7 and counter 24), bit-exact against the C model | Works at the layout size and in `m8x2x25`, where every IRC line of the test list passes except the estimate targets below. At the full size an IRC allocation over the whole carrier has a cycle estimate above the 11,880-cycle symbol (25,088 cycles at 8 layers, 2-PRB granules and 8-PRB groups), so the IRC tests that commit such a table with that budget are rejected with code 5 and do not run (`seq/irc-over-budget`). The same happens in `m16x3x52` and for `irc_full_store` in `m16x4x106` and `m24x6x273`. `irc_accuracy_range` fails in those two builds because no SINR at or below 30 dB is compared. `top/irc_rate/full`, which sets the largest budget, holds `s_axis_smp_tready` low in 21,032 cycles over two slots and fails |
+| Covariance inverter rate | Slower than planned at the full size (`cinv/rate`) |
+| IRC in the cycle estimate and the budget check | Included. Every IRC table measured is at or below its estimate, but most are more than 5% below it, so `top/irc_estimate` and `top/irc_estimate_long` fail their target (figures in Measured results) |
+| Synthesis and layout of `dn_cinv` and `dn_wht` | Not run. `make synth` and `make synth-top` leave both units out, `make synth-layout`, which would include them, has not been run on the IRC design, and no layout has been run (`cinv/timing`, `wht/synth-scope`) |
+| Coverage of `dn_cinv` and `dn_wht` | Not measured for the IRC design. `COVER_UNITS` names neither unit, so `make coverage` would count their files with the shared files, and it has not been run since IRC was added |
 | Synthesis | Every unit and every path between units within 3.0 ns before placement at both sizes, on the release RTL (see Measured results). At full size the paths between units are timed with a timing model of each unit (limits listed). At layout size the whole design is synthesized in one run, and dn_inv and dn_filt are above the DR-5 cell budget (listed) |
 | Layout and netlist simulation | `make pnr PNR_UNIT=...` lays out one unit or part. Every unit, and every part of dn_inv and dn_filt, passes every check and the flow's final report (BC hold of `dn_gram` and `dn_wbank` not confirmed, listed). `make equiv` proves the parts changed after their layout runs equal to the RTL of those runs. `make gate-x` and `make gate-sim` pass on the whole-design layout-size netlist of the release RTL |
 
@@ -125,13 +162,21 @@ given once in the full-size column.
 | Reported SINR error, 1 and 2 layers, up to 30 dB | within 0.3 dB | at most 0.003 dB | at most 0.003 dB | `make test-top` (`top/accuracy/*`) |
 | Equalized error, 4 and 8 layers, as above | at most -40 dB | -78.3 dB (4 layers), -77.6 dB (8 layers) | -75.7 to -80.1 dB (4 layers) | `make test-top` (`top/accuracy_p48/*`) |
 | Reported SINR error, 4 and 8 layers | within 0.3 dB | at most 0.032 dB | at most 0.003 dB (4 layers) | `make test-top` (`top/accuracy_p48/*`) |
+| IRC equalized error against double-precision MMSE-IRC, 1 to 4 interferers up to 20 dB INR, 30 dB SNR, IRC Gram condition up to 30 dB, `NOISE_VAR` 1, 2 and 4 times the noise variance | at most -40 dB | not measured, the table is rejected at commit (`seq/irc-over-budget`) | -46.9 to -81.0 dB (x1), -46.7 to -80.8 dB (x2), -50.5 to -80.8 dB (x4), worst to best set of 11 | `make test-top` (`top/irc_accuracy/layout`, `top/irc_accuracy_load2/layout`, `top/irc_accuracy_load4/layout`) |
+| IRC reported SINR error, as above | within 0.3 dB | not measured | at most 0.014 dB (x1), 0.021 dB (x2), 0.013 dB (x4) | as above |
+| IRC output SINR above MMSE mode, 32 antennas, 4 layers, one interferer at 20 dB INR, 8-PRB groups | at least 10 dB | 18.59 to 19.99 dB (4 layers) | not run (32 antennas only) | `make test-top` (`top/irc_reject/full`) |
+| IRC output SINR with one chain 30 dB hotter, against double-precision MMSE-IRC, chain enabled and masked | within 0.5 dB | at most 0.03 dB (4 layers) | at most 0.01 dB (2 layers) | `make test-top` (`top/irc_hot/*`) |
 | Sample input stall over two continuous slots, output ready | never | 0 cycles at 1 layer (peak buffer 2,646 of 3,276 REs) and 8 layers (3,276 of 3,276) | 0 cycles at 1 layer and at 4 layers, 2-PRB (peak buffer 300 of 300 REs in both) | `make test-top` (`top/rate_l1/*`, `top/rate_l8/full`, `top/rate_l4/layout`) |
+| Sample input stall over two continuous IRC slots, 8 layers, 2-PRB granules, 8-PRB groups, `BUDGET` 65,535, output ready | never | 21,032 cycles, no late RE | not run | `make test-top` (`top/irc_rate/full`) |
 | Sample input stall as above, output ready in 70 percent of cycles | reported, no target | 0 cycles, peak buffer 3,276 of 3,276 REs | not run | `make test-top` (`top/rate_l8_bp/full`) |
 | Filter rate (unit budget) | at most 40 cycles per granule at full size, 240 at `FILT_MACS = 1` | 33.0 at 1, 2, 3, 4, 6 and 8 layers (5 and 7 not measured) | 159.1 at 1 and 2 layers, 161.5 at 3 and 4 | `make test-dn_filt` (`tb_filt_full`, `tb_filt_layout`) |
 | Gram rate (unit budget) | at most 36 cycles per granule at full size and 8 layers, 80 at `GRAM_MACS = 1` and 4 layers | 36.0 | 80.0 | `make test-dn_gram` (`tb_dn_gram`) |
 | RE latency, weights and output ready | the fixed latency of `doc/interface.rst`, section Data path | 24 cycles | not run | `make test-dn_rx` (`tb_dn_rx_rate`) |
 | Weight deadline at 2-PRB granularity, last estimate beat to bank ready | within one symbol (11,880 cycles) | 2,470 to 3,204 cycles (5 tables, 1 to 8 layers) | at most 3,026 cycles (4 layers, two continuous slots) | `make test-top` (`top/estimate/full`, `top/rate_l4/layout`) |
 | Cycle estimate against the measured weight path | measured <= estimate <= 1.05 x measured | 1.000 to 1.011 x (10 of 10 tables), 1.001 to 1.010 x (10 of 10 random tables), 1.001 to 1.007 x (3 of 3 random tables of `top/estimate_miss/full`), 1.000 to 1.007 x (9 of 9 random tables of `top/estimate_ring/full`) | 1.000 to 1.002 x (4 of 4 tables), 1.000 to 1.031 x (30 of 30 random tables) | `make test-top ONLY='top/estimate*'` (each table in `doc/testplan.rst`, section Cycle estimate) |
+| IRC cycle estimate against the measured weight path | measured <= estimate <= 1.05 x measured | 1.000 to 1.141 x (1 of 9 tables within), 1.132 to 1.191 x (0 of 4 tables with groups of 8 granules or more) | 1.000 to 1.275 x (3 of 9 tables within), 1.002 to 1.208 x (2 of 4) | `make test-top ONLY='top/irc_estimate*'` (`top/irc_estimate/*`, `top/irc_estimate_long/*`, tables in `doc/testplan.rst`, section IRC cycle estimate) |
+| Whitening of back-to-back IRC granules behind a full-rate Gram reader | reported, no target | at most 37 cycles between takes (41 takes), MAC passes every `wht_interval` = 33 cycles | not run | `make test-dn_wht` (`tb_dn_wht`) |
+| Covariance inverter, mean cycles per group of 24 groups back to back | reported, no target | 533.4 (`CINV_MACS` = 128) | 214.5 (8 antennas, `CINV_MACS` = 4) | `make test-dn_cinv` (`tb_dn_cinv_n32`, `tb_dn_cinv_n8`) |
 | REs equalized with another epoch's weights, random commits, 1 to 8 layers, output backpressure | zero | 0 of 57,576 REs over 12 slots (7 commits applied, 2 in a boundary cycle, 2 one cycle before) | 0 of 29,616 REs over 40 slots (23 commits applied, 3 rejected) | `make test-top` (`top/reconfig_all/*`) |
 | Abort drain with the output ready, from the `ABORT` write to `ABORT` reading 0 | within the bound of `doc/interface.rst`, section Datapath abort (10,340 cycles at full size, 3,212 at layout size), and exactly 4 cycles with no RE in the block | 2,874 cycles with REs in flight (1 abort), 4 cycles with none | 4 to 270 cycles with REs in flight (4 aborts), 4 cycles with none | `make test-top` (`top/abort_random_l1/*`, `top/abort_random_l2/layout`, `top/abort_idle/*`) |
 | Longest run of the estimate input held not ready during an abort | at most 64 cycles | 0 cycles | 17 cycles | `make test-top` (`top/abort_random_l1/*`, `top/abort_random_l2/layout`, `top/abort_idle/*`) |
@@ -157,6 +202,11 @@ given once in the full-size column.
 - Narrow filter shapes other than `FILT_MACS` 1 at 4 layers and 12 at 6
   layers, which come from the same code (listed).
 - A proof of the cycle estimate's upper bound, which rests on the tables run.
+- The IRC accuracy and the IRC functional tests at the full size, whose
+  tables the budget check rejects, and the IRC accuracy at 16 and 24
+  antennas, because `top/irc_accuracy_range` compares no SINR at or below
+  30 dB and fails.
+- Synthesis, layout and coverage of `dn_cinv` and `dn_wht` in the make flow.
 
 ## Build and test
 
