@@ -16,14 +16,14 @@ it, whitens each channel granule of the group with the inverse and computes
 MMSE-IRC weights from the whitened granule.
 
 This is release 1.0 with IRC added, and the `VERSION` register still reads
-1.0. IRC is not finished. The functional and accuracy tests of IRC pass at
-the layout size and in the 8-antenna range build. At the full size the weight
-path is too slow for an IRC allocation over the whole carrier. Its cycle
-estimate is 25,088 cycles against a symbol of 11,880, so most full-size IRC
-tests are rejected at commit by the budget check, and the covariance inverter
-is slower than planned. The cycle estimate of IRC tables also misses its 5%
-target (see Status). The units that IRC adds have been neither
-synthesized in the make flow nor laid out. Release 1.1 needs these fixed,
+1.0. IRC is not finished. Its function and accuracy are bit-exact against the
+C model at every size, but at the full size the covariance inverter is slower
+than planned, so the weight path is too slow for an IRC allocation over the
+whole carrier. Its cycle estimate is 25,088 cycles against a symbol of 11,880,
+and the budget check rejects such a table, so the full-size IRC tests run with
+a stretched test symbol of 30,000 cycles. The cycle estimate of IRC tables
+also misses its 5% target (see Status). The units that IRC adds have been
+neither synthesized in the make flow nor laid out. Release 1.1 needs these fixed,
 together with the open IRC points of `dv/known_issues.txt`.
 
 ```
@@ -108,11 +108,11 @@ The top-level tests that pass in each build are listed below.
 
 | Build | Top-level tests that pass |
 |---|---|
-| `full` | Every line of the test list that names the full size or no size, at 1, 2, 3, 4, 6 and 8 layers, except the IRC lines. Of those, only `irc_reject`, `irc_hot`, `irc_mmse_bits`, `irc_reconfig` and `irc_estimate_budget` pass |
+| `full` | Every line of the test list that names the full size or no size, at 1, 2, 3, 4, 6 and 8 layers, except `irc_estimate`, `irc_estimate_long` and `irc_rate` |
 | `layout` | Every line that names the layout size or no size, at 1 to 4 layers, except `irc_estimate` and `irc_estimate_long` |
 | `m8x2x25` | `range_l2`, `reject_layers`, `est_boundary`, `irc_order`, `irc_skip`, `irc_gran_first`, `irc_abort` |
-| `m16x3x52` | `range_l3` (`irc_order` fails) |
-| `m16x4x106` | `range_l4` (`irc_accuracy_range` and `irc_full_store` fail) |
+| `m16x3x52` | `range_l3`, `irc_order` |
+| `m16x4x106` | `range_l4`, `irc_full_store` (`irc_accuracy_range` fails) |
 | `m24x6x273` | `range_l6`, `abort_mid_re`, `truncate` (`irc_accuracy_range` and `irc_full_store` fail) |
 | `m32x8x106` | `range_l8`, `irc_mixed` |
 
@@ -138,11 +138,11 @@ the C reference model.
 | Cycle estimate, over-budget rejection (code 5), `ESTIMATE` register | Works, within the 5% target on every table measured (see Measured results). That the estimate is an upper bound rests on these runs (listed) |
 | Datapath abort, counters 16 to 19, interrupt 8 | Works, checked against the C model at both sizes |
 | Covariance entries in the intake: kind bit decoded for IRC allocations only, groups at the head of the list, covariance store, missing runs, counters 21 to 23 | Works in `make test-dn_hin` (four builds, one with `dn_cinv` and its core). At the top level see the next row |
-| IRC weight path (`dn_cinv`, `dn_wht`, IRC Gram matrix, filter and gain, flag 7 and counter 24), bit-exact against the C model | Works at the layout size and in `m8x2x25`, where every IRC line of the test list passes except the estimate targets below. At the full size an IRC allocation over the whole carrier has a cycle estimate above the 11,880-cycle symbol (25,088 cycles at 8 layers, 2-PRB granules and 8-PRB groups), so the IRC tests that commit such a table with that budget are rejected with code 5 and do not run (`seq/irc-over-budget`). The same happens in `m16x3x52` and for `irc_full_store` in `m16x4x106` and `m24x6x273`. `irc_accuracy_range` fails in those two builds because no SINR at or below 30 dB is compared. `top/irc_rate/full`, which sets the largest budget, holds `s_axis_smp_tready` low in 21,032 cycles over two slots and fails |
+| IRC weight path (`dn_cinv`, `dn_wht`, IRC Gram matrix, filter and gain, flag 7 and counter 24), bit-exact against the C model | Works at every size. At the layout size and in `m8x2x25` every IRC line of the test list passes with the test symbol of release 1.0, except the estimate targets below. At the full size an IRC allocation over the whole carrier has a cycle estimate above the 11,880-cycle symbol (25,088 cycles at 8 layers, 2-PRB granules and 8-PRB groups), which the budget check rejects with code 5 (`seq/irc-over-budget`), so the full-size IRC lines and those of the range builds with 16 or more antennas stretch the test symbol to 30,000 cycles (65,000 for the full covariance store), and pass there. `irc_full_store` cannot run in `m24x6x273`, whose estimate is above the largest `BUDGET`. `irc_accuracy_range` fails in those two builds because no SINR at or below 30 dB is compared. `top/irc_rate/full`, which sets the largest budget, holds `s_axis_smp_tready` low in 21,032 cycles over two slots and fails |
 | Covariance inverter rate | Slower than planned at the full size (`cinv/rate`) |
 | IRC in the cycle estimate and the budget check | Included. Every IRC table measured is at or below its estimate, but most are more than 5% below it, so `top/irc_estimate` and `top/irc_estimate_long` fail their target (figures in Measured results) |
 | Synthesis and layout of `dn_cinv` and `dn_wht` | Not run. `make synth` and `make synth-top` leave both units out, `make synth-layout`, which would include them, has not been run on the IRC design, and no layout has been run (`cinv/timing`, `wht/synth-scope`) |
-| Coverage of `dn_cinv` and `dn_wht` | Not measured for the IRC design. `COVER_UNITS` names neither unit, so `make coverage` would count their files with the shared files, and it has not been run since IRC was added |
+| Coverage of `dn_cinv` and `dn_wht` | Measured as units of their own by `make coverage` (see Measured results) |
 | Synthesis | Every unit and every path between units within 3.0 ns before placement at both sizes, on the release RTL (see Measured results). At full size the paths between units are timed with a timing model of each unit (limits listed). At layout size the whole design is synthesized in one run, and dn_inv and dn_filt are above the DR-5 cell budget (listed) |
 | Layout and netlist simulation | `make pnr PNR_UNIT=...` lays out one unit or part. Every unit, and every part of dn_inv and dn_filt, passes every check and the flow's final report (BC hold of `dn_gram` and `dn_wbank` not confirmed, listed). `make equiv` proves the parts changed after their layout runs equal to the RTL of those runs. `make gate-x` and `make gate-sim` pass on the whole-design layout-size netlist of the release RTL |
 
@@ -162,8 +162,8 @@ given once in the full-size column.
 | Reported SINR error, 1 and 2 layers, up to 30 dB | within 0.3 dB | at most 0.003 dB | at most 0.003 dB | `make test-top` (`top/accuracy/*`) |
 | Equalized error, 4 and 8 layers, as above | at most -40 dB | -78.3 dB (4 layers), -77.6 dB (8 layers) | -75.7 to -80.1 dB (4 layers) | `make test-top` (`top/accuracy_p48/*`) |
 | Reported SINR error, 4 and 8 layers | within 0.3 dB | at most 0.032 dB | at most 0.003 dB (4 layers) | `make test-top` (`top/accuracy_p48/*`) |
-| IRC equalized error against double-precision MMSE-IRC, 1 to 4 interferers up to 20 dB INR, 30 dB SNR, IRC Gram condition up to 30 dB, `NOISE_VAR` 1, 2 and 4 times the noise variance | at most -40 dB | not measured, the table is rejected at commit (`seq/irc-over-budget`) | -46.9 to -81.0 dB (x1), -46.7 to -80.8 dB (x2), -50.5 to -80.8 dB (x4), worst to best set of 11 | `make test-top` (`top/irc_accuracy/layout`, `top/irc_accuracy_load2/layout`, `top/irc_accuracy_load4/layout`) |
-| IRC reported SINR error, as above | within 0.3 dB | not measured | at most 0.014 dB (x1), 0.021 dB (x2), 0.013 dB (x4) | as above |
+| IRC equalized error against double-precision MMSE-IRC, 1 to 4 interferers up to 20 dB INR, 30 dB SNR, IRC Gram condition up to 30 dB, `NOISE_VAR` 1, 2 and 4 times the noise variance | at most -40 dB | -52.0 to -80.8 dB (x1), -52.3 to -80.8 dB (x2), -53.9 to -81.6 dB (x4), worst to best set of 16, with a 30,000-cycle test symbol | -46.9 to -81.0 dB (x1), -46.7 to -80.8 dB (x2), -50.5 to -80.8 dB (x4), worst to best set of 11 | `make test-top` (`top/irc_accuracy/*`, `top/irc_accuracy_load2/*`, `top/irc_accuracy_load4/*`) |
+| IRC reported SINR error, as above | within 0.3 dB | at most 0.007 dB (x1), 0.008 dB (x2), 0.009 dB (x4) | at most 0.014 dB (x1), 0.021 dB (x2), 0.013 dB (x4) | as above |
 | IRC output SINR above MMSE mode, 32 antennas, 4 layers, one interferer at 20 dB INR, 8-PRB groups | at least 10 dB | 18.59 to 19.99 dB (4 layers) | not run (32 antennas only) | `make test-top` (`top/irc_reject/full`) |
 | IRC output SINR with one chain 30 dB hotter, against double-precision MMSE-IRC, chain enabled and masked | within 0.5 dB | at most 0.03 dB (4 layers) | at most 0.01 dB (2 layers) | `make test-top` (`top/irc_hot/*`) |
 | Sample input stall over two continuous slots, output ready | never | 0 cycles at 1 layer (peak buffer 2,646 of 3,276 REs) and 8 layers (3,276 of 3,276) | 0 cycles at 1 layer and at 4 layers, 2-PRB (peak buffer 300 of 300 REs in both) | `make test-top` (`top/rate_l1/*`, `top/rate_l8/full`, `top/rate_l4/layout`) |
@@ -202,11 +202,10 @@ given once in the full-size column.
 - Narrow filter shapes other than `FILT_MACS` 1 at 4 layers and 12 at 6
   layers, which come from the same code (listed).
 - A proof of the cycle estimate's upper bound, which rests on the tables run.
-- The IRC accuracy and the IRC functional tests at the full size, whose
-  tables the budget check rejects, and the IRC accuracy at 16 and 24
-  antennas, because `top/irc_accuracy_range` compares no SINR at or below
-  30 dB and fails.
-- Synthesis, layout and coverage of `dn_cinv` and `dn_wht` in the make flow.
+- The IRC tests at the full size with the 11,880-cycle symbol, whose tables
+  the budget check rejects, and the IRC SINR at 16 and 24 antennas, because
+  `top/irc_accuracy_range` compares no SINR at or below 30 dB and fails.
+- Synthesis and layout of `dn_cinv` and `dn_wht` in the make flow.
 
 ## Build and test
 
