@@ -1913,6 +1913,41 @@ module tb_dn_hin_bench
     note("irc: abort in mid-entry emptied the covariance store");
   endtask
 
+  // Groups of 16 and 32 PRBs hold 8 granules of 2 PRBs and 8 of 4 PRBs, and every granule
+  // of a group carries the group's list position
+  task automatic irc_long_groups();
+    dn_slot_cfg_t tbl;
+    int layers;
+    layers = (NLAYER < 2) ? NLAYER : 2;
+    tbl = empty_table(3000);
+    tbl.alloc[0] = make_alloc(layers, 1, 0, 25, 32'hFFFF_FFFF);
+    tbl.alloc[0].irc = 1'b1;
+    tbl.alloc[0].cov_group = COV_16PRB;
+    tbl.alloc[1] = make_alloc(1, 2, 25, 40, 32'hFFFF_FFFF);
+    tbl.alloc[1].irc = 1'b1;
+    tbl.alloc[1].cov_group = COV_32PRB;
+    boundary(100, 8, tbl);
+    mark();
+
+    // Send both groups of each allocation, then every granule
+    for (int a = 0; a < 2; a++) begin
+      for (int g = 0; g < 2; g++) begin
+        send_cov(100, 8, a, g, 0, 1'b1, $sformatf("long groups a%0d c%0d", a, g));
+      end
+    end
+    for (int g = 0; g < 13; g++) begin
+      send(100, 8, 0, g, 0, 1'b1, $sformatf("long groups a0 g%0d", g));
+    end
+    for (int g = 0; g < 10; g++) begin
+      send(100, 8, 1, g, 0, 1'b1, $sformatf("long groups a1 g%0d", g));
+    end
+    wait_consumed();
+    wait_cov_pushed();
+    expect_events("long groups", 23, 0, 0, 0, 0, 4, 0, 0);
+    expect_close("long groups, last listed granule", 100, 8, 23);
+    note("irc: 16- and 32-PRB groups placed their granules at the group position");
+  endtask
+
   initial begin
     done   = 1'b0;
     passed = 0;
@@ -1949,6 +1984,7 @@ module tb_dn_hin_bench
       irc_random(70 + n, 9);
     end
     irc_abort();
+    irc_long_groups();
     if (SHELL) begin
       int guard;
       guard = 0;
