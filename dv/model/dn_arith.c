@@ -960,17 +960,14 @@ static cplx_t cplx_div(cplx_t a, cplx_t b) {
 
 static double cplx_abs(cplx_t a) { return hypot(a.re, a.im); }
 
-static int invert_matrix(int n, cplx_t a[DN_NLAYER_LIMIT][DN_NLAYER_LIMIT],
-                         cplx_t inv[DN_NLAYER_LIMIT][DN_NLAYER_LIMIT]) {
-  cplx_t work[DN_NLAYER_LIMIT][2 * DN_NLAYER_LIMIT];
+static int invert_general(int n, const cplx_t *a, cplx_t *inv) {
+  cplx_t work[DN_NANT_LIMIT][2 * DN_NANT_LIMIT];
   double scale = 0;
 
   for (int i = 0; i < n; i++) {
-    if (cplx_abs(a[i][i]) > scale) {
-      scale = cplx_abs(a[i][i]);
-    }
+    scale = cplx_abs(a[i * n + i]) > scale ? cplx_abs(a[i * n + i]) : scale;
     for (int j = 0; j < n; j++) {
-      work[i][j] = a[i][j];
+      work[i][j] = a[i * n + j];
       work[i][n + j] = cplx(i == j ? 1 : 0, 0);
     }
   }
@@ -1014,7 +1011,28 @@ static int invert_matrix(int n, cplx_t a[DN_NLAYER_LIMIT][DN_NLAYER_LIMIT],
 
   for (int i = 0; i < n; i++) {
     for (int j = 0; j < n; j++) {
-      inv[i][j] = work[i][n + j];
+      inv[i * n + j] = work[i][n + j];
+    }
+  }
+  return 1;
+}
+
+static int invert_matrix(int n, cplx_t a[DN_NLAYER_LIMIT][DN_NLAYER_LIMIT],
+                         cplx_t inv[DN_NLAYER_LIMIT][DN_NLAYER_LIMIT]) {
+  cplx_t flat[DN_NLAYER_LIMIT * DN_NLAYER_LIMIT];
+  cplx_t result[DN_NLAYER_LIMIT * DN_NLAYER_LIMIT];
+
+  for (int i = 0; i < n; i++) {
+    for (int j = 0; j < n; j++) {
+      flat[i * n + j] = a[i][j];
+    }
+  }
+  if (!invert_general(n, flat, result)) {
+    return 0;
+  }
+  for (int i = 0; i < n; i++) {
+    for (int j = 0; j < n; j++) {
+      inv[i][j] = result[i * n + j];
     }
   }
   return 1;
@@ -1644,62 +1662,6 @@ double dn_cov_residual(const dn_cov_t *cov, double *kappa) {
 
 // Double-precision MMSE-IRC
 
-static int invert_general(int n, const cplx_t *a, cplx_t *inv) {
-  cplx_t work[DN_NANT_LIMIT][2 * DN_NANT_LIMIT];
-  double scale = 0;
-
-  for (int i = 0; i < n; i++) {
-    scale = cplx_abs(a[i * n + i]) > scale ? cplx_abs(a[i * n + i]) : scale;
-    for (int j = 0; j < n; j++) {
-      work[i][j] = a[i * n + j];
-      work[i][n + j] = cplx(i == j ? 1 : 0, 0);
-    }
-  }
-  if (scale == 0) {
-    return 0;
-  }
-
-  // Gauss-Jordan with partial pivoting
-  for (int c = 0; c < n; c++) {
-    int pivot = c;
-    cplx_t p;
-
-    for (int r = c + 1; r < n; r++) {
-      if (cplx_abs(work[r][c]) > cplx_abs(work[pivot][c])) {
-        pivot = r;
-      }
-    }
-    if (cplx_abs(work[pivot][c]) <= 1e-12 * scale) {
-      return 0;
-    }
-    for (int j = 0; j < 2 * n; j++) {
-      cplx_t t = work[c][j];
-      work[c][j] = work[pivot][j];
-      work[pivot][j] = t;
-    }
-
-    p = work[c][c];
-    for (int j = 0; j < 2 * n; j++) {
-      work[c][j] = cplx_div(work[c][j], p);
-    }
-    for (int r = 0; r < n; r++) {
-      cplx_t f = work[r][c];
-      if (r == c) {
-        continue;
-      }
-      for (int j = 0; j < 2 * n; j++) {
-        work[r][j] = cplx_sub(work[r][j], cplx_mul(f, work[c][j]));
-      }
-    }
-  }
-
-  for (int i = 0; i < n; i++) {
-    for (int j = 0; j < n; j++) {
-      inv[i * n + j] = work[i][n + j];
-    }
-  }
-  return 1;
-}
 
 void dn_dcov_loaded(int nant, uint32_t ant_mask, uint32_t noise_var, const uint32_t *raw,
                     double rl[DN_NANT_LIMIT][DN_NANT_LIMIT][2]) {
