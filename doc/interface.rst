@@ -752,8 +752,8 @@ that is the first sample RE tagged with slot ``s`` that is stored in the symbol
 buffer with its source epoch equal to the slot's epoch, is not truncated and is
 not aborted. Let ``c`` be the cycle in which its last sample beat is accepted
 and ``D`` the deadline of its symbol (see Late release). The lead close is in
-cycle ``x = max(D - INTAKE_LEAD, c + 2) + 1``, whichever REs of slot ``s``
-have left by then. When ``INTAKE_LEAD`` is not below the symbol budget, ``x``
+cycle ``x = max(D - INTAKE_LEAD, c + 2) + 1``, with ``INTAKE_LEAD`` the value in
+force in cycle ``x - 1``, whichever REs of slot ``s`` have left by then. When ``INTAKE_LEAD`` is not below the symbol budget, ``x``
 is therefore ``c + 3``. If that cycle comes before the intake of slot ``s``
 opens, the intake closes in the cycle after it opens.
 
@@ -1280,7 +1280,8 @@ names the section that decides each case of the first kind.
        boundary that applies a commit
      - Accepted
    * - ``INTAKE_LEAD`` write in cycle ``w``
-     - Lead closes use the new value from cycle ``w + 1``, and a lead close already
+     - The lead close test uses the new value from cycle ``w + 1``, so a close that the
+       new value causes comes in cycle ``w + 2`` at the earliest, and a lead close already
        reached stays
    * - Write to ``ABORT`` while an abort is in progress, including the last cycle in
        which ``ABORT`` reads 1
