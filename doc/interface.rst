@@ -701,7 +701,9 @@ cycle is the cycle after a boundary, a cycle in which an intake opens or
 closes, or the cycle after an abort request, or the granule would be accepted
 while the granule store is full. It is then judged in the first later cycle
 free of these. The intake takes the first beat in the cycle it is judged and
-every later beat in the cycle after it is accepted. The judgment is as follows:
+every later beat in the cycle after it is accepted. While a first beat waits to
+be judged, ``s_axis_est_tready`` is low, so the next beat is accepted in the
+judgment cycle at the earliest. The judgment is as follows:
 
 * A granule tagged with the open intake slot is accepted if its source epoch
   equals the slot's epoch. Otherwise it is dropped and counted.
@@ -713,8 +715,9 @@ every later beat in the cycle after it is accepted. The judgment is as follows:
 While the first beat of a granule names a slot that has not begun (tag minus
 current slot, modulo 256, from 1 to 127), or comes before the first boundary
 after reset, ``s_axis_est_tready`` stays low, so ``tready`` depends on
-``tuser`` in that cycle. A granule with the wrong source epoch leaves its list
-position open, so a correct copy can still be accepted.
+``tuser`` in that cycle. A granule with the wrong source epoch is not placed, so
+it marks no granule missing and leaves its list position open, and a correct
+copy can still be accepted.
 
 Within a slot, granules must arrive in list order. A granule that skips ahead
 marks the skipped granules missing at once. A granule whose list position is
@@ -741,9 +744,11 @@ events:
   ``x`` is the cycle after it.
 
 A slot with no enabled allocation closes its intake in the cycle after it
-opens. A granule whose last beat is accepted in cycle ``x - 1`` or later is
-consumed to its ``tlast`` and dropped, as is any granule of a slot whose intake
-has closed. Granules still outstanding at the close are marked missing, and
+opens. A granule that was accepted at its judgment and whose last beat is
+accepted in cycle ``x - 1`` or later is consumed to its ``tlast`` and dropped,
+and its list position is marked missing, so it is counted by counters 7 and 9.
+Any other granule of a slot whose intake has closed is consumed and dropped as
+well. Granules still outstanding at the close are marked missing, and
 the weights of the slot are released to the data path once its accepted
 granules are computed.
 
@@ -753,9 +758,10 @@ buffer with its source epoch equal to the slot's epoch, is not truncated and is
 not aborted. Let ``c`` be the cycle in which its last sample beat is accepted
 and ``D`` the deadline of its symbol (see Late release). The lead close is in
 cycle ``x = max(D - INTAKE_LEAD, c + 2) + 1``, with ``INTAKE_LEAD`` the value in
-force in cycle ``x - 1``, whichever REs of slot ``s`` have left by then. When ``INTAKE_LEAD`` is not below the symbol budget, ``x``
-is therefore ``c + 3``. If that cycle comes before the intake of slot ``s``
-opens, the intake closes in the cycle after it opens.
+force in cycle ``x - 1``, whichever REs of slot ``s`` have left by then. When
+``INTAKE_LEAD`` is not below the symbol budget, ``x`` is therefore ``c + 3``. If
+that cycle comes before or in the cycle in which the intake of slot ``s`` opens,
+the intake closes in the cycle after it opens.
 
 Covariance entries
 ~~~~~~~~~~~~~~~~~~
@@ -803,9 +809,8 @@ granule is while the granule store is full, in any of these cases:
 * It leaves a missing run, and the intake took the last beat of the covariance
   entry before it fewer than four cycles earlier.
 
-Its first beat then waits in the block, and ``s_axis_est_tready`` is low for
-the next beat. A granule that leaves missing groups is judged later while four
-missing runs wait for store slots.
+Its first beat then waits in the block. A granule that leaves missing groups
+is judged later while four missing runs wait for store slots.
 
 Weight banks
 ------------
