@@ -830,14 +830,15 @@ that starts in it with the bank's slot and epoch and with no flag yet that
 zeroes it. An RE that leaves with ``EPOCH_MISMATCH``, ``LATE``,
 ``UNKNOWN_SLOT`` or ``TRUNCATED`` has therefore taken no bank. The equalizer
 gives a bank back when an RE of another known slot reaches it, whatever the
-RE's flags, or once the bank has expired and no RE waits.
+RE's flags, or once the bank has expired and no RE waits. An RE consumed as
+uncovered does not reach the equalizer.
 
 A slot with no accepted granule has a ready bank with no granule in it, and
 each of its REs that waits for weights leaves with ``EST_MISSING`` once that
 bank is ready, unless its deadline comes first. A slot whose intake is closed
 by an abort, or whose bank is still not taken at the boundary of slot
-``s + 2``, which includes a slot whose intake closes at that boundary, holds
-no bank.
+``s + 2``, which includes a slot whose intake closes at that boundary before a
+computed granule has taken a bank, holds no bank.
 
 The bank of slot ``s`` expires at the boundary of slot ``s + 2``. The test at
 a boundary is that the current slot number minus the bank's slot number,
