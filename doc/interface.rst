@@ -864,7 +864,10 @@ beat is accepted in the full-size build (measured by ``make test-dn_rx``).
 The output keeps ``tvalid`` high and the beat unchanged while
 ``m_axis_eq_tready`` is low. Backpressure stalls the data path and, once the
 buffer is full, the sample input. ``s_axis_smp_tready`` is low only in reset
-and when ``NRB_MAX x 12`` REs are waiting, so no RE is ever lost.
+and in a cycle that starts with ``NRB_MAX x 12`` REs held behind the head of the
+buffer, so no RE is ever lost. An RE is held from its last sample beat until it
+moves to the head or is consumed as uncovered, whether or not it waits for
+weights.
 
 An RE of a near-singular granule is equalized with the floored weights and
 carries ``NEAR_SINGULAR``. An RE whose granule is missing is output zeroed and
