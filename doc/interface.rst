@@ -1293,7 +1293,7 @@ names the section that decides each case of the first kind.
        new value causes comes in cycle ``w + 2`` at the earliest, and a lead close already
        reached stays
    * - Write to ``ABORT`` while an abort is in progress, including the last cycle in
-       which ``ABORT`` reads 1
+       which ``ABORT`` reads 1, whatever its data and byte strobes
      - ``SLVERR``, no effect
    * - Write to ``ABORT`` in the first cycle in which it reads 0
      - Starts a new abort
