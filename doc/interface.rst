@@ -1147,9 +1147,9 @@ In the data path, an RE is aborted in either of these cases:
 
 An aborted RE leaves without waiting for weights, in arrival order and with its
 ``tlast``. It is output zeroed with the flag ``ABORTED``. It keeps
-``EPOCH_MISMATCH`` if it had it and carries no other flag. No RE is dropped,
-REs in uncovered PRBs are consumed and counted as usual, and a multi-beat RE is
-never split. Up to two REs whose last sample beat was accepted before cycle
+``EPOCH_MISMATCH`` if it had it and carries no other flag, ``TRUNCATED``
+included. No RE is dropped, REs in uncovered PRBs are consumed and counted as
+usual, and a multi-beat RE is never split. Up to two REs whose last sample beat was accepted before cycle
 ``t``, the first two to leave after cycle ``t``, can leave unchanged, because
 they had already passed the point where the output stage zeroes REs. An RE
 with an unknown slot tag is not aborted. An RE of an aborted slot that arrives
