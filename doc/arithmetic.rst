@@ -128,8 +128,10 @@ Determinant floor
 The register ``DET_FLOOR`` holds ``F``, an unsigned value in the range that a
 commit accepts (Interface chapter, section Configuration and commit). It sets
 the floor ``f = F / 2^23`` as a fraction of full scale in the granule's
-normalized domain. A pivot is floored at ``f`` times full scale, and a
-determinant at ``f`` times full scale squared.
+normalized domain. In a 2x2 block with exponent ``E``, INV2 floors a pivot at
+``Fm`` and the determinant at ``Fm * 2^23`` (section INV2), which in the scale
+of ``A24`` are ``Fm * 2^E`` and ``Fm * 2^(23 + 2 E)``. At ``E = 0`` these are
+``f`` times full scale and ``f`` times full scale squared.
 
 INV2
 ----
