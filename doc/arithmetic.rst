@@ -961,29 +961,47 @@ allocation has ``Nc = 0`` and the estimate of the sections above.
    * - ``Bc``
      - ``cov_beats(NANT)``, that is ``1 + ceil(NANT (NANT + 1) / 32)``
      - Beats of one covariance entry
+   * - ``Tc``
+     - The largest power of two that divides ``NANT`` and is at most
+       ``CINV_MACS / NANT`` and ``NANT / 2``, and 1 if there is none
+     - Terms that each lane of ``dn_cinv_core`` takes per cycle
+   * - ``n(j)``
+     - ``max(1, ceil(j / Tc))``
+     - Issues of the sweep of Cholesky column ``j`` or triangular inverse row ``j``
+   * - ``Wc``
+     - ``NANT / Tc`` plus the sum over ``j = 0 .. NANT - 1`` of
+       ``2 n(j) + NANT / Tc - floor(j / Tc)``
+     - Issue cycles of one group
    * - ``Lc``
-     - ``cinv_latency(NANT, CINV_MACS)``
+     - ``Wc + 33 NANT + 23 + ceil(NANT / 16)``
      - Cycles from the start of a group in ``dn_cinv_core`` to its inverse
    * - ``Lq``
-     - ``cinv_follow_latency(NANT, CINV_MACS)``
+     - ``Lc + (3 NANT + 1) NANT / Tc``
      - The same for a group that shares the core with other groups
-   * - ``Ic``
-     - ``cinv_interval(NANT, CINV_MACS)``
-     - Cycles between the starts of back-to-back groups
    * - ``K``
-     - ``cinv_contexts(NANT, CINV_MACS)``
+     - 4 if ``Tc >= 2``, else 2
      - Groups that the core holds at once
-   * - ``Lw``
-     - ``wht_latency(NANT, NLAYER, WHT_MACS)``
-     - Whitening latency of one granule
+   * - ``Ic``
+     - ``max(ceil(Lq / K), Wc)``
+     - Cycles between the starts of back-to-back groups
+   * - ``Tw``
+     - ``gcd(NANT, WHT_MACS)``
+     - Antennas of a row of ``Q`` that ``dn_wht`` takes per cycle
    * - ``Iw``
-     - ``wht_interval(NANT, NLAYER, WHT_MACS)``
+     - ``NANT^2 NLAYER / WHT_MACS + 1``
      - Cycles between the whitening passes of back-to-back granules
+   * - ``Lw``
+     - ``Iw + ceil(NLAYER / 2) + floor(NANT NLAYER Tw / (2 WHT_MACS))
+       + ceil(log4(Tw)) + 10``
+     - Whitening latency of one granule
    * - ``q'(L)``
      - ``max(q(L), Iw)``
      - Front cycles of an IRC granule
 
-The functions are those of the package ``dn_pkg``. Three fixed delays are
+``Lc``, ``Lq``, ``Ic``, ``K``, ``Lw`` and ``Iw`` are the functions
+``cinv_latency``, ``cinv_follow_latency``, ``cinv_interval``,
+``cinv_contexts``, ``wht_latency`` and ``wht_interval`` of ``dn_pkg``. At full
+size they are 1507, 2283, 571, 4, 66 and 33. Three fixed delays are
 measured at the top level and are not timed by a unit checker: 7 cycles from
 the last beat of an entry to the start of its group in an idle core, 3 cycles
 from the inverse of a group to the first whitening pass that uses it, and 2
