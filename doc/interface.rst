@@ -756,9 +756,9 @@ The lead close is set by the first RE of slot ``s`` that waits for weights,
 that is the first sample RE tagged with slot ``s`` that is stored in the symbol
 buffer with its source epoch equal to the slot's epoch, is not truncated and is
 not aborted. Let ``c`` be the cycle in which its last sample beat is accepted
-and ``D`` the deadline of its symbol (see Late release). The lead close is in
-cycle ``x = max(D - INTAKE_LEAD, c + 2) + 1``, with ``INTAKE_LEAD`` the value in
-force in cycle ``x - 1``, whichever REs of slot ``s`` have left by then. When
+and ``D`` its deadline (see Late release). The lead close is in cycle
+``x = max(D - INTAKE_LEAD, c + 2) + 1``, with ``INTAKE_LEAD`` the value in force
+in cycle ``x - 1``, whichever REs of slot ``s`` have left by then. When
 ``INTAKE_LEAD`` is not below the symbol budget, ``x`` is therefore ``c + 3``. If
 that cycle comes before or in the cycle in which the intake of slot ``s`` opens,
 the intake closes in the cycle after it opens.
@@ -885,13 +885,22 @@ placed on how far REs may run past the carrier.
 Late release
 ~~~~~~~~~~~~
 
-The deadline of a symbol is its first beat's acceptance cycle plus the symbol
-budget of its slot's table. If the oldest waiting RE reaches its deadline
-while the weights are not available, that RE and every later RE of its symbol
-are output zeroed and flagged ``LATE``, even if the weights arrive while they
-leave. The first late RE is offered to the equalizer in the deadline cycle. An
-RE that reaches the head of the buffer after its deadline, for example behind
-a long output stall, is released late at once, however long it has waited.
+The deadline of an RE is the acceptance cycle of its symbol's first beat plus
+the ``BUDGET`` of its own slot's table. If the oldest waiting RE reaches its
+deadline while the weights are not available, that RE and every later RE with
+the same slot tag, symbol index and deadline are output zeroed and flagged
+``LATE``, even if the weights arrive while they leave. The first late RE is
+offered to the equalizer in the deadline cycle. With the output ready and no
+RE ahead of it, it is output 18 cycles later in the full-size build and 26
+cycles later in the layout-size build (measured in the ``top/late`` simulation
+of ``make test-top``, run with ``+bp=0``).
+
+An RE without weights that reaches the head of the buffer after its deadline,
+for example behind a long output stall, is released late at once, however long
+it has waited, and one whose weights are available is equalized, unless an
+earlier RE with the same slot tag, symbol index and deadline was released
+late. The block keeps these three values for the last late RE only, so a late
+release with other values ends this rule for the earlier ones.
 
 An RE that still waits in the buffer when the bank of its slot expires, or
 that arrives after the expiry, gets no weights, so it leaves ``LATE`` once its
