@@ -4,6 +4,7 @@ class tb_test_estimate extends tb_test_traffic;
   string names[$];
   longint measured[$];
   longint estimate[$];
+  longint first_beat[$];
   string mode;
   int tables;
 
@@ -102,6 +103,7 @@ class tb_test_estimate extends tb_test_traffic;
     env.wait_boundary();
     env.state.check(env.sb.current().slot_num == tag && env.epoch == epoch, $sformatf(
                     "%s did not apply at the boundary of slot %0d", what, tag));
+    at_boundary(cfg, list, tag, epoch);
 
     // Time from the first accepted beat to the first cycle the bank reads ready
     while (!(env.est_vif.tvalid && env.est_vif.tready)) @(posedge env.ctl.clk);
@@ -131,6 +133,11 @@ class tb_test_estimate extends tb_test_traffic;
     names.push_back(what);
     measured.push_back(ready - first);
     estimate.push_back(model_estimate);
+    first_beat.push_back(first);
+  endtask
+
+  // Send samples of the measured slot, none by default
+  virtual task at_boundary(tb_slot_cfg cfg, tb_granule list[$], int tag, int epoch);
   endtask
 
   // Read ESTIMATE so that the read is accepted in a given cycle
