@@ -354,10 +354,12 @@ Review of interference-rejection combining
        ``dn_cinv_shell/tb_dn_cinv_shell`` (a slow whitening side that fills
        the ring and then the store), ``top/irc_gran_first`` and
        ``top/irc_full_store`` (a second slot that waits for store room),
-       ``top/irc_estimate`` and ``top/irc_estimate_long`` (every IRC table
-       measured at or below its estimate), ``top/irc_estimate_budget`` (an IRC
-       table over the budget that its MMSE estimate meets is rejected). In
-       part: the estimate misses its 5% target (``top/irc_estimate/*``) and
+       ``top/irc_estimate``, ``top/irc_estimate_long`` and
+       ``top/irc_estimate_small`` (every IRC table measured at or below its
+       estimate), ``top/irc_estimate_budget`` (an IRC table over the budget
+       that its MMSE estimate meets is rejected). In part: the estimate misses
+       its 5% target (``top/irc_estimate/*``, ``top/irc_estimate_small/*``),
+       and
        rests on fixed delays that no checker times (``seq/estimate-irc``),
        ``top/irc_gran_first`` and ``top/irc_full_store`` are rejected at
        commit at the full size (``top/irc_gran_first/*``,

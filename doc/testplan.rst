@@ -251,19 +251,13 @@ names its sizes, and a parameter-range size runs only the lines that name it.
      - ``estimate``, ``estimate_sweep``, ``estimate_register``,
        ``estimate_miss`` (full), ``estimate_ring`` (full)
    * - ``irc_estimate``
-     - Cycle estimate of IRC and mixed tables against the measured weight
-       path, the switch from MMSE to IRC, and with ``+mode=budget`` an IRC
-       table rejected with code 5
-     - ``irc_estimate``, ``irc_estimate_long``, ``irc_estimate_budget``
-   * - ``irc_rate``
-     - IRC design point over continuous slots, with its weight deadlines
-     - ``irc_rate`` (full)
-   * - ``irc_estimate``
-     - IRC, MMSE and mixed tables against the cycle estimate (section IRC
-       cycle estimate). With ``+mode=long``, covariance groups of 8 granules
-       or more, and with ``+mode=budget``, an IRC table whose ``BUDGET``
-       holds only its MMSE estimate
-     - ``irc_estimate``, ``irc_estimate_long``, ``irc_estimate_budget``
+     - IRC, MMSE and mixed tables against the cycle estimate, and the switch
+       from MMSE to IRC (section IRC cycle estimate). With ``+mode=long``,
+       covariance groups of 8 granules or more, with ``+mode=small``, tables
+       of 1 to 4 allocations within 25 PRBs, and with ``+mode=budget``, an
+       IRC table whose ``BUDGET`` holds only its MMSE estimate
+     - ``irc_estimate``, ``irc_estimate_long``, ``irc_estimate_small``,
+       ``irc_estimate_budget``
    * - ``irc_rate``
      - The IRC design point over two continuous slots at full rate (section
        IRC cycle estimate)
@@ -777,8 +771,7 @@ must be rejected with code 5. ``top/irc_estimate_long`` measures tables
 whose covariance groups hold 8 granules or more (16-PRB groups at 1-PRB and
 2-PRB granularity, 32-PRB groups at 4-PRB granularity).
 
-The figures below come from ``make test-top
-ONLY='top/irc_estimate/*'`` with the interleaving covariance inverter. No
+The figures below come from ``make test-top ONLY='top/irc_estimate/*'``. No
 table is above its estimate, but most are more than 5% below it, so the test
 fails (see the known issues).
 
@@ -798,44 +791,44 @@ fails (see the known issues).
      - 1.000
    * - Full
      - 1 IRC allocation, 8 layers, 2-PRB, 4-PRB groups
-     - 40,998
+     - 41,220
      - 45,223
-     - 1.103
+     - 1.097
    * - Full
      - 1 IRC allocation, 8 layers, 2-PRB, 8-PRB groups
-     - 22,386
+     - 22,397
      - 25,088
-     - 1.121
+     - 1.120
    * - Full
      - 1 IRC allocation, 1 layer, 1-PRB, 4-PRB groups
-     - 41,417
-     - 45,579
+     - 41,358
+     - 45,510
      - 1.100
    * - Full
      - 16 IRC allocations, 2 layers, 2-PRB, 8-PRB groups
-     - 28,772
-     - 32,200
-     - 1.119
+     - 28,765
+     - 32,158
+     - 1.118
    * - Full
      - 16 IRC allocations, 1 and 8 layers, 2-PRB, 8-PRB groups
-     - 29,553
-     - 33,005
-     - 1.117
+     - 29,546
+     - 32,985
+     - 1.116
    * - Full
      - MMSE and IRC in turn, 2 layers, 2-PRB, 8-PRB groups
-     - 15,237
-     - 17,362
-     - 1.139
+     - 15,200
+     - 17,341
+     - 1.141
    * - Full
      - MMSE and IRC in turn, 8 layers, 1-PRB, 4-PRB groups
-     - 26,154
+     - 26,141
      - 29,316
      - 1.121
    * - Full
      - MMSE then IRC, 8 layers, 8-PRB groups
-     - 13,681
+     - 13,677
      - 14,794
-     - 1.081
+     - 1.082
    * - Layout
      - 1 MMSE allocation, 4 layers, 2-PRB
      - 3,911
@@ -854,12 +847,12 @@ fails (see the known issues).
    * - Layout
      - 1 IRC allocation, 1 layer, 1-PRB, 4-PRB groups
      - 6,497
-     - 7,239
+     - 7,238
      - 1.114
    * - Layout
      - 16 IRC allocations, 2 layers, 2-PRB, 8-PRB groups
      - 7,824
-     - 9,384
+     - 9,383
      - 1.199
    * - Layout
      - 16 IRC allocations, 1 and 4 layers, 2-PRB, 8-PRB groups
@@ -869,7 +862,7 @@ fails (see the known issues).
    * - Layout
      - MMSE and IRC in turn, 2 layers, 2-PRB, 8-PRB groups
      - 6,108
-     - 7,024
+     - 7,023
      - 1.150
    * - Layout
      - MMSE and IRC in turn, 4 layers, 1-PRB, 4-PRB groups
@@ -886,6 +879,51 @@ At the switch from MMSE to IRC the input held a beat of the first IRC granule
 for at most 20 cycles at full size and 78 at the layout size, against at most
 92 and 79 for a beat of an MMSE granule, so the switch added no bubble.
 
+``top/irc_estimate_small`` measures small tables of 1 to 4 allocations within
+the first 25 PRBs. Both sizes run the same tables, except that a layer count
+above ``NLAYER`` is cut to ``NLAYER`` and a mask with fewer antennas of the
+build than layers is widened to every antenna. Twelve tables are fixed. They
+cover every granularity and covariance group size, 1 to 8 layers, masks, and
+MMSE allocations before, between and after IRC ones. Sixteen more are drawn at
+random (``+tables=16``), with ``NRB`` from 8 to 25 and most allocations in IRC
+mode. The first fixed table has ``NRB`` 14 and two IRC allocations: 2 layers at
+1-PRB granularity with 4-PRB groups over PRBs 0 to 4 (``NOISE_VAR`` 3,975, every
+antenna), and 3 layers at 4-PRB granularity with 8-PRB groups over PRBs 5 to 8
+(``NOISE_VAR`` 2,163, ``ANT_MASK`` 0x51E569A3). One RE of PRB 0 is sent at the
+boundary and waits in the buffer, and the test fails if it leaves before the
+bank reads ready. The test prints the ratio of each table as it is measured,
+then the tables measured above their estimate, and fails on the first table
+outside measured to 1.05 x measured.
+
+The figures below come from ``make test-top ONLY='top/irc_estimate_small/*'``.
+No table is above its estimate. The estimate is up to 1.408 x the measured
+cycles at full size and 1.238 x at the layout size, so the test fails (see the
+known issues).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 40 14 36
+
+   * - Build
+     - Tables within 5%
+     - Ratio
+     - Worst table (measured, estimate)
+   * - Full
+     - 7 of 28
+     - 1.006 to 1.408
+     - 4 layers at 4-PRB granularity over PRBs 1 to 9 and 1 layer in one PRB,
+       both IRC (random tables 1 and 7, 2,328 and 3,277 cycles)
+   * - Layout
+     - 11 of 28
+     - 1.001 to 1.238
+     - Four IRC allocations of 2 and 3 layers at 2-PRB and 4-PRB granularity
+       over PRBs 2 to 12 (random table 11, 2,335 and 2,890 cycles)
+
+The first fixed table reads 3,860 in ``ESTIMATE`` at full size against 2,785
+measured cycles (1.386), and its waiting RE leaves 2,803 cycles after the first
+estimate beat. At the layout size, where its mask leaves antennas 0, 1, 5 and
+7, it reads 2,709 against 2,298 (1.179), and the RE leaves after 2,332 cycles.
+
 ``top/irc_rate`` runs the design point at full size (273 PRBs, 8 layers,
 2-PRB granules and 8-PRB covariance groups) over two continuous slots of 14
 symbols with samples at full rate. It fails if ``s_axis_smp_tready`` drops,
@@ -895,9 +933,9 @@ cycles after its last estimate beat, or more than its estimate beat count plus
 for every slot. It sets ``BUDGET`` to 65,535, because the cycle estimate of
 the design point (25,088) is above one symbol, and prints the estimate. The
 test does not reach its figures yet (see the known issues). Without samples,
-``top/irc_estimate`` measures the same table at 22,386 cycles from its first
+``top/irc_estimate`` measures the same table at 22,397 cycles from its first
 estimate beat to bank ready, against 3,382 beats plus 11,880 = 15,262 cycles,
-and 2,116 cycles after its last estimate beat, so the design point misses the
+and 2,117 cycles after its last estimate beat, so the design point misses the
 deadline from the first beat.
 
 Run time

@@ -142,10 +142,10 @@ class tb_test_irc_estimate extends tb_test_estimate;
     limit = env.state.cycle() + 20000;
     while (re_out < 0 && env.state.cycle() < limit) @(posedge env.ctl.clk);
     env.state.check(re_out >= 0, $sformatf("%s: the waiting RE did not leave", what));
-    $display("[%0d] %s: waiting RE out %0d cycles after the first estimate beat, bank ready after %0d",
+    $display("[%0d] %s: waiting RE out %0d cycles after the first estimate beat, bank after %0d",
              env.state.cycle(), what, re_out - first_beat[$], measured[$]);
-    env.state.check(re_out > ready, $sformatf(
-                    "%s: waiting RE out in cycle %0d, bank ready only in %0d", what, re_out, ready));
+    env.state.check(re_out > ready, $sformatf("%s: waiting RE out in cycle %0d, bank ready in %0d",
+                                              what, re_out, ready));
   endtask
 
   // Small tables at one to four allocations, every granularity and group size
@@ -207,7 +207,8 @@ class tb_test_irc_estimate extends tb_test_estimate;
     // Random small tables
     for (int i = 0; i < tables; i++) begin
       cfg = small_random();
-      measure_small($sformatf("small random table %0d, %0d list entries", i, cfg.list_total()), cfg);
+      measure_small($sformatf("small random table %0d, %0d list entries", i, cfg.list_total()),
+                    cfg);
     end
   endtask
 

@@ -108,8 +108,8 @@ The top-level tests that pass in each build are listed below.
 
 | Build | Top-level tests that pass |
 |---|---|
-| `full` | Every line of the test list that names the full size or no size, at 1, 2, 3, 4, 6 and 8 layers, except `irc_estimate`, `irc_estimate_long` and `irc_rate` |
-| `layout` | Every line that names the layout size or no size, at 1 to 4 layers, except `irc_estimate` and `irc_estimate_long` |
+| `full` | Every line of the test list that names the full size or no size, at 1, 2, 3, 4, 6 and 8 layers, except `irc_estimate`, `irc_estimate_long`, `irc_estimate_small` and `irc_rate` |
+| `layout` | Every line that names the layout size or no size, at 1 to 4 layers, except `irc_estimate`, `irc_estimate_long` and `irc_estimate_small` |
 | `m8x2x25` | `range_l2`, `reject_layers`, `est_boundary`, `irc_order`, `irc_skip`, `irc_gran_first`, `irc_abort` |
 | `m16x3x52` | `range_l3`, `irc_order` |
 | `m16x4x106` | `range_l4`, `irc_full_store` (`irc_accuracy_range` fails) |
@@ -140,7 +140,7 @@ the C reference model.
 | Covariance entries in the intake: kind bit decoded for IRC allocations only, groups at the head of the list, covariance store, missing runs, counters 21 to 23 | Works in `make test-dn_hin` (four builds, one with `dn_cinv` and its core). At the top level see the next row |
 | IRC weight path (`dn_cinv`, `dn_wht`, IRC Gram matrix, filter and gain, flag 7 and counter 24), bit-exact against the C model | Works at every size. At the layout size and in `m8x2x25` every IRC line of the test list passes with the test symbol of release 1.0, except the estimate targets below. At the full size an IRC allocation over the whole carrier has a cycle estimate above the 11,880-cycle symbol (25,088 cycles at 8 layers, 2-PRB granules and 8-PRB groups), which the budget check rejects with code 5 (`seq/irc-over-budget`), so the full-size IRC lines and those of the range builds with 16 or more antennas stretch the test symbol to 30,000 cycles (65,000 for the full covariance store), and pass there. `irc_full_store` cannot run in `m24x6x273`, whose estimate is above the largest `BUDGET`. `irc_accuracy_range` fails in those two builds because no SINR at or below 30 dB is compared. `top/irc_rate/full`, which sets the largest budget, holds `s_axis_smp_tready` low in 21,032 cycles over two slots and fails |
 | Covariance inverter rate | Slower than planned at the full size (`cinv/rate`) |
-| IRC in the cycle estimate and the budget check | Included. Every IRC table measured is at or below its estimate, but most are more than 5% below it, so `top/irc_estimate` and `top/irc_estimate_long` fail their target (figures in Measured results) |
+| IRC in the cycle estimate and the budget check | Included. No IRC table measured is above its estimate, but most are more than 5% below it, small tables most of all, so `top/irc_estimate`, `top/irc_estimate_long` and `top/irc_estimate_small` fail their target (figures in Measured results). With that margin the budget check rejects with code 5 some tables whose weight path would meet `BUDGET` |
 | Synthesis and layout of `dn_cinv` and `dn_wht` | Not run. `make synth` and `make synth-top` leave both units out, `make synth-layout`, which would include them, has not been run on the IRC design, and no layout has been run (`cinv/timing`, `wht/synth-scope`) |
 | Coverage of `dn_cinv` and `dn_wht` | Measured as units of their own by `make coverage` (see Measured results) |
 | Synthesis | Every unit and every path between units within 3.0 ns before placement at both sizes, on the release RTL (see Measured results). At full size the paths between units are timed with a timing model of each unit (limits listed). At layout size the whole design is synthesized in one run, and dn_inv and dn_filt are above the DR-5 cell budget (listed) |
@@ -174,7 +174,7 @@ given once in the full-size column.
 | RE latency, weights and output ready | the fixed latency of `doc/interface.rst`, section Data path | 24 cycles | not run | `make test-dn_rx` (`tb_dn_rx_rate`) |
 | Weight deadline at 2-PRB granularity, last estimate beat to bank ready | within one symbol (11,880 cycles) | 2,470 to 3,204 cycles (5 tables, 1 to 8 layers) | at most 3,026 cycles (4 layers, two continuous slots) | `make test-top` (`top/estimate/full`, `top/rate_l4/layout`) |
 | Cycle estimate against the measured weight path | measured <= estimate <= 1.05 x measured | 1.000 to 1.011 x (10 of 10 tables), 1.001 to 1.010 x (10 of 10 random tables), 1.001 to 1.007 x (3 of 3 random tables of `top/estimate_miss/full`), 1.000 to 1.007 x (9 of 9 random tables of `top/estimate_ring/full`) | 1.000 to 1.002 x (4 of 4 tables), 1.000 to 1.031 x (30 of 30 random tables) | `make test-top ONLY='top/estimate*'` (each table in `doc/testplan.rst`, section Cycle estimate) |
-| IRC cycle estimate against the measured weight path | measured <= estimate <= 1.05 x measured | 1.000 to 1.141 x (1 of 9 tables within), 1.132 to 1.191 x (0 of 4 tables with groups of 8 granules or more) | 1.000 to 1.275 x (3 of 9 tables within), 1.002 to 1.208 x (2 of 4) | `make test-top ONLY='top/irc_estimate*'` (`top/irc_estimate/*`, `top/irc_estimate_long/*`, tables in `doc/testplan.rst`, section IRC cycle estimate) |
+| IRC cycle estimate against the measured weight path | measured <= estimate <= 1.05 x measured | worst 1.408 x, no table above its estimate. 1.000 to 1.141 x (1 of 9 tables within, `top/irc_estimate/full`), 1.132 to 1.191 x (0 of 4 tables with groups of 8 granules or more, `top/irc_estimate_long/full`), 1.006 to 1.408 x (7 of 28 small tables, `top/irc_estimate_small/full`) | worst 1.275 x, no table above its estimate. 1.000 to 1.275 x (3 of 9), 1.002 to 1.208 x (2 of 4), 1.001 to 1.238 x (11 of 28 small tables) | `make test-top ONLY='top/irc_estimate*'` (tables in `doc/testplan.rst`, section IRC cycle estimate) |
 | Whitening of back-to-back IRC granules behind a full-rate Gram reader | reported, no target | at most 37 cycles between takes (41 takes), MAC passes every `wht_interval` = 33 cycles | not run | `make test-dn_wht` (`tb_dn_wht`) |
 | Covariance inverter, mean cycles per group of 24 groups back to back | reported, no target | 533.4 (`CINV_MACS` = 128) | 214.5 (8 antennas, `CINV_MACS` = 4) | `make test-dn_cinv` (`tb_dn_cinv_n32`, `tb_dn_cinv_n8`) |
 | REs equalized with another epoch's weights, random commits, 1 to 8 layers, output backpressure | zero | 0 of 57,576 REs over 12 slots (7 commits applied, 2 in a boundary cycle, 2 one cycle before) | 0 of 29,616 REs over 40 slots (23 commits applied, 3 rejected) | `make test-top` (`top/reconfig_all/*`) |
