@@ -78,6 +78,12 @@ module dn_hin
   logic timer_armed;
   logic cur_waiting;
   logic prev_waiting;
+  logic [SLOT_W-1:0] intake_age;
+  logic [SLOT_W-1:0] waiting_age;
+  logic intake_expired;
+  logic waiting_expired;
+  logic [CTR_INC_W-1:0] waiting_gran;
+  logic [CTR_INC_W-1:0] waiting_cov;
 
   // Granule in progress
   logic in_granule;
@@ -244,11 +250,23 @@ module dn_hin
     end
   end
 
+  // Expire slots two or more numbers behind a boundary. The slot unit has already moved cur and
+  // prev, so a waiting current slot is now cfg_bus.prev with the previous table.
+  assign intake_age = cfg_bus.cur.slot - intake_slot;
+  assign waiting_age = cfg_bus.cur.slot - cfg_bus.prev.slot;
+  assign intake_expired = cfg_bus.boundary && (intake_age > SLOT_W'(1));
+  assign waiting_expired = cfg_bus.boundary && cur_waiting && (waiting_age > SLOT_W'(1))
+      && !abort_bus.start;
+
+  // Count every listed entry of an expired waiting slot missing
+  assign waiting_gran = waiting_expired ? CTR_INC_W'(cfg_bus.previous_drv.gran_total) : '0;
+  assign waiting_cov = waiting_expired ? CTR_INC_W'(cfg_bus.previous_drv.cov_total) : '0;
+
   // Close conditions other than a newer estimate
   assign close_other = intake_open && ((list_ptr == list_total)
       || (timer_armed && (idle_timer >= TIMER_W'(budget_q)))
       || (|lead_hit)
-      || (cfg_bus.boundary && intake_prev));
+      || intake_expired);
 
   // Open the oldest waiting slot
   assign open_prev = prev_waiting && cfg_bus.prev.valid;
@@ -385,12 +403,15 @@ module dn_hin
     keep_beat = keep_all[BEAT_LANES*gran_pos+:BEAT_LANES];
   end
 
-  // Front register
+  // Front register. A held beat can be taken while tready is low for a later-slot first beat
+  // on the input, so empty the register then or the beat would be judged again.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       front_valid <= 1'b0;
     end else if (s_axis_est_tready) begin
       front_valid <= s_axis_est_tvalid;
+    end else if (front_take) begin
+      front_valid <= 1'b0;
     end
   end
 
@@ -424,7 +445,7 @@ module dn_hin
       // one here and an intake of the previous slot expires.
       if (cfg_bus.boundary) begin
         cur_waiting  <= 1'b1;
-        prev_waiting <= cur_waiting;
+        prev_waiting <= cur_waiting && !waiting_expired;
         intake_prev  <= 1'b1;
       end
 
@@ -654,14 +675,14 @@ module dn_hin
           && ((pick == PICK_OLD) || (pick == PICK_ORDER) || (pick == PICK_EPOCH)))
           || (gran_abort && gran_cov) || (gran_bad && entry_cov);
       if (close_now) begin
-        stat_bus.ev_gran_missing <= CTR_INC_W'(close_gran);
-        stat_bus.ev_cov_missing  <= CTR_INC_W'(close_cov);
+        stat_bus.ev_gran_missing <= CTR_INC_W'(close_gran) + waiting_gran;
+        stat_bus.ev_cov_missing  <= CTR_INC_W'(close_cov) + waiting_cov;
       end else if (pick == PICK_ACCEPT) begin
         stat_bus.ev_gran_missing <= CTR_INC_W'(skip_gran);
         stat_bus.ev_cov_missing  <= CTR_INC_W'(skip_cov);
       end else begin
-        stat_bus.ev_gran_missing <= '0;
-        stat_bus.ev_cov_missing  <= '0;
+        stat_bus.ev_gran_missing <= waiting_gran;
+        stat_bus.ev_cov_missing  <= waiting_cov;
       end
     end
   end
