@@ -1171,8 +1171,9 @@ module tb_dn_hin_bench
     expect_no_close("slot 18 across the boundary of 19");
     boundary(22, 5, empty_table(1000));
     repeat (10) @(posedge clk);
+    // Slot 19 expires at the same boundary before its intake opens, so it takes no bank and
+    // reports no close
     expect_close("slot 18 at the boundary of slot s+2", 18, 5, 3);
-    expect_close("slot 19 after slot 18", 19, 5, 0);
     expect_close("slot 22", 22, 5, 0);
     expect_events("expiry", 3, 0, 0, 0, 7);
     note("expiry: open intake closed at the second boundary");
@@ -1948,6 +1949,232 @@ module tb_dn_hin_bench
     note("irc: 16- and 32-PRB groups placed their granules at the group position");
   endtask
 
+  // ---------------------------------------------------------------------
+  // Held beats and slot distance
+
+  dn_slot_cfg_t tbl_one;
+  dn_slot_cfg_t tbl_three;
+
+  // One granule and three granules of 2 PRBs, 2 layers, on an 8-PRB carrier
+  task automatic make_distance_tables();
+    int layers;
+    layers = (NLAYER < 2) ? NLAYER : 2;
+    tbl_one = empty_table(3000);
+    tbl_one.nrb = PRB_W'(8);
+    tbl_one.alloc[0] = make_alloc(layers, 1, 0, 2, 32'hFFFF_FFFF);
+    tbl_three = tbl_one;
+    tbl_three.alloc[0] = make_alloc(layers, 1, 0, 6, 32'hFFFF_FFFF);
+  endtask
+
+  // Close every intake left by earlier scenarios with two empty slots, then clear the records
+  task automatic settle(int first, int second);
+    gap_percent = 0;
+    prepare(first, empty_table(1000));
+    prepare(second, empty_table(1000));
+    boundary(first, 9, table_of[first]);
+    repeat (10) @(posedge clk);
+    boundary(second, 9, table_of[second]);
+    repeat (10) @(posedge clk);
+    wait_consumed();
+    closes.delete();
+    close_cycle.delete();
+    mark();
+  endtask
+
+  // Check that the next close names the slot and comes within a few cycles of a boundary
+  task automatic expect_close_after(string what, int slot, int count, int boundary_cycle);
+    int at;
+    at = (close_cycle.size() != 0) ? close_cycle[0] : -1;
+    expect_close(what, slot, 9, count);
+    if (at >= 0) begin
+      check(at - boundary_cycle <= 4, $sformatf(
+            "%s: close %0d cycles after the boundary", what, at - boundary_cycle));
+    end
+  endtask
+
+  // A first beat of a later slot right behind a held last beat waits without a replay
+  task automatic held_beat_later_slot();
+    bit stalled;
+    int waited;
+    settle(8, 9);
+    prepare(10, tbl_one);
+    prepare(11, tbl_one);
+    boundary(10, 9, tbl_one);
+    repeat (5) @(posedge clk);
+    mark();
+    stalled = 1'b1;
+    waited  = 0;
+    fork
+      begin
+        send(10, 9, 0, 0, 0, 1'b1, "held beat s10 g0");
+        send(11, 9, 0, 0, 0, 1'b1, "held beat s11 g0");
+      end
+      begin
+        // Wait for the offer of slot 11, then hold its boundary back 400 cycles
+        do begin
+          @(negedge clk);
+          #2;
+        end while (!(s_axis_est_tvalid && s_axis_est_tuser[SLOT_W-1:0] == 8'd11));
+        repeat (400) begin
+          stalled &= !s_axis_est_tready;
+          waited++;
+          @(negedge clk);
+          #2;
+        end
+        check(stalled, "held beat: tready high for slot 11 before its boundary");
+        expect_events("held beat, slot 11 waiting", 1, 0, 0, 0, 0);
+        expect_close("held beat, slot 10 complete", 10, 9, 1);
+        boundary(11, 9, tbl_one);
+      end
+    join
+    wait_consumed();
+    expect_events("held beat, slot 11 taken", 1, 0, 0, 0, 0);
+    expect_close("held beat, slot 11 complete", 11, 9, 1);
+    note($sformatf("held beat: slot 11 waited %0d cycles, then its granule was taken once",
+                   waited));
+  endtask
+
+  // The tuser of a cycle with tvalid low names a later slot, behind a held last beat
+  task automatic idle_tuser_later_slot();
+    bit sent;
+    dn_est_user_t user;
+    settle(34, 35);
+    prepare(36, tbl_one);
+    prepare(37, tbl_one);
+    boundary(36, 9, tbl_one);
+    repeat (5) @(posedge clk);
+    mark();
+    send(36, 9, 0, 0, 0, 1'b1, "idle tuser s36 g0");
+
+    // Drive one idle cycle whose tuser names slot 37, then a neutral tuser
+    user = '0;
+    user.slot = 8'd37;
+    user.epoch = 4'd9;
+    s_axis_est_tvalid = 1'b0;
+    s_axis_est_tuser = EST_TUSER_W'(user);
+    @(negedge clk);
+    s_axis_est_tuser = '0;
+    repeat (20) @(negedge clk);
+    expect_events("idle tuser, before slot 37", 1, 0, 0, 0, 0);
+    expect_close("idle tuser, slot 36 complete", 36, 9, 1);
+
+    // A stuck tready would hold the source for good, so give up after a bounded wait
+    boundary(37, 9, tbl_one);
+    sent = 1'b0;
+    fork
+      begin
+        send(37, 9, 0, 0, 0, 1'b1, "idle tuser s37 g0");
+        sent = 1'b1;
+      end
+      repeat (2000) @(posedge clk);
+    join_any
+    disable fork;
+    s_axis_est_tvalid = 1'b0;
+    check(sent, "idle tuser: granule of slot 37 never taken after its boundary");
+    wait_consumed();
+    expect_events("idle tuser, slot 37 taken", 1, 0, 0, 0, 0);
+    expect_close("idle tuser, slot 37 complete", 37, 9, 1);
+    note("idle tuser: a later slot named in an idle cycle changed nothing");
+  endtask
+
+  // Input A: a boundary two numbers on closes the open intake
+  task automatic skip_closes_open();
+    int at;
+    settle(18, 19);
+    prepare(20, tbl_three);
+    prepare(22, tbl_three);
+    boundary(20, 9, tbl_three);
+    send(20, 9, 0, 0, 0, 1'b1, "skip A s20 g0");
+    wait_consumed();
+    expect_events("skip A, granule 0", 1, 0, 0, 0, 0);
+    at = cycle;
+    boundary(22, 9, tbl_three);
+    repeat (6) @(posedge clk);
+    expect_events("skip A, boundary of slot 22", 0, 0, 0, 0, 2);
+    expect_close_after("skip A, slot 20 at the boundary of 22", 20, 1, at);
+    send(20, 9, 0, 1, 0, 1'b0, "skip A s20 g1 after its close");
+    send(20, 9, 0, 2, 0, 1'b0, "skip A s20 g2 after its close");
+    wait_consumed();
+    expect_events("skip A, later granules of slot 20", 0, 2, 0, 0, 0);
+    note("skip A: intake of slot 20 closed at the boundary of slot 22");
+  endtask
+
+  // Input B: a waiting slot two numbers behind the boundary is closed, never opened
+  task automatic skip_closes_waiting();
+    int at;
+    settle(28, 29);
+    prepare(30, tbl_three);
+    prepare(31, tbl_three);
+    prepare(33, tbl_three);
+    boundary(30, 9, tbl_three);
+    send(30, 9, 0, 0, 0, 1'b1, "skip B s30 g0");
+    wait_consumed();
+    boundary(31, 9, tbl_three);
+    repeat (20) @(posedge clk);
+    expect_events("skip B, slot 31 waiting", 1, 0, 0, 0, 0);
+    expect_no_close("skip B, slot 30 open across the boundary of 31");
+    at = cycle;
+    boundary(33, 9, tbl_three);
+    repeat (6) @(posedge clk);
+    expect_events("skip B, boundary of slot 33", 0, 0, 0, 0, 5);
+    expect_close_after("skip B, slot 30 at the boundary of 33", 30, 1, at);
+    for (int g = 0; g < 3; g++) begin
+      send(31, 9, 0, g, 0, 1'b0, $sformatf("skip B s31 g%0d after its close", g));
+    end
+    wait_consumed();
+    expect_events("skip B, granules of slot 31", 0, 3, 0, 0, 0);
+    foreach (closes[i]) begin
+      check(!(closes[i].slot == 8'd31 && closes[i].count != 0), $sformatf(
+            "skip B: slot 31 closed with %0d granules", closes[i].count));
+    end
+    note("skip B: slots 30 and 31 closed at the boundary of slot 33");
+  endtask
+
+  // Input C: boundaries 131, 2 and 5 after slot 4, with no estimates
+  task automatic skip_wraps();
+    int at;
+    settle(200, 3);
+    prepare(4, tbl_three);
+    prepare(131, tbl_three);
+    prepare(2, tbl_three);
+    prepare(5, tbl_three);
+    boundary(4, 9, tbl_three);
+    for (int g = 0; g < 3; g++) begin
+      send(4, 9, 0, g, 0, 1'b1, $sformatf("skip C s4 g%0d", g));
+    end
+    wait_consumed();
+    expect_events("skip C, slot 4", 3, 0, 0, 0, 0);
+    expect_close("skip C, slot 4 complete", 4, 9, 3);
+
+    // Slot 131 opens with nothing to take, and each later boundary closes the slot before
+    boundary(131, 9, tbl_three);
+    repeat (2000) @(posedge clk);
+    expect_no_close("skip C, slot 131 open");
+    at = cycle;
+    boundary(2, 9, tbl_three);
+    repeat (6) @(posedge clk);
+    expect_events("skip C, boundary of slot 2", 0, 0, 0, 0, 3);
+    expect_close_after("skip C, slot 131 at the boundary of 2", 131, 0, at);
+    repeat (2000) @(posedge clk);
+    at = cycle;
+    boundary(5, 9, tbl_three);
+    repeat (6) @(posedge clk);
+    expect_events("skip C, boundary of slot 5", 0, 0, 0, 0, 3);
+    expect_close_after("skip C, slot 2 at the boundary of 5", 2, 0, at);
+
+    // The first RE of slot 5 reaches its lead point and closes the open intake of slot 5
+    repeat (100) @(posedge clk);
+    expect_no_close("skip C, slot 5 open");
+    deadline_bus.slot[0] <= 8'd5;
+    deadline_bus.urgent[0] <= 1'b1;
+    at = cycle;
+    repeat (6) @(posedge clk);
+    deadline_bus.urgent <= '0;
+    expect_events("skip C, lead close of slot 5", 0, 0, 0, 0, 3);
+    expect_close_after("skip C, slot 5 at its lead close", 5, 0, at);
+    note("skip C: slots 131, 2 and 5 opened and closed in turn across the wrap");
+  endtask
+
   initial begin
     done   = 1'b0;
     passed = 0;
@@ -1985,6 +2212,14 @@ module tb_dn_hin_bench
     end
     irc_abort();
     irc_long_groups();
+
+    // The idle-cycle case runs last, because a stuck tready would stall the rest
+    make_distance_tables();
+    skip_wraps();
+    held_beat_later_slot();
+    skip_closes_open();
+    skip_closes_waiting();
+    idle_tuser_later_slot();
     if (SHELL) begin
       int guard;
       guard = 0;
