@@ -27,6 +27,7 @@ bind dn_hin dn_hin_chk #(
     .abort_start(abort_bus.start),
     .aborted_first(first_beat && tag_aborted),
     .front_take(front_take),
+    .front_valid(front_valid),
     .opening(first_beat && open_now),
     .open_clear(!cfg_bus.boundary && !abort_bus.start && cfg_bus.cur.valid && room_ok
         && !close_other && !tag_later && (pick != PICK_CLOSE)),

@@ -35,6 +35,7 @@ module dn_hin_chk
     input logic abort_start,
     input logic aborted_first,
     input logic front_take,
+    input logic front_valid,
 
     input logic opening,
     input logic open_clear,
@@ -119,8 +120,15 @@ module dn_hin_chk
   a_prev_waiting_closed :
   assert property (@(posedge clk) disable iff (!rst_n) prev_waiting |-> !intake_open);
 
+  // A boundary can close an open intake and expire a waiting slot in one step
   a_missing_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) ev_missing <= CTR_INC_W'(NRB_LIMIT));
+  assert property (@(posedge clk) disable iff (!rst_n) ev_missing <= CTR_INC_W'(2 * NRB_LIMIT));
+
+  // A held beat is judged once, so taking it with no new beat empties the register
+  a_held_once :
+  assert property (@(posedge clk) disable iff (!rst_n) front_take && !(tvalid && tready) |=>
+      !front_valid)
+  else $error("dn_hin_chk: held estimate beat kept after it was taken");
 
   // Covariance store slots are pushed in ring order and freed only when held
   logic [COV_SLOT_W-1:0] cov_expect_slot;
