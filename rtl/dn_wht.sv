@@ -101,12 +101,18 @@ module dn_wht
   logic run_valid;
   logic [SLOT_W-1:0] run_slot;
   logic [GIDX_W:0] run_count;
+  logic run_end;
   logic drained_valid;
   logic [SLOT_W-1:0] drained_slot;
 
   assign close_head = close_q[close_rd];
   assign close_pop = (close_used != '0) && ((close_head.count == '0)
       || (run_valid && (run_slot == close_head.slot) && (run_count == close_head.count)));
+
+  // End the run and forget the last granule with the close of its granules. A later slot can
+  // carry the same number once the slot numbers come round, and it must neither add to this
+  // count nor release its own groups by the position of the old slot's last granule.
+  assign run_end = close_pop && (close_head.count != '0);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -153,11 +159,15 @@ module dn_wht
     end else if (hin_take) begin
       run_valid <= 1'b1;
       run_slot <= hin_bus.hdr.slot;
-      run_count <= (run_valid && (run_slot == hin_bus.hdr.slot)) ? run_count + 1'b1 : 1;
+      run_count <= (run_valid && !run_end && (run_slot == hin_bus.hdr.slot)) ? run_count + 1'b1
+          : 1;
       last_valid <= 1'b1;
       last_slot <= hin_bus.hdr.slot;
       last_pos <= hin_bus.hdr.cov_pos;
       hs_next <= (hs_next == HS_SLOT_W'(HS_DEPTH - 1)) ? '0 : hs_next + 1'b1;
+    end else if (run_end) begin
+      run_valid  <= 1'b0;
+      last_valid <= 1'b0;
     end
   end
 
