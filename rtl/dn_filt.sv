@@ -165,6 +165,11 @@ module dn_filt
   logic [GIDX_W:0] written_q;
   logic abandon_q;
   logic [SLOT_W-1:0] abandon_slot_q;
+  logic abandon_closed_q;
+  logic [GIDX_W:0] abandon_count_q;
+  logic abandon_done;
+  logic [GIDX_W:0] passed_q;
+  logic [GIDX_W:0] passed_next;
   logic acq_req;
   logic [SLOT_W-1:0] acq_slot;
   logic [EPOCH_W-1:0] acq_epoch;
@@ -202,6 +207,15 @@ module dn_filt
       (written_q >= close_head.count) && front_idle && !wbank_wr_bus.lost;
   assign close_pop = bank_rel || close_abandoned;
 
+  // Count the granules of the held slot that leave the ring head, then those of the slot it
+  // abandons, and end the abandon once its close has popped and all of them have left. After
+  // a pause the next granule can carry the same slot number, so waiting for a granule of
+  // another slot is not enough. While a later slot holds a bank, only that wait ends it.
+  assign passed_next = passed_q + (GIDX_W + 1)'(gran_start || (gran_drop && !held_q));
+  assign abandon_done = abandon_q && !held_q && ((close_abandoned
+      && (passed_next >= close_head.count)) || (abandon_closed_q
+      && (passed_next >= abandon_count_q)));
+
   assign wbank_wr_bus.acq_req = acq_req;
   assign wbank_wr_bus.acq_slot = acq_slot;
   assign wbank_wr_bus.acq_epoch = acq_epoch;
@@ -216,6 +230,9 @@ module dn_filt
       written_q <= '0;
       abandon_q <= 1'b0;
       abandon_slot_q <= '0;
+      abandon_closed_q <= 1'b0;
+      abandon_count_q <= '0;
+      passed_q <= '0;
     end else begin
       // Close queue
       if (close_bus.valid) begin
@@ -231,17 +248,27 @@ module dn_filt
       close_level_q <= close_level_q + 3'(close_bus.valid) - 3'(close_pop);
 
       // Held bank, and the slot being abandoned until the ring moves past it
-      if (gran_ready && abandon_q && (iring_bus.hdr.slot != abandon_slot_q)) begin
+      if ((gran_ready && abandon_q && (iring_bus.hdr.slot != abandon_slot_q)) || abandon_done) begin
         abandon_q <= 1'b0;
       end
+      if (close_abandoned) begin
+        abandon_closed_q <= 1'b1;
+        abandon_count_q <= close_head.count;
+      end
+      passed_q <= passed_next;
       if (wbank_wr_bus.lost) begin
         held_q <= 1'b0;
         abandon_q <= 1'b1;
         abandon_slot_q <= held_q ? held_slot_q : acq_slot;
+        abandon_closed_q <= 1'b0;
+        if (!held_q) begin
+          passed_q <= '0;
+        end
       end else if (wbank_wr_bus.acq_gnt) begin
         held_q <= 1'b1;
         held_slot_q <= acq_slot;
         written_q <= '0;
+        passed_q <= '0;
       end else if (bank_rel) begin
         held_q <= 1'b0;
       end else if (meta_write) begin
