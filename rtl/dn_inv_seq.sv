@@ -69,6 +69,7 @@ module dn_inv_seq
   // Commits seen for the newest slot, and a close that still waits for some
   logic [SLOT_W-1:0] cur_slot_q;
   logic [GIDX_W:0] cur_count_q;
+  logic cur_closed_q;
   logic close_pend_q;
   logic [SLOT_W-1:0] close_pend_slot_q;
   logic [GIDX_W:0] close_pend_count_q;
@@ -107,7 +108,8 @@ module dn_inv_seq
   always_comb begin
     count_after = cur_count_q;
     if (commit) begin
-      count_after = (commit_slot == cur_slot_q) ? cur_count_q + 1'b1 : (GIDX_W + 1)'(1);
+      count_after = ((commit_slot == cur_slot_q) && !cur_closed_q) ? cur_count_q + 1'b1
+          : (GIDX_W + 1)'(1);
     end
     close_hit = 1'b0;
     if (commit) begin
@@ -126,7 +128,8 @@ module dn_inv_seq
   logic close_now_match;
 
   assign ends = commit_block_last || close_hit;
-  assign close_now_match = close_valid && close_slot == cur_slot_q && close_count == cur_count_q;
+  assign close_now_match = close_valid && !cur_closed_q && close_slot == cur_slot_q
+      && close_count == cur_count_q;
 
   always_comb begin
     block_t fresh;
@@ -177,6 +180,7 @@ module dn_inv_seq
       close_now_q  <= 1'b0;
       cur_slot_q   <= '0;
       cur_count_q  <= '0;
+      cur_closed_q <= 1'b0;
       close_pend_q <= 1'b0;
     end else begin
       open_valid_q <= open_valid_d;
@@ -184,6 +188,14 @@ module dn_inv_seq
       if (commit) begin
         cur_slot_q  <= commit_slot;
         cur_count_q <= count_after;
+      end
+
+      // Start a new count after the close of the slot's granules. The next slot with granules
+      // can carry the same number once the slot numbers come round after a pause.
+      if (commit) begin
+        cur_closed_q <= close_hit;
+      end else if (close_now_match && close_count != '0) begin
+        cur_closed_q <= 1'b1;
       end
 
       // Remember a close announced before its granules are all in the ring
