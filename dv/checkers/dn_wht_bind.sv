@@ -46,6 +46,7 @@ bind dn_wht dn_wht_chk #(
     .b_wr_beat(hstore_bus.b_wr_beat),
     .b_wr_data(hstore_bus.b_wr_data),
     .close_valid(close_bus.valid),
+    .close_slot(close_bus.slot),
     .close_pop(close_pop),
     .close_used(close_used)
 );

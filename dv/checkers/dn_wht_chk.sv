@@ -58,6 +58,7 @@ module dn_wht_chk
 
     // Closes
     input logic close_valid,
+    input logic [SLOT_W-1:0] close_slot,
     input logic close_pop,
     input logic [CLOSE_W:0] close_used
 );
@@ -76,29 +77,44 @@ module dn_wht_chk
   a_count_bound :
   assert property (@(posedge clk) disable iff (!rst_n) ring_count <= (RSLOT_W + 1)'(QRING_DEPTH));
 
+  // Count slot numbers on past 255 by the closes and commits, so that a slot whose number
+  // comes round again after a pause in traffic still orders after the old one
   logic order_valid;
-  logic [SLOT_W-1:0] order_slot;
+  int order_slot;
   logic [GIDX_W-1:0] order_pos;
-  logic [SLOT_W-1:0] order_ahead;
+  int near_slot;
+  int commit_slot_count;
+  int close_slot_count;
 
-  assign order_ahead = commit_tag - order_slot;
+  function automatic int count_on(int near, logic [SLOT_W-1:0] slot);
+    logic [SLOT_W-1:0] step;
+    step = slot - SLOT_W'(near);
+    return near + int'($signed(step));
+  endfunction
+
+  assign commit_slot_count = count_on(near_slot, commit_tag);
+  assign close_slot_count  = count_on(near_slot, close_slot);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       order_valid <= 1'b0;
-      order_slot  <= '0;
+      order_slot  <= 0;
       order_pos   <= '0;
+      near_slot   <= 0;
     end else if (commit) begin
       order_valid <= 1'b1;
-      order_slot  <= commit_tag;
+      order_slot  <= commit_slot_count;
       order_pos   <= commit_pos;
+      near_slot   <= commit_slot_count;
+    end else if (close_valid) begin
+      near_slot <= close_slot_count;
     end
   end
 
   a_commit_list_order :
   assert property (@(posedge clk) disable iff (!rst_n) commit && order_valid |->
-      (order_ahead != '0 && !order_ahead[SLOT_W-1])
-      || (order_ahead == '0 && commit_pos > order_pos));
+      (commit_slot_count > order_slot)
+      || (commit_slot_count == order_slot && commit_pos > order_pos));
 
   // Release only committed entries that no granule in the array still reads
   a_release_committed :

@@ -45,6 +45,7 @@ module dn_wht_bench
     dn_gran_hdr_t hdr;
     logic [NANT-1:0][NLAYER-1:0][CPLX_W-1:0] hn;
     logic [NANT-1:0][NLAYER-1:0][CPLX_W-1:0] bm;
+    int intake;
     int hs_slot;
     bit close_after;
     int close_count;
@@ -179,7 +180,8 @@ module dn_wht_bench
 
     g.hdr = '0;
     g.hdr.slot = SLOT_W'(slot);
-    g.hdr.epoch = EPOCH_W'(slot % 3);
+    g.hdr.epoch = EPOCH_W'((slot % 256) % 3);
+    g.intake = slot;
     g.hdr.alloc = ALLOC_W'(rand32());
     g.hdr.gidx = GIDX_W'(gidx);
     g.hdr.layers = LAYER_W'(rand_range(1, NLAYER));
@@ -238,6 +240,14 @@ module dn_wht_bench
   // Closes of slots that send no granule come from a queue of their own
   int empty_closes[$];
   int empty_close_after[$];
+  bit empty_close_wait[$];
+  int listed_closes[$];
+  int closes_listed = 0;
+
+  function automatic void list_close(int slot);
+    listed_closes.push_back(slot);
+    closes_listed++;
+  endfunction
 
   task automatic build_slots(int first_slot, int count);
     bit full_next;
@@ -295,13 +305,49 @@ module dn_wht_bench
       end
 
       // Close after the last sent granule, or on its own
+      list_close(slot);
       if (sent > 0) begin
         granules[granules.size()-1].close_after = 1'b1;
         granules[granules.size()-1].close_count = sent;
       end else begin
         empty_closes.push_back(slot);
         empty_close_after.push_back(granules.size());
+        empty_close_wait.push_back(1'b0);
       end
+    end
+  endtask
+
+  // List one slot of two IRC groups of two granules each, or of three MMSE granules
+  task automatic build_whole_slot(int slot, bit irc);
+    int count;
+    string kind;
+    count = irc ? 4 : 3;
+    kind  = irc ? string'("IRC") : string'("MMSE");
+    if (irc) begin
+      make_entry(slot, 0, 1'b0);
+      make_entry(slot, 1, 1'b0);
+    end
+    for (int gidx = 0; gidx < count; gidx++) begin
+      make_granule(slot, gidx, gidx / 2, irc, $sformatf(
+                   "slot %0d (number %0d) granule %0d (%s)", slot, slot % 256, gidx, kind));
+    end
+    granules[granules.size()-1].close_after = 1'b1;
+    granules[granules.size()-1].close_count = count;
+    list_close(slot);
+  endtask
+
+  // List a slot, a pause of 255 slots with no granule, the same slot number again and the three
+  // slots after it. The pause starts once the Gram unit has taken the slot's granules.
+  task automatic build_wrap(int first_slot, bit irc);
+    build_whole_slot(first_slot, irc);
+    for (int slot = first_slot + 1; slot < first_slot + 256; slot++) begin
+      empty_closes.push_back(slot);
+      empty_close_after.push_back(granules.size());
+      empty_close_wait.push_back(1'b1);
+      list_close(slot);
+    end
+    for (int slot = first_slot + 256; slot < first_slot + 260; slot++) begin
+      build_whole_slot(slot, irc);
     end
   endtask
 
@@ -316,6 +362,8 @@ module dn_wht_bench
   int close_pending_slot;
   int close_pending_count;
   int closes_sent = 0;
+
+  // Granules taken and closes sent, by slot number before it wraps
   int taken_of_slot[int];
   int closed_count[int];
 
@@ -338,7 +386,7 @@ module dn_wht_bench
         int slot;
         check(store.size() != 0, "take of an empty store");
         if (store.size() != 0) begin
-          slot = int'(store[0].hdr.slot);
+          slot = store[0].intake;
           taken_of_slot[slot] = taken_of_slot.exists(slot) ? taken_of_slot[slot] + 1 : 1;
           void'(store.pop_front());
         end
@@ -357,12 +405,16 @@ module dn_wht_bench
           close_pending = 1'b0;
           closes_sent++;
         end
+      end else if (empty_closes.size() != 0 && empty_close_after[0] == next_granule
+                   && empty_close_wait[0] && delivered != next_granule) begin
+        // Hold the pause until the Gram unit has taken every granule before it
       end else if (empty_closes.size() != 0 && empty_close_after[0] == next_granule) begin
         close_pending = 1'b1;
         close_gap = rand_range(0, 3);
         close_pending_slot = empty_closes.pop_front();
         close_pending_count = 0;
         void'(empty_close_after.pop_front());
+        void'(empty_close_wait.pop_front());
       end else if (push_gap > 0) begin
         push_gap--;
       end else if (next_granule < granules.size() && store.size() < 2) begin
@@ -375,7 +427,7 @@ module dn_wht_bench
         if (g.close_after) begin
           close_pending = 1'b1;
           close_gap = rand_range(0, 3);
-          close_pending_slot = int'(g.hdr.slot);
+          close_pending_slot = g.intake;
           close_pending_count = g.close_count;
         end
       end
@@ -383,7 +435,8 @@ module dn_wht_bench
   end
 
   // ---------------------------------------------------------------------
-  // Inverter model: commit the groups in list order into free ring slots
+  // Inverter model: commit the groups in list order into free ring slots, each once the
+  // intakes of the slots before its own have closed
 
   int next_entry = 0;
   int committed = 0;
@@ -411,7 +464,7 @@ module dn_wht_bench
     for (int i = 0; i < next_granule; i++) begin
       granule_t g;
       g = granules[i];
-      if (int'(g.hdr.slot) == e.slot && int'(g.hdr.cov_pos) > e.pos) begin
+      if (g.intake == e.slot && int'(g.hdr.cov_pos) > e.pos) begin
         passed_by = passed_by || (i < next_granule - store.size()) || (i == next_granule
             - store.size() && g.hdr.irc);
       end
@@ -460,7 +513,9 @@ module dn_wht_bench
         commit_gap = 0;
       end else if (commit_gap > 0) begin
         commit_gap--;
-      end else if (next_entry < entries.size() && committed - released < QRING_DEPTH) begin
+      end else if (next_entry < entries.size() && committed - released < QRING_DEPTH
+                   && (closes_sent == closes_listed
+                   || listed_closes[closes_sent] >= entries[next_entry].slot)) begin
         write_entry = next_entry;
         write_ring  = committed % QRING_DEPTH;
         next_entry++;
@@ -480,7 +535,7 @@ module dn_wht_bench
     qring_bus.wr_slot <= 2'(ring);
     qring_bus.hdr <= '{
         slot: SLOT_W'(e.slot),
-        epoch: EPOCH_W'(e.slot % 3),
+        epoch: EPOCH_W'((e.slot % 256) % 3),
         cov_pos: GIDX_W'(e.pos),
         missing: e.missing,
         singular: e.singular,
@@ -676,6 +731,7 @@ module dn_wht_bench
     entry_index.delete();
     empty_closes.delete();
     empty_close_after.delete();
+    empty_close_wait.delete();
     store.delete();
     taken_of_slot.delete();
     closed_count.delete();
@@ -686,6 +742,8 @@ module dn_wht_bench
     close_gap = 0;
     close_pending = 1'b0;
     closes_sent = 0;
+    closes_listed = 0;
+    listed_closes.delete();
     next_entry = 0;
     committed = 0;
     released = 0;
@@ -722,6 +780,53 @@ module dn_wht_bench
   int irc_count;
   int stop_after;
 
+  // Run two slot-number wraps from a reset and check that each slot keeps its own granules
+  // and groups
+  task automatic run_wrap(bit irc);
+    int limit;
+    bit finished;
+    string kind;
+    kind = irc ? string'("IRC") : string'("MMSE");
+    rst_n <= 1'b0;
+    @(posedge clk);
+    reset_models();
+    build_wrap(4, irc);
+    build_wrap(4 + 260, irc);
+    irc_count = count_irc();
+    $display("[%0dx%0d, %0d MACs] %s wrap run: %0d closes, %0d groups, %0d granules", NANT,
+             NLAYER, WHT_MACS, kind, closes_listed, entries.size(),
+             granules.size());
+    rst_n <= 1'b1;
+
+    // Give up after a bound well above the run's length, so a stalled close queue fails here
+    limit = 50 * closes_listed + 2000 * granules.size();
+    finished = 1'b0;
+    for (int c = 0; c < limit && !finished; c++) begin
+      @(posedge clk);
+      finished = delivered == granules.size() && beats_seen == irc_count * BEATS
+          && closes_sent == closes_listed && next_entry == entries.size() && write_col < 0
+          && commit_gap <= 0 && released == committed;
+    end
+    repeat (20) @(posedge clk);
+    check(finished, $sformatf(
+          "%s wrap run stalled: %0d of %0d granules, %0d of %0d closes, %0d of %0d groups released",
+          kind,
+          delivered,
+          granules.size(),
+          closes_sent,
+          closes_listed,
+          released,
+          entries.size()
+          ));
+    check(released == entries.size(), $sformatf(
+          "%s wrap run: %0d of %0d groups released", kind, released, entries.size()
+          ));
+    check(u_dut.close_used == '0, $sformatf(
+          "%s wrap run: %0d closes left in the queue", kind, u_dut.close_used));
+    $display("[%0dx%0d, %0d MACs] %s wrap run: %0d granules and %0d beats compared", NANT,
+             NLAYER, WHT_MACS, kind, delivered, beats_seen);
+  endtask
+
   initial begin
     passed = 0;
     failed = 0;
@@ -754,7 +859,7 @@ module dn_wht_bench
 
     // Wait for every granule, beat, close and release
     wait (delivered == granules.size() && beats_seen == irc_count * BEATS
-          && closes_sent == SLOTS && next_entry == entries.size() && write_col < 0
+          && closes_sent == closes_listed && next_entry == entries.size() && write_col < 0
           && commit_gap <= 0 && released == committed);
     repeat (20) @(posedge clk);
     check(released == entries.size(), $sformatf(
@@ -778,6 +883,10 @@ module dn_wht_bench
     end
     $display("[%0dx%0d, %0d MACs] %0d granules and %0d beats compared, %0d releases checked", NANT,
              NLAYER, WHT_MACS, delivered, beats_seen, released);
+
+    // Bring slot numbers round twice with IRC slots, then twice with MMSE slots
+    run_wrap(1'b1);
+    run_wrap(1'b0);
     done = 1'b1;
   end
 
