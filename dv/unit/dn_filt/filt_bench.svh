@@ -1024,6 +1024,23 @@ module filt_bench #(
       check("granules of the lost slot dropped", granules_dropped > dropped_before);
       check("no bank held after the loss", !bank_held);
 
+      // Bring the lost slot's number round again after a pause of 255 slots with no granule
+      $display("%s slots 15 to 13: 255 closes with count 0, then slot 14 again", name);
+      for (int s = 15; s < 14 + 256; s++) begin
+        send_close(s % 256, 0);
+        expected_releases++;
+        wait_idle(expected_releases);
+      end
+      check("a bank for every slot of the pause", releases == expected_releases);
+      $display("%s slot 14 after the wrap: 12 random granules written to a bank of their own",
+               name);
+      dropped_before = granules_dropped;
+      random_slot(14, 12, NLAYER, 4);
+      expected_releases++;
+      wait_idle(expected_releases);
+      check("no granule of the new slot 14 dropped", granules_dropped == dropped_before);
+      check("every granule of the new slot 14 written", expect_q.size() == 0);
+
       // Reset in the middle of a slot, then a full slot must still come out exact
       reset_midway(21, 12);
       $display("%s slot 22: 12 random granules after the reset", name);
