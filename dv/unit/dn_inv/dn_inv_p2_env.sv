@@ -237,6 +237,40 @@ module dn_inv_p2_env #(
       total++;
     end
 
+    // A slot number that comes round after 255 slots with no granule, closed once after its
+    // granules and once ahead of them, with no block_last in either slot
+    $display("tb_dn_inv_p2 NLAYER=%0d II=%0d: slot 7 again after 255 empty slots", NLAYER, II);
+    for (int g = 0; g < 3; g++) begin
+      send(7, g, 1'b0, 8, 2, 1'b0, 1'b0);
+      total++;
+    end
+    repeat (20) @(posedge clk);
+    close(8'd7, 10'd3);
+    for (int round = 0; round < 2; round++) begin
+      for (int s = 8; s < 7 + 256; s++) begin
+        close(SLOT_W'(s), '0);
+      end
+      if (round == 1) begin
+        close(8'd7, 10'd2);
+      end
+      for (int g = 0; g < 2; g++) begin
+        send(7, g, 1'b0, 8, 2, 1'b0, 1'b0);
+        total++;
+      end
+      if (round == 0) begin
+        repeat (20) @(posedge clk);
+        close(8'd7, 10'd2);
+      end
+
+      // Give the block a bound far above its steps, then check that it was inverted
+      for (int c = 0; c < 20000 && consumed < total; c++) begin
+        @(posedge clk);
+      end
+      check(consumed == total, $sformatf(
+            "slot 7 after the wrap, closed %s its granules: %0d of %0d granules inverted",
+            (round == 0) ? "after" : "ahead of", consumed, total));
+    end
+
     // Wait for the filter side to drain
     while (consumed < total) begin
       @(posedge clk);
