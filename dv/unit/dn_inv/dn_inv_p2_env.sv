@@ -268,7 +268,7 @@ module dn_inv_p2_env #(
       end
       check(consumed == total, $sformatf(
             "slot 7 after the wrap, closed %s its granules: %0d of %0d granules inverted",
-            (round == 0) ? "after" : "ahead of", consumed, total));
+            (round == 0) ? string'("after") : string'("ahead of"), consumed, total));
     end
 
     // Wait for the filter side to drain
