@@ -116,7 +116,12 @@ followed by a slot of IRC granules only. The Gram side reads random columns
 of the head granule, which are compared with the model's ``Bm`` two edges
 later, and the H store side compares every whitened beat. Every release of a
 ring entry is checked against the release rules before the bench frees it,
-and the unit is reset in mid-traffic before the main list. The bound checker
+and the unit is reset in mid-traffic before the main list. After the main
+list, two runs from a reset bring slot numbers round. Each sends a slot, 255
+closes of slots with no granule, the same slot number again and the three
+slots after it, and then all of this once more, once with IRC slots of two
+groups and once with MMSE slots. Every granule, beat and release is checked
+as in the main list, and the close queue must end empty. The bound checker
 ``dn_wht_chk`` times the first IRC granule of an empty unit against
 ``wht_latency`` and back-to-back MAC passes against ``wht_interval``.
 
