@@ -203,6 +203,14 @@ names its sizes, and a parameter-range size runs only the lines that name it.
    * - ``expiry``
      - Unconsumed weight bank and a slot-number wrap
      - ``expiry``
+   * - ``slot_wrap``
+     - A slot of 4 PRBs with traffic, then 256 boundaries 30 to 80 cycles
+       apart without traffic, so that its number comes round, then that slot
+       and the next three with traffic. Every RE must be equalized with its
+       own slot's weights, and the counters of late, zeroed and dropped REs
+       and entries must read 0. ``+mode=irc`` has one IRC allocation of one
+       4-PRB group, and ``+mode=mmse`` two MMSE allocations, run twice
+     - ``slot_wrap_irc``, ``slot_wrap_mmse``
    * - ``commit``
      - Commits placed at the boundary and just before or after it. With
        ``+mode=edge``, shadow and ``COMMIT`` writes in cycles ``t + V - 1``,

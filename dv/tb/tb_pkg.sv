@@ -259,6 +259,7 @@ package tb_pkg;
   `include "tb_test_est_order.svh"
   `include "tb_test_est_close.svh"
   `include "tb_test_irc.svh"
+  `include "tb_test_slot_wrap.svh"
 endpackage
 
 // verilator lint_on VARHIDDEN

@@ -41,6 +41,12 @@ class tb_strobe_gen;
     running = 1'b0;
   endfunction
 
+  // Make the next strobe a slot boundary, a given number of cycles from now
+  function void boundary_in(int delay);
+    sym = syms_per_slot - 1;
+    next_strobe = state.cycle() + delay;
+  endfunction
+
   function longint next_boundary();
     return next_strobe + longint'(syms_per_slot - 1 - sym) * sym_cycles;
   endfunction

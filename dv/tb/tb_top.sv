@@ -324,6 +324,10 @@ module tb_top
         automatic tb_test_irc t = new(env, name);
         test = t;
       end
+      "slot_wrap": begin
+        automatic tb_test_slot_wrap t = new(env, name);
+        test = t;
+      end
       default: $fatal(1, "unknown test %s", name);
     endcase
 
