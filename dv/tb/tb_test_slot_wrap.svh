@@ -6,6 +6,7 @@ class tb_test_slot_wrap extends tb_test;
   int gap_min;
   int gap_max;
   int traffic_slots;
+  int empty_banks;
   longint equalized_total;
 
   function new(tb_env env, string name);
@@ -41,8 +42,12 @@ class tb_test_slot_wrap extends tb_test;
     return cfg;
   endfunction
 
-  // Bring on boundaries with no traffic, each 30 to 80 cycles after the one before
+  // Bring on boundaries with no traffic, each 30 to 80 cycles after the one before. After more
+  // than one, the slot before the next one had no traffic and its intake is still open. The first
+  // granule of the next slot closes it, so it takes a bank with no granules that no RE takes, and
+  // counter 15 counts that bank when it expires.
   task advance(int count);
+    if (count > 1) empty_banks++;
     for (int n = 0; n < count; n++) begin
       int want = (env.sb.current().slot_num + 1) % 256;
       env.strobe.boundary_in($urandom_range(gap_max, gap_min));
@@ -106,7 +111,6 @@ class tb_test_slot_wrap extends tb_test;
         CTR_GRAN_OLD,
         CTR_GRAN_ORDER,
         CTR_GRAN_EPOCH,
-        CTR_BANK_EXPIRED,
         CTR_RE_ABORTED,
         CTR_GRAN_ABORTED,
         CTR_RE_TRUNCATED,
@@ -141,12 +145,13 @@ class tb_test_slot_wrap extends tb_test;
     // Compare every counter, then those that this traffic must leave at zero
     env.check_counters();
     foreach (zero_counters[i]) expect_count(zero_counters[i], 0);
+    expect_count(CTR_BANK_EXPIRED, empty_banks);
     expect_count(CTR_RE_OUT, equalized_total);
     expect_count(CTR_RE_EQUALIZED, equalized_total);
     expect_count(CTR_GRAN_ACCEPTED, longint'(traffic_slots) * (cfg.list_total() - cfg.cov_total()));
     expect_count(CTR_COV_ACCEPTED, longint'(traffic_slots) * cfg.cov_total());
-    $display("[%0d] %0d slots with traffic, %0d REs equalized, no RE late or zeroed",
-             env.state.cycle(), traffic_slots, equalized_total);
+    $display("[%0d] %0d slots with traffic, %0d REs equalized, no RE late or zeroed, %0d empty banks expired",
+             env.state.cycle(), traffic_slots, equalized_total, empty_banks);
     report();
   endtask
 endclass
