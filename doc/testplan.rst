@@ -340,6 +340,24 @@ names its sizes, and a parameter-range size runs only the lines that name it.
        at that boundary holds no bank. This mode also runs at the
        ``m8x2x25`` size, where a granule is one beat
      - ``est_close``, ``est_boundary``
+   * - ``est_held``
+     - The first beat of slot 11's granule is offered in the cycle after the
+       ``tlast`` of slot 10's, about 400 cycles before boundary 11.
+       ``s_axis_est_tready`` must stay low through that boundary and rise
+       within 32 cycles after it. With ``+mode=idle`` that cycle has
+       ``tvalid`` low and slot 11's ``tuser``. Counters 6 to 10, interrupt
+       4 and the REs of both slots show that each granule was taken once
+     - ``est_held``, ``est_held_idle``
+   * - ``est_skip``
+     - Boundaries that skip slot numbers. With ``+mode=close`` boundary 12
+       closes the intake of slot 10 after one of its three granules. With
+       ``+mode=waiting`` boundary 13 closes slot 10 and the waiting slot 11
+       together. Counter 9 is read in cycle ``b + 4`` with interrupt 4 after
+       it, and later granules of the closed slots must be dropped on counter
+       7. With ``+mode=wrap`` the numbers 4, 131, 2 and 5 wrap around. Slot
+       5 gets no estimates, and its REs must leave with ``EST_MISSING``
+       more than 1,000 cycles before their deadline
+     - ``est_skip_close``, ``est_skip_waiting``, ``est_skip_wrap``
 
 A top-level test that sends samples ends by draining the block, and it fails
 if a sample symbol or estimate granule it queued has not been taken, or an

@@ -258,6 +258,8 @@ package tb_pkg;
   `include "tb_test_inflight.svh"
   `include "tb_test_est_order.svh"
   `include "tb_test_est_close.svh"
+  `include "tb_test_est_held.svh"
+  `include "tb_test_est_skip.svh"
   `include "tb_test_irc.svh"
 endpackage
 

@@ -320,6 +320,14 @@ module tb_top
         automatic tb_test_est_close t = new(env, name);
         test = t;
       end
+      "est_held": begin
+        automatic tb_test_est_held t = new(env, name);
+        test = t;
+      end
+      "est_skip": begin
+        automatic tb_test_est_skip t = new(env, name);
+        test = t;
+      end
       "irc": begin
         automatic tb_test_irc t = new(env, name);
         test = t;
