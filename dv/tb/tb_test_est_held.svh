@@ -118,7 +118,6 @@ class tb_test_est_held extends tb_test;
       hold_until_boundary(list11[0], c, b11, taken);
       if (beats > 1) drive(list11[0], 1, taken + beats + TAKE_LIMIT, last);
       else last = taken;
-      env.est.idle();
     end else begin
       env.est_vif.tvalid <= 1'b0;
       env.est_vif.tlast  <= 1'b0;
@@ -133,6 +132,7 @@ class tb_test_est_held extends tb_test;
                       env.sb.current().boundary, b11));
       drive(list11[0], 0, b11 + beats + TAKE_LIMIT, last);
     end
+    env.est.idle();
     $display("[%0d] slot 11 granule ends in cycle %0d", env.state.cycle(), last);
 
     // Slot 11's symbol, with no later boundary to close or expire anything

@@ -62,6 +62,24 @@ class tb_test_est_skip extends tb_test;
     while (env.est.busy > 0) @(posedge env.ctl.clk);
   endtask
 
+  // Send a granule whose last beat is taken in cycle b - 4, so that the intake takes it before the
+  // close in b + 1 and the weight path has not started its bank by b
+  task send_ahead(tb_granule granule, longint b);
+    longint last = -1;
+    env.state.check(env.state.cycle() < b - 200, $sformatf(
+                    "no time left to end a granule in cycle %0d", b - 4));
+    env.state.wait_until(b - 200);
+    env.est.last_at = b - 4;
+    env.est.send(granule);
+    while (env.est.busy > 0) begin
+      @(posedge env.ctl.clk);
+      if (env.est_vif.tvalid && env.est_vif.tready && env.est_vif.tlast) last = env.state.cycle();
+    end
+    env.state.check(last == b - 4, $sformatf(
+                    "granule %0d of slot %0d ended in cycle %0d, aimed at %0d", granule.gidx,
+                    granule.slot_tag, last, b - 4));
+  endtask
+
   task wait_slot(int slot_num, output longint b);
     env.wait_boundary();
     b = env.sb.current().boundary;
@@ -80,8 +98,10 @@ class tb_test_est_skip extends tb_test;
     env.drain();
   endtask
 
-  // Slot 10 takes granule 0 and the next boundary names slot 12, which closes slot 10's intake
-  task run_close();
+  // Slot 10 takes granule 0 and the next boundary names slot 12, which closes slot 10's intake.
+  // Where computed is set, granule 0 comes half a budget ahead of that boundary, so that slot 10's
+  // bank is being written when it expires there.
+  task run_close(bit computed);
     tb_granule list[$];
     longint b;
     longint equalized;
@@ -92,8 +112,12 @@ class tb_test_est_skip extends tb_test;
     stim.make_granules(cfg, 10, env.epoch, list);
 
     // Send granule 0 within BUDGET of the next boundary, so that no timer closes slot 10 first
-    env.state.wait_until(env.strobe.next_boundary() - cfg.budget / 2);
-    send_all(list, 0, 0);
+    if (computed) begin
+      env.state.wait_until(env.strobe.next_boundary() - cfg.budget / 2);
+      send_all(list, 0, 0);
+    end else begin
+      send_ahead(list[0], env.strobe.next_boundary());
+    end
     expect_no_error("slot 10 after granule 0");
 
     wait_slot(12, b);
@@ -131,9 +155,8 @@ class tb_test_est_skip extends tb_test;
     wait_slot(11, b);
     stim.make_granules(cfg, 11, env.epoch, list11);
 
-    // Send granule 0 of slot 10 within BUDGET of boundary 13
-    env.state.wait_until(env.strobe.next_boundary() - cfg.budget / 2);
-    send_all(list10, 0, 0);
+    // End granule 0 of slot 10 just ahead of boundary 13
+    send_ahead(list10[0], env.strobe.next_boundary());
     expect_no_error("slot 10 after granule 0");
 
     wait_slot(13, b);
@@ -241,7 +264,8 @@ class tb_test_est_skip extends tb_test;
              env.state.cycle(), mode, cfg.budget, intake_lead, sym_cycles * syms_per_slot,
              dn_m_estimate());
     case (mode)
-      "close": run_close();
+      "close": run_close(1'b0);
+      "computed": run_close(1'b1);
       "waiting": run_waiting();
       "wrap": run_wrap();
       default: env.state.check(1'b0, $sformatf("unknown mode %s", mode));
