@@ -350,14 +350,17 @@ names its sizes, and a parameter-range size runs only the lines that name it.
      - ``est_held``, ``est_held_idle``
    * - ``est_skip``
      - Boundaries that skip slot numbers. With ``+mode=close`` boundary 12
-       closes the intake of slot 10 after one of its three granules. With
+       closes the intake of slot 10, whose granule 0 ended in ``b - 4``. With
        ``+mode=waiting`` boundary 13 closes slot 10 and the waiting slot 11
        together. Counter 9 is read in cycle ``b + 4`` with interrupt 4 after
        it, and later granules of the closed slots must be dropped on counter
-       7. With ``+mode=wrap`` the numbers 4, 131, 2 and 5 wrap around. Slot
-       5 gets no estimates, and its REs must leave with ``EST_MISSING``
-       more than 1,000 cycles before their deadline
-     - ``est_skip_close``, ``est_skip_waiting``, ``est_skip_wrap``
+       7. ``+mode=computed`` sends granule 0 half a budget ahead of boundary
+       12, so that the bank of slot 10 is being written when it expires. With
+       ``+mode=wrap`` the numbers 4, 131, 2 and 5 wrap around. Slot 5 gets no
+       estimates, and its REs must leave with ``EST_MISSING`` more than 1,000
+       cycles before their deadline
+     - ``est_skip_close``, ``est_skip_computed``, ``est_skip_waiting``,
+       ``est_skip_wrap``
 
 A top-level test that sends samples ends by draining the block, and it fails
 if a sample symbol or estimate granule it queued has not been taken, or an

@@ -90,7 +90,7 @@ class tb_test_est_held extends tb_test;
     longint covered;
     int beats = est_beats(env.nant, env.nlayer);
 
-    // One allocation of 2 layers in PRBs 0 and 1, applied at the boundary of slot 10
+    // One allocation from slot 10
     cfg = base_cfg();
     cfg.nrb = 8;
     cfg.set_alloc(0, 2, 2, 0, 2, stim.noise_for(snr_db), all_antennas());
@@ -135,7 +135,7 @@ class tb_test_est_held extends tb_test;
     env.est.idle();
     $display("[%0d] slot 11 granule ends in cycle %0d", env.state.cycle(), last);
 
-    // Slot 11's symbol, with no later boundary to close or expire anything
+    // Stop the strobe, so that no later boundary closes or expires anything, and send slot 11's symbol
     env.strobe.stop();
     env.state.check(env.sb.current().slot_num == 11, "slot 11 did not follow slot 10");
     env.smp.send(stim.make_symbol(cfg, list11, 11, 0, env.epoch));

@@ -124,13 +124,13 @@ class tb_test_est_skip extends tb_test;
     env.strobe.stop();
     check_boundary_close(b, 2, 1'b0, "boundary of slot 12");
 
-    // Granules 1 and 2 of slot 10 come after its close
+    // Send granules 1 and 2 after the close
     send_all(list, 1);
     env.state.wait_cycles(20);
     env.expect_counter(CTR_GRAN_OLD, 2, "granules 1 and 2 of slot 10 after its close");
     env.expect_counter(CTR_GRAN_ACCEPTED, 1, "granule 0 of slot 10");
 
-    // Slot 12 still runs normally
+    // Run slot 12 normally
     equalized = env.sb.ctr[CTR_RE_EQUALIZED];
     run_clean_slot(12);
     env.state.check(env.sb.ctr[CTR_RE_EQUALIZED] - equalized == longint'(6 * SC_PER_PRB), $sformatf(
@@ -163,7 +163,7 @@ class tb_test_est_skip extends tb_test;
     env.strobe.stop();
     check_boundary_close(b, 5, 1'b0, "boundary of slot 13");
 
-    // Slot 11's granules come after its close
+    // Send slot 11's granules after its close
     send_all(list11);
     env.state.wait_cycles(20);
     env.expect_counter(CTR_GRAN_OLD, 3, "the three granules of slot 11 after its close");
@@ -249,7 +249,7 @@ class tb_test_est_skip extends tb_test;
   endtask
 
   virtual task run();
-    // Three 2-PRB granules of 2 layers in an 8-PRB carrier
+    // Three granules in 8 PRBs
     cfg = base_cfg();
     cfg.nrb = 8;
     if (mode == "wrap") begin
