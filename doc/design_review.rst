@@ -63,7 +63,10 @@ First review
        granted), ``top/expiry`` (a bank left unconsumed by late REs, a
        slot-number wrap with no traffic, then a slot whose REs must match the
        C model with its own weights), ``top/slot_skip`` (slot numbers 3, 4, 6,
-       9, 10, with REs of slots 4 and 6 after their expiry)
+       9, 10, with REs of slots 4 and 6 after their expiry),
+       ``top/slot_wrap_irc`` and ``top/slot_wrap_mmse`` (a slot number that
+       comes round again after 256 boundaries without traffic, then three
+       more slots, every RE compared with the C model)
    * - DR-3
      - With ``sigma^2 = 0`` and a zero column, ``a d = 0`` defeats a relative
        determinant floor, and a garbage inverse is used unflagged.
@@ -215,7 +218,9 @@ Second review
      - High
      - An expired bank is marked so that no new RE is matched to it, and the data path
        releases it once no RE of its slot is left.
-     - ``dn_eq/tb_dn_eq`` (expired bank released), ``dn_wbank/tb_wbank`` (bank held in READ when it expires)
+     - ``dn_eq/tb_dn_eq`` (expired bank released), ``dn_wbank/tb_wbank`` (bank held in READ when it expires),
+       ``dn_wht/tb_dn_wht``, ``dn_filt/tb_filt`` and ``dn_inv/tb_dn_inv_p2`` (a slot whose number comes
+       round again after 255 empty closes)
    * - R2-3
      - With the last granule lost, the intake closes only one budget after the last
        accepted beat, after the first data symbol has already timed out.
