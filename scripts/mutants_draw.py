@@ -2,6 +2,7 @@
 # Mutant draw
 
 import argparse
+import fnmatch
 import hashlib
 import pathlib
 import re
@@ -14,10 +15,10 @@ SOURCE = ROOT / "dv/mutants/random_source.txt"
 COLUMNS = ["id", "file", "line", "old", "new", "unit", "test"]
 
 # Shared files are not unit RTL and take no mutants
-SHARED = re.compile(r"^dn_(pkg|top|recip|recip_seed|ram_1p|ram_1r1w|rtl)$|_if$")
+SHARED = re.compile(r"^dn_(pkg|top|recip|recip_seed|rsqrt_seed|ram_1p|ram_1r1w|rtl)$|_if$")
 
 # Sub-modules whose unit is not their name prefix
-UNIT_OF = {"dn_mul2": "dn_inv", "dn_add2": "dn_inv", "dn_inv2": "dn_inv"}
+UNIT_OF = {"dn_mul2": "dn_inv", "dn_add2": "dn_inv", "dn_inv2": "dn_inv", "dn_rsqrt": "dn_cinv"}
 
 # Test that a new row of each unit runs against, by its name in scripts/run_tests.py
 DEFAULT_TEST = {
@@ -25,6 +26,8 @@ DEFAULT_TEST = {
     "dn_slot": "dn_cfg/tb_dn_cfg_small",
     "dn_seq": "dn_cfg/tb_dn_cfg_small",
     "dn_hin": "dn_hin/tb_dn_hin",
+    "dn_cinv": "dn_cinv/tb_dn_cinv_n8",
+    "dn_wht": "dn_wht/tb_dn_wht",
     "dn_gram": "dn_gram/tb_dn_gram",
     "dn_inv": "dn_inv/tb_dn_inv_psize8",
     "dn_filt": "dn_filt/tb_filt",
@@ -137,10 +140,12 @@ def unit_of(path):
     return "_".join(parts[:2])
 
 
-def candidates():
+def candidates(patterns=None):
     control, datapath = [], []
     for path in sorted((ROOT / "rtl").glob("dn_*.sv")):
         if SHARED.search(path.stem):
+            continue
+        if patterns and not any(fnmatch.fnmatch(f"rtl/{path.name}", p) for p in patterns):
             continue
         for number, text in enumerate(path.read_text().splitlines(), start=1):
             if not text.strip() or SKIP.search(text):
@@ -190,6 +195,8 @@ def main():
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--add", action="store_true", help="add rows to bring the table back to --count")
     parser.add_argument("--table", type=pathlib.Path, default=TABLE)
+    parser.add_argument("--files", action="append", metavar="GLOB",
+                        help="draw only from RTL files that match, such as rtl/dn_wht*.sv")
     args = parser.parse_args()
     table = args.table.resolve()
 
@@ -217,7 +224,7 @@ def main():
           f"adding {need_control} control and {need - need_control} datapath rows")
 
     # Draw the lines from control logic and the datapath
-    control, datapath = candidates()
+    control, datapath = candidates(args.files)
     line_text = lambda e: (ROOT / e.rsplit(":", 1)[0]).read_text().splitlines()[int(e.rsplit(":", 1)[1]) - 1]
     control = [e for e in control if (e.rsplit(":", 1)[0], line_text(e).strip()) not in taken]
     datapath = [e for e in datapath if (e.rsplit(":", 1)[0], line_text(e).strip()) not in taken]
