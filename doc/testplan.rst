@@ -112,7 +112,9 @@ context comes within a bound of the start whose context it takes.
 Gram unit and the H store around ``dn_wht``. Each slot lists MMSE granules
 before and between the IRC granules of its groups, and closes come after the
 last granule sent or on their own. A slot closed in the middle of a group is
-followed by a slot of IRC granules only. The Gram side reads random columns
+followed by a slot of IRC granules only. A missing group at an odd group
+position carries the singular flag in its ring entry, which the unit must
+clear in the granule header. The Gram side reads random columns
 of the head granule, which are compared with the model's ``Bm`` two edges
 later, and the H store side compares every whitened beat. Every release of a
 ring entry is checked against the release rules before the bench frees it,

@@ -122,7 +122,10 @@ module dn_wht_bench
     e.slot = slot;
     e.pos = pos;
     e.missing = missing;
-    e.singular = 0;
+
+    // The ring leaves the singular flag of a missing entry open, so set it on odd group
+    // positions, where the unit must clear it in the granule header
+    e.singular = missing && (pos % 2 == 1);
     e.qexp = 0;
     for (int i = 0; i < 2048; i++) begin
       e.q[i] = 0;
