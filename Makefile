@@ -331,9 +331,10 @@ gate-sim:
 		--timeout $(GATE_TIMEOUT) --layout "$(PARAMS_layout)" --top --only "gate/$(GATE_TEST)/layout" \
 		--gate $(GATE_NETLIST) --cells $(ASAP7_CELLS)
 
+# The mutant build of dn_hin/tb_dn_hin, which holds dn_cinv, compiles for over 600 s on one core
 mutants:
 	$(PYTHON) scripts/mutants_run.py --build $(BUILD_DIR)/mutants --table dv/mutants/table.tsv \
-		--waivers dv/mutants/waivers.tsv --jobs $(JOBS)
+		--waivers dv/mutants/waivers.tsv --jobs $(JOBS) --timeout 1800
 
 clean:
 	rm -rf $(BUILD_DIR)
