@@ -27,9 +27,10 @@ module tb_dn_wht_range;
   int passed[NBENCH];
   int failed[NBENCH];
 
+  // A passing run ends near cycle 4,700, so stop a hang at about ten times that
   dn_bench_run #(
       .NBENCH(NBENCH),
-      .WATCHDOG_CYCLES(400_000),
+      .WATCHDOG_CYCLES(50_000),
       .NAME("whitening range test")
   ) u_run (
       .*
