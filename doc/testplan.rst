@@ -531,51 +531,97 @@ Formal proofs
 Mutants
 -------
 
-``dv/mutants/table.tsv`` holds 30 one-line faults, 15 in control logic and 15
+``dv/mutants/table.tsv`` holds 40 one-line faults, 20 in control logic and 20
 in the datapath, on RTL lines that ``scripts/mutants_draw.py`` drew with
-``shuf`` from a committed random source. Each row gives the old and new text
-of its line and the one test it runs against. ``make mutants`` runs each named
-test on the unchanged tree, then applies each row to a copy of the tree and
-runs its test there.
+``shuf`` from a committed random source. Rows M47 to M57 are the share of the
+covariance inverter, the whitening unit and the covariance intake, drawn with
+``--files`` from ``rtl/dn_cinv*.sv`` and ``rtl/dn_rsqrt.sv`` (5 rows),
+``rtl/dn_wht*.sv`` (4) and ``rtl/dn_hin_cov.sv`` (1) in proportion to their
+lines. The generated seed tables take no rows. Each row gives the old and new
+text of its line and the one test it runs against. ``make mutants`` runs each
+named test on the unchanged tree, then applies each row to a copy of the tree
+and runs its test there.
 
 A row is killed only by a failing check, a failing assertion or the bench's
 cycle watchdog. A build error, a crash or a wall-clock time-out leaves the row
 not judged. A survivor or a row not judged fails the target unless it is
 waived with a reason in ``dv/mutants/waivers.tsv``, which may hold at most two
-rows and holds none. A row whose line is gone or that does not build leaves
-the table in a commit of its own, and ``scripts/mutants_draw.py --add`` draws
-its replacement, numbered after the highest id so far. Rows M31 to M46 are
+rows. It holds M50 and M52, whose faults widen a cast that the assignment cuts
+back to the width of its register. ``syn/equiv/part.eqy``, run by hand on the
+changed module of ``dn_top`` at the layout size, proved both equivalent to the
+unchanged RTL. A row whose line is gone or that does not build leaves the table
+in a commit of its own, and ``scripts/mutants_draw.py --add`` draws its
+replacement, numbered after the highest id so far. Rows M31 to M46 and M57 are
 such replacements.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 60
+   :widths: 14 8 34 44
 
-   * - Test
+   * - Unit
+     - Rows
+     - Test
      - Rows killed
-   * - ``dn_cfg/tb_dn_cfg_small``
-     - M02, M04, M09, M10, M11, M21, M34, M35, M44
-   * - ``top/axil_scramble/layout``
+   * - ``dn_cfg``
+     - 9
+     - ``dn_cfg/tb_dn_cfg_small``
+     - M02, M04, M09, M10, M11, M21, M35, M44
+   * -
+     -
+     - ``top/axil_scramble/layout``
      - M36
-   * - ``dn_inv/tb_dn_inv_psize8``
-     - M03, M05, M12, M23, M25, M27, M28, M30
-   * - ``dn_eq/tb_dn_eq_serial``
-     - M14, M16, M26
-   * - ``dn_rx/tb_dn_rx``
-     - M08, M33
-   * - ``dn_filt/tb_filt``
-     - M24
-   * - ``dn_hin/tb_dn_hin``
-     - M31, M40, M42
-   * - ``dn_gram/tb_dn_gram``
+   * - ``dn_seq``
+     - 1
+     - ``dn_cfg/tb_dn_cfg_small``
+     - M34
+   * - ``dn_hin``
+     - 4
+     - ``dn_hin/tb_dn_hin``
+     - M31, M40, M42, M56
+   * - ``dn_cinv``
+     - 5
+     - ``dn_cinv/tb_dn_cinv_n8``
+     - M47, M51, M57 (M50 waived)
+   * -
+     -
+     - ``dn_cinv_shell/tb_dn_cinv_shell``
+     - M48
+   * - ``dn_wht``
+     - 4
+     - ``dn_wht/tb_dn_wht_range``
+     - M53, M54, M55 (M52 waived)
+   * - ``dn_gram``
+     - 2
+     - ``dn_gram/tb_dn_gram``
      - M43, M45
-   * - ``dn_wbank/tb_wbank``
+   * - ``dn_inv``
+     - 8
+     - ``dn_inv/tb_dn_inv_psize8``
+     - M03, M05, M12, M23, M25, M27, M28, M30
+   * - ``dn_filt``
+     - 1
+     - ``dn_filt/tb_filt``
+     - M24
+   * - ``dn_wbank``
+     - 1
+     - ``dn_wbank/tb_wbank``
      - M46
+   * - ``dn_rx``
+     - 2
+     - ``dn_rx/tb_dn_rx``
+     - M08, M33
+   * - ``dn_eq``
+     - 3
+     - ``dn_eq/tb_dn_eq_serial``
+     - M14, M16, M26
 
 M36 runs against ``top/axil_scramble``, which drives other address, data and
 strobe values while the valids are low (``+axil_scramble``). The AXI4-Lite
 master of the ``dn_cfg`` benches and of ``top/commit`` holds the last address
-after a handshake, so those tests do not catch it.
+after a handshake, so those tests do not catch it. The ``dn_wht`` rows run
+against ``dn_wht/tb_dn_wht_range``. M53 stops the close queue of the unit, and
+the full-size build of ``dn_wht/tb_dn_wht`` does not reach its watchdog within
+the time limit of the row.
 
 Cycle estimate
 --------------
@@ -944,3 +990,9 @@ once.
      - ``make mutants``
      - 1,162
      - 9.9 minutes
+
+The mutant row was taken with a table of 30 rows. The 40 rows of the present
+table have not been timed on two idle cores. On a shared eight-core machine
+under other load, ``make mutants JOBS=2`` took 17.6 minutes of wall time and
+1,952 CPU seconds with a ccache filled by earlier runs (14 misses). With an
+empty ccache the build of ``dn_hin/tb_dn_hin`` alone took 618 CPU seconds.

@@ -187,7 +187,7 @@ given once in the full-size column.
 | Control outputs of the netlist from an unknown state | known from the third reset cycle, 0 in reset | not applicable | 3,240 of 3,240 checks (12 outputs, 14 reset and 256 idle cycles) | `make gate-x` |
 | Top-level test `gran_l4` on the netlist against the C model | every check passes | not applicable | 240,374 of 240,374 checks, 1,584 of 1,584 output beats exact | `make gate-sim` |
 | Line and branch coverage of `rtl/`, in total and per unit, over all seven builds, and the cover bins of `doc/testplan.rst` | at least 90 percent, every bin hit | 99.4 percent of lines, 99.2 percent of branches, each unit at 96.9 percent or above (the branches of dn_out), dn_cinv and dn_wht included, 73 of 73 bins | whole suite | `make coverage`, run by `make ci` in `.ci/run` |
-| Mutants killed | 30 rows, at most two waived | 30 of 30 killed, none waived | whole suite | `make mutants`, run by `make ci` in `.ci/run` |
+| Mutants killed | 30 rows, at most two waived | 38 of 40 killed, 2 waived as proved equivalent (M50, M52) | whole table (`doc/testplan.rst`, section Mutants) | `make mutants`, run by `make ci` in `.ci/run` |
 | Proofs | every property proved, every cover reached | 11 of 11 tasks of the 5 proofs pass (`doc/testplan.rst`, section Formal proofs) | whole suite | `make formal`, run by `make ci` in `.ci/run` |
 | `.ci/run` on two cores (`taskset -c 0,1`, `JOBS=2`) | the half hour that CI aims at | not run with IRC. On eight cores it took 17.9 minutes of wall time and 5,840 CPU seconds, 242 tests passed (listed, `ci/two-core-time`) | whole suite | `.ci/run`, which runs `make ci` |
 
