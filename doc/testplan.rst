@@ -617,7 +617,7 @@ such replacements.
    * - ``dn_wht``
      - 4
      - ``dn_wht/tb_dn_wht_range``
-     - M53, M54, M55 (M52 waived)
+     - M54, M55, M58 (M52 waived)
    * - ``dn_gram``
      - 2
      - ``dn_gram/tb_dn_gram``
@@ -647,9 +647,9 @@ M36 runs against ``top/axil_scramble``, which drives other address, data and
 strobe values while the valids are low (``+axil_scramble``). The AXI4-Lite
 master of the ``dn_cfg`` benches and of ``top/commit`` holds the last address
 after a handshake, so those tests do not catch it. The ``dn_wht`` rows run
-against ``dn_wht/tb_dn_wht_range``. M53 stops the close queue of the unit, and
-the full-size build of ``dn_wht/tb_dn_wht`` does not reach its watchdog within
-the time limit of the row.
+against ``dn_wht/tb_dn_wht_range``, because a fault that stops the close
+queue of the unit keeps the full-size build of ``dn_wht/tb_dn_wht`` running past
+the time limit of a row before its watchdog ends it.
 
 Cycle estimate
 --------------
