@@ -249,6 +249,11 @@ typedef struct {
   long long first_accept_cycle;
   long long last_re_serial;
 
+  // Inverter block of the first accepted granule, and the granule that closes a block
+  int first_block_last;
+  long long block_close_cycle;
+  int block_close_unsure;
+
   // Abort
   int aborted;
   int abort_closed;
@@ -1137,6 +1142,36 @@ static void build_list(slot_rec_t *rec) {
 
 static void intake_open(slot_rec_t *rec, long long cycle);
 
+// Layer count of a channel granule position
+static int position_layers(const slot_rec_t *rec, int pos) {
+  for (int a = 0; a < NALLOC; a++) {
+    if (pos >= rec->gran_base[a] && pos < rec->gran_base[a] + rec->gran_count[a]) {
+      return rec->table.alloc[a].layers;
+    }
+  }
+  return 0;
+}
+
+// Last list position of the inverter block that holds a channel granule position. Runs of one
+// padded size are cut into blocks of EST_BLOCK from their start, as in the cycle estimate.
+static int block_last(const slot_rec_t *rec, int pos) {
+  int start = rec->cov_total;
+
+  while (start < rec->gran_total) {
+    int p = psize_of(position_layers(rec, start));
+    int end = start;
+    while (end + 1 < rec->gran_total && end + 1 - start < EST_BLOCK &&
+           psize_of(position_layers(rec, end + 1)) == p) {
+      end++;
+    }
+    if (pos <= end) {
+      return end;
+    }
+    start = end + 1;
+  }
+  return pos;
+}
+
 // Mark list positions missing in one step, covariance groups on counter 23 and granules on 9
 static void mark_missing(slot_rec_t *rec, int from, int to, long long event) {
   int groups = 0;
@@ -1612,9 +1647,16 @@ static int bank_expiry(slot_rec_t *rec, int was_open, long long cycle) {
     return 0;
   }
 
+  // An open intake whose granules close no inverter block has no computed granule, so the slot
+  // holds no bank when this boundary closes the intake
+  if (was_open && rec->block_close_cycle < 0) {
+    return 0;
+  }
+
   // The bank is taken at the first computed granule or after the close
-  taken_by = was_open ? rec->first_accept_cycle : rec->close_cycle;
-  if (rec->close_unsure || rec->stall_unsure || taken_by + m.weight_latency >= cycle) {
+  taken_by = was_open ? rec->block_close_cycle : rec->close_cycle;
+  if (rec->close_unsure || rec->stall_unsure || (was_open && rec->block_close_unsure) ||
+      taken_by + m.weight_latency >= cycle) {
     return -1;
   }
 
@@ -1731,6 +1773,8 @@ void dn_m_strobe(long long cycle, int sym_index, int slot_num) {
   rec->oldest_wait_from = -1;
   rec->last_re_serial = -1;
   rec->first_accept_cycle = -1;
+  rec->first_block_last = -1;
+  rec->block_close_cycle = -1;
   build_list(rec);
 
   // Close and expire every slot whose number the new one passes by 2 or more, modulo 256, oldest
@@ -2071,6 +2115,15 @@ static void granule_done(est_gran_t *g) {
   }
   if (rec->first_accept_cycle < 0) {
     rec->first_accept_cycle = last_cycle;
+    rec->first_block_last = block_last(rec, pos);
+  }
+
+  // A block is inverted only once it is closed, so no granule is computed before a granule ends
+  // a block. A granule that passes the end of the first block without ending its own leaves the
+  // close of that block to timing the documents do not give.
+  if (rec->block_close_cycle < 0 && pos >= rec->first_block_last) {
+    rec->block_close_cycle = last_cycle;
+    rec->block_close_unsure = unsure || pos != block_last(rec, pos);
   }
 
   // The intake takes a later beat in the cycle after it, and a lone first beat when it is judged

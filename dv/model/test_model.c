@@ -967,6 +967,7 @@ static void test_expiry(void) {
   const expect_t normal[3] = {
       {0, 1, 5000, 0xFF, 1, 0}, {0, 1, 5000, 0xFF, 2, 0}, {1, 2, 3000, 0x0F, 3, 0}};
   expect_t missing[3];
+  int known;
 
   printf("bank expiry\n");
 
@@ -1008,8 +1009,8 @@ static void test_expiry(void) {
   boundary(8);
   expect_expired("empty bank of a slot closed by the next one", 2, 1);
 
-  // A bank taken at its first granule while the intake stays open, then an intake that stays
-  // open with no granule
+  // A bank taken at granule 2, which ends the block, while the intake stays open, then an intake
+  // that stays open with no granule
   now = 40000;
   boundary(9);
   expect_expired("bank of an open intake", 3, 1);
@@ -1031,6 +1032,25 @@ static void test_expiry(void) {
   now = 80000;
   boundary(13);
   expect_expired("empty bank after late REs", 4, 1);
+
+  // The three granules of the table form one inverter block. Granule 0 alone leaves the block
+  // waiting for the close that boundary 7 makes, so slot 5 holds no bank there. Granule 2 ends
+  // the block and takes the bank well before boundary 9.
+  restart_table_slot();
+  send_granule(5, 1, 0, 0, 1);
+  now = 4000;
+  boundary(7);
+  dn_m_settle(now);
+  check("granule 0 of slot 5 accepted", dn_m_counter(6, &known), 1);
+  expect_expired("open intake with its block waiting", 0, 1);
+  now = 4100;
+  send_granule(7, 1, 0, 0, 1);
+  send_granule(7, 1, 1, 0, 3);
+  now = 8000;
+  boundary(9);
+  dn_m_settle(now);
+  check("granules 0 and 2 of slot 7 accepted", dn_m_counter(6, &known), 3);
+  expect_expired("open intake with its block closed", 1, 1);
 
   // REs that leave with EST_MISSING may have taken the empty bank
   restart_table_slot();
