@@ -99,8 +99,10 @@ class tb_test_est_skip extends tb_test;
   endtask
 
   // Slot 10 takes granule 0 and the next boundary names slot 12, which closes slot 10's intake.
-  // Where computed is set, granule 0 comes half a budget ahead of that boundary, so that slot 10's
-  // bank is being written when it expires there.
+  // Where computed is set, granule 0 comes half a budget ahead of that boundary, long enough for
+  // it to be computed if its block were closed. The three granules of slot 10 form one inverter
+  // block, which waits for granule 2 or the close, so no granule is computed and no bank is taken
+  // before the boundary. Slot 10 then holds no bank, and counter 15 stays 0 in both modes.
   task run_close(bit computed);
     tb_granule list[$];
     longint b;
@@ -123,6 +125,7 @@ class tb_test_est_skip extends tb_test;
     wait_slot(12, b);
     env.strobe.stop();
     check_boundary_close(b, 2, 1'b0, "boundary of slot 12");
+    env.expect_counter(CTR_BANK_EXPIRED, 0, "slot 10 with its block still open");
 
     // Send granules 1 and 2 after the close
     send_all(list, 1);
@@ -139,6 +142,39 @@ class tb_test_est_skip extends tb_test;
     env.expect_counter(CTR_GRAN_ACCEPTED, 4, "granule 0 of slot 10 and the three of slot 12");
     env.expect_counter(CTR_GRAN_OLD, 2, "granules 1 and 2 of slot 10");
     env.expect_counter(CTR_GRAN_MISSING, 2, "granules 1 and 2 of slot 10");
+  endtask
+
+  // Slot 10 takes all three granules half a budget ahead of boundary 12. Their block is closed by
+  // granule 2 and written well before the boundary, so the bank is ready when it expires there and
+  // counter 15 counts it.
+  task run_complete();
+    tb_granule list[$];
+    longint b;
+    longint equalized;
+
+    env.strobe.planned = '{10, 12};
+    env.strobe.start(10, 20);
+    wait_slot(10, b);
+    stim.make_granules(cfg, 10, env.epoch, list);
+    env.state.wait_until(env.strobe.next_boundary() - cfg.budget / 2);
+    send_all(list);
+    env.state.wait_cycles(20);
+    env.expect_counter(CTR_GRAN_ACCEPTED, 3, "the three granules of slot 10");
+    expect_no_error("slot 10 after its granules");
+
+    wait_slot(12, b);
+    env.strobe.stop();
+    check_boundary_close(b, 0, 1'b0, "boundary of slot 12");
+    env.expect_counter(CTR_BANK_EXPIRED, 1, "the ready bank of slot 10");
+
+    equalized = env.sb.ctr[CTR_RE_EQUALIZED];
+    run_clean_slot(12);
+    env.state.check(env.sb.ctr[CTR_RE_EQUALIZED] - equalized == longint'(6 * SC_PER_PRB), $sformatf(
+                    "%0d REs of slot 12 equalized, expected %0d",
+                    env.sb.ctr[CTR_RE_EQUALIZED] - equalized, 6 * SC_PER_PRB));
+    env.expect_counter(CTR_GRAN_ACCEPTED, 6, "the three granules each of slots 10 and 12");
+    env.expect_counter(CTR_GRAN_MISSING, 0, "no granule missing");
+    env.expect_counter(CTR_BANK_EXPIRED, 1, "the ready bank of slot 10");
   endtask
 
   // Slot 10 takes one granule, so slot 11 waits. Boundary 13 closes both intakes at once.
@@ -266,6 +302,7 @@ class tb_test_est_skip extends tb_test;
     case (mode)
       "close": run_close(1'b0);
       "computed": run_close(1'b1);
+      "complete": run_complete();
       "waiting": run_waiting();
       "wrap": run_wrap();
       default: env.state.check(1'b0, $sformatf("unknown mode %s", mode));
