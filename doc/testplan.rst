@@ -362,12 +362,16 @@ names its sizes, and a parameter-range size runs only the lines that name it.
        together. Counter 9 is read in cycle ``b + 4`` with interrupt 4 after
        it, and later granules of the closed slots must be dropped on counter
        7. ``+mode=computed`` sends granule 0 half a budget ahead of boundary
-       12, so that the bank of slot 10 is being written when it expires. With
+       12. The three granules of slot 10 form one inverter block, which waits
+       for granule 2 or the close, so slot 10 takes no bank and counter 15
+       must stay 0 in this mode and in ``+mode=close``. ``+mode=complete``
+       sends all three granules half a budget ahead, so the block is closed
+       and the bank ready at boundary 12, and counter 15 must count 1. With
        ``+mode=wrap`` the numbers 4, 131, 2 and 5 wrap around. Slot 5 gets no
        estimates, and its REs must leave with ``EST_MISSING`` more than 1,000
        cycles before their deadline
-     - ``est_skip_close``, ``est_skip_computed``, ``est_skip_waiting``,
-       ``est_skip_wrap``
+     - ``est_skip_close``, ``est_skip_computed``, ``est_skip_complete``,
+       ``est_skip_waiting``, ``est_skip_wrap``
 
 A top-level test that sends samples ends by draining the block, and it fails
 if a sample symbol or estimate granule it queued has not been taken, or an
