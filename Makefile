@@ -160,11 +160,17 @@ formal:
 # ASAP7 flow, never part of CI
 ORFS_ARGS = -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	WORK_HOME=$(abspath $(BUILD_DIR))/orfs DN_ROOT=$(CURDIR)
+include syn/units.mk
+
+# Check the unit list against the instances of dn_top, and the groups $(2) against the list
+define unit_check
+	@$(PYTHON) scripts/unit_list_check.py --label $(1) --filelist $(RTL_F) --groups "$(2)" $(DN_ALL_UNITS)
+endef
 
 # The whole full-size design does not fit the build machine's memory, so make synth runs the
 # units in these groups one after another. dn_eq runs alone, because ABC was killed at 10 GB
 # on the data path group with dn_eq in it.
-SYNTH_GROUPS := cfg,slot,seq hin,rx,wbank,out gram eq inv filt
+SYNTH_GROUPS := cfg,slot,seq hin,rx,wbank,out gram eq inv filt cinv wht
 space := $() $()
 DN_SIZE ?= full
 DN_TAG = dunite_$(DN_SIZE)$(if $(DN_UNITS),_$(subst $(space),_,$(strip $(DN_UNITS:dn_%=%))))
@@ -181,6 +187,7 @@ endef
 
 synth:
 	@if [ -z "$${FLOW_HOME:-}" ]; then echo "synth: FLOW_HOME is not set"; exit 1; fi
+	$(call unit_check,synth,$(SYNTH_GROUPS))
 	$(call synth_groups,$(SYNTH_GROUPS),full)
 
 # The whole design fits at layout size. DN_UNITS limits the run to some units, and
@@ -189,6 +196,7 @@ LAYOUT_GROUPS ?=
 
 synth-layout:
 	@if [ -z "$${FLOW_HOME:-}" ]; then echo "synth-layout: FLOW_HOME is not set"; exit 1; fi
+	$(call unit_check,synth-layout,$(LAYOUT_GROUPS))
 ifeq ($(strip $(LAYOUT_GROUPS)),)
 	TMPDIR=/tmp $(MAKE) $(ORFS_ARGS) DN_SIZE=layout $(if $(DN_UNITS),DN_UNITS="$(DN_UNITS)") \
 		do-yosys-canonicalize do-yosys
@@ -207,51 +215,68 @@ synth-paths:
 	libs=$$($(MAKE) -s $(ORFS_ARGS) DN_SIZE=$(DN_SIZE) print-LIB_FILES | sed 's/^LIB_FILES: //'); \
 	echo "synth-paths: $(DN_TAG), report $(BUILD_DIR)/orfs/$(DN_TAG).paths"; \
 	DN_LIBS="$$libs" DN_NETLIST=$$base/1_2_yosys.v DN_SDC=$$base/1_2_yosys.sdc DN_PATHS_PER_UNIT=5 \
-		DN_UNIT_PAIRS=$(UNIT_PAIRS) sta -no_init -exit syn/unit_paths.tcl > $(BUILD_DIR)/orfs/$(DN_TAG).paths 2>&1; \
+		DN_ALL_UNITS="$(DN_ALL_UNITS)" DN_UNITS="$(DN_UNITS)" DN_UNIT_PAIRS=$(UNIT_PAIRS) sta -no_init -exit syn/unit_paths.tcl > $(BUILD_DIR)/orfs/$(DN_TAG).paths 2>&1; \
 	grep -E '^(unit|path|pair|cells) ' $(BUILD_DIR)/orfs/$(DN_TAG).paths; \
 	grep -q '^unit paths: done' $(BUILD_DIR)/orfs/$(DN_TAG).paths
 
 # Time the full-size dn_top with a timing model of every unit, each extracted from the netlist
 # of its make synth group, and report the worst path between every two units. A model is
-# extracted again only when its netlist or one of its scripts is newer than the model.
+# extracted again only when its netlist or one of its scripts is newer than the model. A unit
+# without a netlist or model fails the target, after the other units are timed.
 SYNTH_TOP_DIR = $(abspath $(BUILD_DIR))/orfs/synth_top
-SYNTH_TOP_UNITS := cfg seq hin gram inv filt wbank rx eq out
+SYNTH_TOP_UNITS := $(filter-out slot,$(DN_ALL_UNITS:dn_%=%))
 
 synth-top:
 	@if [ -z "$${FLOW_HOME:-}" ]; then echo "synth-top: FLOW_HOME is not set"; exit 1; fi
+	$(call unit_check,synth-top,$(SYNTH_GROUPS))
 	@mkdir -p $(SYNTH_TOP_DIR)
 	@results=$(abspath $(BUILD_DIR))/orfs/results/asap7; \
 	netlist() { \
 		for group in $(SYNTH_GROUPS); do \
 			case ",$$group," in *,$$1,*) echo $$results/dunite_full_$$(echo $$group | tr , _)/base/1_2_yosys.v; return;; esac; \
 		done; \
-		echo "synth-top: dn_$$1 is in no group of SYNTH_GROUPS" >&2; exit 1; \
 	}; \
-	for unit in slot $(SYNTH_TOP_UNITS); do \
-		file=$$(netlist $$unit); \
-		test -f $$file || { echo "synth-top: no netlist $$file, run make synth"; exit 1; }; \
-	done; \
+	file=$$(netlist slot); \
+	test -n "$$file" || { echo "synth-top: FAIL: dn_slot is in no group of SYNTH_GROUPS"; exit 1; }; \
+	test -f $$file || { echo "synth-top: FAIL: no netlist $$file, run make synth"; exit 1; }; \
 	libs=$$($(MAKE) -s $(ORFS_ARGS) DN_SIZE=full print-LIB_FILES | sed 's/^LIB_FILES: //'); \
-	models=""; \
+	models=""; missing=""; \
 	for unit in $(SYNTH_TOP_UNITS); do \
 		file=$$(netlist $$unit); \
+		if [ -z "$$file" ]; then \
+			echo "synth-top: FAIL: dn_$$unit is in no group of SYNTH_GROUPS, so it has no model"; \
+			missing="$$missing dn_$$unit"; continue; \
+		fi; \
+		if [ ! -f $$file ]; then \
+			echo "synth-top: FAIL: no netlist $$file for dn_$$unit, run make synth"; \
+			missing="$$missing dn_$$unit"; continue; \
+		fi; \
 		model=$(SYNTH_TOP_DIR)/dn_$$unit.lib; \
-		models="$$models $$model"; \
 		if [ $$model -nt $$file ] && [ $$model -nt syn/unit_model.tcl ] && [ $$model -nt syn/sta_procs.tcl ] && [ -f $(SYNTH_TOP_DIR)/dn_$$unit.ports ]; then \
-			echo "synth-top: dn_$$unit model is up to date"; continue; \
+			echo "synth-top: dn_$$unit model is up to date"; models="$$models $$model"; continue; \
 		fi; \
 		rm -f $$model $(SYNTH_TOP_DIR)/dn_$$unit.ports; \
 		echo "synth-top: dn_$$unit model from $$file (log $(SYNTH_TOP_DIR)/dn_$$unit.log)"; \
+		status=0; \
 		DN_LIBS="$$libs" DN_UNIT=dn_$$unit DN_NETLIST=$$file DN_PERIOD=$$(cat $$(dirname $$file)/clock_period.txt) \
 			DN_MODEL=$$model /usr/bin/time -f "synth-top: dn_$$unit model %e s, peak %M KB" \
-			sta -no_init -exit syn/unit_model.tcl 2>&1 | tee $(SYNTH_TOP_DIR)/dn_$$unit.log | grep --line-buffered '^synth-top: '; \
-		test -s $$model || { echo "synth-top: no model $$model"; exit 1; }; \
+			sta -no_init -exit syn/unit_model.tcl > $(SYNTH_TOP_DIR)/dn_$$unit.log 2>&1 || status=$$?; \
+		grep '^synth-top: ' $(SYNTH_TOP_DIR)/dn_$$unit.log || true; \
+		if [ $$status -ne 0 ] || [ ! -s $$model ]; then \
+			echo "synth-top: FAIL: no model of dn_$$unit (exit $$status)"; rm -f $$model; \
+			missing="$$missing dn_$$unit"; continue; \
+		fi; \
+		models="$$models $$model"; \
 	done; \
 	file=$$(netlist slot); \
 	echo "synth-top: dn_top from $$file (log $(SYNTH_TOP_DIR)/top.log)"; \
+	status=0; \
 	DN_LIBS="$$libs" DN_MODELS="$$models" DN_UNITS="$(SYNTH_TOP_UNITS)" DN_NETLIST=$$file \
 		DN_SDC=syn/constraint.sdc /usr/bin/time -f "synth-top: dn_top %e s, peak %M KB" \
-		sta -no_init -exit syn/top_paths.tcl 2>&1 | tee $(SYNTH_TOP_DIR)/top.log | grep --line-buffered -E '^(synth-top:|pair) '; \
+		sta -no_init -exit syn/top_paths.tcl 2>&1 | tee $(SYNTH_TOP_DIR)/top.log | grep --line-buffered -E '^(synth-top:|pair) ' \
+		|| status=$${PIPESTATUS[0]}; \
+	if [ -n "$$missing" ]; then echo "synth-top: FAIL, no model for$$missing"; exit 1; fi; \
+	if [ $$status -ne 0 ]; then echo "synth-top: FAIL, timing of dn_top exited with $$status"; exit 1; fi; \
 	grep -q '^synth-top: passed$$' $(SYNTH_TOP_DIR)/top.log
 
 # Prove with eqy that the parts changed after their layout runs equal the RTL of those runs:

@@ -22,7 +22,7 @@ else
 $(error DN_SIZE must be full or layout)
 endif
 
-DN_ALL_UNITS := dn_cfg dn_slot dn_seq dn_hin dn_gram dn_inv dn_filt dn_wbank dn_rx dn_eq dn_out
+include $(DN_ROOT)/syn/units.mk
 
 # Layout of one unit. DN_PNR_UNIT names it, and syn/unit_select.tcl makes its
 # module the top of the run under the design name, so the unit keeps the

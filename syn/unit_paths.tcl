@@ -11,7 +11,13 @@ read_sdc $::env(DN_SDC)
 
 # The flow merges dn_slot into the top level, so its cells and registers are
 # counted with the top-level glue under "top".
-set units {u_cfg u_seq u_hin u_gram u_inv u_filt u_wbank u_rx u_eq u_out top}
+set units {}
+foreach unit $::env(DN_ALL_UNITS) {
+  if {$unit ne "dn_slot"} {
+    lappend units u_[string range $unit 3 end]
+  }
+}
+lappend units top
 set per_unit $::env(DN_PATHS_PER_UNIT)
 
 # Collect the data pins of registers and the input pins of macros. Clock pins
@@ -86,6 +92,19 @@ foreach unit $units {
   if {$cell_count($unit) > 0} {
     puts [format "cells %s %d flops %d macros %d area %.1f" $unit $cell_count($unit) \
       $flop_count($unit) $macro_count($unit) $unit_area($unit)]
+  }
+}
+
+# Fail on a synthesized unit without cells. DN_UNITS names the units of a group
+# run, and every other unit is a black box there.
+set empty_units {}
+set synthesized [expr {[info exists ::env(DN_UNITS)] && [string trim $::env(DN_UNITS)] ne "" ?
+  $::env(DN_UNITS) : $::env(DN_ALL_UNITS)}]
+foreach unit $synthesized {
+  set instance u_[string range $unit 3 end]
+  if {$unit ne "dn_slot" && (![info exists cell_count($instance)] || $cell_count($instance) == 0)} {
+    puts "unit paths: FAIL: $unit has no cells in the netlist"
+    lappend empty_units $unit
   }
 }
 
@@ -167,5 +186,9 @@ if {[info exists ::env(DN_UNIT_PAIRS)] && $::env(DN_UNIT_PAIRS) != ""} {
       }
     }
   }
+}
+if {[llength $empty_units] > 0} {
+  puts "unit paths: FAIL, [llength $empty_units] units without cells"
+  exit 1
 }
 puts "unit paths: done"

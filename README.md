@@ -141,7 +141,7 @@ the C reference model.
 | IRC weight path (`dn_cinv`, `dn_wht`, IRC Gram matrix, filter and gain, flag 7 and counter 24), bit-exact against the C model | Works at every size. At the layout size and in `m8x2x25` every IRC line of the test list passes with the test symbol of release 1.0, except the estimate targets below. At the full size an IRC allocation over the whole carrier has a cycle estimate above the 11,880-cycle symbol (25,088 cycles at 8 layers, 2-PRB granules and 8-PRB groups), which the budget check rejects with code 5 (`seq/irc-over-budget`), so the full-size IRC lines and those of the range builds with 16 or more antennas stretch the test symbol to 30,000 cycles (65,000 for the full covariance store), and pass there. `irc_full_store` cannot run in `m24x6x273`, whose estimate is above the largest `BUDGET`. `irc_accuracy_range` fails in those two builds because no SINR at or below 30 dB is compared. `top/irc_rate/full`, which sets the largest budget, holds `s_axis_smp_tready` low in 21,032 cycles over two slots and fails |
 | Covariance inverter rate | Slower than planned at the full size (`cinv/rate`) |
 | IRC in the cycle estimate and the budget check | Included. Every IRC table measured is at or below its estimate, but most are more than 5% below it, so `top/irc_estimate` and `top/irc_estimate_long` fail their target (figures in Measured results) |
-| Synthesis and layout of `dn_cinv` and `dn_wht` | Not run. `make synth` and `make synth-top` leave both units out, `make synth-layout`, which would include them, has not been run on the IRC design, and no layout has been run (`cinv/timing`, `wht/synth-scope`) |
+| Synthesis and layout of `dn_cinv` and `dn_wht` | Not run. `make synth` has a group for each unit (`cinv`, `wht`), which has not been run, so `make synth-top` fails for lack of their models. `make synth-layout`, which includes them, has not been run on the IRC design, and no layout has been run (`cinv/timing`, `wht/synth-scope`) |
 | Coverage of `dn_cinv` and `dn_wht` | Measured as units of their own by `make coverage` (see Measured results) |
 | Synthesis | Every unit and every path between units within 3.0 ns before placement at both sizes, on the release RTL (see Measured results). At full size the paths between units are timed with a timing model of each unit (limits listed). At layout size the whole design is synthesized in one run, and dn_inv and dn_filt are above the DR-5 cell budget (listed) |
 | Layout and netlist simulation | `make pnr PNR_UNIT=...` lays out one unit or part. Every unit, and every part of dn_inv and dn_filt, passes every check and the flow's final report (BC hold of `dn_gram` and `dn_wbank` not confirmed, listed). `make equiv` proves the parts changed after their layout runs equal to the RTL of those runs. `make gate-x` and `make gate-sim` pass on the whole-design layout-size netlist of the release RTL |
