@@ -71,7 +71,7 @@ help:
 	@echo "make synth       ASAP7 synthesis at full size, unit by unit, with the worst paths"
 	@echo "make synth-layout ASAP7 synthesis of the whole design at layout size"
 	@echo "make synth-top   full-size dn_top timed with a timing model of each make synth unit"
-	@echo "make equiv       eqy proof that parts changed after their layout runs equal the RTL of those runs"
+	@echo "make equiv       eqy proof that the laid out parts equal the RTL of their layout runs"
 	@echo "make pnr         ASAP7 layout at layout size, of one unit or part with PNR_UNIT=dn_UNIT[/PATH]"
 	@echo "make pnr-report  layout pass check of the runs of PNR_UNIT"
 	@echo "make pnr-hold    port hold after clock tree synthesis of the placed run of PNR_UNIT"
@@ -279,18 +279,34 @@ synth-top:
 	if [ $$status -ne 0 ]; then echo "synth-top: FAIL, timing of dn_top exited with $$status"; exit 1; fi; \
 	grep -q '^synth-top: passed$$' $(SYNTH_TOP_DIR)/top.log
 
-# Prove with eqy that the parts changed after their layout runs equal the RTL of those runs:
-# the rewritten divides against the revision before them, and the parts that import the
-# inverter step table against the revision before its shared routes. Never part of CI.
+# Prove with eqy that the laid out parts equal the RTL of their layout runs, in two steps. The
+# divide and steps sets prove the parts changed before release 1.0 equal to release 1.0: the
+# rewritten divides against the revision before them, and the dn_inv parts that import the
+# inverter step table against the revision before its shared routes. The release set proves the
+# laid out units and parts that were not meant to change in function after release 1.0 equal
+# to it in the working tree (or in EQUIV_GATE). Never part of CI.
 EQUIV_DIVIDE_GOLD ?= 0b14b851d2c4b1c6106676b7aac7654e89ebce5d
 EQUIV_STEPS_GOLD ?= ba0a2971b0d50a67b2f6ab3b65ab77712986be41
+EQUIV_RELEASE ?= 512ff3566c3b13a232eb0f4664d30b5561619fd7
 EQUIV_GATE ?=
+EQUIV_SETS ?= divide steps release
+EQUIV_PARTS ?=
 
 equiv:
-	PARAMS_layout="$(PARAMS_layout)" PARAMS_full="$(PARAMS_full)" JOBS=$(JOBS) \
-		syn/equiv/equiv.sh divide $(EQUIV_DIVIDE_GOLD) $(BUILD_DIR)/equiv $(EQUIV_GATE)
-	PARAMS_layout="$(PARAMS_layout)" PARAMS_full="$(PARAMS_full)" JOBS=$(JOBS) \
-		syn/equiv/equiv.sh steps $(EQUIV_STEPS_GOLD) $(BUILD_DIR)/equiv $(EQUIV_GATE)
+	@failed=""; \
+	for set in $(EQUIV_SETS); do \
+		case $$set in \
+			divide) gold=$(EQUIV_DIVIDE_GOLD); gate=$(EQUIV_RELEASE);; \
+			steps) gold=$(EQUIV_STEPS_GOLD); gate=$(EQUIV_RELEASE);; \
+			release) gold=$(EQUIV_RELEASE); gate="$(EQUIV_GATE)";; \
+			*) echo "equiv: unknown set $$set"; exit 2;; \
+		esac; \
+		echo "equiv: $$set set"; \
+		PARAMS_layout="$(PARAMS_layout)" PARAMS_full="$(PARAMS_full)" JOBS=$(JOBS) EQUIV_PARTS="$(EQUIV_PARTS)" \
+			syn/equiv/equiv.sh $$set $$gold $(BUILD_DIR)/equiv $$gate || failed="$$failed $$set"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "equiv: FAIL in$$failed"; exit 1; fi; \
+	echo "equiv: every set passed$(if $(strip $(EQUIV_PARTS)), for the parts of EQUIV_PARTS alone)"
 
 # Lay out the unit PNR_UNIT at layout size, or the whole design when it is empty. PNR_UNIT
 # can also name a part of a unit by instance path (dn_inv/u_xbar.g_unit[1].g_mul.u_mul2), and

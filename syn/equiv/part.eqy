@@ -3,18 +3,18 @@
 # Elaborate the whole design as the layout flow does. syn/equiv/equiv.sh fills in the
 # top-level parameters and the elaborated module of the part.
 [gold]
-read_slang -D SYNTHESIS --keep-hierarchy --compat=vcs --ignore-assertions -F gold/dn_rtl.f --top dn_top @PARAMS@
+read_slang -D SYNTHESIS --keep-hierarchy --compat=vcs --ignore-assertions -F @GOLD_DIR@/dn_rtl.f --top dn_top @GOLD_PARAMS@
 
 [gate]
-read_slang -D SYNTHESIS --keep-hierarchy --compat=vcs --ignore-assertions -F gate/dn_rtl.f --top dn_top @PARAMS@
+read_slang -D SYNTHESIS --keep-hierarchy --compat=vcs --ignore-assertions -F gate/dn_rtl.f --top dn_top @GATE_PARAMS@
 
 # Keep the part, with its instance parameters, and flatten it. The RAM wrappers stay black
 # boxes, so their inputs are compared and their outputs are cut points. The run script checks
-# that both revisions hold the same wrapper.
+# that both revisions hold the same wrappers.
 [script]
 hierarchy -top @MODULE@
 rename @MODULE@ part
-blackbox dn_ram_1r1w$*
+blackbox dn_ram_1r1w$* dn_ram_1p$*
 flatten
 prep -top part
 check -assert
