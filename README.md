@@ -141,10 +141,10 @@ the C reference model.
 | IRC weight path (`dn_cinv`, `dn_wht`, IRC Gram matrix, filter and gain, flag 7 and counter 24), bit-exact against the C model | Works at every size. At the layout size and in `m8x2x25` every IRC line of the test list passes with the test symbol of release 1.0, except the estimate targets below. At the full size an IRC allocation over the whole carrier has a cycle estimate above the 11,880-cycle symbol (25,088 cycles at 8 layers, 2-PRB granules and 8-PRB groups), which the budget check rejects with code 5 (`seq/irc-over-budget`), so the full-size IRC lines and those of the range builds with 16 or more antennas stretch the test symbol to 30,000 cycles (65,000 for the full covariance store), and pass there. `irc_full_store` cannot run in `m24x6x273`, whose estimate is above the largest `BUDGET`. `irc_accuracy_range` fails in those two builds because no SINR at or below 30 dB is compared. `top/irc_rate/full`, which sets the largest budget, holds `s_axis_smp_tready` low in 21,032 cycles over two slots and fails |
 | Covariance inverter rate | Slower than planned at the full size (`cinv/rate`) |
 | IRC in the cycle estimate and the budget check | Included. Every IRC table measured is at or below its estimate, but most are more than 5% below it, so `top/irc_estimate` and `top/irc_estimate_long` fail their target (figures in Measured results) |
-| Synthesis and layout of `dn_cinv` and `dn_wht` | Not run. `make synth` has a group for each unit (`cinv`, `wht`), which has not been run, so `make synth-top` fails for lack of their models. `make synth-layout`, which includes them, has not been run on the IRC design, and no layout has been run (`cinv/timing`, `wht/synth-scope`) |
+| Synthesis and layout of `dn_cinv` and `dn_wht` | Not run. `make synth` has a group for each unit (`cinv`, `wht`), which has not been run, so `make synth-top` fails for lack of their models. `make synth-layout`, which includes them, has not finished on the delivered RTL, and no layout has been run (`cinv/timing`, `wht/synth-scope`) |
 | Coverage of `dn_cinv` and `dn_wht` | Measured as units of their own by `make coverage` (see Measured results) |
-| Synthesis | Every unit and every path between units within 3.0 ns before placement at both sizes, on the release RTL (see Measured results). At full size the paths between units are timed with a timing model of each unit (limits listed). At layout size the whole design is synthesized in one run, and dn_inv and dn_filt are above the DR-5 cell budget (listed) |
-| Layout and netlist simulation | `make pnr PNR_UNIT=...` lays out one unit or part. Every unit, and every part of dn_inv and dn_filt, passes every check and the flow's final report (BC hold of `dn_gram` and `dn_wbank` not confirmed, listed). `make equiv` proves the parts changed after their layout runs equal to the RTL of those runs. `make gate-x` and `make gate-sim` pass on the whole-design layout-size netlist of the release RTL |
+| Synthesis | At full size every unit synthesized on the delivered RTL meets 3.0 ns before placement (see Measured results). The full-size figures of dn_eq, dn_inv and dn_filt, the paths between units and the whole-design run at the layout size come from the release 1.0 RTL, where they met 3.0 ns, and are listed as a miss (`synth/release-rtl`). At the layout size dn_inv and dn_filt are above the DR-5 cell budget (listed) |
+| Layout and netlist simulation | `make pnr PNR_UNIT=...` lays out one unit or part, and every run passes every check and the flow's final report (BC hold of `dn_gram` and `dn_wbank` not confirmed, listed). Of the 18 runs, `dn_out` was laid out on the delivered RTL, and `make equiv` proves the RTL of 9 more runs equal to the delivered RTL. The other 8 runs are of release 1.0 RTL that has changed since, and are listed as a miss (`pnr/release-rtl`). `make gate-x` and `make gate-sim` pass on the whole-design layout-size netlist of the release 1.0 RTL and have not been run on the delivered RTL (`gate/release-rtl`) |
 
 Every open point is listed in `dv/known_issues.txt` with its reason.
 
@@ -181,11 +181,11 @@ given once in the full-size column.
 | Abort drain with the output ready, from the `ABORT` write to `ABORT` reading 0 | within the bound of `doc/interface.rst`, section Datapath abort (10,340 cycles at full size, 3,212 at layout size), and exactly 4 cycles with no RE in the block | 2,874 cycles with REs in flight (1 abort), 4 cycles with none | 4 to 270 cycles with REs in flight (4 aborts), 4 cycles with none | `make test-top` (`top/abort_random_l1/*`, `top/abort_random_l2/layout`, `top/abort_idle/*`) |
 | Longest run of the estimate input held not ready during an abort | at most 64 cycles | 0 cycles | 17 cycles | `make test-top` (`top/abort_random_l1/*`, `top/abort_random_l2/layout`, `top/abort_idle/*`) |
 | Register read, register write and sample beat in the first cycle after a reset in mid-traffic | each accepted in that cycle (`doc/interface.rst`, section Reset) | accepted after a reset of 5 cycles and of one cycle with 2,646 REs in flight, every check passes (130,063, 130,044 and 130,063) | accepted after a reset of 5 cycles and of one cycle with 280 REs in flight, every check passes (33,822, 33,844 and 33,822) | `make test-top` (`top/reset/*`, `top/reset_stall/*`, `top/reset_short/*`) |
-| Clock in ASAP7, slow corner, before placement | 333 MHz (3.0 ns) | met by every unit (worst 367 ps of slack, dn_rx) and every path between units (worst 729 ps, dn_wbank into dn_eq, with unit timing models) | met by every unit and every path between units (worst 909 ps, dn_wbank into dn_eq) | `make synth`, `make synth-top`, `make synth-layout` (`syn/README.rst`, section Results) |
-| Leaf cells per unit, for the layout flow | about 40,000 (design-review case DR-5) | not applicable | missed by dn_inv and dn_filt, every other unit within | `make synth-layout` (each unit in `syn/README.rst`, section Results) |
-| Layout, every net routed, no DRC violation, no negative setup or hold slack at WC and BC | every unit or part passes | not applicable | every unit and part passes, 18 of 18 runs (BC hold of dn_gram and dn_wbank not confirmed, listed), figures in `syn/README.rst`, section Layout results | `make pnr PNR_UNIT=...`, `make pnr-report` and `make equiv` |
-| Control outputs of the netlist from an unknown state | known from the third reset cycle, 0 in reset | not applicable | 3,240 of 3,240 checks (12 outputs, 14 reset and 256 idle cycles) | `make gate-x` |
-| Top-level test `gran_l4` on the netlist against the C model | every check passes | not applicable | 240,374 of 240,374 checks, 1,584 of 1,584 output beats exact | `make gate-sim` |
+| Clock in ASAP7, slow corner, before placement | 333 MHz (3.0 ns) | met by the eight units synthesized on the delivered RTL (worst 357 ps of slack, dn_rx). On the release 1.0 RTL met by dn_eq, dn_inv and dn_filt (worst 707 ps, dn_filt) and every path between units (worst 729 ps, with unit timing models), listed as a miss. dn_cinv and dn_wht not run | met on the release 1.0 RTL by every unit and every path between units (worst 909 ps, dn_wbank into dn_eq), listed as a miss. Not run on the delivered RTL | `make synth`, `make synth-top`, `make synth-layout` (`syn/README.rst`, section Results) |
+| Leaf cells per unit, for the layout flow | about 40,000 (design-review case DR-5) | not applicable | on the release 1.0 RTL missed by dn_inv and dn_filt, every other unit within. Not run on the delivered RTL | `make synth-layout` (each unit in `syn/README.rst`, section Results) |
+| Layout, every net routed, no DRC violation, no negative setup or hold slack at WC and BC | every unit or part passes | not applicable | 10 of 18 runs pass on the delivered RTL (1 run of it, 9 proved equal to it). The other 8 pass on release 1.0 RTL and are missing on the delivered RTL (listed). BC hold of dn_gram and dn_wbank not confirmed (listed). Figures in `syn/README.rst`, section Layout results | `make pnr PNR_UNIT=...`, `make pnr-report` and `make equiv` |
+| Control outputs of the netlist from an unknown state | known from the third reset cycle, 0 in reset | not applicable | 3,240 of 3,240 checks (12 outputs, 14 reset and 256 idle cycles) on the release 1.0 netlist, not run on the delivered RTL (listed) | `make gate-x` |
+| Top-level test `gran_l4` on the netlist against the C model | every check passes | not applicable | 240,374 of 240,374 checks, 1,584 of 1,584 output beats exact on the release 1.0 netlist, not run on the delivered RTL (listed) | `make gate-sim` |
 | Line and branch coverage of `rtl/`, in total and per unit, over all seven builds, and the cover bins of `doc/testplan.rst` | at least 90 percent, every bin hit | 99.4 percent of lines, 99.2 percent of branches, each unit at 96.9 percent or above (the branches of dn_out), dn_cinv and dn_wht included, 73 of 73 bins | whole suite | `make coverage`, run by `make ci` in `.ci/run` |
 | Mutants killed | 30 rows, at most two waived | 30 of 30 killed, none waived | whole suite | `make mutants`, run by `make ci` in `.ci/run` |
 | Proofs | every property proved, every cover reached | 11 of 11 tasks of the 5 proofs pass (`doc/testplan.rst`, section Formal proofs) | whole suite | `make formal`, run by `make ci` in `.ci/run` |
