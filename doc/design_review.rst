@@ -113,7 +113,8 @@ First review
        ``GRAM_MACS = 1``, ``FILT_MACS = 1`` and ``INV_II = 64``, and every
        layout-size top-level test runs with these values.
 
-       ``make synth-layout`` of the whole design gives ``dn_inv`` 104,849 and
+       ``make synth-layout`` of the whole design on the release 1.0 RTL
+       (``synth/release-rtl``) gives ``dn_inv`` 104,849 and
        ``dn_filt`` 86,441 leaf cells, above the budget of about 40,000. Every
        other unit is within it, the largest being ``dn_cfg`` (36,265),
        ``dn_hin`` (30,501), ``dn_wbank`` (30,000), ``dn_eq`` (27,880),
@@ -132,9 +133,10 @@ First review
        ``inv_add2`` and ``inv_inv2``, and every ``dn_filt`` part are routed
        with no DRC violation and no negative slack at WC and BC, and pass the
        flow's final report with its power grid check (BC hold of ``dn_gram``
-       and ``dn_wbank`` not confirmed, ``pnr/bc-pin-cap``). ``make equiv``
-       shows that the parts changed after their layout runs equal the RTL of
-       those runs.
+       and ``dn_wbank`` not confirmed, ``pnr/bc-pin-cap``). Ten of these
+       eighteen runs stand for the delivered RTL, one laid out on it and nine
+       proved equal to it by ``make equiv``. The other eight are of release
+       1.0 RTL that has changed since (``pnr/release-rtl``).
    * - DR-6
      - An abort drops REs without ``tlast`` or splits an RE between its beats.
      - Medium

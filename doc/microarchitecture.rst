@@ -1114,7 +1114,8 @@ macros of each instance.
      - 2 of 32 x 88
      - 12 ``fakeregfile_64x64``, flops
 
-``make synth`` does not build ``dn_cinv`` and ``dn_wht``. The macros of the
+``make synth`` has a group for each of ``dn_cinv`` and ``dn_wht``, but
+neither has been run. The macros of the
 ``dn_wht`` memories come from a synthesis of its parts outside the make
 targets (known issues ``wht/synth-scope`` and ``wht/layout-cells``), and the
 memories of ``dn_cinv`` have not been mapped. The feedback banks exist only in builds of more than four layers. At
