@@ -133,9 +133,9 @@ First review
        ``inv_add2`` and ``inv_inv2``, and every ``dn_filt`` part are routed
        with no DRC violation and no negative slack at WC and BC, and pass the
        flow's final report with its power grid check (BC hold of ``dn_gram``
-       and ``dn_wbank`` not confirmed, ``pnr/bc-pin-cap``). Ten of these
-       eighteen runs stand for the delivered RTL, one laid out on it and nine
-       proved equal to it by ``make equiv``. The other eight are of release
+       and ``dn_wbank`` not confirmed, ``pnr/bc-pin-cap``). Eleven of these
+       eighteen runs stand for the delivered RTL, two laid out on it and nine
+       proved equal to it by ``make equiv``. The other seven are of release
        1.0 RTL that has changed since (``pnr/release-rtl``).
    * - DR-6
      - An abort drops REs without ``tlast`` or splits an RE between its beats.
