@@ -16,7 +16,7 @@ import threading
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
-TREE = ["Makefile", "rtl", "dv", "lint", "scripts", "sw"]
+TREE = ["Makefile", "rtl", "dv", "lint", "scripts", "sw", "syn"]
 MAX_WAIVERS = 2
 STATUS = re.compile(r"^(PASS|FAIL|KNOWN|ERROR|CRASH)\s+(\S+): (.*)$", re.MULTILINE)
 SUMMARY = re.compile(r"^\s*(\d+) passed, (\d+) failed\s*$", re.MULTILINE)
