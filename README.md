@@ -186,10 +186,10 @@ given once in the full-size column.
 | Layout, every net routed, no DRC violation, no negative setup or hold slack at WC and BC | every unit or part passes | not applicable | 11 of 18 runs pass on the delivered RTL (2 runs of it, 9 proved equal to it). The other 7 pass on release 1.0 RTL and are missing on the delivered RTL (listed). BC hold of dn_gram and dn_wbank not confirmed (listed). Figures in `syn/README.rst`, section Layout results | `make pnr PNR_UNIT=...`, `make pnr-report` and `make equiv` |
 | Control outputs of the netlist from an unknown state | known from the third reset cycle, 0 in reset | not applicable | 3,240 of 3,240 checks (12 outputs, 14 reset and 256 idle cycles) on the release 1.0 netlist, not run on the delivered RTL (listed) | `make gate-x` |
 | Top-level test `gran_l4` on the netlist against the C model | every check passes | not applicable | 240,374 of 240,374 checks, 1,584 of 1,584 output beats exact on the release 1.0 netlist, not run on the delivered RTL (listed) | `make gate-sim` |
-| Line and branch coverage of `rtl/`, in total and per unit, over all seven builds, and the cover bins of `doc/testplan.rst` | at least 90 percent, every bin hit | 99.4 percent of lines, 99.2 percent of branches, each unit at 96.9 percent or above (the branches of dn_out), dn_cinv and dn_wht included, 73 of 73 bins | whole suite | `make coverage`, run by `make ci` in `.ci/run` |
+| Line and branch coverage of `rtl/`, in total and per unit, over all seven builds, and the cover bins of `doc/testplan.rst` | at least 90 percent, every bin hit | 99.4 percent of lines, 99.3 percent of branches, each unit at 93.7 percent or above (the lines of dn_hin), dn_cinv and dn_wht included, 73 of 73 bins | whole suite | `make coverage`, run by `make ci` in `.ci/run` |
 | Mutants killed | 30 rows, at most two waived | 38 of 40 killed, 2 waived as proved equivalent (M50, M52) | whole table (`doc/testplan.rst`, section Mutants) | `make mutants`, run by `make ci` in `.ci/run` |
 | Proofs | every property proved, every cover reached | 11 of 11 tasks of the 5 proofs pass (`doc/testplan.rst`, section Formal proofs) | whole suite | `make formal`, run by `make ci` in `.ci/run` |
-| `.ci/run` on two cores (`taskset -c 0,1`, `JOBS=2`) | the half hour that CI aims at | not run with IRC. On eight cores it took 17.9 minutes of wall time and 5,840 CPU seconds, 242 tests passed (listed, `ci/two-core-time`) | whole suite | `.ci/run`, which runs `make ci` |
+| `.ci/run` on two cores (`taskset -c 0,1`, `JOBS=2`) | the half hour that CI aims at | not run with IRC. `make coverage` alone took 9,699 CPU seconds on five cores of a shared machine, with 260 tests passed and 10 known (listed, `ci/two-core-time`) | whole suite | `.ci/run`, which runs `make ci` |
 
 ### Not run
 
