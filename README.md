@@ -143,7 +143,7 @@ the C reference model.
 | IRC in the cycle estimate and the budget check | Included. No IRC table measured is above its estimate, but most are more than 5% below it, small tables most of all, so `top/irc_estimate`, `top/irc_estimate_long` and `top/irc_estimate_small` fail their target (figures in Measured results). With that margin the budget check rejects with code 5 some tables whose weight path would meet `BUDGET` |
 | Synthesis and layout of `dn_cinv` and `dn_wht` | Not run. `make synth` has a group for each unit (`cinv`, `wht`), which has not been run, so `make synth-top` fails for lack of their models. `make synth-layout`, which includes them, has not finished on the delivered RTL, and no layout has been run (`cinv/timing`, `wht/synth-scope`) |
 | Coverage of `dn_cinv` and `dn_wht` | Measured as units of their own by `make coverage` (see Measured results) |
-| Synthesis | At full size every unit synthesized on the delivered RTL meets 3.0 ns before placement (see Measured results). The full-size figure of dn_filt, the paths between units and the whole-design run at the layout size come from the release 1.0 RTL, where they met 3.0 ns, and are listed as a miss (`synth/release-rtl`). At the layout size dn_inv and dn_filt are above the DR-5 cell budget (listed) |
+| Synthesis | At full size every unit synthesized on the delivered RTL meets 3.0 ns before placement (see Measured results). The full-size figure of dn_filt and the paths between units come from the release 1.0 RTL, where they met 3.0 ns, and are listed as a miss (`synth/release-rtl`). At the layout size the whole delivered design, dn_cinv and dn_wht included, meets 3.0 ns, and dn_cinv, dn_wht, dn_inv, dn_filt and dn_hin are above the DR-5 cell budget (listed) |
 | Layout and netlist simulation | `make pnr PNR_UNIT=...` lays out one unit or part, and every run passes every check and the flow's final report (BC hold of `dn_gram` and `dn_wbank` not confirmed, listed). Of the 18 runs, `dn_out` and `dn_eq` were laid out on the delivered RTL, and `make equiv` proves the RTL of 9 more runs equal to the delivered RTL. The other 7 runs are of release 1.0 RTL that has changed since, and are listed as a miss (`pnr/release-rtl`). `make gate-x` and `make gate-sim` pass on the whole-design layout-size netlist of the release 1.0 RTL and have not been run on the delivered RTL (`gate/release-rtl`) |
 
 Every open point is listed in `dv/known_issues.txt` with its reason.
@@ -181,8 +181,8 @@ given once in the full-size column.
 | Abort drain with the output ready, from the `ABORT` write to `ABORT` reading 0 | within the bound of `doc/interface.rst`, section Datapath abort (10,340 cycles at full size, 3,212 at layout size), and exactly 4 cycles with no RE in the block | 2,874 cycles with REs in flight (1 abort), 4 cycles with none | 4 to 270 cycles with REs in flight (4 aborts), 4 cycles with none | `make test-top` (`top/abort_random_l1/*`, `top/abort_random_l2/layout`, `top/abort_idle/*`) |
 | Longest run of the estimate input held not ready during an abort | at most 64 cycles | 0 cycles | 17 cycles | `make test-top` (`top/abort_random_l1/*`, `top/abort_random_l2/layout`, `top/abort_idle/*`) |
 | Register read, register write and sample beat in the first cycle after a reset in mid-traffic | each accepted in that cycle (`doc/interface.rst`, section Reset) | accepted after a reset of 5 cycles and of one cycle with 2,646 REs in flight, every check passes (130,063, 130,044 and 130,063) | accepted after a reset of 5 cycles and of one cycle with 280 REs in flight, every check passes (33,822, 33,844 and 33,822) | `make test-top` (`top/reset/*`, `top/reset_stall/*`, `top/reset_short/*`) |
-| Clock in ASAP7, slow corner, before placement | 333 MHz (3.0 ns) | met by the ten units synthesized on the delivered RTL (worst 357 ps of slack, dn_rx). On the release 1.0 RTL met by dn_filt (707 ps) and every path between units (worst 729 ps, with unit timing models), listed as a miss. dn_cinv and dn_wht not run | met on the release 1.0 RTL by every unit and every path between units (worst 909 ps, dn_wbank into dn_eq), listed as a miss. Not run on the delivered RTL | `make synth`, `make synth-top`, `make synth-layout` (`syn/README.rst`, section Results) |
-| Leaf cells per unit, for the layout flow | about 40,000 (design-review case DR-5) | not applicable | on the release 1.0 RTL missed by dn_inv and dn_filt, every other unit within. Not run on the delivered RTL | `make synth-layout` (each unit in `syn/README.rst`, section Results) |
+| Clock in ASAP7, slow corner, before placement | 333 MHz (3.0 ns) | met by the ten units synthesized on the delivered RTL (worst 357 ps of slack, dn_rx). On the release 1.0 RTL met by dn_filt (707 ps) and every path between units (worst 729 ps, with unit timing models), listed as a miss. dn_cinv and dn_wht not run | met on the delivered RTL by every unit (worst 452 ps, dn_cinv) and every path between units (worst 909 ps, dn_wbank into dn_eq) | `make synth`, `make synth-top`, `make synth-layout` (`syn/README.rst`, section Results) |
+| Leaf cells per unit, for the layout flow | about 40,000 (design-review case DR-5) | not applicable | missed on the delivered RTL by dn_cinv (437,854), dn_wht (242,552), dn_inv (104,604), dn_filt (95,325) and dn_hin (43,434), every other unit within | `make synth-layout` (each unit in `syn/README.rst`, section Results) |
 | Layout, every net routed, no DRC violation, no negative setup or hold slack at WC and BC | every unit or part passes | not applicable | 11 of 18 runs pass on the delivered RTL (2 runs of it, 9 proved equal to it). The other 7 pass on release 1.0 RTL and are missing on the delivered RTL (listed). BC hold of dn_gram and dn_wbank not confirmed (listed). Figures in `syn/README.rst`, section Layout results | `make pnr PNR_UNIT=...`, `make pnr-report` and `make equiv` |
 | Control outputs of the netlist from an unknown state | known from the third reset cycle, 0 in reset | not applicable | 3,240 of 3,240 checks (12 outputs, 14 reset and 256 idle cycles) on the release 1.0 netlist, not run on the delivered RTL (listed) | `make gate-x` |
 | Top-level test `gran_l4` on the netlist against the C model | every check passes | not applicable | 240,374 of 240,374 checks, 1,584 of 1,584 output beats exact on the release 1.0 netlist, not run on the delivered RTL (listed) | `make gate-sim` |
