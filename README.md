@@ -142,7 +142,7 @@ the C reference model.
 | IRC weight path (`dn_cinv`, `dn_wht`, IRC Gram matrix, filter and gain, flag 7 and counter 24), bit-exact against the C model | Works at every size. At the layout size and in `m8x2x25` every IRC line of the test list passes with the test symbol of release 1.0, except the estimate targets below. At the full size an IRC allocation over the whole carrier has a cycle estimate above the 11,880-cycle symbol (25,088 cycles at 8 layers, 2-PRB granules and 8-PRB groups), which the budget check rejects with code 5 (`seq/irc-over-budget`), so the full-size IRC lines and those of the range builds with 16 or more antennas stretch the test symbol to 30,000 cycles (65,000 for the full covariance store), and pass there. `irc_full_store` cannot run in `m24x6x273`, whose estimate is above the largest `BUDGET`. `irc_accuracy_range` fails in those two builds because no SINR at or below 30 dB is compared. `top/irc_rate/full`, which sets the largest budget, holds `s_axis_smp_tready` low in 21,032 cycles over two slots and fails |
 | Covariance inverter rate | Slower than planned at the full size (`cinv/rate`) |
 | IRC in the cycle estimate and the budget check | Included. No IRC table measured is above its estimate, but most are more than 5% below it, small tables most of all, so `top/irc_estimate`, `top/irc_estimate_long` and `top/irc_estimate_small` fail their target (figures in Measured results). With that margin the budget check rejects with code 5 some tables whose weight path would meet `BUDGET` |
-| Synthesis and layout of `dn_cinv` and `dn_wht` | Not run. `make synth` has a group for each unit (`cinv`, `wht`), which has not been run, so `make synth-top` fails for lack of their models. `make synth-layout` maps both at the layout size within 3.0 ns, at 437,854 and 242,552 leaf cells, and no layout has been run (`cinv/timing`, `wht/synth-scope`) |
+| Synthesis and layout of `dn_cinv` and `dn_wht` | Full-size synthesis and layout not run. `make synth` has a group for each unit (`cinv`, `wht`), which has not been run, so `make synth-top` fails for lack of their models. `make synth-layout` maps both at the layout size within 3.0 ns, at 437,854 and 242,552 leaf cells, and no layout has been run (`cinv/timing`, `wht/synth-scope`) |
 | Coverage of `dn_cinv` and `dn_wht` | Measured as units of their own by `make coverage` (see Measured results) |
 | Synthesis | At full size every unit synthesized on the delivered RTL meets 3.0 ns before placement (see Measured results). The full-size figure of dn_filt and the paths between units come from the release 1.0 RTL, where they met 3.0 ns, and are listed as a miss (`synth/release-rtl`). At the layout size the whole delivered design, dn_cinv and dn_wht included, meets 3.0 ns, and dn_cinv, dn_wht, dn_inv, dn_filt and dn_hin are above the DR-5 cell budget (listed) |
 | Layout and netlist simulation | `make pnr PNR_UNIT=...` lays out one unit or part, and every run passes every check and the flow's final report (BC hold of `dn_gram` and `dn_wbank` not confirmed, listed). Of the 18 runs, `dn_out` and `dn_eq` were laid out on the delivered RTL, and `make equiv` proves the RTL of 9 more runs equal to the delivered RTL. The other 7 runs are of release 1.0 RTL that has changed since, and are listed as a miss (`pnr/release-rtl`). `make gate-x` passes on the whole-design layout-size netlist of the delivered RTL. `make gate-sim` passes on that of the release 1.0 RTL and has not finished on the delivered RTL (`gate/release-rtl`) |
@@ -206,7 +206,7 @@ given once in the full-size column.
 - The IRC tests at the full size with the 11,880-cycle symbol, whose tables
   the budget check rejects, and the IRC SINR at 16 and 24 antennas, because
   `top/irc_accuracy_range` compares no SINR at or below 30 dB and fails.
-- Synthesis and layout of `dn_cinv` and `dn_wht` in the make flow.
+- Full-size synthesis and layout of `dn_cinv` and `dn_wht` in the make flow.
 
 ## Build and test
 
