@@ -1082,25 +1082,25 @@ macros of each instance.
      - 1r1w
      - 2,720 x 512
      - 72 x 512
-     - Not mapped
+     - Not synthesized, 8 ``fakeregfile_128x64``
    * - Covariance headers
      - ``dn_cinv``
      - 1r1w
      - 80 x 127
      - 18 x 127
-     - Not mapped
+     - Not synthesized, flops
    * - Working matrix columns
      - ``dn_cinv_xbuf``
      - 1r1w
      - 128 x 1,536
      - 16 x 384
-     - Not mapped
+     - Not synthesized, 6 ``fakeregfile_64x64``
    * - ``L`` columns and ``Vm`` rows
      - ``dn_cinv_core``
      - 1r1w
      - 8 of 32 x 1,536
      - 2 of 16 x 384
-     - Not mapped
+     - Not synthesized, 6 ``fakeregfile_64x64``
    * - Inverse ring banks
      - ``dn_wht_ring``
      - 1r1w
@@ -1115,10 +1115,10 @@ macros of each instance.
      - 12 ``fakeregfile_64x64``, flops
 
 ``make synth`` has a group for each of ``dn_cinv`` and ``dn_wht``, but
-neither has been run. The macros of the
-``dn_wht`` memories come from a synthesis of its parts outside the make
-targets (known issues ``wht/synth-scope`` and ``wht/layout-cells``), and the
-memories of ``dn_cinv`` have not been mapped. The feedback banks exist only in builds of more than four layers. At
+neither has been run. The full-size macros of the ``dn_wht`` memories come
+from a synthesis of its parts outside the make targets (known issue
+``wht/synth-scope``). At the layout size ``make synth-layout`` maps the
+``dn_cinv`` memories to 26 macros and keeps those of ``dn_wht`` in flops. The feedback banks exist only in builds of more than four layers. At
 ``INV_II = 1`` the flag delay lines are shift registers, so the full size has
 no wrapper for them.
 
