@@ -116,24 +116,26 @@ First review
        ``GRAM_MACS = 1``, ``FILT_MACS = 1`` and ``INV_II = 64``, and every
        layout-size top-level test runs with these values.
 
-       ``make synth-layout`` of the whole design on the release 1.0 RTL
-       (``synth/release-rtl``) gives ``dn_inv`` 104,849 and
-       ``dn_filt`` 86,441 leaf cells, above the budget of about 40,000. Every
-       other unit is within it, the largest being ``dn_cfg`` (36,265),
-       ``dn_hin`` (30,501), ``dn_wbank`` (30,000), ``dn_eq`` (27,880),
-       ``dn_seq`` (25,355) and ``dn_gram`` (24,748).
+       ``make synth-layout`` of the whole design on the delivered RTL gives
+       ``dn_cinv`` 437,854, ``dn_wht`` 242,552, ``dn_inv`` 104,604,
+       ``dn_filt`` 95,325 and ``dn_hin`` 43,434 leaf cells, above the budget
+       of about 40,000. Every other unit is within it, the largest being
+       ``dn_cfg`` (39,148), ``dn_seq`` (30,437), ``dn_wbank`` (30,015),
+       ``dn_gram`` (28,792) and ``dn_eq`` (27,993).
 
-       Every unit and every path between units meets 3.0 ns before placement
-       in the same run, the worst with 909 ps of slack from the ``dn_wbank``
-       weight RAM into ``dn_eq``.
+       Every unit meets 3.0 ns before placement in the same run, the worst
+       being ``dn_cinv`` with 452 ps of slack, and so does every path between
+       units, the worst with 909 ps of slack from the ``dn_wbank`` weight RAM
+       into ``dn_eq``.
 
        ``make pnr PNR_UNIT=dn_<unit>`` lays out one unit at a time, and
        ``dn_inv`` and ``dn_filt`` as four and five parts of at most 26,313
        cells after synthesis (``syn/README.rst``, section Layout of a part of
        a unit).
 
-       Every unit, the ``dn_inv`` parts ``inv_shell``, ``inv_mul2``,
-       ``inv_add2`` and ``inv_inv2``, and every ``dn_filt`` part are routed
+       ``dn_cinv`` and ``dn_wht`` have not been laid out. Every other unit,
+       the ``dn_inv`` parts ``inv_shell``, ``inv_mul2``, ``inv_add2`` and
+       ``inv_inv2``, and every ``dn_filt`` part are routed
        with no DRC violation and no negative slack at WC and BC, and pass the
        flow's final report with its power grid check (BC hold of ``dn_gram``
        and ``dn_wbank`` not confirmed, ``pnr/bc-pin-cap``). Eleven of these
