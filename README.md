@@ -117,9 +117,8 @@ The top-level tests that pass in each build are listed below.
 | `m24x6x273` | `range_l6`, `abort_mid_re`, `truncate` (`irc_accuracy_range` and `irc_full_store` fail) |
 | `m32x8x106` | `range_l8`, `irc_mixed` |
 
-The IRC entries of this table come from `make test-top` runs of every IRC
-line of the test list on the integrated IRC design. The other entries are
-those of release 1.0 and were not run again for the IRC additions.
+Every entry of this table comes from the `make coverage` run of the whole
+suite on the delivered RTL (see Measured results).
 
 ## Status
 
