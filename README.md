@@ -82,9 +82,10 @@ together with the open IRC points of `dv/known_issues.txt`.
 
 Two sizes are shipped. The full size is the product. The layout size is the
 one that `make pnr` lays out, with the narrowest throughput values that its
-units accept, so that each unit comes close to what one layout run can take
-(ASAP7 implementation, `syn/README.rst`, its opening and section Layout of
-one unit). The Interface chapter (`doc/interface.rst`, section Parameters)
+units accept. Most units then fit one layout run (ASAP7 implementation,
+`syn/README.rst`, its opening and section Layout of one unit). `dn_inv` and
+`dn_filt` are laid out in parts, and `dn_cinv`, `dn_wht` and `dn_hin` are
+above the cell budget of one run (listed). The Interface chapter (`doc/interface.rst`, section Parameters)
 gives the parameter values of both sizes, the range that the RTL accepts and
 the rules that tie the parameters together.
 
