@@ -196,8 +196,9 @@ given once in the full-size column.
 
 - The synthesis of the odd layer counts (`NLAYER` 3, 5 and 7), and any timing
   of the full size after placement.
-- `make pnr` of the whole design in one run. Each unit is laid out alone,
-  and dn_inv and dn_filt as their parts.
+- `make pnr` of the whole design in one run, and any layout of `dn_cinv` and
+  `dn_wht`. The other units are laid out one at a time, `dn_inv` and
+  `dn_filt` as their parts.
 - The RE latency and the rate under 70 percent output backpressure at the
   layout size, because their tests run at the full size only.
 - Narrow filter shapes other than `FILT_MACS` 1 at 4 layers and 12 at 6
@@ -206,7 +207,12 @@ given once in the full-size column.
 - The IRC tests at the full size with the 11,880-cycle symbol, whose tables
   the budget check rejects, and the IRC SINR at 16 and 24 antennas, because
   `top/irc_accuracy_range` compares no SINR at or below 30 dB and fails.
-- Full-size synthesis and layout of `dn_cinv` and `dn_wht` in the make flow.
+- The full-size synthesis of `dn_cinv` and `dn_wht` (the `cinv` and `wht`
+  groups of `make synth`).
+- On the delivered RTL, the layouts of the seven runs that still come from
+  release 1.0 RTL (`pnr/release-rtl`), the full-size synthesis of `dn_filt`
+  and `make synth-top` (`synth/release-rtl`), and `make gate-sim`
+  (`gate/release-rtl`).
 
 ## Build and test
 
