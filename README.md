@@ -20,8 +20,8 @@ This is release 1.0 with IRC added, and the `VERSION` register still reads
 C model at every size, but at the full size the covariance inverter is slower
 than planned, so the weight path is too slow for an IRC allocation over the
 whole carrier. Its cycle estimate is 25,088 cycles against a symbol of 11,880,
-and the budget check rejects such a table, so the full-size IRC tests run with
-a stretched test symbol of 30,000 cycles. The cycle estimate of IRC tables
+and the budget check rejects such a table, so most full-size IRC tests run
+with a stretched test symbol of 30,000 cycles. The cycle estimate of IRC tables
 also misses its 5% target (see Status). The units that IRC adds have been
 synthesized only at the layout size, where they meet the clock but are far
 above the cell budget of one layout run, and they have not been laid out. Release 1.1 needs these fixed,
@@ -139,7 +139,7 @@ the C reference model.
 | Cycle estimate, over-budget rejection (code 5), `ESTIMATE` register | Works, within the 5% target on every table measured (see Measured results). That the estimate is an upper bound rests on these runs (listed) |
 | Datapath abort, counters 16 to 19, interrupt 8 | Works, checked against the C model at both sizes |
 | Covariance entries in the intake: kind bit decoded for IRC allocations only, groups at the head of the list, covariance store, missing runs, counters 21 to 23 | Works in `make test-dn_hin` (four builds, one with `dn_cinv` and its core). At the top level see the next row |
-| IRC weight path (`dn_cinv`, `dn_wht`, IRC Gram matrix, filter and gain, flag 7 and counter 24), bit-exact against the C model | Works at every size. At the layout size and in `m8x2x25` every IRC line of the test list passes with the test symbol of release 1.0, except the estimate targets below. At the full size an IRC allocation over the whole carrier has a cycle estimate above the 11,880-cycle symbol (25,088 cycles at 8 layers, 2-PRB granules and 8-PRB groups), which the budget check rejects with code 5 (`seq/irc-over-budget`), so the full-size IRC lines and those of the range builds with 16 or more antennas stretch the test symbol to 30,000 cycles (65,000 for the full covariance store), and pass there. `irc_full_store` cannot run in `m24x6x273`, whose estimate is above the largest `BUDGET`. `irc_accuracy_range` fails in those two builds because no SINR at or below 30 dB is compared. `top/irc_rate/full`, which sets the largest budget, holds `s_axis_smp_tready` low in 21,032 cycles over two slots and fails |
+| IRC weight path (`dn_cinv`, `dn_wht`, IRC Gram matrix, filter and gain, flag 7 and counter 24), bit-exact against the C model | Works at every size. At the layout size and in `m8x2x25` every IRC line of the test list passes with the test symbol of release 1.0, except the estimate targets below. At the full size an IRC allocation over the whole carrier has a cycle estimate above the 11,880-cycle symbol (25,088 cycles at 8 layers, 2-PRB granules and 8-PRB groups), which the budget check rejects with code 5 (`seq/irc-over-budget`). The full-size IRC lines therefore stretch the test symbol to 30,000 cycles (65,000 for the full covariance store), except `irc_reject`, `irc_mmse_bits`, `irc_estimate_budget`, `irc_estimate_small`, `slot_wrap_irc` and `irc_rate`, which keep the 11,880-cycle symbol. In the range builds `irc_order` (`m16x3x52`), `irc_accuracy_range` and `irc_full_store` stretch it too, and `irc_mixed` (`m32x8x106`) keeps it. At the full size and in the range builds every IRC line passes except the estimate targets below and four runs. `irc_full_store` fails in `m24x6x273`, whose estimate is above the largest `BUDGET`. `irc_accuracy_range` fails in `m16x4x106` and `m24x6x273` because no SINR at or below 30 dB is compared. `top/irc_rate/full`, which sets the largest budget, holds `s_axis_smp_tready` low in 21,032 cycles over two slots and fails |
 | Covariance inverter rate | Slower than planned at the full size (`cinv/rate`) |
 | IRC in the cycle estimate and the budget check | Included. No IRC table measured is above its estimate, but most are more than 5% below it, small tables most of all, so `top/irc_estimate`, `top/irc_estimate_long` and `top/irc_estimate_small` fail their target (figures in Measured results). With that margin the budget check rejects with code 5 some tables whose weight path would meet `BUDGET` |
 | Synthesis and layout of `dn_cinv` and `dn_wht` | Full-size synthesis and layout not run. `make synth` has a group for each unit (`cinv`, `wht`), which has not been run, so `make synth-top` fails for lack of their models. `make synth-layout` maps both at the layout size within 3.0 ns, at 437,854 and 242,552 leaf cells, and no layout has been run (`cinv/timing`, `wht/synth-scope`) |
