@@ -243,7 +243,7 @@ sets `JOBS` to the number of cores. The CPU time of each stage is given in
 | `make synth-top` | Timing of the full-size `dn_top` with a timing model of each unit from `make synth` (not in CI) |
 | `make synth-layout` | ASAP7 synthesis of the whole design at layout size (not in CI) |
 | `make pnr PNR_UNIT=dn_<unit>` | ASAP7 layout of one unit or part at layout size, then `make pnr-report` (not in CI) |
-| `make equiv` | eqy proof that the parts changed after their layout runs equal the RTL of those runs (not in CI) |
+| `make equiv` | eqy proof that laid-out units and parts equal the RTL of their layout runs, and that this RTL equals the delivered RTL (not in CI) |
 | `make gate-x` | Icarus Verilog simulation of the layout-size netlist from an unknown state (not in CI) |
 | `make gate-sim` | One 4-layer top-level test on the layout-size netlist under Verilator (not in CI) |
 
