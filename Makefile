@@ -71,7 +71,7 @@ help:
 	@echo "make synth       ASAP7 synthesis at full size, unit by unit, with the worst paths"
 	@echo "make synth-layout ASAP7 synthesis of the whole design at layout size"
 	@echo "make synth-top   full-size dn_top timed with a timing model of each make synth unit"
-	@echo "make equiv       eqy proof that the laid out parts equal the RTL of their layout runs"
+	@echo "make equiv       eqy proof that the laid out parts equal the RTL of their layout runs and the delivered RTL"
 	@echo "make pnr         ASAP7 layout at layout size, of one unit or part with PNR_UNIT=dn_UNIT[/PATH]"
 	@echo "make pnr-report  layout pass check of the runs of PNR_UNIT"
 	@echo "make pnr-hold    port hold after clock tree synthesis of the placed run of PNR_UNIT"

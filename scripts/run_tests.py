@@ -218,7 +218,7 @@ NETLIST_MODULE = re.compile(r"^(?=module\s)", re.MULTILINE)
 def split_cells(args, cells):
     # Give every netlist module its own copy of each cell model it uses. The inlining pass of
     # Verilator walks the instance list of a cell model once for every instance of it, and on
-    # the whole design (55,616 instances of DFFHQx4) it had not finished after 30 minutes.
+    # the release 1.0 netlist (55,616 instances of DFFHQx4) it had not finished after 30 minutes.
     folder = args.build / "netlist"
     netlist, copies = folder / "netlist.v", folder / "cells.v"
     sources = [args.gate] + cells
