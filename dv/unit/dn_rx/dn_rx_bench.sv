@@ -7,7 +7,8 @@ module dn_rx_bench
   import dn_pkg::*;
 #(
     parameter int NANT = 32,
-    parameter int NRB_MAX = 25
+    parameter int NRB_MAX = 25,
+    parameter bit WRAP = 1'b0
 );
   localparam int BEATS = smp_beats(NANT);
   localparam int DEPTH = NRB_MAX * SC_PER_PRB;
@@ -600,31 +601,59 @@ module dn_rx_bench
   endtask
 
   // ---------------------------------------------------------------------------
-  // Test sequence
+  // Slot numbers 10, 137, 8 and 10 again, each boundary 1 to 127 numbers after the one before
 
-  initial begin
+  // A symbol of slot 10 waits with no bank while three boundaries bring the number round to a
+  // new slot 10 of the same epoch. The bank of the new slot becomes ready before the old
+  // symbol's deadline. The old symbol's slot has no bank and no context from the boundary of
+  // slot 137 on, so its REs must leave late at their deadline, and a symbol of the new slot
+  // after them is equalized.
+  task automatic run_wrap();
     longint t0;
-    passed = 0;
-    failed = 0;
-    uncovered_expected = 0;
-    valid_pct = 100;
-    ready_pct = 100;
-    expect_bank_check = 1;
-    driver_flush = 0;
-    rst_n = 1'b0;
-    set_tables(8000, 8000);
-    cfg_bus.cur = '{valid: 1'b1, slot: 8'd10, epoch: 4'd2};
-    cfg_bus.prev = '{valid: 1'b1, slot: 8'd9, epoch: 4'd1};
-    cfg_bus.intake_lead = 16'd300;
-    cfg_bus.boundary = 1'b0;
-    b_state = {BANK_READ, BANK_READY};
+    $display("[%0d] slot number round to a waiting symbol", cycle);
+    set_tables(20000, 20000);
+    set_banks({BANK_FREE, BANK_FREE});
+    @(negedge clk);
     b_slot = {8'd9, 8'd10};
-    b_epoch = {4'd1, 4'd2};
-    b_expired = '0;
-    $urandom(32'd4242);
-    repeat (4) @(posedge clk);
-    rst_n = 1'b1;
+    b_epoch = {4'd2, 4'd2};
+    late_first_cycle = -1;
+    ready_pct = 100;
+    valid_pct = 100;
+    make_symbol(8'd10, 4'd1, 4'd2, 2 * SC_PER_PRB, 1);
+    wait (beat_q.size() == 0);
+    t0 = sym_start_cycle;
+    repeat (200) @(posedge clk);
+    check(res_out == 0, "waiting symbol left with no bank");
 
+    // Boundaries of slots 137, 8 and 10, 20 cycles apart
+    @(negedge clk);
+    cfg_bus.prev = cfg_bus.cur;
+    cfg_bus.cur = '{valid: 1'b1, slot: 8'd137, epoch: 4'd2};
+    repeat (20) @(negedge clk);
+    cfg_bus.prev = cfg_bus.cur;
+    cfg_bus.cur = '{valid: 1'b1, slot: 8'd8, epoch: 4'd2};
+    repeat (20) @(negedge clk);
+    cfg_bus.prev = cfg_bus.cur;
+    cfg_bus.cur = '{valid: 1'b1, slot: 8'd10, epoch: 4'd2};
+
+    // The bank of the new slot 10 turns ready
+    repeat (100) @(negedge clk);
+    b_slot[0] = 8'd10;
+    b_epoch[0] = 4'd2;
+    b_state[0] = BANK_READY;
+    drain("old symbol of slot 10", 40000);
+    check(late_first_cycle - t0 == 20000, $sformatf(
+          "first RE of the old slot 10 late after %0d cycles, expected 20000",
+          late_first_cycle < 0 ? late_first_cycle : late_first_cycle - t0));
+
+    // A symbol of the new slot takes the bank
+    make_symbol(8'd10, 4'd2, 4'd2, 2 * SC_PER_PRB, 0);
+    drain("symbol of the new slot 10", 20000);
+  endtask
+
+  // Tagging, buffering, late release, abort and reset cases
+  task automatic run_main();
+    longint t0;
     // Both contexts with their banks ready, under random backpressure
     $display("[%0d] tagging and order", cycle);
     for (int phase = 0; phase < 4; phase++) begin
@@ -886,6 +915,39 @@ module dn_rx_bench
     @(posedge clk);
     check(s_tvalid && s_tready, "beat taken in the first cycle after reset");
     drain("after reset", 20000);
+
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Test sequence
+
+  initial begin
+    passed = 0;
+    failed = 0;
+    uncovered_expected = 0;
+    valid_pct = 100;
+    ready_pct = 100;
+    expect_bank_check = 1;
+    driver_flush = 0;
+    rst_n = 1'b0;
+    set_tables(8000, 8000);
+    cfg_bus.cur = '{valid: 1'b1, slot: 8'd10, epoch: 4'd2};
+    cfg_bus.prev = '{valid: 1'b1, slot: 8'd9, epoch: 4'd1};
+    cfg_bus.intake_lead = 16'd300;
+    cfg_bus.boundary = 1'b0;
+    b_state = {BANK_READ, BANK_READY};
+    b_slot = {8'd9, 8'd10};
+    b_epoch = {4'd1, 4'd2};
+    b_expired = '0;
+    $urandom(32'd4242);
+    repeat (4) @(posedge clk);
+    rst_n = 1'b1;
+
+    if (WRAP) begin
+      run_wrap();
+    end else begin
+      run_main();
+    end
 
     $display("%0d REs out, TREADY low for %0d cycles", res_out, tready_low_cycles);
     $display("%0d passed, %0d failed", passed, failed);

@@ -10,7 +10,8 @@ module dn_wht_bench
     parameter int WHT_MACS = 8,
     parameter int SLOTS = 8,
     parameter logic [31:0] SEED = 1,
-    parameter bit RATE = 1'b0
+    parameter bit RATE = 1'b0,
+    parameter bit STRIDE = 1'b0
 ) (
     input  logic clk,
     output logic done,
@@ -354,6 +355,29 @@ module dn_wht_bench
     end
   endtask
 
+  // List slots 0, 127 and 254, each number 127 after the one before. Slot 0 holds three MMSE
+  // granules and slot 127 two, which fit the store, so its close is sent while both wait there.
+  // Slot 254 holds two groups of two IRC granules, the first group missing so that it is
+  // committed in the cycle the inverter takes it.
+  task automatic build_stride();
+    build_whole_slot(0, 1'b0);
+    for (int gidx = 0; gidx < 2; gidx++) begin
+      make_granule(127, gidx, 0, 1'b0, $sformatf("slot 127 granule %0d (MMSE)", gidx));
+    end
+    granules[granules.size()-1].close_after = 1'b1;
+    granules[granules.size()-1].close_count = 2;
+    list_close(127);
+    make_entry(254, 0, 1'b1);
+    make_entry(254, 1, 1'b0);
+    for (int gidx = 0; gidx < 4; gidx++) begin
+      make_granule(254, gidx, gidx / 2, 1'b1, $sformatf("slot 254 granule %0d (group %0d)", gidx,
+                                                       gidx / 2));
+    end
+    granules[granules.size()-1].close_after = 1'b1;
+    granules[granules.size()-1].close_count = 4;
+    list_close(254);
+  endtask
+
   // ---------------------------------------------------------------------
   // Granule store model: two granules, column data one cycle after the index
 
@@ -567,6 +591,7 @@ module dn_wht_bench
   end
 
   int delivered = 0;
+  int hold_slot = -1;
   int reading = 0;
   int read_count;
   int cooldown = 0;
@@ -601,7 +626,8 @@ module dn_wht_bench
 
       if (cooldown > 0) begin
         cooldown--;
-      end else if (reading == 0 && gram_bus.valid) begin
+      end else if (reading == 0 && gram_bus.valid
+                   && !(granules[delivered].intake == hold_slot && committed == 0)) begin
         dn_gran_hdr_t want;
         head = granules[delivered];
         want = head.hdr;
@@ -753,6 +779,7 @@ module dn_wht_bench
     commit_gap = 0;
     write_col = -1;
     delivered = 0;
+    hold_slot = -1;
     reading = 0;
     cooldown = 0;
     pend_valid[0] = 1'b0;
@@ -830,13 +857,49 @@ module dn_wht_bench
              NLAYER, WHT_MACS, kind, delivered, beats_seen);
   endtask
 
-  initial begin
-    passed = 0;
-    failed = 0;
-    done = 1'b0;
-    pend_valid[0] = 1'b0;
-    pend_valid[1] = 1'b0;
+  // Hold slot 127's granules in the store until the inverter has committed a group of slot 254,
+  // as a slow weight path behind the whitening unit would. The last drained close is then
+  // slot 0's, 2 numbers after slot 254 modulo 256, and no group of slot 254 may be released
+  // before its granules have used it.
+  task automatic run_stride();
+    int limit;
+    bit finished;
+    rst_n <= 1'b0;
+    @(posedge clk);
+    reset_models();
+    build_stride();
+    hold_slot = 127;
+    irc_count = count_irc();
+    $display("[%0dx%0d, %0d MACs] stride run: slots 0, 127 and 254, %0d groups, %0d granules",
+             NANT, NLAYER, WHT_MACS, entries.size(), granules.size());
+    rst_n <= 1'b1;
 
+    // Give up well after a passing run would end, so a granule that waits for a released
+    // group fails here
+    limit = 20000;
+    finished = 1'b0;
+    for (int c = 0; c < limit && !finished; c++) begin
+      @(posedge clk);
+      finished = delivered == granules.size() && beats_seen == irc_count * BEATS
+          && closes_sent == closes_listed && next_entry == entries.size() && write_col < 0
+          && commit_gap <= 0 && released == committed;
+    end
+    repeat (20) @(posedge clk);
+    check(finished, $sformatf(
+          "stride run stalled: %0d of %0d granules, %0d of %0d closes, %0d of %0d groups released",
+          delivered,
+          granules.size(),
+          closes_sent,
+          closes_listed,
+          released,
+          entries.size()
+          ));
+    $display("[%0dx%0d, %0d MACs] stride run: %0d granules and %0d beats compared", NANT, NLAYER,
+             WHT_MACS, delivered, beats_seen);
+  endtask
+
+  // Reset run, main list and slot-number wraps
+  task automatic run_main();
     // Run a first list and reset the unit in mid-traffic
     build_slots(16, (SLOTS + 1) / 2);
     stop_after = granules.size() / 2;
@@ -890,6 +953,19 @@ module dn_wht_bench
     // Bring slot numbers round twice with IRC slots, then twice with MMSE slots
     run_wrap(1'b1);
     run_wrap(1'b0);
+  endtask
+
+  initial begin
+    passed = 0;
+    failed = 0;
+    done = 1'b0;
+    pend_valid[0] = 1'b0;
+    pend_valid[1] = 1'b0;
+    if (STRIDE) begin
+      run_stride();
+    end else begin
+      run_main();
+    end
     done = 1'b1;
   end
 
