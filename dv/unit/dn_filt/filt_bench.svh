@@ -14,7 +14,8 @@ module filt_bench #(
     parameter int SEED = 1,
     parameter int RATE_TARGET = 40,
     parameter bit RATE_CHECK = 1'b0,
-    parameter bit UNREAD_NOISE = 1'b0
+    parameter bit UNREAD_NOISE = 1'b0,
+    parameter bit STRIDE = 1'b0
 ) (
     input  logic clk,
     input  logic rst_n,
@@ -870,7 +871,49 @@ module filt_bench #(
     @(posedge rst_n);
     @(posedge clk);
 
-    if (UNREAD_NOISE) begin
+    if (STRIDE) begin
+      // Slot 14 loses its bank with ten granules still due from the inverter. The boundaries of
+      // slots 141 and 12 pass with no granule, and slot 14 comes round again with four granules
+      // and its close while the old ones are still due. The old granules must be dropped and
+      // the new ones written to a bank of their own.
+      expected_releases = 0;
+      slot = 14;
+      $display("%s slot 14: bank lost with 10 of 16 granules due 3,000 cycles later", name);
+      for (int i = 0; i < 16; i++) begin
+        push_granule(make_granule(
+                     slot, i, $urandom_range(1, NLAYER), "random", random_noise(), random_mask(), 16
+                     ), (i < 6) ? 0 : 3000);
+      end
+      while (metas_in_slot < 5) @(posedge clk);
+      lose_now <= 1'b1;
+      @(posedge clk);
+      lose_now <= 1'b0;
+      send_close(slot, 16);
+
+      // Empty slots 141 and 12, each 127 numbers after the slot before
+      $display("%s slots 141 and 12: closes with count 0", name);
+      for (int s = 141; s < 141 + 2 * 127; s += 127) begin
+        int limit;
+        send_close(s % 256, 0);
+        expected_releases++;
+        limit = cycle + 2000;
+        while (releases < expected_releases && cycle < limit) @(posedge clk);
+        check($sformatf("empty slot %0d released", s % 256), releases == expected_releases);
+      end
+
+      $display("%s slot 14 again: 4 granules and their close, old granules still due", name);
+      check("old granules of slot 14 still due", ring_q.size() > 0 && ring_q[0].slot == 14);
+      for (int i = 0; i < 4; i++) begin
+        push_granule(make_granule(
+                     slot, i, $urandom_range(1, NLAYER), "random", random_noise(), random_mask(), 16
+                     ), 0);
+      end
+      send_close(slot, 4);
+      expected_releases++;
+      wait_idle(expected_releases);
+      check("every granule of the new slot 14 written", expect_q.size() == 0);
+      check("a bank for the new slot 14", releases == expected_releases);
+    end else if (UNREAD_NOISE) begin
       // Diagonal blocks whose only nonzero entries are those the filter never reads
       expected_releases = 0;
       for (int layers = 3; layers <= NLAYER; layers++) begin
@@ -1100,7 +1143,8 @@ module filt_run #(
     parameter int SEED = 1,
     parameter int RATE_TARGET = 40,
     parameter bit RATE_CHECK = 1'b0,
-    parameter bit UNREAD_NOISE = 1'b0
+    parameter bit UNREAD_NOISE = 1'b0,
+    parameter bit STRIDE = 1'b0
 );
 
   logic clk = 1'b0;
@@ -1120,7 +1164,8 @@ module filt_run #(
       .SEED(SEED),
       .RATE_TARGET(RATE_TARGET),
       .RATE_CHECK(RATE_CHECK),
-      .UNREAD_NOISE(UNREAD_NOISE)
+      .UNREAD_NOISE(UNREAD_NOISE),
+      .STRIDE(STRIDE)
   ) u_bench (
       .clk(clk),
       .rst_n(rst_n),
