@@ -4,7 +4,8 @@
 
 module dn_inv_p2_env #(
     parameter int II = 1,
-    parameter int NLAYER = 8
+    parameter int NLAYER = 8,
+    parameter bit STRIDE = 1'b0
 ) (
     input  logic clk,
     input  logic rst_n,
@@ -187,88 +188,124 @@ module dn_inv_p2_env #(
     @(posedge rst_n);
     repeat (3) @(posedge clk);
 
-    // Blocks of 1 to 32 granules
-    $display("tb_dn_inv_p2 NLAYER=%0d II=%0d: blocks of 1 to 32 granules", NLAYER, II);
-    for (int n = 1; n <= GRAN_BLOCK; n++) begin
-      for (int g = 0; g < n; g++) begin
-        nant = 4 + int'($urandom % 29);
-        send(1, total % 512, g == n - 1, nant, 1 + int'($urandom % 2), $urandom % 16 == 0,
-             $urandom % 20 == 0);
+    if (STRIDE) begin
+      // Slot 9 announces its close with 4 granules after 3 have reached the ring. Empty slots
+      // 136 and 7 follow, and slot 9 comes round again and announces 2 granules before the
+      // last granule of the old slot 9 arrives. No granule carries block_last, so each block
+      // ends only at its own slot's close.
+      $display("tb_dn_inv_p2 NLAYER=%0d II=%0d: slot 9 again while its last granule is due",
+               NLAYER, II);
+      for (int g = 0; g < 3; g++) begin
+        send(9, g, 1'b0, 8, 2, 1'b0, 1'b0);
         total++;
       end
-    end
-
-    // A run without block_last splits at 32
-    $display("tb_dn_inv_p2 NLAYER=%0d II=%0d: 70 granules split at 32", NLAYER, II);
-    for (int g = 0; g < 70; g++) begin
-      send(2, g, g == 69, 32, 2, 1'b0, 1'b0);
+      close(8'd9, 10'd4);
+      close(8'd136, '0);
+      close(8'd7, '0);
+      close(8'd9, 10'd2);
+      send(9, 3, 1'b0, 8, 2, 1'b0, 1'b0);
       total++;
-    end
-
-    // A new slot closes the open block, then a close with every granule present
-    $display("tb_dn_inv_p2 NLAYER=%0d II=%0d: slot change and intake close", NLAYER, II);
-    for (int g = 0; g < 5; g++) begin
-      send(3, g, 1'b0, 16, 2, 1'b0, 1'b0);
-      total++;
-    end
-    for (int g = 0; g < 4; g++) begin
-      send(4, g, 1'b0, 16, 1, 1'b0, 1'b0);
-      total++;
-    end
-    repeat (20) @(posedge clk);
-    close(8'd4, 10'd4);
-
-    // A close announced before its last granules reach the ring
-    $display("tb_dn_inv_p2 NLAYER=%0d II=%0d: intake close ahead of its granules", NLAYER, II);
-    for (int g = 0; g < 3; g++) begin
-      send(5, g, 1'b0, 8, 2, 1'b0, 1'b0);
-      total++;
-    end
-    close(8'd5, 10'd6);
-    for (int g = 3; g < 6; g++) begin
-      send(5, g, 1'b0, 8, 2, 1'b0, 1'b0);
-      total++;
-    end
-
-    // Near-singular granules from zero noise and equal columns
-    $display("tb_dn_inv_p2 NLAYER=%0d II=%0d: near-singular granules", NLAYER, II);
-    for (int g = 0; g < 8; g++) begin
-      send(6, g, g == 7, 12, 2, 1'b1, 1'b0);
-      total++;
-    end
-
-    // A slot number that comes round after 255 slots with no granule, closed once after its
-    // granules and once ahead of them, with no block_last in either slot
-    $display("tb_dn_inv_p2 NLAYER=%0d II=%0d: slot 7 again after 255 empty slots", NLAYER, II);
-    for (int g = 0; g < 3; g++) begin
-      send(7, g, 1'b0, 8, 2, 1'b0, 1'b0);
-      total++;
-    end
-    repeat (20) @(posedge clk);
-    close(8'd7, 10'd3);
-    for (int round = 0; round < 2; round++) begin
-      for (int s = 8; s < 7 + 256; s++) begin
-        close(SLOT_W'(s), '0);
-      end
-      if (round == 1) begin
-        close(8'd7, 10'd2);
-      end
       for (int g = 0; g < 2; g++) begin
-        send(7, g, 1'b0, 8, 2, 1'b0, 1'b0);
+        send(9, g, 1'b0, 8, 2, 1'b0, 1'b0);
         total++;
       end
-      if (round == 0) begin
-        repeat (20) @(posedge clk);
-        close(8'd7, 10'd2);
-      end
 
-      // Give the block a bound far above its steps, then check that it was inverted
+      // Give both blocks a bound far above their steps
       for (int c = 0; c < 20000 && consumed < total; c++) begin
         @(posedge clk);
       end
       check(consumed == total, $sformatf(
-            "slot 7 after the wrap, closed %s its granules: %0d of %0d granules inverted",
-            (round == 0) ? string'("after") : string'("ahead of"), consumed, total));
+            "both slots numbered 9 closed at their own counts: %0d of %0d granules inverted",
+            consumed, total));
+
+      // Push any block left open with a granule of another slot, so the run can drain
+      send(20, 0, 1'b1, 8, 2, 1'b0, 1'b0);
+      total++;
+    end else begin
+      // Blocks of 1 to 32 granules
+      $display("tb_dn_inv_p2 NLAYER=%0d II=%0d: blocks of 1 to 32 granules", NLAYER, II);
+      for (int n = 1; n <= GRAN_BLOCK; n++) begin
+        for (int g = 0; g < n; g++) begin
+          nant = 4 + int'($urandom % 29);
+          send(1, total % 512, g == n - 1, nant, 1 + int'($urandom % 2), $urandom % 16 == 0,
+               $urandom % 20 == 0);
+          total++;
+        end
+      end
+
+      // A run without block_last splits at 32
+      $display("tb_dn_inv_p2 NLAYER=%0d II=%0d: 70 granules split at 32", NLAYER, II);
+      for (int g = 0; g < 70; g++) begin
+        send(2, g, g == 69, 32, 2, 1'b0, 1'b0);
+        total++;
+      end
+
+      // A new slot closes the open block, then a close with every granule present
+      $display("tb_dn_inv_p2 NLAYER=%0d II=%0d: slot change and intake close", NLAYER, II);
+      for (int g = 0; g < 5; g++) begin
+        send(3, g, 1'b0, 16, 2, 1'b0, 1'b0);
+        total++;
+      end
+      for (int g = 0; g < 4; g++) begin
+        send(4, g, 1'b0, 16, 1, 1'b0, 1'b0);
+        total++;
+      end
+      repeat (20) @(posedge clk);
+      close(8'd4, 10'd4);
+
+      // A close announced before its last granules reach the ring
+      $display("tb_dn_inv_p2 NLAYER=%0d II=%0d: intake close ahead of its granules", NLAYER, II);
+      for (int g = 0; g < 3; g++) begin
+        send(5, g, 1'b0, 8, 2, 1'b0, 1'b0);
+        total++;
+      end
+      close(8'd5, 10'd6);
+      for (int g = 3; g < 6; g++) begin
+        send(5, g, 1'b0, 8, 2, 1'b0, 1'b0);
+        total++;
+      end
+
+      // Near-singular granules from zero noise and equal columns
+      $display("tb_dn_inv_p2 NLAYER=%0d II=%0d: near-singular granules", NLAYER, II);
+      for (int g = 0; g < 8; g++) begin
+        send(6, g, g == 7, 12, 2, 1'b1, 1'b0);
+        total++;
+      end
+
+      // A slot number that comes round after 255 slots with no granule, closed once after its
+      // granules and once ahead of them, with no block_last in either slot
+      $display("tb_dn_inv_p2 NLAYER=%0d II=%0d: slot 7 again after 255 empty slots", NLAYER, II);
+      for (int g = 0; g < 3; g++) begin
+        send(7, g, 1'b0, 8, 2, 1'b0, 1'b0);
+        total++;
+      end
+      repeat (20) @(posedge clk);
+      close(8'd7, 10'd3);
+      for (int round = 0; round < 2; round++) begin
+        for (int s = 8; s < 7 + 256; s++) begin
+          close(SLOT_W'(s), '0);
+        end
+        if (round == 1) begin
+          close(8'd7, 10'd2);
+        end
+        for (int g = 0; g < 2; g++) begin
+          send(7, g, 1'b0, 8, 2, 1'b0, 1'b0);
+          total++;
+        end
+        if (round == 0) begin
+          repeat (20) @(posedge clk);
+          close(8'd7, 10'd2);
+        end
+
+        // Give the block a bound far above its steps, then check that it was inverted
+        for (int c = 0; c < 20000 && consumed < total; c++) begin
+          @(posedge clk);
+        end
+        check(consumed == total, $sformatf(
+              "slot 7 after the wrap, closed %s its granules: %0d of %0d granules inverted",
+              (round == 0) ? string'("after") : string'("ahead of"), consumed, total));
+      end
+
     end
 
     // Wait for the filter side to drain
