@@ -11,7 +11,7 @@ module dn_wht_bench
     parameter int SLOTS = 8,
     parameter logic [31:0] SEED = 1,
     parameter bit RATE = 1'b0,
-    parameter bit STRIDE = 1'b0
+    parameter int STRIDE = 0
 ) (
     input  logic clk,
     output logic done,
@@ -466,6 +466,8 @@ module dn_wht_bench
   // intakes of the slots before its own have closed
 
   int next_entry = 0;
+  int hold_entry = -1;
+  int hold_until = 0;
   int committed = 0;
   int released = 0;
   int ring_fifo[$];
@@ -541,6 +543,7 @@ module dn_wht_bench
       end else if (commit_gap > 0) begin
         commit_gap--;
       end else if (next_entry < entries.size() && committed - released < QRING_DEPTH
+                   && !(next_entry == hold_entry && delivered < hold_until)
                    && (closes_sent == closes_listed
                    || listed_closes[closes_sent] >= entries[next_entry].slot)) begin
         write_entry = next_entry;
@@ -774,6 +777,7 @@ module dn_wht_bench
     closes_listed = 0;
     listed_closes.delete();
     next_entry = 0;
+    hold_entry = -1;
     committed = 0;
     released = 0;
     commit_gap = 0;
@@ -857,21 +861,63 @@ module dn_wht_bench
              NLAYER, WHT_MACS, kind, delivered, beats_seen);
   endtask
 
-  // Hold slot 127's granules in the store until the inverter has committed a group of slot 254,
-  // as a slow weight path behind the whitening unit would. The last drained close is then
-  // slot 0's, 2 numbers after slot 254 modulo 256, and no group of slot 254 may be released
-  // before its granules have used it.
+  // List slot 0 with two groups and two IRC granules of the first, then slots 127 and 254 with
+  // two MMSE granules each, and slot 381 (number 125) with four groups of one IRC granule each.
+  // The second group of slot 0 has no granule, so its slot's close can drain before it is
+  // committed.
+  task automatic build_held();
+    make_entry(0, 0, 1'b0);
+    make_entry(0, 1, 1'b0);
+    for (int gidx = 0; gidx < 2; gidx++) begin
+      make_granule(0, gidx, 0, 1'b1, $sformatf("slot 0 granule %0d (group 0)", gidx));
+    end
+    granules[granules.size()-1].close_after = 1'b1;
+    granules[granules.size()-1].close_count = 2;
+    list_close(0);
+    for (int slot = 127; slot <= 254; slot += 127) begin
+      for (int gidx = 0; gidx < 2; gidx++) begin
+        make_granule(slot, gidx, 0, 1'b0, $sformatf("slot %0d granule %0d (MMSE)", slot, gidx));
+      end
+      granules[granules.size()-1].close_after = 1'b1;
+      granules[granules.size()-1].close_count = 2;
+      list_close(slot);
+    end
+    for (int pos = 0; pos < 4; pos++) begin
+      make_entry(381, pos, 1'b0);
+    end
+    for (int gidx = 0; gidx < 4; gidx++) begin
+      make_granule(381, gidx, gidx, 1'b1, $sformatf("slot 381 (number 125) granule %0d (group %0d)",
+                                                    gidx, gidx));
+    end
+    granules[granules.size()-1].close_after = 1'b1;
+    granules[granules.size()-1].close_count = 4;
+    list_close(381);
+  endtask
+
+  // In the release run, hold slot 127's granules in the store until the inverter has committed
+  // a group of slot 254, as a slow weight path behind the whitening unit would. The last drained
+  // close is then slot 0's, 2 numbers after slot 254 modulo 256, and no group of slot 254 may be
+  // released before its granules have used it. In the held run, hold the commit of the second
+  // group of slot 0 until the Gram unit has taken every granule of slots 127 and 254, as a slow
+  // inverter would. That group must then be released at the ring head, because its slot has
+  // drained, so that the four groups of slot 381 can pass the ring.
   task automatic run_stride();
     int limit;
     bit finished;
     rst_n <= 1'b0;
     @(posedge clk);
     reset_models();
-    build_stride();
-    hold_slot = 127;
+    if (STRIDE == 1) begin
+      build_stride();
+      hold_slot = 127;
+    end else begin
+      build_held();
+      hold_entry = 1;
+      hold_until = 6;
+    end
     irc_count = count_irc();
-    $display("[%0dx%0d, %0d MACs] stride run: slots 0, 127 and 254, %0d groups, %0d granules",
-             NANT, NLAYER, WHT_MACS, entries.size(), granules.size());
+    $display("[%0dx%0d, %0d MACs] stride run: %0d closes, %0d groups, %0d granules", NANT, NLAYER,
+             WHT_MACS, closes_listed, entries.size(), granules.size());
     rst_n <= 1'b1;
 
     // Give up well after a passing run would end, so a granule that waits for a released
@@ -961,7 +1007,7 @@ module dn_wht_bench
     done = 1'b0;
     pend_valid[0] = 1'b0;
     pend_valid[1] = 1'b0;
-    if (STRIDE) begin
+    if (STRIDE != 0) begin
       run_stride();
     end else begin
       run_main();

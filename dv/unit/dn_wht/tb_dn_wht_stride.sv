@@ -27,7 +27,7 @@ module tb_dn_wht_stride;
       .WHT_MACS(8),
       .SLOTS(3),
       .SEED(32'h0127_0254),
-      .STRIDE(1'b1)
+      .STRIDE(1)
   ) u_bench (
       .clk(clk),
       .done(done[0]),
