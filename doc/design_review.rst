@@ -129,9 +129,9 @@ First review
        into ``dn_eq``.
 
        ``make pnr PNR_UNIT=dn_<unit>`` lays out one unit at a time, and
-       ``dn_inv`` and ``dn_filt`` as four and five parts of at most 26,313
-       cells after synthesis (``syn/README.rst``, section Layout of a part of
-       a unit).
+       ``dn_inv``, ``dn_filt`` and ``dn_hin`` as four, five and two parts of
+       at most 36,023 cells after synthesis on the delivered RTL
+       (``syn/README.rst``, section Layout of a part of a unit).
 
        ``dn_cinv`` and ``dn_wht`` have not been laid out. Every other unit,
        the ``dn_inv`` parts ``inv_shell``, ``inv_mul2``, ``inv_add2`` and
