@@ -145,7 +145,7 @@ the C reference model.
 | Synthesis and layout of `dn_cinv` and `dn_wht` | Full-size synthesis and layout not run. `make synth` has a group for each unit (`cinv`, `wht`), which has not been run, so `make synth-top` fails for lack of their models. `make synth-layout` maps both at the layout size within 3.0 ns, at 437,854 and 242,552 leaf cells, and no layout has been run (`cinv/timing`, `wht/synth-scope`) |
 | Coverage of `dn_cinv` and `dn_wht` | Measured as units of their own by `make coverage` (see Measured results) |
 | Synthesis | At full size every unit synthesized on the delivered RTL meets 3.0 ns before placement (see Measured results). The full-size figure of dn_filt and the paths between units come from the release 1.0 RTL, where they met 3.0 ns, and are listed as a miss (`synth/release-rtl`). At the layout size the whole delivered design, dn_cinv and dn_wht included, meets 3.0 ns, and dn_cinv, dn_wht, dn_inv, dn_filt and dn_hin are above the DR-5 cell budget (listed) |
-| Layout and netlist simulation | `make pnr PNR_UNIT=...` lays out one unit or part, and every run passes every check and the flow's final report (BC hold of `dn_gram` and `dn_wbank` not confirmed, listed). Of the 18 runs, `dn_out` and `dn_eq` were laid out on the delivered RTL, and `make equiv` proves the RTL of 9 more runs equal to the delivered RTL. The other 7 runs are of release 1.0 RTL that has changed since, and are listed as a miss (`pnr/release-rtl`). `make gate-x` passes on the whole-design layout-size netlist of the delivered RTL. `make gate-sim` passes on that of the release 1.0 RTL and has not finished on the delivered RTL (`gate/release-rtl`) |
+| Layout and netlist simulation | `make pnr PNR_UNIT=...` lays out one unit or part, and every run passes every check and the flow's final report (BC hold of `dn_gram` and `dn_wbank` not confirmed, listed). Of the 18 runs, `dn_out` and `dn_eq` were laid out on the delivered RTL, and `make equiv` proves the RTL of 9 more runs equal to the delivered RTL. The other 7 runs are of release 1.0 RTL that has changed since, and are listed as a miss (`pnr/release-rtl`). `make gate-x` passes on the whole-design layout-size netlist of the delivered RTL. `make gate-sim` passes on that of the release 1.0 RTL. On the delivered RTL its build ran out of memory at 15.6 GB on a shared machine, so the test has not run (`gate/release-rtl`) |
 
 Every open point is listed in `dv/known_issues.txt` with its reason.
 
@@ -186,7 +186,7 @@ given once in the full-size column.
 | Leaf cells per unit, for the layout flow | about 40,000 (design-review case DR-5) | not applicable | missed on the delivered RTL by dn_cinv (437,854), dn_wht (242,552), dn_inv (104,604), dn_filt (95,325) and dn_hin (43,434), every other unit within | `make synth-layout` (each unit in `syn/README.rst`, section Results) |
 | Layout, every net routed, no DRC violation, no negative setup or hold slack at WC and BC | every unit or part passes | not applicable | 11 of 18 runs pass on the delivered RTL (2 runs of it, 9 proved equal to it). The other 7 pass on release 1.0 RTL and are missing on the delivered RTL (listed). BC hold of dn_gram and dn_wbank not confirmed (listed). Figures in `syn/README.rst`, section Layout results | `make pnr PNR_UNIT=...`, `make pnr-report` and `make equiv` |
 | Control outputs of the netlist from an unknown state | known from the third reset cycle, 0 in reset | not applicable | 3,240 of 3,240 checks (12 outputs, 14 reset and 256 idle cycles) on the delivered RTL | `make gate-x` |
-| Top-level test `gran_l4` on the netlist against the C model | every check passes | not applicable | 240,374 of 240,374 checks, 1,584 of 1,584 output beats exact on the release 1.0 netlist, not run on the delivered RTL (listed) | `make gate-sim` |
+| Top-level test `gran_l4` on the netlist against the C model | every check passes | not applicable | 240,374 of 240,374 checks, 1,584 of 1,584 output beats exact on the release 1.0 netlist. Not run on the delivered RTL, whose build ran out of memory at 15.6 GB (listed) | `make gate-sim` |
 | Line and branch coverage of `rtl/`, in total and per unit, over all seven builds, and the cover bins of `doc/testplan.rst` | at least 90 percent, every bin hit | 99.4 percent of lines, 99.3 percent of branches, each unit at 93.7 percent or above (the lines of dn_hin), dn_cinv and dn_wht included, 73 of 73 bins | whole suite | `make coverage`, run by `make ci` in `.ci/run` |
 | Mutants killed | 30 rows, at most two waived | 38 of 40 killed, 2 waived as proved equivalent (M50, M52) | whole table (`doc/testplan.rst`, section Mutants) | `make mutants`, run by `make ci` in `.ci/run` |
 | Proofs | every property proved, every cover reached | 11 of 11 tasks of the 5 proofs pass (`doc/testplan.rst`, section Formal proofs) | whole suite | `make formal`, run by `make ci` in `.ci/run` |
