@@ -374,6 +374,23 @@ names its sizes, and a parameter-range size runs only the lines that name it.
        cycles before their deadline
      - ``est_skip_close``, ``est_skip_computed``, ``est_skip_complete``,
        ``est_skip_waiting``, ``est_skip_wrap``
+   * - ``boundary_pair``
+     - Boundary 13 comes ``+gap`` cycles (1, 2 or 3) after boundary 12, while
+       slot 10's intake is open with granule 0 taken 64 cycles before boundary
+       12 and slot 11's intake waits behind it. Both slots close with every
+       outstanding granule missing, so counter 9 must reach 5. Interrupt 4 is
+       cleared by a write accepted in cycle ``b + 2`` of boundary 13, the
+       event cycle of slot 11's missing granules, and must stay set. Slot
+       11's granules must then be dropped on counter 7 and its REs leave with
+       ``UNKNOWN_SLOT``, and slots 12 and 13 must equalize every covered RE.
+       With ``+mode=beat`` counter 9 is read in cycle ``b + 4`` of boundary
+       13 in place of the clear, and the first beat of slot 11's granule 0
+       is taken in the cycle of boundary 12. Its next beat must not be taken
+       before the judgment cycle that the Interface chapter gives (``b + 4``,
+       ``b + 5`` and ``b + 3`` of boundary 12 at the three gaps)
+     - ``boundary_pair_1``, ``boundary_pair_2``, ``boundary_pair_3``,
+       ``boundary_pair_beat_1``, ``boundary_pair_beat_2``,
+       ``boundary_pair_beat_3``
 
 A top-level test that sends samples ends by draining the block, and it fails
 if a sample symbol or estimate granule it queued has not been taken, or an

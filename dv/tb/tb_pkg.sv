@@ -260,6 +260,7 @@ package tb_pkg;
   `include "tb_test_est_close.svh"
   `include "tb_test_est_held.svh"
   `include "tb_test_est_skip.svh"
+  `include "tb_test_boundary_pair.svh"
   `include "tb_test_irc.svh"
   `include "tb_test_slot_wrap.svh"
 endpackage

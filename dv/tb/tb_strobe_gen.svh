@@ -14,6 +14,9 @@ class tb_strobe_gen;
   // Slot numbers of the next boundaries, in place of counting up
   int planned[$];
 
+  // Cycles from the next boundaries to the boundary after each, in place of a whole slot
+  int gaps[$];
+
   function new(virtual tb_ctl_if ctl, tb_run_state state);
     this.ctl = ctl;
     this.state = state;
@@ -69,6 +72,12 @@ class tb_strobe_gen;
         ctl.sym_index  <= 4'(sym);
         ctl.slot_num   <= 8'(slot_num);
         next_strobe += sym_cycles;
+
+        // Bring the next boundary forward by a planned gap
+        if (sym == 0 && gaps.size() > 0) begin
+          next_strobe += longint'(gaps.pop_front() - sym_cycles);
+          sym = syms_per_slot - 1;
+        end
       end else begin
         ctl.sym_strobe <= 1'b0;
       end

@@ -23,29 +23,6 @@ class tb_test_est_held extends tb_test;
     env.state.wait_cycles(4);
   endtask
 
-  // Put one beat of a granule on the bus for the next edge
-  function void offer(tb_granule granule, int beat);
-    env.est_vif.tvalid <= 1'b1;
-    env.est_vif.tdata  <= env.est.beat_data(granule, beat);
-    env.est_vif.tlast  <= (beat == est_beats(env.nant, env.nlayer) - 1);
-    env.est_vif.tuser  <= 160'(granule.user());
-  endfunction
-
-  // Drive a granule from a given beat at one beat a cycle and return the cycle of its last beat
-  task drive(tb_granule granule, int from, longint limit, output longint last);
-    int beats = est_beats(env.nant, env.nlayer);
-    for (int b = from; b < beats; b++) begin
-      offer(granule, b);
-      do begin
-        @(posedge env.ctl.clk);
-        env.state.check(env.state.cycle() <= limit, $sformatf(
-                        "beat %0d of the slot %0d granule not taken by cycle %0d", b,
-                        granule.slot_tag, limit));
-      end while (!env.est_vif.tready);
-    end
-    last = env.state.cycle();
-  endtask
-
   // Hold the first beat of the next slot from cycle c + 1 and check that tready stays low up to
   // and including its boundary b, then that the beat is taken soon after b
   task hold_until_boundary(tb_granule granule, longint c, longint b, output longint taken);

@@ -328,6 +328,10 @@ module tb_top
         automatic tb_test_est_skip t = new(env, name);
         test = t;
       end
+      "boundary_pair": begin
+        automatic tb_test_boundary_pair t = new(env, name);
+        test = t;
+      end
       "irc": begin
         automatic tb_test_irc t = new(env, name);
         test = t;
