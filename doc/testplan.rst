@@ -378,7 +378,8 @@ names its sizes, and a parameter-range size runs only the lines that name it.
      - Boundary 13 comes ``+gap`` cycles (1, 2 or 3) after boundary 12, while
        slot 10's intake is open with granule 0 taken 64 cycles before boundary
        12 and slot 11's intake waits behind it. Both slots close with every
-       outstanding granule missing, so counter 9 must reach 5. Interrupt 4 is
+       outstanding granule missing, so counter 9 must reach 5, and neither
+       holds a bank, so counter 15 must stay 0. Interrupt 4 is
        cleared by a write accepted in cycle ``b + 2`` of boundary 13, the
        event cycle of slot 11's missing granules, and must stay set. Slot
        11's granules must then be dropped on counter 7 and its REs leave with

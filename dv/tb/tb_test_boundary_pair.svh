@@ -11,9 +11,9 @@ class tb_test_boundary_pair extends tb_test_est_skip;
   endfunction
 
   // Judgment cycle of a first beat taken in boundary cycle b1 with the next boundary in b2. The
-  // cycles after b1 and b2 are blocked, and so are the opening of slot s + 1 in b1 + 2, right
-  // after slot s closes in b1 + 1, and the opening of slot s + 2 in b2 + 2, right after slot
-  // s + 1 closes in b2 + 1.
+  // cycles after b1 and b2 are blocked, and so are b1 + 2, where slot 11 opens after slot 10
+  // closes in b1 + 1 (the cycle after b2 at a gap of 1), and b2 + 2, where slot 12 opens after
+  // slot 11 closes in b2 + 1.
   function longint judge_expected(longint b1, longint b2);
     longint d = b1 + 1;
     while (d == b1 + 1 || d == b1 + 2 || d == b2 + 1 || d == b2 + 2) d++;
@@ -161,7 +161,8 @@ class tb_test_boundary_pair extends tb_test_est_skip;
     env.state.check(env.sb.ctr[CTR_RE_EQUALIZED] - equalized == longint'(12 * SC_PER_PRB), $sformatf(
                     "%0d REs of slots 12 and 13 equalized, expected %0d",
                     env.sb.ctr[CTR_RE_EQUALIZED] - equalized, 12 * SC_PER_PRB));
-    env.expect_counter(CTR_GRAN_ACCEPTED, 7, "granule 0 of slot 10 and the three each of slots 12 and 13");
+    env.expect_counter(CTR_GRAN_ACCEPTED, 7,
+                       "granule 0 of slot 10 and the three each of slots 12 and 13");
     env.expect_counter(CTR_GRAN_OLD, 3, "the three granules of slot 11");
     env.expect_counter(CTR_GRAN_MISSING, 5, "two granules of slot 10 and three of slot 11");
     env.expect_counter(CTR_GRAN_ORDER, 0, "no granule out of order");
