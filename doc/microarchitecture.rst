@@ -553,6 +553,16 @@ programs. A build keeps only the paths of the programs its ``NLAYER`` can
 need, and the feedback banks exist only in builds of more than four layers.
 Inverses go to an output ring of 64 granules.
 
+A block ends at a change of slot or padded size, at 32 granules, at a granule
+with ``block_last``, or at the last granule that the intake close of its slot
+counts. The granules reach the input ring in slot order, so the closes whose
+granules are not all in the ring wait in a queue of four, oldest first, and
+only the oldest is compared with the commits. Its count starts at the first
+granule after the close before it, so a slot whose number comes round while an
+older slot with that number still waits is closed at its own count. A close
+that finds the queue full is not kept, and the inverter checker stops the run
+when this happens.
+
 The input ring keeps one row per granule slot. The inverter gathers the
 entries of a granule in a staging register as ``dn_gram`` writes them, one
 granule at a time, and writes the whole row, with the determinant floor, in

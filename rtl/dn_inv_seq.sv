@@ -41,6 +41,8 @@ module dn_inv_seq
   localparam int ALPHA = alpha_of(INV_II);
   localparam int WAIT_W = $clog2(ALPHA + 1);
   localparam int DESC_W = N_W + 2;
+  localparam int CLOSE_DEPTH = 4;
+  localparam int CLOSE_W = $clog2(CLOSE_DEPTH);
 
   // The serial units and the cycle estimate are defined for these values only
   if (!(INV_II inside {1, 2, 4, 8, SERIAL_II})) begin : g_ii_check
@@ -52,6 +54,11 @@ module dn_inv_seq
     logic [N_W-1:0] count;
     logic [1:0] psize;
   } block_t;
+
+  typedef struct packed {
+    logic [SLOT_W-1:0] slot;
+    logic [GIDX_W:0] count;
+  } close_t;
 
   typedef enum logic [1:0] {
     ST_IDLE,
@@ -66,13 +73,18 @@ module dn_inv_seq
   logic [1:0] open_psize_q;
   logic [SLOT_W-1:0] open_slot_q;
 
-  // Commits seen for the newest slot, and a close that still waits for some
+  // Commits seen for the newest slot, and the closes that still wait for some, oldest first
   logic [SLOT_W-1:0] cur_slot_q;
   logic [GIDX_W:0] cur_count_q;
   logic cur_closed_q;
-  logic close_pend_q;
-  logic [SLOT_W-1:0] close_pend_slot_q;
-  logic [GIDX_W:0] close_pend_count_q;
+  close_t close_q[CLOSE_DEPTH];
+  logic [CLOSE_W-1:0] close_rd_q;
+  logic [CLOSE_W-1:0] close_wr_q;
+  logic [CLOSE_W:0] close_used_q;
+  logic close_wait;
+  close_t close_head;
+  logic close_push;
+  logic close_pop;
 
   // Closed blocks
   logic push;
@@ -102,21 +114,35 @@ module dn_inv_seq
   logic last_gran;
   logic step_is_last;
 
-  // Close the open block at the slot's announced count
+  // Close the open block at the slot's announced count. Granules reach the ring in slot
+  // order, so a commit belongs to the oldest waiting close, and a later close counts only
+  // granules that come after it, even when its slot number is the same.
   logic close_hit;
+  logic head_hit;
+  logic head_passed;
   logic [GIDX_W:0] count_after;
+
+  assign close_wait = close_used_q != '0;
+  assign close_head = close_q[close_rd_q];
+
   always_comb begin
     count_after = cur_count_q;
     if (commit) begin
       count_after = ((commit_slot == cur_slot_q) && !cur_closed_q) ? cur_count_q + 1'b1
           : (GIDX_W + 1)'(1);
     end
-    close_hit = 1'b0;
-    if (commit) begin
-      close_hit = (close_pend_q && close_pend_slot_q == commit_slot && close_pend_count_q == count_after)
-          || (close_valid && close_slot == commit_slot && close_count == count_after);
-    end
+    head_hit = commit && close_wait && close_head.slot == commit_slot
+        && close_head.count == count_after;
+    close_hit = head_hit || (commit && !close_wait && close_valid && close_slot == commit_slot
+        && close_count == count_after);
   end
+
+  // Drop a waiting close once a granule of a later slot arrives (slot difference 1 to 127),
+  // so a miscount cannot hold back the closes behind it
+  logic [SLOT_W-1:0] slot_ahead;
+  assign slot_ahead = commit_slot - close_head.slot;
+  assign head_passed = commit && close_wait && slot_ahead != '0 && !slot_ahead[SLOT_W-1];
+  assign close_pop = head_hit || head_passed;
 
   // Form blocks, at most one push per cycle. A block that ends on the same
   // commit that closes the one before it is pushed on the next cycle.
@@ -128,8 +154,8 @@ module dn_inv_seq
   logic close_now_match;
 
   assign ends = commit_block_last || close_hit;
-  assign close_now_match = close_valid && !cur_closed_q && close_slot == cur_slot_q
-      && close_count == cur_count_q;
+  assign close_now_match = close_valid && !close_wait && !cur_closed_q
+      && close_slot == cur_slot_q && close_count == cur_count_q;
 
   always_comb begin
     block_t fresh;
@@ -181,7 +207,9 @@ module dn_inv_seq
       cur_slot_q   <= '0;
       cur_count_q  <= '0;
       cur_closed_q <= 1'b0;
-      close_pend_q <= 1'b0;
+      close_rd_q   <= '0;
+      close_wr_q   <= '0;
+      close_used_q <= '0;
     end else begin
       open_valid_q <= open_valid_d;
       close_now_q  <= close_now_d;
@@ -198,14 +226,22 @@ module dn_inv_seq
         cur_closed_q <= 1'b1;
       end
 
-      // Remember a close announced before its granules are all in the ring
-      if (close_valid && close_count != '0 && !close_hit && !(close_now_match && !commit)) begin
-        close_pend_q <= 1'b1;
-        close_pend_slot_q <= close_slot;
-        close_pend_count_q <= close_count;
-      end else if (close_hit) begin
-        close_pend_q <= 1'b0;
-      end
+      // Queue the closes announced before their granules are all in the ring
+      close_wr_q <= close_wr_q + CLOSE_W'(close_push);
+      close_rd_q <= close_rd_q + CLOSE_W'(close_pop);
+      close_used_q <= close_used_q + (CLOSE_W + 1)'(close_push) - (CLOSE_W + 1)'(close_pop);
+    end
+  end
+
+  // Keep a close when the queue has room. One that finds it full is not kept, and its
+  // last block then ends at the next granule of another slot number.
+  assign close_push = close_valid && close_count != '0 && !(close_hit && !head_hit)
+      && !(close_now_match && !commit)
+      && (close_used_q != (CLOSE_W + 1)'(CLOSE_DEPTH) || close_pop);
+
+  always_ff @(posedge clk) begin
+    if (close_push) begin
+      close_q[close_wr_q] <= '{slot: close_slot, count: close_count};
     end
   end
 

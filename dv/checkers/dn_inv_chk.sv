@@ -23,6 +23,12 @@ module dn_inv_chk
     input logic [GSLOT_W:0] step_count,
     input logic             step_end,
 
+    // Intake closes
+    input logic              close_valid,
+    input logic [  GIDX_W:0] close_count,
+    input logic              close_wait,
+    input logic              close_push,
+
     // Feedback banks
     input logic [NBANK-1:0] bank_rd,
     input logic [NBANK-1:0] bank_we,
@@ -117,6 +123,14 @@ module dn_inv_chk
       else $error("dn_inv_chk: commit to ring slot %0d, expected %0d", aring_slot, next_slot);
     end
   end
+
+  // Queue every close with granules that comes while an older one waits
+  property p_close_kept;
+    @(posedge clk) disable iff (!rst_n) close_valid && close_count != '0 && close_wait
+        |-> close_push;
+  endproperty
+  assert property (p_close_kept)
+  else $error("dn_inv_chk: close queue overflow");
 
   // A bank is read or written in one cycle, never both
   property p_bank_one_port;
