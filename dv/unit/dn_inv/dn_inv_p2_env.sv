@@ -53,6 +53,7 @@ module dn_inv_p2_env #(
   int start_cycle[$];
   int start_count[$];
   int ring_max;
+  int formed[$];
 
   function automatic void check(bit ok, string what);
     if (ok) begin
@@ -158,6 +159,16 @@ module dn_inv_p2_env #(
   endtask
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Compare the sizes of the blocks formed since the last clear, as a list such as "4 2"
+  function automatic void check_blocks(string expected, string what);
+    string got;
+    got = "";
+    foreach (formed[i]) begin
+      got = (i == 0) ? $sformatf("%0d", formed[i]) : $sformatf("%s %0d", got, formed[i]);
+    end
+    check(got == expected, $sformatf("blocks of %s: %s, expected %s", what, got, expected));
+  endfunction
+
   task automatic close(logic [SLOT_W-1:0] slot, logic [GIDX_W:0] count);
     close_bus.valid <= 1'b1;
     close_bus.slot  <= slot;
@@ -217,6 +228,59 @@ module dn_inv_p2_env #(
       check(consumed == total, $sformatf(
             "both slots numbered 9 closed at their own counts: %0d of %0d granules inverted",
             consumed, total));
+      check_blocks("4 2", "slots numbered 9");
+
+      // Slot 30 waits for its fourth granule, and the new slot 30 announces 3 granules, as
+      // many as the old slot already has in the ring
+      $display("tb_dn_inv_p2 NLAYER=%0d II=%0d: slot 30 again with the old slot's count so far",
+               NLAYER, II);
+      formed.delete();
+      for (int g = 0; g < 3; g++) begin
+        send(30, g, 1'b0, 8, 2, 1'b0, 1'b0);
+        total++;
+      end
+      close(8'd30, 10'd4);
+      close(8'd157, '0);
+      close(8'd28, '0);
+      close(8'd30, 10'd3);
+      for (int g = 3; g < 7; g++) begin
+        send(30, g % 4, 1'b0, 8, 2, 1'b0, 1'b0);
+        total++;
+      end
+      for (int c = 0; c < 20000 && consumed < total; c++) begin
+        @(posedge clk);
+      end
+      check(consumed == total, $sformatf(
+            "both slots numbered 30 closed at their own counts: %0d of %0d granules inverted",
+            consumed, total));
+      check_blocks("4 3", "slots numbered 30");
+
+      // Four closes wait at once, the first and last of them for slots numbered 50
+      $display("tb_dn_inv_p2 NLAYER=%0d II=%0d: slots 50, 177, 48 and 50 closed ahead", NLAYER,
+               II);
+      formed.delete();
+      for (int g = 0; g < 2; g++) begin
+        send(50, g, 1'b0, 8, 2, 1'b0, 1'b0);
+        total++;
+      end
+      close(8'd50, 10'd3);
+      close(8'd177, 10'd2);
+      close(8'd48, 10'd1);
+      close(8'd50, 10'd2);
+      send(50, 2, 1'b0, 8, 2, 1'b0, 1'b0);
+      send(177, 0, 1'b0, 8, 2, 1'b0, 1'b0);
+      send(177, 1, 1'b0, 8, 2, 1'b0, 1'b0);
+      send(48, 0, 1'b0, 8, 2, 1'b0, 1'b0);
+      send(50, 0, 1'b0, 8, 2, 1'b0, 1'b0);
+      send(50, 1, 1'b0, 8, 2, 1'b0, 1'b0);
+      total += 6;
+      for (int c = 0; c < 20000 && consumed < total; c++) begin
+        @(posedge clk);
+      end
+      check(consumed == total, $sformatf(
+            "four waiting closes each at its own count: %0d of %0d granules inverted", consumed,
+            total));
+      check_blocks("3 2 1 2", "slots 50, 177, 48 and 50");
 
       // Push any block left open with a granule of another slot, so the run can drain
       send(20, 0, 1'b1, 8, 2, 1'b0, 1'b0);
@@ -321,6 +385,13 @@ module dn_inv_p2_env #(
     $display("tb_dn_inv_p2 NLAYER=%0d II=%0d: most granules in the input ring %0d", NLAYER, II,
              ring_max);
     done = 1'b1;
+  end
+
+  // Record the size of each block as it is formed
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_seq.push) begin
+      formed.push_back(int'(u_dut.u_seq.push_desc.count));
+    end
   end
 
   // Count input ring releases
