@@ -534,6 +534,35 @@ module dn_rx
     end
   end
 
+  // Count the stored REs tagged before each of the last two boundaries, with the REs still
+  // in the tagging stages. A head counted at the older boundary is of an expired slot, so it
+  // matches no bank even when a later slot with its number has one.
+  logic [CNT_W-1:0] tagged_next;
+  logic [CNT_W-1:0] bound_a_q;
+  logic [CNT_W-1:0] bound_b_q;
+  logic [CNT_W-1:0] bound_a_next;
+  logic [CNT_W-1:0] bound_b_next;
+  logic head_expired;
+
+  assign tagged_next = stored_next + CNT_W'(t3_valid && t3_store)
+      + CNT_W'(t2_valid && (!t2_known || (|t2_hit)));
+  assign bound_a_next = bound_a_q - CNT_W'(head_pop && (bound_a_q != '0));
+  assign bound_b_next = bound_b_q - CNT_W'(head_pop && (bound_b_q != '0));
+  assign head_expired = (bound_b_q != '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bound_a_q <= '0;
+      bound_b_q <= '0;
+    end else if (cfg_bus.boundary) begin
+      bound_a_q <= tagged_next;
+      bound_b_q <= bound_a_next;
+    end else begin
+      bound_a_q <= bound_a_next;
+      bound_b_q <= bound_b_next;
+    end
+  end
+
   rx_tag_t head_tag;
   logic [RE_W-1:0] head_data;
   logic head_old;
@@ -558,6 +587,7 @@ module dn_rx
   logic [SLOT_W-1:0] late_slot_q;
   logic [SYM_W-1:0] late_sym_q;
   logic [TS_W-1:0] late_deadline_q;
+  logic [SLOT_W-1:0] late_age;
 
   // Read the head RE from the output register of its bank
   assign {head_tag, head_data} = bank_rdata[head_bank_q];
@@ -573,7 +603,7 @@ module dn_rx
   for (genvar b = 0; b < 2; b++) begin : g_avail
     assign bank_avail[b] = ((bank_status.state[b] == BANK_READY)
                             || (bank_status.state[b] == BANK_READ))
-        && !bank_status.expired[b]
+        && !bank_status.expired[b] && !head_expired
         && (bank_status.slot[b] == head_tag.slot)
         && (bank_status.epoch[b] == head_tag.epoch);
   end
@@ -584,6 +614,7 @@ module dn_rx
   assign late_diff = now_q - head_tag.deadline;
   assign head_overdue = head_tag.stale || head_aged || !late_diff[TS_W-1];
 
+  assign late_age = cfg_bus.cur.slot - late_slot_q;
   assign head_late_sym = late_valid_q && (late_slot_q == head_tag.slot)
       && (late_sym_q == head_tag.sym) && (late_deadline_q == head_tag.deadline);
   assign head_late = !head_zeroed && !head_aborted
@@ -651,12 +682,15 @@ module dn_rx
         open_q <= !(re_bus.ready && re_bus.re_last);
       end
       // Mark the symbol late at its deadline even while the output stalls, so a bank that
-      // turns up later does not decide the outcome
-      if (!open_q && head_valid_q && head_late && !head_aborted) begin
+      // turns up later does not decide the outcome. Drop the mark once its slot expires, so
+      // a later slot with the same number, symbol and stamp is not taken for it.
+      if (!open_q && head_valid_q && head_late && !head_aborted && !head_expired) begin
         late_valid_q <= 1'b1;
         late_slot_q <= head_tag.slot;
         late_sym_q <= head_tag.sym;
         late_deadline_q <= head_tag.deadline;
+      end else if (late_age > SLOT_W'(1)) begin
+        late_valid_q <= 1'b0;
       end
     end
   end

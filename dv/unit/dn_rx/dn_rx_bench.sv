@@ -563,6 +563,16 @@ module dn_rx_bench
     forget_slots();
   endtask
 
+  // Start a slot at a boundary, from the next negative edge
+  task automatic boundary_to(input logic [SLOT_W-1:0] slot, input logic [EPOCH_W-1:0] epoch);
+    @(negedge clk);
+    cfg_bus.prev = cfg_bus.cur;
+    cfg_bus.cur = '{valid: 1'b1, slot: slot, epoch: epoch};
+    cfg_bus.boundary = 1'b1;
+    @(negedge clk);
+    cfg_bus.boundary = 1'b0;
+  endtask
+
   // Pulse the abort start, aborting both slot contexts when asked
   task automatic start_abort(input bit contexts);
     abort_start = 1'b1;
@@ -626,15 +636,11 @@ module dn_rx_bench
     check(res_out == 0, "waiting symbol left with no bank");
 
     // Boundaries of slots 137, 8 and 10, 20 cycles apart
-    @(negedge clk);
-    cfg_bus.prev = cfg_bus.cur;
-    cfg_bus.cur = '{valid: 1'b1, slot: 8'd137, epoch: 4'd2};
-    repeat (20) @(negedge clk);
-    cfg_bus.prev = cfg_bus.cur;
-    cfg_bus.cur = '{valid: 1'b1, slot: 8'd8, epoch: 4'd2};
-    repeat (20) @(negedge clk);
-    cfg_bus.prev = cfg_bus.cur;
-    cfg_bus.cur = '{valid: 1'b1, slot: 8'd10, epoch: 4'd2};
+    boundary_to(8'd137, 4'd2);
+    repeat (19) @(negedge clk);
+    boundary_to(8'd8, 4'd2);
+    repeat (19) @(negedge clk);
+    boundary_to(8'd10, 4'd2);
 
     // The bank of the new slot 10 turns ready
     repeat (100) @(negedge clk);
@@ -649,6 +655,47 @@ module dn_rx_bench
     // A symbol of the new slot takes the bank
     make_symbol(8'd10, 4'd2, 4'd2, 2 * SC_PER_PRB, 0);
     drain("symbol of the new slot 10", 20000);
+    run_wrap_record();
+  endtask
+
+  // A symbol of slot 10 leaves late with no bank, and three boundaries bring the number round
+  // again. A symbol with the same index, begun exactly 2^20 cycles later, has the same deadline
+  // stamp modulo the stamp width, and its slot's bank is ready, so it must be equalized.
+  task automatic run_wrap_record();
+    longint t0;
+    $display("[%0d] late mark of a slot whose number comes round", cycle);
+    set_banks({BANK_FREE, BANK_FREE});
+    late_first_cycle = -1;
+    wait (beat_q.size() == 0);
+    @(posedge clk);
+    #2;
+    make_symbol(8'd10, 4'd5, 4'd2, 2 * SC_PER_PRB, 1);
+    drain("late symbol of slot 10", 40000);
+    t0 = sym_start_cycle;
+    check(late_first_cycle - t0 == 20000, $sformatf(
+          "first RE of slot 10 late after %0d cycles, expected 20000",
+          late_first_cycle < 0 ? late_first_cycle : late_first_cycle - t0));
+
+    // Boundaries of slots 137, 8 and 10, 20 cycles apart
+    boundary_to(8'd137, 4'd2);
+    repeat (19) @(negedge clk);
+    boundary_to(8'd8, 4'd2);
+    repeat (19) @(negedge clk);
+    boundary_to(8'd10, 4'd2);
+    repeat (100) @(negedge clk);
+    b_slot[0] = 8'd10;
+    b_epoch[0] = 4'd2;
+    b_state[0] = BANK_READY;
+
+    // Offer the first beat so that it is taken exactly 2^20 cycles after the late symbol's
+    while (cycle < t0 + (longint'(1) << 20) - 3) @(posedge clk);
+    #2;
+    make_symbol(8'd10, 4'd5, 4'd2, 2 * SC_PER_PRB, 0);
+    wait (beat_q.size() == 0);
+    check(sym_start_cycle - t0 == (longint'(1) << 20), $sformatf(
+          "new symbol began %0d cycles after the late one, expected %0d",
+          sym_start_cycle - t0, longint'(1) << 20));
+    drain("same symbol index and stamp in the new slot 10", 20000);
   endtask
 
   // Tagging, buffering, late release, abort and reset cases
@@ -688,9 +735,12 @@ module dn_rx_bench
     drv_cur = derive(table_cur);
     cfg_bus.prev = '{valid: 1'b1, slot: 8'd10, epoch: 4'd2};
     cfg_bus.cur = '{valid: 1'b1, slot: 8'd11, epoch: 4'd3};
+    cfg_bus.boundary = 1'b1;
     b_slot[1] = 8'd11;
     b_epoch[1] = 4'd3;
     b_state[1] = BANK_READY;
+    @(negedge clk);
+    cfg_bus.boundary = 1'b0;
     make_symbol(8'd11, 4'd0, 4'd3, DEPTH, 0);
     make_symbol(8'd10, 4'd13, 4'd2, 60, 0);
     drain("slot boundary under traffic", 20000);
