@@ -808,6 +808,16 @@ that is marked, or that is still counted at the older tick, has passed its
 deadline. For every other head RE the stamps are less than 2^19 cycles apart,
 so the modular comparison is right.
 
+A head RE is matched to a bank by its slot tag and epoch only while its slot
+can still hold one. The buffer counts the REs, stored or still in the tagging
+stages, that were tagged before each of the last two slot boundaries, in the
+same way. A head RE still counted at the older boundary belongs to a slot that
+has expired whatever its number, so it matches no bank and leaves as late at
+its deadline, even when a later slot with the same number has a ready bank.
+The record of the last late RE is not set by such an RE, and it is dropped
+once the current slot number is two or more past its slot tag, so a later slot
+with the same number, symbol index and stamp is not released late by it.
+
 The deadline signal to ``dn_hin`` has one entry per slot context. Two
 registers hold the slot and deadline of the first waiting RE of each slot,
 written from the second tagging stage, and each raises its entry once the
@@ -841,6 +851,13 @@ released while an RE of its slot is offered to the slice. It is released when
 an RE of another known slot starts, or once it has expired and no RE is
 waiting. An RE with an unknown slot tag does not release a bank, because the
 next symbol of the bank's slot can still follow it.
+
+For each bank, ``dn_eq`` counts the REs offered up to the last cycle in which
+that bank was neither ready nor being read, or had expired, including the RE
+still offered then. Each of these REs leaves as late if it names that bank.
+This covers an RE that waits in the slice behind a stalled output while its
+bank expires and a later slot with the same number and epoch makes the bank
+ready again.
 
 The multiply-accumulate work is split into one lane module (``dn_eq_mac``)
 per layer. A lane has ``EQ_ANT_PER_CYCLE`` complex multipliers, an antenna

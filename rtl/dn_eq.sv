@@ -164,6 +164,7 @@ module dn_eq
   logic last_step;
   logic credit_ok;
   logic bank_live;
+  logic bank_lost;
   logic bank_match;
   logic epoch_match;
   logic zero_in;
@@ -190,12 +191,12 @@ module dn_eq
   assign bank_live = ((bank_bus.state[re_in.bank] == BANK_READY)
                       || (bank_bus.state[re_in.bank] == BANK_READ))
       && !bank_bus.expired[re_in.bank];
-  assign bank_match = bank_live && (bank_bus.slot[re_in.bank] == re_in.slot);
+  assign bank_match = bank_live && !bank_lost && (bank_bus.slot[re_in.bank] == re_in.slot);
   assign epoch_match = (bank_bus.epoch[re_in.bank] == re_in.epoch);
 
-  // The symbol buffer offers an RE only while its bank is usable, so a bank found gone here
-  // expired after the offer. Zero such an RE as late instead of waiting for a bank
-  // that will not return.
+  // The symbol buffer offers an RE only while its bank is usable, so a bank found gone here,
+  // or gone at any time since the offer, expired after the offer. Zero such an RE as late
+  // instead of waiting for a bank that will not return or now holds a later slot.
   assign start_zero = zero_in || abort_at_start || !bank_match || !epoch_match;
   assign start_held = !start_zero && held_q[re_in.bank];
   assign start_acquire = !start_zero && !held_q[re_in.bank]
@@ -218,10 +219,43 @@ module dn_eq
   logic [1:0] slice_abort_q;
   logic slice_abort_on;
   logic slice_first_in;
+  logic start_re;
 
+  assign start_re = issue && re_start;
   assign slice_first_in = re_bus.valid && re_bus.ready && (re_bus.beat == '0);
   assign slice_abort_on = abort_bus.start ? (slice_res_q != '0) : (slice_abort_q != '0);
   assign abort_at_start = re_valid && re_start && slice_abort_on && !re_in.flags[FLAG_UNKNOWN_SLOT];
+
+  // Count for each bank the REs offered up to the last cycle in which it was not usable,
+  // the RE still offered among them, since the symbol buffer holds its offer. A later slot
+  // with the same number can take the bank again while these REs wait behind a stalled output.
+  logic [1:0][1:0] lost_q;
+  logic [1:0] lost_load;
+  logic [1:0] lost_next;
+
+  assign lost_next = slice_res_q + 2'(re_bus.valid && (re_bus.beat == '0)) - 2'(start_re);
+  assign bank_lost = (lost_q[re_in.bank] != '0);
+
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      lost_load[b] = !(((bank_bus.state[b] == BANK_READY) || (bank_bus.state[b] == BANK_READ))
+                       && !bank_bus.expired[b]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lost_q <= '0;
+    end else begin
+      for (int b = 0; b < 2; b++) begin
+        if (lost_load[b]) begin
+          lost_q[b] <= lost_next;
+        end else if (start_re && (lost_q[b] != '0)) begin
+          lost_q[b] <= lost_q[b] - 1'b1;
+        end
+      end
+    end
+  end
 
   // Decide at the first group whether the RE is equalized
   always_comb begin
@@ -714,9 +748,6 @@ module dn_eq
   assign abort_bus.eq_held = HELD_W'(inflight_q) + HELD_W'(fifo_count_q) + HELD_W'(slice_res_q);
 
   // Count REs from issue to output so that the FIFO never overflows
-  logic start_re;
-  assign start_re = issue && re_start;
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       fifo_wptr_q <= '0;

@@ -413,6 +413,7 @@ module dn_eq_bench
   initial begin
     int reads_before;
     int received_before;
+    int acquires_before;
     re_t re;
     re_t pending[10];
 
@@ -552,6 +553,39 @@ module dn_eq_bench
     check(reads == reads_before, "no weight read from an expired bank");
     repeat (6) @(posedge clk);
     check(!owned[0] && releases[0] == 2, "expired bank released after its waiting REs");
+
+    // Two REs offered with a ready bank wait behind a stalled output while the bank expires
+    // and a later slot with the same number and epoch makes it ready again. Both leave late.
+    $display("[%0d] bank ready again for a later slot of its number", cycle);
+    set_bank(0, BANK_READY, 8'd8, 4'd3);
+    fill_bank(0, -40, -20);
+    set_bank(1, BANK_READY, 8'd10, 4'd3);
+    fill_bank(1, -40, -20);
+    ready_pct = 0;
+    valid_pct = 100;
+    acquires_before = acquires[1];
+    for (int i = 0; i < 32; i++) send(random_re(8'd8, 4'd3, 1'b0, 0));
+    @(negedge clk);
+    b_state[1] = BANK_FREE;
+    for (int i = 0; i < 2; i++) begin
+      pending[i] = random_re(8'd10, 4'd3, 1'b1, 0);
+      expect_q.push_back(expected(pending[i]));
+      sent++;
+    end
+    b_state[1] = BANK_READY;
+    for (int i = 0; i < 2; i++) send_q.push_back(pending[i]);
+    while (send_q.size() != 0) @(posedge clk);
+    repeat (50) @(posedge clk);
+    @(negedge clk);
+    b_state[1] = BANK_FREE;
+    repeat (3) @(negedge clk);
+    fill_bank(1, -40, -20);
+    b_state[1] = BANK_READY;
+    repeat (20) @(negedge clk);
+    ready_pct = 100;
+    drain("REs of a bank taken again");
+    check(acquires[1] == acquires_before, "bank of the later slot 10 not acquired");
+    set_bank(1, BANK_FREE, 8'd0, 4'd0);
 
     // Reset in mid-traffic, then an RE in the first cycle after reset
     // Abort with REs held in the pipeline and the output FIFO behind a stalled output
