@@ -1216,11 +1216,33 @@ static void intake_close(slot_rec_t *rec, long long cycle) {
   }
 }
 
+// Whether an intake may open in a cycle, which is never the cycle after a boundary or an abort
+// request. Only the latest of each is held, and later ones move an opening already taken.
+static int open_allowed(long long open) {
+  return !(m.boundary_seen && open == m.boundary_cycle + 1) &&
+         !(m.abort_cycle >= 0 && open == m.abort_cycle + 1);
+}
+
+// Open an intake in the cycle after a close record, or in the second cycle after a boundary. The
+// record holds the cycle two before the opening.
 static void intake_open(slot_rec_t *rec, long long cycle) {
+  long long open = cycle + 2;
+
+  while (!open_allowed(open)) {
+    open++;
+  }
   rec->intake = INTAKE_OPEN;
-  rec->open_cycle = cycle;
-  if (rec->gran_total == 0) {
-    intake_close(rec, cycle + 2);
+  rec->open_cycle = open - 2;
+}
+
+// Move an opening that falls in the cycle after a boundary or an abort request made in a given
+// cycle. The close that gave it was taken first, so no judgment has used the intake yet.
+static void intake_defer(long long event) {
+  for (int i = 0; i < SLOT_RING; i++) {
+    slot_rec_t *rec = m.slots[i];
+    if (rec && rec->used && rec->intake == INTAKE_OPEN && rec->open_cycle + 2 == event + 1) {
+      rec->open_cycle++;
+    }
   }
 }
 
@@ -1236,11 +1258,17 @@ static slot_rec_t *open_intake(void) {
 
 // Next timed close x of the open intake, given as x - 1, the first cycle in which a granule that
 // ends there is dropped. A close record holds x - 1 the same way, and an intake record holds the
-// cycle two before it opens, so that the next intake opens two cycles after the close record.
+// cycle two before it opens, so that the next intake opens two cycles after the close record, or
+// later where that cycle follows a boundary or an abort request.
 static long long intake_deadline(const slot_rec_t *rec, int *by_timer) {
   long long deadline = NEVER;
 
   *by_timer = 0;
+
+  // Close a slot with no enabled allocation in the cycle after it opens
+  if (rec->gran_total == 0) {
+    return rec->open_cycle + 2;
+  }
   if (rec->timer_from >= 0) {
     deadline = rec->timer_from + rec->table.budget;
     *by_timer = 1;
@@ -1361,7 +1389,7 @@ static void abort_advance(long long cycle) {
     slot_rec_t *rec = slot_by_serial(serial);
     if (rec && rec->aborted && !rec->abort_closed && cycle > rec->abort_cycle) {
       rec->abort_closed = 1;
-      intake_close(rec, rec->abort_cycle + 1);
+      intake_close(rec, rec->abort_cycle);
     }
   }
   if (m.abort_active && m.abort_done_first >= 0 && cycle >= m.abort_done_last) {
@@ -1376,6 +1404,7 @@ static void abort_start(long long cycle) {
   m.abort_cycle = cycle;
   m.abort_grace_left = ABORT_GRACE;
   m.abort_grace_open = 1;
+  intake_defer(cycle);
 
   // Mark the slots begun before the abort, oldest first, because a waiting intake opens when the
   // one before it closes
@@ -1738,6 +1767,7 @@ void dn_m_strobe(long long cycle, int sym_index, int slot_num) {
   }
   m.boundary_seen = 1;
   m.boundary_cycle = cycle;
+  intake_defer(cycle);
 
   // Contexts
   m.boundary_serial++;
@@ -1860,7 +1890,9 @@ static long long judge_cycle(const est_gran_t *g) {
       if (!rec || !rec->used || rec->intake == INTAKE_WAITING) {
         continue;
       }
-      blocked = d == rec->open_cycle + 2 ||
+      // Skip the opening of an intake that closed before it, because that intake never opened
+      blocked = (d == rec->open_cycle + 2 &&
+                 (rec->intake == INTAKE_OPEN || rec->close_cycle >= rec->open_cycle + 1)) ||
                 (rec->intake == INTAKE_CLOSED && d == rec->close_cycle + 1);
     }
     d += blocked;
@@ -1932,14 +1964,12 @@ static void judge(est_gran_t *g, long long cycle) {
   }
 
   // A granule of the current slot closes the intake of the slot before in this cycle, and is
-  // judged once the current intake has opened, two cycles later
-  if (current && slot_tag == current->slot && rec != current && (!rec || rec->slot != slot_tag)) {
-    if (rec) {
-      intake_close(rec, cycle - 1);
-      g->judge_cycle = cycle + 2;
-      m.est_judged_last = cycle + 2;
-    }
-    rec = open_intake();
+  // judged again once the current intake has opened. It is left unjudged here, because a boundary
+  // or an abort request in this cycle, which the model sees later, can still put the opening off.
+  if (current && slot_tag == current->slot && rec && rec != current && rec->slot != slot_tag) {
+    intake_close(rec, cycle - 1);
+    g->judged = 0;
+    return;
   }
 
   // In builds of one beat a granule, one judged within JUDGE_SLACK cycles after a close of the

@@ -1948,6 +1948,83 @@ static void test_boundary_granule(void) {
   check("one-beat boundary model errors", dn_m_errors(), 0);
 }
 
+// An intake never opens in the cycle after a boundary or an abort request. Each case ends one
+// beat of the waiting slot in cycle b - 1 or t + 1 and closes that slot with a boundary two or
+// three cycles later, so the cycle in which it opens decides whether the granule is taken.
+static void send_lone(int slot, int alloc, int index, int seed, long long cycle) {
+  now = cycle;
+  send_granule(slot, 1, alloc, index, seed);
+}
+
+static void test_open_after_boundary(void) {
+  int before[4];
+  long long b;
+  long long t;
+
+  printf("intake opening after a boundary or an abort\n");
+  dn_m_init(NANT, NLAYER, NRB);
+  dn_m_set_latency(1000);
+  now = 100;
+  configure_slot_table();
+
+  // Judge a beat of waiting slot 11 in boundary cycle b, closing slot 10 there. Slot 11 opens in
+  // b + 2 and boundary 13 in b + 2 closes it in b + 3, so the beat is judged in b + 5 and dropped.
+  b = 3000;
+  now = 1000;
+  boundary(10);
+  send_lone(10, 0, 0, 1, 1100);
+  now = 2000;
+  boundary(11);
+  counters_now(before);
+  send_lone(11, 0, 0, 4, b - 1);
+  now = b;
+  boundary(12);
+  now = b + 2;
+  boundary(13);
+  now = b + 100;
+  expect_counters("granule close in a boundary cycle", before, 0, 1, 0, 5);
+  check("granule close model errors", dn_m_errors(), 0);
+
+  // Close slot 20 by its BUDGET timer in boundary cycle b, with the same beat of slot 21
+  dn_m_init(NANT, NLAYER, NRB);
+  dn_m_set_latency(1000);
+  now = 100;
+  configure_wide(WIDE_BUDGET, 0);
+  now = 1000;
+  boundary(20);
+  send_lone(20, 0, 0, 1, 1100);
+  b = 1101 + WIDE_BUDGET + 1;
+  now = 1500;
+  boundary(21);
+  counters_now(before);
+  send_lone(21, 0, 0, 4, b - 1);
+  now = b;
+  boundary(22);
+  now = b + 2;
+  boundary(23);
+  now = b + 100;
+  expect_counters("timer close in a boundary cycle", before, 0, 1, 0, 5);
+  check("timer close model errors", dn_m_errors(), 0);
+
+  // Abort slot 30 in the boundary cycle t of slot 31. The abort closes slot 30 in t + 1, and slot
+  // 31 opens in t + 2, so a beat in t + 1 is judged in t + 3 and taken ahead of the close in t + 4
+  // by boundary 33.
+  t = 5000;
+  now = 4000;
+  boundary(30);
+  send_lone(30, 0, 0, 1, 4100);
+  counters_now(before);
+  now = t;
+  check("abort in a boundary cycle", reg_write(0x02C, 1), 0);
+  boundary(31);
+  send_lone(31, 0, 0, 4, t + 1);
+  now = t + 3;
+  boundary(33);
+  now = t + 100;
+  expect_counters("abort in a boundary cycle", before, 1, 0, 0, 2);
+  check("abort opening model errors", dn_m_errors(), 0);
+}
+
 // A badly framed granule is judged at its first beat like any other. The granules it skips are
 // missing, a later copy of one of them is dropped, and its own position stays open.
 static void test_frame_skip(void) {
@@ -2627,6 +2704,7 @@ int main(void) {
   test_lead();
   test_close_exact();
   test_boundary_granule();
+  test_open_after_boundary();
   test_frame_skip();
   test_truncate();
   test_irc();
