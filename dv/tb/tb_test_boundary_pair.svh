@@ -47,21 +47,25 @@ class tb_test_boundary_pair extends tb_test_est_skip;
     taken = env.est_vif.tready ? env.state.cycle() : -1;
   endtask
 
-  // Offer the first beat of slot 11's granule for the first boundary and follow it. Slot 11 is
-  // the current slot up to that boundary, so the beat is taken there without closing slot 10.
-  task hold_pair_beat(tb_granule granule, longint b1, longint b2);
+  // Offer the first beat of slot 11's granule for the boundary cycle b1 and follow it. Slot 11 is
+  // the current slot up to that boundary, so the beat is taken there without closing slot 10. With
+  // ahead set the beat comes in b1 - 1 instead and is judged in b1 as a granule of the current
+  // slot, which closes slot 10 in b1. Slot 11 then opens in b1 + 2, because b1 + 1 follows a
+  // boundary, so the judgment falls on the same cycle as in the first case.
+  task hold_pair_beat(tb_granule granule, longint b1, longint b2, bit ahead);
     int beats = est_beats(env.nant, env.nlayer);
     longint judged = judge_expected(b1, b2);
+    longint aim = ahead ? b1 - 1 : b1;
     longint first;
     longint second;
     longint last;
 
-    env.state.wait_until(b1 - 1);
+    env.state.wait_until(aim - 1);
     offer(granule, 0);
     wait_taken(b1 + 64, first);
-    env.state.check(first == b1, $sformatf(
-                    "first beat of slot 11 taken in cycle %0d, expected the boundary cycle %0d",
-                    first, b1));
+    env.state.check(first == aim, $sformatf(
+                    "first beat of slot 11 taken in cycle %0d, expected %0d (boundary 12 in %0d)",
+                    first, aim, b1));
 
     // Check that the next beat waits for the judgment
     offer(granule, 1);
@@ -94,7 +98,8 @@ class tb_test_boundary_pair extends tb_test_est_skip;
     measure_read();
     measure_write();
     env.state.check(gap >= 1 && gap <= 3, $sformatf("gap of %0d cycles, expected 1 to 3", gap));
-    env.state.check(mode == "idle" || mode == "beat", $sformatf("unknown mode %s", mode));
+    env.state.check(mode == "idle" || mode == "beat" || mode == "current", $sformatf(
+                    "unknown mode %s", mode));
     $display("[%0d] mode %s, boundaries 12 and 13 %0d cycles apart, budget %0d, slot of %0d cycles",
              env.state.cycle(), mode, gap, cfg.budget, sym_cycles * syms_per_slot);
 
@@ -116,10 +121,11 @@ class tb_test_boundary_pair extends tb_test_est_skip;
     env.axil.read_check(REG_CTR_BASE + 12'(4 * CTR_GRAN_MISSING), value);
     env.state.check(value == 0, $sformatf("counter 9 reads %0d before boundary 12", value));
 
-    // Slot 10 closes in b1 + 1 and slot 11 in b2 + 1, with all their outstanding granules missing
-    if (mode == "beat") begin
+    // Slot 10 closes in b1 + 1, or in b1 where slot 11's first beat comes ahead of boundary 12,
+    // and slot 11 in b2 + 1, with all their outstanding granules missing
+    if (mode == "beat" || mode == "current") begin
       fork
-        hold_pair_beat(list11[0], b1, b2);
+        hold_pair_beat(list11[0], b1, b2, mode == "current");
         check_boundary_close(b2, 5, 1'b0, "boundary of slot 13");
       join
     end else begin
@@ -147,7 +153,7 @@ class tb_test_boundary_pair extends tb_test_est_skip;
     env.expect_counter(CTR_BANK_EXPIRED, 0, "slots 10 and 11 closed before a computed granule");
 
     // Send slot 11's granules and REs, which no longer have a context
-    send_all(list11, (mode == "beat") ? 1 : 0);
+    send_all(list11, (mode == "idle") ? 0 : 1);
     env.smp.send(stim.make_symbol(cfg, list11, 11, 0, env.epoch));
     env.drain();
     env.expect_counter(CTR_GRAN_OLD, 3, "the three granules of slot 11 after its close");
