@@ -47,6 +47,19 @@ class tb_test_boundary_pair extends tb_test_est_skip;
     taken = env.est_vif.tready ? env.state.cycle() : -1;
   endtask
 
+  // Check counter 15, or in mode current only report it. There slot 10 closes in the cycle of
+  // boundary 12, which expires it, and the interface leaves open whether its bank was taken by then.
+  task check_expired(longint want, string what);
+    logic [31:0] value;
+    if (mode != "current") begin
+      env.expect_counter(CTR_BANK_EXPIRED, want, what);
+      return;
+    end
+    env.axil.read_check(REG_CTR_BASE + 12'(4 * CTR_BANK_EXPIRED), value);
+    $display("[%0d] counter 15 = %0d, not checked, because slot 10 closed in the cycle of boundary 12",
+             env.state.cycle(), value);
+  endtask
+
   // Offer the first beat of slot 11's granule for the boundary cycle b1 and follow it. Slot 11 is
   // the current slot up to that boundary, so the beat is taken there without closing slot 10. With
   // ahead set the beat comes in b1 - 1 instead and is judged in b1 as a granule of the current
@@ -150,7 +163,7 @@ class tb_test_boundary_pair extends tb_test_est_skip;
                     "boundaries of slots %0d and %0d in cycles %0d and %0d, expected 12 and 13 in %0d and %0d",
                     env.sb.previous().slot_num, env.sb.current().slot_num,
                     env.sb.previous().boundary, env.sb.current().boundary, b1, b2));
-    env.expect_counter(CTR_BANK_EXPIRED, 0, "slots 10 and 11 closed before a computed granule");
+    check_expired(0, "slots 10 and 11 closed before a computed granule");
 
     // Send slot 11's granules and REs, which no longer have a context
     send_all(list11, (mode == "idle") ? 0 : 1);
@@ -173,7 +186,7 @@ class tb_test_boundary_pair extends tb_test_est_skip;
     env.expect_counter(CTR_GRAN_MISSING, 5, "two granules of slot 10 and three of slot 11");
     env.expect_counter(CTR_GRAN_ORDER, 0, "no granule out of order");
     env.expect_counter(CTR_GRAN_EPOCH, 0, "no granule of another epoch");
-    env.expect_counter(CTR_BANK_EXPIRED, 0, "no later boundary");
+    check_expired(0, "no later boundary");
     env.check_counters();
     report();
   endtask
