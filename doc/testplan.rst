@@ -388,10 +388,17 @@ names its sizes, and a parameter-range size runs only the lines that name it.
        13 in place of the clear, and the first beat of slot 11's granule 0
        is taken in the cycle of boundary 12. Its next beat must not be taken
        before the judgment cycle that the Interface chapter gives (``b + 4``,
-       ``b + 5`` and ``b + 3`` of boundary 12 at the three gaps)
+       ``b + 5`` and ``b + 3`` of boundary 12 at the three gaps). With
+       ``+mode=current`` that first beat is taken one cycle earlier and judged
+       in the cycle of boundary 12 as a granule of the current slot, which
+       closes slot 10 there. Slot 11 cannot open in the cycle after the
+       boundary, so its judgment falls on the same cycles as with
+       ``+mode=beat``. Counter 15 is then only reported, because whether slot
+       10 took its bank before boundary 12 expired it is left open
      - ``boundary_pair_1``, ``boundary_pair_2``, ``boundary_pair_3``,
        ``boundary_pair_beat_1``, ``boundary_pair_beat_2``,
-       ``boundary_pair_beat_3``
+       ``boundary_pair_beat_3``, ``boundary_pair_current_2``,
+       ``boundary_pair_current_3``
 
 A top-level test that sends samples ends by draining the block, and it fails
 if a sample symbol or estimate granule it queued has not been taken, or an
