@@ -262,6 +262,7 @@ package tb_pkg;
   `include "tb_test_est_skip.svh"
   `include "tb_test_irc.svh"
   `include "tb_test_slot_wrap.svh"
+  `include "tb_test_slot_walk.svh"
 endpackage
 
 // verilator lint_on VARHIDDEN

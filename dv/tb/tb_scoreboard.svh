@@ -18,6 +18,10 @@ class tb_scoreboard;
   // Intake lead register as last written
   int intake_lead;
 
+  // Let an RE at or past its deadline leave LATE without a plan, where a test leaves the
+  // weight timing to the model
+  bit late_open;
+
   // Granules near a timed close whose side no output RE has shown yet
   int either_open;
   longint either_total;
@@ -739,6 +743,9 @@ class tb_scoreboard;
     int p = item.pos;
     if (item.src_epoch != rec.epoch) return FLAG_EPOCH_MISMATCH;
     if (rec.late_sym[item.sym]) return FLAG_LATE;
+    if (late_open && got.flags[FLAG_LATE] && cycle >= item.sym_start + rec.cfg.budget) begin
+      return FLAG_LATE;
+    end
 
     // An RE that arrives once its slot's bank has expired, or still waits in the buffer after the
     // expiry, waits for its deadline

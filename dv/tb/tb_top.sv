@@ -336,6 +336,10 @@ module tb_top
         automatic tb_test_slot_wrap t = new(env, name);
         test = t;
       end
+      "slot_walk": begin
+        automatic tb_test_slot_walk t = new(env, name);
+        test = t;
+      end
       default: $fatal(1, "unknown test %s", name);
     endcase
 
