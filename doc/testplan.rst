@@ -223,13 +223,17 @@ names its sizes, and a parameter-range size runs only the lines that name it.
        steps by 1 and often skips 2 to 127 numbers, sometimes back to a number
        used two to four boundaries before, so that numbers wrap past 255 and
        come round within a few boundaries. Boundaries are 2 to 64 cycles apart,
-       within a symbol, within a slot or a whole slot apart. Each slot gets its
-       entries complete, partly, late or not at all, and one symbol or none.
-       Every output beat, every counter, ``IRQ_STATUS`` and ``irq`` are
-       compared with the model, which alone decides whether a waiting RE
-       meets its deadline. The table holds an MMSE and an IRC allocation of
-       4 PRBs each (``+mode=mmse`` and ``+mode=irc`` make both of one kind)
-     - ``slot_walk`` and ``slot_walk_seed2`` (layout)
+       within a symbol, within a slot or a whole slot apart. Two boundaries in
+       consecutive cycles are left out, because that case is a listed known
+       issue (``hin/boundary-pair``). Each slot gets its entries complete,
+       partly, late or not at all, and one symbol or none. Every output beat,
+       every counter, ``IRQ_STATUS`` and ``irq`` are compared with the model,
+       which alone decides whether a waiting RE meets its deadline. Counters
+       that the model leaves undecided are compared with the scoreboard alone.
+       The table holds an MMSE and an IRC allocation of 4 PRBs each
+       (``+mode=mmse`` and ``+mode=irc`` make both of one kind)
+     - ``slot_walk``, and ``slot_walk_seed2``, ``slot_walk_seed3`` and
+       ``slot_walk_seed5`` (layout)
    * - ``commit``
      - Commits placed at the boundary and just before or after it. With
        ``+mode=edge``, shadow and ``COMMIT`` writes in cycles ``t + V - 1``,

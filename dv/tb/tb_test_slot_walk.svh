@@ -322,6 +322,14 @@ class tb_test_slot_walk extends tb_test;
     env.state.wait_cycles(100);
 
     // Compare every counter and the interrupt status with the model, then clear the status
+    env.model.settle(env.state.cycle());
+    for (int i = 0; i < NCTR; i++) begin
+      int known;
+      int count = dn_m_counter(i, known);
+      if (known == 0) begin
+        $display("[%0d] model counts %0d for counter %0d, undecided", env.state.cycle(), count, i);
+      end
+    end
     env.check_counters();
     read_irq(value);
     begin
@@ -347,6 +355,11 @@ class tb_test_slot_walk extends tb_test;
              env.state.cycle(), est_plans[EST_COMPLETE], est_plans[EST_PARTIAL], est_plans[EST_LATE],
              est_plans[EST_NONE], re_slots);
     $display("[%0d] %0d IRQ_STATUS reads, %0d clears", env.state.cycle(), irq_reads, irq_clears);
+
+    // Fail a seed whose walk misses what the test is for
+    env.state.check(wraps > 0 && skips > 0 && gap_kinds[0] > 0, $sformatf(
+                    "the walk has %0d wraps, %0d skips and %0d short gaps, each must be above 0",
+                    wraps, skips, gap_kinds[0]));
     report();
   endtask
 endclass
