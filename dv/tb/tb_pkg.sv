@@ -263,6 +263,7 @@ package tb_pkg;
   `include "tb_test_boundary_pair.svh"
   `include "tb_test_irc.svh"
   `include "tb_test_slot_wrap.svh"
+  `include "tb_test_slot_walk.svh"
 endpackage
 
 // verilator lint_on VARHIDDEN
