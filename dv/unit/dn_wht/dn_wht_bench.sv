@@ -378,6 +378,33 @@ module dn_wht_bench
     list_close(254);
   endtask
 
+  // List slot 0 with three MMSE granules at list position 1, the empty slots 127 and 254, and
+  // slot 256 (number 0) with two groups of two IRC granules each. Slot 0's last two granules
+  // fit the store, so the closes of slots 0 to 254 are sent while they wait there.
+  task automatic build_taken();
+    for (int gidx = 0; gidx < 3; gidx++) begin
+      make_granule(0, gidx, 1, 1'b0, $sformatf("slot 0 granule %0d (MMSE)", gidx));
+    end
+    granules[granules.size()-1].close_after = 1'b1;
+    granules[granules.size()-1].close_count = 3;
+    list_close(0);
+    for (int slot = 127; slot <= 254; slot += 127) begin
+      empty_closes.push_back(slot);
+      empty_close_after.push_back(granules.size());
+      empty_close_wait.push_back(1'b0);
+      list_close(slot);
+    end
+    make_entry(256, 0, 1'b0);
+    make_entry(256, 1, 1'b0);
+    for (int gidx = 0; gidx < 4; gidx++) begin
+      make_granule(256, gidx, gidx / 2, 1'b1, $sformatf(
+                   "slot 256 (number 0) granule %0d (group %0d)", gidx, gidx / 2));
+    end
+    granules[granules.size()-1].close_after = 1'b1;
+    granules[granules.size()-1].close_count = 4;
+    list_close(256);
+  endtask
+
   // ---------------------------------------------------------------------
   // Granule store model: two granules, column data one cycle after the index
 
@@ -595,6 +622,7 @@ module dn_wht_bench
 
   int delivered = 0;
   int hold_slot = -1;
+  int hold_from = 0;
   int reading = 0;
   int read_count;
   int cooldown = 0;
@@ -630,7 +658,8 @@ module dn_wht_bench
       if (cooldown > 0) begin
         cooldown--;
       end else if (reading == 0 && gram_bus.valid
-                   && !(granules[delivered].intake == hold_slot && committed == 0)) begin
+                   && !(granules[delivered].intake == hold_slot && delivered >= hold_from
+                   && committed == 0)) begin
         dn_gran_hdr_t want;
         head = granules[delivered];
         want = head.hdr;
@@ -784,6 +813,7 @@ module dn_wht_bench
     write_col = -1;
     delivered = 0;
     hold_slot = -1;
+    hold_from = 0;
     reading = 0;
     cooldown = 0;
     pend_valid[0] = 1'b0;
@@ -900,7 +930,10 @@ module dn_wht_bench
   // released before its granules have used it. In the held run, hold the commit of the second
   // group of slot 0 until the Gram unit has taken every granule of slots 127 and 254, as a slow
   // inverter would. That group must then be released at the ring head, because its slot has
-  // drained, so that the four groups of slot 381 can pass the ring.
+  // drained, so that the four groups of slot 381 can pass the ring. In the taken run, hold slot
+  // 0's last two granules in the store until a group of slot 256 is committed. The last taken
+  // granule then carries the number and a later list position of that group, which must still
+  // not be released.
   task automatic run_stride();
     int limit;
     bit finished;
@@ -910,6 +943,10 @@ module dn_wht_bench
     if (STRIDE == 1) begin
       build_stride();
       hold_slot = 127;
+    end else if (STRIDE == 3) begin
+      build_taken();
+      hold_slot = 0;
+      hold_from = 1;
     end else begin
       build_held();
       hold_entry = 1;
