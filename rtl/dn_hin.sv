@@ -84,6 +84,9 @@ module dn_hin
   logic waiting_expired;
   logic [CTR_INC_W-1:0] waiting_gran;
   logic [CTR_INC_W-1:0] waiting_cov;
+  logic prev_dropped;
+  logic [GIDX_W:0] prev_gran_total;
+  logic [GIDX_W-1:0] prev_cov_total;
 
   // Granule in progress
   logic in_granule;
@@ -258,9 +261,15 @@ module dn_hin
   assign waiting_expired = cfg_bus.boundary && cur_waiting && (waiting_age > SLOT_W'(1))
       && !abort_bus.start;
 
-  // Count every listed entry of an expired waiting slot missing
-  assign waiting_gran = waiting_expired ? CTR_INC_W'(cfg_bus.previous_drv.gran_total) : '0;
-  assign waiting_cov = waiting_expired ? CTR_INC_W'(cfg_bus.previous_drv.cov_total) : '0;
+  // Drop a previous slot still waiting at a boundary. It cannot open in a boundary cycle, and its
+  // table has left the block, so its totals are kept from the boundary that made it previous.
+  assign prev_dropped = cfg_bus.boundary && prev_waiting && !abort_bus.start;
+
+  // Count every listed entry of an expired or dropped waiting slot missing
+  assign waiting_gran = (waiting_expired ? CTR_INC_W'(cfg_bus.previous_drv.gran_total) : '0)
+      + (prev_dropped ? CTR_INC_W'(prev_gran_total) : '0);
+  assign waiting_cov = (waiting_expired ? CTR_INC_W'(cfg_bus.previous_drv.cov_total) : '0)
+      + (prev_dropped ? CTR_INC_W'(prev_cov_total) : '0);
 
   // Close conditions other than a newer estimate
   assign close_other = intake_open && ((list_ptr == list_total)
@@ -420,6 +429,14 @@ module dn_hin
       front_data <= s_axis_est_tdata;
       front_last <= s_axis_est_tlast;
       front_user <= dn_est_user_t'(s_axis_est_tuser);
+    end
+  end
+
+  // Keep the totals of the slot that becomes previous
+  always_ff @(posedge clk) begin
+    if (cfg_bus.boundary) begin
+      prev_gran_total <= cfg_bus.previous_drv.gran_total;
+      prev_cov_total  <= cfg_bus.previous_drv.cov_total;
     end
   end
 

@@ -273,8 +273,8 @@ module tb_dn_hin_bench
     drv_of[slot]   = derive(tbl);
   endfunction
 
-  // Boundary of slot s: contexts and tables move on one edge, boundary follows
-  task automatic boundary(int slot, int epoch, dn_slot_cfg_t tbl);
+  // Move the contexts and tables to slot s on the next edge, with boundary high after it
+  task automatic move_to(int slot, int epoch, dn_slot_cfg_t tbl);
     @(posedge clk);
     if (!table_of.exists(slot)) begin
       prepare(slot, tbl);
@@ -286,6 +286,11 @@ module tb_dn_hin_bench
     cfg_bus.active <= tbl;
     cfg_bus.active_drv <= drv_of[slot];
     cfg_bus.boundary <= 1'b1;
+  endtask
+
+  // Boundary of slot s: contexts and tables move on one edge, boundary follows
+  task automatic boundary(int slot, int epoch, dn_slot_cfg_t tbl);
+    move_to(slot, epoch, tbl);
     @(posedge clk);
     cfg_bus.boundary <= 1'b0;
   endtask
@@ -2130,6 +2135,65 @@ module tb_dn_hin_bench
     note("skip B: slots 30 and 31 closed at the boundary of slot 33");
   endtask
 
+  // Input D: boundaries of slots 48 and 49 in consecutive cycles, with the intake of slot 46
+  // open and slot 47 waiting behind it
+  task automatic pair_drops_waiting();
+    int gran_first;
+    int gran_second;
+    int cov_first;
+    int cov_second;
+    int at;
+    dn_slot_cfg_t tbl_three_irc;
+    tbl_three_irc = tbl_three;
+    tbl_three_irc.alloc[0].irc = 1'b1;
+    tbl_three_irc.alloc[0].cov_group = COV_4PRB;
+    settle(44, 45);
+    prepare(46, tbl_three);
+    prepare(47, tbl_three_irc);
+    prepare(48, tbl_three);
+    prepare(49, tbl_three);
+    boundary(46, 9, tbl_three);
+    send(46, 9, 0, 0, 0, 1'b1, "pair D s46 g0");
+    wait_consumed();
+    boundary(47, 9, tbl_three_irc);
+    repeat (20) @(posedge clk);
+    expect_events("pair D, slot 47 waiting", 1, 0, 0, 0, 0);
+    expect_no_close("pair D, slot 46 open across the boundary of 47");
+
+    // Read each missing event in the cycle after its boundary
+    at = cycle;
+    move_to(48, 9, tbl_three);
+    move_to(49, 9, tbl_three);
+    #1;
+    gran_first = int'(stat_bus.ev_gran_missing);
+    cov_first = int'(stat_bus.ev_cov_missing);
+    @(posedge clk);
+    cfg_bus.boundary <= 1'b0;
+    #1;
+    gran_second = int'(stat_bus.ev_gran_missing);
+    cov_second = int'(stat_bus.ev_cov_missing);
+    check(gran_first == 2 && cov_first == 0, $sformatf(
+          "pair D: %0d granules and %0d groups missing after the boundary of 48, expected 2 and 0",
+          gran_first, cov_first));
+    check(gran_second == 3 && cov_second == 2, $sformatf(
+          "pair D: %0d granules and %0d groups missing after the boundary of 49, expected 3 and 2",
+          gran_second, cov_second));
+    repeat (6) @(posedge clk);
+    expect_events("pair D, boundaries of slots 48 and 49", 0, 0, 0, 0, 5, 0, 0, 2);
+    expect_close_after("pair D, slot 46 at the boundary of 48", 46, 1, at);
+    expect_no_close("pair D, slot 47 never opened");
+
+    // Later granules of slot 47 are dropped as old, and slot 48 opens
+    for (int g = 0; g < 3; g++) begin
+      send(47, 9, 0, g, 0, 1'b0, $sformatf("pair D s47 g%0d after its drop", g));
+    end
+    send(48, 9, 0, 0, 0, 1'b1, "pair D s48 g0");
+    wait_consumed();
+    expect_events("pair D, granules of slots 47 and 48", 1, 3, 0, 0, 0);
+    expect_no_close("pair D, slot 48 open");
+    note("pair D: slot 47 dropped at the boundary of 49 with its entries counted missing");
+  endtask
+
   // Input C: boundaries 131, 2 and 5 after slot 4, with no estimates
   task automatic skip_wraps();
     int at;
@@ -2219,6 +2283,7 @@ module tb_dn_hin_bench
     held_beat_later_slot();
     skip_closes_open();
     skip_closes_waiting();
+    pair_drops_waiting();
     idle_tuser_later_slot();
     if (SHELL) begin
       int guard;
