@@ -2183,7 +2183,7 @@ module tb_dn_hin_bench
     expect_close_after("pair D, slot 46 at the boundary of 48", 46, 1, at);
     expect_no_close("pair D, slot 47 never opened");
 
-    // Later granules of slot 47 are dropped as old, and slot 48 opens
+    // Check that later granules of slot 47 are dropped as old and slot 48 takes its own
     for (int g = 0; g < 3; g++) begin
       send(47, 9, 0, g, 0, 1'b0, $sformatf("pair D s47 g%0d after its drop", g));
     end
