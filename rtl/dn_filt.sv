@@ -161,15 +161,14 @@ module dn_filt
   logic close_pop;
 
   logic held_q;
-  logic [SLOT_W-1:0] held_slot_q;
   logic [GIDX_W:0] written_q;
   logic abandon_q;
-  logic [SLOT_W-1:0] abandon_slot_q;
-  logic abandon_closed_q;
-  logic [GIDX_W:0] abandon_count_q;
-  logic abandon_done;
   logic [GIDX_W:0] passed_q;
   logic [GIDX_W:0] passed_next;
+  logic [GIDX_W:0] due_q;
+  logic [GIDX_W:0] due_next;
+  logic head_drop;
+  logic head_held;
   logic acq_req;
   logic [SLOT_W-1:0] acq_slot;
   logic [EPOCH_W-1:0] acq_epoch;
@@ -180,7 +179,7 @@ module dn_filt
 
   assign close_any = close_level_q != '0;
   assign close_head = close_fifo_q[close_rd_q];
-  assign close_abandoned = close_any && abandon_q && (close_head.slot == abandon_slot_q);
+  assign close_abandoned = close_any && abandon_q;
   assign pipe_empty = busy_q == '0;
   assign front_idle = !load_busy && pipe_empty;
 
@@ -197,24 +196,32 @@ module dn_filt
       if (close_any) begin
         acq_req = !close_abandoned;
       end else if (iring_bus.avail && (gap_q == '0)) begin
-        acq_req = !(abandon_q && (iring_bus.hdr.slot == abandon_slot_q));
+        acq_req = !head_drop;
       end
     end
   end
 
   // Release as READY once every accepted granule of the closed slot is written
-  assign bank_rel = rst_n && held_q && close_any && (close_head.slot == held_slot_q) &&
-      (written_q >= close_head.count) && front_idle && !wbank_wr_bus.lost;
+  assign bank_rel = rst_n && held_q && close_any && (written_q >= close_head.count) &&
+      front_idle && !wbank_wr_bus.lost;
   assign close_pop = bank_rel || close_abandoned;
 
-  // Count the granules of the held slot that leave the ring head, then those of the slot it
-  // abandons, and end the abandon once its close has popped and all of them have left. After
-  // a pause the next granule can carry the same slot number, so waiting for a granule of
-  // another slot is not enough. While a later slot holds a bank, only that wait ends it.
-  assign passed_next = passed_q + (GIDX_W + 1)'(gran_start || (gran_drop && !held_q));
-  assign abandon_done = abandon_q && !held_q && ((close_abandoned
-      && (passed_next >= close_head.count)) || (abandon_closed_q
-      && (passed_next >= abandon_count_q)));
+  // Tell whose granule is at the ring head by order, not by slot number, which can come round
+  // while the granules of a lost slot are still due. The due granules of abandoned slots whose
+  // close has popped come first, then those of the oldest open slot up to its close count. That
+  // slot is the held or the abandoned one, and its close is the queue head once it arrives.
+  assign head_drop = abandon_q || (due_q != '0);
+  assign head_held = held_q && (due_q == '0) && (!close_any || (passed_q < close_head.count));
+
+  // Count the granules of the oldest slot, and move what is left of an abandoned one to the due
+  // count when its close pops
+  assign passed_next = passed_q + (GIDX_W + 1)'(gran_start || (gran_drop && (due_q == '0)));
+  always_comb begin
+    due_next = due_q - (GIDX_W + 1)'(gran_drop && (due_q != '0));
+    if (close_abandoned) begin
+      due_next = due_next + close_head.count - passed_next;
+    end
+  end
 
   assign wbank_wr_bus.acq_req = acq_req;
   assign wbank_wr_bus.acq_slot = acq_slot;
@@ -226,13 +233,10 @@ module dn_filt
       close_rd_q <= '0;
       close_level_q <= '0;
       held_q <= 1'b0;
-      held_slot_q <= '0;
       written_q <= '0;
       abandon_q <= 1'b0;
-      abandon_slot_q <= '0;
-      abandon_closed_q <= 1'b0;
-      abandon_count_q <= '0;
       passed_q <= '0;
+      due_q <= '0;
     end else begin
       // Close queue
       if (close_bus.valid) begin
@@ -247,28 +251,20 @@ module dn_filt
       end
       close_level_q <= close_level_q + 3'(close_bus.valid) - 3'(close_pop);
 
-      // Held bank, and the slot being abandoned until the ring moves past it
-      if ((gran_ready && abandon_q && (iring_bus.hdr.slot != abandon_slot_q)) || abandon_done) begin
+      // Granules of the oldest slot and of abandoned slots still due
+      passed_q <= close_pop ? '0 : passed_next;
+      due_q <= due_next;
+
+      // Held bank, and the oldest slot abandoned until its close pops
+      if (close_abandoned) begin
         abandon_q <= 1'b0;
       end
-      if (close_abandoned) begin
-        abandon_closed_q <= 1'b1;
-        abandon_count_q <= close_head.count;
-      end
-      passed_q <= passed_next;
       if (wbank_wr_bus.lost) begin
         held_q <= 1'b0;
         abandon_q <= 1'b1;
-        abandon_slot_q <= held_q ? held_slot_q : acq_slot;
-        abandon_closed_q <= 1'b0;
-        if (!held_q) begin
-          passed_q <= '0;
-        end
       end else if (wbank_wr_bus.acq_gnt) begin
         held_q <= 1'b1;
-        held_slot_q <= acq_slot;
         written_q <= '0;
-        passed_q <= '0;
       end else if (bank_rel) begin
         held_q <= 1'b0;
       end else if (meta_write) begin
@@ -293,10 +289,9 @@ module dn_filt
   // sees the old registers.
   assign gran_ready = rst_n && !load_busy && (!next_valid_q || p1_taken) && iring_bus.avail &&
       (gap_q == '0);
-  assign gran_drop = gran_ready && abandon_q && (iring_bus.hdr.slot == abandon_slot_q) &&
-      p1_idle && head_full;
-  assign gran_start = gran_ready && held_q && (iring_bus.hdr.slot == held_slot_q) &&
-      !wbank_wr_bus.lost && !bank_rel && !busy_q[load_entry_q];
+  assign gran_drop = gran_ready && head_drop && p1_idle && head_full;
+  assign gran_start = gran_ready && head_held && !wbank_wr_bus.lost && !bank_rel &&
+      !busy_q[load_entry_q];
 
   dn_filt_load #(
       .NLAYER(NLAYER)

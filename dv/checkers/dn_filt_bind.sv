@@ -38,11 +38,10 @@ bind dn_filt dn_filt_chk #(
     .entry_busy(busy_q),
     .entry_ready(shift_ready_q | sum_ready_q | gain_ready_q),
     .gran_start(gran_start),
-    .start_clear(held_q && (iring_bus.hdr.slot == held_slot_q) && pipe_empty && !load_busy
-        && !next_valid_q && (gap_q == '0) && !abandon_q && !wbank_wr_bus.lost),
+    .start_clear(head_held && pipe_empty && !load_busy && !next_valid_q && (gap_q == '0)
+        && !wbank_wr_bus.lost),
     .acquire_clear(!held_q && !close_any && pipe_empty && !load_busy && !next_valid_q
-        && (gap_q == '0) && !abandon_q && wbank_wr_bus.acq_gnt && !wbank_wr_bus.lost),
-    .slot_last_write(meta_write && close_any && (close_head.slot == held_slot_q)
-        && (written_q + 1'b1 >= close_head.count)),
+        && (gap_q == '0) && !head_drop && wbank_wr_bus.acq_gnt && !wbank_wr_bus.lost),
+    .slot_last_write(meta_write && close_any && (written_q + 1'b1 >= close_head.count)),
     .release_clear(front_idle && !wbank_wr_bus.lost)
 );
