@@ -711,6 +711,17 @@ alone, with SINR 0 on every layer, so ``dn_eq`` zeroes its REs. A granule of a
 group flagged singular by ``dn_cinv`` carries ``NEAR_SINGULAR``, as one flagged
 by its own inversion or gain does.
 
+The filter keeps the intake closes in a queue of four. It takes the weight
+bank for the close at the queue head, or with the queue empty for the slot of
+the granule at the ring head, and releases it once the close count is written.
+Granules leave the output ring in slot order and closes arrive in boundary
+order, so the filter tells which slot a granule belongs to from the close
+counts and not from its slot number, which can come round again after three
+boundaries. When the bank of a slot is lost, its close is popped as soon as it
+reaches the queue head, and the granules that the close still counts are
+dropped as they reach the ring head. Later slots can take their banks
+meanwhile.
+
 ``make test-dn_filt`` measures the sustained rate with the ring kept full. It
 checks that the rate is within ``filt_cycles`` of ``dn_pkg`` and that the
 latency of the first granule equals ``filt_latency``. The rates of the full

@@ -913,6 +913,64 @@ module filt_bench #(
       wait_idle(expected_releases);
       check("every granule of the new slot 14 written", expect_q.size() == 0);
       check("a bank for the new slot 14", releases == expected_releases);
+
+      // Slot 20 closes before it loses its bank with five granules due, and slot 147 then loses
+      // its bank before any of them arrive, so both slots are dropped from the ring in turn. Slot
+      // 20 comes round again after the empty slot 18 and must get a bank of its own.
+      slot = 20;
+      $display("%s slot 20: closed, then bank lost with 5 of 8 granules due 3,000 cycles later",
+               name);
+      for (int i = 0; i < 8; i++) begin
+        push_granule(make_granule(
+                     slot, i, $urandom_range(1, NLAYER), "random", random_noise(), random_mask(), 16
+                     ), (i < 3) ? 0 : 3000);
+      end
+      send_close(slot, 8);
+      while (metas_in_slot < 2) @(posedge clk);
+      lose_now <= 1'b1;
+      @(posedge clk);
+      lose_now <= 1'b0;
+
+      $display("%s slot 147: 6 granules behind those of slot 20, bank lost while they wait", name);
+      for (int i = 0; i < 6; i++) begin
+        push_granule(make_granule(
+                     147, i, $urandom_range(1, NLAYER), "random", random_noise(), random_mask(), 16
+                     ), 0);
+      end
+      send_close(147, 6);
+      begin
+        int limit;
+        limit = cycle + 2000;
+        while (!(bank_held && bank_slot == 147) && cycle < limit) @(posedge clk);
+        check("a bank for slot 147 while slot 20 granules are due",
+              bank_held && bank_slot == 147 && ring_q[0].slot == 20);
+      end
+      lose_now <= 1'b1;
+      @(posedge clk);
+      lose_now <= 1'b0;
+
+      $display("%s slot 18: close with count 0", name);
+      send_close(18, 0);
+      expected_releases++;
+      begin
+        int limit;
+        limit = cycle + 2000;
+        while (releases < expected_releases && cycle < limit) @(posedge clk);
+        check("empty slot 18 released", releases == expected_releases);
+      end
+
+      $display("%s slot 20 again: 3 granules and their close, both lost slots still due", name);
+      check("old granules of slot 20 still due", ring_q.size() > 0 && ring_q[0].slot == 20);
+      for (int i = 0; i < 3; i++) begin
+        push_granule(make_granule(
+                     slot, i, $urandom_range(1, NLAYER), "random", random_noise(), random_mask(), 16
+                     ), 0);
+      end
+      send_close(slot, 3);
+      expected_releases++;
+      wait_idle(expected_releases);
+      check("every granule of the new slot 20 written", expect_q.size() == 0);
+      check("a bank for the new slot 20", releases == expected_releases);
     end else if (UNREAD_NOISE) begin
       // Diagonal blocks whose only nonzero entries are those the filter never reads
       expected_releases = 0;

@@ -1,4 +1,4 @@
-// Filter unit test of a lost slot whose number comes round while its granules are due
+// Filter unit test of lost slots whose numbers come round while their granules are due
 
 `include "filt_bench.svh"
 
