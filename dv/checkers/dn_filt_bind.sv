@@ -37,6 +37,8 @@ bind dn_filt dn_filt_chk #(
     .gain_bi_ready(bi_ready_q[entry_gain_q]),
     .entry_busy(busy_q),
     .entry_ready(shift_ready_q | sum_ready_q | gain_ready_q),
+    .start_other_slot(gran_start && close_any && (iring_bus.hdr.slot != close_head.slot)),
+    .abandon_overrun(close_abandoned && (passed_next > close_head.count)),
     .gran_start(gran_start),
     .start_clear(head_held && pipe_empty && !load_busy && !next_valid_q && (gap_q == '0)
         && !wbank_wr_bus.lost),

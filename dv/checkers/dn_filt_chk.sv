@@ -40,6 +40,9 @@ module dn_filt_chk
     input logic [NENTRY-1:0] entry_busy,
     input logic [NENTRY-1:0] entry_ready,
 
+    input logic start_other_slot,
+    input logic abandon_overrun,
+
     input logic gran_start,
     input logic start_clear,
     input logic acquire_clear,
@@ -125,6 +128,15 @@ module dn_filt_chk
 
   a_no_write_after_loss :
   assert property (@(posedge clk) disable iff (!rst_n) lost |=> !(wr_en || meta_en));
+
+  // Check that granules follow the close order, by slot number and by count
+  a_start_head_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) !start_other_slot)
+  else $error("dn_filt_chk: granule started for a close of another slot number");
+
+  a_abandon_count :
+  assert property (@(posedge clk) disable iff (!rst_n) !abandon_overrun)
+  else $error("dn_filt_chk: more granules dropped than the abandoned close counts");
 
   // Granules in flight
   a_meta_alone :
