@@ -252,6 +252,9 @@ def split_cells(args, cells):
 # Unit benches whose run at -O0 takes longer than their build at -O1
 LONG_UNIT_RUNS = {"dn_rx/tb_dn_rx_rate"}
 
+# Largest loop count that Verilator unrolls in a unit bench build
+UNIT_UNROLL_COUNT = 4
+
 
 def opt_flags(test):
     # Compile the full and layout top-level benches, whose tests run for minutes, with
@@ -287,6 +290,12 @@ def build_sim(test, args, rtl, models):
     if args.coverage:
         cmd += ["--coverage-line", "--coverage-user", "+define+DN_COVERAGE"]
     cmd += [f"-G{p}" for p in test.params]
+
+    # Keep the loops of unit benches rolled. Their stimulus loops call functions that Verilator
+    # inlines, so unrolling them made the C++ of dn_gram and dn_hin five times larger, while
+    # their runs take seconds. Top-level benches unroll as before, because their runs are long.
+    if test.kind == "unit":
+        cmd += ["--unroll-count", str(UNIT_UNROLL_COUNT)]
     if args.gate and test.kind == "top":
         # Build the bench around the netlist, with no RTL search path and no checkers. The
         # netlist has no parameters, so the bench's parameter list is not an error here, and
