@@ -1032,16 +1032,16 @@ Verilator runtime is compiled once per run. The full and layout top-level
 benches compile their evaluation code at ``-O1``. The unit benches, except
 ``dn_rx/tb_dn_rx_rate``, and the top-level benches of the five range builds are
 compiled at ``-O0`` as one file, because their tests run for seconds and the
-build is most of their cost. Every unit bench, in its test, coverage and
-mutant builds, is translated with ``--unroll-count 4``, so that Verilator
-leaves its loops rolled. The stimulus loops of the unit benches call functions
-that Verilator inlines, and unrolled they made the C++ of
-``dn_gram/tb_dn_gram`` five times and that of ``dn_hin/tb_dn_hin`` four times
-larger. A rolled loop of the RTL is evaluated as a loop, so some of its lines
-get higher hit counts, but the same coverage points are hit. Mutant benches are
-compiled at ``-O0`` in separate files, so that ccache rebuilds only what a
-mutant changes. The runner
-writes the CPU time of every build and run to
+build is most of their cost. The unit benches are translated with
+``--unroll-count 4`` in their test, coverage and mutant builds, so that
+Verilator leaves their loops rolled. Their stimulus loops call functions that
+Verilator inlines, and unrolled they made the C++ of ``dn_gram/tb_dn_gram``
+five times and that of ``dn_hin/tb_dn_hin`` four times larger. A rolled loop of
+the RTL is evaluated as a loop, so some of its lines get higher hit counts, but
+the same coverage points are hit. The ``dn_inv`` benches are left at the
+default, because their tests ran longer rolled than their builds gained. Mutant
+benches are compiled at ``-O0`` in separate files, so that ccache rebuilds only
+what a mutant changes. The runner writes the CPU time of every build and run to
 ``BUILD_DIR/coverage/cpu_times.tsv``. The stages below come from one
 ``.ci/run`` of the release RTL on a clean clone with an empty ``HOME``, on two
 cores (``taskset -c 0,1``, ``JOBS=2``) of an otherwise idle machine. It took

@@ -252,8 +252,10 @@ def split_cells(args, cells):
 # Unit benches whose run at -O0 takes longer than their build at -O1
 LONG_UNIT_RUNS = {"dn_rx/tb_dn_rx_rate"}
 
-# Largest loop count that Verilator unrolls in a unit bench build
+# Largest loop count that Verilator unrolls in a unit bench build, and the unit folders left
+# at the default, because their benches ran longer rolled than their builds gained
 UNIT_UNROLL_COUNT = 4
+UNROLLED_UNITS = {"dn_inv"}
 
 
 def opt_flags(test):
@@ -292,9 +294,10 @@ def build_sim(test, args, rtl, models):
     cmd += [f"-G{p}" for p in test.params]
 
     # Keep the loops of unit benches rolled. Their stimulus loops call functions that Verilator
-    # inlines, so unrolling them made the C++ of dn_gram and dn_hin five times larger, while
-    # their runs take seconds. Top-level benches unroll as before, because their runs are long.
-    if test.kind == "unit":
+    # inlines, so unrolling them made the C++ of dn_gram and dn_hin four to five times larger,
+    # while their runs take seconds. Top-level benches unroll as before, because their runs are
+    # long.
+    if test.kind == "unit" and test.bench.parent.name not in UNROLLED_UNITS:
         cmd += ["--unroll-count", str(UNIT_UNROLL_COUNT)]
     if args.gate and test.kind == "top":
         # Build the bench around the netlist, with no RTL search path and no checkers. The
