@@ -1038,8 +1038,9 @@ Verilator leaves their loops rolled. Their stimulus loops call functions that
 Verilator inlines, and unrolled they made the C++ of ``dn_gram/tb_dn_gram``
 five times and that of ``dn_hin/tb_dn_hin`` four times larger. A rolled loop of
 the RTL is evaluated as a loop, so some of its lines get higher hit counts, but
-the same coverage points are hit. The ``dn_inv`` benches are left at the
-default, because their tests ran longer rolled than their builds gained. Mutant
+the same coverage points are hit. The ``dn_inv`` and ``dn_rx`` benches are
+left at the default, because their tests ran longer rolled than their builds
+gained. Mutant
 benches are compiled at ``-O0`` in separate files, so that ccache rebuilds only
 what a mutant changes. The runner writes the CPU time of every build and run to
 ``BUILD_DIR/coverage/cpu_times.tsv``. The stages below come from one

@@ -255,7 +255,7 @@ LONG_UNIT_RUNS = {"dn_rx/tb_dn_rx_rate"}
 # Largest loop count that Verilator unrolls in a unit bench build, and the unit folders left
 # at the default, because their benches ran longer rolled than their builds gained
 UNIT_UNROLL_COUNT = 4
-UNROLLED_UNITS = {"dn_inv"}
+UNROLLED_UNITS = {"dn_inv", "dn_rx"}
 
 
 def opt_flags(test):
