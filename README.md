@@ -190,7 +190,7 @@ given once in the full-size column.
 | Line and branch coverage of `rtl/`, in total and per unit, over all seven builds, and the cover bins of `doc/testplan.rst` | at least 90 percent, every bin hit | 99.4 percent of lines, 99.3 percent of branches, each unit at 93.7 percent or above (the lines of dn_hin), dn_cinv and dn_wht included, 73 of 73 bins | whole suite | `make coverage`, run by `make ci` in `.ci/run` |
 | Mutants killed | 30 rows, at most two waived | 38 of 40 killed, 2 waived as proved equivalent (M50, M52) | whole table (`doc/testplan.rst`, section Mutants) | `make mutants`, run by `make ci` in `.ci/run` |
 | Proofs | every property proved, every cover reached | 11 of 11 tasks of the 5 proofs pass (`doc/testplan.rst`, section Formal proofs) | whole suite | `make formal`, run by `make ci` in `.ci/run` |
-| `.ci/run` on two cores (`taskset -c 0,1`, `JOBS=2`) | the half hour that CI aims at | not run with IRC. `make coverage` alone took 9,699 CPU seconds on five cores of a shared machine, with 260 tests passed and 10 known (listed, `ci/two-core-time`) | whole suite | `.ci/run`, which runs `make ci` |
+| `.ci/run` on two cores (`taskset -c 0,1`, `JOBS=2`) | the half hour that CI aims at | not run with IRC. `make coverage` took 9,699 CPU seconds on five cores of a shared machine, with 260 tests passed and 10 known. With the unit benches built with rolled loops, the run is projected at about 105 minutes from measured CPU seconds (listed, `ci/two-core-time`) | whole suite | `.ci/run`, which runs `make ci` |
 
 ### Not run
 
