@@ -225,8 +225,8 @@ names its sizes, and a parameter-range size runs only the lines that name it.
        used two to four boundaries before, so that numbers wrap past 255 and
        come round within a few boundaries. Boundaries are 2 to 64 cycles apart,
        within a symbol, within a slot or a whole slot apart. Two boundaries in
-       consecutive cycles are left out, because that case is a listed known
-       issue (``hin/boundary-pair``). Each slot gets its entries complete,
+       consecutive cycles are left out, because the ``boundary_pair`` tests
+       cover that case. Each slot gets its entries complete,
        partly, late or not at all, and one symbol or none. Every output beat,
        every counter, ``IRQ_STATUS`` and ``irq`` are compared with the model,
        which alone decides whether a waiting RE meets its deadline. Counters
