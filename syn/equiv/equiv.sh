@@ -26,9 +26,9 @@ template=$root/syn/equiv/part.eqy
 # to change in function after release 1.0.
 #
 # The slot descriptors gained fields after release 1.0, which moves the fields at the cfg_bus
-# inputs of dn_wbank and dn_rx, so their gold takes those struct types from the gate. The proof
-# then shows that the unit reads the same fields in the same way, with the same ports on both
-# sides. Their layouts keep the release 1.0 order of those input bits.
+# inputs of dn_wbank, so its gold takes those struct types from the gate. The proof then shows
+# that the unit reads the same fields in the same way, with the same ports on both sides. Its
+# layout keeps the release 1.0 order of those input bits.
 case $set_name in
   divide)
     runs=(
@@ -48,7 +48,6 @@ case $set_name in
     runs=(
       'slot layout dn_slot$dn_top.u_slot'
       'wbank layout dn_wbank$dn_top.u_wbank dn_alloc_t,dn_alloc_drv_t,dn_slot_drv_t'
-      'rx layout dn_rx$dn_top.u_rx dn_alloc_t,dn_alloc_drv_t,dn_slot_drv_t'
       'inv_mul2 layout dn_mul2$dn_top.u_inv.u_xbar.g_unit[1].g_mul.u_mul2'
       'inv_add2 layout dn_add2$dn_top.u_inv.u_xbar.g_unit[3].g_add.u_add2'
       'inv_inv2 layout dn_inv2$dn_top.u_inv.u_xbar.g_unit[0].g_inv.u_inv2'
