@@ -116,7 +116,8 @@ First review
        ``GRAM_MACS = 1``, ``FILT_MACS = 1`` and ``INV_II = 64``, and every
        layout-size top-level test runs with these values.
 
-       ``make synth-layout`` of the whole design on the delivered RTL gives
+       ``make synth-layout`` of the whole design on revision 82a4d26 of this
+       release, before the slot-number mends, gives
        ``dn_cinv`` 437,854, ``dn_wht`` 242,552, ``dn_inv`` 104,604,
        ``dn_filt`` 95,325 and ``dn_hin`` 43,434 leaf cells, above the budget
        of about 40,000. Every other unit is within it, the largest being
@@ -130,18 +131,20 @@ First review
 
        ``make pnr PNR_UNIT=dn_<unit>`` lays out one unit at a time, and
        ``dn_inv``, ``dn_filt`` and ``dn_hin`` as four, five and two parts of
-       at most 36,023 cells after synthesis on the delivered RTL
+       at most 36,023 cells after synthesis on revision 82a4d26
        (``syn/README.rst``, section Layout of a part of a unit).
 
-       ``dn_cinv`` and ``dn_wht`` have not been laid out. Every other unit,
-       the ``dn_inv`` parts ``inv_shell``, ``inv_mul2``, ``inv_add2`` and
-       ``inv_inv2``, and every ``dn_filt`` part are routed
+       ``dn_cinv`` and ``dn_wht`` have not been laid out, nor ``hin_shell``.
+       Every other unit, ``hin_cov``, the ``dn_inv`` parts ``inv_shell``,
+       ``inv_mul2``, ``inv_add2`` and ``inv_inv2``, and every ``dn_filt`` part
+       are routed
        with no DRC violation and no negative slack at WC and BC, and pass the
        flow's final report with its power grid check (BC hold of ``dn_gram``
        and ``dn_wbank`` not confirmed, ``pnr/bc-pin-cap``). Eleven of these
-       eighteen runs stand for the delivered RTL, two laid out on it and nine
-       proved equal to it by ``make equiv``. The other seven are of release
-       1.0 RTL that has changed since (``pnr/release-rtl``).
+       nineteen runs stand for the delivered RTL, three laid out on it and
+       eight proved equal to it by ``make equiv``. The other eight are of
+       revision 82a4d26 or of release 1.0 RTL that has changed since
+       (``pnr/release-rtl``).
    * - DR-6
      - An abort drops REs without ``tlast`` or splits an RE between its beats.
      - Medium
