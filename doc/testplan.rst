@@ -39,9 +39,11 @@ the layout size (``PARAMS_layout`` in the Makefile).
      - ``tb_dn_cinv_shell``
      - 8 antennas with 25 PRBs, 16 with 52 PRBs and 32 with 25 PRBs
    * - ``dn_wht``
-     - ``tb_dn_wht``, ``tb_dn_wht_range``
+     - ``tb_dn_wht``, ``tb_dn_wht_range``, ``tb_dn_wht_stride``,
+       ``tb_dn_wht_held``, ``tb_dn_wht_taken``
      - Full size, layout size, full size behind a Gram reader at full rate,
-       and the four parameter-range builds
+       the four parameter-range builds, and slot numbers that come round
+       within three boundaries
    * - ``dn_gram``
      - ``tb_dn_gram``
      - Five builds from one to 32 multipliers
@@ -54,16 +56,17 @@ the layout size (``PARAMS_layout`` in the Makefile).
    * - ``dn_filt``
      - ``tb_filt``, ``tb_filt_full``, ``tb_filt_layout``, ``tb_filt_m16``,
        ``tb_filt_narrow_six``, ``tb_filt_six``, ``tb_filt_three``,
-       ``tb_filt_unread``
-     - Full size, layout size, wide and narrow builds of 2 to 6 layers
+       ``tb_filt_unread``, ``tb_filt_stride``
+     - Full size, layout size, wide and narrow builds of 2 to 6 layers, and a
+       lost slot whose number comes round while its granules are due
    * - ``dn_wbank``
      - ``tb_wbank``
      - 8 antennas, 2 layers, 6 PRBs
    * - ``dn_rx``
      - ``tb_dn_rx``, ``tb_dn_rx_narrow``, ``tb_dn_rx_one_beat``,
-       ``tb_dn_rx_layout``, ``tb_dn_rx_rate``
-     - 32, 24, 16 and 8 antennas, and the full-size data path rate and
-       latency
+       ``tb_dn_rx_layout``, ``tb_dn_rx_rate``, ``tb_dn_rx_wrap``
+     - 32, 24, 16 and 8 antennas, the full-size data path rate and
+       latency, and a waiting symbol whose slot number comes round
    * - ``dn_eq``
      - ``tb_dn_eq``, ``tb_dn_eq_half``, ``tb_dn_eq_layout``,
        ``tb_dn_eq_narrow``, ``tb_dn_eq_serial``, ``tb_dn_eq_wide``
