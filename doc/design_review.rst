@@ -140,9 +140,9 @@ First review
        are routed
        with no DRC violation and no negative slack at WC and BC, and pass the
        flow's final report with its power grid check (BC hold of ``dn_gram``
-       and ``dn_wbank`` not confirmed, ``pnr/bc-pin-cap``). Eleven of these
-       nineteen runs stand for the delivered RTL, three laid out on it and
-       eight proved equal to it by ``make equiv``. The other eight are of
+       and ``dn_wbank`` not confirmed, ``pnr/bc-pin-cap``). Twelve of these
+       nineteen runs stand for the delivered RTL, four laid out on it and
+       eight proved equal to it by ``make equiv``. The other seven are of
        revision 82a4d26 or of release 1.0 RTL that has changed since
        (``pnr/release-rtl``).
    * - DR-6

@@ -146,7 +146,7 @@ the C reference model.
 | Synthesis and layout of `dn_cinv` and `dn_wht` | Full-size synthesis and layout not run. `make synth` has a group for each unit (`cinv`, `wht`), which has not been run, so `make synth-top` fails for lack of their models. `make synth-layout` maps both at the layout size within 3.0 ns, at 437,854 and 242,552 leaf cells, and no layout has been run (`cinv/timing`, `wht/synth-scope`) |
 | Coverage of `dn_cinv` and `dn_wht` | Measured as units of their own by `make coverage` (see Measured results) |
 | Synthesis | At full size every unit synthesized meets 3.0 ns before placement (see Measured results). dn_cfg, dn_slot, dn_seq, dn_wbank, dn_out and dn_gram were synthesized on the delivered RTL. dn_hin, dn_rx, dn_eq and dn_inv were synthesized on revision 82a4d26, before the slot-number mends of the delivered RTL, and dn_filt and the paths between units on the release 1.0 RTL, so these figures are listed as a miss (`synth/release-rtl`). At the layout size the whole design of revision 82a4d26, dn_cinv and dn_wht included, meets 3.0 ns, and dn_cinv, dn_wht, dn_inv, dn_filt and dn_hin are above the DR-5 cell budget (listed) |
-| Layout and netlist simulation | `make pnr PNR_UNIT=...` lays out one unit or part, and every run passes every check and the flow's final report (BC hold of `dn_gram` and `dn_wbank` not confirmed, listed). Of the 19 runs, `dn_out`, `dn_seq` and `hin_cov` were laid out on the delivered RTL, and `make equiv` proves the RTL of 8 more runs equal to the delivered RTL. `dn_eq` was laid out on revision 82a4d26, before its bank-match mend, and 7 runs are of release 1.0 RTL that has changed since. These 8 are listed as a miss (`pnr/release-rtl`), and `hin_shell`, the other part of `dn_hin`, has not been run (`pnr/hin-shell-ports`). `make gate-x` passes on the whole-design layout-size netlist of revision 82a4d26. `make gate-sim` passes on that of the release 1.0 RTL. On revision 82a4d26 its build ran out of memory at 15.6 GB on a shared machine, so the test has not run (`gate/release-rtl`) |
+| Layout and netlist simulation | `make pnr PNR_UNIT=...` lays out one unit or part, and every run passes every check and the flow's final report (BC hold of `dn_gram` and `dn_wbank` not confirmed, listed). Of the 19 runs, `dn_out`, `dn_seq`, `hin_cov` and `filt_gain` were laid out on the delivered RTL, and `make equiv` proves the RTL of 8 more runs equal to the delivered RTL. `dn_eq` was laid out on revision 82a4d26, before its bank-match mend, and 6 runs are of release 1.0 RTL that has changed since. These 7 are listed as a miss (`pnr/release-rtl`), and `hin_shell`, the other part of `dn_hin`, has not been run (`pnr/hin-shell-ports`). `make gate-x` passes on the whole-design layout-size netlist of revision 82a4d26. `make gate-sim` passes on that of the release 1.0 RTL. On revision 82a4d26 its build ran out of memory at 15.6 GB on a shared machine, so the test has not run (`gate/release-rtl`) |
 
 Every open point is listed in `dv/known_issues.txt` with its reason.
 
@@ -185,7 +185,7 @@ given once in the full-size column.
 | Register read, register write and sample beat in the first cycle after a reset in mid-traffic | each accepted in that cycle (`doc/interface.rst`, section Reset) | accepted after a reset of 5 cycles and of one cycle with 2,646 REs in flight, every check passes (130,063, 130,044 and 130,063) | accepted after a reset of 5 cycles and of one cycle with 280 REs in flight, every check passes (33,822, 33,844 and 33,822) | `make test-top` (`top/reset/*`, `top/reset_stall/*`, `top/reset_short/*`) |
 | Clock in ASAP7, slow corner, before placement | 333 MHz (3.0 ns) | met by the six units synthesized on the delivered RTL (worst 1,189 ps of slack, dn_gram) and by the four synthesized on revision 82a4d26 (worst 357 ps, dn_rx). On the release 1.0 RTL met by dn_filt (707 ps) and every path between units (worst 729 ps, with unit timing models). The figures not of the delivered RTL are listed as a miss. dn_cinv and dn_wht not run | met on revision 82a4d26 by every unit (worst 452 ps, dn_cinv) and every path between units (worst 909 ps, dn_wbank into dn_eq), listed as a miss for the six units changed since | `make synth`, `make synth-top`, `make synth-layout` (`syn/README.rst`, section Results) |
 | Leaf cells per unit, for the layout flow | about 40,000 (design-review case DR-5) | not applicable | missed on revision 82a4d26 by dn_cinv (437,854), dn_wht (242,552), dn_inv (104,604), dn_filt (95,325) and dn_hin (43,434), every other unit within. dn_inv, dn_filt and dn_hin are laid out in parts of at most 36,023 cells | `make synth-layout` (each unit in `syn/README.rst`, section Results) |
-| Layout, every net routed, no DRC violation, no negative setup or hold slack at WC and BC | every unit or part passes | not applicable | 11 of 19 runs pass on the delivered RTL (3 runs of it, 8 proved equal to it). The other 8 pass on revision 82a4d26 (1) or release 1.0 RTL (7) and are missing on the delivered RTL, and `hin_shell` has not been run (listed). BC hold of dn_gram and dn_wbank not confirmed (listed). Figures in `syn/README.rst`, section Layout results | `make pnr PNR_UNIT=...`, `make pnr-report` and `make equiv` |
+| Layout, every net routed, no DRC violation, no negative setup or hold slack at WC and BC | every unit or part passes | not applicable | 12 of 19 runs pass on the delivered RTL (4 runs of it, 8 proved equal to it). The other 7 pass on revision 82a4d26 (1) or release 1.0 RTL (6) and are missing on the delivered RTL, and `hin_shell` has not been run (listed). BC hold of dn_gram and dn_wbank not confirmed (listed). Figures in `syn/README.rst`, section Layout results | `make pnr PNR_UNIT=...`, `make pnr-report` and `make equiv` |
 | Control outputs of the netlist from an unknown state | known from the third reset cycle, 0 in reset | not applicable | 3,240 of 3,240 checks (12 outputs, 14 reset and 256 idle cycles) on revision 82a4d26, not run on the delivered RTL (listed) | `make gate-x` |
 | Top-level test `gran_l4` on the netlist against the C model | every check passes | not applicable | 240,374 of 240,374 checks, 1,584 of 1,584 output beats exact on the release 1.0 netlist. Not run on revision 82a4d26, whose build ran out of memory at 15.6 GB, nor on the delivered RTL (listed) | `make gate-sim` |
 | Line and branch coverage of `rtl/`, in total and per unit, over all seven builds, and the cover bins of `doc/testplan.rst` | at least 90 percent, every bin hit | 99.4 percent of lines, 99.3 percent of branches, each unit at 93.7 percent or above (the lines of dn_hin), dn_cinv and dn_wht included, 73 of 73 bins | whole suite | `make coverage`, run by `make ci` in `.ci/run` |
@@ -210,7 +210,7 @@ given once in the full-size column.
   `top/irc_accuracy_range` compares no SINR at or below 30 dB and fails.
 - The full-size synthesis of `dn_cinv` and `dn_wht` (the `cinv` and `wht`
   groups of `make synth`).
-- On the delivered RTL, the layouts of `hin_shell` and of the eight runs that
+- On the delivered RTL, the layouts of `hin_shell` and of the seven runs that
   come from earlier RTL (`pnr/release-rtl`), the full-size synthesis of
   `dn_hin`, `dn_rx`, `dn_eq`, `dn_inv` and `dn_filt`, `make synth-layout` and
   `make synth-top` (`synth/release-rtl`), and `make gate-x` and
