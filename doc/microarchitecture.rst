@@ -485,8 +485,7 @@ from every bank. A commit is registered together with the last column write,
 so it never overtakes the column.
 
 For the IRC granule at the head of the granule store, the unit looks up the
-committed entry of its group by slot and group position among the entries
-whose intake close has not drained, and fetches the
+committed entry of its group by slot and group position, and fetches the
 granule's columns into a staging buffer, two a cycle. The staged header takes
 ``COV_MISSING``, the singular flag and ``qexp`` from the ring entry. The MAC
 array (``dn_wht_mac``) has ``WHT_MACS`` complex multipliers, which take
@@ -513,25 +512,12 @@ The oldest ring entry is released once no granule can still need it. It must
 not be held by the staged or the running granule, and one of three things
 must show that the intake has passed the last list position of its group: a
 granule of the same slot with a later group position has been taken from the
-store, an IRC granule waits at the head of the store with another slot number
-or with the same number and a later group position, or the intake close of its
-slot or of a later slot has been drained. A waiting IRC granule is never of an
-older slot than the oldest entry, because its own entry is held or still to
-come. A close waits in a queue of four until ``dn_wht`` has taken as many
-granules of its slot as the close counts. The close frees the entry of a group
-that ended in mid-group, and a later granule frees that of a group whose last
+store, an IRC granule of the same slot with a later group position waits at
+the head, or the intake close of its slot or of a later slot has been drained.
+A close waits in a queue of four until ``dn_wht`` has taken as many granules
+of its slot as the close counts. The close frees the entry of a group that
+ended in mid-group, and a later granule frees that of a group whose last
 granule was dropped.
-
-A slot number can come round after three boundaries, so each entry is tied to
-its own close by order and not by number. An entry committed with the slot
-number of the entry before it and a later group position takes that entry's
-close, because every slot lists its groups from position 0. The first entry of
-a slot takes the newer of the last two received closes that carries its
-number, or else the next close to come, because the intake of its slot opened
-after the closes of all earlier slots. The unit counts the closes that drain
-after each entry's own. Every granule taken belongs to the slot of the close
-that drains next, so a taken granule frees the oldest entry only when that
-close is the entry's own.
 
 Gram matrix
 ~~~~~~~~~~~

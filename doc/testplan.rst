@@ -452,7 +452,11 @@ are listed beside it in ``merged.unhit``.
 A test that stops at a failed check still writes its data file, because the
 top-level testbench writes the coverage data from an exit callback when
 ``$fatal`` ends the simulation. The test still fails, and a test named in
-``dv/known_issues.txt`` adds the coverage it reached before its failure.
+``dv/known_issues.txt`` adds the coverage it reached before its failure. The
+unit benches have no such callback, so a unit bench that fails writes no data
+file. Such a test counts as failed, and when it is named in
+``dv/known_issues.txt`` its missing file is left out of the merge and the
+runner names it.
 
 The report gives line and branch coverage of ``rtl/`` in total and for each
 unit, where a unit is the group of files ``rtl/dn_<unit>*.sv``. Files that
@@ -463,7 +467,7 @@ statements. A point counts once, whichever build or instance hit it.
 
 The target fails when any of these holds:
 
-* a test's data file is missing or empty, or a line of the merged file cannot be parsed
+* a test's data file is missing or empty (other than that of a known unit bench failure), or a line of the merged file cannot be parsed
 * line or branch coverage of ``rtl/`` in total, of any unit or of the shared
   files is below 90 percent
 * a unit of ``COVER_UNITS`` in the Makefile has no line point in the data

@@ -68,6 +68,29 @@ module dn_wht
       .rd_data(ring_rd_data)
   );
 
+  // Find the entry of the head granule's group
+  logic [SLOT_W-1:0] head_slot;
+  logic [GIDX_W-1:0] head_pos;
+  logic match_found;
+  logic [RSLOT_W-1:0] match_idx;
+
+  assign head_slot = ring_hdr[head_idx].slot;
+  assign head_pos  = ring_hdr[head_idx].cov_pos;
+
+  always_comb begin
+    match_found = 1'b0;
+    match_idx   = head_idx;
+    for (int i = QRING_DEPTH - 1; i >= 0; i--) begin
+      logic [RSLOT_W-1:0] idx;
+      idx = head_idx + RSLOT_W'(i);
+      if ((i < int'(ring_count)) && (ring_hdr[idx].slot == hin_bus.hdr.slot)
+          && (ring_hdr[idx].cov_pos == hin_bus.hdr.cov_pos)) begin
+        match_found = 1'b1;
+        match_idx   = idx;
+      end
+    end
+  end
+
   // Closes waiting for their granules
   close_t close_q[CLOSE_DEPTH];
   logic [CLOSE_W:0] close_used;
@@ -79,58 +102,8 @@ module dn_wht
   logic [SLOT_W-1:0] run_slot;
   logic [GIDX_W:0] run_count;
   logic run_end;
-
-  // Place of each entry's close in drain order, 0 for the close that drains next and negative
-  // once it has drained
-  localparam int ORDER_W = CLOSE_W + 2;
-  localparam logic signed [ORDER_W-1:0] ORDER_OLDEST = -3;
-
-  logic signed [ORDER_W-1:0] entry_order[QRING_DEPTH];
-  logic [QRING_DEPTH-1:0] entry_open;
-  logic signed [ORDER_W-1:0] commit_order;
-  logic signed [ORDER_W-1:0] newest_order;
-  logic signed [ORDER_W-1:0] older_order;
-  logic [SLOT_W-1:0] newest_slot;
-  logic [SLOT_W-1:0] older_slot;
-  logic [1:0] closes_seen;
-  logic commit_seen;
-  logic [SLOT_W-1:0] commit_slot;
-  logic [GIDX_W-1:0] commit_pos;
-  logic signed [ORDER_W-1:0] commit_last_order;
-
-  function automatic logic signed [ORDER_W-1:0] aged(input logic signed [ORDER_W-1:0] order,
-                                                     input logic pop);
-    return (pop && (order != ORDER_OLDEST)) ? order - 1'b1 : order;
-  endfunction
-
-  // Find the entry of the head granule's group among entries whose close has not drained
-  logic [SLOT_W-1:0] head_slot;
-  logic [GIDX_W-1:0] head_pos;
-  logic match_found;
-  logic [RSLOT_W-1:0] match_idx;
-
-  assign head_slot = ring_hdr[head_idx].slot;
-  assign head_pos  = ring_hdr[head_idx].cov_pos;
-
-  always_comb begin
-    for (int i = 0; i < QRING_DEPTH; i++) begin
-      entry_open[i] = !entry_order[i][ORDER_W-1] && !(close_pop && (entry_order[i] == '0));
-    end
-  end
-
-  always_comb begin
-    match_found = 1'b0;
-    match_idx   = head_idx;
-    for (int i = QRING_DEPTH - 1; i >= 0; i--) begin
-      logic [RSLOT_W-1:0] idx;
-      idx = head_idx + RSLOT_W'(i);
-      if ((i < int'(ring_count)) && (ring_hdr[idx].slot == hin_bus.hdr.slot)
-          && (ring_hdr[idx].cov_pos == hin_bus.hdr.cov_pos) && entry_open[idx]) begin
-        match_found = 1'b1;
-        match_idx   = idx;
-      end
-    end
-  end
+  logic drained_valid;
+  logic [SLOT_W-1:0] drained_slot;
 
   assign close_head = close_q[close_rd];
   assign close_pop = (close_used != '0) && ((close_head.count == '0)
@@ -146,17 +119,17 @@ module dn_wht
       close_used <= '0;
       close_rd <= '0;
       close_wr <= '0;
-      closes_seen <= '0;
+      drained_valid <= 1'b0;
+      drained_slot <= '0;
     end else begin
       close_used <= close_used + (CLOSE_W + 1)'(close_bus.valid) - (CLOSE_W + 1)'(close_pop);
       if (close_bus.valid) begin
         close_wr <= close_wr + 1'b1;
-        if (closes_seen != 2'd2) begin
-          closes_seen <= closes_seen + 1'b1;
-        end
       end
       if (close_pop) begin
         close_rd <= close_rd + 1'b1;
+        drained_valid <= 1'b1;
+        drained_slot <= close_head.slot;
       end
     end
   end
@@ -164,57 +137,6 @@ module dn_wht
   always_ff @(posedge clk) begin
     if (close_bus.valid) begin
       close_q[close_wr] <= '{slot: close_bus.slot, count: close_bus.count};
-    end
-  end
-
-  // Tie a committed entry to its close by order. An entry with the last one's slot number and a
-  // later group position is of the same slot, because every slot lists its groups from
-  // position 0. The first entry of a slot comes after the closes of all earlier slots, so its
-  // close is one of the last two received or the next to come. A close further back can be of
-  // an older slot with the same number, so it is not searched.
-  assign newest_slot = close_q[close_wr-1'b1].slot;
-  assign older_slot = close_q[close_wr-2'd2].slot;
-  assign newest_order = ORDER_W'(close_used) - ORDER_W'(1);
-  assign older_order = ORDER_W'(close_used) - ORDER_W'(2);
-
-  always_comb begin
-    if (commit_seen && (qring_bus.hdr.slot == commit_slot)
-        && (qring_bus.hdr.cov_pos > commit_pos)) begin
-      commit_order = commit_last_order;
-    end else if ((closes_seen != '0) && (newest_slot == qring_bus.hdr.slot)
-        && (!commit_seen || (newest_order > commit_last_order))) begin
-      commit_order = newest_order;
-    end else if ((closes_seen == 2'd2) && (older_slot == qring_bus.hdr.slot)
-        && (!commit_seen || (older_order > commit_last_order))) begin
-      commit_order = older_order;
-    end else begin
-      commit_order = ORDER_W'(close_used);
-    end
-  end
-
-  // Age every entry by the closes that drain
-  always_ff @(posedge clk) begin
-    for (int i = 0; i < QRING_DEPTH; i++) begin
-      entry_order[i] <= aged(entry_order[i], close_pop);
-    end
-    if (qring_bus.commit) begin
-      entry_order[qring_bus.wr_slot] <= aged(commit_order, close_pop);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      commit_seen <= 1'b0;
-      commit_slot <= '0;
-      commit_pos <= '0;
-      commit_last_order <= '0;
-    end else if (qring_bus.commit) begin
-      commit_seen <= 1'b1;
-      commit_slot <= qring_bus.hdr.slot;
-      commit_pos <= qring_bus.hdr.cov_pos;
-      commit_last_order <= aged(commit_order, close_pop);
-    end else begin
-      commit_last_order <= aged(commit_last_order, close_pop);
     end
   end
 
@@ -254,20 +176,16 @@ module dn_wht
   logic [RSLOT_W-1:0] stage_idx;
   logic issue_use;
   logic [RSLOT_W-1:0] issue_idx;
-  logic signed [ORDER_W-1:0] head_order;
   logic rel_drained;
   logic rel_taken;
   logic rel_waiting;
+  logic [SLOT_W-1:0] drained_ahead;
 
-  // Trust the last taken granule only while the head's close drains next, since it is of that
-  // close's slot. A waiting IRC granule is never of an older slot than the head, because its
-  // own entry is held or still to come, so another slot number shows that the head's has passed.
-  assign head_order = entry_order[head_idx];
-  assign rel_drained = head_order[ORDER_W-1];
-  assign rel_taken = last_valid && (head_order == '0) && (head_slot == last_slot)
-      && (head_pos < last_pos);
-  assign rel_waiting = hin_bus.valid && hin_bus.hdr.irc && ((head_slot != hin_bus.hdr.slot)
-      || (head_pos < hin_bus.hdr.cov_pos));
+  assign drained_ahead = drained_slot - head_slot;
+  assign rel_drained = drained_valid && !drained_ahead[SLOT_W-1];
+  assign rel_taken = last_valid && (head_slot == last_slot) && (head_pos < last_pos);
+  assign rel_waiting = hin_bus.valid && hin_bus.hdr.irc && (head_slot == hin_bus.hdr.slot)
+      && (head_pos < hin_bus.hdr.cov_pos);
   assign release_head = (ring_count != '0) && !(stage_use && (stage_idx == head_idx))
       && !(issue_use && (issue_idx == head_idx))
       && (rel_drained || rel_taken || rel_waiting);

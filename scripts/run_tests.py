@@ -396,8 +396,11 @@ def execute(test, args, rtl, models):
         rc, test.cpu = run(cmd + test.plusargs, log, args.timeout)
         test.seconds = time.monotonic() - start
         if args.coverage and not data.is_file():
+            # A failed test that stops on $fatal writes no data. It stays a failure, which a
+            # known issue can list, and any other missing file is an error.
             status, detail = judge(test, rc, log)
-            return "error", f"no coverage data file {data} (test {status}: {detail}), log {log}"
+            kind = "fail" if status == "fail" else "error"
+            return kind, f"no coverage data file {data} (test {status}: {detail}), log {log}"
     elif test.kind == "cprog":
         exe = args.build / "model" / test.program.stem
         say(f"build {test.name}")
@@ -550,6 +553,17 @@ def main():
         say(f"{len(rows)} {kind}s took {total:.0f} s CPU, the most: "
             + ", ".join(f"{r[1]} {r[3]:.0f} s" for r in rows[:5]))
     say(f"wall time {time.monotonic() - wall:.0f} s at {args.jobs} jobs, CPU times in {args.build / 'cpu_times.tsv'}")
+
+    # Leave out of the coverage listing the data files that known failures did not write
+    if args.coverage:
+        dropped = [t for t in tests if t.status == "known" and t.kind in ("unit", "top")
+                   and not coverage_file(t, build_sim(t, args, rtl, models)[0]).is_file()]
+        if dropped:
+            drop = {str(coverage_file(t, build_sim(t, args, rtl, models)[0])) for t in dropped}
+            listing = (args.build / "coverage_files.txt").read_text().splitlines()
+            (args.build / "coverage_files.txt").write_text(
+                "".join(l + "\n" for l in listing if l not in drop))
+            say("coverage: no data from the known failures " + ", ".join(t.name for t in dropped))
 
     passed = [t for t in tests if t.status == "pass"]
     known = [t for t in tests if t.status == "known"]

@@ -130,7 +130,7 @@ the C reference model.
 |---|---|
 | Registers, shadow, active and previous tables, commit lock, validation codes 1 to 4 | Works |
 | Slot boundaries, commit at the boundary, 4-bit epoch, `active_epoch` output | Works |
-| Slot numbers that skip or come round within a few boundaries, boundaries as little as one cycle apart | Works. Each unit tells a slot from an older one with the same number by order or by its age in boundaries. Checked by `top/slot_wrap_*`, `top/est_skip_*`, `top/boundary_pair_*` and the random `top/slot_walk`, and by unit cases of `dn_rx`, `dn_eq`, `dn_filt`, `dn_inv` and `dn_wht`. One slot walk seed fails on a counter that the Interface chapter does not decide (listed) |
+| Slot numbers that skip or come round within a few boundaries, boundaries as little as one cycle apart | Works except in `dn_wht`. `dn_rx`, `dn_eq`, `dn_filt`, `dn_inv` and `dn_hin` tell a slot from an older one with the same number by order or by its age in boundaries, checked by `top/slot_wrap_*`, `top/est_skip_*`, `top/boundary_pair_*`, the random `top/slot_walk` and unit cases of each. `dn_wht` still releases inverse ring entries by a window of slot numbers, and its unit cases `tb_dn_wht_stride`, `tb_dn_wht_held` and `tb_dn_wht_taken` fail (listed). One slot walk seed fails on a counter that the Interface chapter does not decide (listed) |
 | Estimate intake by slot with source-epoch check, placement, missing and dropped granules | Works, with the lead close of the Interface chapter, section Estimate intake |
 | Gram matrix, inversion at P = 2, 4 and 8, filter, unbiased weights, SINR | Works at 1 to 8 layers |
 | Weight banks with exclusive handshake and expiry at slot `s + 2` | Works |
@@ -183,7 +183,7 @@ given once in the full-size column.
 | Abort drain with the output ready, from the `ABORT` write to `ABORT` reading 0 | within the bound of `doc/interface.rst`, section Datapath abort (10,340 cycles at full size, 3,212 at layout size), and exactly 4 cycles with no RE in the block | 2,874 cycles with REs in flight (1 abort), 4 cycles with none | 4 to 270 cycles with REs in flight (4 aborts), 4 cycles with none | `make test-top` (`top/abort_random_l1/*`, `top/abort_random_l2/layout`, `top/abort_idle/*`) |
 | Longest run of the estimate input held not ready during an abort | at most 64 cycles | 0 cycles | 17 cycles | `make test-top` (`top/abort_random_l1/*`, `top/abort_random_l2/layout`, `top/abort_idle/*`) |
 | Register read, register write and sample beat in the first cycle after a reset in mid-traffic | each accepted in that cycle (`doc/interface.rst`, section Reset) | accepted after a reset of 5 cycles and of one cycle with 2,646 REs in flight, every check passes (130,063, 130,044 and 130,063) | accepted after a reset of 5 cycles and of one cycle with 280 REs in flight, every check passes (33,822, 33,844 and 33,822) | `make test-top` (`top/reset/*`, `top/reset_stall/*`, `top/reset_short/*`) |
-| Clock in ASAP7, slow corner, before placement | 333 MHz (3.0 ns) | met by the six units synthesized on the delivered RTL (worst 1,189 ps of slack, dn_gram) and by the four synthesized on revision 82a4d26 (worst 357 ps, dn_rx). On the release 1.0 RTL met by dn_filt (707 ps) and every path between units (worst 729 ps, with unit timing models). The figures not of the delivered RTL are listed as a miss. dn_cinv and dn_wht not run | met on revision 82a4d26 by every unit (worst 452 ps, dn_cinv) and every path between units (worst 909 ps, dn_wbank into dn_eq), listed as a miss for the six units changed since | `make synth`, `make synth-top`, `make synth-layout` (`syn/README.rst`, section Results) |
+| Clock in ASAP7, slow corner, before placement | 333 MHz (3.0 ns) | met by the six units synthesized on the delivered RTL (worst 1,189 ps of slack, dn_gram) and by the four synthesized on revision 82a4d26 (worst 357 ps, dn_rx). On the release 1.0 RTL met by dn_filt (707 ps) and every path between units (worst 729 ps, with unit timing models). The figures not of the delivered RTL are listed as a miss. dn_cinv and dn_wht not run | met on revision 82a4d26 by every unit (worst 452 ps, dn_cinv) and every path between units (worst 909 ps, dn_wbank into dn_eq), listed as a miss for the five units changed since | `make synth`, `make synth-top`, `make synth-layout` (`syn/README.rst`, section Results) |
 | Leaf cells per unit, for the layout flow | about 40,000 (design-review case DR-5) | not applicable | missed on revision 82a4d26 by dn_cinv (437,854), dn_wht (242,552), dn_inv (104,604), dn_filt (95,325) and dn_hin (43,434), every other unit within. dn_inv, dn_filt and dn_hin are laid out in parts of at most 36,023 cells | `make synth-layout` (each unit in `syn/README.rst`, section Results) |
 | Layout, every net routed, no DRC violation, no negative setup or hold slack at WC and BC | every unit or part passes | not applicable | 12 of 19 runs pass on the delivered RTL (4 runs of it, 8 proved equal to it). The other 7 pass on revision 82a4d26 (1) or release 1.0 RTL (6) and are missing on the delivered RTL, and `hin_shell` has not been run (listed). BC hold of dn_gram and dn_wbank not confirmed (listed). Figures in `syn/README.rst`, section Layout results | `make pnr PNR_UNIT=...`, `make pnr-report` and `make equiv` |
 | Control outputs of the netlist from an unknown state | known from the third reset cycle, 0 in reset | not applicable | 3,240 of 3,240 checks (12 outputs, 14 reset and 256 idle cycles) on revision 82a4d26, not run on the delivered RTL (listed) | `make gate-x` |
