@@ -111,7 +111,7 @@ The top-level tests that pass in each build are listed below.
 | Build | Top-level tests that pass |
 |---|---|
 | `full` | Every line of the test list that names the full size or no size, at 1, 2, 3, 4, 6 and 8 layers, except `irc_estimate`, `irc_estimate_long`, `irc_estimate_small` and `irc_rate` |
-| `layout` | Every line that names the layout size or no size, at 1 to 4 layers, except `irc_estimate`, `irc_estimate_long` and `irc_estimate_small` |
+| `layout` | Every line that names the layout size or no size, at 1 to 4 layers, except `irc_estimate`, `irc_estimate_long`, `irc_estimate_small` and `slot_walk_seed5` |
 | `m8x2x25` | `range_l2`, `reject_layers`, `est_boundary`, `irc_order`, `irc_skip`, `irc_gran_first`, `irc_abort` |
 | `m16x3x52` | `range_l3`, `irc_order` |
 | `m16x4x106` | `range_l4`, `irc_full_store` (`irc_accuracy_range` fails) |
@@ -188,7 +188,7 @@ given once in the full-size column.
 | Layout, every net routed, no DRC violation, no negative setup or hold slack at WC and BC | every unit or part passes | not applicable | 12 of 19 runs pass on the delivered RTL (4 runs of it, 8 proved equal to it). The other 7 pass on revision 82a4d26 (1) or release 1.0 RTL (6) and are missing on the delivered RTL, and `hin_shell` has not been run (listed). BC hold of dn_gram and dn_wbank not confirmed (listed). Figures in `syn/README.rst`, section Layout results | `make pnr PNR_UNIT=...`, `make pnr-report` and `make equiv` |
 | Control outputs of the netlist from an unknown state | known from the third reset cycle, 0 in reset | not applicable | 3,240 of 3,240 checks (12 outputs, 14 reset and 256 idle cycles) on revision 82a4d26, not run on the delivered RTL (listed) | `make gate-x` |
 | Top-level test `gran_l4` on the netlist against the C model | every check passes | not applicable | 240,374 of 240,374 checks, 1,584 of 1,584 output beats exact on the release 1.0 netlist. Not run on revision 82a4d26, whose build ran out of memory at 15.6 GB, nor on the delivered RTL (listed) | `make gate-sim` |
-| Line and branch coverage of `rtl/`, in total and per unit, over all seven builds, and the cover bins of `doc/testplan.rst` | at least 90 percent, every bin hit | 99.4 percent of lines, 99.3 percent of branches, each unit at 93.7 percent or above (the lines of dn_hin), dn_cinv and dn_wht included, 73 of 73 bins | whole suite | `make coverage`, run by `make ci` in `.ci/run` |
+| Line and branch coverage of `rtl/`, in total and per unit, over all seven builds, and the cover bins of `doc/testplan.rst` | at least 90 percent, every bin hit | 99.4 percent of lines, 99.3 percent of branches, each unit at 93.8 percent or above (the lines of dn_hin), dn_cinv and dn_wht included, 73 of 73 bins. The three known dn_wht unit failures write no data and are left out | whole suite | `make coverage`, run by `make ci` in `.ci/run` |
 | Mutants killed | 30 rows, at most two waived | 38 of 40 killed, 2 waived as proved equivalent (M50, M52) | whole table (`doc/testplan.rst`, section Mutants) | `make mutants`, run by `make ci` in `.ci/run` |
 | Proofs | every property proved, every cover reached | 11 of 11 tasks of the 5 proofs pass (`doc/testplan.rst`, section Formal proofs) | whole suite | `make formal`, run by `make ci` in `.ci/run` |
 | `.ci/run` on two cores (`taskset -c 0,1`, `JOBS=2`) | the half hour that CI aims at | not run with IRC. `make coverage` took 9,699 CPU seconds on five cores of a shared machine, with 260 tests passed and 10 known. With the unit benches built with rolled loops, the run is projected at about 105 minutes from measured CPU seconds (listed, `ci/two-core-time`) | whole suite | `.ci/run`, which runs `make ci` |
