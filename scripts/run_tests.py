@@ -556,14 +556,14 @@ def main():
 
     # Leave out of the coverage listing the data files that known failures did not write
     if args.coverage:
-        dropped = [t for t in tests if t.status == "known" and t.kind in ("unit", "top")
-                   and not coverage_file(t, build_sim(t, args, rtl, models)[0]).is_file()]
+        known_files = {t.name: coverage_file(t, build_sim(t, args, rtl, models)[0])
+                       for t in tests if t.status == "known" and t.kind in ("unit", "top")}
+        dropped = {name: str(path) for name, path in known_files.items() if not path.is_file()}
         if dropped:
-            drop = {str(coverage_file(t, build_sim(t, args, rtl, models)[0])) for t in dropped}
             listing = (args.build / "coverage_files.txt").read_text().splitlines()
             (args.build / "coverage_files.txt").write_text(
-                "".join(l + "\n" for l in listing if l not in drop))
-            say("coverage: no data from the known failures " + ", ".join(t.name for t in dropped))
+                "".join(l + "\n" for l in listing if l not in dropped.values()))
+            say("coverage: no data from the known failures " + ", ".join(dropped))
 
     passed = [t for t in tests if t.status == "pass"]
     known = [t for t in tests if t.status == "known"]
