@@ -89,15 +89,16 @@ export MACRO_PLACE_HALO = 2 2
 # Unit floorplans. The 5,945 ports of dn_hin and the 7,119 ports of dn_cfg need a longer die
 # edge than 40 percent utilization gives (PPL-0024), so their dies are drawn at 18 and 15
 # percent. The register files
-# of the dn_inv and dn_filt shells get a 4 um halo, because with 2 um the power grid
-# found a channel between two of them too narrow for the M2 rails (PDN-0179).
+# of the dn_inv and dn_filt shells and the sample buffer macros of dn_rx get a 4 um halo,
+# because with 2 um the power grid found a channel between two of them too narrow for the M2
+# rails (PDN-0179).
 ifeq ($(DN_PNR_TAG),hin)
 export CORE_UTILIZATION = 18
 endif
 ifeq ($(DN_PNR_TAG),cfg)
 export CORE_UTILIZATION = 15
 endif
-ifneq ($(filter inv_shell filt_shell,$(DN_PNR_TAG)),)
+ifneq ($(filter inv_shell filt_shell rx,$(DN_PNR_TAG)),)
 export MACRO_PLACE_HALO = 4 4
 endif
 # The rows of inv_shell are cut 4 um to each side of a register file, as far as its halo, instead of
