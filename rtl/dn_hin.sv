@@ -709,6 +709,10 @@ module dn_hin
       close_bus.slot  <= intake_slot;
       close_bus.epoch <= intake_epoch;
       close_bus.count <= accepted_count;
+      // Give the groups pushed to the covariance store for this intake, present or missing,
+      // each of which the covariance inverter commits once to its ring. Every group below
+      // list_ptr has been pushed and the close pushes the rest as one run.
+      close_bus.cov <= cov_total;
     end
   end
 
