@@ -149,7 +149,6 @@ module dn_hin
   logic cov_done;
   logic cov_accept;
   logic cov_run_req;
-  dn_cov_hdr_t cov_run_hdr;
   dn_cov_hdr_t cov_pick_hdr;
   dn_cov_hdr_t cov_skip_hdr;
   logic tag_open;
@@ -389,15 +388,14 @@ module dn_hin
     cov_skip_hdr.cov_pos = list_ptr[GIDX_W-1:0];
     cov_skip_hdr.missing = 1'b1;
     cov_skip_hdr.run = skip_cov[GIDX_W-1:0];
-
-    cov_run_hdr = cov_skip_hdr;
-    if (close_now) begin
-      cov_run_hdr.run = close_cov[GIDX_W-1:0];
-    end
   end
 
-  assign cov_run_req = (close_now && (close_cov != '0))
-      || ((pick == PICK_ACCEPT) && !pick_cov && (skip_cov != '0));
+  // Queue the run of groups that an accepted granule skips. Groups still open at a close are
+  // counted missing but never pushed, because every group of a slot is listed ahead of its
+  // granules, so open groups at a close mean that no granule of the intake was accepted and
+  // none can use them. A close therefore never adds to the run queue, and each run comes
+  // with a judgment that passed run_room.
+  assign cov_run_req = (pick == PICK_ACCEPT) && !pick_cov && (skip_cov != '0);
 
   // Keep entries of enabled antennas and used layers
   assign keep_mask = in_granule ? gran_mask : alloc_sel.ant_mask;
@@ -645,7 +643,7 @@ module dn_hin
       .beat_idx(mid_cov_beat),
       .beat_data(mid_data),
       .run_req(cov_run_req),
-      .run_hdr(cov_run_hdr),
+      .run_hdr(cov_skip_hdr),
       .cov_bus(cov_bus)
   );
 
@@ -710,9 +708,9 @@ module dn_hin
       close_bus.epoch <= intake_epoch;
       close_bus.count <= accepted_count;
       // Give the groups pushed to the covariance store for this intake, present or missing,
-      // each of which the covariance inverter commits once to its ring. Every group below
-      // list_ptr has been pushed and the close pushes the rest as one run.
-      close_bus.cov <= cov_total;
+      // each of which the covariance inverter commits once to its ring. These are the groups
+      // below list_ptr, and the close_cov groups left open are not pushed.
+      close_bus.cov <= cov_total - close_cov;
     end
   end
 

@@ -33,7 +33,7 @@ module dn_hin_cov
     input logic [  CBEAT_W-1:0] beat_idx,
     input logic [AXIS_IN_W-1:0] beat_data,
 
-    // Missing run left by a close or by a granule that skips groups
+    // Missing run left by an accepted granule that skips groups
     input logic        run_req,
     input dn_cov_hdr_t run_hdr,
 
@@ -127,6 +127,9 @@ module dn_hin_cov
   assign room_plain = (runq_count == '0) && (held < (SLOT_IDX_W + 1)'(DEPTH));
   assign room_skip = (runq_count == '0) && !entry_pend && !run_direct
       && (held + (SLOT_IDX_W + 1)'(2) <= (SLOT_IDX_W + 1)'(DEPTH));
+  // The queue cannot overflow, because a run is queued only in the judgment of a granule
+  // that needed run_room to be accepted, and at most one run is queued per cycle. An intake
+  // close queues nothing.
   assign run_room = (runq_count != (RUNQ_W + 1)'(RUNQ_DEPTH));
 
   // A dropped entry gives its slot back at once

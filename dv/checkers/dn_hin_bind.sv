@@ -42,5 +42,8 @@ bind dn_hin dn_hin_chk #(
     .cov_held(u_cov.held),
     .cov_pushes_waiting((u_cov.runq_count != '0) || u_cov.run_direct || u_cov.entry_pend),
     .cov_run_req(cov_run_req),
-    .cov_run_room(cov_run_room)
+    .cov_run_room(cov_run_room),
+    .cov_gran_accept((pick == PICK_ACCEPT) && !pick_cov),
+    .cov_closing(close_now),
+    .cov_runq_count(3'(u_cov.runq_count))
 );

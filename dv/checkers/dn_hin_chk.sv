@@ -54,7 +54,10 @@ module dn_hin_chk
     input logic [COV_SLOT_W:0] cov_held,
     input logic cov_pushes_waiting,
     input logic cov_run_req,
-    input logic cov_run_room
+    input logic cov_run_room,
+    input logic cov_gran_accept,
+    input logic cov_closing,
+    input logic [2:0] cov_runq_count
 );
 
   localparam int HS_DEPTH = 96;
@@ -222,6 +225,19 @@ module dn_hin_chk
   a_cov_run_room :
   assert property (@(posedge clk) disable iff (!rst_n) cov_run_req |-> cov_run_room)
   else $error("dn_hin: missing run queue overflow");
+
+  // Runs come only from accepted granules, which wait for room, and never from a close
+  a_cov_run_source :
+  assert property (@(posedge clk) disable iff (!rst_n) cov_run_req |-> cov_gran_accept
+      && !cov_closing)
+  else $error("dn_hin: missing run queued outside an accepted granule's judgment");
+
+  a_cov_runq_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) cov_runq_count <= 3'd4)
+  else $error("dn_hin: %0d missing runs queued, the queue holds 4", cov_runq_count);
+
+  c_cov_runq_full :
+  cover property (@(posedge clk) disable iff (!rst_n) cov_runq_count == 3'd4);
 
   c_cov_store_full :
   cover property (@(posedge clk) disable iff (!rst_n) cov_held == (COV_SLOT_W + 1)'(COV_DEPTH));

@@ -98,6 +98,7 @@ module tb_dn_hin_bench
     logic [SLOT_W-1:0] slot;
     logic [EPOCH_W-1:0] epoch;
     int count;
+    int cov;
   } close_t;
 
   logic rst_n = 1'b0;
@@ -336,7 +337,7 @@ module tb_dn_hin_bench
       end
       if (close_bus.valid) begin
         closes.push_back('{slot: close_bus.slot, epoch: close_bus.epoch,
-                         count: int'(close_bus.count)});
+                         count: int'(close_bus.count), cov: int'(close_bus.cov)});
         close_cycle.push_back(cycle);
       end
       if (s_axis_est_tvalid && s_axis_est_tready) begin
@@ -603,7 +604,61 @@ module tb_dn_hin_bench
     end
   end
 
-  // Free store slots as the covariance inverter would, or through it
+  // Compare the cov field of each close with the groups pushed for its slot
+  int groups_pushed[int];
+  close_t cov_checks[$];
+  int cov_checked = 0;
+  int groups_total = 0;
+  bit cov_idle;
+
+  function automatic int slot_key(logic [SLOT_W-1:0] slot, logic [EPOCH_W-1:0] epoch);
+    return int'(epoch) * 256 + int'(slot);
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (cov_bus.push) begin
+        int key;
+        key = slot_key(cov_bus.hdr.slot, cov_bus.hdr.epoch);
+        if (!groups_pushed.exists(key)) begin
+          groups_pushed[key] = 0;
+        end
+        groups_pushed[key] += int'(cov_bus.hdr.run);
+        groups_total += int'(cov_bus.hdr.run);
+      end
+      if (close_bus.valid) begin
+        cov_checks.push_back('{slot: close_bus.slot, epoch: close_bus.epoch,
+                             count: int'(close_bus.count), cov: int'(close_bus.cov)});
+      end
+
+      // A close has pushed every group once no entry or run of the intake waits for its push
+      cov_idle = (u_dut.u_cov.runq_count == '0) && !u_dut.u_cov.entry_pend
+          && !u_dut.u_cov.run_direct && (u_dut.u_cov.done_pipe == '0) && !cov_bus.push;
+      if (cov_idle) begin
+        while (cov_checks.size() != 0) begin
+          close_t c;
+          int key;
+          int pushed;
+          c = cov_checks.pop_front();
+          key = slot_key(c.slot, c.epoch);
+          pushed = groups_pushed.exists(key) ? groups_pushed[key] : 0;
+          check(c.cov == pushed, $sformatf(
+                "close of slot %0d epoch %0d gives cov %0d, %0d groups pushed", c.slot, c.epoch,
+                c.cov, pushed));
+          groups_pushed.delete(key);
+          cov_checked++;
+        end
+      end
+    end
+  end
+
+  // Forget the pushes of an aborted intake, which closes silently
+  task automatic forget_pushes(int slot, int epoch);
+    groups_pushed.delete(slot_key(SLOT_W'(slot), EPOCH_W'(epoch)));
+  endtask
+
+  // Free store slots as the covariance inverter would, or through it. The inverter is cleared
+  // with the intake by an abort, so nothing is freed in the abort cycle.
   int ring_held = 0;
   int ring_commits = 0;
   int shell_listed = 0;
@@ -611,7 +666,7 @@ module tb_dn_hin_bench
   if (!SHELL) begin : g_release
     always_ff @(posedge clk) begin
       cov_bus.rel <= 1'b0;
-      if (rst_n && !cov_hold && cov_release_q.size() != 0) begin
+      if (rst_n && !abort_start && !cov_hold && cov_release_q.size() != 0) begin
         if (cov_wait > 0) begin
           cov_wait--;
         end else begin
@@ -1432,7 +1487,6 @@ module tb_dn_hin_bench
     mark();
     send_cov(52, 8, 0, 0, 0, 1'b1, "irc close a0 c0");
     wait_cov_pushed();
-    expect_run(52, 8, 1, 4, "irc groups left at the close");
     deadline_bus.slot <= {8'd52, 8'd99};
     fork
       send_cov(52, 8, 0, 1, 0, 1'b0, "irc a0 c1 in flight at close", 40);
@@ -1445,7 +1499,7 @@ module tb_dn_hin_bench
     wait_cov_pushed();
     expect_events("irc close in mid-entry", 0, 0, 0, 0, 20, 1, 1, 4);
     expect_close("irc deadline close", 52, 8, 0);
-    note("irc: entry in flight at the close dropped, open groups pushed missing");
+    note("irc: entry in flight at the close dropped, open groups counted missing");
   endtask
 
   // Hold every store slot, then check that the next entry waits for a release
@@ -1569,6 +1623,171 @@ module tb_dn_hin_bench
     note("irc: missing run queued at a full store, later entry held behind it");
   endtask
 
+  // IRC slots with no estimates close one after another behind a full covariance store. The
+  // boundaries come one to four cycles apart and the slot number comes round. No group of
+  // these slots can be used, so nothing is pushed for them and every close gives cov 0.
+  localparam int TRAIN_SLOTS = 24;
+  localparam int TRAIN_SLOT[TRAIN_SLOTS] = '{
+      141, 142, 143, 145, 146, 246, 247, 248, 0, 1, 2, 4, 5, 6, 7, 9, 10, 11, 30, 31, 32, 33, 35, 36
+  };
+  localparam int TRAIN_GAP[TRAIN_SLOTS] = '{
+      2, 2, 2, 2, 3, 2, 1, 1, 2, 4, 2, 1, 2, 3, 2, 2, 1, 2, 2, 2, 3, 1, 2, 2
+  };
+
+  task automatic irc_close_train();
+    int pushes_before;
+    int train_closes;
+    bit in_train;
+    wait (cov_release_q.size() == 0);
+    prepare(140, tbl_full);
+    boundary(140, 8, tbl_full);
+    mark();
+    cov_hold = 1'b1;
+    for (int a = 0; a < 2; a++) begin
+      for (int g = 0; g < ((a == 0) ? 69 : 11); g++) begin
+        send_cov(140, 8, a, g, 0, 1'b1, $sformatf("train s140 a%0d c%0d", a, g));
+      end
+    end
+    for (int a = 0; a < 2; a++) begin
+      for (int g = 0; g < ((a == 0) ? 69 : 11); g++) begin
+        send(140, 8, a, g, 0, 1'b1, $sformatf("train s140 a%0d g%0d", a, g));
+      end
+    end
+    wait_consumed();
+    wait_cov_pushed();
+    expect_events("train, full slot 140", 80, 0, 0, 0, 0, 80, 0, 0);
+    expect_close("train, full slot 140", 140, 8, 80);
+    pushes_before = cov_pushes;
+
+    // Run the boundaries with the store held full
+    for (int n = 0; n < TRAIN_SLOTS; n++) begin
+      prepare(TRAIN_SLOT[n], tbl_irc);
+      move_to(TRAIN_SLOT[n], 8, tbl_irc);
+      if (TRAIN_GAP[n] > 1) begin
+        @(posedge clk);
+        cfg_bus.boundary <= 1'b0;
+        repeat (TRAIN_GAP[n] - 2) @(posedge clk);
+      end
+    end
+    @(posedge clk);
+    cfg_bus.boundary <= 1'b0;
+    repeat (200) @(posedge clk);
+    check(cov_pushes == pushes_before, $sformatf(
+          "train: %0d pushes into a full store for slots with no estimates",
+          cov_pushes - pushes_before));
+
+    // Free the store, then close the last two slots with two empty slots
+    cov_hold = 1'b0;
+    prepare(37, empty_table(1000));
+    prepare(38, empty_table(1000));
+    boundary(37, 8, table_of[37]);
+    repeat (10) @(posedge clk);
+    boundary(38, 8, table_of[38]);
+    repeat (10) @(posedge clk);
+    wait (cov_release_q.size() == 0);
+    repeat (50) @(posedge clk);
+    check(cov_pushes == pushes_before, $sformatf(
+          "train: %0d pushes for slots with no estimates after the store was freed",
+          cov_pushes - pushes_before));
+
+    // Every group and granule of the train is missing once, at a close or a drop
+    expect_events("train of IRC slots", 0, 0, 0, 0, 20 * TRAIN_SLOTS, 0, 0, 5 * TRAIN_SLOTS);
+    train_closes = 0;
+    while (closes.size() != 0) begin
+      close_t c;
+      c = closes.pop_front();
+      void'(close_cycle.pop_front());
+      in_train = (int'(c.slot) == 37) || (int'(c.slot) == 38);
+      for (int n = 0; n < TRAIN_SLOTS; n++) begin
+        in_train |= (int'(c.slot) == TRAIN_SLOT[n]);
+      end
+      train_closes += int'((int'(c.slot) != 37) && (int'(c.slot) != 38));
+      check(in_train && c.epoch == 4'd8 && c.count == 0 && c.cov == 0, $sformatf(
+            "train: close of slot %0d epoch %0d count %0d cov %0d", c.slot, c.epoch, c.count,
+            c.cov));
+    end
+    check(train_closes > 4, $sformatf("train: only %0d intakes of the train closed",
+                                      train_closes));
+    note($sformatf("irc: %0d intakes of IRC slots with no estimates closed behind a full store",
+                   train_closes));
+  endtask
+
+  // Four granules that skip every group fill the run queue behind a full store, and the
+  // granule that would queue a fifth run waits for its judgment
+  task automatic irc_run_queue_full();
+    int pushes_before;
+    int moved;
+    wait (cov_release_q.size() == 0);
+    prepare(40, tbl_full);
+    boundary(40, 8, tbl_full);
+    mark();
+    cov_hold = 1'b1;
+    for (int a = 0; a < 2; a++) begin
+      for (int g = 0; g < ((a == 0) ? 69 : 11); g++) begin
+        send_cov(40, 8, a, g, 0, 1'b1, $sformatf("run queue s40 a%0d c%0d", a, g));
+      end
+    end
+    for (int a = 0; a < 2; a++) begin
+      for (int g = 0; g < ((a == 0) ? 69 : 11); g++) begin
+        send(40, 8, a, g, 0, 1'b1, $sformatf("run queue s40 a%0d g%0d", a, g));
+      end
+    end
+    wait_consumed();
+    wait_cov_pushed();
+    expect_events("run queue, full slot 40", 80, 0, 0, 0, 0, 80, 0, 0);
+    expect_close("run queue, full slot 40", 40, 8, 80);
+    pushes_before = cov_pushes;
+
+    // Each granule closes the slot before and queues the run of its own slot's groups
+    for (int slot = 41; slot < 45; slot++) begin
+      prepare(slot, tbl_irc);
+      boundary(slot, 8, tbl_irc);
+      expect_run(slot, 8, 0, 5, $sformatf("run queue s%0d groups skipped", slot));
+      send(slot, 8, 0, 0, 0, 1'b1, $sformatf("run queue s%0d a0 g0", slot));
+      wait_consumed();
+    end
+    check(u_dut.u_cov.runq_count == 3'd4 && cov_pushes == pushes_before, $sformatf(
+          "run queue: %0d runs queued and %0d pushed, expected 4 and 0",
+          u_dut.u_cov.runq_count,
+          cov_pushes - pushes_before
+          ));
+
+    // The fifth waits at its judgment until the store drains
+    prepare(45, tbl_irc);
+    boundary(45, 8, tbl_irc);
+    expect_run(45, 8, 0, 5, "run queue s45 groups skipped");
+    fork
+      send(45, 8, 0, 0, 0, 1'b1, "run queue s45 a0 g0 behind a full queue");
+      begin
+        moved = 0;
+        repeat (200) begin
+          @(negedge clk);
+          #2;
+          moved += int'(s_axis_est_tvalid && s_axis_est_tready);
+        end
+        check(moved == 1 && u_dut.u_cov.runq_count == 3'd4, $sformatf(
+              "run queue full: %0d beats moved with %0d runs queued, expected 1 and 4",
+              moved,
+              u_dut.u_cov.runq_count
+              ));
+        cov_hold = 1'b0;
+      end
+    join
+    wait_consumed();
+    prepare(46, empty_table(1000));
+    prepare(47, empty_table(1000));
+    boundary(46, 8, table_of[46]);
+    repeat (10) @(posedge clk);
+    boundary(47, 8, table_of[47]);
+    repeat (10) @(posedge clk);
+    wait_cov_pushed();
+    expect_events("run queue, slots 41 to 47", 5, 0, 0, 0, 5 * 19, 0, 0, 5 * 5);
+    for (int slot = 41; slot < 48; slot++) begin
+      expect_close($sformatf("run queue, slot %0d", slot), slot, 8, (slot < 46) ? 1 : 0);
+    end
+    note("irc: four queued runs held the granule that leaves a fifth until the store drained");
+  endtask
+
   // Covariance beats restart the BUDGET timer
   task automatic irc_budget();
     dn_slot_cfg_t tbl_slow;
@@ -1582,7 +1801,6 @@ module tb_dn_hin_bench
       repeat (300) @(posedge clk);
     end
     expect_no_close("covariance beats within the budget");
-    expect_run(60, 8, 3, 2, "s60 groups left at the budget close");
     repeat (200) @(posedge clk);
     if (close_cycle.size() != 0) begin
       delay = close_cycle[0] - last_accept_cycle;
@@ -1844,7 +2062,6 @@ module tb_dn_hin_bench
     // Positions left open are marked missing at the close
     if (ptr < total) begin
       if (ptr < cov_total) begin
-        expect_run(slot, epoch, ptr, cov_total - ptr, $sformatf("random s%0d close run", slot));
         expected_cov_missing += cov_total - ptr;
       end
       expected_gran_missing += total - ((ptr > cov_total) ? ptr : cov_total);
@@ -1888,6 +2105,7 @@ module tb_dn_hin_bench
         abort_start   = 1'b0;
         cov_next_slot = 0;
         cov_release_q.delete();
+        forget_pushes(55, 8);
         pushes_at_abort = cov_pushes;
         hs_seq = 0;
         hs_release.delete();
@@ -2268,6 +2486,8 @@ module tb_dn_hin_bench
     if (!SHELL) begin
       irc_full_store();
       irc_queued_run();
+      irc_close_train();
+      irc_run_queue_full();
     end
     irc_budget();
     irc_skip_wait();
@@ -2295,6 +2515,8 @@ module tb_dn_hin_bench
       check(shell_listed == 0, $sformatf("shell: %0d pushed groups never committed", shell_listed));
       note($sformatf("shell: %0d groups committed to the inverse ring", ring_commits));
     end
+    wait (cov_checks.size() == 0);
+    note($sformatf("%0d closes checked against their covariance pushes", cov_checked));
     note($sformatf("finished, %0d granules read from the store", consumed));
     done = 1'b1;
   end
