@@ -423,12 +423,34 @@ the bit length of ``NOISE_VAR``, and the entry header is pushed to ``dn_cinv``
 with ``c`` four cycles after the last beat. A dropped entry gives its store
 slot back at once. A run of missing groups takes one store slot, because
 ``dn_cinv`` keeps list order. An entry that skips groups takes the slots of
-its missing run and of itself together. A run left by a close or by a channel
-granule waits in a queue of four runs until it can take a slot. An entry needs
-a free store slot and an empty run queue to be accepted, and a granule that
-leaves a run needs room in the queue, otherwise the beat waits at
-``s_axis_est_tready``. The intake close passes the number of channel
-granules accepted for the slot to ``dn_wht`` on the close interface.
+its missing run and of itself together. A run left by a channel granule waits
+in a queue of four runs until it can take a slot. An entry needs a free store
+slot and an empty run queue to be accepted, and a granule that leaves a run
+needs room in the queue, otherwise the beat waits at ``s_axis_est_tready``.
+Only such a granule queues a run, so the queue never overflows.
+
+Groups still open at an intake close are counted missing but are not pushed.
+Every group of a slot is listed ahead of its granules, so open groups at a
+close mean that the intake accepted no granule, and no granule can use them.
+A close therefore needs no store slot and never waits, however fast the
+boundaries come.
+
+The intake close carries these fields to ``dn_wht``, ``dn_inv`` and
+``dn_filt``, all set in the cycle after the close.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``slot``, ``epoch``
+     - Slot number and epoch of the closed intake
+   * - ``count``
+     - Channel granules accepted for the slot
+   * - ``cov``
+     - Covariance groups pushed to ``dn_cinv`` for the slot, present or
+       missing. This is the group count below the list pointer at the close,
+       and ``dn_cinv`` commits exactly one inverse ring entry for each.
 
 Covariance inverter
 ~~~~~~~~~~~~~~~~~~~
