@@ -391,10 +391,8 @@ module dn_hin
   end
 
   // Queue the run of groups that an accepted granule skips. Groups still open at a close are
-  // counted missing but never pushed, because every group of a slot is listed ahead of its
-  // granules, so open groups at a close mean that no granule of the intake was accepted and
-  // none can use them. A close therefore never adds to the run queue, and each run comes
-  // with a judgment that passed run_room.
+  // counted missing but not pushed, because every group is listed ahead of the granules, so
+  // such an intake accepted no granule and none can use them.
   assign cov_run_req = (pick == PICK_ACCEPT) && !pick_cov && (skip_cov != '0);
 
   // Keep entries of enabled antennas and used layers

@@ -127,6 +127,7 @@ module dn_hin_cov
   assign room_plain = (runq_count == '0) && (held < (SLOT_IDX_W + 1)'(DEPTH));
   assign room_skip = (runq_count == '0) && !entry_pend && !run_direct
       && (held + (SLOT_IDX_W + 1)'(2) <= (SLOT_IDX_W + 1)'(DEPTH));
+
   // The queue cannot overflow, because a run is queued only in the judgment of a granule
   // that needed run_room to be accepted, and at most one run is queued per cycle. An intake
   // close queues nothing.

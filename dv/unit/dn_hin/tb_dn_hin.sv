@@ -608,7 +608,6 @@ module tb_dn_hin_bench
   int groups_pushed[int];
   close_t cov_checks[$];
   int cov_checked = 0;
-  int groups_total = 0;
   bit cov_idle;
 
   function automatic int slot_key(logic [SLOT_W-1:0] slot, logic [EPOCH_W-1:0] epoch);
@@ -624,7 +623,6 @@ module tb_dn_hin_bench
           groups_pushed[key] = 0;
         end
         groups_pushed[key] += int'(cov_bus.hdr.run);
-        groups_total += int'(cov_bus.hdr.run);
       end
       if (close_bus.valid) begin
         cov_checks.push_back('{slot: close_bus.slot, epoch: close_bus.epoch,
@@ -1624,11 +1622,12 @@ module tb_dn_hin_bench
   endtask
 
   // IRC slots with no estimates close one after another behind a full covariance store. The
-  // boundaries come one to four cycles apart and the slot number comes round. No group of
-  // these slots can be used, so nothing is pushed for them and every close gives cov 0.
+  // boundaries come one to four cycles apart, and the slot number advances by 1 to 127 and
+  // comes round. No group of these slots can be used, so nothing is pushed for them and
+  // every close gives cov 0.
   localparam int TRAIN_SLOTS = 24;
   localparam int TRAIN_SLOT[TRAIN_SLOTS] = '{
-      141, 142, 143, 145, 146, 246, 247, 248, 0, 1, 2, 4, 5, 6, 7, 9, 10, 11, 30, 31, 32, 33, 35, 36
+      141, 142, 143, 145, 146, 17, 18, 20, 147, 148, 149, 200, 250, 251, 252, 0, 1, 2, 4, 5, 6, 9, 30, 31
   };
   localparam int TRAIN_GAP[TRAIN_SLOTS] = '{
       2, 2, 2, 2, 3, 2, 1, 1, 2, 4, 2, 1, 2, 3, 2, 2, 1, 2, 2, 2, 3, 1, 2, 2
