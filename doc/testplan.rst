@@ -238,6 +238,37 @@ names its sizes, and a parameter-range size runs only the lines that name it.
        (``+mode=mmse`` and ``+mode=irc`` make both of one kind)
      - ``slot_walk``, and ``slot_walk_seed2``, ``slot_walk_seed3`` and
        ``slot_walk_seed5`` (layout)
+   * - ``ring_order``
+     - One IRC allocation of 2 layers over PRBs 0 to 11 (three 4-PRB groups,
+       six 2-PRB granules, NRB 12, ``BUDGET`` 20,000). Slot 0 sends its three
+       covariance entries back to back and none of its granules. Boundaries
+       of slots 127, 254 and 1 follow, 3 x 34 + 34 cycles after slot 0 at full
+       size (3 x 4 + 34 at layout size) and then 30 cycles apart, and slot 1
+       sends its whole list from its boundary and one symbol 50 cycles later.
+       Every entry of slot 1 must be accepted before the deadline of its
+       symbol and every RE equalized with slot 1's own weights. With
+       ``+mode=wrap`` slot 0 is followed by 256 boundaries 30 to 80 cycles
+       apart (5 to 255, then 0 to 4), and slots 4 to 7 each get that traffic.
+       Counters 6, 9, 16, 21 and 23 must match the entries sent, and the
+       counters of late, zeroed and dropped REs and entries must read 0
+     - ``ring_order``, ``ring_wrap``
+   * - ``close_rate``
+     - One IRC allocation of 2 layers over PRBs 0 to 3 (one group, two
+       granules, NRB 4, ``BUDGET`` 20,000). Slot 0 sends its whole list at its
+       boundary, and the boundaries of slots 1 to 8 follow, the first 64
+       cycles after slot 0 and the others 20 cycles apart. Slots 1 to 7 send
+       nothing, and slot 8 sends its whole list and one symbol at its
+       boundary. Every entry of slot 8 must be accepted before its deadline
+       and every RE equalized, with counters 9 and 23 at the seven lists left
+       missing. ``+mode=empty`` runs slots 1 to 7 with a table of no
+       allocation, so slot 1 and slot 8 each come a validation after the
+       commit of their table. ``+mode=mmse`` uses one MMSE allocation of 4
+       layers with one granule, which every slot from 0 to 8 sends.
+       ``+gap=`` 1, 2 and 3 bring slots 1 to 12 that many cycles apart, 80
+       cycles after slot 0
+     - ``close_rate``, ``close_rate_empty`` (full), ``close_rate_mmse``
+       (layout), ``close_rate_gap1``, ``close_rate_gap2``,
+       ``close_rate_gap3``
    * - ``commit``
      - Commits placed at the boundary and just before or after it. With
        ``+mode=edge``, shadow and ``COMMIT`` writes in cycles ``t + V - 1``,

@@ -264,6 +264,8 @@ package tb_pkg;
   `include "tb_test_irc.svh"
   `include "tb_test_slot_wrap.svh"
   `include "tb_test_slot_walk.svh"
+  `include "tb_test_ring_order.svh"
+  `include "tb_test_close_rate.svh"
 endpackage
 
 // verilator lint_on VARHIDDEN

@@ -344,6 +344,14 @@ module tb_top
         automatic tb_test_slot_walk t = new(env, name);
         test = t;
       end
+      "ring_order": begin
+        automatic tb_test_ring_order t = new(env, name);
+        test = t;
+      end
+      "close_rate": begin
+        automatic tb_test_close_rate t = new(env, name);
+        test = t;
+      end
       default: $fatal(1, "unknown test %s", name);
     endcase
 
