@@ -265,10 +265,11 @@ names its sizes, and a parameter-range size runs only the lines that name it.
        commit of their table. ``+mode=mmse`` uses one MMSE allocation of 4
        layers with one granule, which every slot from 0 to 8 sends.
        ``+gap=`` 1, 2 and 3 bring slots 1 to 12 that many cycles apart, 80
-       cycles after slot 0
+       cycles after slot 0, and ``+gap_mix`` brings slots 1 to 16 1, 2 and 3
+       cycles apart in turn
      - ``close_rate``, ``close_rate_empty`` (full), ``close_rate_mmse``
        (layout), ``close_rate_gap1``, ``close_rate_gap2``,
-       ``close_rate_gap3``
+       ``close_rate_gap3``, ``close_rate_gap_mix``
    * - ``commit``
      - Commits placed at the boundary and just before or after it. With
        ``+mode=edge``, shadow and ``COMMIT`` writes in cycles ``t + V - 1``,

@@ -4,6 +4,7 @@ class tb_test_close_rate extends tb_test_ring_order;
   int boundaries;
   int first_gap;
   int gap;
+  bit gap_mix;
   tb_slot_cfg empty_cfg;
 
   function new(tb_env env, string name);
@@ -12,6 +13,7 @@ class tb_test_close_rate extends tb_test_ring_order;
     if (!$value$plusargs("boundaries=%d", boundaries)) boundaries = 8;
     if (!$value$plusargs("first_gap=%d", first_gap)) first_gap = 64;
     if (!$value$plusargs("gap=%d", gap)) gap = 20;
+    gap_mix = $test$plusargs("gap_mix");
     if (!$test$plusargs("re_delay=")) re_delay = 0;
   endfunction
 
@@ -58,13 +60,14 @@ class tb_test_close_rate extends tb_test_ring_order;
     env.commit(next);
   endtask
 
-  // Bring slots 1 to the last gap cycles apart. Only MMSE slots send estimates on the way.
+  // Bring slots 1 to the last gap cycles apart, or 1, 2 and 3 cycles in turn with gap_mix. Only
+  // MMSE slots send estimates on the way.
   task run_fast();
     env.strobe.planned = '{0};
     env.strobe.gaps = '{first_gap};
     for (int n = 1; n <= boundaries; n++) begin
       env.strobe.planned.push_back(n);
-      if (n < boundaries) env.strobe.gaps.push_back(gap);
+      if (n < boundaries) env.strobe.gaps.push_back(gap_mix ? 1 + (n - 1) % 3 : gap);
     end
     env.strobe.start(0, 20);
     next_slot(0);
@@ -132,8 +135,9 @@ class tb_test_close_rate extends tb_test_ring_order;
     setup();
     env.configure(cfg);
     env.axil.read_check(REG_ESTIMATE, estimate);
-    $display("[%0d] mode %s: %0d granules, %0d covariance entries, BUDGET %0d, ESTIMATE %0d, slots 1 to %0d %0d cycles apart",
-             env.state.cycle(), mode, grans, groups, cfg.budget, estimate[19:0], boundaries, gap);
+    $display("[%0d] mode %s: %0d granules, %0d covariance entries, BUDGET %0d, ESTIMATE %0d, slots 1 to %0d %0s cycles apart",
+             env.state.cycle(), mode, grans, groups, cfg.budget, estimate[19:0], boundaries,
+             gap_mix ? "1, 2 and 3" : $sformatf("%0d", gap));
     fork
       watch_est();
     join_none
