@@ -11,11 +11,9 @@ module dn_inv_seq
 
     // Granule commits into the input ring, in ring order
     input logic              commit,
-    input logic [SLOT_W-1:0] commit_slot,
     input logic [       1:0] commit_psize,
     input logic              commit_block_last,
     input logic              close_valid,
-    input logic [SLOT_W-1:0] close_slot,
     input logic [  GIDX_W:0] close_count,
 
     // Output ring space
@@ -41,7 +39,12 @@ module dn_inv_seq
   localparam int ALPHA = alpha_of(INV_II);
   localparam int WAIT_W = $clog2(ALPHA + 1);
   localparam int DESC_W = N_W + 2;
-  localparam int CLOSE_DEPTH = 4;
+  // Size the close queue by the granules that can be counted by a close and not yet be in
+  // the ring, because every queued close waits for at least one of its own. They are at most
+  // 2 in the granule store (with the one in the dn_hin stage register), 1 staged, 1 in the
+  // MAC pass and 2 in the output buffers of dn_wht, 8 dn_gram records and the dn_gram ring
+  // write register, 15 at every build size. The depth is the next power of two.
+  localparam int CLOSE_DEPTH = 16;
   localparam int CLOSE_W = $clog2(CLOSE_DEPTH);
 
   // The serial units and the cycle estimate are defined for these values only
@@ -55,11 +58,6 @@ module dn_inv_seq
     logic [1:0] psize;
   } block_t;
 
-  typedef struct packed {
-    logic [SLOT_W-1:0] slot;
-    logic [GIDX_W:0] count;
-  } close_t;
-
   typedef enum logic [1:0] {
     ST_IDLE,
     ST_ISSUE,
@@ -71,18 +69,15 @@ module dn_inv_seq
   logic close_now_q;
   logic [N_W-1:0] open_count_q;
   logic [1:0] open_psize_q;
-  logic [SLOT_W-1:0] open_slot_q;
 
-  // Commits seen for the newest slot, and the closes that still wait for some, oldest first
-  logic [SLOT_W-1:0] cur_slot_q;
+  // Commits counted toward the oldest close that waits for granules, or toward the open
+  // intake, and the closes that wait, oldest first
   logic [GIDX_W:0] cur_count_q;
-  logic cur_closed_q;
-  close_t close_q[CLOSE_DEPTH];
+  logic [GIDX_W:0] close_q[CLOSE_DEPTH];
   logic [CLOSE_W-1:0] close_rd_q;
   logic [CLOSE_W-1:0] close_wr_q;
   logic [CLOSE_W:0] close_used_q;
   logic close_wait;
-  close_t close_head;
   logic close_push;
   logic close_pop;
 
@@ -114,35 +109,26 @@ module dn_inv_seq
   logic last_gran;
   logic step_is_last;
 
-  // Close the open block at the slot's announced count. Granules reach the ring in slot
-  // order, so a commit belongs to the oldest waiting close, and a later close counts only
-  // granules that come after it, even when its slot number is the same.
-  logic close_hit;
-  logic head_hit;
-  logic head_passed;
+  // Close the open block at the count of the close its commit belongs to. Every close of an
+  // earlier intake arrives before a granule of a later one is committed, so a commit belongs
+  // to the oldest waiting close, or with none waiting to the intake still open.
   logic [GIDX_W:0] count_after;
+  logic head_hit;
+  logic close_match;
+  logic close_hit;
+  logic close_now_match;
 
   assign close_wait = close_used_q != '0;
-  assign close_head = close_q[close_rd_q];
+  assign count_after = cur_count_q + (GIDX_W + 1)'(commit);
+  assign head_hit = commit && close_wait && close_q[close_rd_q] == count_after;
+  assign close_match = close_valid && !close_wait && close_count != '0
+      && close_count == count_after;
+  assign close_hit = head_hit || (commit && close_match);
+  assign close_now_match = close_match && !commit;
+  assign close_pop = head_hit;
 
-  always_comb begin
-    count_after = cur_count_q;
-    if (commit) begin
-      count_after = ((commit_slot == cur_slot_q) && !cur_closed_q) ? cur_count_q + 1'b1
-          : (GIDX_W + 1)'(1);
-    end
-    head_hit = commit && close_wait && close_head.slot == commit_slot
-        && close_head.count == count_after;
-    close_hit = head_hit || (commit && !close_wait && close_valid && close_slot == commit_slot
-        && close_count == count_after);
-  end
-
-  // Drop a waiting close once a granule of a later slot arrives (slot difference 1 to 127),
-  // so a miscount cannot hold back the closes behind it
-  logic [SLOT_W-1:0] slot_ahead;
-  assign slot_ahead = commit_slot - close_head.slot;
-  assign head_passed = commit && close_wait && slot_ahead != '0 && !slot_ahead[SLOT_W-1];
-  assign close_pop = head_hit || head_passed;
+  // Queue every close that still waits for granules. A close with none needs no entry.
+  assign close_push = close_valid && close_count != '0 && !close_match;
 
   // Form blocks, at most one push per cycle. A block that ends on the same
   // commit that closes the one before it is pushed on the next cycle.
@@ -150,12 +136,8 @@ module dn_inv_seq
   logic open_valid_d;
   logic close_now_d;
   block_t open_d;
-  logic [SLOT_W-1:0] open_slot_d;
-  logic close_now_match;
 
   assign ends = commit_block_last || close_hit;
-  assign close_now_match = close_valid && !close_wait && !cur_closed_q
-      && close_slot == cur_slot_q && close_count == cur_count_q;
 
   always_comb begin
     block_t fresh;
@@ -164,19 +146,15 @@ module dn_inv_seq
     push_desc = '{count: open_count_q, psize: open_psize_q};
     open_valid_d = open_valid_q;
     open_d = push_desc;
-    open_slot_d = open_slot_q;
     close_now_d = 1'b0;
     if (close_now_q) begin
       push = 1'b1;
       open_valid_d = commit;
       open_d = fresh;
-      open_slot_d = commit_slot;
       close_now_d = commit && ends;
-    end else if (commit && open_valid_q && (commit_psize != open_psize_q
-                                            || commit_slot != open_slot_q)) begin
+    end else if (commit && open_valid_q && commit_psize != open_psize_q) begin
       push = 1'b1;
       open_d = fresh;
-      open_slot_d = commit_slot;
       close_now_d = ends;
     end else if (commit && open_valid_q) begin
       open_d.count = open_count_q + 1'b1;
@@ -192,7 +170,6 @@ module dn_inv_seq
       end else begin
         open_valid_d = 1'b1;
         open_d = fresh;
-        open_slot_d = commit_slot;
       end
     end else if (open_valid_q && close_now_match) begin
       push = 1'b1;
@@ -204,51 +181,36 @@ module dn_inv_seq
     if (!rst_n) begin
       open_valid_q <= 1'b0;
       close_now_q  <= 1'b0;
-      cur_slot_q   <= '0;
       cur_count_q  <= '0;
-      cur_closed_q <= 1'b0;
       close_rd_q   <= '0;
       close_wr_q   <= '0;
       close_used_q <= '0;
     end else begin
       open_valid_q <= open_valid_d;
       close_now_q  <= close_now_d;
-      if (commit) begin
-        cur_slot_q  <= commit_slot;
+
+      // Count the commits of the next intake from the one after a close is met
+      if (close_hit || close_now_match) begin
+        cur_count_q <= '0;
+      end else begin
         cur_count_q <= count_after;
       end
 
-      // Start a new count after the close of the slot's granules. The next slot with granules
-      // can carry the same number once the slot numbers come round after a pause.
-      if (commit) begin
-        cur_closed_q <= close_hit;
-      end else if (close_now_match && close_count != '0) begin
-        cur_closed_q <= 1'b1;
-      end
-
-      // Queue the closes announced before their granules are all in the ring
       close_wr_q <= close_wr_q + CLOSE_W'(close_push);
       close_rd_q <= close_rd_q + CLOSE_W'(close_pop);
       close_used_q <= close_used_q + (CLOSE_W + 1)'(close_push) - (CLOSE_W + 1)'(close_pop);
     end
   end
 
-  // Keep a close when the queue has room. One that finds it full is not kept, and its
-  // last block then ends at the next granule of another slot number.
-  assign close_push = close_valid && close_count != '0 && !(close_hit && !head_hit)
-      && !(close_now_match && !commit)
-      && (close_used_q != (CLOSE_W + 1)'(CLOSE_DEPTH) || close_pop);
-
   always_ff @(posedge clk) begin
     if (close_push) begin
-      close_q[close_wr_q] <= '{slot: close_slot, count: close_count};
+      close_q[close_wr_q] <= close_count;
     end
   end
 
   always_ff @(posedge clk) begin
     open_count_q <= open_d.count;
     open_psize_q <= open_d.psize;
-    open_slot_q  <= open_slot_d;
   end
 
   // Block descriptor FIFO, never more blocks than ring granules

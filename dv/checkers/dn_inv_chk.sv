@@ -28,6 +28,9 @@ module dn_inv_chk
     input logic [  GIDX_W:0] close_count,
     input logic              close_wait,
     input logic              close_push,
+    input logic              close_pop,
+    input logic              close_full,
+    input logic [  GIDX_W:0] close_counted,
 
     // Feedback banks
     input logic [NBANK-1:0] bank_rd,
@@ -130,7 +133,43 @@ module dn_inv_chk
         |-> close_push;
   endproperty
   assert property (p_close_kept)
+  else $error("dn_inv_chk: close with granules not queued behind a waiting close");
+
+  // Never push into a full close queue, which would overwrite its oldest close
+  property p_close_room;
+    @(posedge clk) disable iff (!rst_n) close_push && close_full |-> close_pop;
+  endproperty
+  assert property (p_close_room)
   else $error("dn_inv_chk: close queue overflow");
+
+  // A close of the open intake counts at least the granules already committed for it, because
+  // the closes reach the inverter before any granule of a later intake
+  property p_close_order;
+    @(posedge clk) disable iff (!rst_n) close_valid && !close_wait
+        |-> int'(close_count) >= int'(close_counted) + int'(aring_commit);
+  endproperty
+  assert property (p_close_order)
+  else
+    $error(
+        "dn_inv_chk: close of %0d granules after %0d were committed for its intake",
+        close_count,
+        int'(close_counted) + int'(aring_commit)
+    );
+
+  // Record the deepest close queue
+  int close_depth;
+  int close_depth_max = 0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      close_depth <= 0;
+    end else begin
+      close_depth <= close_depth + int'(close_push) - int'(close_pop);
+      if (close_depth > close_depth_max) begin
+        close_depth_max <= close_depth;
+      end
+    end
+  end
 
   // A bank is read or written in one cycle, never both
   property p_bank_one_port;
@@ -282,13 +321,15 @@ module dn_inv_chk
     end
   end
 
-  final
+  final begin
     $display(
         "dn_inv_chk: %0d blocks timed against INV_OPEN_CYCLES, %0d against INV_ROOM_CYCLES, %0d results against IRING_HANDOFF",
         blocks_timed,
         rooms_timed,
         heads_timed
     );
+    $display("dn_inv_chk: at most %0d closes queued", close_depth_max);
+  end
 
   c_head_timed :
   cover property (@(posedge clk) disable iff (!rst_n) gran_done && out_ready == '0 && !iring_avail);

@@ -5,7 +5,8 @@
 module dn_inv_p2_env #(
     parameter int II = 1,
     parameter int NLAYER = 8,
-    parameter bit STRIDE = 1'b0
+    parameter bit STRIDE = 1'b0,
+    parameter int CLOSE_CASE = 0
 ) (
     input  logic clk,
     input  logic rst_n,
@@ -54,6 +55,7 @@ module dn_inv_p2_env #(
   int start_count[$];
   int ring_max;
   int formed[$];
+  int close_max;
 
   function automatic void check(bit ok, string what);
     if (ok) begin
@@ -169,14 +171,43 @@ module dn_inv_p2_env #(
     check(got == expected, $sformatf("blocks of %s: %s, expected %s", what, got, expected));
   endfunction
 
+  // Closes go out from one process, one a cycle in the order asked. Verilator 5.052 lost the
+  // valid of a close driven by a task that cleared it, when the task was called again in a
+  // loop, so the task only queues the close and waits until it is on the bus.
+  typedef struct {
+    logic [SLOT_W-1:0] slot;
+    logic [GIDX_W:0]   count;
+  } close_req_t;
+
+  close_req_t close_reqs[$];
+  int close_asked = 0;
+  int close_sent = 0;
+
   task automatic close(logic [SLOT_W-1:0] slot, logic [GIDX_W:0] count);
-    close_bus.valid <= 1'b1;
-    close_bus.slot  <= slot;
-    close_bus.epoch <= EPOCH_W'(slot);
-    close_bus.count <= count;
-    @(posedge clk);
-    close_bus.valid <= 1'b0;
+    int id;
+    close_reqs.push_back('{slot: slot, count: count});
+    close_asked++;
+    id = close_asked;
+    wait (close_sent >= id);
   endtask
+
+  initial begin
+    close_bus.valid = 1'b0;
+    forever begin
+      @(posedge clk);
+      if (close_reqs.size() != 0) begin
+        close_req_t req;
+        req = close_reqs.pop_front();
+        close_bus.valid <= 1'b1;
+        close_bus.slot  <= req.slot;
+        close_bus.epoch <= EPOCH_W'(req.slot);
+        close_bus.count <= req.count;
+        close_sent++;
+      end else begin
+        close_bus.valid <= 1'b0;
+      end
+    end
+  end
 
   // Stimulus
   initial begin
@@ -189,17 +220,128 @@ module dn_inv_p2_env #(
     step_cycles_min = 1 << 30;
     step_cycles_max = 0;
     ring_max = 0;
+    close_max = 0;
     passed = 0;
     failed = 0;
     done = 1'b0;
     aring.wr_en = 1'b0;
     aring.commit = 1'b0;
-    close_bus.valid = 1'b0;
     void'($urandom(32'd7100 + 32'(II) + 32'(NLAYER)));
     @(posedge rst_n);
     repeat (3) @(posedge clk);
 
-    if (STRIDE) begin
+    if (CLOSE_CASE == 1) begin
+      // Fifteen single-granule slots close one cycle apart before any of their granules
+      // reaches the ring, as many as the weight path can hold. Each later close then follows
+      // the commit that frees its place, so the queue stays at fifteen for 25 more slots.
+      $display("tb_dn_inv_p2 NLAYER=%0d II=%0d: 40 single-granule closes ahead of their granules",
+               NLAYER, II);
+      for (int s = 1; s <= 15; s++) begin
+        close(SLOT_W'(s), 10'd1);
+      end
+      for (int s = 1; s <= 40; s++) begin
+        send(s, 0, 1'b0, 8, 2, 1'b0, 1'b0);
+        total++;
+        if (s + 15 <= 40) begin
+          close(SLOT_W'(s + 15), 10'd1);
+        end
+      end
+      for (int c = 0; c < 40000 && consumed < total; c++) begin
+        @(posedge clk);
+      end
+      check(consumed == total, $sformatf("every slot closed at its count: %0d of %0d inverted",
+                                         consumed, total));
+      begin
+        string expected;
+        expected = "1";
+        for (int s = 1; s < 40; s++) begin
+          expected = {expected, " 1"};
+        end
+        check_blocks(expected, "40 single-granule slots");
+      end
+      check(close_max == 15, $sformatf("close queue reached %0d, expected 15", close_max));
+    end else if (CLOSE_CASE == 2) begin
+      // Slot numbers 0, 127 and 254 in turn, so each number comes round after three
+      // boundaries. Two of every six slots have no granule, so an intake of slot 0 follows
+      // another of slot 0 with no block_last between them. The first ten closes come one
+      // cycle apart ahead of all their granules.
+      int counts[24];
+      string expected;
+      $display("tb_dn_inv_p2 NLAYER=%0d II=%0d: slots 0, 127 and 254 over 24 closes", NLAYER, II);
+      expected = "";
+      for (int k = 0; k < 24; k++) begin
+        counts[k] = (k % 6 == 1 || k % 6 == 2) ? 0 : 1 + (k % 2);
+        if (counts[k] != 0) begin
+          expected = (expected == "") ? $sformatf("%0d", counts[k])
+              : $sformatf("%s %0d", expected, counts[k]);
+        end
+      end
+      for (int k = 0; k < 10; k++) begin
+        close(SLOT_W'(127 * (k % 3)), (GIDX_W + 1)'(counts[k]));
+      end
+      for (int k = 0; k < 24; k++) begin
+        for (int g = 0; g < counts[k]; g++) begin
+          send(127 * (k % 3), g, 1'b0, 8, 2, 1'b0, 1'b0);
+          total++;
+        end
+        if (k + 10 < 24) begin
+          close(SLOT_W'(127 * ((k + 10) % 3)), (GIDX_W + 1)'(counts[k+10]));
+        end
+      end
+      for (int c = 0; c < 40000 && consumed < total; c++) begin
+        @(posedge clk);
+      end
+      check(consumed == total, $sformatf(
+            "every slot 0, 127 and 254 closed at its count: %0d of %0d inverted", consumed, total));
+      check_blocks(expected, "slots 0, 127 and 254");
+      check(close_max >= 6, $sformatf("close queue reached %0d, expected 6 or more", close_max));
+    end else if (CLOSE_CASE == 3) begin
+      // Ten closes wait ahead of their granules, and the slot after them is still open while
+      // its three granules reach the ring. Its block must stay open until its close comes.
+      $display("tb_dn_inv_p2 NLAYER=%0d II=%0d: close after the last granule, behind 10 closes",
+               NLAYER, II);
+      for (int s = 0; s < 10; s++) begin
+        close(SLOT_W'(127 * s), 10'd1);
+      end
+      for (int s = 0; s < 10; s++) begin
+        send(127 * s, 0, 1'b0, 8, 2, 1'b0, 1'b0);
+        total++;
+      end
+      for (int g = 0; g < 3; g++) begin
+        send(222, g, 1'b0, 8, 2, 1'b0, 1'b0);
+        total++;
+      end
+      repeat (200) @(posedge clk);
+      check(formed.size() == 10, $sformatf(
+            "slot 222 block open until its close: %0d blocks formed, expected 10", formed.size()));
+      close(8'd222, 10'd3);
+      repeat (3) @(posedge clk);
+      check(formed.size() == 11 && formed[formed.size()-1] == 3, $sformatf(
+            "slot 222 closed by its late close: %0d blocks formed", formed.size()));
+
+      // A late close after a block_last, then a close ahead of granules, so the count of the
+      // next slot starts after the late close
+      $display("tb_dn_inv_p2 NLAYER=%0d II=%0d: late close after block_last, then one ahead",
+               NLAYER, II);
+      formed.delete();
+      send(93, 0, 1'b0, 8, 2, 1'b0, 1'b0);
+      send(93, 1, 1'b1, 8, 2, 1'b0, 1'b0);
+      total += 2;
+      repeat (20) @(posedge clk);
+      close(8'd93, 10'd2);
+      close(8'd220, '0);
+      close(8'd91, '0);
+      close(8'd93, 10'd2);
+      send(93, 0, 1'b0, 8, 2, 1'b0, 1'b0);
+      send(93, 1, 1'b0, 8, 2, 1'b0, 1'b0);
+      total += 2;
+      for (int c = 0; c < 40000 && consumed < total; c++) begin
+        @(posedge clk);
+      end
+      check(consumed == total, $sformatf("every late and early close met: %0d of %0d inverted",
+                                         consumed, total));
+      check_blocks("2 2", "slots numbered 93");
+    end else if (STRIDE) begin
       // Slot 9 announces its close with 4 granules after 3 have reached the ring. Empty slots
       // 136 and 7 follow, and slot 9 comes round again and announces 2 granules before the
       // last granule of the old slot 9 arrives. No granule carries block_last, so each block
@@ -291,11 +433,15 @@ module dn_inv_p2_env #(
       for (int n = 1; n <= GRAN_BLOCK; n++) begin
         for (int g = 0; g < n; g++) begin
           nant = 4 + int'($urandom % 29);
-          send(1, total % 512, g == n - 1, nant, 1 + int'($urandom % 2), $urandom % 16 == 0,
-               $urandom % 20 == 0);
+          send((n <= 16) ? 1 : 12, total % 512, g == n - 1, nant, 1 + int'($urandom % 2),
+               $urandom % 16 == 0, $urandom % 20 == 0);
           total++;
         end
+        if (n == 16) begin
+          close(8'd1, 10'd136);
+        end
       end
+      close(8'd12, 10'd392);
 
       // A run without block_last splits at 32
       $display("tb_dn_inv_p2 NLAYER=%0d II=%0d: 70 granules split at 32", NLAYER, II);
@@ -303,13 +449,15 @@ module dn_inv_p2_env #(
         send(2, g, g == 69, 32, 2, 1'b0, 1'b0);
         total++;
       end
+      close(8'd2, 10'd70);
 
-      // A new slot closes the open block, then a close with every granule present
+      // Two slots closed after their last granules, the second slot with a different size
       $display("tb_dn_inv_p2 NLAYER=%0d II=%0d: slot change and intake close", NLAYER, II);
       for (int g = 0; g < 5; g++) begin
         send(3, g, 1'b0, 16, 2, 1'b0, 1'b0);
         total++;
       end
+      close(8'd3, 10'd5);
       for (int g = 0; g < 4; g++) begin
         send(4, g, 1'b0, 16, 1, 1'b0, 1'b0);
         total++;
@@ -335,6 +483,7 @@ module dn_inv_p2_env #(
         send(6, g, g == 7, 12, 2, 1'b1, 1'b0);
         total++;
       end
+      close(8'd6, 10'd8);
 
       // A slot number that comes round after 255 slots with no granule, closed once after its
       // granules and once ahead of them, with no block_last in either slot
@@ -387,10 +536,13 @@ module dn_inv_p2_env #(
     done = 1'b1;
   end
 
-  // Record the size of each block as it is formed
+  // Record the size of each block as it is formed, and the deepest close queue
   always @(posedge clk) begin
     if (rst_n && u_dut.u_seq.push) begin
       formed.push_back(int'(u_dut.u_seq.push_desc.count));
+    end
+    if (rst_n && int'(u_dut.u_seq.close_used_q) > close_max) begin
+      close_max <= int'(u_dut.u_seq.close_used_q);
     end
   end
 
