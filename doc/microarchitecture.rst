@@ -553,15 +553,42 @@ programs. A build keeps only the paths of the programs its ``NLAYER`` can
 need, and the feedback banks exist only in builds of more than four layers.
 Inverses go to an output ring of 64 granules.
 
-A block ends at a change of slot or padded size, at 32 granules, at a granule
-with ``block_last``, or at the last granule that the intake close of its slot
-counts. The granules reach the input ring in slot order, so the closes whose
-granules are not all in the ring wait in a queue of four, oldest first, and
-only the oldest is compared with the commits. Its count starts at the first
-granule after the close before it, so a slot whose number comes round while an
-older slot with that number still waits is closed at its own count. A close
-that finds the queue full is not kept, and the inverter checker stops the run
-when this happens.
+A block ends at a change of padded size, at 32 granules, at a granule with
+``block_last``, or at the last granule that the intake close of its slot
+counts. The inverter tells the slots apart by order and count alone, because
+slot numbers can skip and come round after three boundaries. Every close of an
+earlier intake reaches ``dn_inv`` before any granule of a later intake is
+committed, so a commit belongs to the oldest close whose count is not yet
+reached, or with no such close to the intake that is still open. The closes
+whose granules are not all in the ring wait in a queue, oldest first, and only
+the oldest is compared with the commits. Its count starts at the first commit
+after the close before it is met. A close that comes after the last commit of
+its intake ends the open block in its own cycle, and a close with no granules
+takes no entry.
+
+Every queued close waits for at least one granule that it counts and that has
+not reached the ring. The table below lists where such a granule can be. The
+figures do not depend on the build size, so the queue holds 16 closes at
+every size, and the inverter checker stops the run if a close would be pushed
+into a full queue.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Place
+     - Granules
+   * - Granule store of ``dn_hin``, with its stage register
+     - 2
+   * - ``dn_wht`` staging buffer and MAC pass
+     - 2
+   * - ``dn_wht`` output buffers
+     - 2
+   * - ``dn_gram`` records
+     - 8
+   * - ``dn_gram`` ring write register
+     - 1
+   * - Total
+     - 15
 
 The input ring keeps one row per granule slot. The inverter gathers the
 entries of a granule in a staging register as ``dn_gram`` writes them, one

@@ -49,10 +49,13 @@ the layout size (``PARAMS_layout`` in the Makefile).
      - Five builds from one to 32 multipliers
    * - ``dn_inv``
      - ``tb_dn_inv_units``, ``tb_dn_inv_p2``, ``tb_dn_inv_psize``,
-       ``tb_dn_inv_psize8``, ``tb_dn_inv_psize64``, ``tb_dn_inv_stride``
+       ``tb_dn_inv_psize8``, ``tb_dn_inv_psize64``, ``tb_dn_inv_stride``,
+       ``tb_dn_inv_burst``, ``tb_dn_inv_wrap``, ``tb_dn_inv_late``
      - Units at ``INV_II`` 1, 2, 4, 8 and 64, the P = 2 program at 1, 2, 8
        and 64, every program at 1 and 8, four layers at 64, and at 8 the
-       block sizes of slot numbers that come round while closes wait
+       block sizes of slot numbers that come round while closes wait, 15
+       closes one cycle apart ahead of their granules, slot numbers that
+       come round every three closes, and a close after its last granule
    * - ``dn_filt``
      - ``tb_filt``, ``tb_filt_full``, ``tb_filt_layout``, ``tb_filt_m16``,
        ``tb_filt_narrow_six``, ``tb_filt_six``, ``tb_filt_three``,

@@ -296,51 +296,53 @@ module dn_inv_p2_env #(
       check_blocks(expected, "slots 0, 127 and 254");
       check(close_max >= 6, $sformatf("close queue reached %0d, expected 6 or more", close_max));
     end else if (CLOSE_CASE == 3) begin
-      // Ten closes wait ahead of their granules, and the slot after them is still open while
-      // its three granules reach the ring. Its block must stay open until its close comes.
+      // Ten closes wait ahead of their granules, the last of them for slot 119. Slots 246 and
+      // 117 follow with no granule, and slot 119 comes round and is still open while its three
+      // granules reach the ring behind the old slot's one. Its block must stay open until its
+      // close comes.
       $display("tb_dn_inv_p2 NLAYER=%0d II=%0d: close after the last granule, behind 10 closes",
                NLAYER, II);
       for (int s = 0; s < 10; s++) begin
         close(SLOT_W'(127 * s), 10'd1);
       end
+      close(8'd246, '0);
+      close(8'd117, '0);
       for (int s = 0; s < 10; s++) begin
-        send(127 * s, 0, 1'b0, 8, 2, 1'b0, 1'b0);
+        send((127 * s) % 256, 0, 1'b0, 8, 2, 1'b0, 1'b0);
         total++;
       end
       for (int g = 0; g < 3; g++) begin
-        send(222, g, 1'b0, 8, 2, 1'b0, 1'b0);
+        send(119, g, 1'b0, 8, 2, 1'b0, 1'b0);
         total++;
       end
       repeat (200) @(posedge clk);
-      check(formed.size() == 10, $sformatf(
-            "slot 222 block open until its close: %0d blocks formed, expected 10", formed.size()));
-      close(8'd222, 10'd3);
+      check_blocks("1 1 1 1 1 1 1 1 1 1", "10 slots before the open one");
+      close(8'd119, 10'd3);
       repeat (3) @(posedge clk);
-      check(formed.size() == 11 && formed[formed.size()-1] == 3, $sformatf(
-            "slot 222 closed by its late close: %0d blocks formed", formed.size()));
+      check_blocks("1 1 1 1 1 1 1 1 1 1 3", "10 slots and the late close");
 
       // A late close after a block_last, then a close ahead of granules, so the count of the
       // next slot starts after the late close
       $display("tb_dn_inv_p2 NLAYER=%0d II=%0d: late close after block_last, then one ahead",
                NLAYER, II);
       formed.delete();
-      send(93, 0, 1'b0, 8, 2, 1'b0, 1'b0);
-      send(93, 1, 1'b1, 8, 2, 1'b0, 1'b0);
+      send(219, 0, 1'b0, 8, 2, 1'b0, 1'b0);
+      send(219, 1, 1'b1, 8, 2, 1'b0, 1'b0);
       total += 2;
       repeat (20) @(posedge clk);
-      close(8'd93, 10'd2);
-      close(8'd220, '0);
-      close(8'd91, '0);
-      close(8'd93, 10'd2);
-      send(93, 0, 1'b0, 8, 2, 1'b0, 1'b0);
-      send(93, 1, 1'b0, 8, 2, 1'b0, 1'b0);
+      close(8'd219, 10'd2);
+      close(8'd90, '0);
+      close(8'd217, '0);
+      close(8'd219, 10'd2);
+      send(219, 0, 1'b0, 8, 2, 1'b0, 1'b0);
+      send(219, 1, 1'b0, 8, 2, 1'b0, 1'b0);
       total += 2;
       for (int c = 0; c < 40000 && consumed < total; c++) begin
         @(posedge clk);
       end
       check(consumed == total, $sformatf("every late and early close met: %0d of %0d inverted",
                                          consumed, total));
-      check_blocks("2 2", "slots numbered 93");
+      check_blocks("2 2", "slots numbered 219");
     end else if (STRIDE) begin
       // Slot 9 announces its close with 4 granules after 3 have reached the ring. Empty slots
       // 136 and 7 follow, and slot 9 comes round again and announces 2 granules before the
