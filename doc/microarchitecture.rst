@@ -567,10 +567,10 @@ its intake ends the open block in its own cycle, and a close with no granules
 takes no entry.
 
 Every queued close waits for at least one granule that it counts and that has
-not reached the ring. The table below lists where such a granule can be. The
-figures do not depend on the build size, so the queue holds 16 closes at
-every size, and the inverter checker stops the run if a close would be pushed
-into a full queue.
+not reached the ring. The table below lists where such a granule can be, and
+its figures do not depend on the build size. The queue holds 16 closes, one
+more than can wait, and the inverter checker stops the run if a close would
+be pushed into a full queue.
 
 .. list-table::
    :header-rows: 1

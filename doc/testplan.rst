@@ -50,12 +50,14 @@ the layout size (``PARAMS_layout`` in the Makefile).
    * - ``dn_inv``
      - ``tb_dn_inv_units``, ``tb_dn_inv_p2``, ``tb_dn_inv_psize``,
        ``tb_dn_inv_psize8``, ``tb_dn_inv_psize64``, ``tb_dn_inv_stride``,
-       ``tb_dn_inv_burst``, ``tb_dn_inv_wrap``, ``tb_dn_inv_late``
+       ``tb_dn_inv_burst``, ``tb_dn_inv_wrap``, ``tb_dn_inv_late``,
+       ``tb_dn_inv_random``
      - Units at ``INV_II`` 1, 2, 4, 8 and 64, the P = 2 program at 1, 2, 8
        and 64, every program at 1 and 8, four layers at 64, and at 8 the
        block sizes of slot numbers that come round while closes wait, 15
        closes one cycle apart ahead of their granules, slot numbers that
-       come round every three closes, and a close after its last granule
+       come round every three closes, a close after its last granule, and
+       80 intakes closed at random times ahead of or after their granules
    * - ``dn_filt``
      - ``tb_filt``, ``tb_filt_full``, ``tb_filt_layout``, ``tb_filt_m16``,
        ``tb_filt_narrow_six``, ``tb_filt_six``, ``tb_filt_three``,

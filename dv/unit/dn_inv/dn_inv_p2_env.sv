@@ -56,6 +56,7 @@ module dn_inv_p2_env #(
   int ring_max;
   int formed[$];
   int close_max;
+  int late_seen;
 
   function automatic void check(bit ok, string what);
     if (ok) begin
@@ -221,6 +222,7 @@ module dn_inv_p2_env #(
     step_cycles_max = 0;
     ring_max = 0;
     close_max = 0;
+    late_seen = 0;
     passed = 0;
     failed = 0;
     done = 1'b0;
@@ -343,6 +345,90 @@ module dn_inv_p2_env #(
       check(consumed == total, $sformatf("every late and early close met: %0d of %0d inverted",
                                          consumed, total));
       check_blocks("2 2", "slots numbered 219");
+      check(late_seen == 2, $sformatf("%0d closes met after their last granule, expected 2",
+                                      late_seen));
+    end else if (CLOSE_CASE == 4) begin
+      // Random order of closes and commits within the rules of the weight path. A close comes
+      // after the one before it and before any granule of a later intake, and the closed
+      // intakes never wait for more than 15 granules. Closes run ahead in the first and third
+      // twenty intakes and lag in the others.
+      int counts[80];
+      int sent[80];
+      int slots[80];
+      bit lasts[80][8];
+      int closed;
+      int next_intake;
+      int next_gran;
+      int waiting;
+      string expected;
+      $display("tb_dn_inv_p2 NLAYER=%0d II=%0d: 80 intakes with random close times", NLAYER, II);
+      slots[0] = 5;
+      for (int k = 0; k < 80; k++) begin
+        counts[k] = int'($urandom % 5);
+        counts[k] = (counts[k] < 2) ? counts[k] : ((counts[k] == 2) ? 1 : 2 + int'($urandom % 6));
+        sent[k] = 0;
+        if (k > 0) begin
+          slots[k] = (slots[k-1] + (($urandom % 3 == 0) ? ((k % 3 == 2) ? 2 : 127)
+                                                          : 1 + int'($urandom % 127))) % 256;
+        end
+        for (int g = 0; g < 8; g++) begin
+          lasts[k][g] = (g < counts[k] - 1) && ($urandom % 6 == 0);
+        end
+      end
+
+      // Expected blocks, split at block_last and at the end of each intake
+      expected = "";
+      for (int k = 0; k < 80; k++) begin
+        int run;
+        run = 0;
+        for (int g = 0; g < counts[k]; g++) begin
+          run++;
+          if (lasts[k][g] || g == counts[k] - 1) begin
+            expected = (expected == "") ? $sformatf("%0d", run)
+                : $sformatf("%s %0d", expected, run);
+            run = 0;
+          end
+        end
+      end
+
+      closed = 0;
+      next_intake = 0;
+      next_gran = 0;
+      waiting = 0;
+      while (closed < 80 || next_intake < 80) begin
+        bit can_close;
+        bit can_send;
+        while (next_intake < 80 && next_gran == counts[next_intake]) begin
+          next_intake++;
+          next_gran = 0;
+        end
+        can_close = closed < 80 && waiting + counts[closed] - sent[closed] <= 15;
+        can_send = next_intake < 80 && closed >= next_intake;
+        if (can_close && (!can_send || $urandom % 4 < ((closed / 20) % 2 == 0 ? 3 : 1))) begin
+          waiting += counts[closed] - sent[closed];
+          close(SLOT_W'(slots[closed]), (GIDX_W + 1)'(counts[closed]));
+          closed++;
+        end else if (can_send) begin
+          send(slots[next_intake], next_gran, lasts[next_intake][next_gran], 8, 2, 1'b0, 1'b0);
+          total++;
+          if (closed > next_intake) begin
+            waiting--;
+          end
+          sent[next_intake]++;
+          next_gran++;
+        end else begin
+          @(posedge clk);
+        end
+      end
+      for (int c = 0; c < 40000 && consumed < total; c++) begin
+        @(posedge clk);
+      end
+      check(consumed == total, $sformatf("every random close met: %0d of %0d inverted", consumed,
+                                         total));
+      check_blocks(expected, "80 random intakes");
+      $display("tb_dn_inv_p2 NLAYER=%0d II=%0d: at most %0d closes waited, %0d after their last granule",
+               NLAYER, II, close_max, late_seen);
+      check(close_max >= 6 && late_seen >= 5, "closes both ahead of and after their granules");
     end else if (STRIDE) begin
       // Slot 9 announces its close with 4 granules after 3 have reached the ring. Empty slots
       // 136 and 7 follow, and slot 9 comes round again and announces 2 granules before the
@@ -542,6 +628,9 @@ module dn_inv_p2_env #(
   always @(posedge clk) begin
     if (rst_n && u_dut.u_seq.push) begin
       formed.push_back(int'(u_dut.u_seq.push_desc.count));
+    end
+    if (rst_n && u_dut.u_seq.close_now_match) begin
+      late_seen <= late_seen + 1;
     end
     if (rst_n && int'(u_dut.u_seq.close_used_q) > close_max) begin
       close_max <= int'(u_dut.u_seq.close_used_q);
