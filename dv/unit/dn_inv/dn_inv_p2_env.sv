@@ -350,8 +350,9 @@ module dn_inv_p2_env #(
     end else if (CLOSE_CASE == 4) begin
       // Random order of closes and commits within the rules of the weight path. A close comes
       // after the one before it and before any granule of a later intake, and the closed
-      // intakes never wait for more than 15 granules. Closes run ahead in the first and third
-      // twenty intakes and lag in the others.
+      // intakes never wait for more than 15 granules. Closes run ahead while the granules of the
+      // first and third twenty intakes are sent. In the others a close mostly waits for the
+      // last granule of its intake.
       int counts[80];
       int sent[80];
       int slots[80];
@@ -404,7 +405,8 @@ module dn_inv_p2_env #(
         end
         can_close = closed < 80 && waiting + counts[closed] - sent[closed] <= 15;
         can_send = next_intake < 80 && closed >= next_intake;
-        if (can_close && (!can_send || $urandom % 4 < ((closed / 20) % 2 == 0 ? 3 : 1))) begin
+        if (can_close && (!can_send || (((next_intake / 20) % 2 == 0) ? $urandom % 4 != 0
+                                        : closed == next_intake && $urandom % 8 == 0))) begin
           waiting += counts[closed] - sent[closed];
           close(SLOT_W'(slots[closed]), (GIDX_W + 1)'(counts[closed]));
           closed++;
