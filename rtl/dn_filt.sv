@@ -107,7 +107,7 @@ module dn_filt
   logic [ENTRY_W-1:0] next_entry_q;
   logic next_valid_q;
   logic [1:0] gap_q;
-  logic write_ok_q;
+  logic [NENTRY-1:0] live_q;
   logic load_busy;
   logic load_rd_en;
   logic load_done;
@@ -153,9 +153,19 @@ module dn_filt
 
   // Bank handshake
 
-  close_t [3:0] close_fifo_q;
-  logic [1:0] close_rd_q;
-  logic [2:0] close_level_q;
+  // Queue two closes. The close of slot x is written 3 cycles after its boundary at the
+  // earliest, and an older close is stale by then unless x's boundary is the only one after its
+  // own. The head asks for its bank in every cycle but that of an abandoned pop, so a stale head
+  // is lost at the boundary that expires it and pops a cycle later, and at most one other close
+  // can be queued when x arrives. This needs the head to be served while cancelled granules
+  // still drain, so neither the acquire of a close nor the release waits for an idle front end.
+  localparam int CLOSE_DEPTH = 2;
+  localparam int CLOSE_IDX_W = $clog2(CLOSE_DEPTH);
+  localparam int CLOSE_LEVEL_W = $clog2(CLOSE_DEPTH + 1);
+
+  close_t [CLOSE_DEPTH-1:0] close_fifo_q;
+  logic [CLOSE_IDX_W-1:0] close_rd_q;
+  logic [CLOSE_LEVEL_W-1:0] close_level_q;
   logic close_any;
   close_t close_head;
   logic close_pop;
@@ -192,10 +202,10 @@ module dn_filt
       acq_slot  = close_head.slot;
       acq_epoch = close_head.epoch;
     end
-    if (rst_n && !held_q && front_idle) begin
+    if (rst_n && !held_q) begin
       if (close_any) begin
         acq_req = !close_abandoned;
-      end else if (iring_bus.avail && (gap_q == '0)) begin
+      end else if (front_idle && iring_bus.avail && (gap_q == '0)) begin
         acq_req = !head_drop;
       end
     end
@@ -203,7 +213,7 @@ module dn_filt
 
   // Release as READY once every accepted granule of the closed slot is written
   assign bank_rel = rst_n && held_q && close_any && (written_q >= close_head.count) &&
-      front_idle && !wbank_wr_bus.lost;
+      !wbank_wr_bus.lost;
   assign close_pop = bank_rel || close_abandoned;
 
   // Tell whose granule is at the ring head by order, not by slot number, which can come round
@@ -240,16 +250,17 @@ module dn_filt
     end else begin
       // Close queue
       if (close_bus.valid) begin
-        close_fifo_q[close_rd_q+2'(close_level_q)] <= '{
+        close_fifo_q[close_rd_q+CLOSE_IDX_W'(close_level_q)] <= '{
             slot: close_bus.slot,
             epoch: close_bus.epoch,
             count: close_bus.count
         };
       end
       if (close_pop) begin
-        close_rd_q <= close_rd_q + 2'd1;
+        close_rd_q <= close_rd_q + CLOSE_IDX_W'(1);
       end
-      close_level_q <= close_level_q + 3'(close_bus.valid) - 3'(close_pop);
+      close_level_q <= close_level_q + CLOSE_LEVEL_W'(close_bus.valid) -
+          CLOSE_LEVEL_W'(close_pop);
 
       // Granules of the oldest slot and of abandoned slots still due
       passed_q <= close_pop ? '0 : passed_next;
@@ -320,7 +331,7 @@ module dn_filt
       next_entry_q <= '0;
       next_valid_q <= 1'b0;
       gap_q <= '0;
-      write_ok_q <= 1'b0;
+      live_q <= '0;
     end else begin
       // Hold off two cycles after a ring release, so the next head is read after the ring moves
       if (iring_bus.rel) begin
@@ -329,11 +340,12 @@ module dn_filt
         gap_q <= gap_q - 2'd1;
       end
 
-      // Every granule in flight belongs to the held bank, so a loss cancels all their writes
+      // Mark each granule for the bank it started under. A loss cancels every granule in
+      // flight, which may still be draining when the next close takes its bank.
       if (wbank_wr_bus.lost) begin
-        write_ok_q <= 1'b0;
+        live_q <= '0;
       end else if (gran_start) begin
-        write_ok_q <= 1'b1;
+        live_q[load_entry_q] <= 1'b1;
       end
 
       if (gran_start) begin
@@ -738,7 +750,7 @@ module dn_filt
 
   logic [FLAG_W-1:0] meta_flags;
 
-  assign meta_write = rst_n && meta_valid && write_ok_q;
+  assign meta_write = rst_n && meta_valid && live_q[meta_entry];
 
   // A granule with no covariance carries COV_MISSING alone, and a singular covariance flags
   // every granule of its group
@@ -752,7 +764,7 @@ module dn_filt
     end
   end
 
-  assign wbank_wr_bus.wr_en = rst_n && word_valid && write_ok_q;
+  assign wbank_wr_bus.wr_en = rst_n && word_valid && live_q[word_entry];
   assign wbank_wr_bus.wr_gidx = ctx_gidx_q[word_entry];
   assign wbank_wr_bus.wr_word = word_idx;
   assign wbank_wr_bus.wr_wgt = word;

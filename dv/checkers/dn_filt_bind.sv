@@ -17,7 +17,7 @@ bind dn_filt dn_filt_chk #(
     .white_wr_en(hstore_bus.b_wr_en),
     .white_wr_ready(hstore_bus.b_wr_ready),
     .close_valid(close_bus.valid),
-    .close_full(close_level_q == 3'd4),
+    .close_full(close_level_q == CLOSE_LEVEL_W'(CLOSE_DEPTH)),
     .close_pop(close_pop),
     .held(held_q),
     .acq_req(wbank_wr_bus.acq_req),
@@ -39,6 +39,8 @@ bind dn_filt dn_filt_chk #(
     .entry_ready(shift_ready_q | sum_ready_q | gain_ready_q),
     .start_other_slot(gran_start && close_any && (iring_bus.hdr.slot != close_head.slot)),
     .abandon_overrun(close_abandoned && (passed_next > close_head.count)),
+    .due_overflow(close_abandoned && ((GIDX_W + 2)'(due_q) + (GIDX_W + 2)'(close_head.count)
+        >= (GIDX_W + 2)'(passed_next) + (GIDX_W + 2)'(2 ** (GIDX_W + 1)))),
     .gran_start(gran_start),
     .start_clear(head_held && pipe_empty && !load_busy && !next_valid_q && (gap_q == '0)
         && !wbank_wr_bus.lost),

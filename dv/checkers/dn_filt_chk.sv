@@ -42,6 +42,7 @@ module dn_filt_chk
 
     input logic start_other_slot,
     input logic abandon_overrun,
+    input logic due_overflow,
 
     input logic gran_start,
     input logic start_clear,
@@ -137,6 +138,10 @@ module dn_filt_chk
   a_abandon_count :
   assert property (@(posedge clk) disable iff (!rst_n) !abandon_overrun)
   else $error("dn_filt_chk: more granules dropped than the abandoned close counts");
+
+  a_due_room :
+  assert property (@(posedge clk) disable iff (!rst_n) !due_overflow)
+  else $error("dn_filt_chk: granules due from abandoned slots overflow their count");
 
   // Granules in flight
   a_meta_alone :

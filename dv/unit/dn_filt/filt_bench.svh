@@ -15,7 +15,8 @@ module filt_bench #(
     parameter int RATE_TARGET = 40,
     parameter bit RATE_CHECK = 1'b0,
     parameter bit UNREAD_NOISE = 1'b0,
-    parameter bit STRIDE = 1'b0
+    parameter bit STRIDE = 1'b0,
+    parameter bit CLOSE_BURST = 1'b0
 ) (
     input  logic clk,
     input  logic rst_n,
@@ -327,10 +328,88 @@ module filt_bench #(
     end
   endfunction
 
+  // Bank expiry as dn_wbank applies it, for the close bursts. Each of the two banks is free,
+  // written or ready, and a boundary frees a written or ready bank two or more slots behind it.
+  // An acquire for such a slot is refused as lost.
+  bit expiry_model = 1'b0;
+  logic boundary = 1'b0;
+  int cur_slot = 0;
+  int model_state[2] = '{0, 0};
+  int model_slot[2] = '{0, 0};
+  logic model_write_held;
+  logic model_write_bank;
+  logic model_free_any;
+  logic model_free_bank;
+  logic model_stale;
+  logic [1:0] model_expire;
+  int acquire_log[$];
+  int granted = 0;
+  int refused = 0;
+  int lost_held = 0;
+
+  function automatic int slot_age(input int slot);
+    return (cur_slot - slot + 256) % 256;
+  endfunction
+
   always_comb begin
-    wr_bus.acq_gnt = dut_rst_n && wr_bus.acq_req && !bank_held && !lose_now;
-    wr_bus.acq_bank = bank_index;
-    wr_bus.lost = lose_now && bank_held;
+    model_write_held = 1'b0;
+    model_write_bank = 1'b0;
+    model_free_any = 1'b0;
+    model_free_bank = 1'b0;
+    for (int b = 1; b >= 0; b--) begin
+      model_expire[b] = boundary && slot_age(model_slot[b]) > 1 && model_state[b] != 0;
+      if (model_state[b] == 1) begin
+        model_write_held = 1'b1;
+        model_write_bank = 1'(b);
+      end
+      if (model_state[b] == 0) begin
+        model_free_any  = 1'b1;
+        model_free_bank = 1'(b);
+      end
+    end
+    model_stale = slot_age(int'(wr_bus.acq_slot)) > 1;
+  end
+
+  always_comb begin
+    if (expiry_model) begin
+      wr_bus.acq_gnt = dut_rst_n && wr_bus.acq_req && !model_stale && model_free_any &&
+          !model_write_held;
+      wr_bus.acq_bank = model_free_bank;
+      wr_bus.lost = (model_write_held && model_expire[model_write_bank]) ||
+          (dut_rst_n && wr_bus.acq_req && model_stale && !model_write_held);
+    end else begin
+      wr_bus.acq_gnt = dut_rst_n && wr_bus.acq_req && !bank_held && !lose_now;
+      wr_bus.acq_bank = bank_index;
+      wr_bus.lost = lose_now && bank_held;
+    end
+  end
+
+  // Keep the model banks, and log the slot of every acquire that is answered
+  always @(posedge clk) begin
+    if (!dut_rst_n) begin
+      model_state <= '{0, 0};
+    end else if (expiry_model) begin
+      for (int b = 0; b < 2; b++) begin
+        if (model_expire[b]) begin
+          model_state[b] <= 0;
+        end else if (wr_bus.rel && model_state[b] == 1) begin
+          model_state[b] <= 2;
+        end
+      end
+      if (wr_bus.acq_gnt) begin
+        model_state[model_free_bank] <= 1;
+        model_slot[model_free_bank]  <= int'(wr_bus.acq_slot);
+        acquire_log.push_back(int'(wr_bus.acq_slot));
+        granted <= granted + 1;
+      end
+      if (wr_bus.lost && !model_write_held) begin
+        acquire_log.push_back(int'(wr_bus.acq_slot));
+        refused <= refused + 1;
+      end
+      if (wr_bus.lost && model_write_held) begin
+        lost_held <= lost_held + 1;
+      end
+    end
   end
 
   // Ring head as the inverter presents it
@@ -520,8 +599,9 @@ module filt_bench #(
         flagged_counted++;
       end
 
-      // A write in the cycle of the loss still lands, later ones must not come
-      if (wr_bus.lost) begin
+      // A write in the cycle of the loss still lands, later ones must not come. An acquire
+      // refused as lost holds no bank, and the bursts refuse only closes with no granule.
+      if (wr_bus.lost && bank_held) begin
         bank_held  <= 1'b0;
         bank_index <= !bank_index;
         // Drop what the filter will no longer write
@@ -653,8 +733,10 @@ module filt_bench #(
     end
   end
 
-  // Whitened beats wait for a cycle in which the ingress does not write
+  // Whitened beats wait for a cycle in which the ingress does not write, and are held back
+  // while white_hold is set
   hbeat_t white_q[$];
+  bit white_hold = 1'b0;
   int white_stalls = 0;
   int white_writes = 0;
 
@@ -677,7 +759,7 @@ module filt_bench #(
       end else if (hstore_bus.b_wr_en) begin
         white_stalls <= white_stalls + 1;
       end
-      if (white_q.size() > 0) begin
+      if (white_q.size() > 0 && !white_hold) begin
         hbeat_t item;
         item = white_q[0];
         hstore_bus.b_wr_en   <= 1'b1;
@@ -857,6 +939,137 @@ module filt_bench #(
     @(posedge clk);
   endtask
 
+  // Run boundaries every spacing cycles while the front end is held busy. Slot first_slot has
+  // six IRC granules whose whitened H is held back, so the first of them waits in the front end
+  // after it starts, and the bank of the slot is lost at the second boundary. Every later slot
+  // closes with no granule, 3 cycles after its boundary as the intake closes an empty slot, or
+  // with late set every other slot closes in the cycle after the boundary that expires it. The
+  // slot of the last boundary has eight MMSE granules, which must all be written to its bank.
+  // Slot numbers advance by step_a, and by step_b at every third boundary.
+  task automatic close_burst(input int first_slot, input int spacing, input int step_a,
+                             input int step_b, input bit late, inout int expected_releases);
+    localparam int BOUNDARIES = 40;
+    int slot_of[BOUNDARIES+1];
+    int close_at[BOUNDARIES+1];
+    int close_order[$];
+    int last_cycle;
+    int granted_before;
+    int refused_before;
+    int lost_before;
+    int released_before;
+    int limit;
+    int unsigned mask;
+    string how;
+    how = late ? "late closes" : "empty closes";
+    $display("%s slot %0d: bank lost with IRC granules waiting on their H, then %0d boundaries %0d cycles apart, step %0d/%0d, %s",
+             name, first_slot, BOUNDARIES, spacing, step_a, step_b, how);
+
+    // Plan the boundaries and closes, cycle 0 being the first boundary after first_slot's own
+    slot_of[0] = first_slot;
+    for (int k = 1; k <= BOUNDARIES; k++) begin
+      slot_of[k]  = (slot_of[k-1] + ((k % 3 == 0) ? step_b : step_a)) % 256;
+      close_at[k] = -1;
+    end
+    for (int k = 1; k < BOUNDARIES; k++) begin
+      if (!late) begin
+        close_at[k] = (k - 1) * spacing + 3;
+      end else if (k % 2 == 1 && k + 2 < BOUNDARIES) begin
+        close_at[k] = (k + 1) * spacing + 1;
+      end
+    end
+    close_at[BOUNDARIES] = (BOUNDARIES - 1) * spacing + 3;
+    last_cycle = close_at[BOUNDARIES];
+    check("last burst slot differs from the lost one", slot_of[BOUNDARIES] != first_slot);
+
+    // Open the lost slot with its own boundary and queue its granules and close
+    granted_before = granted;
+    refused_before = refused;
+    lost_before = lost_held;
+    released_before = releases;
+    boundary <= 1'b1;
+    cur_slot <= first_slot;
+    @(posedge clk);
+    boundary <= 1'b0;
+    mask = random_mask();
+    new_group("random", mask, 16);
+    white_hold = 1'b1;
+    for (int i = 0; i < 6; i++) begin
+      push_granule(make_irc_granule(first_slot, i, NLAYER, "IRC", mask, 16, 1'b0), 0);
+    end
+    send_close(first_slot, 6);
+    close_order.push_back(first_slot);
+    limit = cycle + 2000;
+    while (ring_q.size() > 5 && cycle < limit) @(posedge clk);
+    repeat (20) @(posedge clk);
+    check("first IRC granule read and waiting on its H in the front end",
+          ring_q.size() == 5 && !u_dut.front_idle && bank_held);
+
+    // Queue the granules of the last slot behind them
+    for (int i = 0; i < 8; i++) begin
+      push_granule(make_granule(
+                   slot_of[BOUNDARIES], i, $urandom_range(1, NLAYER), "random", random_noise(),
+                   random_mask(), 16), 0);
+    end
+
+    // Boundaries and closes, cycle by cycle
+    for (int c = 0; c <= last_cycle; c++) begin
+      boundary <= 1'b0;
+      close_bus.valid <= 1'b0;
+      if (c % spacing == 0 && c / spacing < BOUNDARIES) begin
+        boundary <= 1'b1;
+        cur_slot <= slot_of[c/spacing+1];
+      end
+      for (int k = 1; k <= BOUNDARIES; k++) begin
+        if (close_at[k] == c) begin
+          int count;
+          count = (k == BOUNDARIES) ? 8 : 0;
+          close_bus.valid <= 1'b1;
+          close_bus.slot  <= 8'(slot_of[k]);
+          close_bus.epoch <= 4'(slot_of[k] % 16);
+          close_bus.count <= 10'(count);
+          closes_sent[slot_of[k]] = count;
+          close_order.push_back(slot_of[k]);
+        end
+      end
+      @(posedge clk);
+    end
+    boundary <= 1'b0;
+    close_bus.valid <= 1'b0;
+    repeat (20) @(posedge clk);
+
+    // Every close has been answered, in order, while the front end is still held
+    check($sformatf("every close answered during the burst (%0d of %0d)",
+                    acquire_log.size(), close_order.size()),
+          acquire_log.size() == close_order.size());
+    for (int i = 0; i < close_order.size() && i < acquire_log.size(); i++) begin
+      check($sformatf("close %0d of slot %0d answered in order", i, close_order[i]),
+            acquire_log[i] == close_order[i]);
+    end
+    check("last slot holds its bank", bank_held && bank_slot == slot_of[BOUNDARIES]);
+    check("first IRC granule still waiting on its H", !u_dut.front_idle &&
+          ring_q.size() == 13 && ring_q[0].slot == first_slot);
+    $display("%s %0d closes answered, %0d banks granted, %0d refused as stale", name,
+             acquire_log.size(), granted - granted_before, refused - refused_before);
+
+    // Let the whitened H in, so the lost slot drains and the last slot is written
+    white_hold = 1'b0;
+    expected_releases += granted - granted_before - (lost_held - lost_before);
+    limit = cycle + 100000;
+    while ((ring_q.size() > 0 || expect_q.size() > 0 || releases < expected_releases) &&
+           cycle < limit) begin
+      @(posedge clk);
+    end
+    repeat (5) @(posedge clk);
+    check("ring drained after the burst", ring_q.size() == 0);
+    check("every granule of the last slot written", expect_q.size() == 0);
+    check($sformatf("a release for every bank granted and not lost (%0d of %0d)",
+                    releases - released_before,
+                    granted - granted_before - (lost_held - lost_before)),
+          releases == expected_releases);
+    check("no bank held after the burst", !bank_held);
+    acquire_log.delete();
+  endtask
+
   initial begin
     int slot;
     int expected_releases;
@@ -871,7 +1084,20 @@ module filt_bench #(
     @(posedge rst_n);
     @(posedge clk);
 
-    if (STRIDE) begin
+    if (CLOSE_BURST) begin
+      expected_releases = 0;
+      expiry_model = 1'b1;
+      close_burst(10, 20, 1, 1, 1'b0, expected_releases);
+      close_burst(70, 7, 1, 1, 1'b0, expected_releases);
+      close_burst(130, 3, 1, 1, 1'b0, expected_releases);
+      close_burst(190, 2, 1, 1, 1'b0, expected_releases);
+      close_burst(3, 20, 85, 86, 1'b0, expected_releases);
+      close_burst(40, 3, 127, 127, 1'b0, expected_releases);
+      close_burst(100, 20, 1, 1, 1'b1, expected_releases);
+      close_burst(160, 2, 1, 1, 1'b1, expected_releases);
+      check($sformatf("banks granted (%0d) and refused (%0d) in the bursts", granted, refused),
+            granted > 0 && refused > 0);
+    end else if (STRIDE) begin
       // Slot 14 loses its bank with ten granules still due from the inverter. The boundaries of
       // slots 141 and 12 pass with no granule, and slot 14 comes round again with four granules
       // and its close while the old ones are still due. The old granules must be dropped and
@@ -1202,7 +1428,8 @@ module filt_run #(
     parameter int RATE_TARGET = 40,
     parameter bit RATE_CHECK = 1'b0,
     parameter bit UNREAD_NOISE = 1'b0,
-    parameter bit STRIDE = 1'b0
+    parameter bit STRIDE = 1'b0,
+    parameter bit CLOSE_BURST = 1'b0
 );
 
   logic clk = 1'b0;
@@ -1223,7 +1450,8 @@ module filt_run #(
       .RATE_TARGET(RATE_TARGET),
       .RATE_CHECK(RATE_CHECK),
       .UNREAD_NOISE(UNREAD_NOISE),
-      .STRIDE(STRIDE)
+      .STRIDE(STRIDE),
+      .CLOSE_BURST(CLOSE_BURST)
   ) u_bench (
       .clk(clk),
       .rst_n(rst_n),
