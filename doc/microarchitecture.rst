@@ -721,7 +721,7 @@ alone, with SINR 0 on every layer, so ``dn_eq`` zeroes its REs. A granule of a
 group flagged singular by ``dn_cinv`` carries ``NEAR_SINGULAR``, as one flagged
 by its own inversion or gain does.
 
-The filter keeps the intake closes in a queue of four. It takes the weight
+The filter keeps the intake closes in a queue of two. It takes the weight
 bank for the close at the queue head, or with the queue empty for the slot of
 the granule at the ring head, and releases it once the close count is written.
 Granules leave the output ring in slot order and closes arrive in boundary
@@ -731,6 +731,23 @@ boundaries. When the bank of a slot is lost, its close is popped as soon as it
 reaches the queue head, and the granules that the close still counts are
 dropped as they reach the ring head. Later slots can take their banks
 meanwhile.
+
+The head close asks for its bank in every cycle until it is granted, refused
+or popped, and its release does not wait for the front end to empty. Each
+granule in flight carries its own write enable, which a bank loss clears, so
+the granules of a lost slot can drain through the passes while the next slot
+holds its bank and they write nothing into it. A close that heads the queue
+at the boundary that expires its slot is lost in that cycle and popped in the
+next. ``dn_hin`` sends the close of slot ``s`` 3 cycles after the boundary of
+``s`` at the earliest, and by then every close whose slot that boundary
+expires has left the queue or leaves in that cycle. At most one older close
+is queued when a close arrives, whatever the spacing of the boundaries, and
+the checker asserts that the queue has room for every close
+(``a_close_room``). ``dn_filt/tb_filt_closes`` runs 40
+boundaries 2 to 20 cycles apart, with slot steps of 1, 85 and 86, and 127,
+behind an IRC granule of the lost slot that waits in the front end for its
+H. ``dn_filt/tb_filt_walk`` sends one granule a slot at the layout size with
+boundaries 2 to 20 cycles apart.
 
 ``make test-dn_filt`` measures the sustained rate with the ring kept full. It
 checks that the rate is within ``filt_cycles`` of ``dn_pkg`` and that the

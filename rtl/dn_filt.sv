@@ -153,12 +153,11 @@ module dn_filt
 
   // Bank handshake
 
-  // Queue two closes. The close of slot x is written 3 cycles after its boundary at the
-  // earliest, and an older close is stale by then unless x's boundary is the only one after its
-  // own. The head asks for its bank in every cycle but that of an abandoned pop, so a stale head
-  // is lost at the boundary that expires it and pops a cycle later, and at most one other close
-  // can be queued when x arrives. This needs the head to be served while cancelled granules
-  // still drain, so neither the acquire of a close nor the release waits for an idle front end.
+  // Two closes suffice. The head asks for its bank in every cycle but that of an abandoned pop,
+  // so it is lost at the boundary that expires its slot and pops a cycle later. The close of
+  // slot x arrives 3 cycles after its boundary at the earliest, when only the close of the slot
+  // just before x can still wait. Neither the acquire of a close nor the release may therefore
+  // wait for cancelled granules to drain from the front end.
   localparam int CLOSE_DEPTH = 2;
   localparam int CLOSE_IDX_W = $clog2(CLOSE_DEPTH);
   localparam int CLOSE_LEVEL_W = $clog2(CLOSE_DEPTH + 1);

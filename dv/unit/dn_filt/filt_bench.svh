@@ -16,7 +16,9 @@ module filt_bench #(
     parameter bit RATE_CHECK = 1'b0,
     parameter bit UNREAD_NOISE = 1'b0,
     parameter bit STRIDE = 1'b0,
-    parameter bit CLOSE_BURST = 1'b0
+    parameter bit CLOSE_BURST = 1'b0,
+    parameter bit GRANULE_WALK = 1'b0,
+    parameter bit WRAP_PROBE = 1'b0
 ) (
     input  logic clk,
     input  logic rst_n,
@@ -599,8 +601,17 @@ module filt_bench #(
         flagged_counted++;
       end
 
-      // A write in the cycle of the loss still lands, later ones must not come. An acquire
-      // refused as lost holds no bank, and the bursts refuse only closes with no granule.
+      // A refused slot writes none of the granules its close counts
+      if (wr_bus.lost && !bank_held && expiry_model) begin
+        int left;
+        left = closes_sent.exists(int'(wr_bus.acq_slot)) ? closes_sent[int'(wr_bus.acq_slot)] : 0;
+        while (left > 0 && expect_q.size() > 0 && expect_q[0].slot == int'(wr_bus.acq_slot)) begin
+          void'(expect_q.pop_front());
+          granules_dropped++;
+          left--;
+        end
+      end
+      // A write in the cycle of the loss still lands, later ones must not come
       if (wr_bus.lost && bank_held) begin
         bank_held  <= 1'b0;
         bank_index <= !bank_index;
@@ -939,6 +950,138 @@ module filt_bench #(
     @(posedge clk);
   endtask
 
+  // Run boundaries every spacing cycles with one MMSE granule in each slot. The close of each
+  // slot comes 3 cycles after its boundary and its granule reaches the ring head a few cycles
+  // later, so every slot but the last holds its bank while its granule is in flight and loses it
+  // at the second boundary after its own. A granule of a slot that is lost or refused is dropped,
+  // and every other granule must be written to the bank of its slot.
+  task automatic granule_walk(input int first_slot, input int spacing,
+                              inout int expected_releases);
+    localparam int BOUNDARIES = 40;
+    int slot_of[BOUNDARIES+1];
+    int close_order[$];
+    int last_cycle;
+    int granted_before;
+    int refused_before;
+    int lost_before;
+    int released_before;
+    int checked_before;
+    int dropped_before;
+    int limit;
+    $display("%s slots %0d on: %0d boundaries %0d cycles apart, one MMSE granule in each slot",
+             name, first_slot + 1, BOUNDARIES, spacing);
+    granted_before = granted;
+    refused_before = refused;
+    lost_before = lost_held;
+    released_before = releases;
+    checked_before = granules_checked;
+    dropped_before = granules_dropped;
+    boundary <= 1'b1;
+    cur_slot <= first_slot;
+    @(posedge clk);
+    boundary <= 1'b0;
+    @(posedge clk);
+
+    slot_of[0] = first_slot;
+    for (int k = 1; k <= BOUNDARIES; k++) begin
+      slot_of[k] = (slot_of[k-1] + 1) % 256;
+      push_granule(make_granule(slot_of[k], 0, NLAYER, "random", random_noise(), random_mask(), 16),
+                   (k - 1) * spacing + 8);
+    end
+    last_cycle = (BOUNDARIES - 1) * spacing + 3;
+    for (int c = 0; c <= last_cycle; c++) begin
+      boundary <= 1'b0;
+      close_bus.valid <= 1'b0;
+      if (c % spacing == 0 && c / spacing < BOUNDARIES) begin
+        boundary <= 1'b1;
+        cur_slot <= slot_of[c/spacing+1];
+      end
+      if (c >= 3 && (c - 3) % spacing == 0 && (c - 3) / spacing < BOUNDARIES) begin
+        int close_slot;
+        close_slot = slot_of[(c-3)/spacing+1];
+        close_bus.valid <= 1'b1;
+        close_bus.slot  <= 8'(close_slot);
+        close_bus.epoch <= 4'(close_slot % 16);
+        close_bus.count <= 10'd1;
+        closes_sent[close_slot] = 1;
+        close_order.push_back(close_slot);
+      end
+      @(posedge clk);
+    end
+    boundary <= 1'b0;
+    close_bus.valid <= 1'b0;
+    limit = cycle + 100000;
+    while ((ring_q.size() > 0 || expect_q.size() > 0 || bank_held) && cycle < limit) begin
+      @(posedge clk);
+    end
+    repeat (5) @(posedge clk);
+    expected_releases += granted - granted_before - (lost_held - lost_before);
+
+    check($sformatf("every close answered (%0d of %0d)", acquire_log.size(), close_order.size()),
+          acquire_log.size() == close_order.size());
+    for (int i = 0; i < close_order.size() && i < acquire_log.size(); i++) begin
+      check($sformatf("close %0d of slot %0d answered in order", i, close_order[i]),
+            acquire_log[i] == close_order[i]);
+    end
+    check("ring drained after the walk", ring_q.size() == 0);
+    check("every granule written or dropped", expect_q.size() == 0);
+    check("granules of the last slot written", granules_checked > checked_before);
+    check($sformatf("a release for every bank granted and not lost (%0d of %0d)",
+                    releases - released_before,
+                    granted - granted_before - (lost_held - lost_before)),
+          releases == expected_releases);
+    $display("%s %0d closes answered, %0d banks granted, %0d lost, %0d refused, %0d granules written, %0d dropped",
+             name, acquire_log.size(), granted - granted_before, lost_held - lost_before,
+             refused - refused_before, granules_checked - checked_before,
+             granules_dropped - dropped_before);
+    acquire_log.delete();
+  endtask
+
+  // Send the close of an empty slot 3 cycles after its boundary, with boundaries in the two
+  // cycles before the close is seen and in the cycle it is seen. Slot numbers advance by 127,
+  // 127 and 2 there, so the current slot number equals the closed one again although three
+  // boundaries have passed. The bank of the closed slot would expire at the second of them, so
+  // it must not be granted a bank.
+  task automatic wrap_acquire(input int first_slot, inout int expected_releases);
+    int granted_before;
+    int refused_before;
+    int released_before;
+    int limit;
+    $display("%s slot %0d: empty close seen three boundaries later, slot number come round", name,
+             first_slot);
+    granted_before = granted;
+    refused_before = refused;
+    released_before = releases;
+    boundary <= 1'b1;
+    cur_slot <= first_slot;
+    @(posedge clk);
+    boundary <= 1'b0;
+    @(posedge clk);
+    boundary <= 1'b1;
+    cur_slot <= (first_slot + 127) % 256;
+    @(posedge clk);
+    boundary <= 1'b1;
+    cur_slot <= (first_slot + 254) % 256;
+    close_bus.valid <= 1'b1;
+    close_bus.slot  <= 8'(first_slot);
+    close_bus.epoch <= 4'(first_slot % 16);
+    close_bus.count <= 10'd0;
+    closes_sent[first_slot] = 0;
+    @(posedge clk);
+    boundary <= 1'b1;
+    cur_slot <= first_slot;
+    close_bus.valid <= 1'b0;
+    @(posedge clk);
+    boundary <= 1'b0;
+    limit = cycle + 200;
+    while (granted == granted_before && refused == refused_before && cycle < limit) @(posedge clk);
+    repeat (5) @(posedge clk);
+    check("close of the expired slot answered", granted + refused == granted_before + refused_before + 1);
+    check("no bank granted to a slot whose second boundary has passed", granted == granted_before);
+    expected_releases += granted - granted_before;
+    check("released as granted", releases - released_before == granted - granted_before);
+  endtask
+
   // Run boundaries every spacing cycles while the front end is held busy. Slot first_slot has
   // six IRC granules whose whitened H is held back, so the first of them waits in the front end
   // after it starts, and the bank of the slot is lost at the second boundary. Every later slot
@@ -1084,7 +1227,18 @@ module filt_bench #(
     @(posedge rst_n);
     @(posedge clk);
 
-    if (CLOSE_BURST) begin
+    if (WRAP_PROBE) begin
+      expected_releases = 0;
+      expiry_model = 1'b1;
+      wrap_acquire(30, expected_releases);
+    end else if (GRANULE_WALK) begin
+      expected_releases = 0;
+      expiry_model = 1'b1;
+      granule_walk(0, 20, expected_releases);
+      granule_walk(60, 7, expected_releases);
+      granule_walk(120, 3, expected_releases);
+      granule_walk(180, 2, expected_releases);
+    end else if (CLOSE_BURST) begin
       expected_releases = 0;
       expiry_model = 1'b1;
       close_burst(10, 20, 1, 1, 1'b0, expected_releases);
@@ -1429,7 +1583,9 @@ module filt_run #(
     parameter bit RATE_CHECK = 1'b0,
     parameter bit UNREAD_NOISE = 1'b0,
     parameter bit STRIDE = 1'b0,
-    parameter bit CLOSE_BURST = 1'b0
+    parameter bit CLOSE_BURST = 1'b0,
+    parameter bit GRANULE_WALK = 1'b0,
+    parameter bit WRAP_PROBE = 1'b0
 );
 
   logic clk = 1'b0;
@@ -1451,7 +1607,9 @@ module filt_run #(
       .RATE_CHECK(RATE_CHECK),
       .UNREAD_NOISE(UNREAD_NOISE),
       .STRIDE(STRIDE),
-      .CLOSE_BURST(CLOSE_BURST)
+      .CLOSE_BURST(CLOSE_BURST),
+      .GRANULE_WALK(GRANULE_WALK),
+      .WRAP_PROBE(WRAP_PROBE)
   ) u_bench (
       .clk(clk),
       .rst_n(rst_n),
