@@ -743,11 +743,17 @@ next. ``dn_hin`` sends the close of slot ``s`` 3 cycles after the boundary of
 expires has left the queue or leaves in that cycle. At most one older close
 is queued when a close arrives, whatever the spacing of the boundaries, and
 the checker asserts that the queue has room for every close
-(``a_close_room``). ``dn_filt/tb_filt_closes`` runs 40
-boundaries 2 to 20 cycles apart, with slot steps of 1, 85 and 86, and 127,
-behind an IRC granule of the lost slot that waits in the front end for its
-H. ``dn_filt/tb_filt_walk`` sends one granule a slot at the layout size with
+(``a_close_room``). ``dn_filt/tb_filt_closes`` runs 40 boundaries 2 to 20
+cycles apart, with slot steps of 1, of 85 and 86, and of 127, behind an IRC
+granule of the lost slot that waits in the front end for its H.
+``dn_filt/tb_filt_walk`` sends one granule a slot at the layout size with
 boundaries 2 to 20 cycles apart.
+
+A close can still first ask for its bank three or more boundaries after its
+own, when boundaries come in consecutive cycles. ``dn_wbank`` refuses an
+acquire by the slot age modulo 256, so if the slot number has come round by
+then the slot is granted a bank it should not hold. ``dn_filt/tb_filt_wrap``
+shows this and is a known issue.
 
 ``make test-dn_filt`` measures the sustained rate with the ring kept full. It
 checks that the rate is within ``filt_cycles`` of ``dn_pkg`` and that the
