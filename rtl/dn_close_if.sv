@@ -7,8 +7,9 @@ interface dn_close_if;
   logic [SLOT_W-1:0] slot;
   logic [EPOCH_W-1:0] epoch;
   logic [GIDX_W:0] count;
+  logic [GIDX_W:0] cov;
 
-  modport hin(output valid, output slot, output epoch, output count);
+  modport hin(output valid, output slot, output epoch, output count, output cov);
 
-  modport user(input valid, input slot, input epoch, input count);
+  modport user(input valid, input slot, input epoch, input count, input cov);
 endinterface

@@ -102,6 +102,7 @@ module dn_wht_bench
   entry_t entries[$];
   granule_t granules[$];
   int entry_index[int];
+  int cov_of_slot[int];
   int hs_count = 0;
 
   function automatic int entry_key(int slot, int pos);
@@ -170,6 +171,7 @@ module dn_wht_bench
       e.singular = singular != 0;
     end
     entry_index[entry_key(slot, pos)] = entries.size();
+    cov_of_slot[slot] = cov_of_slot.exists(slot) ? cov_of_slot[slot] + 1 : 1;
     entries.push_back(e);
   endfunction
 
@@ -413,6 +415,7 @@ module dn_wht_bench
   int push_gap = 0;
   int close_gap = 0;
   bit close_pending = 1'b0;
+  int close_space = 0;
   int close_pending_slot;
   int close_pending_count;
   int closes_sent = 0;
@@ -455,16 +458,29 @@ module dn_wht_bench
           close_bus.slot  <= SLOT_W'(close_pending_slot);
           close_bus.epoch <= '0;
           close_bus.count <= (GIDX_W + 1)'(close_pending_count);
+          close_bus.cov <= (GIDX_W + 1)'(cov_of_slot.exists(close_pending_slot)
+              ? cov_of_slot[close_pending_slot] : 0);
           closed_count[close_pending_slot] = close_pending_count;
           close_pending = 1'b0;
           closes_sent++;
+
+          // Send the next empty close in the cycle after when the spacing is one cycle
+          if (close_space == 1 && empty_closes.size() != 0 && empty_close_after[0] == next_granule
+              && !empty_close_wait[0]) begin
+            close_pending = 1'b1;
+            close_gap = 0;
+            close_pending_slot = empty_closes.pop_front();
+            close_pending_count = 0;
+            void'(empty_close_after.pop_front());
+            void'(empty_close_wait.pop_front());
+          end
         end
       end else if (empty_closes.size() != 0 && empty_close_after[0] == next_granule
                    && empty_close_wait[0] && delivered != next_granule) begin
         // Hold the pause until the Gram unit has taken every granule before it
       end else if (empty_closes.size() != 0 && empty_close_after[0] == next_granule) begin
         close_pending = 1'b1;
-        close_gap = rand_range(0, 3);
+        close_gap = (close_space > 1) ? close_space - 2 : rand_range(0, 3);
         close_pending_slot = empty_closes.pop_front();
         close_pending_count = 0;
         void'(empty_close_after.pop_front());
@@ -495,6 +511,7 @@ module dn_wht_bench
   int next_entry = 0;
   int hold_entry = -1;
   int hold_until = 0;
+  int hold_closes = 0;
   int committed = 0;
   int released = 0;
   int ring_fifo[$];
@@ -570,7 +587,8 @@ module dn_wht_bench
       end else if (commit_gap > 0) begin
         commit_gap--;
       end else if (next_entry < entries.size() && committed - released < QRING_DEPTH
-                   && !(next_entry == hold_entry && delivered < hold_until)
+                   && !(next_entry == hold_entry && (delivered < hold_until
+                   || closes_sent < hold_closes))
                    && (closes_sent == closes_listed
                    || listed_closes[closes_sent] >= entries[next_entry].slot)) begin
         write_entry = next_entry;
@@ -807,6 +825,10 @@ module dn_wht_bench
     listed_closes.delete();
     next_entry = 0;
     hold_entry = -1;
+    hold_until = 0;
+    hold_closes = 0;
+    close_space = 0;
+    cov_of_slot.delete();
     committed = 0;
     released = 0;
     commit_gap = 0;
@@ -924,6 +946,73 @@ module dn_wht_bench
     list_close(381);
   endtask
 
+  // List slot 0 with the three entries of one IRC allocation and no granule, the empty slots 127
+  // and 254, and slot 257 (number 1) with the three entries and two granules of each group
+  task automatic build_skip();
+    for (int pos = 0; pos < 3; pos++) begin
+      make_entry(0, pos, 1'b0);
+    end
+    empty_closes.push_back(0);
+    empty_close_after.push_back(0);
+    empty_close_wait.push_back(1'b0);
+    list_close(0);
+    for (int slot = 127; slot <= 254; slot += 127) begin
+      empty_closes.push_back(slot);
+      empty_close_after.push_back(0);
+      empty_close_wait.push_back(1'b0);
+      list_close(slot);
+    end
+    for (int pos = 0; pos < 3; pos++) begin
+      make_entry(257, pos, 1'b0);
+    end
+    for (int gidx = 0; gidx < 6; gidx++) begin
+      make_granule(257, gidx, gidx / 2, 1'b1, $sformatf(
+                   "slot 257 (number 1) granule %0d (group %0d)", gidx, gidx / 2));
+    end
+    granules[granules.size()-1].close_after = 1'b1;
+    granules[granules.size()-1].close_count = 6;
+    list_close(257);
+  endtask
+
+  // List slot 0 with one IRC group and both its granules, then the empty slots 1 to 8
+  task automatic build_burst();
+    make_entry(0, 0, 1'b0);
+    for (int gidx = 0; gidx < 2; gidx++) begin
+      make_granule(0, gidx, 0, 1'b1, $sformatf("slot 0 granule %0d (group 0)", gidx));
+    end
+    granules[granules.size()-1].close_after = 1'b1;
+    granules[granules.size()-1].close_count = 2;
+    list_close(0);
+    for (int slot = 1; slot <= 8; slot++) begin
+      empty_closes.push_back(slot);
+      empty_close_after.push_back(granules.size());
+      empty_close_wait.push_back(1'b0);
+      list_close(slot);
+    end
+  endtask
+
+  // List slot 0 with one IRC group and both its granules, slot 127 with two accepted entries and
+  // no granule, slot 254 with one, and slot 257 (number 1) with two IRC groups of two granules
+  task automatic build_fold();
+    make_entry(0, 0, 1'b0);
+    for (int gidx = 0; gidx < 2; gidx++) begin
+      make_granule(0, gidx, 0, 1'b1, $sformatf("slot 0 granule %0d (group 0)", gidx));
+    end
+    granules[granules.size()-1].close_after = 1'b1;
+    granules[granules.size()-1].close_count = 2;
+    list_close(0);
+    make_entry(127, 0, 1'b0);
+    make_entry(127, 1, 1'b1);
+    make_entry(254, 0, 1'b0);
+    for (int slot = 127; slot <= 254; slot += 127) begin
+      empty_closes.push_back(slot);
+      empty_close_after.push_back(granules.size());
+      empty_close_wait.push_back(1'b0);
+      list_close(slot);
+    end
+    build_whole_slot(257, 1'b1);
+  endtask
+
   // In the release run, hold slot 127's granules in the store until the inverter has committed
   // a group of slot 254, as a slow weight path behind the whitening unit would. The last drained
   // close is then slot 0's, 2 numbers after slot 254 modulo 256, and no group of slot 254 may be
@@ -933,7 +1022,12 @@ module dn_wht_bench
   // drained, so that the four groups of slot 381 can pass the ring. In the taken run, hold slot
   // 0's last two granules in the store until a group of slot 256 is committed. The last taken
   // granule then carries the number and a later list position of that group, which must still
-  // not be released.
+  // not be released. In the skip run, hold slot 0's groups until the closes of slots 0, 127 and
+  // 254 have been sent, and they must still be released ahead of slot 257's. In the burst runs,
+  // hold slot 0's group until every close has been sent, 20 cycles or one cycle apart, so that
+  // eight empty closes come while slot 0's granules wait for it. In the fold run, hold slot 0's
+  // group until the closes of slots 127 and 254 have been sent behind its own, so that their
+  // groups are committed after closes that have no granule and wait behind slot 0's.
   task automatic run_stride();
     int limit;
     bit finished;
@@ -947,6 +1041,19 @@ module dn_wht_bench
       build_taken();
       hold_slot = 0;
       hold_from = 1;
+    end else if (STRIDE == 4) begin
+      build_skip();
+      hold_entry = 0;
+      hold_closes = 3;
+    end else if (STRIDE == 5 || STRIDE == 6) begin
+      build_burst();
+      hold_entry = 0;
+      hold_closes = closes_listed;
+      close_space = (STRIDE == 5) ? 20 : 1;
+    end else if (STRIDE == 7) begin
+      build_fold();
+      hold_entry = 0;
+      hold_closes = 3;
     end else begin
       build_held();
       hold_entry = 1;
@@ -977,6 +1084,10 @@ module dn_wht_bench
           released,
           entries.size()
           ));
+    check(released == entries.size(), $sformatf(
+          "stride run: %0d of %0d groups released", released, entries.size()));
+    check(u_dut.close_used == '0, $sformatf(
+          "stride run: %0d closes left in the queue", u_dut.close_used));
     $display("[%0dx%0d, %0d MACs] stride run: %0d granules and %0d beats compared", NANT, NLAYER,
              WHT_MACS, delivered, beats_seen);
   endtask
