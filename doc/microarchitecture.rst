@@ -485,9 +485,10 @@ from every bank. A commit is registered together with the last column write,
 so it never overtakes the column.
 
 For the IRC granule at the head of the granule store, the unit looks up the
-committed entry of its group by slot and group position, and fetches the
-granule's columns into a staging buffer, two a cycle. The staged header takes
-``COV_MISSING``, the singular flag and ``qexp`` from the ring entry. The MAC
+committed entry of its group among the entries of order 0 (see below) by group
+position, and fetches the granule's columns into a staging buffer, two a
+cycle. The staged header takes ``COV_MISSING``, the singular flag and ``qexp``
+from the ring entry. The MAC
 array (``dn_wht_mac``) has ``WHT_MACS`` complex multipliers, which take
 ``wht_terms`` antennas (the greatest common divisor of ``NANT`` and
 ``WHT_MACS``) of one row of ``Qf`` against as many layers as the multipliers
@@ -508,16 +509,42 @@ reads) and written beat by beat to the H store through its whitened port, into
 the slot that the granule took in ring order. A buffer is free once both have
 taken it.
 
+Ring entries are tied to intake closes by order, and no slot number takes
+part in a match or a release. A close waits in a queue of ``CLOSE_DEPTH`` (4)
+while ``dn_wht`` has not taken as many granules of its intake as the close
+counts. A close whose granules have all been taken when it arrives, an empty
+close included, is not queued. A queued close has an accepted granule that has
+not been taken, and the granule store of ``dn_hin`` holds at most two of those,
+so at most two closes wait, however close the boundaries come.
+
+Each entry carries an order. Order 0 is the close at the head of the queue, or
+the open intake while the queue is empty, order ``k`` is the ``k``-th queued
+close after the head, and the open intake follows the queued closes. An entry
+whose close has drained is dead. Every order drops by one when the head close
+drains, and when a close arrives that is not queued, the entries of the open
+intake become dead.
+
+Commits reach the ring in intake order, so each one is given to the oldest
+close that still has commits due. The close interface gives the number of
+commits of each intake (``cov``). The unit counts the commits still due of
+every queued close, and those still due of drained closes, which are dead when
+they arrive. An empty close that arrives behind a queued close adds its due
+commits to a dead count kept after that close. Commits made while an intake is
+open are counted, and its close takes them over.
+
 The oldest ring entry is released once no granule can still need it. It must
-not be held by the staged or the running granule, and one of three things
-must show that the intake has passed the last list position of its group: a
-granule of the same slot with a later group position has been taken from the
-store, an IRC granule of the same slot with a later group position waits at
-the head, or the intake close of its slot or of a later slot has been drained.
-A close waits in a queue of four until ``dn_wht`` has taken as many granules
-of its slot as the close counts. The close frees the entry of a group that
-ended in mid-group, and a later granule frees that of a group whose last
-granule was dropped.
+not be held by the staged or the running granule, and one of these must hold:
+
+* The entry is dead.
+* The entry has order 0 and an IRC granule of order 0 with a later group
+  position has been taken from the store.
+* The entry has order 0 and an IRC granule with a later group position waits
+  at the head of the store.
+
+MMSE granules take no part in a release, because an MMSE allocation can lie
+between two IRC allocations in list order. The close frees the entry of a
+group that ended in mid-group, and a later granule frees that of a group whose
+last granule was dropped.
 
 Gram matrix
 ~~~~~~~~~~~

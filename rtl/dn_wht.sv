@@ -25,6 +25,7 @@ module dn_wht
   localparam int HS_DEPTH = hstore_bus.HSTORE_DEPTH;
   localparam int HS_SLOT_W = hstore_bus.SLOT_IDX_W;
   localparam int BEAT_IDX_W = hstore_bus.BEAT_IDX_W;
+  // A waiting close has a granule in the two-granule store of dn_hin, so at most two wait
   localparam int CLOSE_DEPTH = 4;
   localparam int CLOSE_W = $clog2(CLOSE_DEPTH);
   localparam int TERMS = wht_terms(NANT, WHT_MACS);
@@ -36,11 +37,6 @@ module dn_wht
   if ((NANT * NLAYER) % WHT_MACS != 0) begin : g_macs_check
     $error("WHT_MACS must divide NANT * NLAYER");
   end
-
-  typedef struct packed {
-    logic [SLOT_W-1:0] slot;
-    logic [GIDX_W:0]   count;
-  } close_t;
 
   // Ring
   logic release_head;
@@ -68,14 +64,216 @@ module dn_wht
       .rd_data(ring_rd_data)
   );
 
-  // Find the entry of the head granule's group
-  logic [SLOT_W-1:0] head_slot;
+  // Closes and ring entries are tied by order alone. Order 0 is the close that drains next, or
+  // the open intake while no close waits, order k the k-th waiting close after it, and the open
+  // intake follows the waiting closes. ORDER_DEAD marks an entry whose close has drained.
+  localparam int ORDER_W = CLOSE_W + 1;
+  localparam logic [ORDER_W-1:0] ORDER_DEAD = '1;
+
+  // Commits still due are of groups held ahead of the ring, each covariance store slot of
+  // dn_hin holding one group or a missing run of fewer than 2^GIDX_W groups, and there are
+  // fewer than 2^GIDX_W store slots
+  localparam int DUE_W = 2 * GIDX_W;
+
+  // Closes waiting for their granules, head at index 0
+  logic [CLOSE_W:0] close_used;
+  logic [CLOSE_DEPTH-1:0][GIDX_W:0] close_left;
+  logic [CLOSE_DEPTH-1:0][GIDX_W:0] close_due;
+  logic [CLOSE_DEPTH-1:0][DUE_W-1:0] close_fold;
+  logic [DUE_W-1:0] dead_due;
+  logic [GIDX_W:0] open_taken;
+  logic [GIDX_W:0] open_committed;
+  logic [ORDER_W-1:0] entry_order[QRING_DEPTH];
+
+  logic hin_take;
+  logic take_open;
+  logic close_pop;
+  logic close_push;
+  logic close_fold_in;
+  logic [CLOSE_W:0] kept_used;
+  logic [GIDX_W:0] arrive_left;
+  logic [GIDX_W:0] arrive_due;
+  logic commit_q;
+  logic [RSLOT_W-1:0] commit_slot_q;
+  logic commit_dead;
+  logic commit_open;
+  logic [ORDER_W-1:0] commit_order;
+  logic [CLOSE_DEPTH-1:0] commit_due_hit;
+  logic [CLOSE_DEPTH-1:0] commit_fold_hit;
+
+  assign hin_take = hin_bus.take;
+
+  // Follow the ring's registered commit, which enters the ring at the next edge
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      commit_q <= 1'b0;
+      commit_slot_q <= '0;
+    end else begin
+      commit_q <= qring_bus.commit;
+      if (qring_bus.commit) begin
+        commit_slot_q <= qring_bus.wr_slot;
+      end
+    end
+  end
+
+  // Give the commit to the oldest close with entries still due
+  always_comb begin
+    logic found;
+    found = (dead_due != '0);
+    commit_dead = found;
+    commit_order = ORDER_W'(close_used);
+    commit_due_hit = '0;
+    commit_fold_hit = '0;
+    for (int k = 0; k < CLOSE_DEPTH; k++) begin
+      if (!found && (k < int'(close_used))) begin
+        if (close_due[k] != '0) begin
+          found = 1'b1;
+          commit_due_hit[k] = 1'b1;
+          commit_order = ORDER_W'(k);
+        end else if (close_fold[k] != '0) begin
+          found = 1'b1;
+          commit_fold_hit[k] = 1'b1;
+          commit_dead = 1'b1;
+        end
+      end
+    end
+    commit_open = commit_q && !found;
+    if (commit_dead) begin
+      commit_order = ORDER_DEAD;
+    end
+  end
+
+  // Count the head close's granules as they are taken, and those of the open intake while no
+  // close waits
+  assign take_open = hin_take && (close_used == '0);
+  assign close_pop = hin_take && (close_used != '0) && (close_left[0] == (GIDX_W + 1)'(1));
+  assign kept_used = close_used - (CLOSE_W + 1)'(close_pop);
+
+  // Queue an arriving close only while granules of its intake are still to be taken. Otherwise
+  // its entries still due are dead, so they go to the fold count of the last waiting close or,
+  // with none waiting, straight to the dead count.
+  assign arrive_left = close_bus.count - open_taken - (GIDX_W + 1)'(take_open);
+  assign arrive_due = close_bus.cov - open_committed - (GIDX_W + 1)'(commit_open);
+  assign close_push = close_bus.valid && (arrive_left != '0);
+  assign close_fold_in = close_bus.valid && (arrive_left == '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      close_used <= '0;
+      close_left <= '0;
+      close_due <= '0;
+      close_fold <= '0;
+      dead_due <= '0;
+      open_taken <= '0;
+      open_committed <= '0;
+    end else begin
+      logic [CLOSE_DEPTH-1:0][GIDX_W:0] left;
+      logic [CLOSE_DEPTH-1:0][GIDX_W:0] due;
+      logic [CLOSE_DEPTH-1:0][DUE_W-1:0] fold;
+      logic [DUE_W-1:0] dead;
+      left = close_left;
+      due  = close_due;
+      fold = close_fold;
+      dead = dead_due;
+
+      // Commit
+      if (commit_q) begin
+        for (int k = 0; k < CLOSE_DEPTH; k++) begin
+          if (commit_due_hit[k]) begin
+            due[k] = due[k] - 1'b1;
+          end
+          if (commit_fold_hit[k]) begin
+            fold[k] = fold[k] - 1'b1;
+          end
+        end
+        if (dead != '0) begin
+          dead = dead - 1'b1;
+        end
+      end
+
+      // Take and drain
+      if (hin_take && (close_used != '0)) begin
+        left[0] = left[0] - 1'b1;
+      end
+      if (close_pop) begin
+        dead = dead + DUE_W'(due[0]) + fold[0];
+        for (int k = 0; k < CLOSE_DEPTH - 1; k++) begin
+          left[k] = left[k+1];
+          due[k]  = due[k+1];
+          fold[k] = fold[k+1];
+        end
+        left[CLOSE_DEPTH-1] = '0;
+        due[CLOSE_DEPTH-1]  = '0;
+        fold[CLOSE_DEPTH-1] = '0;
+      end
+
+      // Close of the open intake
+      if (close_push) begin
+        left[CLOSE_W'(kept_used)] = arrive_left;
+        due[CLOSE_W'(kept_used)]  = arrive_due;
+        fold[CLOSE_W'(kept_used)] = '0;
+      end else if (close_fold_in) begin
+        if (kept_used != '0) begin
+          fold[CLOSE_W'(kept_used - 1'b1)] = fold[CLOSE_W'(kept_used - 1'b1)] + DUE_W'(arrive_due);
+        end else begin
+          dead = dead + DUE_W'(arrive_due);
+        end
+      end
+
+      close_used <= kept_used + (CLOSE_W + 1)'(close_push);
+      close_left <= left;
+      close_due <= due;
+      close_fold <= fold;
+      dead_due <= dead;
+
+      if (close_bus.valid) begin
+        open_taken <= '0;
+        open_committed <= '0;
+      end else begin
+        open_taken <= open_taken + (GIDX_W + 1)'(take_open);
+        open_committed <= open_committed + (GIDX_W + 1)'(commit_open);
+      end
+    end
+  end
+
+  // Age the order of every entry by a drained close, and retire the open intake's entries by a
+  // close with nothing left to take
+  function automatic logic [ORDER_W-1:0] aged(input logic [ORDER_W-1:0] order);
+    logic [ORDER_W-1:0] next;
+    next = order;
+    if (close_pop) begin
+      next = ((order == '0) || (order == ORDER_DEAD)) ? ORDER_DEAD : order - 1'b1;
+    end
+    if (close_fold_in && (next == ORDER_W'(kept_used))) begin
+      next = ORDER_DEAD;
+    end
+    return next;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int i = 0; i < QRING_DEPTH; i++) begin
+        entry_order[i] <= ORDER_DEAD;
+      end
+    end else begin
+      for (int i = 0; i < QRING_DEPTH; i++) begin
+        entry_order[i] <= aged(entry_order[i]);
+      end
+      if (commit_q) begin
+        entry_order[commit_slot_q] <= aged(commit_order);
+      end
+    end
+  end
+
+  // Find the entry of the head granule's group among those of order 0. The granule at the head
+  // of the store is always of order 0, because the head close has granules still to take.
   logic [GIDX_W-1:0] head_pos;
+  logic [ORDER_W-1:0] head_order;
   logic match_found;
   logic [RSLOT_W-1:0] match_idx;
 
-  assign head_slot = ring_hdr[head_idx].slot;
-  assign head_pos  = ring_hdr[head_idx].cov_pos;
+  assign head_pos = ring_hdr[head_idx].cov_pos;
+  assign head_order = entry_order[head_idx];
 
   always_comb begin
     match_found = 1'b0;
@@ -83,7 +281,7 @@ module dn_wht
     for (int i = QRING_DEPTH - 1; i >= 0; i--) begin
       logic [RSLOT_W-1:0] idx;
       idx = head_idx + RSLOT_W'(i);
-      if ((i < int'(ring_count)) && (ring_hdr[idx].slot == hin_bus.hdr.slot)
+      if ((i < int'(ring_count)) && (entry_order[idx] == '0)
           && (ring_hdr[idx].cov_pos == hin_bus.hdr.cov_pos)) begin
         match_found = 1'b1;
         match_idx   = idx;
@@ -91,83 +289,29 @@ module dn_wht
     end
   end
 
-  // Closes waiting for their granules
-  close_t close_q[CLOSE_DEPTH];
-  logic [CLOSE_W:0] close_used;
-  logic [CLOSE_W-1:0] close_rd;
-  logic [CLOSE_W-1:0] close_wr;
-  close_t close_head;
-  logic close_pop;
-  logic run_valid;
-  logic [SLOT_W-1:0] run_slot;
-  logic [GIDX_W:0] run_count;
-  logic run_end;
-  logic drained_valid;
-  logic [SLOT_W-1:0] drained_slot;
-
-  assign close_head = close_q[close_rd];
-  assign close_pop = (close_used != '0) && ((close_head.count == '0)
-      || (run_valid && (run_slot == close_head.slot) && (run_count == close_head.count)));
-
-  // End the run and forget the last granule with the close of its granules. A later slot can
-  // carry the same number once the slot numbers come round, and it must neither add to this
-  // count nor release its own groups by the position of the old slot's last granule.
-  assign run_end = close_pop && (close_head.count != '0);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      close_used <= '0;
-      close_rd <= '0;
-      close_wr <= '0;
-      drained_valid <= 1'b0;
-      drained_slot <= '0;
-    end else begin
-      close_used <= close_used + (CLOSE_W + 1)'(close_bus.valid) - (CLOSE_W + 1)'(close_pop);
-      if (close_bus.valid) begin
-        close_wr <= close_wr + 1'b1;
-      end
-      if (close_pop) begin
-        close_rd <= close_rd + 1'b1;
-        drained_valid <= 1'b1;
-        drained_slot <= close_head.slot;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (close_bus.valid) begin
-      close_q[close_wr] <= '{slot: close_bus.slot, count: close_bus.count};
-    end
-  end
-
-  // Granules taken from the store, of every kind
-  logic hin_take;
-  logic last_valid;
-  logic [SLOT_W-1:0] last_slot;
-  logic [GIDX_W-1:0] last_pos;
+  // Last IRC granule taken of order 0. MMSE granules are left out, because an MMSE allocation
+  // can lie between two IRC allocations in list order.
+  logic taken_valid;
+  logic [GIDX_W-1:0] taken_pos;
   logic [HS_SLOT_W-1:0] hs_next;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      run_valid <= 1'b0;
-      run_slot <= '0;
-      run_count <= '0;
-      last_valid <= 1'b0;
-      last_slot <= '0;
-      last_pos <= '0;
+      taken_valid <= 1'b0;
+      taken_pos <= '0;
+    end else if (close_pop || (close_fold_in && (kept_used == '0))) begin
+      taken_valid <= 1'b0;
+    end else if (hin_take && hin_bus.hdr.irc) begin
+      taken_valid <= 1'b1;
+      taken_pos <= hin_bus.hdr.cov_pos;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
       hs_next <= '0;
     end else if (hin_take) begin
-      run_valid <= 1'b1;
-      run_slot <= hin_bus.hdr.slot;
-      run_count <= (run_valid && !run_end && (run_slot == hin_bus.hdr.slot)) ? run_count + 1'b1
-          : 1;
-      last_valid <= 1'b1;
-      last_slot <= hin_bus.hdr.slot;
-      last_pos <= hin_bus.hdr.cov_pos;
       hs_next <= (hs_next == HS_SLOT_W'(HS_DEPTH - 1)) ? '0 : hs_next + 1'b1;
-    end else if (run_end) begin
-      run_valid  <= 1'b0;
-      last_valid <= 1'b0;
     end
   end
 
@@ -176,19 +320,17 @@ module dn_wht
   logic [RSLOT_W-1:0] stage_idx;
   logic issue_use;
   logic [RSLOT_W-1:0] issue_idx;
-  logic rel_drained;
+  logic rel_dead;
   logic rel_taken;
   logic rel_waiting;
-  logic [SLOT_W-1:0] drained_ahead;
 
-  assign drained_ahead = drained_slot - head_slot;
-  assign rel_drained = drained_valid && !drained_ahead[SLOT_W-1];
-  assign rel_taken = last_valid && (head_slot == last_slot) && (head_pos < last_pos);
-  assign rel_waiting = hin_bus.valid && hin_bus.hdr.irc && (head_slot == hin_bus.hdr.slot)
+  assign rel_dead = (head_order == ORDER_DEAD);
+  assign rel_taken = (head_order == '0) && taken_valid && (head_pos < taken_pos);
+  assign rel_waiting = (head_order == '0) && hin_bus.valid && hin_bus.hdr.irc
       && (head_pos < hin_bus.hdr.cov_pos);
   assign release_head = (ring_count != '0) && !(stage_use && (stage_idx == head_idx))
       && !(issue_use && (issue_idx == head_idx))
-      && (rel_drained || rel_taken || rel_waiting);
+      && (rel_dead || rel_taken || rel_waiting);
 
   // MAC array and output buffers
   logic mac_start;
@@ -415,7 +557,6 @@ module dn_wht
     end
   end
 
-  assign hin_take = hin_bus.take;
   assign hin_bus.take = through ? gram_bus.take : fetch_last;
   assign hin_bus.col_a_idx = fetch_active ? LIDX_W'(2 * int'(fetch_read)) : gram_bus.col_a_idx;
   assign hin_bus.col_b_idx = fetch_active ? LIDX_W'(2 * int'(fetch_read) + 1) : gram_bus.col_b_idx;

@@ -6,7 +6,8 @@ bind dn_wht dn_wht_chk #(
     .WHT_MACS(WHT_MACS),
     .HS_SLOT_W(HS_SLOT_W),
     .BEAT_IDX_W(BEAT_IDX_W),
-    .CLOSE_W(CLOSE_W)
+    .CLOSE_W(CLOSE_W),
+    .DUE_W(DUE_W)
 ) u_wht_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -45,8 +46,21 @@ bind dn_wht dn_wht_chk #(
     .b_wr_slot(hstore_bus.b_wr_slot),
     .b_wr_beat(hstore_bus.b_wr_beat),
     .b_wr_data(hstore_bus.b_wr_data),
+    .entry_order(entry_order),
+    .ring_hdr(ring_hdr),
+    .match_found(match_found),
+    .commit_open(commit_open),
     .close_valid(close_bus.valid),
     .close_slot(close_bus.slot),
+    .close_count(close_bus.count),
+    .close_cov(close_bus.cov),
+    .close_push(close_push),
     .close_pop(close_pop),
-    .close_used(close_used)
+    .close_used(close_used),
+    .close_due(close_due),
+    .close_fold(close_fold),
+    .dead_due(dead_due),
+    .take_open(take_open),
+    .open_taken(open_taken),
+    .open_committed(open_committed)
 );

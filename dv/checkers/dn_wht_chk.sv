@@ -9,8 +9,10 @@ module dn_wht_chk
     parameter int HS_SLOT_W = 7,
     parameter int BEAT_IDX_W = 4,
     parameter int CLOSE_W = 2,
+    parameter int DUE_W = 18,
     localparam int RSLOT_W = $clog2(QRING_DEPTH),
-    localparam int LIDX_W = (NLAYER > 1) ? $clog2(NLAYER) : 1
+    localparam int LIDX_W = (NLAYER > 1) ? $clog2(NLAYER) : 1,
+    localparam int ORDER_W = CLOSE_W + 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -56,11 +58,26 @@ module dn_wht_chk
     input logic [BEAT_IDX_W-1:0] b_wr_beat,
     input logic [AXIS_IN_W-1:0] b_wr_data,
 
+    // Ring entries by order, and the head granule's match
+    input logic [ORDER_W-1:0] entry_order[QRING_DEPTH],
+    input dn_qring_hdr_t ring_hdr[QRING_DEPTH],
+    input logic match_found,
+    input logic commit_open,
+
     // Closes
     input logic close_valid,
     input logic [SLOT_W-1:0] close_slot,
+    input logic [GIDX_W:0] close_count,
+    input logic [GIDX_W:0] close_cov,
+    input logic close_push,
     input logic close_pop,
-    input logic [CLOSE_W:0] close_used
+    input logic [CLOSE_W:0] close_used,
+    input logic [2**CLOSE_W-1:0][GIDX_W:0] close_due,
+    input logic [2**CLOSE_W-1:0][DUE_W-1:0] close_fold,
+    input logic [DUE_W-1:0] dead_due,
+    input logic take_open,
+    input logic [GIDX_W:0] open_taken,
+    input logic [GIDX_W:0] open_committed
 );
 
   localparam int CLOSE_DEPTH = 2 ** CLOSE_W;
@@ -169,9 +186,94 @@ module dn_wht_chk
 
   // Close queue room
   a_close_room :
-  assert property (@(posedge clk) disable iff (!rst_n) close_valid |-> close_used
+  assert property (@(posedge clk) disable iff (!rst_n) close_push |-> close_used
       < (CLOSE_W + 1)'(CLOSE_DEPTH) || close_pop)
   else $fatal(1, "dn_wht: close queue overflow");
+
+  // A waiting close has an accepted granule not yet taken, and dn_hin's granule store holds
+  // at most two of those
+  a_close_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) close_used <= (CLOSE_W + 1)'(2))
+  else $error("dn_wht: %0d closes wait, more than the granule store holds", close_used);
+
+  // Granules and commits of the open intake within its close's counts
+  localparam int COUNT_MAX = 2 ** (GIDX_W + 1) - 1;
+
+  a_close_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) close_valid |-> int'(close_count)
+      >= int'(open_taken) + int'(take_open))
+  else $error("dn_wht: close counts %0d granules, %0d taken", close_count, open_taken + take_open);
+
+  a_close_committed :
+  assert property (@(posedge clk) disable iff (!rst_n) close_valid |-> int'(close_cov)
+      >= int'(open_committed) + int'(commit_open))
+  else $error("dn_wht: close counts %0d commits, %0d made", close_cov, open_committed + commit_open);
+
+  a_open_taken_room :
+  assert property (@(posedge clk) disable iff (!rst_n) take_open |-> int'(open_taken)
+      < COUNT_MAX);
+
+  a_open_commit_room :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_open |-> int'(open_committed)
+      < COUNT_MAX);
+
+  // Keep every count of commits still due below the width it is held in. Each counter holds
+  // part of the total, and a cycle adds at most one close's commits to it.
+  longint due_total;
+
+  always_comb begin
+    due_total = longint'(dead_due);
+    for (int k = 0; k < CLOSE_DEPTH; k++) begin
+      if (k < int'(close_used)) begin
+        due_total += longint'(close_due[k]) + longint'(close_fold[k]);
+      end
+    end
+  end
+
+  a_due_room :
+  assert property (@(posedge clk) disable iff (!rst_n) due_total + longint'(close_cov)
+      < (longint'(1) << DUE_W));
+
+  // An IRC granule at the head that finds no entry of order 0 while a later entry is in the
+  // ring will never find one, because its own entry was committed ahead of that one
+  logic later_entry;
+
+  always_comb begin
+    later_entry = 1'b0;
+    for (int i = 0; i < QRING_DEPTH; i++) begin
+      logic [RSLOT_W-1:0] idx;
+      idx = head_idx + RSLOT_W'(i);
+      if ((i < int'(ring_count)) && (entry_order[idx] != '1) && ((entry_order[idx] != '0)
+          || (ring_hdr[idx].cov_pos > hin_hdr.cov_pos))) begin
+        later_entry = 1'b1;
+      end
+    end
+  end
+
+  a_granule_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) hin_valid && hin_hdr.irc && !match_found
+      |-> !later_entry)
+  else $error("dn_wht: IRC granule of group %0d finds no entry", hin_hdr.cov_pos);
+
+  // Entries of closes that have not drained keep the order of their closes in the ring
+  logic order_sorted;
+
+  always_comb begin
+    order_sorted = 1'b1;
+    for (int i = 0; i + 1 < QRING_DEPTH; i++) begin
+      logic [RSLOT_W-1:0] idx;
+      logic [RSLOT_W-1:0] next_idx;
+      idx = head_idx + RSLOT_W'(i);
+      next_idx = head_idx + RSLOT_W'(i + 1);
+      if ((i + 1 < int'(ring_count)) && (entry_order[idx] != '1) && (entry_order[next_idx] != '1)
+          && (entry_order[idx] > entry_order[next_idx])) begin
+        order_sorted = 1'b0;
+      end
+    end
+  end
+
+  a_order_sorted :
+  assert property (@(posedge clk) disable iff (!rst_n) order_sorted);
 
   // Time an IRC granule that starts in an empty unit up to its offer to the Gram unit
   localparam int LATENCY = wht_latency(NANT, NLAYER, WHT_MACS);
