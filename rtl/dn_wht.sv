@@ -75,7 +75,7 @@ module dn_wht
   // fewer than 2^GIDX_W store slots
   localparam int DUE_W = 2 * GIDX_W;
 
-  // Closes waiting for their granules, head at index 0
+  // Queue the closes waiting for their granules, head at index 0
   logic [CLOSE_W:0] close_used;
   logic [CLOSE_DEPTH-1:0][GIDX_W:0] close_left;
   logic [CLOSE_DEPTH-1:0][GIDX_W:0] close_due;
@@ -176,7 +176,7 @@ module dn_wht
       fold = close_fold;
       dead = dead_due;
 
-      // Commit
+      // Count the commit
       if (commit_q) begin
         for (int k = 0; k < CLOSE_DEPTH; k++) begin
           if (commit_due_hit[k]) begin
@@ -191,7 +191,7 @@ module dn_wht
         end
       end
 
-      // Take and drain
+      // Count the take and drain the head close
       if (hin_take && (close_used != '0)) begin
         left[0] = left[0] - 1'b1;
       end
@@ -207,7 +207,7 @@ module dn_wht
         fold[CLOSE_DEPTH-1] = '0;
       end
 
-      // Close of the open intake
+      // Queue or fold the arriving close
       if (close_push) begin
         left[CLOSE_W'(kept_used)] = arrive_left;
         due[CLOSE_W'(kept_used)]  = arrive_due;
@@ -289,7 +289,7 @@ module dn_wht
     end
   end
 
-  // Last IRC granule taken of order 0. MMSE granules are left out, because an MMSE allocation
+  // Keep the last IRC granule taken of order 0. MMSE granules are left out, because an MMSE allocation
   // can lie between two IRC allocations in list order.
   logic taken_valid;
   logic [GIDX_W-1:0] taken_pos;

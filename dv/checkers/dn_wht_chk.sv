@@ -344,11 +344,35 @@ module dn_wht_chk
     end
   end
 
-  final
+  // Count the kinds of close seen over every reset
+  int closes_queued = 0;
+  int closes_folded = 0;
+  int closes_taken_folded = 0;
+  int closes_folded_behind = 0;
+
+  always_ff @(posedge clk) begin
+    if (rst_n && close_valid) begin
+      closes_queued <= closes_queued + int'(close_push);
+      closes_folded <= closes_folded + int'(!close_push);
+      closes_taken_folded <= closes_taken_folded + int'(!close_push && close_count != '0);
+      closes_folded_behind <= closes_folded_behind + int'(!close_push
+          && (close_used > (CLOSE_W + 1)'(close_pop)));
+    end
+  end
+
+  final begin
     $display(
         "dn_wht_chk: %0d IRC granules timed against wht_latency, %0d MAC passes at wht_interval",
         latencies_timed,
         intervals_met
     );
+    $display(
+        "dn_wht_chk: %0d closes queued, %0d folded (%0d with granules, %0d behind a queued close)",
+        closes_queued,
+        closes_folded,
+        closes_taken_folded,
+        closes_folded_behind
+    );
+  end
 
 endmodule

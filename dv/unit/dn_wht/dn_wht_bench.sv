@@ -494,9 +494,11 @@ module dn_wht_bench
         store.push_back(g);
         next_granule++;
         push_gap = (rand32() % 3 == 0 && !RATE) ? rand_range(1, 60) : 0;
+        // Now and then send the close once the unit has taken the slot's granules
         if (g.close_after) begin
           close_pending = 1'b1;
-          close_gap = rand_range(0, 3);
+          close_gap = (rand32() % 4 == 0 && !RATE && STRIDE == 0) ? rand_range(4, 120)
+              : rand_range(0, 3);
           close_pending_slot = g.intake;
           close_pending_count = g.close_count;
         end
