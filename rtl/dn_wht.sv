@@ -70,9 +70,9 @@ module dn_wht
   localparam int ORDER_W = CLOSE_W + 1;
   localparam logic [ORDER_W-1:0] ORDER_DEAD = '1;
 
-  // Commits still due are of groups held ahead of the ring, each covariance store slot of
-  // dn_hin holding one group or a missing run of fewer than 2^GIDX_W groups, and there are
-  // fewer than 2^GIDX_W store slots
+  // Size the counts of commits still due. Those groups are held ahead of the ring in fewer than
+  // 2^GIDX_W entries and missing runs (the covariance store, its run queue and the inverter),
+  // and a run holds fewer than 2^GIDX_W groups.
   localparam int DUE_W = 2 * GIDX_W;
 
   // Queue the closes waiting for their granules, head at index 0
