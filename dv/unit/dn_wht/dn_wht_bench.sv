@@ -11,7 +11,8 @@ module dn_wht_bench
     parameter int SLOTS = 8,
     parameter logic [31:0] SEED = 1,
     parameter bit RATE = 1'b0,
-    parameter int STRIDE = 0
+    parameter int STRIDE = 0,
+    parameter bit BURSTS = 1'b0
 ) (
     input  logic clk,
     output logic done,
@@ -257,7 +258,9 @@ module dn_wht_bench
 
   task automatic build_slots(int first_slot, int count);
     bit full_next;
+    int skipped;
     full_next = 1'b0;
+    skipped = 0;
     for (int s = 0; s < count; s++) begin
       bit full;
       int slot;
@@ -269,7 +272,7 @@ module dn_wht_bench
       bit mid_close;
 
       // A slot closed in mid-group is followed by one of IRC granules only, none dropped
-      slot   = first_slot + s;
+      slot   = first_slot + s + skipped;
       full   = full_next || RATE;
       groups = rand_range(1, 5);
       for (int p = 0; p < groups; p++) begin
@@ -319,6 +322,25 @@ module dn_wht_bench
         empty_closes.push_back(slot);
         empty_close_after.push_back(granules.size());
         empty_close_wait.push_back(1'b0);
+      end
+
+      // In burst runs, follow a slot now and then by empty slots, some with accepted groups,
+      // whose numbers skip ahead
+      if (BURSTS && rand32() % 3 == 0) begin
+        int empties;
+        empties = rand_range(1, 6);
+        for (int e = 0; e < empties; e++) begin
+          int groups_accepted;
+          skipped += rand_range(1, 12);
+          groups_accepted = (rand32() % 2 == 0) ? rand_range(1, 3) : 0;
+          for (int p = 0; p < groups_accepted; p++) begin
+            make_entry(first_slot + s + skipped, p, rand32() % 4 == 0);
+          end
+          list_close(first_slot + s + skipped);
+          empty_closes.push_back(first_slot + s + skipped);
+          empty_close_after.push_back(granules.size());
+          empty_close_wait.push_back(1'b0);
+        end
       end
     end
   endtask
