@@ -50,6 +50,8 @@ bind dn_wht dn_wht_chk #(
     .ring_hdr(ring_hdr),
     .match_found(match_found),
     .commit_open(commit_open),
+    .commit_dead(commit_dead),
+    .commit_order(commit_order),
     .close_valid(close_bus.valid),
     .close_slot(close_bus.slot),
     .close_count(close_bus.count),

@@ -63,6 +63,8 @@ module dn_wht_chk
     input dn_qring_hdr_t ring_hdr[QRING_DEPTH],
     input logic match_found,
     input logic commit_open,
+    input logic commit_dead,
+    input logic [ORDER_W-1:0] commit_order,
 
     // Closes
     input logic close_valid,
@@ -233,6 +235,38 @@ module dn_wht_chk
   a_due_room :
   assert property (@(posedge clk) disable iff (!rst_n) due_total + longint'(close_cov)
       < (longint'(1) << DUE_W));
+
+  // Check the slot number of each commit given to a queued close. The unit itself compares
+  // none, so this catches a cov field that does not match the inverter's commits.
+  logic [CLOSE_DEPTH-1:0][SLOT_W-1:0] queued_slot;
+  logic [CLOSE_DEPTH-1:0][SLOT_W-1:0] queued_next;
+  logic [CLOSE_W-1:0] queued_kept;
+
+  always_comb begin
+    queued_next = queued_slot;
+    queued_kept = CLOSE_W'(close_used - (CLOSE_W + 1)'(close_pop));
+    if (close_pop) begin
+      for (int k = 0; k < CLOSE_DEPTH - 1; k++) begin
+        queued_next[k] = queued_slot[k+1];
+      end
+    end
+    if (close_push) begin
+      queued_next[queued_kept] = close_slot;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      queued_slot <= '0;
+    end else begin
+      queued_slot <= queued_next;
+    end
+  end
+
+  a_commit_close :
+  assert property (@(posedge clk) disable iff (!rst_n) commit && !commit_dead && !commit_open
+      && (commit_order < ORDER_W'(close_used)) |-> commit_tag == queued_slot[CLOSE_W'(commit_order)])
+  else $error("dn_wht: commit of slot %0d given to a queued close of another slot", commit_tag);
 
   // An IRC granule at the head that finds no entry of order 0 while a later entry is in the
   // ring will never find one, because its own entry was committed ahead of that one
