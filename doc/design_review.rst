@@ -337,9 +337,10 @@ Review of interference-rejection combining
        The next IRC slot then stalled, and every one of its REs left ``LATE``.
      - High
      - ``dn_wht`` frees the oldest ring entry once the intake has passed the last list
-       position of its group. A granule of the same slot with a later group position
-       shows this, and so does the intake close, which carries the granule count of
-       the slot.
+       position of its group. An IRC granule of the same intake with a later group
+       position shows this, and so does the drain of the intake close, which carries
+       the granule and group counts of the slot. Each entry is tied to its close by
+       order, not by slot number.
      - ``top/irc_drop_last`` and ``top/irc_close_mid`` (a group's last
        granule dropped, and an intake closed in mid-group, each followed by a
        slot in list order whose REs must all be equalized),
@@ -348,9 +349,10 @@ Review of interference-rejection combining
        granules only). In part: both top-level tests pass at the layout size,
        and at the full size their table is rejected at commit
        (``top/irc_drop_last/*``, ``top/irc_close_mid/*``,
-       ``seq/irc-over-budget``). No test fills the queue of four closes
-       (``wht/close-queue``), and an early release in groups of 8 granules or
-       more is listed (``top/irc_estimate_long/*``)
+       ``seq/irc-over-budget``). ``dn_wht/tb_dn_wht_burst`` and
+       ``top/close_rate_*`` send bursts of closes behind a close that waits,
+       and an early release in groups of 8 granules or more is listed
+       (``top/irc_estimate_long/*``)
    * - IRC-2
      - With the covariance of each allocation sent ahead of that allocation's own
        granules, every allocation paid the latency of the pivot chain, and an entry

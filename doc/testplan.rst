@@ -40,10 +40,15 @@ the layout size (``PARAMS_layout`` in the Makefile).
      - 8 antennas with 25 PRBs, 16 with 52 PRBs and 32 with 25 PRBs
    * - ``dn_wht``
      - ``tb_dn_wht``, ``tb_dn_wht_range``, ``tb_dn_wht_stride``,
-       ``tb_dn_wht_held``, ``tb_dn_wht_taken``
+       ``tb_dn_wht_held``, ``tb_dn_wht_taken``, ``tb_dn_wht_skip``,
+       ``tb_dn_wht_burst``, ``tb_dn_wht_burst_cycle``, ``tb_dn_wht_fold``,
+       ``tb_dn_wht_walk``
      - Full size, layout size, full size behind a Gram reader at full rate,
-       the four parameter-range builds, and slot numbers that come round
-       within three boundaries
+       the four parameter-range builds, slot numbers that come round
+       within three boundaries, groups of a slot whose granules never come,
+       empty closes 20 cycles and 1 cycle apart behind a close that waits
+       for its inverse, empty closes with accepted groups folded behind a
+       waiting close, and a random walk of skipped numbers and close bursts
    * - ``dn_gram``
      - ``tb_dn_gram``
      - Five builds from one to 32 multipliers
