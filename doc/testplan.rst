@@ -238,6 +238,34 @@ names its sizes, and a parameter-range size runs only the lines that name it.
        (``+mode=mmse`` and ``+mode=irc`` make both of one kind)
      - ``slot_walk``, and ``slot_walk_seed2``, ``slot_walk_seed3`` and
        ``slot_walk_seed5`` (layout)
+   * - ``close_storm``
+     - Runs of 64 boundaries (``+boundaries=``) drawn on the seed, under tables
+       drawn from a menu of nine. Three are IRC tables of one to three
+       covariance groups in one or two allocations, two are MMSE, two mix an
+       MMSE and an IRC allocation, one is empty, and the head table has one
+       IRC allocation of every layer over 24 PRBs at 1-PRB granularity with
+       three 8-PRB groups. Each table is first validated with ``BUDGET`` 1, so
+       that ``ESTIMATE`` gives its cycle estimate, and it then runs with the
+       larger of that estimate and twice the symbol length. Boundaries come in
+       bursts of 8 to 20 that are 1 to 20 cycles apart, a third of them in
+       consecutive cycles, and otherwise up to 400 cycles or a symbol apart.
+       The slot number steps by 1 to 127, and three steps that add up to 256
+       or 257 bring a number round. Every run has a head slot that gets all
+       its entries at once, followed by a burst of slots with no traffic that
+       starts after its entries or in the middle of them, and some slots that
+       last at least one budget, so that their REs can be equalized. Commits
+       are placed in a cycle that makes them apply at a drawn boundary, also
+       inside bursts. A slot gets its entries at once, soon, late, in part,
+       only its covariance entries or none, and one symbol or none. Entries
+       are offered one at a time, and only while their slot is current or
+       previous. The run ends with quiet boundaries that step the numbers
+       round and a final slot of a mixed table with every entry and a symbol,
+       whose covered REs must all be equalized, so that a stall fails the
+       test before the watchdog. Outputs, counters and ``IRQ_STATUS`` are
+       compared as in ``slot_walk``
+     - ``close_storm``, ``close_storm_seed2``, ``close_storm_seed3``,
+       ``close_storm_seed4`` and ``close_storm_long`` (120 boundaries) at the
+       layout size, ``close_storm`` and ``close_storm_seed2`` at full size
    * - ``commit``
      - Commits placed at the boundary and just before or after it. With
        ``+mode=edge``, shadow and ``COMMIT`` writes in cycles ``t + V - 1``,

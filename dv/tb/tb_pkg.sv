@@ -264,6 +264,7 @@ package tb_pkg;
   `include "tb_test_irc.svh"
   `include "tb_test_slot_wrap.svh"
   `include "tb_test_slot_walk.svh"
+  `include "tb_test_close_storm.svh"
 endpackage
 
 // verilator lint_on VARHIDDEN

@@ -137,6 +137,13 @@ class tb_scoreboard;
     return null;
   endfunction
 
+  // Current slot in a given cycle, if its record is still kept
+  function tb_slot_rec current_at(longint cycle);
+    tb_slot_rec found = null;
+    foreach (recs[i]) if (recs[i].boundary < cycle) found = recs[i];
+    return found;
+  endfunction
+
   function tb_slot_rec rec_at(longint index);
     foreach (recs[i]) if (recs[i].index == index) return recs[i];
     return null;
@@ -315,8 +322,11 @@ class tb_scoreboard;
       else ctr[CTR_GRAN_ABORTED]++;
       return;
     end
+    // Judge the tag against the slot that was current at the first beat. Boundaries after it can
+    // move the current number far enough on that the tag looks ahead again.
     if (rec == null) begin
-      int ahead = (cur == null) ? 0 : (g.slot_tag - cur.slot_num + 256) % 256;
+      tb_slot_rec first_cur = current_at(g.first_beat);
+      int ahead = (first_cur == null) ? 0 : (g.slot_tag - first_cur.slot_num + 256) % 256;
       state.check(!(ahead >= 1 && ahead <= 127), $sformatf(
                   "estimate for slot %0d accepted before its slot began", g.slot_tag));
       ctr[drop_ctr(g, CTR_GRAN_OLD)]++;

@@ -344,6 +344,10 @@ module tb_top
         automatic tb_test_slot_walk t = new(env, name);
         test = t;
       end
+      "close_storm": begin
+        automatic tb_test_close_storm t = new(env, name);
+        test = t;
+      end
       default: $fatal(1, "unknown test %s", name);
     endcase
 
