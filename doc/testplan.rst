@@ -262,10 +262,13 @@ names its sizes, and a parameter-range size runs only the lines that name it.
        round and a final slot of a mixed table with every entry and a symbol,
        whose covered REs must all be equalized, so that a stall fails the
        test before the watchdog. Outputs, counters and ``IRQ_STATUS`` are
-       compared as in ``slot_walk``
+       compared as in ``slot_walk``. With ``+mmse_only`` every table but the
+       empty one is MMSE, the head table too, and the final slot has an MMSE
+       table
      - ``close_storm``, ``close_storm_seed2``, ``close_storm_seed3``,
-       ``close_storm_seed4`` and ``close_storm_long`` (120 boundaries) at the
-       layout size, ``close_storm`` and ``close_storm_seed2`` at full size
+       ``close_storm_seed4``, ``close_storm_long`` (120 boundaries) and
+       ``close_storm_mmse`` at the layout size, ``close_storm`` and
+       ``close_storm_seed2`` at full size
    * - ``commit``
      - Commits placed at the boundary and just before or after it. With
        ``+mode=edge``, shadow and ``COMMIT`` writes in cycles ``t + V - 1``,

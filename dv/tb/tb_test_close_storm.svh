@@ -22,6 +22,7 @@ class tb_test_close_storm extends tb_test_slot_walk;
   int rest_pct;
   int fast_pct;
   int spread_max;
+  bit mmse_only;
 
   // Tables drawn from the seed, their kinds and the final table
   tb_slot_cfg menu[$];
@@ -72,6 +73,7 @@ class tb_test_close_storm extends tb_test_slot_walk;
     if (!$value$plusargs("rest_pct=%d", rest_pct)) rest_pct = 10;
     if (!$value$plusargs("fast_pct=%d", fast_pct)) fast_pct = 20;
     if (!$value$plusargs("spread_max=%d", spread_max)) spread_max = 400;
+    mmse_only = $test$plusargs("mmse_only");
     if (!$value$plusargs("re_pct=%d", re_pct)) re_pct = 50;
   endfunction
 
@@ -134,7 +136,7 @@ class tb_test_close_storm extends tb_test_slot_walk;
       KIND_HEAD: begin
         // Three 8-PRB groups at 1-PRB granules and every layer keep the weight path busy longest
         c.set_alloc(0, env.nlayer, 1, 0, 24, stim.noise_for(snr_db), all_antennas());
-        c.set_irc(0, 8);
+        if (!mmse_only) c.set_irc(0, 8);
         next = 24;
       end
       default: ;
@@ -169,6 +171,11 @@ class tb_test_close_storm extends tb_test_slot_walk;
     int kinds[$] = '{KIND_IRC, KIND_IRC, KIND_IRC, KIND_MMSE, KIND_MMSE, KIND_MIXED, KIND_MIXED,
                      KIND_EMPTY, KIND_HEAD};
     budget_max = budget;
+
+    // Keep IRC out of the run, so that closes reach the MMSE weight path alone
+    if (mmse_only) kinds = '{KIND_MMSE, KIND_MMSE, KIND_MMSE, KIND_MMSE, KIND_MMSE, KIND_MMSE,
+                             KIND_MMSE, KIND_EMPTY, KIND_HEAD};
+    final_table = 0;
     foreach (kinds[i]) begin
       tb_slot_cfg c = draw_table(kinds[i]);
       if (kinds[i] != KIND_EMPTY) begin
