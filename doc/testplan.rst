@@ -246,7 +246,10 @@ names its sizes, and a parameter-range size runs only the lines that name it.
        IRC allocation of every layer over 24 PRBs at 1-PRB granularity with
        three 8-PRB groups. Each table is first validated with ``BUDGET`` 1, so
        that ``ESTIMATE`` gives its cycle estimate, and it then runs with the
-       larger of that estimate and twice the symbol length. Boundaries come in
+       larger of twice that estimate and twice the symbol length. Twice the
+       estimate keeps the deadlines clear of the model's rule that the
+       weights of a closed intake are ready 4,096 cycles after the close,
+       which the Interface chapter does not promise. Boundaries come in
        bursts of 8 to 20 that are 1 to 20 cycles apart, a third of them in
        consecutive cycles, and otherwise up to 400 cycles or a symbol apart.
        The slot number steps by 1 to 127, and three steps that add up to 256
@@ -266,9 +269,9 @@ names its sizes, and a parameter-range size runs only the lines that name it.
        empty one is MMSE, the head table too, and the final slot has an MMSE
        table
      - ``close_storm``, ``close_storm_seed2``, ``close_storm_seed3``,
-       ``close_storm_seed4``, ``close_storm_long`` (120 boundaries) and
-       ``close_storm_mmse`` at the layout size, ``close_storm`` and
-       ``close_storm_seed2`` at full size
+       ``close_storm_seed4``, ``close_storm_long`` (120 boundaries),
+       ``close_storm_mmse`` and ``close_storm_mmse_seed2`` at the layout size,
+       ``close_storm`` and ``close_storm_seed2`` at full size
    * - ``commit``
      - Commits placed at the boundary and just before or after it. With
        ``+mode=edge``, shadow and ``COMMIT`` writes in cycles ``t + V - 1``,

@@ -159,7 +159,10 @@ class tb_test_close_storm extends tb_test_slot_walk;
                     "table probe rejected with code %0d, expected %0d", env.commit_code,
                     VAL_OVER_BUDGET));
     env.axil.read_check(REG_ESTIMATE, value);
-    if (int'(value[19:0]) > c.budget) c.budget = int'(value[19:0]);
+
+    // Give the table twice its estimate. The model takes the weights of a closed intake as ready
+    // 4,096 cycles after the close, which a slot behind a busy weight path need not meet.
+    if (2 * int'(value[19:0]) > c.budget) c.budget = 2 * int'(value[19:0]);
     env.state.check(c.budget <= 65535, $sformatf("cycle estimate %0d above any BUDGET", value[19:0]));
     if (c.budget > budget_max) budget_max = c.budget;
     $display("[%0d] table %0d: estimate %0d, BUDGET %0d", env.state.cycle(), menu.size(),
@@ -278,7 +281,17 @@ class tb_test_close_storm extends tb_test_slot_walk;
         add_boundary(int'(write_need) + VAL_CYCLES + $urandom_range(300, 20), 1'b0, 1'b1);
         add_boundary(($urandom_range(1) == 0) ? head_beats + $urandom_range(100, 40) :
                      $urandom_range(head_beats, 1), 1'b1, 1'b0);
-        for (int i = 1; i < burst; i++) add_boundary(draw_fast_gap(), 1'b1, 1'b0);
+
+        // Bring a number round in the burst, with boundaries in consecutive cycles
+        if (round_steps.size() == 0) begin
+          int a = $urandom_range(127, 100);
+          int b = $urandom_range(127, 100);
+          round_steps = '{a, b, 256 - a - b + $urandom_range(1)};
+          come_rounds++;
+        end
+        add_boundary(1, 1'b1, 1'b0);
+        gap_ones++;
+        for (int i = 2; i < burst; i++) add_boundary(draw_fast_gap(), 1'b1, 1'b0);
         heads++;
         bursts++;
       end else if (pick < head_pct + rest_pct) begin
@@ -505,8 +518,9 @@ class tb_test_close_storm extends tb_test_slot_walk;
     build_menu();
     build_schedule();
     plan_commits();
-    $display("[%0d] %0d boundaries, %0d commits, %0d bursts, %0d heads, writes need %0d cycles",
-             env.state.cycle(), plan_num.size(), commit_at.size(), bursts, heads, write_need);
+    $display("[%0d] %0d boundaries, %0d commits, %0d bursts, %0d heads, first table %0d, writes need %0d cycles",
+             env.state.cycle(), plan_num.size(), commit_at.size(), bursts, heads, plan_table[0],
+             write_need);
     env.configure(menu[plan_table[0]]);
     fork
       watch_irq();
