@@ -271,7 +271,8 @@ names its sizes, and a parameter-range size runs only the lines that name it.
      - ``close_storm``, ``close_storm_seed2``, ``close_storm_seed3``,
        ``close_storm_seed4``, ``close_storm_long`` (120 boundaries),
        ``close_storm_mmse`` and ``close_storm_mmse_seed2`` at the layout size,
-       ``close_storm`` and ``close_storm_seed2`` at full size
+       ``close_storm``, ``close_storm_seed2`` and ``close_storm_mmse_seed2``
+       at full size
    * - ``commit``
      - Commits placed at the boundary and just before or after it. With
        ``+mode=edge``, shadow and ``COMMIT`` writes in cycles ``t + V - 1``,

@@ -212,7 +212,7 @@ class tb_test_close_storm extends tb_test_slot_walk;
     end
   endfunction
 
-  // Draw the step to the next number. A run of three steps of 256 or 257 brings a number round.
+  // Draw the step to the next number. Three steps that add up to 256 or 257 bring a number round.
   int round_steps[$];
   function int draw_storm_step();
     int pick;
@@ -382,9 +382,15 @@ class tb_test_close_storm extends tb_test_slot_walk;
                commit_table[i], k, base + plan_cycle[k]);
 
       // Read the status while no boundary is near
-      if (base + plan_cycle[k] - env.state.cycle() > 200 && $urandom_range(1) == 0) read_irq(value);
+      if (next_planned(base) - env.state.cycle() > 200 && $urandom_range(1) == 0) read_irq(value);
     end
   endtask
+
+  // Cycle of the next planned boundary, or far ahead after the last one
+  function longint next_planned(longint base);
+    foreach (plan_cycle[k]) if (base + plan_cycle[k] > env.state.cycle()) return base + plan_cycle[k];
+    return env.state.cycle() + 1000000;
+  endfunction
 
   function bit held(tb_slot_rec rec);
     return rec == env.sb.current() || rec == env.sb.previous();
