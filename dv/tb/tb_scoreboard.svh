@@ -311,6 +311,13 @@ class tb_scoreboard;
       return;
     end
 
+    // A granule whose first beat came before its tag's slot began was judged for an older slot of
+    // the same number, which no longer holds a context, so it is dropped
+    if (rec != null && rec.boundary >= g.first_beat) begin
+      ctr[drop_ctr(g, CTR_GRAN_OLD)]++;
+      return;
+    end
+
     // A granule of an aborted slot whose last beat comes in the abort cycle or later is dropped.
     // One in progress in the abort cycle was judged at its first beat.
     if (rec != null && rec.aborted && cycle >= rec.abort_cycle) begin
