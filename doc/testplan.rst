@@ -270,7 +270,8 @@ names its sizes, and a parameter-range size runs only the lines that name it.
        table
      - ``close_storm``, ``close_storm_seed2``, ``close_storm_seed3``,
        ``close_storm_seed4``, ``close_storm_long`` (120 boundaries),
-       ``close_storm_mmse`` and ``close_storm_mmse_seed2`` at the layout size,
+       ``close_storm_mmse``, ``close_storm_mmse_seed2`` and
+       ``close_storm_mmse_seed3`` at the layout size,
        ``close_storm``, ``close_storm_seed2`` and ``close_storm_mmse_seed2``
        at full size
    * - ``commit``
