@@ -255,8 +255,8 @@ names its sizes, and a parameter-range size runs only the lines that name it.
        The slot number steps by 1 to 127, and three steps that add up to 256
        or 257 bring a number round. Every run has a head slot that gets all
        its entries at once, followed by a burst of slots with no traffic that
-       starts after its entries or in the middle of them, and some slots that
-       last at least one budget, so that their REs can be equalized. Commits
+       starts after its entries or in the middle of them. Now and then a slot
+       lasts at least one budget, so that its REs can be equalized. Commits
        are placed in a cycle that makes them apply at a drawn boundary, also
        inside bursts. A slot gets its entries at once, soon, late, in part,
        only its covariance entries or none, and one symbol or none. Entries
