@@ -266,6 +266,7 @@ package tb_pkg;
   `include "tb_test_slot_walk.svh"
   `include "tb_test_ring_order.svh"
   `include "tb_test_close_rate.svh"
+  `include "tb_test_close_storm.svh"
 endpackage
 
 // verilator lint_on VARHIDDEN

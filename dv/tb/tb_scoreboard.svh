@@ -137,6 +137,13 @@ class tb_scoreboard;
     return null;
   endfunction
 
+  // Current slot in a given cycle, if its record is still kept
+  function tb_slot_rec current_at(longint cycle);
+    tb_slot_rec found = null;
+    foreach (recs[i]) if (recs[i].boundary < cycle) found = recs[i];
+    return found;
+  endfunction
+
   function tb_slot_rec rec_at(longint index);
     foreach (recs[i]) if (recs[i].index == index) return recs[i];
     return null;
@@ -304,6 +311,13 @@ class tb_scoreboard;
       return;
     end
 
+    // A granule whose first beat came before its tag's slot began was judged for an older slot of
+    // the same number, which no longer holds a context, so it is dropped
+    if (rec != null && rec.boundary >= g.first_beat) begin
+      ctr[drop_ctr(g, CTR_GRAN_OLD)]++;
+      return;
+    end
+
     // A granule of an aborted slot whose last beat comes in the abort cycle or later is dropped.
     // One in progress in the abort cycle was judged at its first beat.
     if (rec != null && rec.aborted && cycle >= rec.abort_cycle) begin
@@ -315,8 +329,11 @@ class tb_scoreboard;
       else ctr[CTR_GRAN_ABORTED]++;
       return;
     end
+    // Judge the tag against the slot that was current at the first beat. Boundaries after it can
+    // move the current number far enough on that the tag looks ahead again.
     if (rec == null) begin
-      int ahead = (cur == null) ? 0 : (g.slot_tag - cur.slot_num + 256) % 256;
+      tb_slot_rec first_cur = current_at(g.first_beat);
+      int ahead = (first_cur == null) ? 0 : (g.slot_tag - first_cur.slot_num + 256) % 256;
       state.check(!(ahead >= 1 && ahead <= 127), $sformatf(
                   "estimate for slot %0d accepted before its slot began", g.slot_tag));
       ctr[drop_ctr(g, CTR_GRAN_OLD)]++;

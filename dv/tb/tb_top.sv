@@ -352,6 +352,10 @@ module tb_top
         automatic tb_test_close_rate t = new(env, name);
         test = t;
       end
+      "close_storm": begin
+        automatic tb_test_close_storm t = new(env, name);
+        test = t;
+      end
       default: $fatal(1, "unknown test %s", name);
     endcase
 
