@@ -732,28 +732,52 @@ reaches the queue head, and the granules that the close still counts are
 dropped as they reach the ring head. Later slots can take their banks
 meanwhile.
 
-The head close asks for its bank in every cycle until it is granted, refused
-or popped, and its release does not wait for the front end to empty. Each
+The head close asks for its bank in every cycle until it is granted or
+popped, and its release does not wait for the front end to empty. Each
 granule in flight carries its own write enable, which a bank loss clears, so
 the granules of a lost slot can drain through the passes while the next slot
-holds its bank and they write nothing into it. A close that heads the queue
-at the boundary that expires its slot is lost in that cycle and popped in the
-next. ``dn_hin`` sends the close of slot ``s`` 3 cycles after the boundary of
-``s`` at the earliest, and by then every close whose slot that boundary
-expires has left the queue or leaves in that cycle. At most one older close
-is queued when a close arrives, whatever the spacing of the boundaries, and
-the checker asserts that the queue has room for every close
-(``a_close_room``). ``dn_filt/tb_filt_closes`` runs 40 boundaries 2 to 20
-cycles apart, with slot steps of 1, of 85 and 86, and of 127, behind an IRC
-granule of the lost slot that waits in the front end for its H.
-``dn_filt/tb_filt_walk`` sends one granule a slot at the layout size with
-boundaries 2 to 20 cycles apart.
+holds its bank and they write nothing into it. ``dn_hin`` sends the close of
+slot ``s`` 3 cycles after the boundary of ``s`` at the earliest, and by then
+every close whose slot that boundary expires has left the queue or leaves in
+that cycle. At most one older close is queued when a close arrives, whatever
+the spacing of the boundaries, and the checker asserts that the queue has room
+for every close (``a_close_room``).
 
-A close can still first ask for its bank three or more boundaries after its
-own, when boundaries come in consecutive cycles. ``dn_wbank`` refuses an
-acquire by the slot age modulo 256, so if the slot number has come round by
-then the slot is granted a bank it should not hold. ``dn_filt/tb_filt_wrap``
-shows this and is a known issue.
+A slot number moves by up to 127 at one boundary, so the age of a slot modulo
+256 tells whether its bank has expired only at the first boundary that
+expires it. The filter therefore reads the slot context of ``dn_cfg_if`` and
+keeps an expired flag with every queued close. The flag is set when the close
+arrives if the current slot minus the slot of the close, modulo 256, is 2 or
+more, and at every later boundary by the same test. The test on arrival is
+sound because ``dn_hin`` closes a slot at the latest in the boundary cycle
+that expires it, so at most one more boundary can pass before the close
+arrives. An expired close at the queue head asks for no bank and is popped
+at once, and the granules it counts are dropped as those of a lost slot are.
+A head that holds its bank loses it in the boundary cycle and is popped in
+the next. With the queue empty, the acquire for the ring head is made before
+the close of its slot arrives, so the same bound holds and the test of
+``dn_wbank`` refuses it if the slot has expired. The checker keeps its own
+copy of the queue flags and asserts that no acquire is made for an expired
+close (``a_acq_not_expired``).
+
+The table lists the benches of the close handling.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bench
+     - Stimulus
+   * - ``dn_filt/tb_filt_closes``
+     - 40 boundaries 2 to 20 cycles apart, with slot steps of 1, of 85 and
+       86, and of 127, behind an IRC granule of the lost slot that waits in
+       the front end for its H
+   * - ``dn_filt/tb_filt_walk``
+     - One granule a slot at the layout size, with boundaries 2 to 20 cycles
+       apart
+   * - ``dn_filt/tb_filt_wrap``
+     - An empty close that arrives between boundaries in consecutive cycles
+       with slot steps of 127, 127 and 2, so that the slot number has come
+       round when it heads the queue
 
 ``make test-dn_filt`` measures the sustained rate with the ring kept full. It
 checks that the rate is within ``filt_cycles`` of ``dn_pkg`` and that the

@@ -10,6 +10,7 @@ module dn_filt
 ) (
     input logic clk,
     input logic rst_n,
+    dn_cfg_if.user cfg_bus,
     dn_iring_if.filt iring_bus,
     dn_hstore_if.filt hstore_bus,
     dn_close_if.user close_bus,
@@ -153,21 +154,26 @@ module dn_filt
 
   // Bank handshake
 
-  // Two closes suffice. The head asks for its bank in every cycle but that of an abandoned pop,
-  // so it is lost at the boundary that expires its slot and pops a cycle later. The close of
-  // slot x arrives 3 cycles after its boundary at the earliest, when only the close of the slot
-  // just before x can still wait. Neither the acquire of a close nor the release may therefore
-  // wait for cancelled granules to drain from the front end.
+  // Two closes suffice. The head pops in the boundary cycle that expires its slot, or a cycle
+  // later if it held a bank and lost it there. The close of slot x arrives 3 cycles after its
+  // boundary at the earliest, when only the close of the slot just before x can still wait.
+  // Neither the acquire of a close nor the release may therefore wait for cancelled granules to
+  // drain from the front end.
   localparam int CLOSE_DEPTH = 2;
   localparam int CLOSE_IDX_W = $clog2(CLOSE_DEPTH);
   localparam int CLOSE_LEVEL_W = $clog2(CLOSE_DEPTH + 1);
 
   close_t [CLOSE_DEPTH-1:0] close_fifo_q;
+  logic [CLOSE_DEPTH-1:0] close_expired_q;
   logic [CLOSE_IDX_W-1:0] close_rd_q;
   logic [CLOSE_LEVEL_W-1:0] close_level_q;
   logic close_any;
   close_t close_head;
   logic close_pop;
+  logic [CLOSE_IDX_W-1:0] close_wr;
+  logic [SLOT_W-1:0] arrival_age;
+  logic [SLOT_W-1:0] head_age;
+  logic head_expired;
 
   logic held_q;
   logic [GIDX_W:0] written_q;
@@ -188,11 +194,27 @@ module dn_filt
 
   assign close_any = close_level_q != '0;
   assign close_head = close_fifo_q[close_rd_q];
-  assign close_abandoned = close_any && abandon_q;
+  assign close_wr = close_rd_q + CLOSE_IDX_W'(close_level_q);
+
+  // Age each close against the slot context. One boundary moves the slot number by at most 127,
+  // so the modulo age tells an expired slot only if it is taken at every boundary and the flag
+  // is kept. dn_hin closes an open slot at the latest in the boundary cycle that expires it
+  // (intake_expired) and registers the close, so at most one more boundary, in the arrival
+  // cycle, can pass before the close is seen here, and the age on arrival is still 2 to 255.
+  assign arrival_age = cfg_bus.cur.slot - close_bus.slot;
+  assign head_age = cfg_bus.cur.slot - close_head.slot;
+  assign head_expired = close_any && (close_expired_q[close_rd_q]
+      || (cfg_bus.boundary && (head_age > SLOT_W'(1))));
+
+  // An expired close that holds no bank is abandoned without an acquire. One that holds a bank
+  // loses it in the same boundary cycle and pops with abandon_q a cycle later.
+  assign close_abandoned = close_any && (abandon_q || (head_expired && !held_q));
   assign pipe_empty = busy_q == '0;
   assign front_idle = !load_busy && pipe_empty;
 
-  // Acquire for the oldest announced close, or else for the ring head
+  // Acquire for the oldest announced close, or else for the ring head. With the queue empty the
+  // close of the ring head slot is yet to arrive, in this cycle at the latest, so by the same
+  // bound the modulo test of dn_wbank refuses the ring head if its slot has expired.
   always_comb begin
     acq_req   = 1'b0;
     acq_slot  = iring_bus.hdr.slot;
@@ -203,7 +225,7 @@ module dn_filt
     end
     if (rst_n && !held_q) begin
       if (close_any) begin
-        acq_req = !close_abandoned;
+        acq_req = !close_abandoned && !head_expired;
       end else if (front_idle && iring_bus.avail && (gap_q == '0)) begin
         acq_req = !head_drop;
       end
@@ -249,11 +271,21 @@ module dn_filt
     end else begin
       // Close queue
       if (close_bus.valid) begin
-        close_fifo_q[close_rd_q+CLOSE_IDX_W'(close_level_q)] <= '{
+        close_fifo_q[close_wr] <= '{
             slot: close_bus.slot,
             epoch: close_bus.epoch,
             count: close_bus.count
         };
+      end
+
+      // Expiry of each queued close, tested at every boundary and on arrival
+      for (int i = 0; i < CLOSE_DEPTH; i++) begin
+        if (close_bus.valid && (close_wr == CLOSE_IDX_W'(i))) begin
+          close_expired_q[i] <= arrival_age > SLOT_W'(1);
+        end else if (cfg_bus.boundary
+                     && ((cfg_bus.cur.slot - close_fifo_q[i].slot) > SLOT_W'(1))) begin
+          close_expired_q[i] <= 1'b1;
+        end
       end
       if (close_pop) begin
         close_rd_q <= close_rd_q + CLOSE_IDX_W'(1);

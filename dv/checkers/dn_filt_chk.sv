@@ -19,8 +19,12 @@ module dn_filt_chk
     input logic white_wr_en,
     input logic white_wr_ready,
     input logic close_valid,
+    input logic [SLOT_W-1:0] close_slot,
     input logic close_full,
     input logic close_pop,
+    input logic close_any,
+    input logic boundary,
+    input logic [SLOT_W-1:0] cur_slot,
     input logic held,
     input logic acq_req,
     input logic acq_gnt,
@@ -107,6 +111,51 @@ module dn_filt_chk
 
   a_close_room :
   assert property (@(posedge clk) disable iff (!rst_n) close_valid |-> !close_full || close_pop);
+
+  // Keep a copy of the close queue with the expiry of each slot, tested on arrival and at every
+  // boundary as the Interface chapter defines it
+  localparam int SHADOW_DEPTH = 4;
+  logic [SHADOW_DEPTH-1:0][SLOT_W-1:0] shadow_slot_q;
+  logic [SHADOW_DEPTH-1:0] shadow_expired_q;
+  logic [1:0] shadow_rd_q;
+  logic [1:0] shadow_wr_q;
+  logic [SLOT_W-1:0] shadow_head_age;
+  logic shadow_head_expired;
+
+  assign shadow_head_age = cur_slot - shadow_slot_q[shadow_rd_q];
+  assign shadow_head_expired = shadow_expired_q[shadow_rd_q]
+      || (boundary && (shadow_head_age > SLOT_W'(1)));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      shadow_rd_q <= '0;
+      shadow_wr_q <= '0;
+      shadow_expired_q <= '0;
+    end else begin
+      for (int i = 0; i < SHADOW_DEPTH; i++) begin
+        if (boundary && ((cur_slot - shadow_slot_q[i]) > SLOT_W'(1))) begin
+          shadow_expired_q[i] <= 1'b1;
+        end
+      end
+      if (close_valid) begin
+        shadow_slot_q[shadow_wr_q] <= close_slot;
+        shadow_expired_q[shadow_wr_q] <= (cur_slot - close_slot) > SLOT_W'(1);
+        shadow_wr_q <= shadow_wr_q + 2'd1;
+      end
+      if (close_pop) begin
+        shadow_rd_q <= shadow_rd_q + 2'd1;
+      end
+    end
+  end
+
+  // No acquire is made for a queued close whose slot has expired
+  a_acq_not_expired :
+  assert property (@(posedge clk) disable iff (!rst_n) acq_req && close_any |-> !shadow_head_expired)
+  else $error("dn_filt_chk: acquire made for a close whose slot has expired");
+
+  c_expired_pop :
+  cover property (@(posedge clk) disable iff (!rst_n) close_pop && close_any && shadow_head_expired
+      && !held);
 
   // Bank handshake, producer side
   a_acq_idle :

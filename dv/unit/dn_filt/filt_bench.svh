@@ -259,6 +259,7 @@ module filt_bench #(
 
   dn_iring_if iring_bus ();
   dn_close_if close_bus ();
+  dn_cfg_if cfg_bus ();
   dn_stat_if stat_bus ();
 
   dn_hstore_if #(
@@ -280,6 +281,7 @@ module filt_bench #(
   ) u_dut (
       .clk(clk),
       .rst_n(dut_rst_n),
+      .cfg_bus(cfg_bus.user),
       .iring_bus(iring_bus.filt),
       .hstore_bus(hstore_bus.filt),
       .close_bus(close_bus.user),
@@ -353,6 +355,32 @@ module filt_bench #(
     return (cur_slot - slot + 256) % 256;
   endfunction
 
+  // Slot context for the filter. Benches without the expiry model have no boundaries, and the
+  // current slot follows the last close so that no close arrives expired.
+  always_comb begin
+    cfg_bus.active = '0;
+    cfg_bus.previous = '0;
+    cfg_bus.active_drv = '0;
+    cfg_bus.previous_drv = '0;
+    cfg_bus.intake_lead = '0;
+    cfg_bus.prev = '0;
+    cfg_bus.cur.valid = 1'b1;
+    cfg_bus.cur.slot = expiry_model ? 8'(cur_slot) : close_bus.slot;
+    cfg_bus.cur.epoch = expiry_model ? 4'(cur_slot % 16) : close_bus.epoch;
+    cfg_bus.boundary = expiry_model && boundary;
+  end
+
+  // Expiry of every close sent, tested on arrival and at each boundary
+  int close_slots_q[$];
+  bit close_expired_q[$];
+  bit acquire_answered[int];
+  int closes_skipped = 0;
+
+  function automatic bit head_close_expired();
+    if (close_slots_q.size() == 0) return 1'b0;
+    return close_expired_q[0] || (boundary && slot_age(close_slots_q[0]) > 1);
+  endfunction
+
   always_comb begin
     model_write_held = 1'b0;
     model_write_bank = 1'b0;
@@ -386,7 +414,7 @@ module filt_bench #(
     end
   end
 
-  // Keep the model banks, and log the slot of every acquire that is answered
+  // Keep the model banks
   always @(posedge clk) begin
     if (!dut_rst_n) begin
       model_state <= '{0, 0};
@@ -401,11 +429,9 @@ module filt_bench #(
       if (wr_bus.acq_gnt) begin
         model_state[model_free_bank] <= 1;
         model_slot[model_free_bank]  <= int'(wr_bus.acq_slot);
-        acquire_log.push_back(int'(wr_bus.acq_slot));
         granted <= granted + 1;
       end
       if (wr_bus.lost && !model_write_held) begin
-        acquire_log.push_back(int'(wr_bus.acq_slot));
         refused <= refused + 1;
       end
       if (wr_bus.lost && model_write_held) begin
@@ -611,6 +637,45 @@ module filt_bench #(
           left--;
         end
       end
+      // Log the slot of every acquire that is answered, and follow the close queue of the
+      // filter. A close that pops with no acquire answered for its slot must have expired, and
+      // none of its granules is written.
+      if (expiry_model) begin
+        if (wr_bus.acq_gnt || (wr_bus.lost && !model_write_held)) begin
+          acquire_log.push_back(int'(wr_bus.acq_slot));
+          acquire_answered[int'(wr_bus.acq_slot)] = 1'b1;
+        end
+        check("no acquire for an expired close",
+              !(wr_bus.acq_req && u_dut.close_any && head_close_expired()));
+        if (u_dut.close_pop && close_slots_q.size() > 0) begin
+          int slot;
+          slot = close_slots_q[0];
+          if (!acquire_answered.exists(slot)) begin
+            int left;
+            check($sformatf("close of slot %0d abandoned unasked only once expired", slot),
+                  head_close_expired());
+            acquire_log.push_back(slot);
+            closes_skipped++;
+            left = closes_sent.exists(slot) ? closes_sent[slot] : 0;
+            while (left > 0 && expect_q.size() > 0 && expect_q[0].slot == slot) begin
+              void'(expect_q.pop_front());
+              granules_dropped++;
+              left--;
+            end
+          end
+          acquire_answered.delete(slot);
+          void'(close_slots_q.pop_front());
+          void'(close_expired_q.pop_front());
+        end
+        for (int i = 0; i < close_slots_q.size(); i++) begin
+          if (boundary && slot_age(close_slots_q[i]) > 1) close_expired_q[i] = 1'b1;
+        end
+        if (close_bus.valid) begin
+          close_slots_q.push_back(int'(close_bus.slot));
+          close_expired_q.push_back(slot_age(int'(close_bus.slot)) > 1);
+        end
+      end
+
       // A write in the cycle of the loss still lands, later ones must not come
       if (wr_bus.lost && bank_held) begin
         bank_held  <= 1'b0;
@@ -963,6 +1028,7 @@ module filt_bench #(
     int last_cycle;
     int granted_before;
     int refused_before;
+    int skipped_before;
     int lost_before;
     int released_before;
     int checked_before;
@@ -972,6 +1038,7 @@ module filt_bench #(
              name, first_slot + 1, BOUNDARIES, spacing);
     granted_before = granted;
     refused_before = refused;
+    skipped_before = closes_skipped;
     lost_before = lost_held;
     released_before = releases;
     checked_before = granules_checked;
@@ -1030,28 +1097,30 @@ module filt_bench #(
                     releases - released_before,
                     granted - granted_before - (lost_held - lost_before)),
           releases == expected_releases);
-    $display("%s %0d closes answered, %0d banks granted, %0d lost, %0d refused, %0d granules written, %0d dropped",
+    $display("%s %0d closes answered, %0d banks granted, %0d lost, %0d refused, %0d abandoned unasked, %0d granules written, %0d dropped",
              name, acquire_log.size(), granted - granted_before, lost_held - lost_before,
-             refused - refused_before, granules_checked - checked_before,
-             granules_dropped - dropped_before);
+             refused - refused_before, closes_skipped - skipped_before,
+             granules_checked - checked_before, granules_dropped - dropped_before);
     acquire_log.delete();
   endtask
 
-  // Send the close of an empty slot 3 cycles after its boundary, with boundaries in the two
-  // cycles before the close is seen and in the cycle it is seen. Slot numbers advance by 127,
-  // 127 and 2 there, so the current slot number equals the closed one again although three
-  // boundaries have passed. The bank of the closed slot would expire at the second of them, so
-  // it must not be granted a bank.
+  // Send the close of an empty slot 3 cycles after its boundary, with boundaries in the cycle
+  // before the close arrives, in the cycle it arrives and in the cycle after, when it heads the
+  // queue. Slot numbers advance by 127, 127 and 2 there, so the current slot number equals the
+  // closed one again although three boundaries have passed. The slot expired at the first of
+  // them, so it must be abandoned without an acquire.
   task automatic wrap_acquire(input int first_slot, inout int expected_releases);
     int granted_before;
     int refused_before;
     int released_before;
+    int skipped_before;
     int limit;
     $display("%s slot %0d: empty close seen three boundaries later, slot number come round", name,
              first_slot);
     granted_before = granted;
     refused_before = refused;
     released_before = releases;
+    skipped_before = closes_skipped;
     boundary <= 1'b1;
     cur_slot <= first_slot;
     @(posedge clk);
@@ -1074,12 +1143,79 @@ module filt_bench #(
     @(posedge clk);
     boundary <= 1'b0;
     limit = cycle + 200;
-    while (granted == granted_before && refused == refused_before && cycle < limit) @(posedge clk);
+    while (granted == granted_before && refused == refused_before &&
+           closes_skipped == skipped_before && cycle < limit) begin
+      @(posedge clk);
+    end
     repeat (5) @(posedge clk);
-    check("close of the expired slot answered", granted + refused == granted_before + refused_before + 1);
-    check("no bank granted to a slot whose second boundary has passed", granted == granted_before);
+    check("close of the expired slot answered once",
+          granted + refused + closes_skipped == granted_before + refused_before + skipped_before + 1);
+    check("no bank granted to a slot that expired three boundaries back", granted == granted_before);
+    check("expired close abandoned without an acquire", closes_skipped == skipped_before + 1);
+    check("close queue empty", !u_dut.close_any);
+    acquire_log.delete();
     expected_releases += granted - granted_before;
     check("released as granted", releases - released_before == granted - granted_before);
+  endtask
+
+  // Queue an empty close behind an older close that holds its bank and waits for a late granule.
+  // Boundaries in three consecutive cycles then move the slot number by 127, 127 and 2. The first
+  // of them expires both slots, the older one loses its bank and pops, and the empty close heads
+  // the queue when its slot number has come round. It must be abandoned without an acquire.
+  task automatic wrap_behind(input int first_slot);
+    int next_slot;
+    int granted_before;
+    int lost_before;
+    int released_before;
+    int skipped_before;
+    int limit;
+    next_slot = (first_slot + 1) % 256;
+    $display("%s slot %0d: empty close waits behind slot %0d, slot number come round", name,
+             next_slot, first_slot);
+    granted_before = granted;
+    lost_before = lost_held;
+    released_before = releases;
+    skipped_before = closes_skipped;
+    boundary <= 1'b1;
+    cur_slot <= first_slot;
+    @(posedge clk);
+    boundary <= 1'b0;
+    push_granule(make_granule(first_slot, 0, NLAYER, "random", random_noise(), random_mask(), 16),
+                 200);
+    repeat (2) @(posedge clk);
+    send_close(first_slot, 1);
+    repeat (6) @(posedge clk);
+    check("older slot holds its bank", bank_held && bank_slot == first_slot);
+    boundary <= 1'b1;
+    cur_slot <= next_slot;
+    @(posedge clk);
+    boundary <= 1'b0;
+    repeat (2) @(posedge clk);
+    send_close(next_slot, 0);
+    repeat (6) @(posedge clk);
+    check("empty close queued behind the older one", u_dut.close_level_q == 2);
+    boundary <= 1'b1;
+    cur_slot <= (next_slot + 127) % 256;
+    @(posedge clk);
+    cur_slot <= (next_slot + 254) % 256;
+    @(posedge clk);
+    cur_slot <= next_slot;
+    @(posedge clk);
+    boundary <= 1'b0;
+    limit = cycle + 2000;
+    while ((ring_q.size() > 0 || expect_q.size() > 0) && cycle < limit) @(posedge clk);
+    repeat (5) @(posedge clk);
+    check("older slot granted once and lost", granted - granted_before == 1 &&
+          lost_held - lost_before == 1);
+    check("expired close behind it abandoned without an acquire",
+          closes_skipped == skipped_before + 1);
+    check("close queue empty", !u_dut.close_any);
+    check("granule of the lost slot dropped", ring_q.size() == 0 && expect_q.size() == 0);
+    check("no release", releases == released_before);
+    check("no bank held", !bank_held);
+    check("closes answered in order", acquire_log.size() == 2 && acquire_log[0] == first_slot &&
+          acquire_log[1] == next_slot);
+    acquire_log.delete();
   endtask
 
   // Run boundaries every spacing cycles while the front end is held busy. Slot first_slot has
@@ -1098,6 +1234,7 @@ module filt_bench #(
     int last_cycle;
     int granted_before;
     int refused_before;
+    int skipped_before;
     int lost_before;
     int released_before;
     int limit;
@@ -1127,6 +1264,7 @@ module filt_bench #(
     // Open the lost slot with its own boundary and queue its granules and close
     granted_before = granted;
     refused_before = refused;
+    skipped_before = closes_skipped;
     lost_before = lost_held;
     released_before = releases;
     boundary <= 1'b1;
@@ -1191,8 +1329,9 @@ module filt_bench #(
     check("last slot holds its bank", bank_held && bank_slot == slot_of[BOUNDARIES]);
     check("first IRC granule still waiting on its H", !u_dut.front_idle &&
           ring_q.size() == 13 && ring_q[0].slot == first_slot);
-    $display("%s %0d closes answered, %0d banks granted, %0d refused as stale", name,
-             acquire_log.size(), granted - granted_before, refused - refused_before);
+    $display("%s %0d closes answered, %0d banks granted, %0d refused as stale, %0d abandoned unasked",
+             name, acquire_log.size(), granted - granted_before, refused - refused_before,
+             closes_skipped - skipped_before);
 
     // Let the whitened H in, so the lost slot drains and the last slot is written
     white_hold = 1'b0;
@@ -1231,6 +1370,7 @@ module filt_bench #(
       expected_releases = 0;
       expiry_model = 1'b1;
       wrap_acquire(30, expected_releases);
+      wrap_behind(100);
     end else if (GRANULE_WALK) begin
       expected_releases = 0;
       expiry_model = 1'b1;
@@ -1249,8 +1389,8 @@ module filt_bench #(
       close_burst(40, 3, 127, 127, 1'b0, expected_releases);
       close_burst(100, 20, 1, 1, 1'b1, expected_releases);
       close_burst(160, 2, 1, 1, 1'b1, expected_releases);
-      check($sformatf("banks granted (%0d) and refused (%0d) in the bursts", granted, refused),
-            granted > 0 && refused > 0);
+      check($sformatf("banks granted (%0d) and expired closes abandoned (%0d) in the bursts",
+                      granted, closes_skipped), granted > 0 && closes_skipped > 0);
     end else if (STRIDE) begin
       // Slot 14 loses its bank with ten granules still due from the inverter. The boundaries of
       // slots 141 and 12 pass with no granule, and slot 14 comes round again with four granules
