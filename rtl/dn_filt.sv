@@ -213,8 +213,9 @@ module dn_filt
   assign front_idle = !load_busy && pipe_empty;
 
   // Acquire for the oldest announced close, or else for the ring head. With the queue empty the
-  // close of the ring head slot is yet to arrive, in this cycle at the latest, so by the same
-  // bound the modulo test of dn_wbank refuses the ring head if its slot has expired.
+  // close of the ring head slot has not been queued yet, so by the same bound at most one
+  // boundary has passed since the one that expires it, and the modulo test of dn_wbank refuses
+  // the acquire of an expired ring head slot.
   always_comb begin
     acq_req   = 1'b0;
     acq_slot  = iring_bus.hdr.slot;
