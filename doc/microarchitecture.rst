@@ -775,9 +775,11 @@ The table lists the benches of the close handling.
      - One granule a slot at the layout size, with boundaries 2 to 20 cycles
        apart
    * - ``dn_filt/tb_filt_wrap``
-     - An empty close that arrives between boundaries in consecutive cycles
-       with slot steps of 127, 127 and 2, so that the slot number has come
-       round when it heads the queue
+     - Boundaries in three consecutive cycles with slot steps of 127, 127
+       and 2, so that the slot number of an expired empty close has come
+       round when it heads the queue. The close arrives among the boundaries
+       in one case, and in the other it waits behind an older close that
+       holds its bank and loses it at the first of them.
 
 ``make test-dn_filt`` measures the sustained rate with the ring kept full. It
 checks that the rate is within ``filt_cycles`` of ``dn_pkg`` and that the
