@@ -300,6 +300,7 @@ typedef struct {
   int beats;
   int32_t h[2 * DN_NANT_LIMIT * DN_NLAYER_LIMIT];
   int32_t raw[DN_COV_WORDS];
+  int32_t first_words[BEAT_LANES];
 } est_gran_t;
 
 // Expected output beat and the counts it makes
@@ -1292,6 +1293,7 @@ static void abort_advance(long long cycle);
 static long long judge_cycle(const est_gran_t *g);
 static void judge(est_gran_t *g, long long cycle);
 static int est_retire(long long before);
+static void est_rekind(long long cycle);
 
 static est_gran_t *est_unjudged(void) {
   for (int i = 0; i < m.est_count; i++) {
@@ -1851,6 +1853,7 @@ void dn_m_strobe(long long cycle, int sym_index, int slot_num) {
   if (rec->intake == INTAKE_WAITING && (!before || before->intake == INTAKE_CLOSED)) {
     intake_open(rec, cycle);
   }
+  est_rekind(cycle);
 }
 
 int dn_m_active_epoch(long long cycle) {
@@ -2254,6 +2257,56 @@ static int entry_is_cov(int tuser) {
 
 static int cov_beats(void) { return 1 + (m.nant * (m.nant + 1) / 2 + BEAT_LANES - 1) / BEAT_LANES; }
 
+// Fill a granule's entries or raw words from one beat
+static void est_collect(est_gran_t *g, int beat, const int *tdata) {
+  if (g->is_cov) {
+    memcpy(&g->raw[beat * BEAT_LANES], tdata, BEAT_LANES * sizeof(int32_t));
+    return;
+  }
+  for (int lane = 0; lane < BEAT_LANES; lane++) {
+    int e = beat * BEAT_LANES + lane;
+    g->h[2 * e] = dn_sext(tdata[lane], 16);
+    g->h[2 * e + 1] = dn_sext((uint32_t)tdata[lane] >> 16, 16);
+  }
+}
+
+// Take the kind of an entry whose first beat came in this boundary cycle again, with the new
+// contexts. The entry is judged in the second cycle after the boundary at the earliest, when the
+// block no longer holds the table of a slot that lost its context here, so such an entry is a
+// channel granule.
+static void est_rekind(long long cycle) {
+  est_gran_t *g;
+  int is_cov;
+
+  if (m.est_count == 0) {
+    return;
+  }
+  g = &m.est[(m.est_head + m.est_count - 1) % EST_QUEUE];
+  if (g->first_cycle != cycle || g->judged || g->status != DN_M_OK) {
+    return;
+  }
+  is_cov = entry_is_cov(g->tuser);
+  if (is_cov == g->is_cov) {
+    return;
+  }
+
+  // Refill the first beat and frame the entry again
+  g->is_cov = is_cov;
+  g->beats = is_cov ? cov_beats() : m.nant * m.nlayer / BEAT_LANES;
+  memset(g->h, 0, sizeof(g->h));
+  memset(g->raw, 0, sizeof(g->raw));
+  est_collect(g, 0, g->first_words);
+  g->broken_cycle = 0;
+  if (g->complete) {
+    g->framed = g->beats == 1;
+    if (!g->framed) {
+      g->broken_cycle = cycle;
+    }
+  } else if (g->beats == 1) {
+    g->broken_cycle = cycle;
+  }
+}
+
 int dn_m_est_beat(long long cycle, const int *tdata, int tlast, int tuser) {
   int beats;
   int status = DN_M_OK;
@@ -2295,14 +2348,11 @@ int dn_m_est_beat(long long cycle, const int *tdata, int tlast, int tuser) {
   beats = g->beats;
 
   // Collect the entries, a covariance entry as raw words
-  if (g->is_cov && m.est_beats < beats) {
-    memcpy(&g->raw[m.est_beats * BEAT_LANES], tdata, BEAT_LANES * sizeof(int32_t));
-  } else if (m.est_beats < beats) {
-    for (int lane = 0; lane < BEAT_LANES; lane++) {
-      int e = m.est_beats * BEAT_LANES + lane;
-      g->h[2 * e] = dn_sext(tdata[lane], 16);
-      g->h[2 * e + 1] = dn_sext((uint32_t)tdata[lane] >> 16, 16);
-    }
+  if (m.est_beats == 0) {
+    memcpy(g->first_words, tdata, BEAT_LANES * sizeof(int32_t));
+  }
+  if (m.est_beats < beats) {
+    est_collect(g, m.est_beats, tdata);
   }
 
   // The intake takes a later beat in the cycle after it, and each beat up to the one where the
