@@ -806,7 +806,11 @@ counts and not from its slot number, which can come round again after three
 boundaries. When the bank of a slot is lost, its close is popped as soon as it
 reaches the queue head, and the granules that the close still counts are
 dropped as they reach the ring head. Later slots can take their banks
-meanwhile.
+meanwhile. A granule is dropped only while the lost slot's close count is
+not reached. If every granule of the slot started before the loss, the ring
+head already belongs to the next slot and is kept for its bank. Until the
+close of the lost slot arrives, the ring head is neither dropped nor started,
+because its count is not yet known.
 
 The head close asks for its bank in every cycle until it is granted or
 popped, and its release does not wait for the front end to empty. Each
@@ -856,6 +860,11 @@ The table lists the benches of the close handling.
        round when it heads the queue. The close arrives among the boundaries
        in one case, and in the other it waits behind an older close that
        holds its bank and loses it at the first of them.
+   * - ``dn_filt/tb_filt_lost``
+     - A slot of two granules, and one of one granule, loses its bank at the
+       layout size after all its granules have left pass one and before the
+       last is written, while the granule of the next slot waits at the ring
+       head
 
 ``make test-dn_filt`` measures the sustained rate with the ring kept full. It
 checks that the rate is within ``filt_cycles`` of ``dn_pkg`` and that the

@@ -228,7 +228,7 @@ module dn_filt
       if (close_any) begin
         acq_req = !close_abandoned && !head_expired;
       end else if (front_idle && iring_bus.avail && (gap_q == '0)) begin
-        acq_req = !head_drop;
+        acq_req = !abandon_q && (due_q == '0);
       end
     end
   end
@@ -242,7 +242,11 @@ module dn_filt
   // while the granules of a lost slot are still due. The due granules of abandoned slots whose
   // close has popped come first, then those of the oldest open slot up to its close count. That
   // slot is the held or the abandoned one, and its close is the queue head once it arrives.
-  assign head_drop = abandon_q || (due_q != '0);
+  // A lost slot drops the ring head only while its close count is not reached. Every granule
+  // of the slot may have started before the loss, and the head is then the first granule of the
+  // next slot, which is not due. Until the close arrives its count is not known, so the head
+  // waits.
+  assign head_drop = (abandon_q && close_any && (passed_q < close_head.count)) || (due_q != '0);
   assign head_held = held_q && (due_q == '0) && (!close_any || (passed_q < close_head.count));
 
   // Count the granules of the oldest slot, and move what is left of an abandoned one to the due

@@ -49,7 +49,8 @@ bind dn_filt dn_filt_chk #(
     .start_clear(head_held && pipe_empty && !load_busy && !next_valid_q && (gap_q == '0)
         && !wbank_wr_bus.lost),
     .acquire_clear(!held_q && !close_any && pipe_empty && !load_busy && !next_valid_q
-        && (gap_q == '0) && !head_drop && wbank_wr_bus.acq_gnt && !wbank_wr_bus.lost),
+        && (gap_q == '0) && !abandon_q && (due_q == '0) && wbank_wr_bus.acq_gnt
+        && !wbank_wr_bus.lost),
     .slot_last_write(meta_write && close_any && (written_q + 1'b1 >= close_head.count)),
     .release_clear(front_idle && !wbank_wr_bus.lost)
 );

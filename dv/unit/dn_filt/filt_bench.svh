@@ -18,7 +18,8 @@ module filt_bench #(
     parameter bit STRIDE = 1'b0,
     parameter bit CLOSE_BURST = 1'b0,
     parameter bit GRANULE_WALK = 1'b0,
-    parameter bit WRAP_PROBE = 1'b0
+    parameter bit WRAP_PROBE = 1'b0,
+    parameter bit LOSS_PROBE = 1'b0
 ) (
     input  logic clk,
     input  logic rst_n,
@@ -1218,6 +1219,86 @@ module filt_bench #(
     acquire_log.delete();
   endtask
 
+  // Lose the bank of a slot after all of its granules have started, while they are still in
+  // flight and the granule of the next slot waits at the ring head. That granule is not due and
+  // must be written to the bank of its own slot, which takes its bank once the lost close pops.
+  task automatic lost_after_start(input int first_slot, input int count,
+                                  inout int expected_releases);
+    int next_slot;
+    int granted_before;
+    int lost_before;
+    int released_before;
+    int checked_before;
+    int dropped_before;
+    int limit;
+    bit reached;
+    next_slot = (first_slot + 1) % 256;
+    $display("%s slot %0d: bank lost with all %0d granules started, slot %0d at the ring head",
+             name, first_slot, count, next_slot);
+    granted_before = granted;
+    lost_before = lost_held;
+    released_before = releases;
+    checked_before = granules_checked;
+    dropped_before = granules_dropped;
+
+    // Open the slot, queue its granules and the one of the next slot
+    boundary <= 1'b1;
+    cur_slot <= first_slot;
+    @(posedge clk);
+    boundary <= 1'b0;
+    for (int i = 0; i < count; i++) begin
+      push_granule(make_granule(first_slot, i, NLAYER, "random", random_noise(), random_mask(), 16),
+                   0);
+    end
+    push_granule(make_granule(next_slot, 0, NLAYER, "random", random_noise(), random_mask(), 16),
+                 0);
+    repeat (2) @(posedge clk);
+    send_close(first_slot, count);
+    repeat (4) @(posedge clk);
+    boundary <= 1'b1;
+    cur_slot <= next_slot;
+    @(posedge clk);
+    boundary <= 1'b0;
+    repeat (2) @(posedge clk);
+    send_close(next_slot, 1);
+
+    // Wait until every granule of the slot has left pass one and the last is not written yet
+    limit = cycle + 20000;
+    reached = 1'b0;
+    while (!reached && cycle < limit) begin
+      @(posedge clk);
+      reached = u_dut.passed_q == (GIDX_W + 1)'(count) && u_dut.p1_idle && !u_dut.load_busy &&
+          !u_dut.next_valid_q && u_dut.gap_q == '0 && u_dut.head_full &&
+          iring_bus.avail && iring_bus.hdr.slot == 8'(next_slot) && bank_held &&
+          bank_slot == first_slot && metas_in_slot < count;
+    end
+    check("next slot waits at the ring head with the lost slot's granules in flight", reached);
+
+    // Expire the slot with its granules in flight
+    boundary <= 1'b1;
+    cur_slot <= (first_slot + 2) % 256;
+    @(posedge clk);
+    boundary <= 1'b0;
+    limit = cycle + 20000;
+    while ((ring_q.size() > 0 || expect_q.size() > 0 || bank_held) && cycle < limit) begin
+      @(posedge clk);
+    end
+    repeat (5) @(posedge clk);
+    expected_releases += granted - granted_before - (lost_held - lost_before);
+    check("lost slot granted once and lost", lost_held - lost_before == 1);
+    check("next slot granted its own bank", granted - granted_before == 2);
+    check("closes answered in order", acquire_log.size() == 2 && acquire_log[0] == first_slot &&
+          acquire_log[1] == next_slot);
+    check("ring drained", ring_q.size() == 0);
+    check("every granule written or dropped", expect_q.size() == 0);
+    check("granule of the next slot written", granules_checked > checked_before);
+    check("next slot released", releases - released_before == 1);
+    check("close queue empty", !u_dut.close_any);
+    $display("%s %0d granules written, %0d dropped", name, granules_checked - checked_before,
+             granules_dropped - dropped_before);
+    acquire_log.delete();
+  endtask
+
   // Run boundaries every spacing cycles while the front end is held busy. Slot first_slot has
   // six IRC granules whose whitened H is held back, so the first of them waits in the front end
   // after it starts, and the bank of the slot is lost at the second boundary. Every later slot
@@ -1366,7 +1447,12 @@ module filt_bench #(
     @(posedge rst_n);
     @(posedge clk);
 
-    if (WRAP_PROBE) begin
+    if (LOSS_PROBE) begin
+      expected_releases = 0;
+      expiry_model = 1'b1;
+      lost_after_start(50, 2, expected_releases);
+      lost_after_start(150, 1, expected_releases);
+    end else if (WRAP_PROBE) begin
       expected_releases = 0;
       expiry_model = 1'b1;
       wrap_acquire(30, expected_releases);
@@ -1725,7 +1811,8 @@ module filt_run #(
     parameter bit STRIDE = 1'b0,
     parameter bit CLOSE_BURST = 1'b0,
     parameter bit GRANULE_WALK = 1'b0,
-    parameter bit WRAP_PROBE = 1'b0
+    parameter bit WRAP_PROBE = 1'b0,
+    parameter bit LOSS_PROBE = 1'b0
 );
 
   logic clk = 1'b0;
@@ -1749,7 +1836,8 @@ module filt_run #(
       .STRIDE(STRIDE),
       .CLOSE_BURST(CLOSE_BURST),
       .GRANULE_WALK(GRANULE_WALK),
-      .WRAP_PROBE(WRAP_PROBE)
+      .WRAP_PROBE(WRAP_PROBE),
+      .LOSS_PROBE(LOSS_PROBE)
   ) u_bench (
       .clk(clk),
       .rst_n(rst_n),
