@@ -98,6 +98,11 @@ endif
 ifeq ($(DN_PNR_TAG),cfg)
 export CORE_UTILIZATION = 15
 endif
+# The 58 register files of inv_shell with their 4 um halos take 34,160 um2, 85 percent of the
+# core that 40 percent utilization gives, and the macro placer finds no solution (MPL-0040).
+ifeq ($(DN_PNR_TAG),inv_shell)
+export CORE_UTILIZATION = 30
+endif
 ifneq ($(filter inv_shell filt_shell rx,$(DN_PNR_TAG)),)
 export MACRO_PLACE_HALO = 4 4
 endif
