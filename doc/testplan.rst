@@ -142,7 +142,14 @@ slots after it, and then all of this once more, once with IRC slots of two
 groups and once with MMSE slots. Every granule, beat and release is checked
 as in the main list, and the close queue must end empty. The bound checker
 ``dn_wht_chk`` times the first IRC granule of an empty unit against
-``wht_latency`` and back-to-back MAC passes against ``wht_interval``.
+``wht_latency`` and back-to-back MAC passes against ``wht_interval``. It
+also follows every intake close whose commits are still due. Each commit must
+carry the slot number and the next list position of the intake that owns it,
+which is the oldest such close or else the open intake, and the unit must give
+it the order of that close, count it dead once the close has drained or been
+folded, or count it for the open intake. Slot numbers are compared only within
+an intake, so numbers that skip or come round between closes are judged
+correctly.
 
 ``make test-model`` runs the model self-tests ``model/test_arith`` and
 ``model/test_model`` and the scripts ``tests/check_arith`` (the bit-accurate

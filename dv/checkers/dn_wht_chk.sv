@@ -96,44 +96,227 @@ module dn_wht_chk
   a_count_bound :
   assert property (@(posedge clk) disable iff (!rst_n) ring_count <= (RSLOT_W + 1)'(QRING_DEPTH));
 
-  // Count slot numbers on past 255 by the closes and commits, so that a slot whose number
-  // comes round again after a pause in traffic still orders after the old one
-  logic order_valid;
-  int order_slot;
-  logic [GIDX_W-1:0] order_pos;
-  int near_slot;
-  int commit_slot_count;
-  int close_slot_count;
+  // Follow every intake close whose commits are still due or that the unit still queues.
+  // Commits reach the ring in intake order and those of one intake carry list positions 0 to
+  // cov - 1, so each commit is owned by the oldest listed close with commits left, or by the
+  // open intake, and no slot number is compared across intakes.
+  localparam int LIST_DEPTH = 32;
 
-  function automatic int count_on(int near, logic [SLOT_W-1:0] slot);
-    logic [SLOT_W-1:0] step;
-    step = slot - SLOT_W'(near);
-    return near + int'($signed(step));
-  endfunction
+  logic [LIST_DEPTH-1:0][SLOT_W-1:0] list_slot;
+  int list_cov[LIST_DEPTH];
+  int list_made[LIST_DEPTH];
+  logic [LIST_DEPTH-1:0] list_queued;
+  int list_used;
+  int open_made;
+  logic [SLOT_W-1:0] open_slot;
 
-  assign commit_slot_count = count_on(near_slot, commit_tag);
-  assign close_slot_count  = count_on(near_slot, close_slot);
+  logic [LIST_DEPTH-1:0][SLOT_W-1:0] list_slot_next;
+  int list_cov_next[LIST_DEPTH];
+  int list_made_next[LIST_DEPTH];
+  logic [LIST_DEPTH-1:0] list_queued_next;
+  int list_used_next;
+  int open_made_next;
+  logic [SLOT_W-1:0] open_slot_next;
+
+  int owner;
+  int owner_order;
+  logic owner_open;
+  logic owner_queued;
+  logic [SLOT_W-1:0] owner_slot;
+  int owner_pos;
+  logic commit_next_intake;
+  logic pop_unmatched;
+  logic list_full;
+
+  // Find the owner of a commit in this cycle
+  always_comb begin
+    owner = list_used;
+    owner_order = 0;
+    for (int i = LIST_DEPTH - 1; i >= 0; i--) begin
+      if ((i < list_used) && (list_made[i] < list_cov[i])) begin
+        owner = i;
+      end
+    end
+    for (int i = 0; i < LIST_DEPTH; i++) begin
+      if ((i < owner) && list_queued[i]) begin
+        owner_order++;
+      end
+    end
+    owner_open = (owner == list_used);
+    owner_queued = !owner_open && list_queued[owner];
+    owner_slot = owner_open ? open_slot : list_slot[owner];
+    owner_pos = owner_open ? open_made : list_made[owner];
+  end
+
+  // A commit in the cycle of a close whose commits are all made starts the next intake
+  assign commit_next_intake = commit && owner_open && close_valid
+      && (open_made >= int'(close_cov));
+
+  always_comb begin
+    int kept;
+    int first;
+    list_slot_next = list_slot;
+    list_cov_next = list_cov;
+    list_made_next = list_made;
+    list_queued_next = list_queued;
+    list_used_next = list_used;
+    open_made_next = open_made;
+    open_slot_next = open_slot;
+    pop_unmatched = 1'b0;
+    list_full = 1'b0;
+
+    // Count the commit
+    if (commit && !owner_open) begin
+      list_made_next[owner] = list_made[owner] + 1;
+    end else if (commit && !commit_next_intake) begin
+      open_made_next = open_made + 1;
+      open_slot_next = commit_tag;
+    end
+
+    // Drain the oldest queued close
+    if (close_pop) begin
+      pop_unmatched = 1'b1;
+      for (int i = 0; i < LIST_DEPTH; i++) begin
+        if (pop_unmatched && (i < list_used) && list_queued[i]) begin
+          list_queued_next[i] = 1'b0;
+          pop_unmatched = 1'b0;
+        end
+      end
+    end
+
+    // List the arriving close while it is queued or has commits left, and open the next intake
+    if (close_valid) begin
+      if (close_push || (open_made_next < int'(close_cov))) begin
+        if (list_used_next < LIST_DEPTH) begin
+          list_slot_next[list_used_next] = close_slot;
+          list_cov_next[list_used_next] = int'(close_cov);
+          list_made_next[list_used_next] = open_made_next;
+          list_queued_next[list_used_next] = close_push;
+          list_used_next++;
+        end else begin
+          list_full = 1'b1;
+        end
+      end
+      open_made_next = commit_next_intake ? 1 : 0;
+      if (commit_next_intake) begin
+        open_slot_next = commit_tag;
+      end
+    end
+
+    // Drop the closes at the front that are drained with every commit made
+    kept = list_used_next;
+    first = 0;
+    for (int i = 0; i < LIST_DEPTH; i++) begin
+      if ((first == i) && (i < kept) && !list_queued_next[i]
+          && (list_made_next[i] >= list_cov_next[i])) begin
+        first = i + 1;
+      end
+    end
+    for (int i = 0; i < LIST_DEPTH; i++) begin
+      if (i + first < LIST_DEPTH) begin
+        list_slot_next[i] = list_slot_next[i+first];
+        list_cov_next[i] = list_cov_next[i+first];
+        list_made_next[i] = list_made_next[i+first];
+        list_queued_next[i] = list_queued_next[i+first];
+      end
+    end
+    list_used_next = kept - first;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      order_valid <= 1'b0;
-      order_slot  <= 0;
-      order_pos   <= '0;
-      near_slot   <= 0;
-    end else if (commit) begin
-      order_valid <= 1'b1;
-      order_slot  <= commit_slot_count;
-      order_pos   <= commit_pos;
-      near_slot   <= commit_slot_count;
-    end else if (close_valid) begin
-      near_slot <= close_slot_count;
+      list_slot <= '0;
+      list_queued <= '0;
+      list_used <= 0;
+      open_made <= 0;
+      open_slot <= '0;
+      for (int i = 0; i < LIST_DEPTH; i++) begin
+        list_cov[i]  <= 0;
+        list_made[i] <= 0;
+      end
+    end else begin
+      list_slot <= list_slot_next;
+      list_cov <= list_cov_next;
+      list_made <= list_made_next;
+      list_queued <= list_queued_next;
+      list_used <= list_used_next;
+      open_made <= open_made_next;
+      open_slot <= open_slot_next;
     end
   end
 
+  // Commits of one intake in list order from group 0, with its slot number
   a_commit_list_order :
-  assert property (@(posedge clk) disable iff (!rst_n) commit && order_valid |->
-      (commit_slot_count > order_slot)
-      || (commit_slot_count == order_slot && commit_pos > order_pos));
+  assert property (@(posedge clk) disable iff (!rst_n) commit |-> commit_next_intake
+      ? (commit_pos == '0)
+      : (int'(commit_pos) == owner_pos
+      && (commit_tag == owner_slot || (owner_open && open_made == 0))))
+  else
+    $error(
+        "dn_wht_chk: commit of slot %0d group %0d, expected slot %0d group %0d",
+        commit_tag,
+        commit_pos,
+        owner_slot,
+        owner_pos
+    );
+
+  // Each commit given to the close that owns it
+  a_commit_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) commit |-> owner_open
+      ? (commit_open && !commit_dead)
+      : (owner_queued ? (!commit_open && !commit_dead && int'(commit_order) == owner_order)
+      : (!commit_open && commit_dead)))
+  else
+    $error(
+        "dn_wht_chk: commit of slot %0d as %0d/%0b/%0b, owner %0d/%0b/%0b (order/open/dead)",
+        commit_tag,
+        commit_order,
+        commit_open,
+        commit_dead,
+        owner_order,
+        owner_open,
+        !owner_open && !owner_queued
+    );
+
+  // A close names the slot of the commits made while its intake was open, and counts them
+  int closing_made;
+  logic [SLOT_W-1:0] closing_slot;
+
+  assign closing_made = open_made + int'(commit && owner_open && !commit_next_intake);
+  assign closing_slot = (open_made > 0) ? open_slot : commit_tag;
+
+  a_close_open_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) close_valid && (closing_made > 0) |->
+      close_slot == closing_slot && closing_made <= int'(close_cov))
+  else
+    $error(
+        "dn_wht_chk: close of slot %0d counts %0d commits, %0d made for slot %0d",
+        close_slot,
+        close_cov,
+        closing_made,
+        closing_slot
+    );
+
+  // Count the commits checked against each kind of owner
+  int commits_open = 0;
+  int commits_queued = 0;
+  int commits_dead = 0;
+
+  always_ff @(posedge clk) begin
+    if (rst_n && commit) begin
+      commits_open <= commits_open + int'(owner_open);
+      commits_queued <= commits_queued + int'(owner_queued);
+      commits_dead <= commits_dead + int'(!owner_open && !owner_queued);
+    end
+  end
+
+  a_pop_listed :
+  assert property (@(posedge clk) disable iff (!rst_n) !pop_unmatched)
+  else $error("dn_wht_chk: close drained with none queued");
+
+  a_list_room :
+  assert property (@(posedge clk) disable iff (!rst_n) !list_full)
+  else $error("dn_wht_chk: more than %0d closes with commits due", LIST_DEPTH);
 
   // Release only committed entries that no granule in the array still reads
   a_release_committed :
@@ -406,6 +589,12 @@ module dn_wht_chk
         closes_folded,
         closes_taken_folded,
         closes_folded_behind
+    );
+    $display(
+        "dn_wht_chk: %0d commits of the open intake checked, %0d of queued closes, %0d dead",
+        commits_open,
+        commits_queued,
+        commits_dead
     );
   end
 
