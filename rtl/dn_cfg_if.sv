@@ -19,6 +19,8 @@ interface dn_cfg_if;
 
   modport slot(output cur, output prev, output boundary);
 
+  modport timing(input cur, input boundary);
+
   modport user(
       input active,
       input previous,

@@ -10,7 +10,7 @@ module dn_filt
 ) (
     input logic clk,
     input logic rst_n,
-    dn_cfg_if.user cfg_bus,
+    dn_cfg_if.timing cfg_bus,
     dn_iring_if.filt iring_bus,
     dn_hstore_if.filt hstore_bus,
     dn_close_if.user close_bus,

@@ -266,7 +266,7 @@ module dn_top
   ) u_filt (
       .clk(clk),
       .rst_n(weight_rst_n),
-      .cfg_bus(cfg_bus.user),
+      .cfg_bus(cfg_bus.timing),
       .iring_bus(iring_bus.filt),
       .hstore_bus(hstore_bus.filt),
       .close_bus(close_bus.user),

@@ -282,7 +282,7 @@ module filt_bench #(
   ) u_dut (
       .clk(clk),
       .rst_n(dut_rst_n),
-      .cfg_bus(cfg_bus.user),
+      .cfg_bus(cfg_bus.timing),
       .iring_bus(iring_bus.filt),
       .hstore_bus(hstore_bus.filt),
       .close_bus(close_bus.user),
