@@ -67,11 +67,12 @@ the layout size (``PARAMS_layout`` in the Makefile).
      - ``tb_filt``, ``tb_filt_full``, ``tb_filt_layout``, ``tb_filt_m16``,
        ``tb_filt_narrow_six``, ``tb_filt_six``, ``tb_filt_three``,
        ``tb_filt_unread``, ``tb_filt_stride``, ``tb_filt_closes``,
-       ``tb_filt_walk``, ``tb_filt_wrap``
+       ``tb_filt_walk``, ``tb_filt_wrap``, ``tb_filt_lost``
      - Full size, layout size, wide and narrow builds of 2 to 6 layers, a
        lost slot whose number comes round while its granules are due, close
-       bursts behind a busy front end, and a close whose slot expired before
-       its number came round
+       bursts behind a busy front end, a close whose slot expired before
+       its number came round, and a bank lost after every granule of its
+       slot has started, with the next slot's granule at the ring head
    * - ``dn_wbank``
      - ``tb_wbank``
      - 8 antennas, 2 layers, 6 PRBs
