@@ -14,5 +14,9 @@ bind dn_inv tb_inv_mon u_tb_inv_mon (
     .iring_rd_data (iring_bus.rd_data),
     .iring_rd_exp  (iring_bus.rd_exp),
     .iring_rel     (iring_bus.rel),
-    .iring_hdr     (iring_bus.hdr)
+    .iring_hdr     (iring_bus.hdr),
+    .close_valid   (close_bus.valid),
+    .close_slot    (close_bus.slot),
+    .close_epoch   (close_bus.epoch),
+    .close_count   (close_bus.count)
 );

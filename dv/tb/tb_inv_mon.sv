@@ -25,7 +25,13 @@ module tb_inv_mon
     input logic         [       3:0][2*MANT_W-1:0] iring_rd_data,
     input logic signed  [BEXP_W-1:0]               iring_rd_exp,
     input logic                                    iring_rel,
-    input dn_gran_hdr_t                            iring_hdr
+    input dn_gran_hdr_t                            iring_hdr,
+
+    // Intake closes
+    input logic                                    close_valid,
+    input logic         [SLOT_W-1:0]               close_slot,
+    input logic         [EPOCH_W-1:0]              close_epoch,
+    input logic         [GIDX_W:0]                 close_count
 );
 
   import "DPI-C" function int dn_c_invert(
@@ -51,6 +57,8 @@ module tb_inv_mon
 
   typedef struct {
     dn_gran_hdr_t hdr;
+    int seq;
+    int intake;
     int a24[128];
     int blk[128];
     int bexp[16];
@@ -63,15 +71,30 @@ module tb_inv_mon
   logic [2*MANT_W-1:0] entry_data[64][64];
   bit entry_written[64][64];
 
-  // Granules between the two rings, by slot, epoch, allocation and list index
-  granule_t open[int];
+  // Granules between the two rings in commit order. The output ring releases its head only, so
+  // each read or release belongs to the oldest granule here. Slot numbers can come round within
+  // three boundaries, so a slot number never identifies a granule on its own.
+  granule_t open[$];
+  int commits;
+
+  // Closes whose count is not yet reached, oldest first. A commit belongs to the oldest of them,
+  // or with none queued to the intake that is still open, whose close will be the next to arrive.
+  typedef struct {
+    int intake;
+    logic [SLOT_W-1:0] slot;
+    logic [EPOCH_W-1:0] epoch;
+    int count;
+  } close_t;
+  close_t closes[$];
+  int closes_arrived;
+  int taken;
 
   // Reads and releases whose data arrives one cycle later
   bit pending_read;
-  int pending_key;
+  dn_gran_hdr_t pending_hdr;
   int pending_blk;
   bit pending_release;
-  int release_key;
+  dn_gran_hdr_t release_hdr;
 
   // Tallies
   int granules;
@@ -83,6 +106,33 @@ module tb_inv_mon
 
   function automatic int key_of(dn_gran_hdr_t hdr);
     return int'({hdr.slot, hdr.epoch, hdr.alloc, hdr.gidx});
+  endfunction
+
+  // Pop the closes whose counts are met
+  function automatic void pop_met();
+    while (closes.size() != 0 && taken >= closes[0].count) begin
+      if (taken > closes[0].count) begin
+        $fatal(1, "inverter monitor: %0d commits for the close of slot %0d epoch %0d, which counts %0d",
+               taken, closes[0].slot, closes[0].epoch, closes[0].count);
+      end
+      void'(closes.pop_front());
+      taken = 0;
+    end
+  endfunction
+
+  // Give a commit to its intake
+  function automatic int intake_of(dn_gran_hdr_t hdr);
+    int intake = closes_arrived;
+    if (closes.size() != 0) begin
+      intake = closes[0].intake;
+      if (hdr.slot != closes[0].slot || hdr.epoch != closes[0].epoch) begin
+        $fatal(1, "inverter monitor: %s committed while the close of slot %0d epoch %0d has %0d of its %0d granules",
+               name_of(hdr), closes[0].slot, closes[0].epoch, taken, closes[0].count);
+      end
+    end
+    taken++;
+    pop_met();
+    return intake;
   endfunction
 
   function automatic string name_of(dn_gran_hdr_t hdr);
@@ -118,6 +168,8 @@ module tb_inv_mon
     string name = name_of(hdr);
 
     g.hdr = hdr;
+    g.seq = commits;
+    g.intake = intake_of(hdr);
     foreach (g.a24[i]) g.a24[i] = 0;
     foreach (g.blk[i]) g.blk[i] = 0;
     foreach (g.bexp[i]) g.bexp[i] = int'(BEXP_MIN);
@@ -177,46 +229,64 @@ module tb_inv_mon
 
     void'(dn_c_invert(layers, g.a24, int'(hdr.det_floor), g.want_blk, g.want_bexp));
     for (int e = 0; e < 64; e++) entry_written[slot][e] = 1'b0;
-    if (open.exists(key_of(hdr))) begin
-      $fatal(1, "inverter monitor: %s committed again before its inverse was released", name);
+
+    // Fail a second commit of the same granule within one intake
+    foreach (open[n]) begin
+      if (key_of(open[n].hdr) == key_of(hdr) && open[n].intake == g.intake) begin
+        $fatal(1, "inverter monitor: %s committed again as commit %0d, within the intake of commit %0d and before its inverse was released",
+               name, commits, open[n].seq);
+      end
+      if (key_of(open[n].hdr) == key_of(hdr)) begin
+        $display("inverter monitor: %s commit %0d is of intake %0d, commit %0d of intake %0d not yet released",
+                 name, commits, g.intake, open[n].seq, open[n].intake);
+      end
     end
-    open[key_of(hdr)] = g;
+    open.push_back(g);
+    commits++;
+  endfunction
+
+  // Match the ring head to the oldest committed granule
+  function automatic void check_head(dn_gran_hdr_t hdr, string what);
+    if (open.size() == 0) begin
+      $fatal(1, "inverter monitor: %s of %s, which the inverter never received", what, name_of(hdr));
+    end
+    if (key_of(open[0].hdr) != key_of(hdr)) begin
+      $fatal(1, "inverter monitor: %s of %s at the ring head, but the oldest granule is %s (commit %0d)",
+             what, name_of(hdr), name_of(open[0].hdr), open[0].seq);
+    end
   endfunction
 
   // Keep one block as the filter read it
-  function automatic void take_block(int key, int b);
-    if (!open.exists(key)) begin
-      $fatal(1, "inverter monitor: block read of a granule the inverter never received (key %0h)",
-             key);
-    end
+  function automatic void take_block(dn_gran_hdr_t hdr, int b);
+    check_head(hdr, "block read");
     for (int e = 0; e < 4; e++) begin
       int re = re_of(iring_rd_data[e]);
       int im = im_of(iring_rd_data[e]);
-      if (open[key].read[b] && (open[key].blk[8*b+2*e] != re || open[key].blk[8*b+2*e+1] != im))
+      if (open[0].read[b] && (open[0].blk[8*b+2*e] != re || open[0].blk[8*b+2*e+1] != im))
       begin
-        $fatal(1, "inverter monitor: %s block %0d changed between reads", name_of(open[key].hdr),
+        $fatal(1, "inverter monitor: %s block %0d changed between reads", name_of(open[0].hdr),
                b);
       end
-      open[key].blk[8*b+2*e]   = re;
-      open[key].blk[8*b+2*e+1] = im;
+      open[0].blk[8*b+2*e]   = re;
+      open[0].blk[8*b+2*e+1] = im;
     end
-    if (open[key].read[b] && open[key].bexp[b] != int'(iring_rd_exp)) begin
+    if (open[0].read[b] && open[0].bexp[b] != int'(iring_rd_exp)) begin
       $fatal(1, "inverter monitor: %s block %0d exponent changed between reads", name_of(
-             open[key].hdr), b);
+             open[0].hdr), b);
     end
-    open[key].bexp[b] = int'(iring_rd_exp);
-    open[key].read[b] = 1'b1;
+    open[0].bexp[b] = int'(iring_rd_exp);
+    open[0].read[b] = 1'b1;
 
     // Compare with the model's inverse of the same A, on the entries the filter reads. Entry (1,0)
     // and the diagonal imaginary parts of a diagonal block are left open by the arithmetic.
     for (int e = 0; e < 8; e++) begin
       bit unread;
       unread = (b / 4 == b % 4) && (e == 1 || e == 4 || e == 5 || e == 7);
-      if (!unread && (open[key].blk[8*b+e] != open[key].want_blk[8*b+e] ||
-                      open[key].bexp[b] != open[key].want_bexp[b])) begin
+      if (!unread && (open[0].blk[8*b+e] != open[0].want_blk[8*b+e] ||
+                      open[0].bexp[b] != open[0].want_bexp[b])) begin
         $fatal(1, "inverter monitor: %s block (%0d, %0d) read as %s, model gives %s", name_of(
-               open[key].hdr), b / 4, b % 4, block_text(open[key].blk, open[key].bexp, b),
-               block_text(open[key].want_blk, open[key].want_bexp, b));
+               open[0].hdr), b / 4, b % 4, block_text(open[0].blk, open[0].bexp, b),
+               block_text(open[0].want_blk, open[0].want_bexp, b));
       end
     end
   endfunction
@@ -237,19 +307,15 @@ module tb_inv_mon
   endfunction
 
   // Check the residual of a released inverse where the bound applies
-  function automatic void finish(int key);
+  function automatic void finish(dn_gran_hdr_t hdr);
     granule_t g;
     string name;
     real residual, kappa, bound;
     int flags;
     int layers;
 
-    if (!open.exists(key)) begin
-      $fatal(1, "inverter monitor: release of a granule the inverter never received (key %0h)",
-             key);
-    end
-    g = open[key];
-    open.delete(key);
+    check_head(hdr, "release");
+    g = open.pop_front();
     name   = name_of(g.hdr);
     layers = int'(g.hdr.layers);
 
@@ -292,19 +358,30 @@ module tb_inv_mon
   always @(posedge clk) begin
     if (!rst_n) begin
       open.delete();
+      closes.delete();
+      closes_arrived = 0;
+      taken = 0;
+      commits = 0;
       foreach (entry_written[s, e]) entry_written[s][e] = 1'b0;
       pending_read = 1'b0;
       pending_release = 1'b0;
     end else begin
       // Take last cycle's read data, then its release
-      if (pending_read) take_block(pending_key, pending_blk);
-      if (pending_release) finish(release_key);
+      if (pending_read) take_block(pending_hdr, pending_blk);
+      if (pending_release) finish(release_hdr);
 
       pending_read = iring_rd_en;
-      pending_key = key_of(iring_hdr);
+      pending_hdr = iring_hdr;
       pending_blk = int'(iring_rd_blk);
       pending_release = iring_rel;
-      release_key = key_of(iring_hdr);
+      release_hdr = iring_hdr;
+
+      // Queue a close ahead of this cycle's commit
+      if (close_valid) begin
+        closes.push_back('{closes_arrived, close_slot, close_epoch, int'(close_count)});
+        closes_arrived++;
+        pop_met();
+      end
 
       // Collect entries, then commit
       if (aring_wr_en) begin
@@ -317,8 +394,8 @@ module tb_inv_mon
 
   final begin
     $display(
-        "inverter monitor: %0d inverses checked, residual bound on %0d (worst %.3f of kappa 2^-20), %0d near-singular, %0d above kappa 1000, %0d discarded unread, %0d left in the inverter",
-        granules, bounded, worst_ratio, flagged, ill_conditioned, discarded, open.size());
+        "inverter monitor: %0d inverses checked, residual bound on %0d (worst %.3f of kappa 2^-20), %0d near-singular, %0d above kappa 1000, %0d discarded unread, %0d left in the inverter of %0d committed",
+        granules, bounded, worst_ratio, flagged, ill_conditioned, discarded, open.size(), commits);
   end
 
 endmodule
