@@ -185,13 +185,13 @@ given once in the full-size column.
 | Register read, register write and sample beat in the first cycle after a reset in mid-traffic | each accepted in that cycle (`doc/interface.rst`, section Reset) | accepted after a reset of 5 cycles and of one cycle with 2,646 REs in flight, every check passes (130,063, 130,044 and 130,063) | accepted after a reset of 5 cycles and of one cycle with 280 REs in flight, every check passes (33,822, 33,844 and 33,822) | `make test-top` (`top/reset/*`, `top/reset_stall/*`, `top/reset_short/*`) |
 | Clock in ASAP7, slow corner, before placement | 333 MHz (3.0 ns) | met by the six units synthesized on the delivered RTL (worst 1,189 ps of slack, dn_gram) and by the four synthesized on revision 82a4d26 (worst 357 ps, dn_rx). On the release 1.0 RTL met by dn_filt (707 ps) and every path between units (worst 729 ps, with unit timing models). The figures not of the delivered RTL are listed as a miss. dn_cinv and dn_wht not run | met on revision 82a4d26 by every unit (worst 452 ps, dn_cinv) and every path between units (worst 909 ps, dn_wbank into dn_eq), listed as a miss for the five units changed since | `make synth`, `make synth-top`, `make synth-layout` (`syn/README.rst`, section Results) |
 | Leaf cells per unit, for the layout flow | about 40,000 (design-review case DR-5) | not applicable | missed on revision 82a4d26 by dn_cinv (437,854), dn_wht (242,552), dn_inv (104,604), dn_filt (95,325) and dn_hin (43,434), every other unit within. dn_inv, dn_filt and dn_hin are laid out in parts of at most 36,023 cells | `make synth-layout` (each unit in `syn/README.rst`, section Results) |
-| Layout, every net routed, no DRC violation, no negative setup or hold slack at WC and BC | every unit or part passes | not applicable | 12 of 19 runs pass on the delivered RTL (4 runs of it, 8 proved equal to it). The other 7 pass on revision 82a4d26 (1) or release 1.0 RTL (6) and are missing on the delivered RTL, and `hin_shell` has not been run (listed). BC hold of dn_gram and dn_wbank not confirmed (listed). Figures in `syn/README.rst`, section Layout results | `make pnr PNR_UNIT=...`, `make pnr-report` and `make equiv` |
+| Layout, every net routed, no DRC violation, no negative setup or hold slack at WC and BC | every unit or part passes | not applicable | 15 of 19 runs pass on the delivered RTL (7 runs of it, 8 proved equal to it). `dn_hin`, `dn_cfg`, `inv_shell` and `filt_shell` pass on release 1.0 RTL and are missing on the delivered RTL, where the two shells each failed once in the floorplan and their second runs did not finish, and `hin_shell` has not been run (listed). BC hold of dn_wbank not confirmed (listed). Figures in `syn/README.rst`, section Layout results | `make pnr PNR_UNIT=...`, `make pnr-report` and `make equiv` |
 | Control outputs of the netlist from an unknown state | known from the third reset cycle, 0 in reset | not applicable | 3,240 of 3,240 checks (12 outputs, 14 reset and 256 idle cycles) on revision 82a4d26, not run on the delivered RTL (listed) | `make gate-x` |
 | Top-level test `gran_l4` on the netlist against the C model | every check passes | not applicable | 240,374 of 240,374 checks, 1,584 of 1,584 output beats exact on the release 1.0 netlist. Not run on revision 82a4d26, whose build ran out of memory at 15.6 GB, nor on the delivered RTL (listed) | `make gate-sim` |
-| Line and branch coverage of `rtl/`, in total and per unit, over all seven builds, and the cover bins of `doc/testplan.rst` | at least 90 percent, every bin hit | 99.4 percent of lines, 99.3 percent of branches, each unit at 93.8 percent or above (the lines of dn_hin), dn_cinv and dn_wht included, 73 of 73 bins. The three known dn_wht unit failures write no data and are left out | whole suite | `make coverage`, run by `make ci` in `.ci/run` |
+| Line and branch coverage of `rtl/`, in total and per unit, over all seven builds, and the cover bins of `doc/testplan.rst` | at least 90 percent, every bin hit | 99.4 percent of lines, 99.3 percent of branches, each unit at 93.8 percent or above (the lines of dn_hin), dn_cinv and dn_wht included, 73 of 73 bins, over 323 passed and 14 known tests | whole suite | `make coverage`, run by `make ci` in `.ci/run` |
 | Mutants killed | 30 rows, at most two waived | 38 of 40 killed, 2 waived as proved equivalent (M50, M52) | whole table (`doc/testplan.rst`, section Mutants) | `make mutants`, run by `make ci` in `.ci/run` |
 | Proofs | every property proved, every cover reached | 11 of 11 tasks of the 5 proofs pass (`doc/testplan.rst`, section Formal proofs) | whole suite | `make formal`, run by `make ci` in `.ci/run` |
-| `.ci/run` on two cores (`taskset -c 0,1`, `JOBS=2`) | the half hour that CI aims at | not run with IRC. `make coverage` took 9,699 CPU seconds on five cores of a shared machine, with 260 tests passed and 10 known. With the unit benches built with rolled loops, the run is projected at about 105 minutes from measured CPU seconds (listed, `ci/two-core-time`) | whole suite | `.ci/run`, which runs `make ci` |
+| `.ci/run` on two cores (`taskset -c 0,1`, `JOBS=2`) | the half hour that CI aims at | not run with IRC. On eight cores of a machine that also ran two synthesis runs, the whole run took 14.0 minutes and 4,843 CPU seconds, so two cores need at least 40 minutes by CPU time (listed, `ci/two-core-time`) | whole suite | `.ci/run`, which runs `make ci` |
 
 ### Not run
 
