@@ -116,16 +116,15 @@ First review
        ``GRAM_MACS = 1``, ``FILT_MACS = 1`` and ``INV_II = 64``, and every
        layout-size top-level test runs with these values.
 
-       ``make synth-layout`` of the whole design on revision 82a4d26 of this
-       release, before the slot-number mends, gives
-       ``dn_cinv`` 437,854, ``dn_wht`` 242,552, ``dn_inv`` 104,604,
-       ``dn_filt`` 95,325 and ``dn_hin`` 43,434 leaf cells, above the budget
+       ``make synth-layout`` of the whole design on the delivered RTL gives
+       ``dn_cinv`` 438,975, ``dn_wht`` 243,428, ``dn_inv`` 105,473,
+       ``dn_filt`` 95,254 and ``dn_hin`` 43,874 leaf cells, above the budget
        of about 40,000. Every other unit is within it, the largest being
-       ``dn_cfg`` (39,148), ``dn_seq`` (30,437), ``dn_wbank`` (30,015),
-       ``dn_gram`` (28,792) and ``dn_eq`` (27,993).
+       ``dn_cfg`` (39,148), ``dn_seq`` (30,572), ``dn_wbank`` (30,015),
+       ``dn_gram`` (29,214) and ``dn_eq`` (28,010).
 
        Every unit meets 3.0 ns before placement in the same run, the worst
-       being ``dn_cinv`` with 452 ps of slack, and so does every path between
+       being ``dn_cinv`` with 416 ps of slack, and so does every path between
        units, the worst with 909 ps of slack from the ``dn_wbank`` weight RAM
        into ``dn_eq``.
 

@@ -143,7 +143,7 @@ the C reference model.
 | IRC weight path (`dn_cinv`, `dn_wht`, IRC Gram matrix, filter and gain, flag 7 and counter 24), bit-exact against the C model | Works at every size. At the layout size and in `m8x2x25` every IRC line of the test list passes with the test symbol of release 1.0, except the estimate targets below. At the full size an IRC allocation over the whole carrier has a cycle estimate above the 11,880-cycle symbol (25,088 cycles at 8 layers, 2-PRB granules and 8-PRB groups), which the budget check rejects with code 5 (`seq/irc-over-budget`). The full-size IRC lines therefore stretch the test symbol to 30,000 cycles (65,000 for the full covariance store), except `irc_reject`, `irc_mmse_bits`, `irc_estimate_budget`, `irc_estimate_small`, `slot_wrap_irc` and `irc_rate`, which keep the 11,880-cycle symbol. In the range builds `irc_order` (`m16x3x52`), `irc_accuracy_range` and `irc_full_store` stretch it too, and `irc_mixed` (`m32x8x106`) keeps it. At the full size and in the range builds every IRC line passes except the estimate targets below and four runs. `irc_full_store` fails in `m24x6x273`, whose estimate is above the largest `BUDGET`. `irc_accuracy_range` fails in `m16x4x106` and `m24x6x273` because no SINR at or below 30 dB is compared. `top/irc_rate/full`, which sets the largest budget, holds `s_axis_smp_tready` low in 21,032 cycles over two slots and fails |
 | Covariance inverter rate | Slower than planned at the full size (`cinv/rate`) |
 | IRC in the cycle estimate and the budget check | Included. No IRC table measured is above its estimate, but most are more than 5% below it, small tables most of all, so `top/irc_estimate`, `top/irc_estimate_long` and `top/irc_estimate_small` fail their target (figures in Measured results). With that margin the budget check rejects with code 5 some tables whose weight path would meet `BUDGET` |
-| Synthesis and layout of `dn_cinv` and `dn_wht` | Full-size synthesis and layout not run. `make synth` has a group for each unit (`cinv`, `wht`), which has not been run, so `make synth-top` fails for lack of their models. `make synth-layout` maps both at the layout size within 3.0 ns, at 437,854 and 242,552 leaf cells, and no layout has been run (`cinv/timing`, `wht/synth-scope`) |
+| Synthesis and layout of `dn_cinv` and `dn_wht` | Full-size synthesis and layout not run. `make synth` has a group for each unit (`cinv`, `wht`), which has not been run, so `make synth-top` fails for lack of their models. `make synth-layout` maps both at the layout size within 3.0 ns, at 438,975 and 243,428 leaf cells, and no layout has been run (`cinv/timing`, `wht/synth-scope`) |
 | Coverage of `dn_cinv` and `dn_wht` | Measured as units of their own by `make coverage` (see Measured results) |
 | Synthesis | At full size every unit synthesized meets 3.0 ns before placement (see Measured results). dn_cfg, dn_slot, dn_seq, dn_wbank, dn_out and dn_gram were synthesized on the delivered RTL. dn_hin, dn_rx, dn_eq and dn_inv were synthesized on revision 82a4d26, before the slot-number mends of the delivered RTL, and dn_filt and the paths between units on the release 1.0 RTL, so these figures are listed as a miss (`synth/release-rtl`). At the layout size the whole design of revision 82a4d26, dn_cinv and dn_wht included, meets 3.0 ns, and dn_cinv, dn_wht, dn_inv, dn_filt and dn_hin are above the DR-5 cell budget (listed) |
 | Layout and netlist simulation | `make pnr PNR_UNIT=...` lays out one unit or part, and every run in the table passes every check and the flow's final report (BC hold of `dn_wbank` not confirmed, listed). Of the 19 runs, `dn_seq`, `hin_cov`, `dn_gram`, `dn_rx`, `dn_eq`, `dn_out` and `filt_gain` were laid out on the delivered RTL, and `make equiv` proves the RTL of 8 more runs equal to the delivered RTL. `dn_hin`, `dn_cfg`, `inv_shell` and `filt_shell` are of release 1.0 RTL that has changed since, and are listed as a miss (`pnr/release-rtl`). On the delivered RTL each of the two shells failed once in the floorplan, and the second run of each did not finish. `hin_shell`, the other part of `dn_hin`, has not been run (`pnr/hin-shell-ports`). `make gate-x` passes on the whole-design layout-size netlist of the delivered RTL. `make gate-sim` passes on that of the release 1.0 RTL and has not been run on the delivered RTL, because it needs more than 15.6 GB and the machine to itself (`gate/release-rtl`) |
