@@ -130,7 +130,7 @@ the C reference model.
 |---|---|
 | Registers, shadow, active and previous tables, commit lock, validation codes 1 to 4 | Works |
 | Slot boundaries, commit at the boundary, 4-bit epoch, `active_epoch` output | Works |
-| Slot numbers that skip or come round within a few boundaries, boundaries as little as one cycle apart | Works. Every unit tells a slot from an older one with the same number by order, by count, or by a distance test made at every boundary, and no queue of intake closes can overflow or drop a close (each bound is given in `doc/microarchitecture.rst`). Checked by `top/slot_wrap_*`, `top/est_skip_*`, `top/boundary_pair_*`, `top/ring_order`, `top/ring_wrap`, `top/close_rate_*`, the random `top/slot_walk` and `top/close_storm`, and unit cases of each unit. One slot walk seed and one close storm seed fail on a counter that the Interface chapter does not decide, and other close storm seeds fail (listed) |
+| Slot numbers that skip or come round within a few boundaries, boundaries as little as one cycle apart | Works. Every unit tells a slot from an older one with the same number by order, by count, or by a distance test made at every boundary, and no queue of intake closes can overflow or drop a close (each bound is given in `doc/microarchitecture.rst`). Checked by `top/slot_wrap_*`, `top/est_skip_*`, `top/boundary_pair_*`, `top/ring_order`, `top/ring_wrap`, `top/close_rate_*`, the random `top/slot_walk` and `top/close_storm`, and unit cases of each unit. One slot walk line and three close storm lines fail on a counter that the Interface chapter does not decide, for a badly framed entry of an earlier slot (listed) |
 | Estimate intake by slot with source-epoch check, placement, missing and dropped granules | Works, with the lead close of the Interface chapter, section Estimate intake |
 | Gram matrix, inversion at P = 2, 4 and 8, filter, unbiased weights, SINR | Works at 1 to 8 layers |
 | Weight banks with exclusive handshake and expiry at slot `s + 2` | Works |
